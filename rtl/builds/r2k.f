@@ -1,0 +1,6 @@
+-F ../mls_gnss.f
+-GFFT_POINTS=2048
+-GCHANNELS=4
+-GSAMPLE_WIDTH=2
+-GCODE_CHIPS=1023
+-GACC_WIDTH=24
