@@ -1,0 +1,42 @@
+# Milos-GNSS build and test entry points
+
+BUILD    ?= build
+BUILDS   := default r1k r2k r4k r16k
+TOP      := mls_gnss
+PYTHON   ?= python3
+JOBS     ?= $(shell nproc)
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants synth pnr clean
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall --top-module $(TOP) -F rtl/builds/$$b.f -F rtl/waivers.f; \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "slang lint: $$b"; \
+	  slang --quiet --top $(TOP) -F rtl/builds/$$b.f; \
+	done
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --list dv/tests.txt
+
+# ELABORATION CHECK
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
+	  echo "elab: $$b"; \
+	  $(ELAB_CMD) -F rtl/builds/$$b.f > $(BUILD)/elab/$$b.log 2>&1 || { cat $(BUILD)/elab/$$b.log; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,131 @@
+Milos-GNSS interface specification
+==================================
+
+The block is a GPS L1C and L2C acquisition and tracking baseband. It has one
+core clock domain (``i_clk``, 360.096 MHz) and two sample domains
+(``i_l1_clk`` and ``i_l2_clk``, 16.368 MHz each). The core clock is
+frequency-locked to the sample clocks at exactly 22 to 1, so the core handles
+one sample of each band in every frame of 22 core cycles. Every sample that
+reaches the core has one index, the sample time ``T``, and every record and
+every rule below is stated in sample times.
+
+Anything whose timing depends on scheduling inside the core takes effect at a
+sample time that is either fixed in advance or reported in a record. A
+transaction-level model that is given the input samples, the host's accesses
+stamped with their sample time, and the start samples that the block reports
+can therefore repeat every record exactly.
+
+Parameters
+----------
+
+=================  ==========  ===============================
+Parameter          Default     Range
+=================  ==========  ===============================
+``FFT_POINTS``     65,536      1,024 to 65,536, powers of 2
+``CHANNELS``       32          4 to 32, even
+``SAMPLE_WIDTH``   4           2 or 4
+``CODE_CHIPS``     10,230      1,023 to 10,230
+``ACC_WIDTH``      28          24 to 32
+=================  ==========  ===============================
+
+The shipped builds are listed in ``rtl/`` as file lists. The reduced test
+builds use 1,023-chip codes at 4 samples per chip, so one code period is
+4,092 samples.
+
+Ports
+-----
+
+=====================  =====  ========================  ==========================================
+Port                   Dir    Clock                     Function
+=====================  =====  ========================  ==========================================
+``i_clk``              in     --                        core clock
+``i_rst_n``            in     ``i_clk``                 core reset, synchronous, active low
+``i_l1_clk``           in     --                        L1 sample clock
+``i_l1_rst_n``         in     ``i_l1_clk``              L1 sample-domain reset
+``i_l2_clk``           in     --                        L2 sample clock
+``i_l2_rst_n``         in     ``i_l2_clk``              L2 sample-domain reset
+``i_lN_valid``         in     ``i_lN_clk``              sample present; low marks a gap
+``i_lN_i``, ``i_lN_q`` in     ``i_lN_clk``              ``SAMPLE_WIDTH`` bits each
+``i_s_*``, ``o_s_*``   --     ``i_clk``                 AXI4-Lite slave, 16-bit address, 32-bit data
+``i_m_*``, ``o_m_*``   --     ``i_clk``                 AXI4 master, 40-bit address, 64-bit data, 4-bit ID
+``o_irq``              out    ``i_clk``                 level interrupt
+=====================  =====  ========================  ==========================================
+
+``i_rst_n`` is ARESETn of both AXI interfaces. The interconnect attached to
+them must be reset together with the core, because outstanding bursts and
+responses do not survive a core reset.
+
+Resets
+------
+
+All resets are synchronous and active low, each in its own clock domain.
+
+* A core reset clears every control register, queue, ring index, channel and
+  job. While ``i_rst_n`` is low ``o_s_awready``, ``o_s_wready``,
+  ``o_s_arready``, ``o_m_*valid`` and ``o_m_bready``/``o_m_rready`` are low.
+  The sample domains see the core reset through a synchronized flag and hold
+  their FIFO write pointers cleared until the core is out of reset, so
+  samples offered during a core reset are dropped. The first AXI4-Lite access
+  in the first cycle after the reset ends is accepted and served.
+* A reset of one sample domain alone stops that band's writes. The core sees
+  the band as down: the band delivers bad samples, its fault count and the
+  ``down`` fault flag are set, and an ``EV_FE_DOWN`` event is recorded. When
+  writes resume the core re-primes the band (below). The other band and the
+  core carry on unchanged.
+
+The sample stream
+-----------------
+
+Each sample-clock cycle writes exactly one entry into the band's 16-entry
+asynchronous FIFO: the sample, or a zero sample marked bad when
+``i_lN_valid`` is low (a gap). A disabled band writes nothing.
+
+Sample levels. A raw sample code ``c`` of ``SAMPLE_WIDTH`` = ``w`` bits is
+mapped to an odd level:
+
+* offset binary (format 0): ``level = 2c - (2^w - 1)``;
+* sign-magnitude (format 1): the top bit is the sign (1 negative), the
+  remaining ``w-1`` bits are the magnitude ``m``, and
+  ``level = +-(2m + 1)``.
+
+Levels therefore lie in -15..+15 for 4-bit samples and -3..+3 for 2-bit
+samples. A bad sample has level 0 on both I and Q. A sample whose I or Q
+level has the largest magnitude of the format counts as saturated.
+
+Ticks and priming. The time base runs a frame counter of 22 cycles and raises
+one sample tick per frame. ``T`` starts at 0 with the first tick after the
+core reset and increases by one on every tick, whether or not any band is
+enabled. After a band is enabled the time base waits until its FIFO holds at
+least 8 entries (priming) and then pops exactly one entry on every tick.
+Until the band is primed it delivers bad samples.
+
+Slips. An empty FIFO at a tick (underflow) delivers a bad sample and
+re-primes the band: it delivers bad samples until the FIFO again holds 8
+entries. A full FIFO at a write (overflow) drops the incoming sample, and at
+the next tick the time base discards entries until 8 remain. Both shift the
+stream by whole samples, add one to the band's slip count, set the sticky
+fault flag and record an ``EV_FE_SLIP`` event whose sample is the ``T`` of
+the tick that saw the slip.
+
+Gap end. Each band keeps ``GAP_END``, the ``T`` of the first good sample
+after the most recent bad one. A testbench or a host that starts driving
+valid samples into a primed band finds the ``T`` of its first sample there.
+
+Validity of dependents. A capture whose dwell contains a bad sample is marked
+bad. A dump whose integration contains a bad sample is marked bad. A
+verification dwell that contains a bad sample is not counted as a detection.
+A measurement is valid only as stated under Measurements.
+
+.. include:: interface/registers.rst
+
+.. include:: interface/records.rst
+
+.. include:: interface/acquisition.rst
+
+.. include:: interface/tracking.rst
+
+.. include:: interface/loop.rst
+
+.. include:: interface/verify.rst
+
+.. include:: interface/dma.rst

@@ -1,0 +1,190 @@
+Acquisition
+-----------
+
+A job searches one satellite over ``B`` Doppler bins. The host writes the
+eight-word job descriptor and pushes it into the eight-entry job queue. The
+FFT engine takes jobs in order. A job captures one dwell (or reuses the
+previous capture), builds and transforms the replica, transforms the capture,
+runs one inverse transform per bin and streams each bin's last pass into the
+peak search, which writes one ``EV_ACQ_RESULT`` event.
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+====  ========  ================  =============================================
+Word  Bits      Field             Meaning
+====  ========  ================  =============================================
+0     7:0       ``id``            returned in the result
+0     12:8      ``channel``       code source, and the target of confirmation
+0     13        ``band``          0 L1, 1 L2
+0     15:14     ``signal``        0 L1C pilot, 1 CM, 2 CL
+0     16        ``half_bin``      add ``HALF_BIN_WORD`` to the carrier
+0     17        ``reuse``         skip the capture, search the previous one
+0     18        ``confirm``       pass the candidates to verification
+0     21:19     ``cap_shift``     capture scaling shift, 0..7
+1     31:0      ``carr_word``     centre frequency, signed, cycles/sample x 2^32
+2     31:0      ``code_rate``     replica chips/sample x 2^32
+3     31:0      ``dwell``         samples in the dwell, ``L``
+4     31:0      ``step``          grid step ``S``, points/sample x 2^32
+5     8:0       ``bin_count``     ``B``, 1..161
+5     23:16     ``bin_first``     signed first bin ``m0``
+6     15:0      ``thr_floor``     unsigned Q8.8
+6     31:16     ``thr_second``    unsigned Q8.8
+7     15:0      ``window``        exclusion window ``W`` in points
+7     19:16     ``confirm_m``     M of M-of-N
+7     23:20     ``confirm_n``     N of M-of-N
+7     31:24     ``confirm_thr``   confirmation threshold, Q4.4
+====  ========  ================  =============================================
+
+The host must program ``S = ceil(N * 2^32 / L)``, where ``N`` is
+``FFT_POINTS``. The block does not divide. Bins are ``m = m0 .. m0+B-1``.
+
+Capture
+~~~~~~~
+
+The dwell starts on the first tick after the capture unit is started and
+covers ``L`` consecutive samples ``n = 0 .. L-1`` of the selected band. The
+``T`` of sample 0 is reported as the capture start.
+
+Mixing. The mixer phase is ``phi_0 = 0`` and ``phi_{n+1} = phi_n + f`` modulo
+2^32, where ``f`` is ``carr_word`` plus ``HALF_BIN_WORD`` when ``half_bin``
+is set. With ``k = phi_n[31:27]`` the carrier table gives
+``c = round(15 cos(2 pi (k + 0.5) / 32))`` and
+``s = round(15 sin(2 pi (k + 0.5) / 32))`` (rounding half away from zero).
+The mixed sample is ``(I c + Q s) + j (Q c - I s)``.
+
+Grid. Sample ``n`` occupies positions ``[n S, (n+1) S)`` in units of
+2^-32 points.
+
+* When ``N <= L`` every sample is added into point
+  ``floor(n S / 2^32)``. The ceiling rule for ``S`` guarantees that every
+  point receives at least one sample and that sample ``L-1`` lands in point
+  ``N-1``.
+* When ``N > L`` sample ``n`` fills every point ``p`` whose start
+  ``p * 2^32`` lies in ``[n S, (n+1) S)``, and the last sample also fills
+  every point up to ``N-1``. A filled point takes the sample's mixed value.
+
+The point word is ``sat8(round(sum / 2^cap_shift))`` for I and Q, where
+rounding adds ``2^(cap_shift-1)`` before an arithmetic shift right (nothing
+when ``cap_shift`` is 0) and ``sat8`` clamps to -128..127. A point word is
+16 bits, I in 15:8 and Q in 7:0.
+
+Replica
+~~~~~~~
+
+The replica runs the same grid over ``L`` replica samples, with code phase 0
+at sample 0, code NCO ``(chip, frac)`` advanced by ``code_rate`` after each
+sample, and no carrier. Its value per sample is:
+
+* L1C pilot: the pilot chip of the job's channel (code bit 0 is +1, 1 is -1)
+  times the subcarrier sign. The subcarrier is BOC(6,1) when the chip index
+  modulo 33 is set in ``TMBOC_MASK``, else BOC(1,1). BOC(1,1) is +1 while
+  ``frac < 2^31`` and -1 after. BOC(6,1) is +1 when
+  ``floor(frac[31:16] * 12 / 2^16)`` is even, else -1.
+* CM: composite chip index ``c`` advances at ``code_rate``. Even ``c`` is
+  CM chip ``c/2`` (+1 or -1), odd ``c`` is 0.
+* CL: even ``c`` is 0, odd ``c`` is CL chip ``(c-1)/2``.
+
+The replica point word is the sum (accumulate case) or the filled value
+(fill case), saturated to 8 bits, with Q = 0.
+
+Programmable LFSR. A generator has a 32-bit state, a 32-bit tap word, an
+initial state and a short-cycle length ``K``. Its chip is ``state[0]``.
+A step is ``state = (state >> 1) ^ (state[0] ? taps : 0)``. After ``K``
+steps from the initial state the state is reloaded with the initial state.
+
+FFT arithmetic
+~~~~~~~~~~~~~~
+
+Words are 8-bit I and Q. A buffer carries one block exponent ``E``; the
+value of a word is ``word * 2^E``. The capture and the replica start with
+``E = 0``.
+
+Twiddles. For ``e`` in 0..65535, ``W(e) = exp(-j 2 pi e / 65536)`` is formed
+from two 256-entry tables ``C[a] = round(16384 exp(-j 2 pi a / 256))`` and
+``F[b] = round(16384 exp(-j 2 pi b / 65536))`` (each component rounded half
+away from zero) with ``e = 256 a + b``:
+``W = ((C F) + 8192) >>> 14`` per component. For a size-``N`` transform
+``W_N^k = W(k * 65536 / N)``.
+
+Passes. The transform is decimation in frequency with natural-order input.
+With ``n = log2 N``, an odd ``n`` starts with one radix-2 pass, and every
+other pass is radix 4. A radix-2 pass on the whole block computes, for
+``k < N/2``, ``y[k] = a + b`` and ``y[k + N/2] = (a - b) W_N^k`` with
+``a = x[k]``, ``b = x[k + N/2]``. A radix-4 pass on blocks of size ``L``
+computes, for each block base and ``k < L/4``, with ``a_i = x[base + k + i L/4]``:
+
+* ``y[base + k] = a0 + a1 + a2 + a3``
+* ``y[base + k + L/4] = (a0 - j a1 - a2 + j a3) W_L^k``
+* ``y[base + k + L/2] = (a0 - a1 + a2 - a3) W_L^(2k)``
+* ``y[base + k + 3L/4] = (a0 + j a1 - a2 - j a3) W_L^(3k)``
+
+Every output, twiddled or not (an untwiddled output uses ``W = 16384``), is
+``sat8((v W + 2^(13+sh)) >>> (14+sh))`` per component, where ``v`` is the
+exact butterfly sum.
+
+Block scaling. Before a pass, let ``M`` be the largest of ``|I|`` and
+``|Q|`` over every word of its input buffer and ``b`` the bit length of
+``M`` (``b(0) = 0``, ``b(127) = 7``, ``b(128) = 8``). The pass shift is
+``sh = max(0, b + g - 7)`` with ``g = 3`` for radix 4 and ``g = 2`` for
+radix 2, and the output exponent is ``E + sh``.
+
+Inverse per bin. For bin ``m`` the first pass reads
+``Z[k] = conj(X[(k + m) mod N]) R[k]`` exactly (17-bit components) in place
+of ``x[k]``. Its shift uses ``b = bX + bR + 1`` where ``bX`` and ``bR`` are
+the bit lengths of the maxima of the X and R buffers, and its output exponent
+is ``EX + ER + sh``. The remaining passes are ordinary.
+
+Output order. After the last pass, frequency ``f`` sits at position ``p``
+given by digit reversal. For even ``n``, ``p`` holds the base-4 digits of
+``f`` in reverse order. For odd ``n``, the top bit of ``p`` is ``f mod 2``
+and the remaining ``n-1`` bits hold the base-4 digits of ``f >> 1`` in
+reverse order. For the inverse per bin, ``f`` is the lag ``tau``.
+
+Streaming. The last pass of each bin is not written. Its butterflies run in
+increasing order of block base, and each cycle delivers the four outputs of
+one butterfly, output ``i`` to candidate list ``i``.
+
+Code phase. A peak at lag ``tau`` gives the code phase at the capture start
+as point ``(N - tau) mod N``, which is ``((N - tau) mod N) * code length / N``
+chips. Bin ``m`` corresponds to the carrier ``f + m / L`` cycles/sample.
+
+Peak search
+~~~~~~~~~~~
+
+Power. A point's power is ``P = I^2 + Q^2`` with exponent ``2 E_bin``. Two
+powers are compared exactly as ``P 4^E``.
+
+Window. Two lags are within the window when their circular distance
+``min(|t1 - t2|, N - |t1 - t2|)`` is less than ``W``.
+
+Lists. Each of the four lists holds up to eight entries (power, exponent,
+lag, bin) in decreasing power, and takes its points in stream order over all
+bins of the job. For a new point:
+
+* if it is within the window of one or more entries, it removes all of them
+  and is inserted when it is strictly greater than each of them, and is
+  dropped otherwise;
+* otherwise it is inserted by power when the list has room or when it is
+  strictly greater than the last entry, which then drops out.
+
+An inserted point goes after entries of equal power.
+
+Merge. At job end the entries of the four lists are taken in decreasing
+power (ties: lower list first, then list order) and each is kept when it is
+outside the window of every kept entry, up to eight. The first kept entry is
+the peak and the second is the second peak (power 0 when absent).
+
+Floor. ``Fsum`` is the sum over every point of every bin of ``P`` aligned to
+the power exponent ``2 E_ref`` of the first bin: a bin with exponent
+``E_b`` adds ``S_b << 2(E_b - E_ref)`` or ``S_b >> 2(E_ref - E_b)`` (bits
+shifted out are lost), where ``S_b`` is the bin's exact power sum. ``Fsum`` is
+a 64-bit unsigned sum that saturates.
+
+Ratio tests, exactly:
+
+* floor test passes when ``P_peak 4^(E_peak - E_ref) * N * B * 256 >= thr_floor * Fsum``;
+* second test passes when ``P_peak 4^E_peak * 256 >= thr_second * P_second 4^E_second``.
+
+Candidates are the kept entries in order. A candidate reports its code point
+``(N - tau) mod N``, its bin, its power and its power exponent.

@@ -1,0 +1,133 @@
+Registers
+---------
+
+The AXI4-Lite slave is 32 bits wide with a 16-bit byte address. Accesses are
+whole words (``wstrb`` other than ``4'hF`` is accepted and applied per byte on
+read-write registers). AW and W may arrive in either order, and the slave
+takes one write and one read at a time. A read or write of an unmapped
+address returns SLVERR and changes nothing. A write to a read-only register
+is ignored and returns OKAY. RW1C bits clear where a 1 is written.
+
+The map is split into windows. The global, front-end, acquisition and channel
+windows are held by the register block. The ring and code-load window, the
+loop-engine window and the verification window are served by their units.
+
+================  =================  ========================================
+Window            Address range      Contents
+================  =================  ========================================
+global            0x0000 - 0x00FF    identity, control, interrupts, time
+front end         0x0100 - 0x01FF    per-band counters (L1 at 0x100, L2 at 0x140)
+acquisition       0x0200 - 0x02FF    job queue and measured cycles
+DMA               0x0300 - 0x03FF    rings and code loads (see DMA)
+loop engine       0x0400 - 0x04FF    loop profiles and lock thresholds (see Loop engine)
+verification      0x0500 - 0x05FF    task settings (see Verification)
+channels          0x1000 - 0x1FFF    channel ``c`` at ``0x1000 + 0x80 c``
+================  =================  ========================================
+
+Global window
+~~~~~~~~~~~~~
+
+=======  ==================  ======  ============  =============================================
+Offset   Name                Access  Reset         Fields
+=======  ==================  ======  ============  =============================================
+0x000    ``ID``              RO      0x4D4C5331
+0x004    ``PARAMS``          RO      build         4:0 log2 ``FFT_POINTS``, 13:8 ``CHANNELS``, 19:16 ``SAMPLE_WIDTH``, 28:24 ``ACC_WIDTH``
+0x008    ``CODE_CHIPS``      RO      build         13:0
+0x010    ``CTRL``            RW      0             0 L1 enable, 1 L2 enable, 2 L1 format, 3 L2 format (0 offset binary, 1 sign-magnitude)
+0x014    ``STATUS``          RO      0             0 L1 primed, 1 L2 primed, 2 L1 down, 3 L2 down, 4 FFT busy, 11:8 jobs queued
+0x018    ``TIME_LO``         RO      0             ``T`` 31:0; a read latches ``TIME_HI``
+0x01C    ``TIME_HI``         RO      0             ``T`` 63:32 as latched
+0x020    ``IRQ_STATUS``      RW1C    0             sticky, bits below
+0x024    ``IRQ_ENABLE``      RW      0             ``o_irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``
+0x028    ``ERR_STATUS``      RW1C    0             sticky, bits below
+0x030    ``UPDATE_DELAY``    RW      400           samples from a dump to the sample its update applies at
+0x034    ``TMBOC_LO``        RW      0x20000051    TMBOC mask bits 31:0 (bit ``i`` set: chip ``i`` mod 33 is BOC(6,1))
+0x038    ``TMBOC_HI``        RW      0             0 mask bit 32
+0x03C    ``HALF_BIN_WORD``   RW      13120         added to the capture carrier on a half-bin pass
+0x040    ``SNAP_EPOCH_LO``   RW      0             first snapshot sample 31:0
+0x044    ``SNAP_EPOCH_HI``   RW      0             first snapshot sample 63:32
+0x048    ``SNAP_PERIOD``     RW      0             samples between snapshots, 0 for one snapshot
+0x04C    ``SNAP_CTRL``       RW      0             0 enable
+0x050    ``SNAP_DROPS``      RO      0             snapshots dropped whole
+0x054    ``UPDATE_LATENCY``  RO      0             worst cycles from a dump to its update being ready
+=======  ==================  ======  ============  =============================================
+
+``IRQ_STATUS`` bits: 0 event record written, 1 measurement record written,
+2 correlator record written, 3 a ring dropped a record, 4 a ring stopped on an
+AXI error, 5 code load done, 6 code load failed, 7 reload failed, 8 front-end
+fault, 9 snapshot dropped.
+
+``ERR_STATUS`` bits: 0 AXI error on a record write, 1 AXI error on a code
+read, 2 code load refused, 3 parity error, 4 reload failed, 5 state load
+refused as late, 6 front-end slip, 7 front-end band down.
+
+Front-end window
+~~~~~~~~~~~~~~~~
+
+Band ``b`` (0 L1, 1 L2) is at ``0x100 + 0x40 b``.
+
+=======  ==================  ======  ======  ==============================================
+Offset   Name                Access  Reset   Fields
+=======  ==================  ======  ======  ==============================================
+0x00     ``SAMPLES``         RO      0       good samples delivered
+0x04     ``SATURATED``       RO      0       samples at the largest level on I or Q
+0x08     ``GAPS``            RO      0       bad samples delivered
+0x0C     ``SLIPS``           RO      0       FIFO slips
+0x10     ``GAP_END_LO``      RO      0       ``T`` of the first good sample after the last bad one, 31:0
+0x14     ``GAP_END_HI``      RO      0       63:32
+0x18     ``FAULT``           RW1C    0       0 gap seen, 1 slip, 2 band down
+=======  ==================  ======  ======  ==============================================
+
+Acquisition window
+~~~~~~~~~~~~~~~~~~
+
+=============  ==================  ======  ======  ==============================================
+Offset         Name                Access  Reset   Fields
+=============  ==================  ======  ======  ==============================================
+0x200-0x21C    ``JOB_W0..7``       RW      0       job descriptor staging words
+0x220          ``JOB_PUSH``        WO      --      any write pushes the staged job; SLVERR when the queue holds 8
+0x224          ``JOB_STATUS``      RO      0       3:0 jobs queued, 8 a job is running
+0x228          ``JOB_CTRL``        WO      --      0 flush the queue, 1 abort the running job
+0x22C          ``BIN_CYCLES``      RO      0       cycles of the last bin
+0x230          ``SEARCH_CYCLES``   RO      0       cycles of the last search, from the end of its capture
+=============  ==================  ======  ======  ==============================================
+
+Channel window
+~~~~~~~~~~~~~~
+
+Channel ``c`` is at ``0x1000 + 0x80 c``. Offsets 0x00 to 0x2C form the
+shadow set. Writing 1 to ``COMMIT`` stamps the set with the current ``T``.
+The set applies at the channel's first dump boundary after the stamp, or at
+once when the channel is IDLE. Until then the set is frozen, writes to it
+return SLVERR, and ``COMMIT`` reads 1. A dump boundary whose sample equals
+the stamp does not apply the set.
+
+=======  ====================  ======  ======  ==============================================
+Offset   Name                  Access  Reset   Fields
+=======  ====================  ======  ======  ==============================================
+0x00     ``CFG``               RW      0       0 signal (0 L1C, 1 L2C), 1 band, 5:2 S1, 10:6 S2, 12:11 loop profile, 13 automatic handover, 18:14 paired L1C channel
+0x04     ``CODE_LEN``          RW      0       13:0 primary chips (L1C) or CM chips (L2C)
+0x08     ``DUMP_CHIPS``        RW      0       13:0 chips per dump, a divisor of the code length
+0x0C     ``SEC_LEN``           RW      0       10:0 secondary code bits, 0 for none
+0x10     ``CM_TAPS``           RW      0
+0x14     ``CM_INIT``           RW      0
+0x18     ``CL_TAPS``           RW      0
+0x1C     ``CL_INIT``           RW      0
+0x20     ``CL_LEN``            RW      0       19:0 CL short cycle
+0x30     ``COMMIT``            RW      0       write 1 commits; reads 1 while frozen
+0x34     ``CMD``               WO      --      1:0 operation: 1 stop (to IDLE), 2 start from the start registers
+0x38     ``STATE``             RO      0       2:0 channel state (0 IDLE, 1 PULL_IN, 2 TRACK, 3 COAST, 4 REACQ, 5 LOST, 6 ERROR)
+0x40     ``START_CARR_RATE``   RW      0       carrier rate, signed cycles/sample x 2^32
+0x44     ``START_CODE_RATE``   RW      0       code rate, chips/sample x 2^32
+0x48     ``START_CHIP``        RW      0       13:0 chip index
+0x4C     ``START_CODE_FRAC``   RW      0       code phase fraction, 2^-32 chip
+0x50     ``START_EPOCH``       RW      0       15:0 epoch count
+0x54     ``START_CARR_FRAC``   RW      0       carrier phase fraction, 2^-32 cycle
+=======  ====================  ======  ======  ==============================================
+
+A start command is stamped with the current ``T`` and puts the channel into
+PULL_IN with the start registers as its state at sample
+``stamp + UPDATE_DELAY``. For an L1C start the chip index modulo 33 is derived
+from ``START_CHIP`` by the register block. For an L2C start the LFSR states
+are stepped from their initial states to the start chip by the lane before
+the apply sample.

@@ -1,0 +1,90 @@
+Correlator lanes
+----------------
+
+Channel ``c`` lives in lane ``c / (CHANNELS/2)``, slot ``c mod (CHANNELS/2)``.
+Every populated slot processes every sample of its band exactly once, in the
+frame of that sample. The state of a channel is stated below for one sample
+``n``: the replica for sample ``n`` uses the state before the sample's
+advance.
+
+Carrier NCO. The carrier phase is a 64-bit value, a signed 32-bit integer
+cycle count above a 32-bit fraction. After each sample it advances by the
+sign-extended 32-bit carrier rate. The carrier table index is
+``frac[31:27]`` and the table is the capture's (see Capture), so the wiped
+sample is ``(I c + Q s) + j (Q c - I s)``.
+
+Code NCO. The code phase is an epoch count, a chip index and a 32-bit
+fraction. After each sample the fraction advances by the code rate. A carry
+out of the fraction advances the chip index, and the chip index wraps to 0
+at the code length (``CODE_LEN`` chips for L1C, twice ``CODE_LEN`` composite
+chips for L2C), where the epoch count advances and wraps at 2^16. The chip
+index modulo 33 and the secondary index advance with it (the secondary index
+wraps at ``SEC_LEN``).
+
+Arms. The pilot arms VE, E, P, L and VL sample the replica at code offsets
+of ``+S2``, ``+S1``, 0, ``-S1`` and ``-S2`` sixteenths of a chip from the
+prompt phase, so an early arm leads. An offset of ``d`` sixteenths adds
+``d 2^28`` to the fraction with carry into the chip index, wrapping across
+the code boundary. The data arm is a prompt.
+
+Replica values, as signs of +1, -1 or 0:
+
+* L1C pilot arms: pilot chip times the TMBOC subcarrier at the arm's phase
+  (see Replica), times the secondary bit of the current epoch once the
+  channel is synchronized (bit 0 +1, bit 1 -1, inverted when the
+  synchronization found the inverted polarity).
+* L1C data arm: data chip times the BOC(1,1) subcarrier.
+* L2C pilot arms: the CL chip at odd composite chips, 0 at even chips.
+* L2C data arm: the CM chip at even composite chips, 0 at odd chips.
+
+Accumulators. Each arm has an I and a Q accumulator of ``ACC_WIDTH`` bits
+that adds the wiped sample times the replica value and saturates. A bad
+sample adds nothing and marks the integration bad.
+
+Dumps. An integration holds the samples whose prompt chip index lies in one
+interval ``[k D, (k+1) D)`` with ``D`` = ``DUMP_CHIPS`` (composite chips for
+L2C). The dump is taken after the last such sample: its sample is that
+sample's ``T``, and its phase fields are the state after that sample's
+advance. Twelve accumulators, the flags and the phase go into the lane's
+16-entry dump FIFO, and the accumulators clear.
+
+Pending update. The loop engine posts at most one update per channel per
+dump, stated for an apply sample ``A``. Before the slot processes sample
+``A`` it applies, in this order, the state load, the rates and the code step
+(``d`` sixteenths of a chip, signed), and copies the status bits.
+
+* An update whose apply sample has already been processed is late. A late
+  rate update or code step is applied before the next sample the slot
+  processes and raises ``EV_UPDATE_LATE``. A late state load is refused,
+  raises ``EV_LOAD_LATE``, and the task that produced it runs again.
+* While a state load is pending, the loop engine posts no other update for
+  that channel, and it discards dumps whose integration began before the
+  load sample.
+
+Code memory. Each lane has one one-port code memory. A channel's area holds
+its primary words (word ``w`` holds pilot chips ``32w .. 32w+31`` in the
+pilot half and data chips in the data half, bit ``j`` for chip ``32w+j``)
+followed by 32 words of secondary table (word ``v`` holds bits
+``64v .. 64v+63``, pilot half high). A parity error on a word read for
+tracking zeroes that chip, marks the dump bad and requests a reload, which
+repeats the channel's last code load. The NCOs keep running. Dumps stay bad
+until the reload completes. A failed reload puts the channel in ERROR with
+an ``EV_RELOAD_FAIL`` event.
+
+Snapshots and measurements
+--------------------------
+
+On each snapshot sample every populated slot captures its state before the
+sample's advance: the code phase (epoch, chip, top 16 fraction bits), the
+carrier phase (integer cycles, top 16 fraction bits), the rates and the
+applied status bits. All channels are captured on the same sample.
+
+A measurement is valid when the channel's applied state is TRACK, its last
+dump was good, and its band has not slipped since the channel last entered
+PULL_IN. Its carrier phase is discontinuous when, since the previous
+measurement of that channel, the channel saw a bad sample, a cycle slip, a
+state load or a half-cycle correction at secondary synchronization.
+
+When a snapshot sample arrives while the previous snapshot's records are
+still being written, the new snapshot is dropped whole, ``SNAP_DROPS``
+counts it and an ``EV_SNAP_DROP`` event is raised.
