@@ -59,6 +59,13 @@ package mls_pkg;
     ST_ERROR   = 3'd6
   } chan_state_e;
 
+  typedef enum logic [1:0] {
+    BAND_OFF   = 2'd0,
+    BAND_PRIME = 2'd1,
+    BAND_RUN   = 2'd2,
+    BAND_TRIM  = 2'd3
+  } band_state_e;
+
   // SAMPLE BUS
   typedef struct packed {
     level_t i;

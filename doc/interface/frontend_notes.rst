@@ -1,0 +1,88 @@
+Front end and time base notes
+-----------------------------
+
+Each band has a sample-domain capture register feeding a 16-entry
+asynchronous FIFO with gray-coded pointers. The write side holds its pointers
+cleared until it has seen the core's request flag low and then high again, so
+a core reset of any length leaves both pointers at zero. The read side treats
+the band as down while the write side is not up and clears its own pointer,
+so a band that comes back after its own reset primes from an empty FIFO.
+The time base reads both FIFOs in the last cycle of a frame and presents the
+sample pair from frame cycle 0 for the whole frame.
+
+The points below are the behaviour we built where the interface text leaves
+room. They are proposed for the specification.
+
+Stream timing
+~~~~~~~~~~~~~
+
+* The first cycle after a core reset is frame cycle 0 of ``T`` = 0, so
+  ``o_tick`` is high in that cycle.
+* ``o_sample``, ``o_time``, ``o_snap`` and ``o_band_slip`` change in frame
+  cycle 0 and hold for the frame.
+* A band writes its first entry two sample-clock cycles after its enable is
+  set, because the enable is synchronized into the sample domain. After a
+  core reset, writes resume a few sample-clock cycles after the reset ends,
+  once the handshake between the two sides has completed.
+* When a band is disabled the time base drains its FIFO, so a band that is
+  enabled again primes afresh.
+
+Slips
+~~~~~
+
+* The sample of the frame that sees a slip is bad, and ``o_band_slip`` is
+  high for that frame. ``EV_FE_SLIP`` carries the frame's ``T``.
+* An overflow loses the incoming sample. At the next tick the oldest entries
+  above the priming level are discarded. The delivered stream can therefore
+  show two breaks for one overflow slip: one where the newest sample was
+  lost and one where the oldest entries were discarded.
+* A band going down is not a slip. It raises ``EV_FE_DOWN`` once, when the
+  band goes down while it is enabled, and it does not count in ``SLIPS``.
+  The handshake that follows a core reset does not raise it.
+
+Counters
+~~~~~~~~
+
+``SAMPLES``, ``SATURATED`` and ``GAPS`` count entries read from the FIFO.
+Entries discarded after an overflow and entries drained from a disabled band
+are counted too, because they are read like any other entry. Bad samples
+that the time base inserts (band not primed, slip, down or disabled) are not
+FIFO entries and are not counted in ``GAPS``. ``GAP_END`` is 0 after a core
+reset, and the first good sample after the reset sets it.
+
+Events
+~~~~~~
+
+The time base has five event sources: a slip on each band, each band going
+down, and a dropped snapshot. Each source holds one pending event until the
+event output takes it, and pending events leave in the order listed here.
+An event from a source that already holds one is dropped.
+Argument 3 of every time-base event is the number of time-base events
+dropped since the core reset.
+
+=================  ============  ==========================  =================
+Event              Argument 0    Argument 1                  Argument 3
+=================  ============  ==========================  =================
+``EV_FE_SLIP``     band          0 underflow, 1 overflow     events dropped
+``EV_FE_DOWN``     band          0                           events dropped
+``EV_SNAP_DROP``   snapshot      0                           events dropped
+                   number
+=================  ============  ==========================  =================
+
+Snapshots
+~~~~~~~~~
+
+* The schedule is loaded from ``SNAP_EPOCH`` while ``SNAP_CTRL`` is 0. While
+  it is enabled, each snapshot sample adds the current ``SNAP_PERIOD`` to
+  find the next one. The host must therefore write the epoch before setting
+  the enable.
+* The snapshot number counts every snapshot sample from 0, dropped ones
+  included, so a dropped snapshot shows as a missing number in the
+  measurement ring.
+* A snapshot sample is dropped when a record of the previous snapshot has
+  not yet been accepted on the measurement interface in the last cycle of
+  the frame before it. ``o_snap`` stays low for a dropped snapshot, so the
+  lanes keep their flags that run from the previous measurement.
+* A record is written for each channel whose lane wrote a snapshot entry in
+  the snapshot frame, in channel order. The lanes must finish their writes
+  within that frame.

@@ -1,0 +1,880 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmls_fe_tb.h"
+#include "verilated.h"
+
+#ifndef SAMPLE_WIDTH
+#error "SAMPLE_WIDTH must be defined"
+#endif
+#ifndef CHANNELS
+#error "CHANNELS must be defined"
+#endif
+
+namespace {
+
+constexpr int kBands = 2;
+constexpr int kLanes = 2;
+constexpr int kFrame = 22;
+constexpr uint64_t kCoreHalf = 22;          // time units per core half period
+constexpr uint64_t kCorePeriod = 2 * kCoreHalf;
+constexpr uint64_t kSamplePeriod = kFrame * kCorePeriod;
+constexpr int kPrime = 8;
+constexpr int kLaneChannels = CHANNELS / kLanes;
+constexpr uint8_t kEvFeSlip = 0x0E;
+constexpr uint8_t kEvFeDown = 0x0F;
+constexpr uint8_t kEvSnapDrop = 0x12;
+constexpr int kStateTrack = 2;
+
+// Level of a raw code, from the interface specification.
+int spec_level(unsigned code, int format) {
+  const int width = SAMPLE_WIDTH;
+  if (format == 0) return 2 * static_cast<int>(code) - ((1 << width) - 1);
+  const int magnitude = static_cast<int>(code & ((1u << (width - 1)) - 1));
+  const int level = 2 * magnitude + 1;
+  return (code >> (width - 1)) ? -level : level;
+}
+
+struct Level {
+  int i = 0;
+  int q = 0;
+  bool bad = true;
+  bool operator==(const Level& other) const {
+    return i == other.i && q == other.q && bad == other.bad;
+  }
+};
+
+struct Driven {
+  unsigned i;
+  unsigned q;
+  bool valid;
+};
+
+struct Delivered {
+  Level level;
+  uint64_t time;
+};
+
+struct Event {
+  uint8_t code;
+  uint64_t sample;
+  uint32_t args[4];
+};
+
+struct SnapEntry {
+  bool written = false;
+  unsigned state = 0;
+  unsigned flags = 0;
+  uint32_t value = 0;
+};
+
+struct SnapExpect {
+  uint32_t number;
+  uint64_t time;
+  std::vector<SnapEntry> entries;
+  int next_channel;
+};
+
+int sign_extend(unsigned value, int bits) {
+  const int shift = 32 - bits;
+  return static_cast<int>(value << shift) >> shift;
+}
+
+class Bench {
+ public:
+  Bench(const std::string& name, uint32_t seed) : name_(name), rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+    dut_ = std::make_unique<Vmls_fe_tb>(context_.get());
+    for (int band = 0; band < kBands; band++) {
+      // Sample edges never meet core edges: periods are multiples of a core half period.
+      uint64_t phase = 1 + rng_() % (kSamplePeriod - 2);
+      if (phase % kCoreHalf == 0) phase += 1;
+      next_rise_[band] = phase;
+      next_fall_[band] = phase + kSamplePeriod / 2;
+      period_[band] = kSamplePeriod;
+    }
+    dut_->i_clk = 0;
+    dut_->i_l1_clk = 0;
+    dut_->i_l2_clk = 0;
+    dut_->i_rst_n = 0;
+    dut_->i_l1_rst_n = 0;
+    dut_->i_l2_rst_n = 0;
+    dut_->i_band_enable = 0;
+    dut_->i_band_format = 0;
+    dut_->i_snap_enable = 0;
+    dut_->i_snap_epoch = 0;
+    dut_->i_snap_period = 0;
+    dut_->i_snap_wr_valid = 0;
+    dut_->i_meas_ready = 0;
+    dut_->i_event_ready = 0;
+    dut_->eval();
+  }
+
+  ~Bench() { dut_->final(); }
+
+  // STIMULUS KNOBS
+  int enable = 3;
+  int format = 0;
+  double gap_rate = 0.05;
+  double meas_ready_rate = 1.0;
+  double event_ready_rate = 0.5;
+  bool core_rst = false;
+  bool fe_rst[kBands] = {false, false};
+  bool clock_run[kBands] = {true, true};
+
+  uint64_t cycle = 0;
+  int failures = 0;
+
+  // OBSERVED
+  std::vector<Driven> driven[kBands];
+  std::vector<Delivered> fifo_samples[kBands];
+  std::vector<Event> events;
+  std::vector<uint64_t> slip_frames[kBands];
+  bool saw_down[kBands] = {false, false};
+  bool primed_now[kBands] = {false, false};
+  uint64_t last_time = 0;
+  uint64_t ticks = 0;
+  uint64_t good_since_reset[kBands] = {0, 0};
+  uint64_t bad_since_reset[kBands] = {0, 0};
+  uint64_t sat_since_reset[kBands] = {0, 0};
+
+  // SNAPSHOT REFERENCE MODEL
+  bool snap_model = false;
+  uint64_t snap_epoch = 0;
+  uint32_t snap_period = 0;
+  std::deque<SnapExpect> snap_expect;
+  uint32_t snap_dropped = 0;
+  std::vector<uint64_t> snap_drop_times;
+  uint64_t snap_checked = 0;
+  uint64_t snap_kept = 0;
+
+  void fail(const char* what, uint64_t a = 0, uint64_t b = 0) {
+    if (failures < 10) {
+      std::printf("  [%s] cycle %llu: %s (%llu, %llu)\n", name_.c_str(),
+                  static_cast<unsigned long long>(cycle), what,
+                  static_cast<unsigned long long>(a), static_cast<unsigned long long>(b));
+    }
+    failures++;
+  }
+
+  void check(bool ok, const char* what, uint64_t a = 0, uint64_t b = 0) {
+    if (!ok) fail(what, a, b);
+  }
+
+  void run_cycles(uint64_t count) {
+    const uint64_t stop = cycle + count;
+    while (cycle < stop) step();
+  }
+
+  void run_samples(uint64_t count) { run_cycles(count * kFrame); }
+
+  // Sets the sample clock period from the next edge on.
+  void set_period(int band, uint64_t period) { period_[band] = period; }
+
+  void snapshot_config(uint64_t epoch, uint32_t period) {
+    snap_model = true;
+    snap_epoch = epoch;
+    snap_period = period;
+    dut_->i_snap_epoch = epoch;
+    dut_->i_snap_period = period;
+    run_cycles(1);
+    dut_->i_snap_enable = 1;
+  }
+
+  uint64_t now_time() const { return dut_->o_time; }
+
+ private:
+  std::string name_;
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmls_fe_tb> dut_;
+  uint64_t now_ = 0;
+  uint64_t next_core_ = kCorePeriod;
+  uint64_t next_rise_[kBands];
+  uint64_t next_fall_[kBands];
+  uint64_t period_[kBands];
+  Driven pending_[kBands];
+  bool primed_at_last_[kBands] = {false, false};
+  bool down_at_last_[kBands] = {false, false};
+  bool enabled_at_last_[kBands] = {false, false};
+  bool prev_bad_[kBands] = {true, true};
+  uint64_t gap_end_[kBands] = {0, 0};
+  bool snap_frame_ = false;
+  std::vector<std::pair<int, int>> lane_plan_;  // per lane: next channel offset, start cycle
+  SnapExpect* collecting_ = nullptr;
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+
+  void set_sample_inputs(int band) {
+    const unsigned mask = (1u << SAMPLE_WIDTH) - 1;
+    Driven value{static_cast<unsigned>(rng_() & mask), static_cast<unsigned>(rng_() & mask),
+                 uniform() >= gap_rate};
+    if (band == 0) {
+      dut_->i_l1_valid = value.valid;
+      dut_->i_l1_i = value.i;
+      dut_->i_l1_q = value.q;
+      dut_->i_l1_rst_n = !fe_rst[0];
+    } else {
+      dut_->i_l2_valid = value.valid;
+      dut_->i_l2_i = value.i;
+      dut_->i_l2_q = value.q;
+      dut_->i_l2_rst_n = !fe_rst[1];
+    }
+    pending_[band] = value;
+  }
+
+  void step() {
+    // Process every sample-clock edge that falls inside this core period.
+    const uint64_t core_rise = next_core_;
+    const uint64_t core_fall = core_rise + kCoreHalf;
+    sample_edges_until(core_rise);
+    now_ = core_rise;
+    dut_->i_clk = 1;
+    dut_->eval();
+    cycle++;
+    sample_edges_until(core_fall);
+    now_ = core_fall;
+    dut_->i_clk = 0;
+    dut_->eval();
+    observe_and_drive();
+    dut_->eval();
+    next_core_ += kCorePeriod;
+  }
+
+  void sample_edges_until(uint64_t limit) {
+    for (;;) {
+      int band = -1;
+      uint64_t when = limit;
+      for (int b = 0; b < kBands; b++) {
+        if (!clock_run[b]) continue;
+        const uint64_t edge = std::min(next_rise_[b], next_fall_[b]);
+        if (edge < when) {
+          when = edge;
+          band = b;
+        }
+      }
+      if (band < 0) return;
+      now_ = when;
+      if (next_rise_[band] == when) {
+        (band == 0 ? dut_->i_l1_clk : dut_->i_l2_clk) = 1;
+        dut_->eval();
+        driven[band].push_back(pending_[band]);
+        next_rise_[band] = when + period_[band];
+      } else {
+        (band == 0 ? dut_->i_l1_clk : dut_->i_l2_clk) = 0;
+        set_sample_inputs(band);
+        dut_->eval();
+        next_fall_[band] = next_rise_[band] + period_[band] / 2;
+      }
+    }
+  }
+
+ public:
+  // A stopped clock resumes a whole number of periods later, keeping its phase.
+  void stop_clock(int band) { clock_run[band] = false; }
+  void start_clock(int band) {
+    clock_run[band] = true;
+    while (next_rise_[band] <= now_) next_rise_[band] += period_[band];
+    next_fall_[band] = next_rise_[band] - period_[band] / 2;
+    while (next_fall_[band] <= now_) next_fall_[band] += period_[band];
+  }
+
+ private:
+  Level band_level(int band) const {
+    const uint32_t bits = dut_->o_sample >> (11 * band);
+    return Level{sign_extend(bits & 0x1f, 5), sign_extend((bits >> 5) & 0x1f, 5),
+                 ((bits >> 10) & 1) != 0};
+  }
+
+  Level expect_level(const Driven& value, int band) const {
+    if (!value.valid) return Level{0, 0, true};
+    const int fmt = (format >> band) & 1;
+    return Level{spec_level(value.i, fmt), spec_level(value.q, fmt), false};
+  }
+
+  bool saturated(const Level& level) const {
+    const int top = (1 << SAMPLE_WIDTH) - 1;
+    return level.i == top || level.i == -top || level.q == top || level.q == -top;
+  }
+
+  // Inputs for the coming rising edge are applied first, so that the cycle
+  // observed here is the one those inputs belong to.
+  void observe_and_drive() {
+    dut_->i_rst_n = !core_rst;
+    dut_->i_band_enable = enable;
+    dut_->i_band_format = format;
+    dut_->eval();
+    const bool in_reset = core_rst;
+    const unsigned frame = dut_->o_frame_cycle;
+
+    if (!in_reset) {
+      for (int band = 0; band < kBands; band++) {
+        if ((dut_->o_down >> band) & 1) saw_down[band] = true;
+        primed_now[band] = (dut_->o_primed >> band) & 1;
+      }
+      if (dut_->o_tick) on_tick();
+      check(dut_->o_snap == snap_frame_, "snapshot flag changed inside the frame");
+      if (frame == kFrame - 1) {
+        for (int band = 0; band < kBands; band++) {
+          primed_at_last_[band] = (dut_->o_primed >> band) & 1;
+          down_at_last_[band] = (dut_->o_down >> band) & 1;
+          enabled_at_last_[band] = (dut_->i_band_enable >> band) & 1;
+        }
+        if (snap_model) model_snapshot_decision();
+      }
+      lane_writes(frame);
+
+      // Handshakes complete at the next rising edge.
+      const bool meas_ready = uniform() < meas_ready_rate;
+      if (dut_->o_meas_valid && meas_ready) take_record();
+      dut_->i_meas_ready = meas_ready;
+      const bool event_ready = uniform() < event_ready_rate;
+      if (dut_->o_event_valid && event_ready) {
+        Event event{};
+        event.code = dut_->o_event_code;
+        event.sample = dut_->o_event_sample;
+        for (int arg = 0; arg < 4; arg++) event.args[arg] = dut_->o_event_args[arg];
+        check(dut_->o_event_head == 0xFF0000u, "event channel, id or flags", dut_->o_event_head);
+        events.push_back(event);
+      }
+      dut_->i_event_ready = event_ready;
+    }
+  }
+
+  void on_tick() {
+    const uint64_t time = dut_->o_time;
+    if (ticks > 0 && !first_tick_after_reset_) {
+      check(time == last_time + 1, "time did not step by one", time, last_time);
+    }
+    if (first_tick_after_reset_) {
+      check(time == 0, "first tick after reset is not T = 0", time);
+      first_tick_after_reset_ = false;
+    }
+    last_time = time;
+    ticks++;
+    snap_frame_ = dut_->o_snap;
+
+    for (int band = 0; band < kBands; band++) {
+      const Level level = band_level(band);
+      const bool slip = (dut_->o_band_slip >> band) & 1;
+      if (slip) slip_frames[band].push_back(time);
+      const bool from_fifo = primed_at_last_[band] && !down_at_last_[band] &&
+                             enabled_at_last_[band] && !slip;
+      if (!from_fifo) check(level.bad && level.i == 0 && level.q == 0,
+                            "sample outside a primed band is not a bad zero", band, time);
+      if (level.bad) check(level.i == 0 && level.q == 0, "bad sample with a level", band);
+      if (from_fifo) {
+        fifo_samples[band].push_back(Delivered{level, time});
+        if (level.bad) {
+          bad_since_reset[band]++;
+        } else {
+          good_since_reset[band]++;
+          if (saturated(level)) sat_since_reset[band]++;
+        }
+      }
+
+      // Gap end reference
+      if (!level.bad && prev_bad_[band]) gap_end_[band] = time;
+      prev_bad_[band] = level.bad;
+      const uint64_t gap_end = (static_cast<uint64_t>(dut_->o_gap_end[2 * band + 1]) << 32) |
+                               dut_->o_gap_end[2 * band];
+      check(gap_end == gap_end_[band], "GAP_END differs from the model", gap_end, gap_end_[band]);
+    }
+
+    if (snap_model) {
+      const bool expected = !snap_expect.empty() && snap_expect.back().time == time &&
+                            collecting_ == &snap_expect.back();
+      check(snap_frame_ == expected, "snapshot frame differs from the model", time, expected);
+      lane_plan_.clear();
+      if (snap_frame_ && collecting_ != nullptr) {
+        for (int lane = 0; lane < kLanes; lane++) lane_plan_.push_back({0, 1 + 2 * lane});
+      }
+    }
+  }
+
+  bool first_tick_after_reset_ = true;
+
+ public:
+  void core_reset_pulse(uint64_t length) {
+    core_rst = true;
+    run_cycles(length);
+    core_rst = false;
+    first_tick_after_reset_ = true;
+    for (int band = 0; band < kBands; band++) {
+      prev_bad_[band] = true;
+      gap_end_[band] = 0;
+      good_since_reset[band] = 0;
+      bad_since_reset[band] = 0;
+      sat_since_reset[band] = 0;
+      primed_at_last_[band] = false;
+    }
+  }
+
+  static uint32_t half(uint64_t pair, int band) {
+    return static_cast<uint32_t>(pair >> (32 * band));
+  }
+
+  void check_counts(int band) {
+    check(half(dut_->o_sample_count, band) == good_since_reset[band], "good sample count", band,
+          half(dut_->o_sample_count, band));
+    check(half(dut_->o_gap_count, band) == bad_since_reset[band], "gap count", band,
+          half(dut_->o_gap_count, band));
+    check(half(dut_->o_sat_count, band) == sat_since_reset[band], "saturation count", band,
+          half(dut_->o_sat_count, band));
+  }
+
+  uint32_t slip_count(int band) const { return half(dut_->o_slip_count, band); }
+  uint32_t snap_drops() const { return dut_->o_snap_drops; }
+
+  // Number of breaks in the delivered stream against the driven stream, or -1
+  // when a delivered sample is not found after the previous one.
+  int breaks(int band) {
+    std::vector<Level> expected;
+    expected.reserve(driven[band].size());
+    for (const Driven& value : driven[band]) expected.push_back(expect_level(value, band));
+    const std::vector<Delivered>& got = fifo_samples[band];
+    size_t position = 0;
+    int count = -1;
+    for (size_t index = 0; index < got.size();) {
+      if (count >= 0 && position < expected.size() && expected[position] == got[index].level) {
+        position++;
+        index++;
+        continue;
+      }
+      const size_t window = std::min<size_t>(6, got.size() - index);
+      bool found = false;
+      for (size_t start = position; start + window <= expected.size(); start++) {
+        bool same = true;
+        for (size_t k = 0; k < window && same; k++) {
+          same = expected[start + k] == got[index + k].level;
+        }
+        if (same) {
+          position = start;
+          found = true;
+          break;
+        }
+      }
+      if (!found) {
+        if (std::getenv("FE_DEBUG")) {
+          std::printf("  position %zu index %zu\n", position, index);
+          for (size_t k = index > 3 ? index - 3 : 0; k < index + 16 && k < got.size(); k++) {
+            std::printf("  got T%llu %d %d %d\n", static_cast<unsigned long long>(got[k].time),
+                        got[k].level.i, got[k].level.q, got[k].level.bad);
+          }
+          for (size_t k = position > 12 ? position - 12 : 0; k < position + 30 && k < expected.size(); k++) {
+            std::printf("  exp %zu %d %d %d\n", k, expected[k].i, expected[k].q, expected[k].bad);
+          }
+        }
+        fail("delivered sample not in the driven stream", band, got[index].time);
+        return -1;
+      }
+      count++;
+    }
+    return count;
+  }
+
+  int count_events(uint8_t code, int band = -1, int kind = -1) const {
+    int total = 0;
+    for (const Event& event : events) {
+      if (event.code != code) continue;
+      if (band >= 0 && static_cast<int>(event.args[0]) != band) continue;
+      if (kind >= 0 && static_cast<int>(event.args[1]) != kind) continue;
+      total++;
+    }
+    return total;
+  }
+
+  // Every slip event names a frame in which the band's slip flag was high.
+  void check_slip_events() {
+    for (const Event& event : events) {
+      if (event.code != kEvFeSlip) continue;
+      const int band = event.args[0];
+      bool found = false;
+      for (uint64_t time : slip_frames[band]) found = found || time == event.sample;
+      check(found, "slip event sample is not a slip frame", band, event.sample);
+    }
+  }
+
+ private:
+  // SNAPSHOT MODEL
+  void model_snapshot_decision() {
+    const uint64_t next_time = dut_->o_time + 1;
+    if (next_time < snap_epoch) return;
+    const uint64_t offset = next_time - snap_epoch;
+    const bool is_snap = snap_period == 0 ? offset == 0 : offset % snap_period == 0;
+    if (!is_snap) return;
+    const uint32_t number = snap_period == 0 ? 0 : static_cast<uint32_t>(offset / snap_period);
+    // Records of the previous snapshot still owed at the tick: drop.
+    if (!snap_expect.empty()) {
+      snap_dropped++;
+      snap_drop_times.push_back(next_time);
+      collecting_ = nullptr;
+      return;
+    }
+    snap_expect.push_back(SnapExpect{number, next_time, std::vector<SnapEntry>(CHANNELS), 0});
+    collecting_ = &snap_expect.back();
+    snap_kept++;
+  }
+
+  void lane_writes(unsigned frame) {
+    unsigned valid = 0;
+    unsigned channels = 0;
+    unsigned states = 0;
+    unsigned flags = 0;
+    uint64_t values = 0;
+    if (snap_frame_ && collecting_ != nullptr) {
+      for (int lane = 0; lane < static_cast<int>(lane_plan_.size()); lane++) {
+        auto& plan = lane_plan_[lane];
+        if (static_cast<int>(frame) + 1 < plan.second || plan.first >= kLaneChannels) continue;
+        // A lane may leave cycles out, as long as it finishes inside the frame.
+        const int spare = (kFrame - 1 - static_cast<int>(frame)) - (kLaneChannels - plan.first);
+        if (spare > 0 && uniform() < 0.2) continue;
+        const int channel = lane * kLaneChannels + plan.first;
+        SnapEntry entry;
+        entry.written = true;
+        entry.state = rng_() % 7;
+        if (uniform() < 0.5) entry.state = kStateTrack;
+        entry.flags = rng_() & 0x1f;
+        if (uniform() < 0.5) entry.flags &= 0x3;
+        entry.value = rng_();
+        collecting_->entries[channel] = entry;
+        valid |= 1u << lane;
+        channels |= static_cast<unsigned>(channel) << (5 * lane);
+        states |= entry.state << (3 * lane);
+        flags |= entry.flags << (5 * lane);
+        values |= static_cast<uint64_t>(entry.value) << (32 * lane);
+        plan.first++;
+      }
+    }
+    dut_->i_snap_wr_valid = valid;
+    dut_->i_snap_channel = channels;
+    dut_->i_snap_state = states;
+    dut_->i_snap_flags = flags;
+    dut_->i_snap_value = values;
+  }
+
+  void take_record() {
+    std::vector<uint64_t> beats(8);
+    for (int beat = 0; beat < 8; beat++) {
+      beats[beat] = (static_cast<uint64_t>(dut_->o_meas[2 * beat + 1]) << 32) |
+                    dut_->o_meas[2 * beat];
+    }
+    if (snap_expect.empty()) {
+      fail("measurement record without a snapshot");
+      return;
+    }
+    SnapExpect& snap = snap_expect.front();
+    const int channel = snap.next_channel;
+    const SnapEntry& entry = snap.entries[channel];
+    check(entry.written, "record for a channel that was not written", channel);
+    const uint32_t value = entry.value;
+    const bool valid = entry.state == kStateTrack && !(entry.flags & 0x4) && !(entry.flags & 0x10);
+    const uint64_t beat0 = 0x01 | (static_cast<uint64_t>(channel) << 8) |
+                           (static_cast<uint64_t>(entry.state) << 16) |
+                           (static_cast<uint64_t>(valid) << 24) |
+                           (static_cast<uint64_t>((entry.flags >> 3) & 1) << 25) |
+                           (static_cast<uint64_t>((entry.flags >> 1) & 1) << 26) |
+                           (static_cast<uint64_t>(entry.flags & 1) << 27) |
+                           (static_cast<uint64_t>(snap.number) << 32);
+    const uint64_t beat2 = (value >> 16) | (static_cast<uint64_t>((value >> 16) & 0x3fff) << 16) |
+                           (static_cast<uint64_t>((value ^ 0x5a5a) & 0xffff) << 32);
+    const uint64_t beat3 = (value & 0xffff) |
+                           (static_cast<uint64_t>(value ^ 0xdead0000u) << 16);
+    const uint64_t beat4 = static_cast<uint64_t>(value + 7) |
+                           (static_cast<uint64_t>(~value) << 32);
+    check(beats[0] == beat0, "record beat 0", beats[0], beat0);
+    check(beats[1] == snap.time, "record beat 1 (sample)", beats[1], snap.time);
+    check(beats[2] == beat2, "record beat 2 (code phase)", beats[2], beat2);
+    check(beats[3] == beat3, "record beat 3 (carrier phase)", beats[3], beat3);
+    check(beats[4] == beat4, "record beat 4 (rates)", beats[4], beat4);
+    check(beats[5] == 0 && beats[6] == 0 && beats[7] == 0, "record beats 5-7 not zero");
+    snap_checked++;
+    if (++snap.next_channel == CHANNELS) {
+      if (collecting_ == &snap) collecting_ = nullptr;
+      snap_expect.pop_front();
+    }
+  }
+};
+
+}  // namespace
+
+// SCENARIOS
+namespace {
+
+using Scenario = int (*)(uint32_t seed);
+
+// Brings every domain out of reset and enables the bands.
+void start(Bench& bench, int enable, int format) {
+  bench.core_rst = true;
+  bench.fe_rst[0] = true;
+  bench.fe_rst[1] = true;
+  bench.run_cycles(3 * kFrame);
+  bench.fe_rst[0] = false;
+  bench.fe_rst[1] = false;
+  bench.run_cycles(2 * kFrame);
+  bench.enable = enable;
+  bench.format = format;
+  bench.core_reset_pulse(0);
+}
+
+int finish(Bench& bench) { return bench.failures; }
+
+int clean_stream(uint32_t seed, int format) {
+  Bench bench("stream format " + std::to_string(format), seed);
+  start(bench, 3, format);
+  bench.run_samples(3000);
+  for (int band = 0; band < kBands; band++) {
+    bench.check(bench.breaks(band) == 0, "stream has a break", band);
+    bench.check(bench.fifo_samples[band].size() > 2900, "too few samples delivered", band,
+                bench.fifo_samples[band].size());
+    bench.check(bench.slip_count(band) == 0, "slip in a clean stream", band);
+    bench.check_counts(band);
+  }
+  bench.check(bench.events.empty(), "event in a clean stream", bench.events.size());
+  return finish(bench);
+}
+
+int stream_mixed(uint32_t seed) { return clean_stream(seed, 1); }
+int stream_sign_magnitude(uint32_t seed) { return clean_stream(seed, 3); }
+int stream_offset_binary(uint32_t seed) { return clean_stream(seed, 0); }
+
+int underflow(uint32_t seed) {
+  Bench bench("underflow", seed);
+  start(bench, 3, 2);
+  bench.run_samples(400);
+  bench.stop_clock(0);
+  bench.run_samples(40);
+  bench.check(!bench.primed_now[0], "band still primed with its clock stopped");
+  bench.start_clock(0);
+  bench.run_samples(400);
+  bench.check(bench.primed_now[0], "band did not prime again");
+  bench.check(bench.slip_count(0) == 1, "underflow slip count", bench.slip_count(0));
+  bench.check(bench.slip_count(1) == 0, "other band slipped", bench.slip_count(1));
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 1, "underflow slip event");
+  bench.check(bench.slip_frames[0].size() == 1, "slip flag frames", bench.slip_frames[0].size());
+  bench.check_slip_events();
+  // A stopped clock writes nothing, so nothing is lost.
+  for (int band = 0; band < kBands; band++) {
+    bench.check(bench.breaks(band) == 0, "stream has a break", band);
+    bench.check_counts(band);
+  }
+  return finish(bench);
+}
+
+int overflow(uint32_t seed) {
+  Bench bench("overflow", seed);
+  start(bench, 3, 1);
+  bench.run_samples(300);
+  bench.set_period(1, kSamplePeriod - 4 * kCorePeriod);
+  bench.run_samples(150);
+  bench.set_period(1, kSamplePeriod);
+  bench.run_samples(300);
+  const int slips = bench.count_events(kEvFeSlip, 1, 1);
+
+  bench.check(slips >= 1, "no overflow slip", slips);
+  bench.check(bench.count_events(kEvFeSlip, 1, 0) == 0, "underflow during overflow test");
+  bench.check(static_cast<int>(bench.slip_count(1)) == slips, "slip count against events",
+              bench.slip_count(1), slips);
+  // Each overflow loses the incoming sample and, at the tick, the oldest
+  // entries above the priming level, so it can leave two breaks.
+  const int breaks = bench.breaks(1);
+  bench.check(breaks >= slips && breaks <= 2 * slips, "breaks against overflow slips", breaks, slips);
+  bench.check(bench.breaks(0) == 0, "other band has a break");
+  bench.check(bench.slip_count(0) == 0, "other band slipped");
+  bench.check(bench.primed_now[1], "band not primed after the overflow");
+  bench.check_slip_events();
+  return finish(bench);
+}
+
+// With the event output stalled, each source keeps its first event and a
+// further one from the same source is dropped and counted.
+int event_hold(uint32_t seed) {
+  Bench bench("event hold", seed);
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  bench.event_ready_rate = 0.0;
+  for (int round = 0; round < 3; round++) {
+    bench.stop_clock(0);
+    if (round == 0) bench.stop_clock(1);
+    bench.run_samples(40);
+    bench.start_clock(0);
+    if (round == 0) bench.start_clock(1);
+    bench.run_samples(300);
+  }
+  bench.check(bench.events.empty(), "event taken while the output was stalled");
+  bench.check(bench.slip_count(0) == 3 && bench.slip_count(1) == 1, "slip counts",
+              bench.slip_count(0), bench.slip_count(1));
+  bench.event_ready_rate = 1.0;
+  bench.run_cycles(50);
+  bench.check(bench.events.size() == 3, "events after the stall", bench.events.size());
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 2, "first-band events kept");
+  bench.check(bench.count_events(kEvFeSlip, 1, 0) == 1, "second-band event kept");
+  if (bench.events.size() == 3) {
+    bench.check(bench.events[0].args[0] == 0 && bench.events[0].args[3] == 0,
+                "event held in the output", bench.events[0].args[3]);
+    bench.check(bench.events[1].args[0] == 0 && bench.events[1].args[3] == 1,
+                "second event and its drop count", bench.events[1].args[3]);
+    bench.check(bench.events[2].args[0] == 1 && bench.events[2].args[3] == 1,
+                "third event and its drop count", bench.events[2].args[3]);
+    bench.check(bench.events[1].sample < bench.slip_frames[0].back(),
+                "kept event is not the first one", bench.events[1].sample);
+  }
+  bench.check_slip_events();
+  return finish(bench);
+}
+
+int fe_reset(uint32_t seed) {
+  Bench bench("front-end reset", seed);
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  bench.saw_down[0] = false;
+  bench.saw_down[1] = false;
+  bench.fe_rst[0] = true;
+  bench.run_cycles(3 * kFrame + seed % kFrame);
+  bench.fe_rst[0] = false;
+  bench.run_samples(400);
+  bench.check(bench.saw_down[0], "band never reported down");
+  bench.check(!bench.saw_down[1], "other band reported down");
+  bench.check(bench.count_events(kEvFeDown, 0) == 1, "down event", bench.count_events(kEvFeDown, 0));
+  bench.check(bench.count_events(kEvFeDown, 1) == 0, "down event for the other band");
+  bench.check(bench.breaks(0) == 1, "stream after the band reset");
+  bench.check(bench.breaks(1) == 0, "other band has a break");
+  bench.check(bench.slip_count(0) == 0 && bench.slip_count(1) == 0, "slip on a band reset");
+  bench.check(bench.primed_now[0], "band not primed after its reset");
+  bench.check_counts(1);
+  return finish(bench);
+}
+
+int core_reset(uint32_t seed) {
+  Bench bench("core reset", seed);
+  start(bench, 3, 2);
+  bench.run_samples(300);
+  bench.core_reset_pulse(1 + seed % 5);
+  bench.run_samples(300);
+  bench.core_reset_pulse(40 + seed % 300);
+  bench.run_samples(300);
+  for (int band = 0; band < kBands; band++) {
+    const int breaks = bench.breaks(band);
+    bench.check(breaks == 2, "breaks across two core resets", band, breaks);
+    bench.check(bench.slip_count(band) == 0, "slip after a core reset", band);
+    bench.check(bench.primed_now[band], "band not primed after the core reset", band);
+    bench.check_counts(band);
+  }
+  bench.check(bench.count_events(kEvFeDown) == 0, "down event on a core reset");
+  return finish(bench);
+}
+
+int enable_late(uint32_t seed) {
+  Bench bench("late enable", seed);
+  start(bench, 1, 0);
+  bench.run_samples(200);
+  bench.check(bench.fifo_samples[1].empty(), "disabled band delivered samples");
+  bench.enable = 3;
+  bench.run_samples(300);
+  bench.check(bench.primed_now[1], "band not primed after enable");
+  bench.check(bench.breaks(1) == 0, "stream after enable");
+  bench.enable = 1;
+  bench.run_samples(100);
+  bench.enable = 3;
+  bench.run_samples(300);
+  bench.check(bench.breaks(1) == 1, "stream after disable and enable");
+  bench.check(bench.breaks(0) == 0, "other band has a break");
+  bench.check(bench.slip_count(1) == 0, "slip on enable");
+  bench.check(bench.events.empty(), "event on enable");
+  return finish(bench);
+}
+
+int gaps(uint32_t seed) {
+  Bench bench("gaps", seed);
+  bench.gap_rate = 0.3;
+  start(bench, 3, 1);
+  bench.run_samples(1500);
+  for (int band = 0; band < kBands; band++) {
+    bench.check(bench.breaks(band) == 0, "stream has a break", band);
+    bench.check_counts(band);
+  }
+  return finish(bench);
+}
+
+int snapshots(uint32_t seed) {
+  Bench bench("snapshots", seed);
+  bench.meas_ready_rate = 0.6;
+  start(bench, 3, 0);
+  bench.run_samples(20);
+  bench.snapshot_config(bench.now_time() + 37, 25);
+  bench.run_samples(600);
+  bench.check(bench.snap_kept >= 20, "too few snapshots", bench.snap_kept);
+  bench.check(bench.snap_dropped == 0, "model dropped a snapshot", bench.snap_dropped);
+  bench.check(bench.snap_drops() == 0, "snapshot dropped", bench.snap_drops());
+  bench.check(bench.snap_expect.size() <= 1, "snapshots without records", bench.snap_expect.size());
+  bench.check(bench.snap_checked >= CHANNELS * (bench.snap_kept - 1), "records missing",
+              bench.snap_checked);
+  return finish(bench);
+}
+
+int snapshot_drops(uint32_t seed) {
+  Bench bench("snapshot drops", seed);
+  bench.meas_ready_rate = 0.05;
+  start(bench, 3, 0);
+  bench.run_samples(10);
+  bench.snapshot_config(bench.now_time() + 5, 2);
+  bench.run_samples(400);
+  bench.check(bench.snap_dropped > 10, "model dropped too few", bench.snap_dropped);
+  bench.check(bench.snap_drops() == bench.snap_dropped, "SNAP_DROPS against the model",
+              bench.snap_drops(), bench.snap_dropped);
+  size_t matched = 0;
+  for (const Event& event : bench.events) {
+    if (event.code != kEvSnapDrop) continue;
+    bool found = false;
+    for (uint64_t time : bench.snap_drop_times) found = found || time == event.sample;
+    const uint64_t number = (event.sample - bench.snap_epoch) / bench.snap_period;
+    bench.check(event.args[0] == number, "drop event snapshot number", event.args[0], number);
+    bench.check(found, "drop event at a sample the model kept", event.sample);
+    matched++;
+  }
+  // Drop events may themselves be dropped while one is pending.
+  bench.check(matched >= 1 && matched <= bench.snap_drop_times.size(), "drop events", matched);
+  return finish(bench);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  struct Entry {
+    const char* name;
+    Scenario run;
+  } scenarios[] = {
+      {"stream_offset_binary", stream_offset_binary},
+      {"stream_sign_magnitude", stream_sign_magnitude},
+      {"stream_mixed_formats", stream_mixed},
+      {"gaps", gaps},
+      {"underflow", underflow},
+      {"overflow", overflow},
+      {"event_hold", event_hold},
+      {"fe_reset", fe_reset},
+      {"core_reset", core_reset},
+      {"enable_late", enable_late},
+      {"snapshots", snapshots},
+      {"snapshot_drops", snapshot_drops},
+  };
+  const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
+  int passed = 0;
+  int failed = 0;
+  for (const Entry& entry : scenarios) {
+    const uint32_t seed = base_seed * 7919u + static_cast<uint32_t>(passed + failed) * 104729u;
+    const int failures = entry.run(seed);
+    std::printf("%s w%d c%d %s\n", failures ? "FAIL" : "PASS", SAMPLE_WIDTH, CHANNELS, entry.name);
+    (failures ? failed : passed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

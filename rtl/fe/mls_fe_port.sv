@@ -1,0 +1,234 @@
+// Front-end sample port with sample-domain capture, CDC FIFO and core-side level mapping.
+module mls_fe_port
+  import mls_pkg::*;
+#(
+    parameter int unsigned SAMPLE_WIDTH = 4,
+    localparam int unsigned ENTRY_W = 2 * SAMPLE_WIDTH + 1,
+    localparam int unsigned FILL_W = $clog2(FIFO_DEPTH) + 1
+) (
+    // SAMPLE DOMAIN
+    input logic                    i_fe_clk,
+    input logic                    i_fe_rst_n,
+    input logic                    i_valid,
+    input logic [SAMPLE_WIDTH-1:0] i_i,
+    input logic [SAMPLE_WIDTH-1:0] i_q,
+
+    // CORE DOMAIN
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_enable,
+    input  logic                      i_format,
+    input  logic                      i_pop,
+    output band_sample_t              o_sample,
+    output logic         [FILL_W-1:0] o_fill,
+    output logic                      o_overflow,
+    output logic                      o_down,
+    output logic         [      31:0] o_sample_count,
+    output logic         [      31:0] o_sat_count,
+    output logic         [      31:0] o_gap_count
+);
+
+  typedef struct packed {
+    logic                    bad;
+    logic [SAMPLE_WIDTH-1:0] i;
+    logic [SAMPLE_WIDTH-1:0] q;
+  } entry_t;
+
+  // SAMPLE DOMAIN STATE
+  logic                      enable_fe;
+  logic                      valid_r;
+  logic   [SAMPLE_WIDTH-1:0] inphase_r;
+  logic   [SAMPLE_WIDTH-1:0] quadrature_r;
+  logic                      write_r;
+  entry_t                    wr_entry;
+  logic                      wr_full;
+  logic                      wr_up;
+  logic                      push;
+  logic                      overflow;
+  logic                      ovf_toggle_r;
+
+  // CORE DOMAIN STATE
+  entry_t                    rd_entry;
+  logic                      rd_up;
+  logic                      ovf_toggle_sync;
+  logic                      ovf_toggle_d_r;
+  logic                      ovf_seen_r;
+  logic                      inphase_saturated;
+  logic                      quadrature_saturated;
+  logic   [            31:0] sample_count_r;
+  logic   [            31:0] sat_count_r;
+  logic   [            31:0] gap_count_r;
+
+  // SAMPLE DOMAIN
+  mls_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_enable_sync (
+      .i_clk  (i_fe_clk),
+      .i_rst_n(i_fe_rst_n),
+      .i_d    (i_enable),
+      .o_q    (enable_fe)
+  );
+
+  always_ff @(posedge i_fe_clk) begin
+    if (!i_fe_rst_n) begin
+      valid_r <= 1'b0;
+      write_r <= 1'b0;
+    end else begin
+      valid_r <= i_valid;
+      write_r <= enable_fe;
+    end
+  end
+
+  always_ff @(posedge i_fe_clk) begin
+    inphase_r <= i_i;
+    quadrature_r <= i_q;
+  end
+
+  // A gap is written as a zero sample marked bad.
+  assign wr_entry.bad = !valid_r;
+  assign wr_entry.i   = valid_r ? inphase_r : '0;
+  assign wr_entry.q   = valid_r ? quadrature_r : '0;
+  assign push         = write_r && wr_up && !wr_full;
+  assign overflow     = write_r && wr_up && wr_full;
+
+  always_ff @(posedge i_fe_clk) begin
+    if (!i_fe_rst_n) begin
+      ovf_toggle_r <= 1'b0;
+    end else if (!wr_up) begin
+      ovf_toggle_r <= 1'b0;
+    end else if (overflow) begin
+      ovf_toggle_r <= !ovf_toggle_r;
+    end
+  end
+
+  // FIFO
+  mls_cdc_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .i_wr_clk  (i_fe_clk),
+      .i_wr_rst_n(i_fe_rst_n),
+      .i_wr_valid(push),
+      .i_wr_data (wr_entry),
+      .o_wr_full (wr_full),
+      .o_wr_up   (wr_up),
+      .i_rd_clk  (i_clk),
+      .i_rd_rst_n(i_rst_n),
+      .i_rd_pop  (i_pop),
+      .o_rd_data (rd_entry),
+      .o_rd_fill (o_fill),
+      .o_rd_up   (rd_up)
+  );
+
+  // OVERFLOW INTO THE CORE
+  mls_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_ovf_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (ovf_toggle_r),
+      .o_q    (ovf_toggle_sync)
+  );
+
+  // The toggle takes one flop more than the up flag. A sample-domain reset
+  // clears both on one edge, and the extra flop makes the core see the band
+  // down no later than the toggle change, so no false overflow is reported.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ovf_toggle_d_r <= 1'b0;
+      ovf_seen_r     <= 1'b0;
+    end else begin
+      ovf_toggle_d_r <= ovf_toggle_sync;
+      ovf_seen_r     <= ovf_toggle_d_r;
+    end
+  end
+
+  assign o_overflow = rd_up && (ovf_toggle_d_r != ovf_seen_r);
+  assign o_down     = !rd_up;
+
+  // LEVEL MAPPING
+  function automatic level_t map_level(input logic [SAMPLE_WIDTH-1:0] code, input logic format);
+    logic   [  SAMPLE_WIDTH:0] odd_code;
+    logic   [SAMPLE_WIDTH-1:0] magnitude;
+    level_t                    level;
+    odd_code  = {code, 1'b1};
+    magnitude = {code[SAMPLE_WIDTH-2:0], 1'b1};
+    if (!format) begin
+      odd_code[SAMPLE_WIDTH] = !odd_code[SAMPLE_WIDTH];
+      level = level_t'($signed(odd_code));
+    end else if (code[SAMPLE_WIDTH-1]) begin
+      level = -level_t'(magnitude);
+    end else begin
+      level = level_t'(magnitude);
+    end
+    return level;
+  endfunction
+
+  function automatic logic is_largest(input logic [SAMPLE_WIDTH-1:0] code, input logic format);
+    logic largest;
+    if (!format) begin
+      largest = (code == '0) || (code == '1);
+    end else begin
+      largest = (code[SAMPLE_WIDTH-2:0] == '1);
+    end
+    return largest;
+  endfunction
+
+  assign o_sample.i = rd_entry.bad ? '0 : map_level(rd_entry.i, i_format);
+  assign o_sample.q = rd_entry.bad ? '0 : map_level(rd_entry.q, i_format);
+  assign o_sample.bad = rd_entry.bad;
+  assign inphase_saturated = is_largest(rd_entry.i, i_format);
+  assign quadrature_saturated = is_largest(rd_entry.q, i_format);
+
+  // COUNTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_count_r <= '0;
+      sat_count_r    <= '0;
+      gap_count_r    <= '0;
+    end else if (i_pop) begin
+      if (rd_entry.bad) begin
+        gap_count_r <= gap_count_r + 32'd1;
+      end else begin
+        sample_count_r <= sample_count_r + 32'd1;
+        if (inphase_saturated || quadrature_saturated) begin
+          sat_count_r <= sat_count_r + 32'd1;
+        end
+      end
+    end
+  end
+
+  assign o_sample_count = sample_count_r;
+  assign o_sat_count    = sat_count_r;
+  assign o_gap_count    = gap_count_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (SAMPLE_WIDTH == 2 || SAMPLE_WIDTH == 4)
+    else $fatal(1, "SAMPLE_WIDTH must be 2 or 4");
+  end
+
+  property p_pop_not_empty;
+    @(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (o_fill != '0);
+  endproperty
+  a_pop_not_empty :
+  assert property (p_pop_not_empty);
+
+  property p_overflow_only_up;
+    @(posedge i_clk) disable iff (!i_rst_n) o_overflow |-> !o_down;
+  endproperty
+  a_overflow_only_up :
+  assert property (p_overflow_only_up);
+
+  property p_bad_is_zero;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_fill != '0) && o_sample.bad |-> (rd_entry.i == '0) && (rd_entry.q == '0);
+  endproperty
+  a_bad_is_zero :
+  assert property (p_bad_is_zero);
+`endif
+
+endmodule

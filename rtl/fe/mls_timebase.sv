@@ -1,0 +1,414 @@
+// Frame timer, sample time and per-band FIFO priming, popping and slip handling.
+module mls_timebase
+  import mls_pkg::*;
+#(
+    parameter  int unsigned CHANNELS = 32,
+    localparam int unsigned FILL_W   = $clog2(FIFO_DEPTH) + 1
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input glb_cfg_t i_glb_cfg,
+
+    // FRONT-END PORTS
+    input  logic         [FILL_W-1:0] i_fe_fill    [2],
+    input  band_sample_t              i_fe_sample  [2],
+    input  logic                      i_fe_overflow[2],
+    input  logic                      i_fe_down    [2],
+    output logic                      o_fe_pop     [2],
+
+    // SAMPLE STREAM
+    output logic                       o_tick,
+    output logic         [FRAME_W-1:0] o_frame_cycle,
+    output sample_pair_t               o_sample,
+    output stime_t                     o_time,
+    output logic                       o_snap,
+
+    // SNAPSHOTS AND MEASUREMENTS
+    input  logic      i_snap_wr_valid[LANES],
+    input  snap_t     i_snap_wr      [LANES],
+    output logic      o_meas_valid,
+    input  logic      i_meas_ready,
+    output meas_rec_t o_meas,
+
+    // EVENTS
+    output logic   o_event_valid,
+    input  logic   i_event_ready,
+    output event_t o_event,
+
+    // STATUS
+    output logic   [31:0] o_slip_count[2],
+    output logic   [ 1:0] o_primed,
+    output stime_t        o_gap_end   [2],
+    output logic          o_band_slip [2],
+    output logic   [31:0] o_snap_drops
+);
+
+  localparam int unsigned BANDS = 2;
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SRC_SLIP = 0;  // one per band
+  localparam int unsigned SRC_DOWN = 2;  // one per band
+  localparam int unsigned SRC_SNAP_DROP = 4;
+  localparam logic [FILL_W-1:0] PRIME_FILL = FILL_W'(FIFO_PRIME);
+  localparam logic [31:0] SLIP_UNDERFLOW = 32'd0;
+  localparam logic [31:0] SLIP_OVERFLOW = 32'd1;
+
+  // FRAME AND TIME
+  logic         [FRAME_W-1:0] frame_r;
+  logic                       frame_last;
+  stime_t                     time_r;
+  stime_t                     time_next_r;
+
+  // BAND STATE
+  band_state_e                state_r          [  BANDS];
+  band_state_e                state_nxt        [  BANDS];
+  logic                       band_on          [  BANDS];
+  logic                       fill_empty       [  BANDS];
+  logic                       ovf_pending_r    [  BANDS];
+  logic                       ovf_seen         [  BANDS];
+  logic                       deliver          [  BANDS];
+  logic                       slip             [  BANDS];
+  logic                       slip_overflow    [  BANDS];
+  logic                       went_down        [  BANDS];
+  logic                       down_r           [  BANDS];
+  band_sample_t               sample_r         [  BANDS];
+  band_sample_t               sample_nxt       [  BANDS];
+  logic                       prev_bad_r       [  BANDS];
+  stime_t                     gap_end_r        [  BANDS];
+  logic         [       31:0] slip_count_r     [  BANDS];
+  logic                       band_slip_r      [  BANDS];
+
+  // EVENTS
+  logic                       fire             [SOURCES];
+  logic         [       31:0] fire_arg         [SOURCES];
+  stime_t                     fire_time        [SOURCES];
+  logic                       pend_valid_r     [SOURCES];
+  logic         [       31:0] pend_arg_r       [SOURCES];
+  stime_t                     pend_time_r      [SOURCES];
+  logic                       pick             [SOURCES];
+  logic                       slot_free        [SOURCES];
+  logic                       out_free;
+  logic                       event_valid_r;
+  event_t                     event_r;
+  event_t                     event_nxt;
+  logic                       event_load;
+  logic         [       31:0] events_dropped_r;
+  logic         [       31:0] drop_total;
+
+  // SNAPSHOT
+  logic                       snap_drop;
+  logic         [       31:0] snap_drop_number;
+
+  // FRAME COUNTER
+  assign frame_last = (frame_r == FRAME_W'(FRAME_CYCLES - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_r <= '0;
+    end else if (frame_last) begin
+      frame_r <= '0;
+    end else begin
+      frame_r <= frame_r + FRAME_W'(1);
+    end
+  end
+
+  // The increment is registered and only loaded on the last frame cycle, so
+  // the 64-bit carry chain has a whole cycle of its own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_r      <= '0;
+      time_next_r <= stime_t'(1);
+    end else begin
+      time_next_r <= time_r + stime_t'(1);
+      if (frame_last) begin
+        time_r <= time_next_r;
+      end
+    end
+  end
+
+  assign o_tick        = (frame_r == '0);
+  assign o_frame_cycle = frame_r;
+  assign o_time        = time_r;
+
+  // BAND CONTROL
+  always_comb begin
+    for (int band = 0; band < BANDS; band++) begin
+      band_on[band]       = i_glb_cfg.band_enable[band] && !i_fe_down[band];
+      fill_empty[band]    = (i_fe_fill[band] == '0);
+      ovf_seen[band]      = ovf_pending_r[band] || i_fe_overflow[band];
+      state_nxt[band]     = state_r[band];
+      o_fe_pop[band]      = 1'b0;
+      deliver[band]       = 1'b0;
+      slip[band]          = 1'b0;
+      slip_overflow[band] = 1'b0;
+
+      if (!band_on[band]) begin
+        // Drain whatever a disabled band left behind so that it primes afresh.
+        state_nxt[band] = BAND_OFF;
+        o_fe_pop[band]  = !fill_empty[band];
+      end else begin
+        unique case (state_r[band])
+          BAND_OFF: begin
+            state_nxt[band] = BAND_PRIME;
+          end
+          BAND_PRIME: begin
+            if (i_fe_fill[band] >= PRIME_FILL) begin
+              state_nxt[band] = BAND_RUN;
+            end
+          end
+          BAND_RUN: begin
+            if (frame_last) begin
+              if (ovf_seen[band]) begin
+                state_nxt[band]     = BAND_TRIM;
+                slip[band]          = 1'b1;
+                slip_overflow[band] = 1'b1;
+              end else if (fill_empty[band]) begin
+                state_nxt[band] = BAND_PRIME;
+                slip[band]      = 1'b1;
+              end else begin
+                o_fe_pop[band] = 1'b1;
+                deliver[band]  = 1'b1;
+              end
+            end
+          end
+          BAND_TRIM: begin
+            if (i_fe_fill[band] > PRIME_FILL) begin
+              o_fe_pop[band] = !frame_last;
+            end else begin
+              state_nxt[band] = BAND_RUN;
+            end
+          end
+          default: begin
+            state_nxt[band] = BAND_OFF;
+          end
+        endcase
+      end
+
+      sample_nxt[band] = '{i: '0, q: '0, bad: 1'b1};
+      if (deliver[band]) begin
+        sample_nxt[band] = i_fe_sample[band];
+      end
+
+      went_down[band] = i_fe_down[band] && !down_r[band] && i_glb_cfg.band_enable[band];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int band = 0; band < BANDS; band++) begin
+        state_r[band]       <= BAND_OFF;
+        ovf_pending_r[band] <= 1'b0;
+        down_r[band]        <= 1'b1;
+        sample_r[band]      <= '{i: '0, q: '0, bad: 1'b1};
+        prev_bad_r[band]    <= 1'b1;
+        gap_end_r[band]     <= '0;
+        slip_count_r[band]  <= '0;
+        band_slip_r[band]   <= 1'b0;
+      end
+    end else begin
+      for (int band = 0; band < BANDS; band++) begin
+        state_r[band] <= state_nxt[band];
+        down_r[band]  <= i_fe_down[band];
+
+        if (frame_last) begin
+          ovf_pending_r[band] <= 1'b0;
+          sample_r[band]      <= sample_nxt[band];
+          prev_bad_r[band]    <= sample_nxt[band].bad;
+          band_slip_r[band]   <= slip[band];
+          if (prev_bad_r[band] && !sample_nxt[band].bad) begin
+            gap_end_r[band] <= time_next_r;
+          end
+        end else if (i_fe_overflow[band]) begin
+          ovf_pending_r[band] <= 1'b1;
+        end
+
+        if (slip[band]) begin
+          slip_count_r[band] <= slip_count_r[band] + 32'd1;
+        end
+      end
+    end
+  end
+
+  assign o_sample.l1 = sample_r[BAND_L1];
+  assign o_sample.l2 = sample_r[BAND_L2];
+
+  for (genvar band = 0; band < BANDS; band++) begin : g_status
+    assign o_primed[band]     = (state_r[band] == BAND_RUN) || (state_r[band] == BAND_TRIM);
+    assign o_slip_count[band] = slip_count_r[band];
+    assign o_gap_end[band]    = gap_end_r[band];
+    assign o_band_slip[band]  = band_slip_r[band];
+  end
+
+  // SNAPSHOT
+  mls_snapshot #(
+      .CHANNELS(CHANNELS)
+  ) u_snapshot (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_frame_last   (frame_last),
+      .i_time_next    (time_next_r),
+      .i_snap_enable  (i_glb_cfg.snap_enable),
+      .i_snap_epoch   (i_glb_cfg.snap_epoch),
+      .i_snap_period  (i_glb_cfg.snap_period),
+      .o_snap         (o_snap),
+      .i_snap_wr_valid(i_snap_wr_valid),
+      .i_snap_wr      (i_snap_wr),
+      .o_meas_valid   (o_meas_valid),
+      .i_meas_ready   (i_meas_ready),
+      .o_meas         (o_meas),
+      .o_drop         (snap_drop),
+      .o_drop_number  (snap_drop_number),
+      .o_snap_drops   (o_snap_drops)
+  );
+
+  // EVENT SOURCES
+  // A slip is stamped with the sample it spoils. The drop pulse comes in the
+  // first cycle of the dropped snapshot's frame, so the current time is that
+  // snapshot sample.
+  always_comb begin
+    for (int band = 0; band < BANDS; band++) begin
+      fire[SRC_SLIP+band]      = slip[band];
+      fire_arg[SRC_SLIP+band]  = slip_overflow[band] ? SLIP_OVERFLOW : SLIP_UNDERFLOW;
+      fire_time[SRC_SLIP+band] = time_next_r;
+      fire[SRC_DOWN+band]      = went_down[band];
+      fire_arg[SRC_DOWN+band]  = '0;
+      fire_time[SRC_DOWN+band] = time_r;
+    end
+    fire[SRC_SNAP_DROP]      = snap_drop;
+    fire_arg[SRC_SNAP_DROP]  = snap_drop_number;
+    fire_time[SRC_SNAP_DROP] = time_r;
+  end
+
+  // EVENT ARBITER
+  assign out_free = !event_valid_r || i_event_ready;
+
+  always_comb begin
+    event_load = 1'b0;
+    event_nxt  = '0;
+    drop_total = events_dropped_r;
+    for (int source = 0; source < SOURCES; source++) begin
+      pick[source] = 1'b0;
+    end
+
+    for (int source = SOURCES - 1; source >= 0; source--) begin
+      if (out_free && pend_valid_r[source]) begin
+        event_load = 1'b1;
+        for (int other = 0; other < SOURCES; other++) begin
+          pick[other] = (other == source);
+        end
+      end
+    end
+
+    for (int source = 0; source < SOURCES; source++) begin
+      slot_free[source] = !pend_valid_r[source] || pick[source];
+      if (fire[source] && !slot_free[source]) begin
+        drop_total = drop_total + 32'd1;
+      end
+      if (pick[source]) begin
+        event_nxt.channel = 8'hFF;
+        event_nxt.sample  = pend_time_r[source];
+        event_nxt.args[3] = events_dropped_r;
+        if (source == SRC_SNAP_DROP) begin
+          event_nxt.code    = EV_SNAP_DROP;
+          event_nxt.args[0] = pend_arg_r[source];
+        end else if (source >= SRC_DOWN) begin
+          event_nxt.code    = EV_FE_DOWN;
+          event_nxt.args[0] = 32'(source - SRC_DOWN);
+        end else begin
+          event_nxt.code    = EV_FE_SLIP;
+          event_nxt.args[0] = 32'(source - SRC_SLIP);
+          event_nxt.args[1] = pend_arg_r[source];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        pend_valid_r[source] <= 1'b0;
+      end
+      event_valid_r    <= 1'b0;
+      events_dropped_r <= '0;
+    end else begin
+      events_dropped_r <= drop_total;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (fire[source] && slot_free[source]) begin
+          pend_valid_r[source] <= 1'b1;
+        end else if (pick[source]) begin
+          pend_valid_r[source] <= 1'b0;
+        end
+      end
+      if (event_load) begin
+        event_valid_r <= 1'b1;
+      end else if (i_event_ready) begin
+        event_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int source = 0; source < SOURCES; source++) begin
+      if (fire[source] && slot_free[source]) begin
+        pend_arg_r[source]  <= fire_arg[source];
+        pend_time_r[source] <= fire_time[source];
+      end
+    end
+    if (event_load) begin
+      event_r <= event_nxt;
+    end
+  end
+
+  // The rest of the global settings belong to other units.
+  logic unused_cfg;
+  assign unused_cfg = ^{i_glb_cfg.tmboc_mask, i_glb_cfg.update_delay, i_glb_cfg.band_format,
+                        i_glb_cfg.half_bin_word};
+
+  assign o_event_valid = event_valid_r;
+  assign o_event = event_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_frame_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(frame_r) < FRAME_CYCLES;
+  endproperty
+  a_frame_in_range :
+  assert property (p_frame_in_range);
+
+  property p_event_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_event_valid && !i_event_ready |=> o_event_valid && $stable(
+        o_event
+    );
+  endproperty
+  a_event_stable :
+  assert property (p_event_stable);
+
+  for (genvar band = 0; band < BANDS; band++) begin : g_check
+    property p_pop_not_empty;
+      @(posedge i_clk) disable iff (!i_rst_n) o_fe_pop[band] |-> (i_fe_fill[band] != '0);
+    endproperty
+    a_pop_not_empty :
+    assert property (p_pop_not_empty);
+
+    // Discarding after an overflow ends well inside the frame of the slip.
+    property p_trim_done_by_tick;
+      @(posedge i_clk) disable iff (!i_rst_n) frame_last |-> (state_r[band] != BAND_TRIM);
+    endproperty
+    a_trim_done_by_tick :
+    assert property (p_trim_done_by_tick);
+  end
+
+  property p_time_steps_once;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tick && $past(
+        i_rst_n
+    ) && $past(
+        frame_last
+    ) |-> (o_time == $past(
+        o_time
+    ) + stime_t'(1));
+  endproperty
+  a_time_steps_once :
+  assert property (p_time_steps_once);
+`endif
+
+endmodule
