@@ -185,7 +185,7 @@ package mls_pkg;
     logic [31:0]        carr_word;
     logic [31:0]        code_rate;
     logic [31:0]        dwell;  // samples in the dwell
-    logic [31:0]        step;  // points per sample, 2^-32
+    logic [39:0]        step;  // points per sample, 2^-32
     logic [8:0]         bin_count;
     logic signed [7:0]  bin_first;
     logic [15:0]        thr_floor;  // Q8.8
@@ -193,7 +193,7 @@ package mls_pkg;
     logic [15:0]        window;  // exclusion window in points
     logic [3:0]         confirm_m;
     logic [3:0]         confirm_n;
-    logic [15:0]        confirm_thr;  // Q8.8 against the dwell floor
+    logic [7:0]         confirm_thr;  // Q4.4
   } acq_job_t;
 
   typedef struct packed {

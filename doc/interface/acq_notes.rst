@@ -1,0 +1,55 @@
+Acquisition notes
+-----------------
+
+These are the points we found while building the capture unit and the peak
+search that the Acquisition section does not yet state.
+
+Grid step width
+~~~~~~~~~~~~~~~
+
+The job field ``step`` has 32 bits in units of 2^-32 points per sample, so it
+cannot hold ``S`` when ``N > L``. The fill case needs ``S`` up to
+``N / L * 2^32``, which is 16 x 2^32 for 65,536 points over a 4,092-sample
+dwell. We propose widening ``step`` to 40 bits (integer part in bits 39:32),
+with the integer bits taken from a spare field of descriptor word 5. The
+capture unit already follows the width of the field.
+
+Capture
+~~~~~~~
+
+* A sample is written in the frame after its tick. In the fill case a sample
+  writes at most ``ceil(N / L) + 1`` points, one per cycle, and every write of
+  a sample ends before the next sample is mixed (at most 17 writes for 65,536
+  points and a 4,092-sample dwell).
+* The accumulate case keeps a 24-bit sum per component, so at most 18,000
+  samples may fall into one point.
+* ``o_done`` follows the last point write by one cycle. An aborted capture
+  gives no ``o_done``.
+
+Peak search stream
+~~~~~~~~~~~~~~~~~~
+
+* ``i_job_start``, ``i_bin_start`` and ``i_bin_end`` count only with
+  ``i_valid``. ``i_job_end`` counts with or without ``i_valid``, so an abort
+  is one cycle with ``i_job_end`` and ``i_aborted`` and no data.
+* The block exponent of a bin must be below 128, because the power exponent
+  ``2 E`` is reported in 8 bits.
+* A bin that ends without ``i_bin_end`` (an abort inside a bin) adds its
+  points to the lists but not to ``Fsum``.
+* A result for a job with no points has count 0, ``Fsum`` 0 and floor
+  exponent 0. The peak and the second peak then have power 0 in the ratio
+  tests.
+* The result reports ``floor_exponent`` as the power exponent ``2 E_ref``.
+
+Job spacing
+~~~~~~~~~~~
+
+The peak search needs 4 cycles after ``i_job_end`` to settle its lists and
+floor sum, at most 35 cycles to merge (one cycle per list entry plus three)
+and 5 cycles for the ratio tests, so a result is ready about 45 cycles after
+the end of the stream. The next job's stream must not start before that and
+before both result ports have been served. The forward transforms of the next
+job take thousands of cycles, so the merge is never in the way, but an event
+ring that stalls for longer holds the result. The FFT engine should therefore
+wait for the result hand-off before it streams the next job, and the unit
+asserts that a job start never meets a pending result.
