@@ -1,0 +1,211 @@
+// Reference model of confirmation tasks, written from the interface specification.
+#pragma once
+
+#include <cmath>
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+namespace verify_model {
+
+typedef __int128 s128;
+typedef unsigned __int128 u128;
+
+struct Sample {
+  int i;
+  int q;
+  bool bad;
+};
+
+struct Settings {
+  unsigned code_len;
+  unsigned log2_points;
+  uint64_t tmboc_mask;
+  uint32_t half_bin_word;
+  uint32_t update_delay;
+};
+
+struct Job {
+  uint32_t carr_word;
+  uint32_t code_rate;
+  uint32_t dwell;
+  uint64_t step;  // 40 bits
+  bool half_bin;
+  unsigned m;
+  unsigned n;
+  unsigned threshold;  // Q4.4
+};
+
+struct Candidate {
+  unsigned point;
+  int bin;
+  uint64_t capture_start;
+};
+
+struct Phase {
+  int32_t carr_cycles;
+  uint32_t carr_frac;
+  uint32_t carr_rate;
+  unsigned epoch;
+  unsigned chip;
+  uint32_t code_frac;
+  uint32_t code_rate;
+  unsigned chip_mod33;
+};
+
+struct Outcome {
+  unsigned dwells = 0;
+  unsigned detections = 0;
+  unsigned bad_dwells = 0;
+  unsigned best = 0;  // strongest cell of the last dwell
+  int64_t best_i = 0;
+  int64_t best_q = 0;
+  uint32_t detect_bits = 0;
+  uint32_t bad_bits = 0;
+  bool confirmed = false;
+  uint64_t load_sample = 0;
+  Phase load{};
+};
+
+inline int table_cos(unsigned k) {
+  return static_cast<int>(std::round(15.0 * std::cos(2.0 * M_PI * (k + 0.5) / 32.0)));
+}
+
+inline int table_sin(unsigned k) {
+  return static_cast<int>(std::round(15.0 * std::sin(2.0 * M_PI * (k + 0.5) / 32.0)));
+}
+
+// Carrier rate of a candidate: the bin spacing 1/L is formed as step / N, floored.
+inline uint32_t carrier_rate(const Settings& s, const Job& job, const Candidate& cand) {
+  int64_t product = static_cast<int64_t>(cand.bin) * static_cast<int64_t>(job.step);
+  int64_t points = int64_t(1) << s.log2_points;
+  int64_t bin_word = product >= 0 ? product / points : -((-product + points - 1) / points);
+  uint32_t rate = job.carr_word + (job.half_bin ? s.half_bin_word : 0u);
+  return rate + static_cast<uint32_t>(bin_word);
+}
+
+// Code phase in 2^-32 chip at a sample, plus an offset in sixteenths of a chip.
+inline s128 code_total(const Settings& s, const Job& job, const Candidate& cand, uint64_t sample,
+                       int sixteenths) {
+  s128 start = (s128(cand.point) * s.code_len) << (32 - s.log2_points);
+  s128 elapsed = s128(sample - cand.capture_start);
+  return start + s128(job.code_rate) * elapsed + s128(sixteenths) * (s128(1) << 28);
+}
+
+inline Phase phase_at(const Settings& s, const Job& job, const Candidate& cand, uint64_t sample,
+                      int sixteenths) {
+  Phase p{};
+  s128 total = code_total(s, job, cand, sample, sixteenths);
+  u128 chips = u128(total) >> 32;
+  p.code_frac = static_cast<uint32_t>(u128(total));
+  p.epoch = static_cast<unsigned>((chips / s.code_len) & 0xFFFF);
+  p.chip = static_cast<unsigned>(chips % s.code_len);
+  p.chip_mod33 = p.chip % 33;
+  p.code_rate = job.code_rate;
+  p.carr_rate = carrier_rate(s, job, cand);
+  s128 carrier = s128(static_cast<int32_t>(p.carr_rate)) * s128(sample - cand.capture_start);
+  p.carr_frac = static_cast<uint32_t>(u128(carrier));
+  p.carr_cycles = static_cast<int32_t>(static_cast<uint32_t>(u128(carrier) >> 32));
+  return p;
+}
+
+// Replica sign of the L1C pilot at one code phase.
+inline int pilot_replica(const Settings& s, const std::vector<uint8_t>& code, unsigned chip,
+                         uint32_t frac, unsigned mod33) {
+  int chip_sign = code[chip] ? -1 : 1;
+  int sub;
+  if ((s.tmboc_mask >> mod33) & 1) {
+    unsigned scaled = ((frac >> 16) * 12u) >> 16;
+    sub = (scaled % 2 == 0) ? 1 : -1;
+  } else {
+    sub = (frac < 0x80000000u) ? 1 : -1;
+  }
+  return chip_sign * sub;
+}
+
+inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate& cand,
+                             const std::vector<uint8_t>& code, uint64_t first_start,
+                             const std::function<Sample(uint64_t)>& sample_at) {
+  const int cells = 8;
+  Outcome out;
+  uint32_t carr_rate = carrier_rate(s, job, cand);
+  struct Cell {
+    uint32_t carr;
+    unsigned chip;
+    uint32_t frac;
+    unsigned mod33;
+  } cell[cells];
+  for (int k = 0; k < cells; k++) {
+    Phase p = phase_at(s, job, cand, first_start, k - 4);
+    cell[k] = {p.carr_frac, p.chip, p.code_frac, p.chip_mod33};
+  }
+  const int64_t acc_max = (int64_t(1) << 27) - 1;
+  uint64_t sample = first_start;
+  for (unsigned d = 0; d < job.n; d++) {
+    int64_t acc_i[cells] = {0};
+    int64_t acc_q[cells] = {0};
+    u128 energy = 0;
+    bool bad = false;
+    for (uint32_t n = 0; n < job.dwell; n++, sample++) {
+      Sample x = sample_at(sample);
+      energy += u128(x.i * x.i + x.q * x.q);
+      bad = bad || x.bad;
+      for (int k = 0; k < cells; k++) {
+        Cell& c = cell[k];
+        unsigned index = c.carr >> 27;
+        int cs = table_cos(index);
+        int sn = table_sin(index);
+        int wipe_i = x.i * cs + x.q * sn;
+        int wipe_q = x.q * cs - x.i * sn;
+        int r = pilot_replica(s, code, c.chip, c.frac, c.mod33);
+        if (!x.bad) {
+          acc_i[k] = std::max(-acc_max, std::min(acc_max, acc_i[k] + r * wipe_i));
+          acc_q[k] = std::max(-acc_max, std::min(acc_max, acc_q[k] + r * wipe_q));
+        }
+        c.carr += carr_rate;
+        uint64_t f = uint64_t(c.frac) + job.code_rate;
+        c.frac = static_cast<uint32_t>(f);
+        if (f >> 32) {
+          c.chip = (c.chip + 1 == s.code_len) ? 0 : c.chip + 1;
+          c.mod33 = (c.mod33 == 32) ? 0 : c.mod33 + 1;
+        }
+      }
+    }
+    u128 best_power = 0;
+    unsigned best = 0;
+    for (int k = 0; k < cells; k++) {
+      u128 power = u128(acc_i[k] * acc_i[k]) + u128(acc_q[k] * acc_q[k]);
+      if (k == 0 || power > best_power) {
+        best_power = power;
+        best = k;
+      }
+    }
+    bool pass = best_power * 16 >= u128(job.threshold) * 225u * energy;
+    bool detect = pass && !bad;
+    out.detect_bits |= uint32_t(detect) << d;
+    out.bad_bits |= uint32_t(bad) << d;
+    out.dwells = d + 1;
+    out.bad_dwells += bad;
+    out.best = best;
+    out.best_i = acc_i[best];
+    out.best_q = acc_q[best];
+    if (detect) {
+      out.detections++;
+    }
+    if (out.detections >= job.m) {
+      out.confirmed = true;
+      break;
+    }
+    if (out.detections + (job.n - out.dwells) < job.m) {
+      break;
+    }
+  }
+  if (out.confirmed) {
+    uint64_t last_end = first_start + uint64_t(out.dwells) * job.dwell - 1;
+    out.load_sample = last_end + s.update_delay;
+    out.load = phase_at(s, job, cand, out.load_sample, int(out.best) - 4);
+  }
+  return out;
+}
+
+}  // namespace verify_model

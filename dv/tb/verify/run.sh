@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Builds and runs the verification-unit testbench under Verilator.
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${VERIFY_BUILD:-${TMPDIR:-/tmp}/verify-tb}
+mkdir -p "$build"
+
+rtl=(
+  "$root/rtl/lint/waivers.vlt"
+  "$root/rtl/pkg/mls_pkg.sv"
+  "$root/rtl/track/mls_verify_pkg.sv"
+  "$root/rtl/common/mls_ram_1r1w.sv"
+  "$root/rtl/common/mls_code_gen.sv"
+  "$root/rtl/track/mls_verify_prop.sv"
+  "$root/rtl/track/mls_verify_decide.sv"
+  "$root/rtl/track/mls_verify_cache.sv"
+  "$root/rtl/track/mls_verify_task.sv"
+  "$root/rtl/track/mls_verify_pipe.sv"
+  "$root/rtl/track/mls_verify_regs.sv"
+  "$root/rtl/track/mls_verify.sv"
+  "$here/tb_verify.sv"
+)
+
+if ! verilator --cc --exe --build -j 0 --assert -Wall -Wno-fatal \
+    --top-module tb_verify -Mdir "$build/obj" -o tb_verify \
+    -CFLAGS "-O2 -std=c++17 -I$here" \
+    "${rtl[@]}" "$here/tb_verify.cpp" > "$build/build.log" 2>&1; then
+  tail -n 40 "$build/build.log"
+  echo "build of the testbench failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+"$build/obj/tb_verify" 2>&1 | tee "$build/run.log"
+status=${PIPESTATUS[0]}
+
+# An assertion stops the simulation before the summary line.
+if ! tail -n 1 "$build/run.log" | grep -Eq '^[0-9]+ passed, [0-9]+ failed$'; then
+  echo "testbench stopped early with status $status"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+exit "$status"

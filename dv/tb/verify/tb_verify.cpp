@@ -1,0 +1,561 @@
+// Unit testbench of the verification unit: signal generator, code memory and checks.
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_verify.h"
+#include "model.h"
+#include "verilated.h"
+
+using namespace verify_model;
+
+namespace {
+
+const unsigned CHANNELS = 4;
+const unsigned LANE_CHANNELS = CHANNELS / 2;
+const unsigned CODE_LEN = 1023;
+const unsigned LOG2_POINTS = 10;
+const unsigned POINTS = 1u << LOG2_POINTS;
+const unsigned FRAME = 22;
+const uint32_t CODE_RATE = 1u << 30;  // 4 samples per chip
+const uint32_t DWELL = 4092;
+const uint64_t TMBOC_MASK = 0x20000051ull;
+const uint32_t HALF_BIN_WORD = 13120;
+const uint32_t UPDATE_DELAY = 400;
+const unsigned START_LEAD = 16;
+const unsigned READ_DELAY = 3;
+
+// SIGNAL
+struct Component {
+  unsigned channel;
+  s128 start_phase;  // 2^-32 chip at the reference sample
+  uint64_t reference;
+  double freq;  // cycles per sample
+  double carrier_phase;
+  double amplitude;
+};
+
+struct Event {
+  unsigned code, channel, id, flags;
+  uint64_t sample;
+  uint32_t args[4];
+};
+
+struct Load {
+  unsigned channel, kind;
+  uint64_t apply;
+  Phase phase;
+  unsigned sec_index;
+};
+
+struct Response {
+  uint64_t due;
+  uint32_t pilot;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    top_ = new Vtb_verify;
+    settings_ = {CODE_LEN, LOG2_POINTS, TMBOC_MASK, HALF_BIN_WORD, UPDATE_DELAY};
+    std::uniform_int_distribution<int> bit(0, 1);
+    for (unsigned c = 0; c < CHANNELS; c++) {
+      code_[c].resize(CODE_LEN);
+      for (unsigned k = 0; k < CODE_LEN; k++) code_[c][k] = bit(rng_);
+    }
+  }
+  ~Bench() { delete top_; }
+
+  void check(bool ok, const std::string& what) {
+    if (ok) {
+      passed_++;
+    } else {
+      failed_++;
+      std::printf("FAIL: %s\n", what.c_str());
+    }
+  }
+
+  int passed() const { return passed_; }
+  int failed() const { return failed_; }
+
+  // CLOCK
+  void reset() {
+    top_->i_rst_n = 0;
+    top_->i_tmboc_mask = TMBOC_MASK;
+    top_->i_update_delay = UPDATE_DELAY;
+    top_->i_half_bin_word = HALF_BIN_WORD;
+    top_->i_code_len = CODE_LEN;
+    top_->i_event_ready = 1;
+    for (int k = 0; k < 2 * int(FRAME); k++) clock();
+    top_->i_rst_n = 1;
+  }
+
+  void clock() {
+    unsigned cycle_in_frame = cycle_ % FRAME;
+    uint64_t t = cycle_ / FRAME;
+    Sample x = sample_at(t);
+    top_->i_tick = cycle_in_frame == 0;
+    top_->i_frame_cycle = cycle_in_frame;
+    top_->i_time = t;
+    top_->i_l1_i = x.i & 0x1F;
+    top_->i_l1_q = x.q & 0x1F;
+    top_->i_l1_bad = x.bad;
+    top_->i_load_busy = (t < busy_until_) ? busy_mask_ : 0;
+
+    unsigned ready = 0, rvalid = 0;
+    for (unsigned lane = 0; lane < 2; lane++) {
+      if (rng_() % 4 != 0) ready |= 1u << lane;
+      if (!pending_[lane].empty() && pending_[lane].front().due <= cycle_) {
+        rvalid |= 1u << lane;
+        set_pilot(lane, pending_[lane].front().pilot);
+      }
+    }
+    top_->i_cr_ready = ready;
+    top_->i_cr_rvalid = rvalid;
+    top_->i_event_ready = (rng_() % 3) != 0;
+
+    top_->i_clk = 0;
+    top_->eval();
+
+    if (top_->o_event_valid && top_->i_event_ready) {
+      Event e;
+      e.code = top_->o_event_code;
+      e.channel = top_->o_event_channel;
+      e.id = top_->o_event_id;
+      e.flags = top_->o_event_flags;
+      e.sample = top_->o_event_sample;
+      for (int a = 0; a < 4; a++) e.args[a] = top_->o_event_args[a];
+      events_.push_back(e);
+    }
+    if (top_->o_load_valid) {
+      Load l;
+      l.channel = top_->o_load_channel;
+      l.kind = top_->o_load_kind;
+      l.apply = top_->o_load_apply;
+      l.phase.carr_cycles = static_cast<int32_t>(top_->o_load_carr_cycles);
+      l.phase.carr_frac = top_->o_load_carr_frac;
+      l.phase.carr_rate = top_->o_load_carr_rate;
+      l.phase.epoch = top_->o_load_epoch;
+      l.phase.chip = top_->o_load_chip;
+      l.phase.code_frac = top_->o_load_code_frac;
+      l.phase.code_rate = top_->o_load_code_rate;
+      l.phase.chip_mod33 = top_->o_load_chip_mod33;
+      l.sec_index = top_->o_load_sec_index;
+      loads_.push_back(l);
+    }
+    for (unsigned lane = 0; lane < 2; lane++) {
+      if (rvalid & (1u << lane)) pending_[lane].pop_front();
+      if (((top_->o_cr_valid >> lane) & 1) && ((ready >> lane) & 1)) {
+        unsigned slot = (top_->o_cr_slot >> (4 * lane)) & 0xF;
+        unsigned word = (top_->o_cr_word >> (9 * lane)) & 0x1FF;
+        unsigned channel = lane * LANE_CHANNELS + slot;
+        if (channel >= CHANNELS) stray_reads_++;
+        uint32_t pilot = 0;
+        for (unsigned j = 0; j < 32; j++) {
+          unsigned chip = 32 * word + j;
+          if (channel < CHANNELS && chip < CODE_LEN && code_[channel][chip]) pilot |= 1u << j;
+        }
+        pending_[lane].push_back({cycle_ + READ_DELAY, pilot});
+        reads_++;
+      }
+    }
+    if (top_->i_cand_valid && top_->o_cand_ready) cand_taken_ = true;
+
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_++;
+    if (cand_taken_) {
+      top_->i_cand_valid = 0;
+      cand_taken_ = false;
+    }
+    top_->i_reg_valid = 0;
+    top_->i_req_valid = 0;
+    top_->i_abort_valid = 0;
+  }
+
+  void run_samples(uint64_t count) {
+    for (uint64_t k = 0; k < count * FRAME; k++) clock();
+  }
+
+  uint64_t now() const { return cycle_ / FRAME; }
+
+  // SAMPLES
+  Sample sample_at(uint64_t t) {
+    while (samples_.size() <= t) samples_.push_back(generate(samples_.size()));
+    return samples_[t];
+  }
+
+  Sample generate(uint64_t t) {
+    double i = noise_(rng_) * sigma_;
+    double q = noise_(rng_) * sigma_;
+    for (const Component& c : components_) {
+      if (t < c.reference) continue;
+      s128 total = c.start_phase + s128(CODE_RATE) * s128(t - c.reference);
+      u128 chips = u128(total) >> 32;
+      unsigned chip = static_cast<unsigned>(chips % CODE_LEN);
+      uint32_t frac = static_cast<uint32_t>(u128(total));
+      int r = pilot_replica(settings_, code_[c.channel], chip, frac, chip % 33);
+      double phase = 2.0 * M_PI * (c.freq * double(t - c.reference)) + c.carrier_phase;
+      i += c.amplitude * r * std::cos(phase);
+      q += c.amplitude * r * std::sin(phase);
+    }
+    bool bad = t >= bad_from_ && t < bad_to_;
+    if (bad) return {0, 0, true};
+    return {quantize(i), quantize(q), false};
+  }
+
+  static int quantize(double v) {
+    int level = 2 * static_cast<int>(std::floor(v / 2.0)) + 1;
+    return std::max(-15, std::min(15, level));
+  }
+
+  // STIMULUS
+  void add_component(const Component& c) { components_.push_back(c); }
+  void set_sigma(double s) { sigma_ = s; }
+  void set_bad(uint64_t from, uint64_t to) { bad_from_ = from; bad_to_ = to; }
+  void set_busy(unsigned mask, uint64_t until) { busy_mask_ = mask; busy_until_ = until; }
+
+  void submit(unsigned id, unsigned channel, unsigned signal, const Job& job, uint64_t start,
+              const std::vector<Candidate>& cands, bool capture_bad = false) {
+    top_->i_job_id = id;
+    top_->i_job_channel = channel;
+    top_->i_job_signal = signal;
+    top_->i_job_half_bin = job.half_bin;
+    top_->i_job_confirm = 1;
+    top_->i_job_carr_word = job.carr_word;
+    top_->i_job_code_rate = job.code_rate;
+    top_->i_job_dwell = job.dwell;
+    top_->i_job_step = job.step;
+    top_->i_job_m = job.m;
+    top_->i_job_n = job.n;
+    top_->i_job_thr = job.threshold;
+    top_->i_res_start = start;
+    top_->i_res_count = cands.size();
+    top_->i_res_bad = capture_bad;
+    uint64_t bins = 0;
+    for (int w = 0; w < 4; w++) top_->i_res_points[w] = 0;
+    for (size_t r = 0; r < cands.size(); r++) {
+      top_->i_res_points[r / 2] |= uint32_t(cands[r].point & 0xFFFF) << (16 * (r % 2));
+      bins |= uint64_t(uint8_t(cands[r].bin)) << (8 * r);
+    }
+    top_->i_res_bins = bins;
+    top_->i_cand_valid = 1;
+    for (int k = 0; k < 1000 && top_->i_cand_valid; k++) clock();
+    check(!top_->i_cand_valid, "candidate list accepted");
+  }
+
+  void request(unsigned kind, unsigned channel) {
+    top_->i_req_valid = 1;
+    top_->i_req_kind = kind;
+    top_->i_req_channel = channel;
+    clock();
+  }
+
+  void abort_handover(unsigned channel) {
+    top_->i_abort_valid = 1;
+    top_->i_abort_channel = channel;
+    clock();
+  }
+
+  bool reg_access(bool write, unsigned addr, uint32_t wdata, uint32_t* rdata) {
+    top_->i_reg_valid = 1;
+    top_->i_reg_write = write;
+    top_->i_reg_addr = addr;
+    top_->i_reg_wdata = wdata;
+    clock();
+    for (int k = 0; k < 8 && !top_->o_reg_ready; k++) clock();
+    check(top_->o_reg_ready, "register response");
+    if (rdata) *rdata = top_->o_reg_rdata;
+    return !top_->o_reg_error;
+  }
+
+  uint32_t reg_read(unsigned addr) {
+    uint32_t value = 0;
+    check(reg_access(false, addr, 0, &value), "register read accepted");
+    return value;
+  }
+
+  bool wait_events(size_t count, uint64_t max_samples) {
+    for (uint64_t k = 0; k < max_samples * FRAME && events_.size() < count; k++) clock();
+    return events_.size() >= count;
+  }
+
+  // CHECKS AGAINST THE MODEL
+  Outcome check_event(const std::string& name, const Event& e, unsigned channel, unsigned id,
+                      unsigned rank, const Job& job, const Candidate& cand) {
+    Outcome m = run_candidate(settings_, job, cand, code_[channel], e.sample,
+                              [this](uint64_t t) { return sample_at(t); });
+    check(e.code == 0x02, name + ": event code");
+    check(e.channel == channel, name + ": event channel");
+    check(e.id == id, name + ": event id");
+    check((e.flags & 1) == unsigned(m.confirmed), name + ": confirmed flag");
+    check(((e.flags >> 4) & 7) == rank, name + ": rank");
+    check((e.flags & 6) == 0, name + ": no setting flags");
+    uint32_t arg0 = m.dwells | (m.detections << 4) | (m.bad_dwells << 8) | (m.best << 12) |
+                    ((cand.point & 0xFFFF) << 16);
+    check(e.args[0] == arg0, name + ": argument 0 (dwells, detections, best cell, point)");
+    check(e.args[1] == (m.detect_bits | (m.bad_bits << 16)), name + ": argument 1 (dwell bits)");
+    check(e.args[2] == static_cast<uint32_t>(static_cast<int32_t>(m.best_i)), name + ": argument 2 (best I)");
+    check(e.args[3] == static_cast<uint32_t>(static_cast<int32_t>(m.best_q)), name + ": argument 3 (best Q)");
+    if (std::getenv("VERIFY_TB_VERBOSE")) {
+      std::printf("%s: start %llu dwells %u detections %u best %u confirmed %d | hw flags %x args %08x %08x %08x\n", name.c_str(),
+                  (unsigned long long)e.sample, m.dwells, m.detections, m.best, m.confirmed, e.flags, e.args[0], e.args[1], e.args[2]);
+      std::printf("  model best I %lld Q %lld\n", (long long)m.best_i, (long long)m.best_q);
+    }
+    return m;
+  }
+
+  void check_load(const std::string& name, const Load& l, unsigned channel, const Outcome& m) {
+    check(l.channel == channel, name + ": load channel");
+    check(l.kind == 0, name + ": load kind TASK_CONFIRM");
+    check(l.apply == m.load_sample, name + ": load apply sample");
+    check(l.phase.carr_cycles == m.load.carr_cycles, name + ": carrier cycles");
+    check(l.phase.carr_frac == m.load.carr_frac, name + ": carrier fraction");
+    check(l.phase.carr_rate == m.load.carr_rate, name + ": carrier rate");
+    check(l.phase.epoch == m.load.epoch, name + ": epoch");
+    check(l.phase.chip == m.load.chip, name + ": chip");
+    check(l.phase.code_frac == m.load.code_frac, name + ": code fraction");
+    check(l.phase.code_rate == m.load.code_rate, name + ": code rate");
+    check(l.phase.chip_mod33 == m.load.chip_mod33, name + ": chip modulo 33");
+    check(l.sec_index == 0, name + ": secondary index");
+  }
+
+  std::vector<Event>& events() { return events_; }
+  std::vector<Load>& loads() { return loads_; }
+  const Settings& settings() const { return settings_; }
+  unsigned reads() const { return reads_; }
+  unsigned stray_reads() const { return stray_reads_; }
+
+ private:
+  Vtb_verify* top_;
+  std::mt19937 rng_;
+  std::normal_distribution<double> noise_{0.0, 1.0};
+  Settings settings_;
+  std::vector<uint8_t> code_[CHANNELS];
+  std::vector<Component> components_;
+  std::vector<Sample> samples_;
+  std::deque<Response> pending_[2];
+  std::vector<Event> events_;
+  std::vector<Load> loads_;
+  double sigma_ = 4.0;
+  uint64_t bad_from_ = 0, bad_to_ = 0;
+  unsigned busy_mask_ = 0;
+  uint64_t busy_until_ = 0;
+  uint64_t cycle_ = 0;
+  bool cand_taken_ = false;
+  unsigned reads_ = 0;
+  unsigned stray_reads_ = 0;
+  int passed_ = 0, failed_ = 0;
+
+  void set_pilot(unsigned lane, uint32_t pilot) { top_->i_cr_pilot = (lane == 0) ? ((top_->i_cr_pilot & ~0xFFFFFFFFull) | pilot) : ((top_->i_cr_pilot & 0xFFFFFFFFull) | (uint64_t(pilot) << 32)); }
+};
+
+Job make_job(unsigned m, unsigned n, unsigned threshold, bool half_bin = false) {
+  Job job;
+  job.carr_word = 0x01000000;  // about 0.0039 cycles per sample
+  job.code_rate = CODE_RATE;
+  job.dwell = DWELL;
+  job.step = ((uint64_t(POINTS) << 32) + DWELL - 1) / DWELL;
+  job.half_bin = half_bin;
+  job.m = m;
+  job.n = n;
+  job.threshold = threshold;
+  return job;
+}
+
+// A signal whose code phase at the capture start is the candidate's plus an offset.
+Component signal_for(const Settings& s, unsigned channel, const Job& job, const Candidate& cand,
+                     int sixteenths, double amplitude) {
+  Component c;
+  c.channel = channel;
+  c.reference = cand.capture_start;
+  c.start_phase = code_total(s, job, cand, cand.capture_start, sixteenths);
+  c.freq = double(static_cast<int32_t>(carrier_rate(s, job, cand))) / 4294967296.0;
+  c.carrier_phase = 0.7;
+  c.amplitude = amplitude;
+  return c;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench bench(12345);
+  bench.reset();
+  const Settings& s = bench.settings();
+
+  // REGISTERS
+  {
+    bench.check(bench.reg_read(0x000) == START_LEAD, "START_LEAD reset value");
+    bench.check(bench.reg_access(true, 0x000, 24, nullptr), "START_LEAD write");
+    bench.check(bench.reg_read(0x000) == 24, "START_LEAD read back");
+    bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
+    bench.check(!bench.reg_access(false, 0x040, 0, nullptr), "unmapped read errors");
+    bench.check(!bench.reg_access(true, 0x0FC, 1, nullptr), "unmapped write errors");
+    bench.check(bench.reg_access(true, 0x010, 7, nullptr), "read-only write accepted");
+    bench.check(bench.reg_read(0x010) == 0, "read-only write ignored");
+  }
+
+  // STRONG SIGNAL AND NOISE, TWO TASKS AT ONCE
+  {
+    bench.run_samples(200);
+    Job job_a = make_job(3, 4, 0x80);
+    Candidate cand_a{613, 3, 40};
+    bench.add_component(signal_for(s, 2, job_a, cand_a, 1, 2.5));
+    Job job_b = make_job(2, 3, 0x80);
+    Candidate cand_b0{100, -2, 60};
+    Candidate cand_b1{900, 5, 60};
+    bench.submit(7, 2, 0, job_a, cand_a.capture_start, {cand_a});
+    bench.submit(8, 1, 0, job_b, cand_b0.capture_start, {cand_b0, cand_b1});
+    bool done = bench.wait_events(3, 60000);
+    bench.check(done, "three events from two concurrent tasks");
+    if (done) {
+      const Event* ev_a = nullptr;
+      std::vector<const Event*> ev_b;
+      for (const Event& e : bench.events()) {
+        if (e.id == 7) ev_a = &e;
+        if (e.id == 8) ev_b.push_back(&e);
+      }
+      bench.check(ev_a != nullptr && ev_b.size() == 2, "event ids");
+      if (ev_a && ev_b.size() == 2) {
+        Outcome m = bench.check_event("strong", *ev_a, 2, 7, 0, job_a, cand_a);
+        // At four samples per chip, cells closer than a sample often see the same replica.
+        bench.check(m.confirmed && m.dwells == 3 && std::abs(int(m.best) - 5) <= 3, "strong: model confirms near +1/16 chip");
+        bench.check(bench.loads().size() == 1, "strong: one state load");
+        if (!bench.loads().empty()) bench.check_load("strong", bench.loads()[0], 2, m);
+        Outcome n0 = bench.check_event("noise rank 0", *ev_b[0], 1, 8, 0, job_b, cand_b0);
+        Outcome n1 = bench.check_event("noise rank 1", *ev_b[1], 1, 8, 1, job_b, cand_b1);
+        bench.check(!n0.confirmed && !n1.confirmed, "noise: model rejects both");
+        bench.check(ev_b[1]->sample >= ev_b[0]->sample + uint64_t(n0.dwells) * DWELL,
+                    "noise: rank 1 starts after rank 0 ends");
+      }
+    }
+  }
+
+  // SECOND CANDIDATE, HALF BIN, REQUEST FLAGS WHILE BUSY
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job job = make_job(2, 2, 0x60, true);
+    uint64_t start = bench.now() - 3000;
+    Candidate wrong{300, -4, start};
+    Candidate right{777, -4, start};
+    bench.add_component(signal_for(s, 0, job, right, -2, 2.5));
+    bench.submit(9, 0, 0, job, start, {wrong, right});
+    bench.run_samples(50);
+
+    bench.request(2, 0);  // reacquisition
+    bench.run_samples(1);
+    bench.check((bench.reg_read(0x008) & 1) == 1, "reacquisition pending while the channel is busy");
+    bench.check((bench.reg_read(0x00C) & 1) == 0, "pending request is a reacquisition");
+    bench.request(1, 0);  // handover replaces it
+    bench.request(2, 0);  // reacquisition does not replace a handover
+    bench.check((bench.reg_read(0x00C) & 1) == 1, "handover replaces the reacquisition");
+    bench.abort_handover(0);
+    bench.check((bench.reg_read(0x008) & 1) == 0, "abort clears the handover");
+    bench.request(2, 0);
+    uint32_t served_before = bench.reg_read(0x020);
+    bench.request(2, 3);  // idle channel, served at once
+    bench.run_samples(1);
+    bench.check((bench.reg_read(0x008) & 0x8) == 0, "idle channel request served");
+    bench.check(bench.reg_read(0x020) == served_before + 1, "served count");
+    bench.check((bench.reg_read(0x008) & 1) == 1, "busy channel request held");
+
+    bool done = bench.wait_events(events_before + 2, 40000);
+    bench.check(done, "two events for two ranks");
+    if (done) {
+      Outcome m0 = bench.check_event("rank 0 wrong", bench.events()[events_before], 0, 9, 0, job, wrong);
+      Outcome m1 = bench.check_event("rank 1 right", bench.events()[events_before + 1], 0, 9, 1, job, right);
+      bench.check(!m0.confirmed && m1.confirmed && std::abs(int(m1.best) - 2) <= 3, "model: rank 0 rejected, rank 1 near -2/16");
+      bench.check(bench.loads().size() == loads_before + 1, "one load for rank 1");
+      if (bench.loads().size() == loads_before + 1) bench.check_load("rank 1", bench.loads().back(), 0, m1);
+    }
+    bench.run_samples(2);
+    bench.check((bench.reg_read(0x008) & 1) == 0, "held request served after the task");
+  }
+
+  // BAD SAMPLES AND A CODE LOAD IN PROGRESS
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job job = make_job(2, 4, 0x80);
+    uint64_t start = bench.now() - 5000;
+    Candidate cand{55, 0, start};
+    bench.add_component(signal_for(s, 3, job, cand, 0, 2.5));
+    uint64_t release = bench.now() + 300;
+    bench.set_busy(1u << 3, release);
+    bench.set_bad(release + 1000, release + 1010);
+    bench.submit(10, 3, 0, job, start, {cand});
+    bool done = bench.wait_events(events_before + 1, 40000);
+    bench.check(done, "bad-sample task finished");
+    if (done) {
+      const Event& e = bench.events()[events_before];
+      bench.check(e.sample >= release + START_LEAD, "first dwell waits for the code load");
+      Outcome m = bench.check_event("bad samples", e, 3, 10, 0, job, cand);
+      bench.check(m.confirmed && m.bad_dwells == 1 && (m.bad_bits & 1) && m.dwells == 3,
+                  "model: first dwell bad and not counted");
+      if (bench.loads().size() == loads_before + 1) bench.check_load("bad samples", bench.loads().back(), 3, m);
+      else bench.check(false, "bad samples: one load");
+    }
+  }
+
+  // THRESHOLD NEAR THE NOISE FLOOR
+  {
+    size_t events_before = bench.events().size();
+    Job job = make_job(4, 8, 0x30);
+    uint64_t start = bench.now() - 2000;
+    Candidate cand{421, 1, start};
+    bench.add_component(signal_for(s, 1, job, cand, 0, 0.15));
+    bench.submit(13, 1, 0, job, start, {cand});
+    bool done = bench.wait_events(events_before + 1, 40000);
+    bench.check(done, "marginal task finished");
+    if (done) {
+      Outcome m = bench.check_event("marginal", bench.events()[events_before], 1, 13, 0, job, cand);
+      bench.check(m.detect_bits != 0 && m.dwells > m.detections, "marginal: model sees both outcomes");
+    }
+  }
+
+  // UNSUPPORTED SIGNAL AND SKIPPED RESULT
+  {
+    size_t events_before = bench.events().size();
+    Job job = make_job(1, 1, 0x80);
+    bench.submit(11, 1, 1, job, 1234, {Candidate{5, 0, 1234}});
+    bool done = bench.wait_events(events_before + 1, 100);
+    bench.check(done, "CM candidate answered");
+    if (done) {
+      const Event& e = bench.events()[events_before];
+      bench.check(e.code == 0x02 && (e.flags & 0x2) && !(e.flags & 1) && e.sample == 1234 &&
+                      (e.args[0] & 0xF) == 0,
+                  "CM candidate reported unsupported without dwells");
+    }
+    uint32_t skipped = bench.reg_read(0x01C);
+    bench.submit(12, 1, 0, job, 1234, {Candidate{5, 0, 1234}}, true);
+    bench.run_samples(5);
+    bench.check(bench.reg_read(0x01C) == skipped + 1, "bad capture skipped");
+    bench.check(bench.events().size() == events_before + 1, "no event for a skipped result");
+  }
+
+  // COUNTERS
+  {
+    unsigned confirmed = 0, rejected = 0, bad = 0;
+    for (const Event& e : bench.events()) {
+      if (e.flags & 6) continue;
+      if (e.flags & 1) confirmed++; else rejected++;
+      bad += (e.args[0] >> 8) & 0xF;
+    }
+    bench.check(bench.reg_read(0x010) == confirmed, "CONFIRMED count");
+    bench.check(bench.reg_read(0x014) == rejected, "REJECTED count");
+    bench.check(bench.reg_read(0x018) == bad, "BAD_DWELLS count");
+    bench.check((bench.reg_read(0x004) & 0xFF) == 0, "all groups idle");
+    bench.check(bench.reads() > 0, "code memory was read");
+    bench.check(bench.stray_reads() == 0, "code reads address populated slots only");
+  }
+
+  std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());
+  return bench.failed() == 0 ? 0 : 1;
+}

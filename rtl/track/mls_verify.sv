@@ -1,0 +1,564 @@
+// Verification and aided search: task queue, request flags, correlator groups and pipelines.
+module mls_verify
+  import mls_pkg::*;
+  import mls_verify_pkg::*;
+#(
+    parameter int unsigned CHANNELS   = 32,
+    parameter int unsigned CODE_CHIPS = 10230,
+    parameter int unsigned FFT_POINTS = 65536
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_tick,
+    input  logic         [ FRAME_W-1:0] i_frame_cycle,
+    input  stime_t                      i_time,
+    input  sample_pair_t                i_sample,
+    input  glb_cfg_t                    i_glb_cfg,
+    input  chan_cfg_t                   i_chan_cfg     [CHANNELS],
+    input  chan_state_e                 i_chan_state   [CHANNELS],
+    input  logic         [CHANNELS-1:0] i_load_busy,
+    input  reg_req_t                    i_reg_req,
+    output reg_rsp_t                    o_reg_rsp,
+    input  logic                        i_cand_valid,
+    output logic                        o_cand_ready,
+    input  acq_result_t                 i_cand,
+    input  acq_job_t                    i_cand_job,
+    input  logic                        i_req_valid,
+    input  task_e                       i_req_kind,
+    input  estimate_t                   i_req,
+    input  logic                        i_abort_valid,
+    input  chan_t                       i_abort_channel,
+    output logic                        o_load_valid,
+    output state_load_t                 o_load,
+    output logic                        o_cr_valid     [   LANES],
+    input  logic                        i_cr_ready     [   LANES],
+    output code_addr_t                  o_cr_addr      [   LANES],
+    input  logic                        i_cr_rvalid    [   LANES],
+    input  code_word_t                  i_cr_rdata     [   LANES],
+    output logic                        o_event_valid,
+    input  logic                        i_event_ready,
+    output event_t                      o_event
+);
+
+  localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
+  localparam int unsigned REQUESTERS = CHANNELS + 1;
+  localparam int unsigned REQ_W = $clog2(REQUESTERS);
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned INDEX_W = $clog2(CHANNELS);
+
+  // ROUND ROBIN PICKS
+  function automatic logic [REQ_W-1:0] pick_requester(input logic [REQUESTERS-1:0] request,
+                                                      input logic [REQ_W-1:0] pointer);
+    logic        [REQ_W-1:0] choice;
+    logic                    found;
+    int unsigned             index;
+    choice = pointer;
+    found  = 1'b0;
+    for (int unsigned step = 0; step < REQUESTERS; step++) begin
+      index = 32'(pointer) + step;
+      if (index >= REQUESTERS) begin
+        index = index - REQUESTERS;
+      end
+      if (!found && request[index]) begin
+        choice = REQ_W'(index);
+        found  = 1'b1;
+      end
+    end
+    return choice;
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] pick_group(input logic [GROUPS-1:0] request,
+                                                    input logic [GROUP_W-1:0] pointer);
+    logic [GROUP_W-1:0] choice;
+    logic               found;
+    logic [GROUP_W-1:0] index;
+    choice = pointer;
+    found  = 1'b0;
+    for (int step = 0; step < GROUPS; step++) begin
+      index = pointer + GROUP_W'(step);
+      if (!found && request[index]) begin
+        choice = index;
+        found  = 1'b1;
+      end
+    end
+    return choice;
+  endfunction
+
+  // CONFIRMATION QUEUE
+  confirm_task_t               queue_r       [QUEUE_DEPTH];
+  logic          [QUEUE_W-1:0] queue_write_r;
+  logic          [QUEUE_W-1:0] queue_read_r;
+  logic          [  QUEUE_W:0] queue_level_r;
+  logic                        queue_push;
+  logic                        queue_pop;
+  confirm_task_t               head;
+  logic                        head_skip;
+
+  assign o_cand_ready = (queue_level_r < (QUEUE_W + 1)'(QUEUE_DEPTH));
+  assign queue_push = i_cand_valid && o_cand_ready;
+  assign head = queue_r[queue_read_r];
+  assign head_skip    = !head.job.confirm || head.result.capture_bad || head.result.aborted ||
+                        (head.result.count == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (queue_push) begin
+      queue_r[queue_write_r] <= '{result: i_cand, job: i_cand_job};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_write_r <= '0;
+      queue_read_r  <= '0;
+      queue_level_r <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_write_r <= queue_write_r + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_read_r <= queue_read_r + 1'b1;
+      end
+      queue_level_r <= queue_level_r + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
+    end
+  end
+
+  // GROUP STATUS
+  logic  [  GROUPS-1:0] group_busy;
+  chan_t                group_channel[GROUPS];
+  logic  [CHANNELS-1:0] channel_busy;
+  logic                 group_free;
+  logic  [ GROUP_W-1:0] free_group;
+
+  always_comb begin
+    channel_busy = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_busy[group]) begin
+        channel_busy[INDEX_W'(group_channel[group])] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    group_free = 1'b0;
+    free_group = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (!group_busy[group]) begin
+        group_free = 1'b1;
+        free_group = GROUP_W'(group);
+      end
+    end
+  end
+
+  // REQUEST FLAGS
+  logic [  CHANNELS-1:0] req_pending_r;
+  logic [  CHANNELS-1:0] req_handover_r;
+  logic [  CHANNELS-1:0] req_pending_nxt;
+  logic [  CHANNELS-1:0] req_handover_nxt;
+
+  // DISPATCH
+  logic [REQUESTERS-1:0] requests;
+  logic                  head_ready;
+  logic [     REQ_W-1:0] rr_pointer_r;
+  logic [     REQ_W-1:0] grant;
+  logic                  dispatch;
+  logic                  serve_request;
+  logic [    GROUPS-1:0] group_start;
+
+  assign head_ready = (queue_level_r != '0) &&
+                      (head_skip || (group_free && !channel_busy[INDEX_W'(head.job.channel)]));
+  assign requests = {head_ready, req_pending_r & ~channel_busy};
+  assign grant = pick_requester(requests, rr_pointer_r);
+  assign dispatch = |requests;
+
+  assign queue_pop = dispatch && (grant == REQ_W'(CHANNELS));
+  assign serve_request = dispatch && (grant != REQ_W'(CHANNELS));
+
+  always_comb begin
+    group_start = '0;
+    if (queue_pop && !head_skip) begin
+      group_start[free_group] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_pointer_r <= '0;
+    end else if (dispatch) begin
+      rr_pointer_r <= (grant == REQ_W'(REQUESTERS - 1)) ? '0 : grant + 1'b1;
+    end
+  end
+
+  // A handover replaces a pending reacquisition, never the reverse.
+  logic [INDEX_W-1:0] req_index;
+  logic [INDEX_W-1:0] abort_index;
+
+  assign req_index   = INDEX_W'(i_req.channel);
+  assign abort_index = INDEX_W'(i_abort_channel);
+
+  always_comb begin
+    req_pending_nxt  = req_pending_r;
+    req_handover_nxt = req_handover_r;
+    if (serve_request) begin
+      req_pending_nxt[INDEX_W'(grant)] = 1'b0;
+    end
+    if (i_req_valid && (32'(i_req.channel) < CHANNELS)) begin
+      if (i_req_kind == TASK_HANDOVER) begin
+        req_pending_nxt[req_index]  = 1'b1;
+        req_handover_nxt[req_index] = 1'b1;
+      end else if ((i_req_kind == TASK_REACQ) &&
+                   !(req_pending_nxt[req_index] && req_handover_nxt[req_index])) begin
+        req_pending_nxt[req_index]  = 1'b1;
+        req_handover_nxt[req_index] = 1'b0;
+      end
+    end
+    if (i_abort_valid && (32'(i_abort_channel) < CHANNELS) && req_handover_nxt[abort_index]) begin
+      req_pending_nxt[abort_index] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_pending_r  <= '0;
+      req_handover_r <= '0;
+    end else begin
+      req_pending_r  <= req_pending_nxt;
+      req_handover_r <= req_handover_nxt;
+    end
+  end
+
+  // SETTINGS
+  logic         [      15:0] start_lead;
+
+  // GROUPS
+  group_ctl_t                group_ctl          [GROUPS];
+  group_cache_t              group_cache        [GROUPS];
+  logic         [GROUPS-1:0] group_result_valid;
+  cell_result_t              pipe_result        [ PIPES];
+  logic         [GROUPS-1:0] fetch_valid;
+  logic         [WORD_W-1:0] fetch_word         [GROUPS];
+  logic         [GROUPS-1:0] fetch_accept;
+  logic         [GROUPS-1:0] fetch_rvalid;
+  logic         [      31:0] fetch_pilot        [GROUPS];
+  logic         [GROUPS-1:0] load_valid;
+  state_load_t               load               [GROUPS];
+  logic         [GROUPS-1:0] load_grant;
+  logic         [GROUPS-1:0] event_valid;
+  event_t                    group_event        [GROUPS];
+  logic         [GROUPS-1:0] event_grant;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    mls_verify_task #(
+        .FFT_POINTS(FFT_POINTS)
+    ) u_task (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_tick        (i_tick),
+        .i_frame_cycle (i_frame_cycle),
+        .i_time        (i_time),
+        .i_sample      (i_sample),
+        .i_glb_cfg     (i_glb_cfg),
+        .i_code_len    (i_chan_cfg[INDEX_W'(group_channel[group])].code_len),
+        .i_load_busy   (i_load_busy[INDEX_W'(group_channel[group])]),
+        .i_start_lead  (start_lead),
+        .i_start       (group_start[group]),
+        .i_task        (head),
+        .o_busy        (group_busy[group]),
+        .o_channel     (group_channel[group]),
+        .o_ctl         (group_ctl[group]),
+        .o_cache       (group_cache[group]),
+        .i_result_valid(group_result_valid[group]),
+        .i_result      (pipe_result[group/2]),
+        .o_fetch_valid (fetch_valid[group]),
+        .o_fetch_word  (fetch_word[group]),
+        .i_fetch_accept(fetch_accept[group]),
+        .i_fetch_rvalid(fetch_rvalid[group]),
+        .i_fetch_pilot (fetch_pilot[group]),
+        .o_load_valid  (load_valid[group]),
+        .o_load        (load[group]),
+        .i_load_grant  (load_grant[group]),
+        .o_event_valid (event_valid[group]),
+        .o_event       (group_event[group]),
+        .i_event_grant (event_grant[group])
+    );
+  end
+
+  // PIPELINES
+  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
+    group_ctl_t   pipe_ctl  [2];
+    group_cache_t pipe_cache[2];
+
+    assign pipe_ctl[0]   = group_ctl[2*pipe];
+    assign pipe_ctl[1]   = group_ctl[2*pipe+1];
+    assign pipe_cache[0] = group_cache[2*pipe];
+    assign pipe_cache[1] = group_cache[2*pipe+1];
+
+    mls_verify_pipe u_pipe (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_frame_cycle (i_frame_cycle),
+        .i_sample      (i_sample),
+        .i_tmboc_mask  (i_glb_cfg.tmboc_mask),
+        .i_ctl         (pipe_ctl),
+        .i_cache       (pipe_cache),
+        .o_result_valid(group_result_valid[2*pipe+:2]),
+        .o_result      (pipe_result[pipe])
+    );
+  end
+
+  // CODE READERS
+  logic       [GROUPS-1:0] group_lane;
+  code_addr_t              group_addr [GROUPS];
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_addr
+    assign group_lane[group] = (32'(group_channel[group]) >= LANE_CHANNELS);
+    assign group_addr[group].slot = SLOT_W'(group_lane[group] ?
+                                            32'(group_channel[group]) - LANE_CHANNELS :
+                                            32'(group_channel[group]));
+    assign group_addr[group].word = 9'(fetch_word[group]);
+  end
+
+  logic [GROUPS-1:0] lane_accept[LANES];
+  logic [GROUPS-1:0] lane_rvalid[LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic       [ GROUPS-1:0] lane_request;
+    logic       [GROUP_W-1:0] lane_pick;
+    logic       [GROUP_W-1:0] pointer_r;
+    logic       [GROUP_W-1:0] owner_r;
+    logic                     request_r;
+    logic                     waiting_r;
+    code_addr_t               addr_r;
+    logic                     take;
+
+    assign lane_request = fetch_valid & ((lane == 0) ? ~group_lane : group_lane);
+    assign lane_pick    = pick_group(lane_request, pointer_r);
+    assign take         = !request_r && !waiting_r && (|lane_request);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pointer_r <= '0;
+        owner_r   <= '0;
+        request_r <= 1'b0;
+        waiting_r <= 1'b0;
+        addr_r    <= '0;
+      end else begin
+        if (take) begin
+          pointer_r <= lane_pick + 1'b1;
+          owner_r   <= lane_pick;
+          request_r <= 1'b1;
+          addr_r    <= group_addr[lane_pick];
+        end else if (request_r && i_cr_ready[lane]) begin
+          request_r <= 1'b0;
+          waiting_r <= 1'b1;
+        end else if (waiting_r && i_cr_rvalid[lane]) begin
+          waiting_r <= 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      lane_accept[lane] = '0;
+      lane_rvalid[lane] = '0;
+      if (take) begin
+        lane_accept[lane][lane_pick] = 1'b1;
+      end
+      if (waiting_r && i_cr_rvalid[lane]) begin
+        lane_rvalid[lane][owner_r] = 1'b1;
+      end
+    end
+
+    assign o_cr_valid[lane] = request_r;
+    assign o_cr_addr[lane]  = addr_r;
+
+`ifndef SYNTHESIS
+    // Explicit copies stand in for $past, which the simulator mis-samples inside generate blocks.
+    logic       held_r;
+    code_addr_t held_addr_r;
+
+    always_ff @(posedge i_clk) begin
+      held_r      <= i_rst_n && request_r && !i_cr_ready[lane];
+      held_addr_r <= addr_r;
+    end
+
+    property p_request_held;
+      @(posedge i_clk) disable iff (!i_rst_n) held_r |-> request_r && (addr_r == held_addr_r);
+    endproperty
+    a_request_held :
+    assert property (p_request_held);
+
+    property p_data_expected;
+      @(posedge i_clk) disable iff (!i_rst_n) i_cr_rvalid[lane] |-> waiting_r;
+    endproperty
+    a_data_expected :
+    assert property (p_data_expected);
+`endif
+  end
+
+  always_comb begin
+    fetch_accept = '0;
+    fetch_rvalid = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      fetch_accept = fetch_accept | lane_accept[lane];
+      fetch_rvalid = fetch_rvalid | lane_rvalid[lane];
+    end
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_pilot
+    assign fetch_pilot[group] = group_lane[group] ? i_cr_rdata[1].pilot : i_cr_rdata[0].pilot;
+  end
+
+  // STATE LOADS
+  logic        [GROUP_W-1:0] load_pointer_r;
+  logic        [GROUP_W-1:0] load_pick;
+  logic                      load_valid_r;
+  state_load_t               load_r;
+
+  assign load_pick = pick_group(load_valid, load_pointer_r);
+
+  always_comb begin
+    load_grant = '0;
+    if (|load_valid) begin
+      load_grant[load_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_pointer_r <= '0;
+      load_valid_r   <= 1'b0;
+    end else begin
+      load_valid_r <= |load_valid;
+      if (|load_valid) begin
+        load_pointer_r <= load_pick + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|load_valid) begin
+      load_r <= load[load_pick];
+    end
+  end
+
+  assign o_load_valid = load_valid_r;
+  assign o_load       = load_r;
+
+  // EVENTS
+  logic   [GROUP_W-1:0] event_pointer_r;
+  logic   [GROUP_W-1:0] event_pick;
+  logic                 event_valid_r;
+  event_t               event_r;
+  logic                 event_take;
+  event_t               picked_event;
+
+  assign event_pick   = pick_group(event_valid, event_pointer_r);
+  assign event_take   = (|event_valid) && (!event_valid_r || i_event_ready);
+  assign picked_event = group_event[event_pick];
+
+  always_comb begin
+    event_grant = '0;
+    if (event_take) begin
+      event_grant[event_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_pointer_r <= '0;
+      event_valid_r   <= 1'b0;
+    end else begin
+      if (event_take) begin
+        event_pointer_r <= event_pick + 1'b1;
+        event_valid_r   <= 1'b1;
+      end else if (i_event_ready) begin
+        event_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (event_take) begin
+      event_r <= picked_event;
+    end
+  end
+
+  assign o_event_valid = event_valid_r;
+  assign o_event       = event_r;
+
+  // REGISTERS
+  logic count_confirmed;
+  logic count_rejected;
+  logic no_dwells;
+
+  assign no_dwells = picked_event.flags[FLAG_UNSUPPORTED] || picked_event.flags[FLAG_BAD_SETTING];
+  assign count_confirmed = event_take && picked_event.flags[FLAG_CONFIRMED];
+  assign count_rejected = event_take && !picked_event.flags[FLAG_CONFIRMED] && !no_dwells;
+
+  mls_verify_regs #(
+      .CHANNELS(CHANNELS)
+  ) u_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_reg_req         (i_reg_req),
+      .o_reg_rsp         (o_reg_rsp),
+      .o_start_lead      (start_lead),
+      .i_groups_busy     (group_busy),
+      .i_queue_level     (2'(queue_level_r)),
+      .i_req_pending     (req_pending_r),
+      .i_req_handover    (req_handover_r),
+      .i_count_confirmed (count_confirmed),
+      .i_count_rejected  (count_rejected),
+      .i_count_bad_dwells(event_take ? picked_event.args[0][11:8] : 4'd0),
+      .i_count_skipped   (queue_pop && head_skip),
+      .i_count_served    (serve_request)
+  );
+
+  logic unused_bits;
+  assign unused_bits = ^{i_req.sample, i_req.phase};
+
+  logic unused_state;
+  always_comb begin
+    unused_state = 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      unused_state = unused_state ^ (^i_chan_state[channel]) ^ (^i_chan_cfg[channel]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  property p_cand_held;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cand_valid && !o_cand_ready |=> i_cand_valid;
+  endproperty
+  a_cand_held :
+  assert property (p_cand_held);
+
+  property p_event_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_event_valid && !i_event_ready |=> o_event_valid && $stable(
+        o_event
+    );
+  endproperty
+  a_event_held :
+  assert property (p_event_held);
+
+  property p_one_task_per_channel;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      queue_pop && !head_skip |-> !channel_busy[INDEX_W'(head.job.channel)];
+  endproperty
+  a_one_task_per_channel :
+  assert property (p_one_task_per_channel);
+
+  property p_queue_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) queue_level_r <= (QUEUE_W + 1)'(QUEUE_DEPTH);
+  endproperty
+  a_queue_bounded :
+  assert property (p_queue_bounded);
+
+  property p_code_len_in_build;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      group_start[free_group] |-> (32'(i_chan_cfg[INDEX_W'(head.job.channel)].code_len) <= CODE_CHIPS);
+  endproperty
+  a_code_len_in_build :
+  assert property (p_code_len_in_build);
+`endif
+
+endmodule

@@ -1,0 +1,185 @@
+// Finds the strongest cell of a dwell and tests it against the energy floor.
+module mls_verify_decide
+  import mls_pkg::*;
+  import mls_verify_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_result_valid,
+    input  cell_result_t                i_result,
+    input  logic         [ENERGY_W-1:0] i_energy,
+    input  logic         [         7:0] i_threshold,     // Q4.4
+    output logic                        o_done,
+    output logic                        o_pass,
+    output logic         [  CELL_W-1:0] o_best_index,
+    output logic         [   ACC_W-1:0] o_best_i,
+    output logic         [   ACC_W-1:0] o_best_q
+);
+
+  localparam int unsigned HALF_W = 14;
+  localparam int unsigned FLOOR_W = 64;
+  localparam int unsigned ENERGY_HALF_W = ENERGY_W / 2;
+
+  // MAGNITUDES
+  // Accumulators saturate symmetrically, so the magnitude fits one bit less.
+  function automatic logic [ACC_W-2:0] magnitude(input logic signed [ACC_W-1:0] value);
+    return (ACC_W - 1)'(value[ACC_W-1] ? -value : value);
+  endfunction
+
+  logic [ACC_W-2:0] mag_i;
+  logic [ACC_W-2:0] mag_q;
+
+  assign mag_i = magnitude(i_result.acc_i);
+  assign mag_q = magnitude(i_result.acc_q);
+
+  // SQUARE PARTIALS
+  logic                part_valid_r;
+  logic [  CELL_W-1:0] part_index_r;
+  logic [ 2*ACC_W-1:0] part_acc_r;
+  logic [2*HALF_W-1:0] i_high_r;
+  logic [2*HALF_W-1:0] i_cross_r;
+  logic [2*HALF_W-1:0] i_low_r;
+  logic [2*HALF_W-1:0] q_high_r;
+  logic [2*HALF_W-1:0] q_cross_r;
+  logic [2*HALF_W-1:0] q_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_valid_r <= 1'b0;
+    end else begin
+      part_valid_r <= i_result_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_index_r <= i_result.index;
+    part_acc_r   <= {i_result.acc_i, i_result.acc_q};
+    i_high_r     <= (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]);
+    i_cross_r    <= (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_i[HALF_W-1:0]);
+    i_low_r      <= (2 * HALF_W)'(mag_i[HALF_W-1:0]) * (2 * HALF_W)'(mag_i[HALF_W-1:0]);
+    q_high_r     <= (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]);
+    q_cross_r    <= (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_q[HALF_W-1:0]);
+    q_low_r      <= (2 * HALF_W)'(mag_q[HALF_W-1:0]) * (2 * HALF_W)'(mag_q[HALF_W-1:0]);
+  end
+
+  // POWER
+  logic               power_valid_r;
+  logic [ CELL_W-1:0] power_index_r;
+  logic [2*ACC_W-1:0] power_acc_r;
+  logic [POWER_W-1:0] power_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      power_valid_r <= 1'b0;
+    end else begin
+      power_valid_r <= part_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    power_index_r <= part_index_r;
+    power_acc_r <= part_acc_r;
+    power_r       <= (POWER_W'(i_high_r) << (2 * HALF_W)) + (POWER_W'(i_cross_r) << (HALF_W + 1)) +
+                     POWER_W'(i_low_r) + (POWER_W'(q_high_r) << (2 * HALF_W)) +
+                     (POWER_W'(q_cross_r) << (HALF_W + 1)) + POWER_W'(q_low_r);
+  end
+
+  // BEST CELL
+  // Strictly greater replaces, so the lowest index wins a tie.
+  logic               best_last_r;
+  logic [POWER_W-1:0] best_power_r;
+  logic [ CELL_W-1:0] best_index_r;
+  logic [2*ACC_W-1:0] best_acc_r;
+  logic               take;
+
+  assign take = (power_index_r == '0) || (power_r > best_power_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_last_r <= 1'b0;
+    end else begin
+      best_last_r <= power_valid_r && (power_index_r == CELL_W'(CELLS - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (power_valid_r && take) begin
+      best_power_r <= power_r;
+      best_index_r <= power_index_r;
+      best_acc_r   <= power_acc_r;
+    end
+  end
+
+  // FLOOR PRODUCT
+  logic [              15:0] scale;
+  logic                      floor_valid_r;
+  logic [ENERGY_HALF_W+15:0] floor_high_r;
+  logic [ENERGY_HALF_W+15:0] floor_low_r;
+  logic [       POWER_W-1:0] floor_best_r;
+  logic [        CELL_W-1:0] floor_index_r;
+  logic [       2*ACC_W-1:0] floor_acc_r;
+
+  assign scale = 16'(i_threshold) * 16'(FLOOR_GAIN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      floor_valid_r <= 1'b0;
+    end else begin
+      floor_valid_r <= best_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    floor_high_r  <= (ENERGY_HALF_W + 16)'(i_energy[ENERGY_W-1:ENERGY_HALF_W]) *
+                     (ENERGY_HALF_W + 16)'(scale);
+    floor_low_r   <= (ENERGY_HALF_W + 16)'(i_energy[ENERGY_HALF_W-1:0]) *
+                     (ENERGY_HALF_W + 16)'(scale);
+    floor_best_r <= best_power_r;
+    floor_index_r <= best_index_r;
+    floor_acc_r <= best_acc_r;
+  end
+
+  // TEST
+  logic [FLOOR_W-1:0] floor_total;
+  logic [FLOOR_W-1:0] best_scaled;
+  logic               done_r;
+  logic               pass_r;
+  logic [ CELL_W-1:0] index_r;
+  logic [2*ACC_W-1:0] acc_r;
+
+  assign floor_total = (FLOOR_W'(floor_high_r) << ENERGY_HALF_W) + FLOOR_W'(floor_low_r);
+  assign best_scaled = FLOOR_W'(floor_best_r) << 4;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= floor_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (floor_valid_r) begin
+      pass_r  <= best_scaled >= floor_total;
+      index_r <= floor_index_r;
+      acc_r   <= floor_acc_r;
+    end
+  end
+
+  assign o_done       = done_r;
+  assign o_pass       = pass_r;
+  assign o_best_index = index_r;
+  assign o_best_i     = acc_r[ACC_W+:ACC_W];
+  assign o_best_q     = acc_r[ACC_W-1:0];
+
+`ifndef SYNTHESIS
+  property p_cells_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) power_valid_r && (power_index_r != '0) |-> $past(
+        power_valid_r
+    );
+  endproperty
+  a_cells_in_order :
+  assert property (p_cells_in_order);
+`endif
+
+endmodule

@@ -1,0 +1,383 @@
+// One pipeline of sixteen verification correlators sharing a state RAM.
+module mls_verify_pipe
+  import mls_pkg::*;
+  import mls_verify_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic         [FRAME_W-1:0] i_frame_cycle,
+    input  sample_pair_t               i_sample,
+    input  logic         [       32:0] i_tmboc_mask,
+    input  group_ctl_t                 i_ctl         [2],
+    input  group_cache_t               i_cache       [2],
+    output logic         [        1:0] o_result_valid,
+    output cell_result_t               o_result
+);
+
+  localparam int unsigned WIPE_W = 11;
+  localparam logic signed [ACC_W:0] ACC_MAX = (ACC_W + 1)'((1 << (ACC_W - 1)) - 1);
+  localparam logic signed [ACC_W:0] ACC_MIN = -ACC_MAX;
+
+  // CARRIER TABLE
+  function automatic logic signed [4:0] carrier_cos(input logic [4:0] index);
+    logic signed [4:0] value;
+    case (index)
+      5'd0, 5'd31: value = 5'sd15;
+      5'd1, 5'd30: value = 5'sd14;
+      5'd2, 5'd29: value = 5'sd13;
+      5'd3, 5'd28: value = 5'sd12;
+      5'd4, 5'd27: value = 5'sd10;
+      5'd5, 5'd26: value = 5'sd7;
+      5'd6, 5'd25: value = 5'sd4;
+      5'd7, 5'd24: value = 5'sd1;
+      5'd8, 5'd23: value = -5'sd1;
+      5'd9, 5'd22: value = -5'sd4;
+      5'd10, 5'd21: value = -5'sd7;
+      5'd11, 5'd20: value = -5'sd10;
+      5'd12, 5'd19: value = -5'sd12;
+      5'd13, 5'd18: value = -5'sd13;
+      5'd14, 5'd17: value = -5'sd14;
+      default: value = -5'sd15;
+    endcase
+    return value;
+  endfunction
+
+  // The sine is the cosine a quarter turn earlier.
+  function automatic logic signed [4:0] carrier_sin(input logic [4:0] index);
+    return carrier_cos(index - 5'd8);
+  endfunction
+
+  // CODE PHASE STEPS
+  function automatic code_phase_t chip_forward(input code_phase_t phase,
+                                               input logic [CHIP_W-1:0] code_len);
+    code_phase_t next;
+    next = phase;
+    next.chip = (phase.chip == code_len - 1'b1) ? '0 : phase.chip + 1'b1;
+    next.chip_mod33 = (phase.chip_mod33 == 6'd32) ? '0 : phase.chip_mod33 + 1'b1;
+    return next;
+  endfunction
+
+  function automatic code_phase_t chip_backward(input code_phase_t phase,
+                                                input logic [CHIP_W-1:0] code_len);
+    code_phase_t next;
+    next = phase;
+    next.chip = (phase.chip == '0) ? code_len - 1'b1 : phase.chip - 1'b1;
+    next.chip_mod33 = (phase.chip_mod33 == '0) ? 6'd32 : phase.chip_mod33 - 1'b1;
+    return next;
+  endfunction
+
+  // ISSUE
+  logic              in_window;
+  logic [SLOT_W-1:0] issue_slot;
+  logic              issue;
+
+  assign in_window  = (i_frame_cycle >= FRAME_W'(1)) && (i_frame_cycle <= FRAME_W'(SLOTS));
+  assign issue_slot = SLOT_W'(i_frame_cycle - FRAME_W'(1));
+  assign issue      = in_window && i_ctl[issue_slot[SLOT_W-1]].run;
+
+  // STATE RAM
+  cell_state_t              ram_rdata;
+  logic                     ram_we;
+  logic        [SLOT_W-1:0] ram_waddr;
+  cell_state_t              ram_wdata;
+
+  mls_ram_1r1w #(
+      .WORDS(SLOTS),
+      .WIDTH($bits(cell_state_t))
+  ) u_state_ram (
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata),
+      .i_re   (issue),
+      .i_raddr(issue_slot),
+      .o_rdata(ram_rdata)
+  );
+
+  // STAGE 1 START PHASE
+  logic                     s1_valid_r;
+  logic        [SLOT_W-1:0] s1_slot_r;
+  group_ctl_t               s1_ctl;
+  logic signed [       2:0] s1_offset;
+  logic signed [      33:0] s1_frac_sum;
+  code_phase_t              s1_start_code;
+  cell_state_t              s1_state;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_slot_r  <= '0;
+    end else begin
+      s1_valid_r <= issue;
+      s1_slot_r  <= issue_slot;
+    end
+  end
+
+  assign s1_ctl      = i_ctl[s1_slot_r[SLOT_W-1]];
+  assign s1_offset   = {~s1_slot_r[2], s1_slot_r[1:0]};
+  assign s1_frac_sum = $signed({2'b00, s1_ctl.base_code.frac}) + (34'(s1_offset) <<< 28);
+
+  always_comb begin
+    s1_start_code      = s1_ctl.base_code;
+    s1_start_code.frac = s1_frac_sum[31:0];
+    if (s1_frac_sum[33]) begin
+      s1_start_code = chip_backward(s1_start_code, s1_ctl.code_len);
+    end else if (s1_frac_sum[32]) begin
+      s1_start_code = chip_forward(s1_start_code, s1_ctl.code_len);
+    end
+  end
+
+  always_comb begin
+    s1_state = ram_rdata;
+    if (s1_ctl.init) begin
+      s1_state.carr_frac = s1_ctl.base_carr_frac;
+      s1_state.code      = s1_start_code;
+    end
+  end
+
+  // STAGE 2 REPLICA AND NCO ADVANCE
+  logic                      s2_valid_r;
+  logic         [SLOT_W-1:0] s2_slot_r;
+  cell_state_t               s2_state_r;
+  group_ctl_t                s2_ctl;
+  group_cache_t              s2_cache;
+  logic                      s2_hit;
+  logic                      s2_pilot_bit;
+  logic                      s2_pilot_neg;
+  logic                      s2_data_neg;
+  logic         [      31:0] s2_lfsr_next;
+  logic                      s2_lfsr_chip;
+  logic         [      32:0] s2_code_sum;
+  code_phase_t               s2_code_next;
+  band_sample_t              s2_sample;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_slot_r  <= '0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_slot_r  <= s1_slot_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_state_r <= s1_state;
+  end
+
+  assign s2_ctl   = i_ctl[s2_slot_r[SLOT_W-1]];
+  assign s2_cache = i_cache[s2_slot_r[SLOT_W-1]];
+
+  always_comb begin
+    s2_hit       = 1'b0;
+    s2_pilot_bit = 1'b0;
+    for (int entry = 0; entry < CACHE_WORDS; entry++) begin
+      if (s2_cache[entry].valid && (s2_cache[entry].word == s2_state_r.code.chip[CHIP_W-1:5])) begin
+        s2_hit       = 1'b1;
+        s2_pilot_bit = s2_cache[entry].pilot[s2_state_r.code.chip[4:0]];
+      end
+    end
+  end
+
+  mls_code_gen u_code_gen (
+      .i_frac      (s2_state_r.code.frac),
+      .i_chip_mod33(s2_state_r.code.chip_mod33),
+      .i_tmboc_mask(i_tmboc_mask),
+      .i_pilot_bit (s2_pilot_bit),
+      .i_data_bit  (1'b0),
+      .o_pilot_neg (s2_pilot_neg),
+      .o_data_neg  (s2_data_neg),
+      .i_lfsr_state('0),
+      .i_lfsr_taps ('0),
+      .o_lfsr_next (s2_lfsr_next),
+      .o_lfsr_chip (s2_lfsr_chip)
+  );
+
+  assign s2_code_sum = {1'b0, s2_state_r.code.frac} + {1'b0, s2_ctl.code_rate};
+
+  always_comb begin
+    s2_code_next      = s2_state_r.code;
+    s2_code_next.frac = s2_code_sum[31:0];
+    if (s2_code_sum[32]) begin
+      s2_code_next = chip_forward(s2_code_next, s2_ctl.code_len);
+    end
+  end
+
+  assign s2_sample = (s2_ctl.band == BAND_L2) ? i_sample.l2 : i_sample.l1;
+
+  // STAGE 3 CARRIER WIPE
+  logic                     s3_valid_r;
+  logic        [SLOT_W-1:0] s3_slot_r;
+  logic                     s3_neg_r;
+  logic                     s3_bad_r;
+  level_t                   s3_i_r;
+  level_t                   s3_q_r;
+  logic signed [       4:0] s3_cos_r;
+  logic signed [       4:0] s3_sin_r;
+  cell_state_t              s3_state_r;
+  logic signed [WIPE_W-1:0] s3_wipe_i;
+  logic signed [WIPE_W-1:0] s3_wipe_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+      s3_slot_r  <= '0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+      s3_slot_r  <= s2_slot_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_neg_r             <= s2_pilot_neg;
+    s3_bad_r             <= s2_sample.bad;
+    s3_i_r               <= s2_sample.i;
+    s3_q_r               <= s2_sample.q;
+    s3_cos_r             <= carrier_cos(s2_state_r.carr_frac[31:27]);
+    s3_sin_r             <= carrier_sin(s2_state_r.carr_frac[31:27]);
+    s3_state_r.carr_frac <= s2_state_r.carr_frac + s2_ctl.carr_rate;
+    s3_state_r.code      <= s2_code_next;
+    s3_state_r.acc_i     <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_i;
+    s3_state_r.acc_q     <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_q;
+  end
+
+  assign s3_wipe_i = WIPE_W'(s3_i_r) * WIPE_W'(s3_cos_r) + WIPE_W'(s3_q_r) * WIPE_W'(s3_sin_r);
+  assign s3_wipe_q = WIPE_W'(s3_q_r) * WIPE_W'(s3_cos_r) - WIPE_W'(s3_i_r) * WIPE_W'(s3_sin_r);
+
+  // STAGE 4 ACCUMULATE
+  logic                     s4_valid_r;
+  logic        [SLOT_W-1:0] s4_slot_r;
+  logic signed [WIPE_W-1:0] s4_wipe_i_r;
+  logic signed [WIPE_W-1:0] s4_wipe_q_r;
+  cell_state_t              s4_state_r;
+  group_ctl_t               s4_ctl;
+  logic signed [   ACC_W:0] s4_sum_i;
+  logic signed [   ACC_W:0] s4_sum_q;
+  logic signed [ ACC_W-1:0] s4_acc_i;
+  logic signed [ ACC_W-1:0] s4_acc_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+      s4_slot_r  <= '0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+      s4_slot_r  <= s3_slot_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_state_r <= s3_state_r;
+    if (s3_bad_r) begin
+      s4_wipe_i_r <= '0;
+      s4_wipe_q_r <= '0;
+    end else if (s3_neg_r) begin
+      s4_wipe_i_r <= -s3_wipe_i;
+      s4_wipe_q_r <= -s3_wipe_q;
+    end else begin
+      s4_wipe_i_r <= s3_wipe_i;
+      s4_wipe_q_r <= s3_wipe_q;
+    end
+  end
+
+  assign s4_ctl   = i_ctl[s4_slot_r[SLOT_W-1]];
+  assign s4_sum_i = (ACC_W + 1)'(s4_state_r.acc_i) + (ACC_W + 1)'(s4_wipe_i_r);
+  assign s4_sum_q = (ACC_W + 1)'(s4_state_r.acc_q) + (ACC_W + 1)'(s4_wipe_q_r);
+
+  always_comb begin
+    if (s4_sum_i > ACC_MAX) begin
+      s4_acc_i = ACC_W'(ACC_MAX);
+    end else if (s4_sum_i < ACC_MIN) begin
+      s4_acc_i = ACC_W'(ACC_MIN);
+    end else begin
+      s4_acc_i = ACC_W'(s4_sum_i);
+    end
+    if (s4_sum_q > ACC_MAX) begin
+      s4_acc_q = ACC_W'(ACC_MAX);
+    end else if (s4_sum_q < ACC_MIN) begin
+      s4_acc_q = ACC_W'(ACC_MIN);
+    end else begin
+      s4_acc_q = ACC_W'(s4_sum_q);
+    end
+  end
+
+  always_comb begin
+    ram_we          = s4_valid_r;
+    ram_waddr       = s4_slot_r;
+    ram_wdata       = s4_state_r;
+    ram_wdata.acc_i = s4_acc_i;
+    ram_wdata.acc_q = s4_acc_q;
+  end
+
+  // RESULTS
+  logic [1:0] result_valid_r;
+  cell_result_t result_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= '0;
+    end else begin
+      result_valid_r <= '0;
+      if (s4_valid_r && s4_ctl.dwell_last) begin
+        result_valid_r[s4_slot_r[SLOT_W-1]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_r.index <= s4_slot_r[CELL_W-1:0];
+    result_r.acc_i <= s4_acc_i;
+    result_r.acc_q <= s4_acc_q;
+  end
+
+  assign o_result_valid = result_valid_r;
+  assign o_result       = result_r;
+
+  logic unused_bits;
+  assign unused_bits = ^{s2_data_neg, s2_lfsr_next, s2_lfsr_chip, s1_ctl, s2_ctl, s4_ctl};
+
+  // SERVICE TRACKING
+  logic [SLOTS-1:0] served_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      served_r <= '0;
+    end else if (i_frame_cycle == '0) begin
+      served_r <= '0;
+    end else if (issue) begin
+      served_r[issue_slot] <= 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] expected_served;
+  assign expected_served = {{(SLOTS / 2) {i_ctl[1].run}}, {(SLOTS / 2) {i_ctl[0].run}}};
+
+  property p_served_once;
+    @(posedge i_clk) disable iff (!i_rst_n) issue |-> !served_r[issue_slot];
+  endproperty
+  a_served_once :
+  assert property (p_served_once);
+
+  property p_served_every_sample;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_frame_cycle == FRAME_W'(FRAME_CYCLES - 1)) |-> (served_r == expected_served);
+  endproperty
+  a_served_every_sample :
+  assert property (p_served_every_sample);
+
+  property p_code_word_cached;
+    @(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> s2_hit;
+  endproperty
+  a_code_word_cached :
+  assert property (p_code_word_cached);
+
+  property p_pipeline_drained;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_frame_cycle == '0) |-> !(s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r);
+  endproperty
+  a_pipeline_drained :
+  assert property (p_pipeline_drained);
+`endif
+
+endmodule

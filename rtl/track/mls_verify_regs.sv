@@ -1,0 +1,123 @@
+// Register window of the verification unit.
+module mls_verify_regs
+  import mls_pkg::*;
+  import mls_verify_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 32
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  reg_req_t                i_reg_req,
+    output reg_rsp_t                o_reg_rsp,
+    output logic     [        15:0] o_start_lead,
+    input  logic     [  GROUPS-1:0] i_groups_busy,
+    input  logic     [         1:0] i_queue_level,
+    input  logic     [CHANNELS-1:0] i_req_pending,
+    input  logic     [CHANNELS-1:0] i_req_handover,
+    input  logic                    i_count_confirmed,
+    input  logic                    i_count_rejected,
+    input  logic     [         3:0] i_count_bad_dwells,
+    input  logic                    i_count_skipped,
+    input  logic                    i_count_served
+);
+
+  // OFFSETS
+  localparam logic [11:0] OFS_START_LEAD = 12'h000;
+  localparam logic [11:0] OFS_STATUS = 12'h004;
+  localparam logic [11:0] OFS_REQ_PENDING = 12'h008;
+  localparam logic [11:0] OFS_REQ_HANDOVER = 12'h00C;
+  localparam logic [11:0] OFS_CONFIRMED = 12'h010;
+  localparam logic [11:0] OFS_REJECTED = 12'h014;
+  localparam logic [11:0] OFS_BAD_DWELLS = 12'h018;
+  localparam logic [11:0] OFS_SKIPPED = 12'h01C;
+  localparam logic [11:0] OFS_SERVED = 12'h020;
+
+  // SETTINGS
+  logic [15:0] start_lead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_lead_r <= 16'(START_LEAD_RESET);
+    end else if (i_reg_req.valid && i_reg_req.write && (i_reg_req.addr == OFS_START_LEAD)) begin
+      if (i_reg_req.wstrb[0]) begin
+        start_lead_r[7:0] <= i_reg_req.wdata[7:0];
+      end
+      if (i_reg_req.wstrb[1]) begin
+        start_lead_r[15:8] <= i_reg_req.wdata[15:8];
+      end
+    end
+  end
+
+  assign o_start_lead = start_lead_r;
+
+  // COUNTERS
+  logic [31:0] confirmed_r;
+  logic [31:0] rejected_r;
+  logic [31:0] bad_dwells_r;
+  logic [31:0] skipped_r;
+  logic [31:0] served_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      confirmed_r  <= '0;
+      rejected_r   <= '0;
+      bad_dwells_r <= '0;
+      skipped_r    <= '0;
+      served_r     <= '0;
+    end else begin
+      confirmed_r  <= confirmed_r + 32'(i_count_confirmed);
+      rejected_r   <= rejected_r + 32'(i_count_rejected);
+      bad_dwells_r <= bad_dwells_r + 32'(i_count_bad_dwells);
+      skipped_r    <= skipped_r + 32'(i_count_skipped);
+      served_r     <= served_r + 32'(i_count_served);
+    end
+  end
+
+  // READ MUX
+  logic [31:0] rdata;
+  logic        mapped;
+
+  always_comb begin
+    rdata  = '0;
+    mapped = 1'b1;
+    case (i_reg_req.addr)
+      OFS_START_LEAD:   rdata = 32'(start_lead_r);
+      OFS_STATUS:       rdata = {22'd0, i_queue_level, i_groups_busy};
+      OFS_REQ_PENDING:  rdata = 32'(i_req_pending);
+      OFS_REQ_HANDOVER: rdata = 32'(i_req_handover);
+      OFS_CONFIRMED:    rdata = confirmed_r;
+      OFS_REJECTED:     rdata = rejected_r;
+      OFS_BAD_DWELLS:   rdata = bad_dwells_r;
+      OFS_SKIPPED:      rdata = skipped_r;
+      OFS_SERVED:       rdata = served_r;
+      default:          mapped = 1'b0;
+    endcase
+  end
+
+  // RESPONSE
+  reg_rsp_t rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+    end else begin
+      rsp_r.ready <= i_reg_req.valid;
+      rsp_r.error <= i_reg_req.valid && !mapped;
+      rsp_r.rdata <= (i_reg_req.valid && !i_reg_req.write && mapped) ? rdata : '0;
+    end
+  end
+
+  assign o_reg_rsp = rsp_r;
+
+  logic unused_bits;
+  assign unused_bits = ^{i_reg_req.wdata[31:16], i_reg_req.wstrb[3:2]};
+
+`ifndef SYNTHESIS
+  property p_one_response;
+    @(posedge i_clk) disable iff (!i_rst_n) i_reg_req.valid |=> o_reg_rsp.ready;
+  endproperty
+  a_one_response :
+  assert property (p_one_response);
+`endif
+
+endmodule

@@ -1,0 +1,572 @@
+// Task sequencer of one correlator group: dwells, M-of-N decision, state load and event.
+module mls_verify_task
+  import mls_pkg::*;
+  import mls_verify_pkg::*;
+#(
+    parameter int unsigned FFT_POINTS = 65536
+) (
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_tick,
+    input logic         [FRAME_W-1:0] i_frame_cycle,
+    input stime_t                     i_time,
+    input sample_pair_t               i_sample,
+    input glb_cfg_t                   i_glb_cfg,
+    input logic         [ CHIP_W-1:0] i_code_len,
+    input logic                       i_load_busy,
+    input logic         [       15:0] i_start_lead,
+
+    // TASK
+    input  logic          i_start,
+    input  confirm_task_t i_task,
+    output logic          o_busy,
+    output chan_t         o_channel,
+
+    // CORRELATORS
+    output group_ctl_t   o_ctl,
+    output group_cache_t o_cache,
+    input  logic         i_result_valid,
+    input  cell_result_t i_result,
+
+    // CODE READS
+    output logic              o_fetch_valid,
+    output logic [WORD_W-1:0] o_fetch_word,
+    input  logic              i_fetch_accept,
+    input  logic              i_fetch_rvalid,
+    input  logic [      31:0] i_fetch_pilot,
+
+    // RESULTS
+    output logic        o_load_valid,
+    output state_load_t o_load,
+    input  logic        i_load_grant,
+    output logic        o_event_valid,
+    output event_t      o_event,
+    input  logic        i_event_grant
+);
+
+  localparam int unsigned LOG2_POINTS = $clog2(FFT_POINTS);
+  localparam int unsigned DWELL_MIN = 16;
+  localparam int unsigned RANK_W = 3;
+
+  task_state_e                               state_r;
+  task_state_e                               state_nxt;
+
+  // TASK FIELDS
+  logic        [           7:0]              id_r;
+  chan_t                                     channel_r;
+  band_e                                     band_r;
+  acq_signal_e                               signal_r;
+  logic                                      half_bin_r;
+  logic        [          31:0]              carr_word_r;
+  logic        [          31:0]              code_rate_r;
+  logic        [          31:0]              dwell_r;
+  logic        [          39:0]              step_r;
+  logic        [           3:0]              confirm_m_r;
+  logic        [           3:0]              confirm_n_r;
+  logic        [           7:0]              threshold_r;
+  stime_t                                    capture_start_r;
+  logic        [           3:0]              count_r;
+  logic        [CANDIDATES-1:0][POINT_W-1:0] code_point_r;
+  logic        [CANDIDATES-1:0][        7:0] bin_r;
+  logic        [    RANK_W-1:0]              rank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      id_r            <= i_task.job.id;
+      channel_r       <= i_task.job.channel;
+      band_r          <= i_task.job.band;
+      signal_r        <= i_task.job.signal_type;
+      half_bin_r      <= i_task.job.half_bin;
+      carr_word_r     <= i_task.job.carr_word;
+      code_rate_r     <= i_task.job.code_rate;
+      dwell_r         <= i_task.job.dwell;
+      step_r          <= i_task.job.step;
+      confirm_m_r     <= i_task.job.confirm_m;
+      confirm_n_r     <= i_task.job.confirm_n;
+      threshold_r     <= i_task.job.confirm_thr[7:0];
+      capture_start_r <= i_task.result.start;
+      count_r         <= i_task.result.count;
+      for (int rank = 0; rank < CANDIDATES; rank++) begin
+        code_point_r[rank] <= i_task.result.cands[rank][47-:POINT_W];
+        bin_r[rank]        <= i_task.result.cands[rank][31:24];
+      end
+    end
+  end
+
+  // CANDIDATE SETUP
+  logic        [       POINT_W-1:0] cand_point;
+  logic signed [               7:0] cand_bin;
+  logic        [POINT_W+CHIP_W-1:0] point_chips;
+  logic signed [              48:0] bin_product;
+  logic        [              31:0] bin_word;
+  logic        [POINT_W+CHIP_W-1:0] point_chips_r;
+  logic        [              31:0] bin_word_r;
+  logic        [              31:0] carr_rate;
+  logic                             setting_bad;
+  logic                             unsupported;
+  logic        [              47:0] code_start_r;
+  logic        [              31:0] carr_rate_r;
+  logic        [        CHIP_W-1:0] code_len_r;
+  logic        [        WORD_W-1:0] word_count_r;
+
+  assign cand_point = code_point_r[rank_r];
+  assign cand_bin = bin_r[rank_r];
+  assign point_chips = (POINT_W + CHIP_W)'(cand_point) * (POINT_W + CHIP_W)'(i_code_len);
+  assign bin_product = 49'(cand_bin) * $signed({9'd0, step_r});
+  assign bin_word = 32'(bin_product >>> LOG2_POINTS);
+  assign carr_rate = carr_word_r + (half_bin_r ? i_glb_cfg.half_bin_word : 32'd0) + bin_word_r;
+  assign unsupported = (signal_r != ACQ_PILOT);
+  assign setting_bad = (confirm_m_r == '0) || (confirm_m_r > confirm_n_r) ||
+                       (dwell_r < 32'(DWELL_MIN));
+
+  // The products are registered first and the rates formed a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (state_r == TASK_SETUP) begin
+      point_chips_r <= point_chips;
+      bin_word_r    <= bin_word;
+      code_len_r    <= i_code_len;
+      word_count_r  <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
+    end
+    if (state_r == TASK_RATES) begin
+      code_start_r <= 48'(point_chips_r) << (32 - LOG2_POINTS);
+      carr_rate_r  <= carr_rate;
+    end
+  end
+
+  // PROPAGATION
+  logic                      prop_start;
+  logic        [       31:0] prop_elapsed;
+  logic signed [        3:0] prop_offset;
+  logic                      prop_busy;
+  logic                      prop_done;
+  logic        [EPOCH_W-1:0] prop_epoch;
+  code_phase_t               prop_code;
+  logic        [       31:0] prop_carr_cycles;
+  logic        [       31:0] prop_carr_frac;
+  stime_t                    start_sample_r;
+  stime_t                    load_sample_r;
+  stime_t                    prop_target;
+  stime_t                    prop_span;
+  stime_t                    load_target;
+  logic        [ CELL_W-1:0] best_index_r;
+  stime_t                    dwell_end_r;
+  logic                      decide_done;
+  logic                      decide_pass;
+  logic        [ CELL_W-1:0] decide_index;
+  logic        [  ACC_W-1:0] decide_i;
+  logic        [  ACC_W-1:0] decide_q;
+
+  // A dwell that completes the count is itself a detection, so its best cell is the load cell.
+  assign load_target = dwell_end_r + stime_t'(i_glb_cfg.update_delay);
+  assign prop_target = (state_r == TASK_DWELL) ? load_target : i_time + stime_t'(i_start_lead);
+  assign prop_span = prop_target - capture_start_r;
+  assign prop_elapsed = prop_span[31:0];
+  assign prop_offset  = (state_r == TASK_DWELL) ? {~decide_index[2], ~decide_index[2], decide_index[1:0]} : '0;
+
+  mls_verify_prop u_prop (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (prop_start),
+      .i_elapsed    (prop_elapsed),
+      .i_code_rate  (code_rate_r),
+      .i_carr_rate  (carr_rate_r),
+      .i_code_start (code_start_r),
+      .i_offset     (prop_offset),
+      .i_code_len   (code_len_r),
+      .o_busy       (prop_busy),
+      .o_done       (prop_done),
+      .o_epoch      (prop_epoch),
+      .o_code       (prop_code),
+      .o_carr_cycles(prop_carr_cycles),
+      .o_carr_frac  (prop_carr_frac)
+  );
+
+  // FRAME CONTROL
+  logic               frame_run;
+  logic               frame_init;
+  logic               frame_first;
+  logic               frame_last;
+  logic               run_r;
+  logic               init_r;
+  logic               first_r;
+  logic               last_r;
+  logic        [31:0] sample_count_r;
+  code_phase_t        base_code_r;
+  logic        [31:0] base_carr_r;
+
+  assign frame_init  = (state_r == TASK_ARM) && (i_time == start_sample_r);
+  assign frame_run   = frame_init || (state_r == TASK_DWELL);
+  assign frame_first = frame_init || (sample_count_r == '0);
+  assign frame_last  = !frame_init && (sample_count_r == dwell_r - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r          <= 1'b0;
+      init_r         <= 1'b0;
+      first_r        <= 1'b0;
+      last_r         <= 1'b0;
+      sample_count_r <= '0;
+    end else if (i_tick) begin
+      run_r   <= frame_run;
+      init_r  <= frame_init;
+      first_r <= frame_run && frame_first;
+      last_r  <= frame_run && frame_last;
+      if (frame_init) begin
+        sample_count_r <= 32'd1;
+      end else if (frame_run) begin
+        sample_count_r <= frame_last ? '0 : sample_count_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_ctl.run            = run_r;
+    o_ctl.init           = init_r;
+    o_ctl.dwell_first    = first_r;
+    o_ctl.dwell_last     = last_r;
+    o_ctl.band           = band_r;
+    o_ctl.carr_rate      = carr_rate_r;
+    o_ctl.code_rate      = code_rate_r;
+    o_ctl.code_len       = code_len_r;
+    o_ctl.base_carr_frac = base_carr_r;
+    o_ctl.base_code      = base_code_r;
+  end
+
+  // DWELL ENERGY
+  band_sample_t                sample;
+  logic         [         9:0] sample_energy;
+  logic         [ENERGY_W-1:0] energy_sum;
+  logic                        bad_sum;
+  logic         [ENERGY_W-1:0] energy_r;
+  logic                        bad_r;
+  logic         [ENERGY_W-1:0] dwell_energy_r;
+  logic                        dwell_bad_r;
+
+  assign sample        = (band_r == BAND_L2) ? i_sample.l2 : i_sample.l1;
+  assign sample_energy = 10'(sample.i * sample.i) + 10'(sample.q * sample.q);
+  assign energy_sum    = (first_r ? '0 : energy_r) + ENERGY_W'(sample_energy);
+  assign bad_sum       = (first_r ? 1'b0 : bad_r) || sample.bad;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_r       <= '0;
+      bad_r          <= 1'b0;
+      dwell_energy_r <= '0;
+      dwell_bad_r    <= 1'b0;
+      dwell_end_r    <= '0;
+    end else if (run_r && (i_frame_cycle == FRAME_W'(1))) begin
+      energy_r <= energy_sum;
+      bad_r    <= bad_sum;
+      if (last_r) begin
+        dwell_energy_r <= energy_sum;
+        dwell_bad_r    <= bad_sum;
+        dwell_end_r    <= i_time;
+      end
+    end
+  end
+
+  // DECISION
+
+  mls_verify_decide u_decide (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_result_valid(i_result_valid),
+      .i_result      (i_result),
+      .i_energy      (dwell_energy_r),
+      .i_threshold   (threshold_r),
+      .o_done        (decide_done),
+      .o_pass        (decide_pass),
+      .o_best_index  (decide_index),
+      .o_best_i      (decide_i),
+      .o_best_q      (decide_q)
+  );
+
+  // DWELL TALLY
+  logic [          3:0] dwells_r;
+  logic [          3:0] detections_r;
+  logic [          3:0] bad_count_r;
+  logic [DWELL_MAX-1:0] detect_bits_r;
+  logic [DWELL_MAX-1:0] bad_bits_r;
+  logic                 confirmed_r;
+  logic [    ACC_W-1:0] best_i_r;
+  logic [    ACC_W-1:0] best_q_r;
+  logic                 detect;
+  logic [          3:0] dwells_nxt;
+  logic [          3:0] detections_nxt;
+  logic                 success;
+  logic                 failure;
+
+  assign detect         = decide_pass && !dwell_bad_r;
+  assign dwells_nxt     = dwells_r + 1'b1;
+  assign detections_nxt = detections_r + 4'(detect);
+  assign success        = detections_nxt >= confirm_m_r;
+  assign failure        = (5'(detections_nxt) + 5'(confirm_n_r) - 5'(dwells_nxt)) < 5'(confirm_m_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dwells_r      <= '0;
+      detections_r  <= '0;
+      bad_count_r   <= '0;
+      detect_bits_r <= '0;
+      bad_bits_r    <= '0;
+      confirmed_r   <= 1'b0;
+      best_index_r  <= '0;
+      best_i_r      <= '0;
+      best_q_r      <= '0;
+      load_sample_r <= '0;
+    end else if (state_r == TASK_SETUP) begin
+      dwells_r      <= '0;
+      detections_r  <= '0;
+      bad_count_r   <= '0;
+      detect_bits_r <= '0;
+      bad_bits_r    <= '0;
+      confirmed_r   <= 1'b0;
+      best_index_r  <= '0;
+      best_i_r      <= '0;
+      best_q_r      <= '0;
+      load_sample_r <= '0;
+    end else if ((state_r == TASK_DWELL) && decide_done) begin
+      dwells_r                <= dwells_nxt;
+      detections_r            <= detections_nxt;
+      bad_count_r             <= bad_count_r + 4'(dwell_bad_r);
+      detect_bits_r[dwells_r] <= detect;
+      bad_bits_r[dwells_r]    <= dwell_bad_r;
+      confirmed_r             <= success;
+      load_sample_r           <= load_target;
+      best_index_r            <= decide_index;
+      best_i_r                <= decide_i;
+      best_q_r                <= decide_q;
+    end
+  end
+
+  // CODE WORD CACHE
+  logic cache_active;
+  logic cache_full;
+  logic fetch_inflight;
+
+  assign cache_active = (state_r == TASK_FETCH) || (state_r == TASK_ARM) || (state_r == TASK_DWELL);
+
+  mls_verify_cache u_cache (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init        ((state_r == TASK_PROP_START) && prop_done),
+      .i_centre_chip (prop_code.chip),
+      .i_centre_frac (prop_code.frac),
+      .i_word_count  (word_count_r),
+      .i_code_rate   (code_rate_r),
+      .i_code_len    (code_len_r),
+      .i_active      (cache_active),
+      .i_advance     (i_tick && (state_r == TASK_DWELL)),
+      .o_cache       (o_cache),
+      .o_full        (cache_full),
+      .o_inflight    (fetch_inflight),
+      .o_fetch_valid (o_fetch_valid),
+      .o_fetch_word  (o_fetch_word),
+      .i_fetch_accept(i_fetch_accept),
+      .i_fetch_rvalid(i_fetch_rvalid),
+      .i_fetch_pilot (i_fetch_pilot)
+  );
+
+  // START SAMPLE AND PHASE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_sample_r <= '0;
+    end else if ((state_r == TASK_WAIT_CODE) && !i_load_busy) begin
+      start_sample_r <= prop_target;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == TASK_PROP_START) && prop_done) begin
+      base_code_r <= prop_code;
+      base_carr_r <= prop_carr_frac;
+    end
+  end
+
+  // SEQUENCE
+  logic start_missed;
+  logic last_rank;
+
+  assign start_missed = i_tick && (i_time >= start_sample_r);
+  assign last_rank = (4'(rank_r) + 4'd1 >= count_r);
+  assign prop_start   = ((state_r == TASK_WAIT_CODE) && !i_load_busy) ||
+                        ((state_r == TASK_DWELL) && (state_nxt == TASK_PROP_LOAD));
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      TASK_IDLE: begin
+        if (i_start) begin
+          state_nxt = TASK_SETUP;
+        end
+      end
+      TASK_SETUP: begin
+        state_nxt = (unsupported || setting_bad) ? TASK_EVENT : TASK_RATES;
+      end
+      TASK_RATES: begin
+        state_nxt = TASK_WAIT_CODE;
+      end
+      TASK_WAIT_CODE: begin
+        if (!i_load_busy) begin
+          state_nxt = TASK_PROP_START;
+        end
+      end
+      TASK_PROP_START: begin
+        if (prop_done) begin
+          state_nxt = TASK_FETCH;
+        end
+      end
+      TASK_FETCH: begin
+        if (start_missed) begin
+          state_nxt = TASK_WAIT_CODE;
+        end else if (cache_full) begin
+          state_nxt = TASK_ARM;
+        end
+      end
+      TASK_ARM: begin
+        if (i_tick && (i_time == start_sample_r)) begin
+          state_nxt = TASK_DWELL;
+        end else if (start_missed) begin
+          state_nxt = TASK_WAIT_CODE;
+        end
+      end
+      TASK_DWELL: begin
+        if (decide_done && success) begin
+          state_nxt = TASK_PROP_LOAD;
+        end else if (decide_done && failure) begin
+          state_nxt = TASK_EVENT;
+        end
+      end
+      TASK_PROP_LOAD: begin
+        if (prop_done) begin
+          state_nxt = TASK_LOAD;
+        end
+      end
+      TASK_LOAD: begin
+        if (i_load_grant) begin
+          state_nxt = TASK_EVENT;
+        end
+      end
+      TASK_EVENT: begin
+        if (i_event_grant) begin
+          if (confirmed_r || unsupported || setting_bad || last_rank) begin
+            state_nxt = TASK_IDLE;
+          end else begin
+            state_nxt = TASK_SETUP;
+          end
+        end
+      end
+      default: begin
+        state_nxt = TASK_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= TASK_IDLE;
+      rank_r  <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (i_start) begin
+        rank_r <= '0;
+      end else if ((state_r == TASK_EVENT) && (state_nxt == TASK_SETUP)) begin
+        rank_r <= rank_r + 1'b1;
+      end
+    end
+  end
+
+  // STATE LOAD
+  state_load_t load_r;
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == TASK_PROP_LOAD) && prop_done) begin
+      load_r.channel           <= channel_r;
+      load_r.kind              <= TASK_CONFIRM;
+      load_r.apply             <= load_sample_r;
+      load_r.phase.carr_cycles <= prop_carr_cycles;
+      load_r.phase.carr_frac   <= prop_carr_frac;
+      load_r.phase.carr_rate   <= carr_rate_r;
+      load_r.phase.epoch       <= prop_epoch;
+      load_r.phase.chip        <= prop_code.chip;
+      load_r.phase.code_frac   <= prop_code.frac;
+      load_r.phase.code_rate   <= code_rate_r;
+      load_r.phase.chip_mod33  <= prop_code.chip_mod33;
+      load_r.phase.sec_index   <= '0;
+      load_r.phase.cm_state    <= '0;
+      load_r.phase.cl_state    <= '0;
+      load_r.phase.cl_count    <= '0;
+    end
+  end
+
+  assign o_load_valid = (state_r == TASK_LOAD);
+  assign o_load       = load_r;
+
+  // EVENT
+  always_comb begin
+    o_event = '0;
+    o_event.code = EV_CONFIRM;
+    o_event.channel = 8'(channel_r);
+    o_event.id = id_r;
+    o_event.flags[FLAG_CONFIRMED] = confirmed_r;
+    o_event.flags[FLAG_UNSUPPORTED] = unsupported;
+    o_event.flags[FLAG_BAD_SETTING] = setting_bad;
+    o_event.flags[6:4] = rank_r;
+    o_event.sample = (unsupported || setting_bad) ? capture_start_r : start_sample_r;
+    o_event.args[0][3:0] = dwells_r;
+    o_event.args[0][7:4] = detections_r;
+    o_event.args[0][11:8] = bad_count_r;
+    o_event.args[0][14:12] = best_index_r;
+    o_event.args[0][31:16] = cand_point;
+    o_event.args[1][DWELL_MAX-1:0] = detect_bits_r;
+    o_event.args[1][16+:DWELL_MAX] = bad_bits_r;
+    o_event.args[2] = 32'(signed'(best_i_r));
+    o_event.args[3] = 32'(signed'(best_q_r));
+  end
+
+  assign o_event_valid = (state_r == TASK_EVENT);
+  assign o_busy        = (state_r != TASK_IDLE) || fetch_inflight;
+  assign o_channel     = channel_r;
+
+  logic unused_bits;
+  assign unused_bits = ^{i_task, i_glb_cfg, prop_busy, prop_span[63:32]};
+
+`ifndef SYNTHESIS
+  property p_start_when_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy;
+  endproperty
+  a_start_when_idle :
+  assert property (p_start_when_idle);
+
+  property p_elapsed_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) prop_start |-> (prop_span[63:32] == '0);
+  endproperty
+  a_elapsed_fits :
+  assert property (p_elapsed_fits);
+
+  property p_load_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_load_valid && !i_load_grant |=> o_load_valid && $stable(
+        o_load
+    );
+  endproperty
+  a_load_held :
+  assert property (p_load_held);
+
+  property p_event_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_event_valid && !i_event_grant |=> o_event_valid && $stable(
+        o_event
+    );
+  endproperty
+  a_event_held :
+  assert property (p_event_held);
+
+  property p_results_only_while_running;
+    @(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> (state_r == TASK_DWELL);
+  endproperty
+  a_results_only_while_running :
+  assert property (p_results_only_while_running);
+`endif
+
+endmodule
