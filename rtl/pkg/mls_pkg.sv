@@ -135,7 +135,7 @@ package mls_pkg;
   typedef struct packed {
     chan_t                   channel;
     stime_t                  sample;  // last sample of the integration
-    logic [ACCS-1:0][31:0]   acc;  // VE, E, P, L, VL, D; I then Q; sign-extended
+    logic [ACCS-1:0][31:0]   acc;  // I of VE, E, P, L, VL, D at 0..5, their Q at 6..11
     logic                    bad;
     logic                    parity;
     logic                    saturated;

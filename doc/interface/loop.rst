@@ -1,0 +1,306 @@
+Loop engine
+-----------
+
+The loop engine closes the carrier and code loops of every channel. It takes
+the dumps of both lanes in dump order and runs one fixed program per dump on a
+single sequenced datapath: a 20-stage CORDIC, one pipelined multiplier, one
+adder, a log2 unit and a one-port state RAM with one word per channel. The
+program computes the discriminators and indicators, runs the loop filters and
+the channel state machine, posts the update for the channel's lane and pushes
+one correlator record. Host commands and state loads from the verification
+unit run as one-cycle programs on the same sequencer.
+
+The engine never waits on the DMA or the verification unit. A correlator
+record or an event is a one-cycle push, and a push that finds the DMA not
+ready is lost there (the DMA counts it).
+
+Dump order
+~~~~~~~~~~
+
+When the sequencer is free it starts, in this order of priority, the oldest
+queued command, the oldest queued state load, or the dump at the head of one
+of the lane FIFOs. Between the two FIFO heads it takes the smaller dump
+sample, and lane 0 on a tie. Each lane FIFO is already in slot order within a
+sample, so dumps are served by sample, then lane, then slot.
+
+Accumulator ``a`` of a dump is the I and accumulator ``a+6`` the Q of arm
+``a``, in the arm order VE, E, P, L, VL, D. We write ``IE``, ``QE`` and so on
+for the accumulators, as signed 32-bit values.
+
+A dump is dropped without a record when its channel is IDLE. While a state
+load is pending for the channel, a dump whose integration began before the
+load sample is also dropped without a record. The integration of a dump is
+taken to begin one sample after the channel's previous dump, or at the load
+sample when no dump of the channel has arrived since the load was posted.
+The first dump that is kept ends the pending state.
+
+Notation
+~~~~~~~~
+
+All values are integers. ``>>`` is an arithmetic shift right (floor).
+``sat32(x)`` clamps ``x`` to the signed 32-bit range and ``wrap32(x)`` keeps
+the low 32 bits as a signed value. Angles are in cycles times 2^32 and wrap
+modulo 2^32, so a phase of ``+1/2`` cycle is ``-2^31``.
+
+The multiplier forms ``M_s(a, b) = (a b + 2^(s-1)) >> s`` for a shift ``s``
+of 8, 29, 31 or 32, rounding half up. Its word result is ``M_s`` saturated to
+signed 32 bits, and its wide result ``M_s`` saturated to signed 64 bits.
+
+CORDIC
+~~~~~~
+
+The CORDIC runs 20 iterations on 36-bit signed ``x`` and ``y``.
+
+Vectoring ``V(X, Y)`` of two signed 32-bit inputs returns a raw magnitude
+``R`` and an angle ``z``:
+
+#. ``x = 4 X``, ``y = 4 Y``, ``z = 0``.
+#. When ``x < 0``: ``x = -x``, ``y = -y``, and ``z = 2^31`` in the atan2 mode
+   or ``z = 0`` in the Costas mode.
+#. For ``i = 0 .. 19``, from the old values: when ``y >= 0``,
+   ``x += y >> i``, ``y -= x >> i``, ``z += A_i``; otherwise
+   ``x -= y >> i``, ``y += x >> i``, ``z -= A_i``.
+#. ``R = x >> 2`` and the angle is ``wrap32(z)``.
+
+``A_i = round(atan(2^-i) 2^32 / 2 pi)``, so ``A_0 = 536870912`` and
+``A_19 = 1304``. ``R`` carries the CORDIC gain ``K = 1.6467602581``. The
+Costas mode returns ``atan(Y/X)`` in ``[-1/4, +1/4]`` cycle, and the atan2 mode
+returns the full angle.
+
+Division ``Q(N, D)`` of a numerator by a divisor ``D >= 0`` starts with
+``y = N``, ``z = 0`` and, for ``i = 0 .. 19``, when ``y >= 0`` sets
+``y -= D >> i``, ``z += 2^(30-i)``, and otherwise ``y += D >> i``,
+``z -= 2^(30-i)``. The quotient is ``z`` in Q2.30. Wherever the divisor can
+be zero the result is defined as 0 below.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+Every kept dump, good or bad, computes the following. ``sync`` is the
+channel's secondary-code state, which stays 0 until synchronization is built.
+
+* Envelopes: ``Re = V(IE, QE).R``, ``Rl = V(IL, QL).R``, and
+  ``(Rp, theta) = V(IP, QP)`` in the Costas mode before sync and the atan2 mode
+  after it.
+* PLL: ``theta``.
+* FLL: 0 when the channel has no previous good prompt. Otherwise
+  ``d = wrap32(theta - theta_prev)``, and before sync a ``d`` above ``2^30``
+  or below ``-2^30`` has bit 31 inverted (it moves by half a cycle into
+  ``[-1/4, +1/4]``). This is the angle of the cross and dot products of the
+  two prompts, and before sync it ignores a sign flip between them.
+* DLL: ``Q(Re - Rl, Re + Rl)``, or 0 when ``Re + Rl = 0``. It is the
+  normalized early-minus-late envelope in Q2.30, positive when the early arm is
+  stronger.
+* Prompt envelope: ``m = M_31(Rp, 1304065748)``, word result. The constant
+  is ``1/K`` in Q1.31.
+* Phase-lock indicator: ``c = Q(IP, m)``, or 0 when ``m = 0``;
+  ``q = sat32(M_29(c, c) - 2^30)``; ``PLI = min((q + 2^14) >> 15, 32767)``.
+  It is ``cos 2 phi`` in Q1.15.
+
+Loop filters
+~~~~~~~~~~~~
+
+Each channel uses the loop profile named by its ``CFG`` field. The filter
+state is a frequency integrator ``w``, an acceleration integrator ``a``, a
+code integrator ``k``, and the carrier and code rates ``C0`` and ``K0`` of the
+last state load. Every multiply below is ``M_32``, word result.
+
+#. ``t0 = M(PLL, PLL_K0)``, ``t1 = M(PLL, PLL_K1)``, ``t2 = M(PLL, PLL_K2)``,
+   ``tf = M(FLL, FLL_K)``.
+#. ``a' = sat32(a + t2)``.
+#. ``w1 = sat32(w + a')`` for a third-order profile, ``w1 = w`` otherwise.
+#. ``w' = sat32(sat32(w1 + t1) + tf)``.
+#. Carrier rate ``r = sat32(w' + t0)``.
+#. Aiding ``g = M(sat32(r - C0), AID_RATIO)``.
+#. ``k' = sat32(k + M(DLL, DLL_K1))``.
+#. Code rate ``sat32(sat32(sat32(K0 + g) + k') + M(DLL, DLL_K0))``.
+
+The filter state takes ``w'``, ``k'`` and, for a third-order profile,
+``a'`` only when the dump posts new rates. A state load sets ``w`` to the
+loaded carrier rate, ``a`` and ``k`` to 0, and ``C0`` and ``K0`` to the
+loaded rates. ``AID_RATIO`` is the change of code rate per change of carrier
+rate, times 2^32 (2,788,867 is 1/1540 for L1 and 3,579,139 is 1/1200 for L2).
+Its sign must follow the sign convention of the carrier NCO.
+
+C/N0
+~~~~
+
+The estimate is formed from the prompt envelope over a window of ``2^n``
+good dumps, where ``n`` is the ``CN0_CTRL`` window field. Each good dump adds
+``m`` to the sum ``Sm`` and ``M_8(m, m)`` (wide) to ``Sp``, and counts one.
+When the count reaches ``2^n``:
+
+#. ``u = min(Sm >> n, 2^31 - 1)``, ``u2 = M_8(u, u)`` (wide).
+#. ``v = (Sp >> n) - u2``, or 1 when that is not positive.
+#. ``L(x)`` is the Mitchell log2 in Q6.8. ``L(0) = 0``. Otherwise, with ``e``
+   the position of the leading one of ``x``, ``L(x) = 256 e + f``, where
+   ``f`` is the 8 bits that follow the leading one (zero-filled on the right).
+#. ``b = M_8(L(u2) - L(v), 771)``, word result. 771 is ``10 log10 2`` in
+   Q8.8.
+#. ``C/N0 = sat32(b + CN0_OFFSET)`` clamped to ``[0, 65535]``, in dB-Hz x 256.
+
+The sums and count then restart at zero. ``CN0_OFFSET`` must be
+``10 log10(1 / 2T)`` for a dump of ``T`` seconds (6,909 for 1 ms). The
+reported C/N0 holds its value between windows and is 0 after a state load.
+
+Channel state machine
+~~~~~~~~~~~~~~~~~~~~~
+
+A dump is good when neither its bad nor its parity flag is set. A bad dump
+changes no state or counter, posts no update and clears the previous prompt,
+so the next FLL value is 0.
+
+A good dump passes the lock test when ``PLI >= LOCK_PLI`` and
+``m >= PROMPT_MIN``. It fails the loss test when ``PLI < LOSS_PLI`` or
+``m < PROMPT_MIN``. The targets below are ``LOCK_DUMPS`` and ``LOSS_DUMPS``,
+read as 1 when programmed 0. The counter saturates at 255 and restarts at 0
+on every state change and state load.
+
+==========  ============================================  ==========  =====================  ===========
+State       Good dump                                     Next        Event                  Update
+==========  ============================================  ==========  =====================  ===========
+PULL_IN     passes, counter + 1 reaches the lock target   TRACK       ``EV_TRACK``           rates
+PULL_IN     passes, below the target (counter + 1)        PULL_IN                            rates
+PULL_IN     does not pass (counter to 0)                  PULL_IN                            rates
+TRACK       fails, counter + 1 reaches the loss target    COAST       ``EV_LOSS_OF_LOCK``    status only
+TRACK       fails, below the target (counter + 1)         TRACK                              rates
+TRACK       does not fail (counter to 0)                  TRACK                              rates
+others      any                                           unchanged                          none
+==========  ============================================  ==========  =====================  ===========
+
+A start command or a state load puts the channel in PULL_IN and a stop
+command in IDLE, when the command is served. ``o_chan_state`` shows the state
+at once. The lane sees it through the status bits of the posted update.
+
+Cycle slip. A good dump in TRACK flags a slip when ``SLIP_THR`` is not 0 and
+``|PLL| > SLIP_THR`` (unsigned). The slip bit goes out in that dump's update
+and an ``EV_CYCLE_SLIP`` event is raised.
+
+COAST, REACQ, LOST and ERROR are encoded but their transitions are not built
+yet. A channel that enters COAST stays there, its NCOs hold their rates, and
+its dumps still produce records.
+
+Updates
+~~~~~~~
+
+Channel ``c`` is posted to lane ``c / (CHANNELS/2)``, slot
+``c mod (CHANNELS/2)``, on ``o_upd_valid`` one cycle after its program ends.
+
+==============  =========================  =======================  ====================
+Field           Dump update                Start or state load      Stop
+==============  =========================  =======================  ====================
+``apply``       dump sample + delay        stamp + delay, or the    stamp + delay
+                                           load's own sample
+``set_rates``   1 with rates, 0 at loss    1                        0
+rates           filter outputs, or 0       loaded rates             0
+``load``        0                          1                        0
+``phase``       0                          command or load phase    0
+``status``      state after the dump,      PULL_IN                  IDLE
+                slip, sync, polarity
+``step``        0                          0                        0
+==============  =========================  =======================  ====================
+
+The delay is ``UPDATE_DELAY``. A state load from the verification unit is
+posted unchanged with its own apply sample. Because the lane keeps one pending
+update per channel, a later post replaces an earlier one that has not been
+applied.
+
+Timing. A kept dump takes 55 cycles from its first program step to its
+commit, plus one cycle to start, so 32 dumps that arrive together finish in
+1,792 cycles. A dropped dump takes 3 cycles and a command 1 cycle.
+``UPDATE_LATENCY`` is the largest number of cycles from the first cycle in
+which a dump is at the head of its lane FIFO to the cycle its update is on
+``o_upd_valid``.
+
+Correlator record fields
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every kept dump pushes one correlator record, one cycle after its commit. The
+flags, the dump sample and the accumulators follow the correlator record
+layout, and the sync bit of beat 0 is the channel's secondary-code state. The
+loop engine fills these fields:
+
+====  =======  ================================================
+Beat  Bits     Value
+====  =======  ================================================
+0     18:16    state after the dump
+8     31:0     PLL, cycles x 2^32
+8     63:32    FLL, cycles per dump x 2^32
+9     31:0     DLL, Q2.30
+9     47:32    C/N0 after the dump, dB-Hz x 256
+9     63:48    PLI, Q1.15
+10    63:0     code and carrier rates when the dump posted rates, otherwise 0
+11    63:0     apply sample when the dump posted an update, otherwise 0
+====  =======  ================================================
+
+Events
+~~~~~~
+
+The engine pushes at most one event per cycle. A dump's lock event goes
+first, then its slip event, then the late reports of lane 0 and lane 1.
+Unused fields are 0.
+
+=====================  ==========================  ===========================  ==============================
+Event                  Channel                     Sample                       Arguments
+=====================  ==========================  ===========================  ==============================
+``EV_TRACK``           the dump's                  dump sample                  0: C/N0, 1: PLI
+``EV_LOSS_OF_LOCK``    the dump's                  dump sample                  0: PLI, 1: ``m``
+``EV_CYCLE_SLIP``      the dump's                  dump sample                  0: PLL
+``EV_LOAD_LATE``       lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
+``EV_UPDATE_LATE``     lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
+=====================  ==========================  ===========================  ==============================
+
+PLI is sign-extended. Each lane holds one late report. A report that
+arrives while the previous one of the same lane waits is dropped and counted
+in ``EVENT_DROPS``, and when a lane reports a refused load and a late update
+in the same cycle the refused load is kept and the other counted.
+
+Commands and state loads wait in queues of 4 and 2 entries. A command or load
+that finds its queue full is dropped and counted in ``CMD_DROPS``. Only start
+and stop are queued.
+
+Registers
+~~~~~~~~~
+
+The window is served on the internal register bus and answers every request
+on the next cycle. An offset that is not listed returns an error. Writes are
+applied per byte. Bits that are not listed read 0.
+
+Profile ``p`` (0 to 3) is at ``0x400 + 0x20 p``, and its offsets below are
+relative to that base:
+
+======  ===============  ======  ======  ==============================================
+Offset  Name             Access  Reset   Fields
+======  ===============  ======  ======  ==============================================
+0x00    ``PLL_K0``       RW      0       proportional gain, signed, 2^-32
+0x04    ``PLL_K1``       RW      0       frequency integrator gain, signed, 2^-32
+0x08    ``PLL_K2``       RW      0       acceleration integrator gain, signed, 2^-32
+0x0C    ``FLL_K``        RW      0       FLL gain into the frequency integrator, signed, 2^-32
+0x10    ``DLL_K0``       RW      0       DLL proportional gain, signed, 2^-32
+0x14    ``DLL_K1``       RW      0       DLL integrator gain, signed, 2^-32
+0x18    ``AID_RATIO``    RW      0       carrier aiding ratio, signed, 2^-32
+0x1C    ``ORDER``        RW      0       bit 0 set for a third-order carrier filter
+======  ===============  ======  ======  ==============================================
+
+Lock settings:
+
+======  ================  ======  ===========  ==============================================
+Offset  Name              Access  Reset        Fields
+======  ================  ======  ===========  ==============================================
+0x480   ``LOCK_PLI``      RW      26214        15:0 PLI to pass the lock test, signed Q1.15
+0x484   ``LOSS_PLI``      RW      16384        15:0 PLI below which the loss test fails, signed Q1.15
+0x488   ``PROMPT_MIN``    RW      0            smallest prompt envelope ``m`` of a locked channel
+0x48C   ``LOCK_COUNTS``   RW      0x1414       7:0 ``LOCK_DUMPS``, 15:8 ``LOSS_DUMPS``
+0x490   ``CN0_CTRL``      RW      5            2:0 window ``n`` (``2^n`` dumps), 31:16 ``CN0_OFFSET`` (signed, dB x 256)
+0x494   ``SLIP_THR``      RW      0            PLL magnitude that flags a slip, 0 for off
+0x498   ``EVENT_DROPS``   RO      0            late reports dropped
+0x49C   ``CMD_DROPS``     RO      0            commands and state loads dropped
+======  ================  ======  ===========  ==============================================
+
+Not built yet
+~~~~~~~~~~~~~
+
+COAST recovery, REACQ, LOST and ERROR transitions, bump-jump and secondary
+synchronization are not built. The engine makes no secondary-table reads,
+reacquisition requests or handover aborts, and it posts the sync and polarity
+status bits as 0.

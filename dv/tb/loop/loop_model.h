@@ -1,0 +1,392 @@
+// Reference model of the loop engine arithmetic and state machine.
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace loop_model {
+
+enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3 };
+enum EventCode { EV_LOSS_OF_LOCK = 0x03, EV_LOAD_LATE = 0x05, EV_UPDATE_LATE = 0x06,
+                 EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13 };
+
+struct Profile {
+  int32_t pll_k0 = 0, pll_k1 = 0, pll_k2 = 0, fll_k = 0, dll_k0 = 0, dll_k1 = 0, aid_ratio = 0;
+  bool third_order = false;
+};
+
+struct LockCfg {
+  int16_t lock_pli = 26214;
+  int16_t loss_pli = 16384;
+  uint32_t prompt_min = 0;
+  uint8_t lock_dumps = 20;
+  uint8_t loss_dumps = 20;
+  unsigned cn0_log2 = 5;
+  int16_t cn0_offset = 0;
+  uint32_t slip_thr = 0;
+};
+
+struct Dump {
+  unsigned channel = 0;
+  uint64_t sample = 0;
+  int32_t acc[12] = {};
+  bool bad = false, parity = false, saturated = false;
+};
+
+struct Update {
+  unsigned channel = 0;
+  uint64_t apply = 0;
+  bool set_rates = false;
+  uint32_t carr_rate = 0, code_rate = 0;
+  bool load = false;
+  uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0, ph_epoch = 0, ph_cfrac = 0;
+  unsigned state = 0;
+  bool slip = false, sync = false;
+};
+
+struct Event {
+  unsigned code = 0, channel = 0;
+  uint64_t sample = 0;
+  uint32_t args[4] = {};
+};
+
+struct Record {
+  uint64_t beat[16] = {};
+};
+
+struct Phase {
+  uint32_t carr_rate = 0, code_rate = 0, chip = 0, code_frac = 0, epoch = 0, carr_frac = 0;
+};
+
+// FIXED-POINT PRIMITIVES
+inline int32_t sat32(__int128 x) {
+  if (x > INT32_MAX) return INT32_MAX;
+  if (x < INT32_MIN) return INT32_MIN;
+  return static_cast<int32_t>(x);
+}
+
+inline int64_t sat64(__int128 x) {
+  const __int128 hi = static_cast<__int128>(INT64_MAX);
+  const __int128 lo = static_cast<__int128>(INT64_MIN);
+  if (x > hi) return INT64_MAX;
+  if (x < lo) return INT64_MIN;
+  return static_cast<int64_t>(x);
+}
+
+inline int32_t wrap32(int64_t x) { return static_cast<int32_t>(static_cast<uint32_t>(x)); }
+
+inline __int128 mul_shift(int64_t a, int64_t b, int s) {
+  __int128 p = static_cast<__int128>(a) * b;
+  p += static_cast<__int128>(1) << (s - 1);
+  return p >> s;
+}
+
+inline int32_t mul_word(int64_t a, int64_t b, int s) { return sat32(mul_shift(a, b, s)); }
+inline int64_t mul_wide(int64_t a, int64_t b, int s) { return sat64(mul_shift(a, b, s)); }
+
+static const uint32_t kAtan[20] = {536870912, 316933406, 167458907, 85004756, 42667331,
+                                   21354465,  10679838,  5340245,   2670163,  1335087,
+                                   667544,    333772,    166886,    83443,    41722,
+                                   20861,     10430,     5215,      2608,     1304};
+
+// Vectoring: returns the raw magnitude and the angle.
+inline void vectoring(int32_t X, int32_t Y, bool costas, int64_t &mag, int32_t &angle) {
+  int64_t x = 4 * static_cast<int64_t>(X);
+  int64_t y = 4 * static_cast<int64_t>(Y);
+  uint32_t z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = costas ? 0u : 0x80000000u;
+  }
+  for (int i = 0; i < 20; i++) {
+    int64_t xs = x >> i, ys = y >> i;
+    if (y >= 0) {
+      x += ys;
+      y -= xs;
+      z += kAtan[i];
+    } else {
+      x -= ys;
+      y += xs;
+      z -= kAtan[i];
+    }
+  }
+  mag = x >> 2;
+  angle = static_cast<int32_t>(z);
+}
+
+inline int32_t divide(int64_t n, int64_t d) {
+  int64_t y = n;
+  int64_t z = 0;
+  for (int i = 0; i < 20; i++) {
+    if (y >= 0) {
+      y -= d >> i;
+      z += int64_t(1) << (30 - i);
+    } else {
+      y += d >> i;
+      z -= int64_t(1) << (30 - i);
+    }
+  }
+  return static_cast<int32_t>(z);
+}
+
+inline uint32_t mitchell(uint64_t x) {
+  if (x == 0) return 0;
+  int e = 63;
+  while (!((x >> e) & 1)) e--;
+  uint64_t below = (e == 0) ? 0 : (x & ((uint64_t(1) << e) - 1));
+  uint32_t f = (e >= 8) ? static_cast<uint32_t>(below >> (e - 8)) : static_cast<uint32_t>(below << (8 - e));
+  return 256u * e + (f & 0xFF);
+}
+
+// ENGINE
+struct Channel {
+  unsigned state = IDLE;
+  bool load_pending = false;
+  uint64_t load_sample = 0, prev_sample = 0;
+  bool prev_valid = false;
+  int32_t prev_angle = 0;
+  int32_t w = 0, a = 0, k = 0, c0 = 0, k0 = 0;
+  unsigned count = 0;
+  unsigned cn0_count = 0;
+  uint64_t sum_mag = 0, sum_pow = 0;
+  uint32_t cn0 = 0;
+};
+
+struct Model {
+  Profile profile[4];
+  LockCfg lock;
+  unsigned chan_profile[32] = {};
+  uint32_t update_delay = 400;
+  Channel chan[32];
+  std::vector<Update> updates[32];
+  std::vector<Record> records[32];
+  std::vector<Event> events[32];
+
+  void load(unsigned c, uint64_t apply, const Phase &ph) {
+    Channel &ch = chan[c];
+    ch = Channel();
+    ch.state = PULL_IN;
+    ch.load_pending = true;
+    ch.load_sample = apply;
+    ch.prev_sample = apply - 1;
+    ch.w = static_cast<int32_t>(ph.carr_rate);
+    ch.c0 = static_cast<int32_t>(ph.carr_rate);
+    ch.k0 = static_cast<int32_t>(ph.code_rate);
+    Update u;
+    u.channel = c;
+    u.apply = apply;
+    u.set_rates = true;
+    u.carr_rate = ph.carr_rate;
+    u.code_rate = ph.code_rate;
+    u.load = true;
+    u.ph_carr = ph.carr_rate;
+    u.ph_code = ph.code_rate;
+    u.ph_chip = ph.chip;
+    u.ph_frac = ph.code_frac;
+    u.ph_epoch = ph.epoch;
+    u.ph_cfrac = ph.carr_frac;
+    u.state = PULL_IN;
+    updates[c].push_back(u);
+  }
+
+  void start(unsigned c, uint64_t stamp, const Phase &ph) { load(c, stamp + update_delay, ph); }
+
+  void stop(unsigned c, uint64_t stamp) {
+    chan[c].state = IDLE;
+    Update u;
+    u.channel = c;
+    u.apply = stamp + update_delay;
+    u.state = IDLE;
+    updates[c].push_back(u);
+  }
+
+  void late(unsigned lane, unsigned slot, bool refused, uint64_t t, unsigned lane_channels) {
+    Event e;
+    e.code = refused ? EV_LOAD_LATE : EV_UPDATE_LATE;
+    e.channel = lane * lane_channels + slot;
+    e.sample = t;
+    e.args[0] = lane;
+    e.args[1] = slot;
+    events[e.channel].push_back(e);
+  }
+
+  // Returns false when the dump is dropped without a record.
+  bool dump(const Dump &d) {
+    Channel &ch = chan[d.channel];
+    if (ch.state == IDLE) return false;
+    if (ch.load_pending && ch.prev_sample + 1 < ch.load_sample) {
+      ch.prev_sample = d.sample;
+      return false;
+    }
+    const Profile &p = profile[chan_profile[d.channel]];
+    const bool sync = false;
+
+    // DISCRIMINATORS
+    int64_t re, rl, rp;
+    int32_t ang_e, ang_l, theta;
+    vectoring(d.acc[1], d.acc[7], false, re, ang_e);
+    vectoring(d.acc[3], d.acc[9], false, rl, ang_l);
+    vectoring(d.acc[2], d.acc[8], !sync, rp, theta);
+    const int32_t pll = theta;
+    int32_t fll = 0;
+    if (ch.prev_valid) {
+      int32_t delta = wrap32(int64_t(theta) - int64_t(ch.prev_angle));
+      if (!sync && (delta > (1 << 30) || delta < -(1 << 30))) {
+        delta = static_cast<int32_t>(static_cast<uint32_t>(delta) ^ 0x80000000u);
+      }
+      fll = delta;
+    }
+    const int32_t dll = (re + rl == 0) ? 0 : divide(re - rl, re + rl);
+    const int32_t m = mul_word(rp, 1304065748, 31);
+    const int32_t c = (m == 0) ? 0 : divide(d.acc[2], m);
+    const int32_t q = sat32(int64_t(mul_word(c, c, 29)) - (int64_t(1) << 30));
+    int32_t pli = (q + (1 << 14)) >> 15;
+    if (pli > 32767) pli = 32767;
+
+    // FILTERS
+    const int32_t t0 = mul_word(pll, p.pll_k0, 32);
+    const int32_t t1 = mul_word(pll, p.pll_k1, 32);
+    const int32_t t2 = mul_word(pll, p.pll_k2, 32);
+    const int32_t tf = mul_word(fll, p.fll_k, 32);
+    const int32_t a_new = sat32(int64_t(ch.a) + t2);
+    const int32_t w1 = p.third_order ? sat32(int64_t(ch.w) + a_new) : ch.w;
+    const int32_t w_new = sat32(int64_t(sat32(int64_t(w1) + t1)) + tf);
+    const int32_t carr = sat32(int64_t(w_new) + t0);
+    const int32_t aid = mul_word(sat32(int64_t(carr) - ch.c0), p.aid_ratio, 32);
+    const int32_t k_new = sat32(int64_t(ch.k) + mul_word(dll, p.dll_k1, 32));
+    const int32_t code = sat32(int64_t(sat32(int64_t(sat32(int64_t(ch.k0) + aid)) + k_new)) +
+                               mul_word(dll, p.dll_k0, 32));
+
+    // C/N0
+    const bool good = !d.bad && !d.parity;
+    const unsigned n = lock.cn0_log2;
+    const uint64_t sm = ch.sum_mag + static_cast<uint64_t>(m);
+    const uint64_t sp = ch.sum_pow + static_cast<uint64_t>(mul_wide(m, m, 8));
+    const bool window_end = good && (ch.cn0_count + 1 >= (1u << n));
+    uint32_t cn0_new = 0;
+    if (window_end) {
+      uint64_t u = sm >> n;
+      if (u > 0x7FFFFFFFu) u = 0x7FFFFFFFu;
+      const int64_t u2 = mul_wide(int64_t(u), int64_t(u), 8);
+      int64_t v = int64_t(sp >> n) - u2;
+      if (v <= 0) v = 1;
+      const int64_t dl = int64_t(mitchell(uint64_t(u2))) - int64_t(mitchell(uint64_t(v)));
+      const int32_t b = mul_word(dl, 771, 8);
+      int64_t x = sat32(int64_t(b) + lock.cn0_offset);
+      if (x < 0) x = 0;
+      if (x > 65535) x = 65535;
+      cn0_new = static_cast<uint32_t>(x);
+    }
+    const uint32_t cn0_now = window_end ? cn0_new : ch.cn0;
+
+    // STATE MACHINE
+    const unsigned cur = ch.state;
+    unsigned next = cur;
+    unsigned count = ch.count;
+    bool post = false, rates = false, slip = false, ev_track = false, ev_loss = false;
+    const unsigned inc = (ch.count == 255) ? 255 : ch.count + 1;
+    const unsigned lock_target = lock.lock_dumps ? lock.lock_dumps : 1;
+    const unsigned loss_target = lock.loss_dumps ? lock.loss_dumps : 1;
+    const bool pass = pli >= lock.lock_pli && uint32_t(m) >= lock.prompt_min;
+    const bool fail = pli < lock.loss_pli || uint32_t(m) < lock.prompt_min;
+    if (good && cur == PULL_IN) {
+      post = rates = true;
+      if (!pass) {
+        count = 0;
+      } else if (inc >= lock_target) {
+        next = TRACK;
+        count = 0;
+        ev_track = true;
+      } else {
+        count = inc;
+      }
+    } else if (good && cur == TRACK) {
+      post = true;
+      const uint32_t mag = (pll < 0) ? uint32_t(-int64_t(pll)) : uint32_t(pll);
+      slip = lock.slip_thr != 0 && mag > lock.slip_thr;
+      if (!fail) {
+        count = 0;
+        rates = true;
+      } else if (inc >= loss_target) {
+        next = COAST;
+        count = 0;
+        ev_loss = true;
+      } else {
+        count = inc;
+        rates = true;
+      }
+    }
+
+    // OUTPUTS
+    const uint64_t apply = d.sample + update_delay;
+    if (post) {
+      Update u;
+      u.channel = d.channel;
+      u.apply = apply;
+      u.set_rates = rates;
+      u.carr_rate = rates ? uint32_t(carr) : 0;
+      u.code_rate = rates ? uint32_t(code) : 0;
+      u.state = next;
+      u.slip = slip;
+      updates[d.channel].push_back(u);
+    }
+    Record r;
+    r.beat[0] = 0x02 | (uint64_t(d.channel) << 8) | (uint64_t(next) << 16) | (uint64_t(d.bad) << 24) |
+                (uint64_t(d.parity) << 25) | (uint64_t(d.saturated) << 26);
+    r.beat[1] = d.sample;
+    for (int arm = 0; arm < 6; arm++) {
+      r.beat[2 + arm] = uint64_t(uint32_t(d.acc[arm])) | (uint64_t(uint32_t(d.acc[arm + 6])) << 32);
+    }
+    r.beat[8] = uint64_t(uint32_t(pll)) | (uint64_t(uint32_t(fll)) << 32);
+    r.beat[9] = uint64_t(uint32_t(dll)) | (uint64_t(cn0_now) << 32) | (uint64_t(uint16_t(pli)) << 48);
+    if (post && rates) r.beat[10] = uint64_t(uint32_t(carr)) | (uint64_t(uint32_t(code)) << 32);
+    if (post) r.beat[11] = apply;
+    records[d.channel].push_back(r);
+    if (ev_track || ev_loss) {
+      Event e;
+      e.code = ev_track ? EV_TRACK : EV_LOSS_OF_LOCK;
+      e.channel = d.channel;
+      e.sample = d.sample;
+      e.args[0] = ev_track ? cn0_now : uint32_t(int32_t(pli));
+      e.args[1] = ev_track ? uint32_t(int32_t(pli)) : uint32_t(m);
+      events[d.channel].push_back(e);
+    }
+    if (slip) {
+      Event e;
+      e.code = EV_CYCLE_SLIP;
+      e.channel = d.channel;
+      e.sample = d.sample;
+      e.args[0] = uint32_t(pll);
+      events[d.channel].push_back(e);
+    }
+
+    // STATE UPDATE
+    ch.load_pending = false;
+    ch.prev_sample = d.sample;
+    ch.prev_valid = good;
+    ch.state = next;
+    ch.count = count;
+    if (good) {
+      ch.prev_angle = theta;
+      if (window_end) {
+        ch.cn0_count = 0;
+        ch.sum_mag = 0;
+        ch.sum_pow = 0;
+        ch.cn0 = cn0_new;
+      } else {
+        ch.cn0_count++;
+        ch.sum_mag = sm;
+        ch.sum_pow = sp;
+      }
+    }
+    if (post && rates) {
+      ch.w = w_new;
+      ch.k = k_new;
+      if (p.third_order) ch.a = a_new;
+    }
+    return true;
+  }
+};
+
+}  // namespace loop_model

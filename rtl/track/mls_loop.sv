@@ -1,0 +1,635 @@
+// Loop and lock engine: dump intake, program sequencer and update posting.
+module mls_loop
+  import mls_pkg::*;
+  import mls_loop_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 32
+) (
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input stime_t    i_time,
+    input glb_cfg_t  i_glb_cfg,
+    input chan_cfg_t i_chan_cfg[CHANNELS],
+
+    // REGISTER WINDOW
+    input  reg_req_t i_reg_req,
+    output reg_rsp_t o_reg_rsp,
+
+    // LANE DUMP FIFOS
+    input  logic  i_dump_valid[LANES],
+    output logic  o_dump_pop  [LANES],
+    input  dump_t i_dump      [LANES],
+
+    // PENDING UPDATES
+    output logic                      o_upd_valid   [LANES],
+    output logic         [SLOT_W-1:0] o_upd_slot    [LANES],
+    output pend_update_t              o_upd         [LANES],
+    input  logic                      i_upd_late    [LANES],
+    input  logic                      i_load_refused[LANES],
+    input  logic         [SLOT_W-1:0] i_late_slot   [LANES],
+
+    // SECONDARY TABLE READS
+    output logic       o_cr_valid [LANES],
+    input  logic       i_cr_ready [LANES],
+    output code_addr_t o_cr_addr  [LANES],
+    input  logic       i_cr_rvalid[LANES],
+    input  code_word_t i_cr_rdata [LANES],
+
+    // COMMANDS
+    input logic      i_cmd_valid,
+    input chan_cmd_t i_cmd,
+
+    // VERIFICATION
+    output logic        o_vreq_valid,
+    output task_e       o_vreq_kind,
+    output estimate_t   o_vreq,
+    output logic        o_vabort_valid,
+    output chan_t       o_vabort_channel,
+    input  logic        i_vload_valid,
+    input  state_load_t i_vload,
+
+    // RECORDS AND EVENTS
+    output logic      o_corr_valid,
+    input  logic      i_corr_ready,
+    output corr_rec_t o_corr,
+    output logic      o_event_valid,
+    input  logic      i_event_ready,
+    output event_t    o_event,
+
+    // STATUS
+    output chan_state_e        o_chan_state    [CHANNELS],
+    output logic        [31:0] o_update_latency
+);
+
+  localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
+  localparam int unsigned WORD_W = $bits(loop_word_t);
+  localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int unsigned CMD_DEPTH = 4;
+  localparam int unsigned VLOAD_DEPTH = 2;
+
+  // REGISTER WINDOW
+  loop_profile_t        profile     [PROFILES];
+  lock_cfg_t            lock_cfg;
+  logic          [31:0] event_drops;
+  logic          [31:0] cmd_drops_r;
+
+  mls_loop_regs u_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reg_req    (i_reg_req),
+      .o_reg_rsp    (o_reg_rsp),
+      .i_event_drops(event_drops),
+      .i_cmd_drops  (cmd_drops_r),
+      .o_profile    (profile),
+      .o_lock_cfg   (lock_cfg)
+  );
+
+  // COMMAND AND LOAD QUEUES
+  logic        cmd_valid;
+  chan_cmd_t   cmd;
+  logic        cmd_pop;
+  logic        cmd_drop;
+  logic        vload_valid;
+  state_load_t vload;
+  logic        vload_pop;
+  logic        vload_drop;
+
+  mls_loop_queue #(
+      .DEPTH  (CMD_DEPTH),
+      .ENTRY_T(chan_cmd_t)
+  ) u_cmd_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_cmd_valid && ((i_cmd.op == CMD_START) || (i_cmd.op == CMD_STOP))),
+      .i_entry(i_cmd),
+      .i_pop  (cmd_pop),
+      .o_valid(cmd_valid),
+      .o_entry(cmd),
+      .o_drop (cmd_drop)
+  );
+
+  mls_loop_queue #(
+      .DEPTH  (VLOAD_DEPTH),
+      .ENTRY_T(state_load_t)
+  ) u_vload_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_vload_valid),
+      .i_entry(i_vload),
+      .i_pop  (vload_pop),
+      .o_valid(vload_valid),
+      .o_entry(vload),
+      .o_drop (vload_drop)
+  );
+
+  // SEQUENCER STATE
+  logic                       busy_r;
+  logic          [STEP_W-1:0] step_r;
+  dump_t                      dump_r;
+  loop_profile_t              chan_profile_r;
+  logic          [      31:0] head_start_r;
+  logic          [      31:0] cycle_r;
+  logic          [      31:0] latency_r;
+
+  // DUMP INTAKE
+  logic                       head_seen_r    [LANES];
+  logic          [      31:0] head_time_r    [LANES];
+  logic                       take_dump;
+  logic                       take_lane;
+  logic                       start_cmd;
+  logic                       start_vload;
+
+  always_comb begin
+    if (i_dump_valid[0] && i_dump_valid[1]) begin
+      take_lane = (i_dump[1].sample < i_dump[0].sample);
+    end else begin
+      take_lane = !i_dump_valid[0];
+    end
+    start_cmd   = !busy_r && cmd_valid;
+    start_vload = !busy_r && !cmd_valid && vload_valid;
+    take_dump   = !busy_r && !cmd_valid && !vload_valid && (i_dump_valid[0] || i_dump_valid[1]);
+    cmd_pop     = start_cmd;
+    vload_pop   = start_vload;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_intake
+    assign o_dump_pop[lane] = take_dump && (take_lane == 1'(lane));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_seen_r[lane] <= 1'b0;
+        head_time_r[lane] <= '0;
+      end else if (o_dump_pop[lane]) begin
+        head_seen_r[lane] <= 1'b0;
+      end else if (i_dump_valid[lane] && !head_seen_r[lane]) begin
+        head_seen_r[lane] <= 1'b1;
+        head_time_r[lane] <= cycle_r;
+      end
+    end
+  end
+
+  // CHANNEL STATE RAM
+  logic                     ram_en;
+  logic                     ram_we;
+  logic       [INDEX_W-1:0] ram_addr;
+  loop_word_t               ram_wdata;
+  loop_word_t               word;
+
+  mls_ram_1p #(
+      .WORDS(CHANNELS),
+      .WIDTH(WORD_W)
+  ) u_state_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(word)
+  );
+
+  // CHANNEL STATE MACHINE
+  logic                      fsm_eval;
+  logic                      fsm_good;
+  logic                      fsm_set;
+  chan_t                     fsm_set_channel;
+  chan_state_e               fsm_set_state;
+  chan_state_e               cur_state;
+  chan_state_e               next_state;
+  logic        [COUNT_W-1:0] next_count;
+  logic                      post_update;
+  logic                      set_rates;
+  logic                      slip;
+  logic                      ev_track;
+  logic                      ev_loss;
+  logic signed [       15:0] pli;
+  logic        [       31:0] envelope;
+  logic signed [       31:0] pll;
+
+  mls_loop_fsm #(
+      .CHANNELS(CHANNELS)
+  ) u_fsm (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_eval       (fsm_eval),
+      .i_channel    (dump_r.channel),
+      .i_good       (fsm_good),
+      .i_pli        (pli),
+      .i_envelope   (envelope),
+      .i_pll        (pll),
+      .i_count      (word.lock_count),
+      .i_cfg        (lock_cfg),
+      .o_state      (cur_state),
+      .o_next_state (next_state),
+      .o_next_count (next_count),
+      .o_post       (post_update),
+      .o_set_rates  (set_rates),
+      .o_slip       (slip),
+      .o_ev_track   (ev_track),
+      .o_ev_loss    (ev_loss),
+      .i_set        (fsm_set),
+      .i_set_channel(fsm_set_channel),
+      .i_set_state  (fsm_set_state),
+      .o_chan_state (o_chan_state)
+  );
+
+  // PROGRAM
+  logic signed [         31:0] fll;
+  logic signed [         31:0] dll;
+  logic signed [         31:0] freq;
+  logic signed [         31:0] accel;
+  logic signed [         31:0] code_int;
+  logic signed [         31:0] carr_rate;
+  logic signed [         31:0] code_rate;
+  logic        [SUM_MAG_W-1:0] sum_mag;
+  logic        [         63:0] sum_pow;
+  logic        [         15:0] cn0_calc;
+
+  mls_loop_program u_program (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_busy      (busy_r),
+      .i_step      (step_r),
+      .i_dump      (dump_r),
+      .i_word      (word),
+      .i_profile   (chan_profile_r),
+      .i_cn0_log2  (lock_cfg.cn0_log2),
+      .i_cn0_offset(lock_cfg.cn0_offset),
+      .o_pll       (pll),
+      .o_fll       (fll),
+      .o_dll       (dll),
+      .o_envelope  (envelope),
+      .o_pli       (pli),
+      .o_freq      (freq),
+      .o_accel     (accel),
+      .o_code_int  (code_int),
+      .o_carr_rate (carr_rate),
+      .o_code_rate (code_rate),
+      .o_sum_mag   (sum_mag),
+      .o_sum_pow   (sum_pow),
+      .o_cn0       (cn0_calc)
+  );
+
+  // DISCARD RULE
+  stime_t integration_start;
+  logic   discard;
+  logic   idle_drop;
+  logic   first_step;
+  logic   decide_step;
+  logic   last_step;
+
+  always_comb begin
+    first_step        = busy_r && (step_r == STEP_W'(0));
+    decide_step       = busy_r && (step_r == STEP_W'(S_DECIDE));
+    last_step         = busy_r && (step_r == STEP_W'(S_COMMIT));
+    integration_start = word.prev_sample + 1'b1;
+    idle_drop         = (cur_state == ST_IDLE);
+    discard           = idle_drop || (word.load_pending && (integration_start < word.load_sample));
+  end
+
+  // COMMIT
+  logic               commit;
+  logic               window_end;
+  logic        [ 8:0] cn0_count_inc;
+  logic               rates_now;
+  loop_word_t         commit_word;
+  loop_word_t         load_word;
+  loop_word_t         skip_word;
+  chan_phase_t        load_phase;
+  chan_t              load_channel;
+  stime_t             load_apply;
+  logic        [15:0] cn0_now;
+  stime_t             dump_apply;
+
+  always_comb begin
+    commit                   = last_step;
+    fsm_eval                 = commit;
+    fsm_good                 = !dump_r.bad && !dump_r.parity;
+    cn0_count_inc            = 9'(word.cn0_count) + 9'd1;
+    window_end               = fsm_good && (cn0_count_inc >= (9'd1 << lock_cfg.cn0_log2));
+    rates_now                = post_update && set_rates;
+    cn0_now                  = window_end ? cn0_calc : word.cn0;
+    dump_apply               = dump_r.sample + stime_t'(i_glb_cfg.update_delay);
+
+    commit_word              = word;
+    commit_word.load_pending = 1'b0;
+    commit_word.prev_sample  = dump_r.sample;
+    commit_word.prev_valid   = fsm_good;
+    commit_word.lock_count   = next_count;
+    if (fsm_good) begin
+      commit_word.prev_angle = pll;
+      if (window_end) begin
+        commit_word.cn0_count = '0;
+        commit_word.sum_mag   = '0;
+        commit_word.sum_pow   = '0;
+        commit_word.cn0       = cn0_calc;
+      end else begin
+        commit_word.cn0_count = cn0_count_inc[COUNT_W-1:0];
+        commit_word.sum_mag   = sum_mag;
+        commit_word.sum_pow   = sum_pow;
+      end
+    end
+    if (rates_now) begin
+      commit_word.carr_freq = freq;
+      commit_word.code_int  = code_int;
+      if (chan_profile_r.third_order) begin
+        commit_word.carr_accel = accel;
+      end
+    end
+
+    skip_word             = word;
+    skip_word.prev_sample = dump_r.sample;
+
+    if (start_cmd) begin
+      load_phase   = cmd.phase;
+      load_channel = cmd.channel;
+      load_apply   = cmd.stamp + stime_t'(i_glb_cfg.update_delay);
+    end else begin
+      load_phase   = vload.phase;
+      load_channel = vload.channel;
+      load_apply   = vload.apply;
+    end
+
+    load_word              = '0;
+    load_word.load_pending = 1'b1;
+    load_word.load_sample  = load_apply;
+    load_word.prev_sample  = load_apply - 1'b1;
+    load_word.carr_freq    = load_phase.carr_rate;
+    load_word.carr_base    = load_phase.carr_rate;
+    load_word.code_base    = load_phase.code_rate;
+  end
+
+  // RAM PORT
+  logic start_load;
+  logic skip_write;
+
+  always_comb begin
+    start_load = (start_cmd && (cmd.op == CMD_START)) || start_vload;
+    skip_write = decide_step && discard && !idle_drop;
+    ram_en     = first_step || start_load || skip_write || commit;
+    ram_we     = start_load || skip_write || commit;
+    ram_addr   = INDEX_W'(start_load ? load_channel : dump_r.channel);
+    if (start_load) begin
+      ram_wdata = load_word;
+    end else if (skip_write) begin
+      ram_wdata = skip_word;
+    end else begin
+      ram_wdata = commit_word;
+    end
+    fsm_set         = start_cmd || start_vload;
+    fsm_set_channel = load_channel;
+    fsm_set_state   = (start_cmd && (cmd.op == CMD_STOP)) ? ST_IDLE : ST_PULL_IN;
+  end
+
+  // SEQUENCER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r       <= 1'b0;
+      step_r       <= '0;
+      head_start_r <= '0;
+    end else if (take_dump) begin
+      busy_r       <= 1'b1;
+      step_r       <= '0;
+      head_start_r <= head_seen_r[take_lane] ? head_time_r[take_lane] : cycle_r;
+    end else if (busy_r) begin
+      if ((decide_step && discard) || last_step) begin
+        busy_r <= 1'b0;
+      end else begin
+        step_r <= step_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_dump) begin
+      dump_r <= i_dump[take_lane];
+      chan_profile_r <= profile[i_chan_cfg[INDEX_W'(i_dump[take_lane].channel)].profile];
+    end
+  end
+
+  // UPDATE POSTING
+  logic         post_valid;
+  chan_t        post_channel;
+  pend_update_t post;
+
+  always_comb begin
+    post_valid   = 1'b0;
+    post_channel = dump_r.channel;
+    post         = '0;
+    if (start_cmd || start_vload) begin
+      post_valid   = 1'b1;
+      post_channel = load_channel;
+      post.apply   = load_apply;
+      if (start_load) begin
+        post.set_rates    = 1'b1;
+        post.carr_rate    = load_phase.carr_rate;
+        post.code_rate    = load_phase.code_rate;
+        post.load         = 1'b1;
+        post.phase        = load_phase;
+        post.status.state = ST_PULL_IN;
+      end else begin
+        post.status.state = ST_IDLE;
+      end
+    end else if (commit && post_update) begin
+      post_valid             = 1'b1;
+      post.apply             = dump_apply;
+      post.set_rates         = set_rates;
+      post.carr_rate         = set_rates ? carr_rate : '0;
+      post.code_rate         = set_rates ? code_rate : '0;
+      post.status.state      = next_state;
+      post.status.slip       = slip;
+      post.status.sync       = word.sync;
+      post.status.sec_invert = word.sec_invert;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_post
+    logic                      upd_valid_r;
+    logic         [SLOT_W-1:0] upd_slot_r;
+    pend_update_t              upd_r;
+    logic                      in_lane;
+
+    assign in_lane = ((32'(post_channel) >= LANE_CHANNELS) == (lane == 1));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        upd_valid_r <= 1'b0;
+      end else begin
+        upd_valid_r <= post_valid && in_lane;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (post_valid && in_lane) begin
+        upd_slot_r <= SLOT_W'(32'(post_channel) - ((lane == 1) ? LANE_CHANNELS : 0));
+        upd_r      <= post;
+      end
+    end
+
+    assign o_upd_valid[lane] = upd_valid_r;
+    assign o_upd_slot[lane]  = upd_slot_r;
+    assign o_upd[lane]       = upd_r;
+  end
+
+  // LATENCY
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r   <= '0;
+      latency_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + 1'b1;
+      if (commit && post_update && ((cycle_r - head_start_r + 1'b1) > latency_r)) begin
+        latency_r <= cycle_r - head_start_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_update_latency = latency_r;
+
+  // CORRELATOR RECORD
+  logic      corr_valid_r;
+  corr_rec_t corr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_valid_r <= 1'b0;
+    end else begin
+      corr_valid_r <= commit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      corr_r           <= '0;
+      corr_r[0][7:0]   <= REC_CORR;
+      corr_r[0][15:8]  <= 8'(dump_r.channel);
+      corr_r[0][18:16] <= next_state;
+      corr_r[0][24]    <= dump_r.bad;
+      corr_r[0][25]    <= dump_r.parity;
+      corr_r[0][26]    <= dump_r.saturated;
+      corr_r[0][27]    <= word.sync;
+      corr_r[1]        <= dump_r.sample;
+      for (int arm = 0; arm < ARMS; arm++) begin
+        corr_r[2+arm] <= {dump_r.acc[arm+ARMS], dump_r.acc[arm]};
+      end
+      corr_r[8] <= {fll, pll};
+      corr_r[9] <= {pli, cn0_now, dll};
+      if (rates_now) begin
+        corr_r[10] <= {code_rate, carr_rate};
+      end
+      if (post_update) begin
+        corr_r[11] <= dump_apply;
+      end
+    end
+  end
+
+  assign o_corr_valid = corr_valid_r;
+  assign o_corr       = corr_r;
+
+  // EVENTS
+  mls_loop_events #(
+      .LANE_CHANNELS(LANE_CHANNELS)
+  ) u_events (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_time        (i_time),
+      .i_commit      (commit),
+      .i_ev_track    (ev_track),
+      .i_ev_loss     (ev_loss),
+      .i_slip        (slip),
+      .i_channel     (dump_r.channel),
+      .i_sample      (dump_r.sample),
+      .i_cn0         (cn0_now),
+      .i_pli         (pli),
+      .i_envelope    (envelope),
+      .i_pll         (pll),
+      .i_upd_late    (i_upd_late),
+      .i_load_refused(i_load_refused),
+      .i_late_slot   (i_late_slot),
+      .o_event_valid (o_event_valid),
+      .o_event       (o_event),
+      .o_drops       (event_drops)
+  );
+
+  // COMMAND DROPS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_drops_r <= '0;
+    end else begin
+      cmd_drops_r <= cmd_drops_r + 32'(cmd_drop) + 32'(vload_drop);
+    end
+  end
+
+  // NOT BUILT YET
+  // Secondary sync, reacquisition requests and handover aborts come with the recovery states.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_table
+    assign o_cr_valid[lane] = 1'b0;
+    assign o_cr_addr[lane]  = '0;
+  end
+
+  assign o_vreq_valid     = 1'b0;
+  assign o_vreq_kind      = TASK_REACQ;
+  assign o_vreq           = '0;
+  assign o_vabort_valid   = 1'b0;
+  assign o_vabort_channel = '0;
+
+  // Ready is not looked at, because a push that meets a full ring is dropped by design. The table
+  // read port waits for secondary sync.
+  logic unused;
+  assign unused = ^{i_corr_ready, i_event_ready, i_cr_ready[0], i_cr_ready[1], i_cr_rvalid[0],
+                    i_cr_rvalid[1], i_cr_rdata[0], i_cr_rdata[1], i_glb_cfg, dump_r.phase,
+                    dump_r.status, vload.kind};
+
+`ifndef SYNTHESIS
+  property p_lane_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_dump_pop[0] && i_dump_valid[1]) |-> (i_dump[0].sample <= i_dump[1].sample);
+  endproperty
+  a_lane_order :
+  assert property (p_lane_order);
+
+  property p_one_pop;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_dump_pop[0] && o_dump_pop[1]);
+  endproperty
+  a_one_pop :
+  assert property (p_one_pop);
+
+  property p_pop_valid;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_dump_pop[0] |-> i_dump_valid[0]) and (o_dump_pop[1] |-> i_dump_valid[1]);
+  endproperty
+  a_pop_valid :
+  assert property (p_pop_valid);
+
+  property p_dump_channel;
+    @(posedge i_clk) disable iff (!i_rst_n) take_dump |-> (32'(i_dump[take_lane].channel) < CHANNELS);
+  endproperty
+  a_dump_channel :
+  assert property (p_dump_channel);
+
+  property p_one_post;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_upd_valid[0] && o_upd_valid[1]);
+  endproperty
+  a_one_post :
+  assert property (p_one_post);
+
+  property p_program_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (32'(step_r) <= S_COMMIT);
+  endproperty
+  a_program_bound :
+  assert property (p_program_bound);
+
+  property p_no_cmd_while_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !(start_cmd || start_vload);
+  endproperty
+  a_no_cmd_while_busy :
+  assert property (p_no_cmd_while_busy);
+
+  initial begin
+    assert (S_COMMIT < 200)
+    else $error("program longer than the dump budget");
+    assert ((CHANNELS % LANES) == 0)
+    else $error("channel count must be even");
+  end
+`endif
+
+endmodule
