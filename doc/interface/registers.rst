@@ -7,10 +7,14 @@ read-write registers). AW and W may arrive in either order, and the slave
 takes one write and one read at a time. A read or write of an unmapped
 address returns SLVERR and changes nothing. A write to a read-only register
 is ignored and returns OKAY. RW1C bits clear where a 1 is written.
+An address that is not a multiple of 4 is unmapped, and so are the
+offsets of a window that its tables do not list.
 
 The map is split into windows. The global, front-end, acquisition and channel
 windows are held by the register block. The ring and code-load window, the
 loop-engine window and the verification window are served by their units.
+An access to one of them that its unit has not answered 64 cycles after the
+request returns SLVERR, so a unit that never answers cannot hang the bus.
 
 ================  =================  ========================================
 Window            Address range      Contents
@@ -49,13 +53,15 @@ Offset   Name                Access  Reset         Fields
 0x048    ``SNAP_PERIOD``     RW      0             samples between snapshots, 0 for one snapshot
 0x04C    ``SNAP_CTRL``       RW      0             0 enable
 0x050    ``SNAP_DROPS``      RO      0             snapshots dropped whole
-0x054    ``UPDATE_LATENCY``  RO      0             worst cycles from a dump to its update being ready
+0x054    ``UPDATE_LATENCY``  RO      0             worst cycles from a dump reaching the head of its lane FIFO to its update being posted
 =======  ==================  ======  ============  =============================================
 
 ``IRQ_STATUS`` bits: 0 event record written, 1 measurement record written,
 2 correlator record written, 3 a ring dropped a record, 4 a ring stopped on an
 AXI error, 5 code load done, 6 code load failed, 7 reload failed, 8 front-end
 fault, 9 snapshot dropped.
+Bit 8 is set when a band slips or goes down, and bit 9 when ``SNAP_DROPS``
+counts. The DMA bits are listed under DMA.
 
 ``ERR_STATUS`` bits: 0 AXI error on a record write, 1 AXI error on a code
 read, 2 code load refused, 3 parity error, 4 reload failed, 5 state load

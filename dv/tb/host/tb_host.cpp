@@ -1,0 +1,1353 @@
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_host.h"
+#include "mls_gnss_regs.h"
+
+namespace {
+
+// BIT FIELDS
+uint64_t get_bits(const uint32_t* words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+void set_bits(uint32_t* words, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1u) {
+      words[bit / 32] |= mask;
+    } else {
+      words[bit / 32] &= ~mask;
+    }
+  }
+}
+
+// Packed-struct layout: fields in declaration order, first field highest.
+struct Layout {
+  std::map<std::string, std::pair<int, int>> fields;  // name -> (lsb, width)
+  int total = 0;
+  Layout(std::initializer_list<std::pair<const char*, int>> list) {
+    for (auto& f : list) total += f.second;
+    int msb = total;
+    for (auto& f : list) {
+      msb -= f.second;
+      fields[f.first] = {msb, f.second};
+    }
+  }
+  int lsb(const std::string& name) const { return fields.at(name).first; }
+  int width(const std::string& name) const { return fields.at(name).second; }
+};
+
+const Layout kEvent({{"code", 8}, {"channel", 8}, {"id", 8}, {"flags", 8}, {"sample", 64},
+                     {"args", 128}});
+const Layout kAcq({{"id", 8}, {"channel", 5}, {"start", 64}, {"capture_bad", 1}, {"aborted", 1},
+                   {"pass_floor", 1}, {"pass_second", 1}, {"count", 4}, {"floor_sum", 64},
+                   {"floor_exponent", 8}, {"cands", 512}});
+const Layout kJob({{"id", 8}, {"channel", 5}, {"band", 1}, {"signal_type", 2}, {"half_bin", 1},
+                   {"reuse_capture", 1}, {"confirm", 1}, {"cap_shift", 3}, {"carr_word", 32},
+                   {"code_rate", 32}, {"dwell", 32}, {"step", 40}, {"bin_count", 9},
+                   {"bin_first", 8}, {"thr_floor", 16}, {"thr_second", 16}, {"window", 16},
+                   {"confirm_m", 4}, {"confirm_n", 4}, {"confirm_thr", 8}});
+const Layout kCfg({{"signal_type", 1}, {"band", 1}, {"arm_s1", 4}, {"arm_s2", 5}, {"profile", 2},
+                   {"auto_handover", 1}, {"pair", 5}, {"code_len", 14}, {"dump_chips", 14},
+                   {"sec_len", 11}, {"cm_taps", 32}, {"cm_init", 32}, {"cl_taps", 32},
+                   {"cl_init", 32}, {"cl_len", 20}});
+const Layout kCmd({{"channel", 5}, {"op", 2}, {"stamp", 64}, {"carr_cycles", 32},
+                   {"carr_frac", 32}, {"carr_rate", 32}, {"epoch", 16}, {"chip", 14},
+                   {"code_frac", 32}, {"code_rate", 32}, {"chip_mod33", 6}, {"sec_index", 11},
+                   {"cm_state", 32}, {"cl_state", 32}, {"cl_count", 20}});
+
+#ifndef TB_CHANNELS
+#define TB_CHANNELS 4
+#endif
+constexpr int kChannels = TB_CHANNELS;
+static_assert(kChannels >= 4 && kChannels <= 10, "the bench drives channel states as one word");
+constexpr int kLaneChannels = kChannels / 2;
+constexpr int kCodeWords = (1023 + 31) / 32;
+constexpr int kSecWords = 32;
+constexpr int kRingBase = 0x300;
+constexpr int kRecEvent = 3;
+
+// register offsets of the DMA window, as documented
+constexpr int kRingCtrl = 0x08;
+constexpr int kRingStatus = 0x0C;
+constexpr int kRingRd = 0x10;
+constexpr int kRingWr = 0x14;
+constexpr int kRingIssue = 0x18;
+constexpr int kRingDrops = 0x1C;
+constexpr int kLoadAddrLo = 0x360;
+constexpr int kLoadAddrHi = 0x364;
+constexpr int kLoadWords = 0x368;
+constexpr int kLoadCmd = 0x36C;
+constexpr int kLoadStatus = 0x370;
+
+// The software header must agree with the offsets this bench drives.
+static_assert(MLS_REG_RING(2) + MLS_RING_CTRL == kRingBase + 0x40 + kRingCtrl, "ring layout");
+static_assert(MLS_RING_STATUS == kRingStatus && MLS_RING_RD_INDEX == kRingRd, "ring registers");
+static_assert(MLS_RING_WR_INDEX == kRingWr && MLS_RING_ISSUE_INDEX == kRingIssue, "ring indices");
+static_assert(MLS_RING_DROPS == kRingDrops, "ring drops");
+static_assert(MLS_REG_LOAD_ADDR_LO == kLoadAddrLo && MLS_REG_LOAD_ADDR_HI == kLoadAddrHi, "load");
+static_assert(MLS_REG_LOAD_WORDS == kLoadWords && MLS_REG_LOAD_CMD == kLoadCmd, "load command");
+static_assert(MLS_REG_LOAD_STATUS == kLoadStatus, "load status");
+static_assert(MLS_REC_EVENT == kRecEvent, "event record type");
+
+struct WriteBurst {
+  uint64_t addr;
+  int len;
+  int id;
+  int beats = 0;
+  std::vector<uint64_t> data;
+};
+
+struct ReadBurst {
+  uint64_t addr;
+  int len;
+  int beat = 0;
+};
+
+struct Response {
+  uint64_t due;
+  int id;
+  int resp;
+};
+
+struct CodeWrite {
+  int lane;
+  int slot;
+  int word;
+  uint64_t data;
+  bool corrupt;
+};
+
+struct Pending {
+  std::vector<uint32_t> bits;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    dut_ = new Vtb_host;
+    dut_->i_clk = 0;
+    dut_->i_rst_n = 0;
+    // inputs start random under randomized initial values, so every driven input is cleared
+    dut_->i_time = 0;
+    dut_->i_s_awvalid = 0;
+    dut_->i_s_awaddr = 0;
+    dut_->i_s_wvalid = 0;
+    dut_->i_s_wdata = 0;
+    dut_->i_s_wstrb = 0;
+    dut_->i_s_bready = 0;
+    dut_->i_s_arvalid = 0;
+    dut_->i_s_araddr = 0;
+    dut_->i_s_rready = 0;
+    dut_->i_m_awready = 0;
+    dut_->i_m_wready = 0;
+    dut_->i_m_bvalid = 0;
+    dut_->i_m_bid = 0;
+    dut_->i_m_bresp = 0;
+    dut_->i_m_arready = 0;
+    dut_->i_m_rvalid = 0;
+    dut_->i_m_rid = 0;
+    dut_->i_m_rdata = 0;
+    dut_->i_m_rresp = 0;
+    dut_->i_m_rlast = 0;
+    dut_->i_bnd_valid = 0;
+    dut_->i_bnd_slot = 0;
+    dut_->i_chan_state = 0;
+    dut_->i_code_busy = 0;
+    dut_->i_cw_ready = 0;
+    dut_->i_reload_req = 0;
+    dut_->i_job_ready = 0;
+    dut_->i_meas_valid = 0;
+    dut_->i_corr_valid = 0;
+    dut_->i_acq_valid = 0;
+    dut_->i_loop_ev_valid = 0;
+    dut_->i_ver_ev_valid = 0;
+    dut_->i_tb_ev_valid = 0;
+    dut_->i_fe_down = 0;
+    dut_->i_slip_count = 0;
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  Vtb_host* dut_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t time_ = 0;
+
+  // MEMORY MODEL
+  std::map<uint64_t, uint64_t> mem_;
+  std::deque<WriteBurst> aw_queue_;
+  std::deque<Response> b_queue_;
+  std::deque<ReadBurst> ar_queue_;
+  std::set<uint64_t> write_error_at_;
+  std::set<uint64_t> read_error_at_;
+  int ready_percent_ = 70;
+  int b_delay_min_ = 0;
+  int b_delay_max_ = 8;
+  uint64_t last_b_due_ = 0;
+  int writes_out_ = 0;
+  int writes_out_max_ = 0;
+  int reads_out_ = 0;
+  int aw_count_by_id_[16] = {};
+  std::vector<std::string> protocol_errors_;
+  std::vector<std::pair<uint64_t, int>> write_log_;  // address, beats
+
+  // CODE MEMORY MODEL
+  std::vector<CodeWrite> code_writes_;
+  int cw_ready_percent_ = 40;
+
+  // RECORD SOURCES
+  std::deque<std::vector<uint32_t>> tb_events_;
+  std::deque<std::vector<uint32_t>> meas_recs_;
+  std::deque<std::vector<uint32_t>> acq_recs_;
+
+  // FLAGS SEEN
+  int abort_pulses_ = 0;
+  std::vector<std::vector<uint32_t>> cmds_;
+  struct Reload {
+    int lane;
+    int slot;
+    bool ok;
+  };
+  std::vector<Reload> reloads_;
+  uint32_t reload_req_ = 0;
+  bool load_busy_seen_[kChannels] = {};
+
+  // CLOCK
+  void tick() {
+    dut_->i_time = time_;
+    dut_->i_clk = 0;
+    dut_->eval();
+    sample_edge();
+    dut_->i_clk = 1;
+    dut_->eval();
+    cycle_++;
+    drive_models();
+    dut_->i_clk = 0;
+    dut_->eval();
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  bool chance(int percent) { return int(rng_() % 100) < percent; }
+
+  void reset() {
+    dut_->i_rst_n = 0;
+    aw_queue_.clear();
+    b_queue_.clear();
+    ar_queue_.clear();
+    writes_out_ = 0;
+    reads_out_ = 0;
+    for (int i = 0; i < 4; i++) tick();
+    dut_->i_rst_n = 1;
+  }
+
+  // Handshakes are judged on the values just before the rising edge.
+  bool aw_fire_ = false, w_fire_ = false, b_fire_ = false, ar_fire_ = false, r_fire_ = false;
+  bool cw_fire_[2] = {};
+  bool tb_fire_ = false, meas_fire_ = false, acq_fire_ = false;
+  bool in_reset_violation_ = false;
+
+  void sample_edge() {
+    if (!dut_->i_rst_n) {
+      if (dut_->o_s_awready || dut_->o_s_wready || dut_->o_s_arready || dut_->o_m_awvalid ||
+          dut_->o_m_wvalid || dut_->o_m_arvalid || dut_->o_m_bready || dut_->o_m_rready) {
+        in_reset_violation_ = true;
+      }
+    }
+    aw_fire_ = dut_->o_m_awvalid && dut_->i_m_awready;
+    w_fire_ = dut_->o_m_wvalid && dut_->i_m_wready;
+    b_fire_ = dut_->i_m_bvalid && dut_->o_m_bready;
+    ar_fire_ = dut_->o_m_arvalid && dut_->i_m_arready;
+    r_fire_ = dut_->i_m_rvalid && dut_->o_m_rready;
+    for (int lane = 0; lane < 2; lane++) {
+      cw_fire_[lane] = ((dut_->o_cw_valid >> lane) & 1) && ((dut_->i_cw_ready >> lane) & 1);
+    }
+    tb_fire_ = dut_->i_tb_ev_valid && dut_->o_tb_ev_ready;
+    meas_fire_ = dut_->i_meas_valid && dut_->o_meas_ready;
+    acq_fire_ = dut_->i_acq_valid && dut_->o_acq_ready;
+
+    if (aw_fire_) {
+      WriteBurst burst{dut_->o_m_awaddr, dut_->o_m_awlen, dut_->o_m_awid};
+      check_burst(burst.addr, burst.len, dut_->o_m_awsize, dut_->o_m_awburst, "write");
+      aw_queue_.push_back(burst);
+      aw_count_by_id_[burst.id & 15]++;
+      writes_out_++;
+      if (writes_out_ > writes_out_max_) writes_out_max_ = writes_out_;
+      if (writes_out_ > 4) protocol_errors_.push_back("more than four writes outstanding");
+    }
+    if (w_fire_) {
+      WriteBurst* target = nullptr;
+      for (auto& burst : aw_queue_) {
+        if (burst.beats <= burst.len) {
+          target = &burst;
+          break;
+        }
+      }
+      if (!target) {
+        protocol_errors_.push_back("W beat without an address");
+      } else {
+        target->data.push_back(dut_->o_m_wdata);
+        target->beats++;
+        bool last = target->beats == target->len + 1;
+        if (bool(dut_->o_m_wlast) != last) protocol_errors_.push_back("WLAST misplaced");
+        if (dut_->o_m_wstrb != 0xFF) protocol_errors_.push_back("partial strobe");
+        if (last) finish_write(*target);
+      }
+    }
+    if (b_fire_) {
+      b_queue_.pop_front();
+      writes_out_--;
+    }
+    if (ar_fire_) {
+      ReadBurst burst{dut_->o_m_araddr, dut_->o_m_arlen};
+      check_burst(burst.addr, burst.len, dut_->o_m_arsize, dut_->o_m_arburst, "read");
+      ar_queue_.push_back(burst);
+      reads_out_++;
+      if (reads_out_ > 2) protocol_errors_.push_back("more than two reads outstanding");
+    }
+    if (r_fire_) {
+      ReadBurst& burst = ar_queue_.front();
+      burst.beat++;
+      if (burst.beat == burst.len + 1) {
+        ar_queue_.pop_front();
+        reads_out_--;
+      }
+    }
+    for (int lane = 0; lane < 2; lane++) {
+      if (cw_fire_[lane]) {
+        uint32_t addr = (dut_->o_cw_addr >> (13 * lane)) & 0x1FFF;
+        const uint32_t* data = &dut_->o_cw_data[0];
+        code_writes_.push_back({lane, int(addr >> 9), int(addr & 0x1FF),
+                                get_bits(data, 64 * lane, 64),
+                                bool((dut_->o_cw_corrupt >> lane) & 1)});
+      }
+    }
+    for (int c = 0; c < kChannels; c++) {
+      if ((dut_->o_load_busy >> c) & 1) load_busy_seen_[c] = true;
+    }
+    if (dut_->o_fft_abort) abort_pulses_++;
+    if (dut_->o_cmd_valid) {
+      cmds_.push_back(std::vector<uint32_t>(&dut_->o_cmd[0], &dut_->o_cmd[0] + 12));
+    }
+    for (int lane = 0; lane < 2; lane++) {
+      if ((dut_->o_reload_done >> lane) & 1) {
+        int slot = (dut_->o_reload_slot >> (4 * lane)) & 15;
+        reloads_.push_back({lane, slot, bool((dut_->o_reload_ok >> lane) & 1)});
+        reload_req_ &= ~(1u << (16 * lane + slot));
+      }
+    }
+  }
+
+  void check_burst(uint64_t addr, int len, int size, int burst, const char* kind) {
+    if (len > 15) protocol_errors_.push_back(std::string(kind) + " burst over 16 beats");
+    if (size != 3) protocol_errors_.push_back(std::string(kind) + " size not 8 bytes");
+    if (burst != 1) protocol_errors_.push_back(std::string(kind) + " burst not INCR");
+    if ((addr & 0xFFF) + 8 * (len + 1) > 0x1000) {
+      protocol_errors_.push_back(std::string(kind) + " burst crosses 4 KB");
+    }
+    if (addr & 7) protocol_errors_.push_back(std::string(kind) + " unaligned");
+  }
+
+  void finish_write(WriteBurst& burst) {
+    bool error = write_error_at_.count(burst.addr) != 0;
+    if (!error) {
+      for (size_t i = 0; i < burst.data.size(); i++) mem_[burst.addr + 8 * i] = burst.data[i];
+    }
+    write_log_.push_back({burst.addr, burst.len + 1});
+    uint64_t delay = b_delay_min_ + rng_() % (b_delay_max_ - b_delay_min_ + 1);
+    uint64_t due = std::max(cycle_ + delay, last_b_due_ + 1);
+    last_b_due_ = due;
+    b_queue_.push_back({due, burst.id, error ? 2 : 0});
+    aw_queue_.pop_front();
+  }
+
+  void drive_models() {
+    dut_->i_m_awready = chance(ready_percent_);
+    dut_->i_m_wready = chance(ready_percent_);
+    dut_->i_m_arready = chance(ready_percent_);
+    if (!b_queue_.empty() && b_queue_.front().due <= cycle_) {
+      dut_->i_m_bvalid = 1;
+      dut_->i_m_bid = b_queue_.front().id;
+      dut_->i_m_bresp = b_queue_.front().resp;
+    } else {
+      dut_->i_m_bvalid = 0;
+    }
+    if (!ar_queue_.empty() && (dut_->i_m_rvalid && !r_fire_ ? true : chance(ready_percent_))) {
+      ReadBurst& burst = ar_queue_.front();
+      uint64_t addr = burst.addr + 8 * burst.beat;
+      dut_->i_m_rvalid = 1;
+      dut_->i_m_rid = 4;
+      dut_->i_m_rdata = mem_.count(addr) ? mem_[addr] : 0;
+      dut_->i_m_rresp = read_error_at_.count(addr) ? 2 : 0;
+      dut_->i_m_rlast = burst.beat == burst.len;
+    } else {
+      dut_->i_m_rvalid = 0;
+    }
+    uint32_t cw_ready = 0;
+    for (int lane = 0; lane < 2; lane++) {
+      if (chance(cw_ready_percent_)) cw_ready |= 1u << lane;
+    }
+    dut_->i_cw_ready = cw_ready;
+    dut_->i_reload_req = reload_req_;
+
+    // waiting sources hold until taken
+    if (tb_fire_) tb_events_.pop_front();
+    if (meas_fire_) meas_recs_.pop_front();
+    if (acq_fire_) acq_recs_.pop_front();
+    dut_->i_tb_ev_valid = !tb_events_.empty();
+    if (!tb_events_.empty()) copy_wide(&dut_->i_tb_ev[0], tb_events_.front(), 7);
+    dut_->i_meas_valid = !meas_recs_.empty();
+    if (!meas_recs_.empty()) copy_wide(&dut_->i_meas[0], meas_recs_.front(), 16);
+    dut_->i_acq_valid = !acq_recs_.empty();
+    if (!acq_recs_.empty()) copy_wide(&dut_->i_acq[0], acq_recs_.front(), 21);
+    dut_->i_loop_ev_valid = 0;
+    dut_->i_corr_valid = 0;
+    dut_->i_bnd_valid = 0;
+  }
+
+  static void copy_wide(uint32_t* dst, const std::vector<uint32_t>& src, int words) {
+    for (int i = 0; i < words; i++) dst[i] = i < int(src.size()) ? src[i] : 0;
+  }
+
+  // AXI4-LITE DRIVER
+  // AW and W are offered with independent random delays so both orders occur.
+  int write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    int aw_wait = rng_() % 3, w_wait = rng_() % 3;
+    bool aw_done = false, w_done = false;
+    dut_->i_s_awaddr = addr;
+    dut_->i_s_wdata = data;
+    dut_->i_s_wstrb = strb;
+    dut_->i_s_bready = 0;
+    int guard = 0;
+    while (!(aw_done && w_done)) {
+      dut_->i_s_awvalid = !aw_done && aw_wait <= 0;
+      dut_->i_s_wvalid = !w_done && w_wait <= 0;
+      dut_->eval();
+      bool aw = dut_->i_s_awvalid && dut_->o_s_awready;
+      bool w = dut_->i_s_wvalid && dut_->o_s_wready;
+      tick();
+      aw_done |= aw;
+      w_done |= w;
+      aw_wait--;
+      w_wait--;
+      if (++guard > 1000) return -1;
+    }
+    dut_->i_s_awvalid = 0;
+    dut_->i_s_wvalid = 0;
+    while (true) {
+      dut_->i_s_bready = chance(60);
+      dut_->eval();
+      if (dut_->o_s_bvalid && dut_->i_s_bready) {
+        int resp = dut_->o_s_bresp;
+        tick();
+        dut_->i_s_bready = 0;
+        return resp;
+      }
+      tick();
+      if (++guard > 2000) return -1;
+    }
+  }
+
+  int read(uint32_t addr, uint32_t* data) {
+    dut_->i_s_araddr = addr;
+    dut_->i_s_arvalid = 1;
+    dut_->i_s_rready = 0;
+    int guard = 0;
+    while (true) {
+      dut_->eval();
+      bool take = dut_->o_s_arready;
+      tick();
+      if (take) break;
+      if (++guard > 1000) return -1;
+    }
+    dut_->i_s_arvalid = 0;
+    while (true) {
+      dut_->i_s_rready = chance(60);
+      dut_->eval();
+      if (dut_->o_s_rvalid && dut_->i_s_rready) {
+        *data = dut_->o_s_rdata;
+        int resp = dut_->o_s_rresp;
+        tick();
+        dut_->i_s_rready = 0;
+        return resp;
+      }
+      tick();
+      if (++guard > 2000) return -1;
+    }
+  }
+
+  uint32_t rd(uint32_t addr) {
+    uint32_t data = 0xFFFFFFFF;
+    int resp = read(addr, &data);
+    if (resp != 0) {
+      std::printf("  read of 0x%04x answered %d\n", addr, resp);
+    }
+    return data;
+  }
+
+  bool wait_for(const std::function<bool()>& done, int limit) {
+    for (int i = 0; i < limit; i++) {
+      if (done()) return true;
+      tick();
+    }
+    return done();
+  }
+};
+
+// CHECKS
+struct Checker {
+  int fails = 0;
+  void operator()(bool ok, const char* what) {
+    if (!ok) {
+      fails++;
+      std::printf("  check failed: %s\n", what);
+    }
+  }
+  template <typename T>
+  void eq(T got, T want, const char* what) {
+    if (got != want) {
+      fails++;
+      std::printf("  check failed: %s: got 0x%llx, want 0x%llx\n", what,
+                  (unsigned long long)got, (unsigned long long)want);
+    }
+  }
+};
+
+// REFERENCE RECORDS
+// Event record beats as records.rst lays them out.
+std::vector<uint64_t> event_beats(const std::vector<uint32_t>& ev) {
+  std::vector<uint64_t> beats(16, 0);
+  const uint32_t* w = ev.data();
+  beats[0] = kRecEvent | (get_bits(w, kEvent.lsb("channel"), 8) << 8) |
+             (get_bits(w, kEvent.lsb("code"), 8) << 16) | (get_bits(w, kEvent.lsb("id"), 8) << 24) |
+             (get_bits(w, kEvent.lsb("flags"), 8) << 32);
+  beats[1] = get_bits(w, kEvent.lsb("sample"), 64);
+  beats[2] = get_bits(w, kEvent.lsb("args"), 64);
+  beats[3] = get_bits(w, kEvent.lsb("args") + 64, 64);
+  return beats;
+}
+
+std::vector<uint64_t> acq_beats(const std::vector<uint32_t>& acq) {
+  std::vector<uint64_t> beats(16, 0);
+  const uint32_t* w = acq.data();
+  beats[0] = kRecEvent | (get_bits(w, kAcq.lsb("channel"), 5) << 8) | (uint64_t(0x01) << 16) |
+             (get_bits(w, kAcq.lsb("id"), 8) << 24);
+  beats[1] = get_bits(w, kAcq.lsb("start"), 64);
+  beats[2] = get_bits(w, kAcq.lsb("floor_sum"), 64);
+  beats[3] = get_bits(w, kAcq.lsb("floor_exponent"), 8) |
+             (get_bits(w, kAcq.lsb("capture_bad"), 1) << 8) |
+             (get_bits(w, kAcq.lsb("aborted"), 1) << 9) |
+             (get_bits(w, kAcq.lsb("pass_floor"), 1) << 10) |
+             (get_bits(w, kAcq.lsb("pass_second"), 1) << 11) |
+             (get_bits(w, kAcq.lsb("count"), 4) << 12);
+  for (int i = 0; i < 8; i++) {
+    beats[4 + i] = get_bits(w, kAcq.lsb("cands") + 64 * i, 48);
+  }
+  return beats;
+}
+
+std::vector<uint32_t> random_bits(std::mt19937_64& rng, int bits) {
+  std::vector<uint32_t> words((bits + 31) / 32);
+  for (auto& word : words) word = uint32_t(rng());
+  if (bits % 32) words.back() &= (1u << (bits % 32)) - 1;
+  return words;
+}
+
+std::vector<uint32_t> make_event(std::mt19937_64& rng, int code, int channel) {
+  std::vector<uint32_t> ev = random_bits(rng, kEvent.total);
+  set_bits(ev.data(), kEvent.lsb("code"), 8, code);
+  set_bits(ev.data(), kEvent.lsb("channel"), 8, channel);
+  return ev;
+}
+
+bool record_matches(Bench& bench, uint64_t addr, const std::vector<uint64_t>& beats) {
+  for (size_t i = 0; i < beats.size(); i++) {
+    auto it = bench.mem_.find(addr + 8 * i);
+    uint64_t got = it == bench.mem_.end() ? 0xBAD0BAD0BAD0BAD0ull : it->second;
+    if (got != beats[i]) {
+      std::printf("  record at 0x%llx beat %zu: got 0x%016llx, want 0x%016llx\n",
+                  (unsigned long long)addr, i, (unsigned long long)got,
+                  (unsigned long long)beats[i]);
+      return false;
+    }
+  }
+  return true;
+}
+
+uint32_t ring_reg(int ring, int offset) { return kRingBase + 0x20 * ring + offset; }
+
+void setup_ring(Bench& bench, int ring, uint64_t base, int log2_size) {
+  bench.write(ring_reg(ring, kRingCtrl), 0);
+  bench.write(ring_reg(ring, 0x00), uint32_t(base));
+  bench.write(ring_reg(ring, 0x04), uint32_t(base >> 32));
+  bench.write(ring_reg(ring, kRingCtrl), (log2_size << 8) | 1);
+}
+
+// TESTS
+bool test_reset_and_identity(Bench& bench) {
+  Checker check;
+  bench.dut_->i_rst_n = 0;
+  bench.in_reset_violation_ = false;
+  bench.dut_->i_s_arvalid = 1;
+  bench.dut_->i_s_araddr = 0x000;
+  bench.run(5);
+  check(!bench.in_reset_violation_, "ready and valid outputs low during reset");
+  bench.dut_->i_rst_n = 1;
+  bench.dut_->eval();
+  check(bench.dut_->o_s_arready, "first cycle after reset accepts a read");
+  bench.tick();
+  bench.dut_->i_s_arvalid = 0;
+  bench.dut_->i_s_rready = 1;
+  check(bench.wait_for([&] { return bool(bench.dut_->o_s_rvalid); }, 50), "first read answered");
+  check.eq<uint32_t>(bench.dut_->o_s_rdata, 0x4D4C5331, "ID from the first access");
+  bench.tick();
+  bench.dut_->i_s_rready = 0;
+  check.eq<uint32_t>(bench.rd(0x000), 0x4D4C5331, "ID");
+  uint32_t params = 12 | (kChannels << 8) | (4 << 16) | (28 << 24);
+  check.eq<uint32_t>(bench.rd(0x004), params, "PARAMS");
+  check.eq<uint32_t>(bench.rd(0x008), 1023, "CODE_CHIPS");
+  return check.fails == 0;
+}
+
+bool test_global_registers(Bench& bench) {
+  Checker check;
+  check.eq<uint32_t>(bench.rd(0x030), 400, "UPDATE_DELAY reset");
+  check.eq<uint32_t>(bench.rd(0x034), 0x20000051, "TMBOC_LO reset");
+  check.eq<uint32_t>(bench.rd(0x03C), 13120, "HALF_BIN_WORD reset");
+  check.eq(bench.write(0x010, 0xF), 0, "CTRL write");
+  check.eq<uint32_t>(bench.rd(0x010), 0xF, "CTRL readback");
+  check.eq(bench.write(0x030, 0x12345678, 0x1), 0, "UPDATE_DELAY byte write");
+  check.eq<uint32_t>(bench.rd(0x030), (400 & ~0xFFu) | 0x78, "UPDATE_DELAY byte lane 0 only");
+  check.eq(bench.write(0x000, 0x1), 0, "write to read-only ID is OKAY");
+  check.eq<uint32_t>(bench.rd(0x000), 0x4D4C5331, "ID unchanged");
+  check.eq(bench.write(0x038, 0x3), 0, "TMBOC_HI write");
+  check.eq<uint32_t>(bench.rd(0x038), 0x1, "TMBOC_HI holds bit 0 only");
+  check.eq(bench.write(0x044, 0xA5A5A5A5), 0, "SNAP_EPOCH_HI write");
+  check.eq<uint32_t>(bench.rd(0x044), 0xA5A5A5A5, "SNAP_EPOCH_HI readback");
+  return check.fails == 0;
+}
+
+bool test_unmapped(Bench& bench) {
+  Checker check;
+  uint32_t data;
+  const uint32_t reads[] = {0x00C, 0x058, 0x11C, 0x180, 0x234, 0x600, 0x0FFC, 0x3FC, 0x001, 0x1002,
+                            0x1000 + 0x80 * kChannels, 0x1024, 0x105C, 0x2000};
+  for (uint32_t addr : reads) {
+    char what[64];
+    std::snprintf(what, sizeof what, "read of unmapped 0x%04x is SLVERR", addr);
+    check.eq(bench.read(addr, &data), 2, what);
+  }
+  check.eq(bench.write(0x00C, 1), 2, "write of unmapped 0x00C is SLVERR");
+  check.eq(bench.write(0x1000 + 0x80 * kChannels, 1), 2, "write past the last channel");
+  return check.fails == 0;
+}
+
+bool test_time_latch(Bench& bench) {
+  Checker check;
+  bench.time_ = 0x0000000500000007ull;
+  check.eq<uint32_t>(bench.rd(0x018), 0x7, "TIME_LO");
+  bench.time_ = 0x0000000900000008ull;
+  check.eq<uint32_t>(bench.rd(0x01C), 0x5, "TIME_HI as latched by the TIME_LO read");
+  check.eq<uint32_t>(bench.rd(0x018), 0x8, "TIME_LO again");
+  check.eq<uint32_t>(bench.rd(0x01C), 0x9, "TIME_HI latched again");
+  return check.fails == 0;
+}
+
+// Job decode as the job descriptor table states it.
+std::vector<uint32_t> expected_job(const uint32_t* words) {
+  std::vector<uint32_t> job((kJob.total + 31) / 32, 0);
+  auto put = [&](const char* name, uint64_t value) {
+    set_bits(job.data(), kJob.lsb(name), kJob.width(name), value);
+  };
+  put("id", words[0] & 0xFF);
+  put("channel", (words[0] >> 8) & 0x1F);
+  put("band", (words[0] >> 13) & 1);
+  put("signal_type", (words[0] >> 14) & 3);
+  put("half_bin", (words[0] >> 16) & 1);
+  put("reuse_capture", (words[0] >> 17) & 1);
+  put("confirm", (words[0] >> 18) & 1);
+  put("cap_shift", (words[0] >> 19) & 7);
+  put("carr_word", words[1]);
+  put("code_rate", words[2]);
+  put("dwell", words[3]);
+  put("step", uint64_t(words[4]) | uint64_t(words[5] >> 24) << 32);
+  put("bin_count", words[5] & 0x1FF);
+  put("bin_first", (words[5] >> 16) & 0xFF);
+  put("thr_floor", words[6] & 0xFFFF);
+  put("thr_second", words[6] >> 16);
+  put("window", words[7] & 0xFFFF);
+  put("confirm_m", (words[7] >> 16) & 0xF);
+  put("confirm_n", (words[7] >> 20) & 0xF);
+  put("confirm_thr", (words[7] >> 24) & 0xFF);
+  return job;
+}
+
+bool test_job_queue(Bench& bench) {
+  Checker check;
+  std::vector<std::vector<uint32_t>> pushed;
+  bench.dut_->i_job_ready = 0;
+  for (int j = 0; j < 8; j++) {
+    uint32_t words[8];
+    for (int w = 0; w < 8; w++) {
+      words[w] = uint32_t(bench.rng_());
+      check.eq(bench.write(0x200 + 4 * w, words[w]), 0, "JOB_W write");
+    }
+    check.eq(bench.write(0x220, 1), 0, "JOB_PUSH with room");
+    pushed.push_back(expected_job(words));
+  }
+  check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "JOB_STATUS holds 8");
+  check.eq(bench.write(0x220, 1), 2, "JOB_PUSH into a full queue is SLVERR");
+  check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "full push enqueued nothing");
+  check.eq<uint32_t>(bench.rd(0x014) >> 8 & 0xF, 8, "STATUS jobs queued");
+  for (int j = 0; j < 8; j++) {
+    bench.dut_->eval();
+    check(bench.dut_->o_job_valid, "job offered");
+    bool same = true;
+    for (int i = 0; i < kJob.total; i++) {
+      if (get_bits(&bench.dut_->o_job[0], i, 1) != get_bits(pushed[j].data(), i, 1)) same = false;
+    }
+    check(same, "job fields decoded from the descriptor, in push order");
+    bench.dut_->i_job_ready = 1;
+    bench.tick();
+    bench.dut_->i_job_ready = 0;
+  }
+  bench.tick();
+  check(!bench.dut_->o_job_valid, "queue empty after eight pops");
+  for (int j = 0; j < 3; j++) bench.write(0x220, 1);
+  check.eq<uint32_t>(bench.rd(0x224) & 0xF, 3, "three queued");
+  check.eq(bench.write(0x228, 1), 0, "flush");
+  check.eq<uint32_t>(bench.rd(0x224) & 0xF, 0, "flushed");
+  int before = bench.abort_pulses_;
+  check.eq(bench.write(0x228, 2), 0, "abort");
+  bench.run(3);
+  check.eq(bench.abort_pulses_ - before, 1, "one abort pulse");
+  return check.fails == 0;
+}
+
+bool test_unit_windows(Bench& bench) {
+  Checker check;
+  uint32_t data = 0;
+  uint64_t start = bench.cycle_;
+  check.eq(bench.read(0x404, &data), 2, "silent loop window answers SLVERR");
+  check(bench.cycle_ - start >= 64, "after the time-out");
+  check.eq(bench.read(0x508, &data), 0, "verification window read");
+  check.eq<uint32_t>(data, 0xC0DE5008, "verification read data and offset");
+  check.eq(bench.write(0x500, 0xDEAD0000), 2, "unit error passed back as SLVERR");
+  check.eq(bench.write(0x504, 0x1), 0, "unit write OKAY");
+  return check.fails == 0;
+}
+
+void set_state(Bench& bench, int channel, int state) {
+  uint32_t states = bench.dut_->i_chan_state;
+  states &= ~(7u << (3 * channel));
+  states |= uint32_t(state) << (3 * channel);
+  bench.dut_->i_chan_state = states;
+}
+
+void boundary(Bench& bench, int lane, int slot, uint64_t sample) {
+  bench.dut_->i_bnd_valid = 1u << lane;
+  bench.dut_->i_bnd_slot = uint32_t(slot) << (4 * lane);
+  set_bits(&bench.dut_->i_bnd_sample[0], 64 * lane, 64, sample);
+  bench.dut_->i_clk = 0;
+  bench.dut_->i_time = bench.time_;
+  bench.dut_->eval();
+  bench.sample_edge();
+  bench.dut_->i_clk = 1;
+  bench.dut_->eval();
+  bench.cycle_++;
+  bench.drive_models();
+  bench.dut_->i_clk = 0;
+  bench.dut_->eval();
+  bench.run(3);
+}
+
+// Channel set fields as the channel window table lays them out.
+struct ChannelSet {
+  uint32_t words[9];
+};
+
+ChannelSet random_set(std::mt19937_64& rng) {
+  ChannelSet set;
+  for (auto& word : set.words) word = uint32_t(rng());
+  set.words[0] &= 0x7FFFF;
+  set.words[1] &= 0x3FFF;
+  set.words[2] &= 0x3FFF;
+  set.words[3] &= 0x7FF;
+  set.words[8] &= 0xFFFFF;
+  return set;
+}
+
+bool applied_matches(Bench& bench, int channel, const ChannelSet& set) {
+  const uint32_t* cfg = &bench.dut_->o_chan_cfg[0];
+  int base = kCfg.total * channel;
+  auto field = [&](const char* name) {
+    return get_bits(cfg, base + kCfg.lsb(name), kCfg.width(name));
+  };
+  uint32_t w0 = uint32_t(field("signal_type") | field("band") << 1 | field("arm_s1") << 2 |
+                         field("arm_s2") << 6 | field("profile") << 11 |
+                         field("auto_handover") << 13 | field("pair") << 14);
+  return w0 == set.words[0] && field("code_len") == set.words[1] &&
+         field("dump_chips") == set.words[2] && field("sec_len") == set.words[3] &&
+         field("cm_taps") == set.words[4] && field("cm_init") == set.words[5] &&
+         field("cl_taps") == set.words[6] && field("cl_init") == set.words[7] &&
+         field("cl_len") == set.words[8];
+}
+
+bool test_commit_and_freeze(Bench& bench) {
+  Checker check;
+  const int channel = 1;  // lane 0, slot 1
+  uint32_t window = 0x1000 + 0x80 * channel;
+  set_state(bench, channel, 2);
+  ChannelSet set = random_set(bench.rng_);
+  for (int w = 0; w < 9; w++) check.eq(bench.write(window + 4 * w, set.words[w]), 0, "set write");
+  for (int w = 0; w < 9; w++) check.eq<uint32_t>(bench.rd(window + 4 * w), set.words[w], "set readback");
+  bench.time_ = 1000;
+  check.eq(bench.write(window + 0x30, 1), 0, "COMMIT");
+  check.eq<uint32_t>(bench.rd(window + 0x30), 1, "COMMIT reads 1 while frozen");
+  check.eq(bench.write(window + 0x00, 0), 2, "write to a frozen set is SLVERR");
+  check.eq<uint32_t>(bench.rd(window + 0x00), set.words[0], "frozen set unchanged");
+  check(!applied_matches(bench, channel, set), "not applied before a boundary");
+  boundary(bench, 0, 1, 1000);
+  check(!applied_matches(bench, channel, set), "boundary at the stamp does not apply");
+  boundary(bench, 0, 0, 2000);
+  boundary(bench, 1, 1, 2000);
+  check(!applied_matches(bench, channel, set), "other channels' boundaries do not apply");
+  boundary(bench, 0, 1, 1001);
+  check(applied_matches(bench, channel, set), "first boundary after the stamp applies");
+  check.eq<uint32_t>(bench.rd(window + 0x30), 0, "COMMIT reads 0 once applied");
+  check.eq(bench.write(window + 0x00, 5), 0, "set writable again");
+
+  const int idle = 2;  // lane 1, slot 0
+  uint32_t idle_window = 0x1000 + 0x80 * idle;
+  set_state(bench, idle, 0);
+  ChannelSet idle_set = random_set(bench.rng_);
+  for (int w = 0; w < 9; w++) bench.write(idle_window + 4 * w, idle_set.words[w]);
+  check.eq(bench.write(idle_window + 0x30, 1), 0, "COMMIT on an idle channel");
+  bench.run(2);
+  check(applied_matches(bench, idle, idle_set), "idle channel applies at once");
+  check.eq<uint32_t>(bench.rd(idle_window + 0x38), 0, "STATE reads IDLE");
+  set_state(bench, channel, 0);
+  return check.fails == 0;
+}
+
+bool test_commands(Bench& bench) {
+  Checker check;
+  const int channel = 3;
+  uint32_t window = 0x1000 + 0x80 * channel;
+  for (int w = 0; w < 6; w++) {
+    check.eq<uint32_t>(bench.rd(0x1000 + 0x40 + 4 * w), 0, "start register reads 0 after reset");
+  }
+  const uint32_t chips[] = {0, 32, 33, 34, 1023, 10229, 16383, 12345};
+  for (uint32_t chip : chips) {
+    uint32_t start[6];
+    for (auto& word : start) word = uint32_t(bench.rng_());
+    start[2] = chip;
+    for (int w = 0; w < 6; w++) bench.write(window + 0x40 + 4 * w, start[w]);
+    bench.time_ = 5000 + chip;
+    size_t before = bench.cmds_.size();
+    check.eq(bench.write(window + 0x34, 2), 0, "CMD start");
+    bench.run(2);
+    check.eq<size_t>(bench.cmds_.size(), before + 1, "one command");
+    if (bench.cmds_.size() != before + 1) continue;
+    const uint32_t* cmd = bench.cmds_.back().data();
+    auto field = [&](const char* name) { return get_bits(cmd, kCmd.lsb(name), kCmd.width(name)); };
+    check.eq<uint64_t>(field("channel"), channel, "command channel");
+    check.eq<uint64_t>(field("op"), 2, "start op");
+    check.eq<uint64_t>(field("stamp"), 5000 + chip, "stamped with the current T");
+    check.eq<uint64_t>(field("carr_rate"), start[0], "carrier rate");
+    check.eq<uint64_t>(field("code_rate"), start[1], "code rate");
+    check.eq<uint64_t>(field("chip"), chip & 0x3FFF, "chip");
+    check.eq<uint64_t>(field("code_frac"), start[3], "code fraction");
+    check.eq<uint64_t>(field("epoch"), start[4] & 0xFFFF, "epoch");
+    check.eq<uint64_t>(field("carr_frac"), start[5], "carrier fraction");
+    check.eq<uint64_t>(field("chip_mod33"), (chip & 0x3FFF) % 33, "chip modulo 33");
+  }
+  check.eq(bench.write(window + 0x48, 0xAB00, 0x2), 0, "START_CHIP byte write");
+  check.eq<uint32_t>(bench.rd(window + 0x48), ((12345 & 0xFF) | 0xAB00) & 0x3FFF,
+                     "START_CHIP byte lane 1, 14 bits kept");
+  check.eq(bench.write(window + 0x50, 0xFFFFFFFF), 0, "START_EPOCH write");
+  check.eq<uint32_t>(bench.rd(window + 0x50), 0xFFFF, "START_EPOCH keeps 16 bits");
+  bench.time_ = 77;
+  size_t before = bench.cmds_.size();
+  check.eq(bench.write(window + 0x34, 1), 0, "CMD stop");
+  bench.run(2);
+  check.eq<size_t>(bench.cmds_.size(), before + 1, "stop issued");
+  if (bench.cmds_.size() == before + 1) {
+    const uint32_t* cmd = bench.cmds_.back().data();
+    check.eq<uint64_t>(get_bits(cmd, kCmd.lsb("op"), 2), 1, "stop op");
+    check.eq<uint64_t>(get_bits(cmd, kCmd.lsb("stamp"), 64), 77, "stop stamp");
+  }
+  return check.fails == 0;
+}
+
+bool test_interrupts(Bench& bench) {
+  Checker check;
+  bench.write(0x020, 0xFFFFFFFF);
+  bench.write(0x028, 0xFFFFFFFF);
+  bench.write(0x024, 1u << 8);
+  bench.run(2);
+  check(!bench.dut_->o_irq, "no interrupt with clear status");
+  bench.dut_->i_slip_count = bench.dut_->i_slip_count + 1;
+  bench.run(4);
+  check(bench.dut_->o_irq, "front-end slip raises the interrupt");
+  check((bench.rd(0x020) >> 8) & 1, "IRQ_STATUS bit 8");
+  check((bench.rd(0x028) >> 6) & 1, "ERR_STATUS bit 6");
+  check(bench.rd(0x118) & 2, "FAULT slip bit");
+  bench.write(0x020, 1u << 8);
+  bench.run(2);
+  check(!bench.dut_->o_irq, "RW1C clears the interrupt");
+  bench.write(0x118, 2);
+  check.eq<uint32_t>(bench.rd(0x118) & 2, 0, "FAULT slip cleared");
+  bench.write(0x024, 0);
+  return check.fails == 0;
+}
+
+bool test_ring_in_flight(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const uint64_t base = 0x1000010000ull;
+  setup_ring(bench, ring, base, 2);  // four records
+  bench.b_delay_min_ = 20;
+  bench.b_delay_max_ = 60;
+  bench.writes_out_max_ = 0;
+  bench.write(0x020, 0xFFFFFFFF);
+  std::vector<std::vector<uint32_t>> events;
+  for (int i = 0; i < 10; i++) {
+    events.push_back(make_event(bench.rng_, 0x02 + i, i));
+    bench.tb_events_.push_back(events.back());
+  }
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 2000);
+  bench.run(300);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 4, "WR_INDEX after four records");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)), 4, "ISSUE_INDEX stops at the size");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), 6, "six records dropped");
+  check(bench.writes_out_max_ >= 2, "records were in flight together");
+  for (int i = 0; i < 4; i++) {
+    check(record_matches(bench, base + 128 * i, event_beats(events[i])), "event record content");
+  }
+  uint32_t irq = bench.rd(0x020);
+  check(irq & 1, "IRQ event record written");
+  check(irq & 8, "IRQ ring dropped a record");
+
+  check.eq(bench.write(ring_reg(ring, kRingRd), 2), 0, "host frees two records");
+  std::vector<std::vector<uint32_t>> more;
+  for (int i = 0; i < 3; i++) {
+    more.push_back(make_event(bench.rng_, 0x10, 0xFF));
+    bench.tb_events_.push_back(more.back());
+  }
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 2000);
+  bench.run(300);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 6, "two more written");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), 7, "third one dropped");
+  check(record_matches(bench, base, event_beats(more[0])), "slot 0 reused in order");
+  check(record_matches(bench, base + 128, event_beats(more[1])), "slot 1 reused in order");
+  check(record_matches(bench, base + 256, event_beats(events[2])), "unread slot 2 untouched");
+  check(record_matches(bench, base + 384, event_beats(events[3])), "unread slot 3 untouched");
+  bench.b_delay_min_ = 0;
+  bench.b_delay_max_ = 8;
+  return check.fails == 0;
+}
+
+bool test_meas_and_corr(Bench& bench) {
+  Checker check;
+  const uint64_t meas_base = 0x40000, corr_base = 0x80000;
+  setup_ring(bench, 0, meas_base, 3);
+  setup_ring(bench, 1, corr_base, 4);
+  std::vector<std::vector<uint32_t>> meas;
+  for (int i = 0; i < 5; i++) {
+    meas.push_back(random_bits(bench.rng_, 512));
+    bench.meas_recs_.push_back(meas.back());
+  }
+  // Correlator records arrive on one-cycle pushes that never wait.
+  std::vector<std::vector<uint32_t>> taken;
+  int pushed = 0;
+  for (int i = 0; i < 12; i++) {
+    std::vector<uint32_t> rec = random_bits(bench.rng_, 1024);
+    bench.dut_->i_corr_valid = 1;
+    Bench::copy_wide(&bench.dut_->i_corr[0], rec, 32);
+    bench.dut_->eval();
+    if (bench.dut_->o_corr_ready) taken.push_back(rec);
+    pushed++;
+    bench.tick();
+  }
+  bench.wait_for([&] { return bench.meas_recs_.empty(); }, 2000);
+  bench.run(300);
+  check.eq<uint32_t>(bench.rd(ring_reg(0, kRingWr)), 5, "five measurement records");
+  for (int i = 0; i < 5; i++) {
+    std::vector<uint64_t> beats(8);
+    for (int b = 0; b < 8; b++) beats[b] = get_bits(meas[i].data(), 64 * b, 64);
+    check(record_matches(bench, meas_base + 64 * i, beats), "measurement record content");
+  }
+  check(!taken.empty() && int(taken.size()) < pushed, "back-to-back pushes partly dropped");
+  check.eq<uint32_t>(bench.rd(ring_reg(1, kRingWr)), taken.size(), "accepted corr records written");
+  check.eq<uint32_t>(bench.rd(ring_reg(1, kRingDrops)), pushed - taken.size(), "corr drops counted");
+  for (size_t i = 0; i < taken.size(); i++) {
+    std::vector<uint64_t> beats(16);
+    for (int b = 0; b < 16; b++) beats[b] = get_bits(taken[i].data(), 64 * b, 64);
+    check(record_matches(bench, corr_base + 128 * i, beats), "corr record content, in order");
+  }
+  return check.fails == 0;
+}
+
+bool test_acq_and_loop_events(Bench& bench) {
+  Checker check;
+  const uint64_t base = 0xC0000;
+  setup_ring(bench, 2, base, 5);
+  uint32_t drops_before = bench.rd(ring_reg(2, kRingDrops));
+  std::vector<uint32_t> acq = random_bits(bench.rng_, kAcq.total);
+  bench.acq_recs_.push_back(acq);
+  bench.wait_for([&] { return bench.acq_recs_.empty(); }, 500);
+  std::vector<std::vector<uint32_t>> taken;
+  int pushed = 0;
+  for (int i = 0; i < 6; i++) {
+    std::vector<uint32_t> ev = make_event(bench.rng_, 0x03, i);
+    bench.dut_->i_loop_ev_valid = 1;
+    Bench::copy_wide(&bench.dut_->i_loop_ev[0], ev, 7);
+    bench.dut_->eval();
+    if (bench.dut_->o_loop_ev_ready) taken.push_back(ev);
+    pushed++;
+    bench.tick();
+  }
+  bench.run(400);
+  check(record_matches(bench, base, acq_beats(acq)), "acquisition result record");
+  check.eq<uint32_t>(bench.rd(ring_reg(2, kRingWr)), 1 + taken.size(), "loop events written");
+  check.eq<uint32_t>(bench.rd(ring_reg(2, kRingDrops)) - drops_before, pushed - taken.size(),
+                     "loop events refused are counted");
+  for (size_t i = 0; i < taken.size(); i++) {
+    check(record_matches(bench, base + 128 * (i + 1), event_beats(taken[i])), "loop event record");
+  }
+  return check.fails == 0;
+}
+
+bool test_write_error(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const uint64_t base = 0x200000;
+  setup_ring(bench, ring, base, 3);
+  bench.write(0x020, 0xFFFFFFFF);
+  bench.write(0x028, 0xFFFFFFFF);
+  bench.write_error_at_.insert(base + 2 * 128);
+  bench.b_delay_min_ = 10;
+  bench.b_delay_max_ = 30;
+  int aw_before = bench.aw_count_by_id_[ring];
+  uint32_t drops_before = bench.rd(ring_reg(ring, kRingDrops));
+  std::vector<std::vector<uint32_t>> events;
+  for (int i = 0; i < 6; i++) {
+    events.push_back(make_event(bench.rng_, 0x11, i));
+    bench.tb_events_.push_back(events.back());
+  }
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 2000);
+  bench.run(300);
+  int issued = bench.aw_count_by_id_[ring] - aw_before;
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 2, "WR_INDEX stops before the failed record");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)), 2, "ISSUE_INDEX rolled back");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingStatus)) & 1, 1, "ring stopped");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)) - drops_before, 6 - issued,
+                     "records after the stop dropped");
+  check(record_matches(bench, base, event_beats(events[0])), "record 0 written");
+  check(record_matches(bench, base + 128, event_beats(events[1])), "record 1 written");
+  check(bench.rd(0x020) & (1u << 4), "IRQ ring stopped");
+  check(bench.rd(0x028) & 1, "ERR record write");
+  bench.write_error_at_.clear();
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), 0), 0, "disable");
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), (3 << 8) | 1), 0, "restart");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingStatus)) & 1, 0, "restart clears the stop");
+  std::vector<uint32_t> ev = make_event(bench.rng_, 0x12, 1);
+  bench.tb_events_.push_back(ev);
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 500);
+  bench.run(200);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 1, "ring writes again from index 0");
+  check(record_matches(bench, base, event_beats(ev)), "first record after the restart");
+  bench.b_delay_min_ = 0;
+  bench.b_delay_max_ = 8;
+  return check.fails == 0;
+}
+
+bool test_ring_settings(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const uint64_t base = 0x600000;
+  setup_ring(bench, ring, base, 3);
+  check.eq(bench.write(ring_reg(ring, 0x00), 0x700000), 2, "BASE_LO while enabled is SLVERR");
+  check.eq(bench.write(ring_reg(ring, 0x04), 0x1), 2, "BASE_HI while enabled is SLVERR");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, 0x00)), uint32_t(base), "base kept");
+  bench.b_delay_min_ = 300;
+  bench.b_delay_max_ = 300;
+  bench.tb_events_.push_back(make_event(bench.rng_, 0x13, 0));
+  bench.wait_for([&] { return bench.writes_out_ > 0; }, 500);
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), 3 << 8), 0, "disable with a write in flight");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingStatus)), 2, "STATUS shows writes in flight");
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), (3 << 8) | 1), 2,
+           "restart with a write in flight is SLVERR");
+  uint32_t drops = bench.rd(ring_reg(ring, kRingDrops));
+  bench.tb_events_.push_back(make_event(bench.rng_, 0x13, 1));
+  bench.wait_for([&] { return bench.writes_out_ == 0 && bench.tb_events_.empty(); }, 1000);
+  bench.run(20);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), drops + 1, "disabled ring drops");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 1, "the write in flight completed");
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), (25 << 8)), 2, "size above 24 is SLVERR");
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), (3 << 8) | 1), 0, "restart once idle");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 0, "restart clears WR_INDEX");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, 0x08)), (3 << 8) | 1, "CTRL readback");
+  bench.b_delay_min_ = 0;
+  bench.b_delay_max_ = 8;
+  return check.fails == 0;
+}
+
+// Code image in host memory: primary words, then the 32 secondary words.
+void place_code(Bench& bench, uint64_t addr, int words, std::vector<uint64_t>* image) {
+  image->clear();
+  for (int i = 0; i < words + kSecWords; i++) {
+    uint64_t word = bench.rng_();
+    image->push_back(word);
+    bench.mem_[addr + 8 * i] = word;
+  }
+}
+
+bool code_writes_match(Bench& bench, size_t from, int channel, const std::vector<uint64_t>& image,
+                       int words, int corrupt_word) {
+  int lane = channel / kLaneChannels, slot = channel % kLaneChannels;
+  if (bench.code_writes_.size() - from != image.size()) {
+    std::printf("  %zu code writes, want %zu\n", bench.code_writes_.size() - from, image.size());
+    return false;
+  }
+  for (size_t i = 0; i < image.size(); i++) {
+    const CodeWrite& write = bench.code_writes_[from + i];
+    int word = int(i) < words ? int(i) : kCodeWords + int(i) - words;
+    if (write.lane != lane || write.slot != slot || write.word != word || write.data != image[i] ||
+        write.corrupt != (word == corrupt_word)) {
+      std::printf("  code write %zu: lane %d slot %d word %d corrupt %d\n", i, write.lane,
+                  write.slot, write.word, write.corrupt);
+      return false;
+    }
+  }
+  return true;
+}
+
+uint64_t find_event(Bench& bench, uint64_t base, int count, int code, int channel) {
+  for (int i = 0; i < count; i++) {
+    uint64_t beat = bench.mem_.count(base + 128 * i) ? bench.mem_[base + 128 * i] : 0;
+    if ((beat & 0xFF) == kRecEvent && ((beat >> 16) & 0xFF) == uint64_t(code) &&
+        ((beat >> 8) & 0xFF) == uint64_t(channel)) {
+      return base + 128 * i;
+    }
+  }
+  return 0;
+}
+
+bool wait_load(Bench& bench) {
+  for (int i = 0; i < 200; i++) {
+    if ((bench.rd(kLoadStatus) & 1) == 0) return true;
+    bench.run(20);
+  }
+  return false;
+}
+
+bool test_code_load(Bench& bench) {
+  Checker check;
+  const uint64_t ev_base = 0x300000;
+  setup_ring(bench, 2, ev_base, 5);
+  bench.write(0x020, 0xFFFFFFFF);
+  const int channel = 3;
+  const uint64_t host = 0x1000020FA8ull;  // eleven beats short of a 4 KB page
+  std::vector<uint64_t> image;
+  place_code(bench, host, kCodeWords, &image);
+  set_state(bench, channel, 0);
+  size_t from = bench.code_writes_.size();
+  bench.write(kLoadAddrLo, uint32_t(host));
+  bench.write(kLoadAddrHi, uint32_t(host >> 32));
+  bench.write(kLoadWords, kCodeWords);
+  const int corrupt = 5;
+  check.eq(bench.write(kLoadCmd, channel | (1 << 8) | (corrupt << 16)), 0, "LOAD_CMD");
+  check.eq(bench.write(kLoadCmd, channel), 2, "second LOAD_CMD while busy is SLVERR");
+  check(wait_load(bench), "load finishes");
+  check(code_writes_match(bench, from, channel, image, kCodeWords, corrupt),
+        "code words, addresses and the injected parity error");
+  check(bench.load_busy_seen_[channel], "load_busy raised for the channel");
+  check.eq<uint32_t>(bench.rd(kLoadStatus), (channel << 8) | (1 << 1), "LOAD_STATUS done");
+  bench.run(200);
+  uint64_t at = find_event(bench, ev_base, 4, 0x0C, channel);
+  check(at != 0, "EV_LOAD_DONE record");
+  if (at) check.eq<uint64_t>(bench.mem_[at + 16] & 0xFFFFFFFF, kCodeWords, "done argument 0");
+  check(bench.rd(0x020) & (1u << 5), "IRQ load done");
+
+  // reload repeats the last load, without the injected error
+  from = bench.code_writes_.size();
+  const int lane = channel / kLaneChannels, slot = channel % kLaneChannels;
+  bench.reload_req_ = 1u << (16 * lane + slot);
+  bench.wait_for([&] { return !bench.reloads_.empty(); }, 5000);
+  check.eq<size_t>(bench.reloads_.size(), 1, "one reload answer");
+  if (!bench.reloads_.empty()) {
+    check(bench.reloads_[0].lane == lane && bench.reloads_[0].slot == slot && bench.reloads_[0].ok,
+          "reload answered ok for the channel's lane and slot");
+  }
+  check(code_writes_match(bench, from, channel, image, kCodeWords, -1), "reload writes");
+  bench.reloads_.clear();
+
+  // reload of a channel never loaded fails
+  bench.write(0x028, 0xFFFFFFFF);
+  bench.reload_req_ = 1u << 0;
+  bench.wait_for([&] { return !bench.reloads_.empty(); }, 2000);
+  check(!bench.reloads_.empty() && !bench.reloads_[0].ok, "reload of an unloaded channel fails");
+  bench.reloads_.clear();
+  bench.run(200);
+  uint64_t at_fail = find_event(bench, ev_base, 8, 0x0B, 0);
+  check(at_fail != 0, "EV_RELOAD_FAIL record");
+  if (at_fail) check.eq<uint64_t>(bench.mem_[at_fail + 16] & 0xFFFFFFFF, 2, "reason: never loaded");
+  check(bench.rd(0x028) & (1u << 4), "ERR reload failed");
+  check(bench.rd(0x020) & (1u << 7), "IRQ reload failed");
+
+  // reload that meets an error response
+  bench.write(0x028, 0xFFFFFFFF);
+  bench.read_error_at_.insert(host + 8 * 3);
+  bench.reload_req_ = 1u << (16 * lane + slot);
+  bench.wait_for([&] { return !bench.reloads_.empty(); }, 5000);
+  check(!bench.reloads_.empty() && !bench.reloads_[0].ok, "reload with an error response fails");
+  bench.reloads_.clear();
+  bench.read_error_at_.clear();
+  bench.run(200);
+  uint64_t at_axi = find_event(bench, ev_base, 8, 0x0B, channel);
+  check(at_axi != 0, "EV_RELOAD_FAIL record for the error response");
+  if (at_axi) check.eq<uint64_t>(bench.mem_[at_axi + 16] & 0xFFFFFFFF, 1, "reason: AXI error");
+  uint32_t err = bench.rd(0x028);
+  check((err & (1u << 1)) && (err & (1u << 4)), "ERR code read and reload failed");
+  return check.fails == 0;
+}
+
+bool test_load_refused_and_error(Bench& bench) {
+  Checker check;
+  const uint64_t ev_base = 0x400000;
+  setup_ring(bench, 2, ev_base, 5);
+  bench.write(0x020, 0xFFFFFFFF);
+  bench.write(0x028, 0xFFFFFFFF);
+  const uint64_t host = 0x500000;
+  std::vector<uint64_t> image;
+  place_code(bench, host, 8, &image);
+  bench.write(kLoadAddrLo, uint32_t(host));
+  bench.write(kLoadAddrHi, 0);
+  bench.write(kLoadWords, 8);
+
+  set_state(bench, 0, 2);
+  size_t from = bench.code_writes_.size();
+  bench.write(kLoadCmd, 0);
+  check(wait_load(bench), "refused load finishes");
+  check.eq<uint32_t>(bench.rd(kLoadStatus), (0 << 8) | (1 << 3), "LOAD_STATUS refused");
+  check.eq<size_t>(bench.code_writes_.size(), from, "nothing written");
+  set_state(bench, 0, 0);
+
+  bench.dut_->i_code_busy = 1u << 2;
+  bench.write(kLoadCmd, 2);
+  check(wait_load(bench), "busy-code load finishes");
+  check.eq<uint32_t>(bench.rd(kLoadStatus), (2 << 8) | (1 << 3), "refused while a job needs the code");
+  bench.dut_->i_code_busy = 0;
+  bench.run(200);
+  uint64_t at = find_event(bench, ev_base, 4, 0x15, 0);
+  check(at != 0, "EV_LOAD_REFUSED for the tracking channel");
+  if (at) check.eq<uint64_t>(bench.mem_[at + 16] & 0xFFFFFFFF, 1, "reason: not idle");
+  at = find_event(bench, ev_base, 4, 0x15, 2);
+  check(at != 0, "EV_LOAD_REFUSED for the busy code");
+  if (at) check.eq<uint64_t>(bench.mem_[at + 16] & 0xFFFFFFFF, 2, "reason: code busy");
+  check(bench.rd(0x028) & (1u << 2), "ERR load refused");
+
+  bench.read_error_at_.insert(host + 8 * 20);
+  bench.write(kLoadCmd, 1);
+  check(wait_load(bench), "failing load finishes");
+  check.eq<uint32_t>(bench.rd(kLoadStatus), (1 << 8) | (1 << 2), "LOAD_STATUS AXI error");
+  bench.read_error_at_.clear();
+  bench.run(200);
+  check(find_event(bench, ev_base, 8, 0x0D, 1) != 0, "EV_LOAD_ERROR record");
+  check(bench.rd(0x028) & (1u << 1), "ERR code read");
+  check(bench.rd(0x020) & (1u << 6), "IRQ load failed");
+  return check.fails == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  // An assertion failure fails the running test instead of ending the run.
+  Verilated::fatalOnError(false);
+
+  struct Test {
+    const char* name;
+    bool (*run)(Bench&);
+  };
+  const Test tests[] = {
+      {"reset_and_identity", test_reset_and_identity},
+      {"global_registers", test_global_registers},
+      {"unmapped_slverr", test_unmapped},
+      {"time_latch", test_time_latch},
+      {"job_queue", test_job_queue},
+      {"unit_windows", test_unit_windows},
+      {"commit_and_freeze", test_commit_and_freeze},
+      {"channel_commands", test_commands},
+      {"interrupts", test_interrupts},
+      {"ring_in_flight", test_ring_in_flight},
+      {"meas_and_corr_rings", test_meas_and_corr},
+      {"acq_and_loop_events", test_acq_and_loop_events},
+      {"record_write_error", test_write_error},
+      {"ring_settings", test_ring_settings},
+      {"code_load_and_reload", test_code_load},
+      {"load_refused_and_error", test_load_refused_and_error},
+  };
+  // Each seed reruns the list from reset with its own backpressure and response delays.
+  std::vector<uint64_t> seeds = {12345, 2, 3};
+  if (const char* list = std::getenv("TB_SEEDS")) {
+    seeds.clear();
+    for (const char* p = list; *p;) {
+      char* end = nullptr;
+      seeds.push_back(std::strtoull(p, &end, 10));
+      p = (*end == ',') ? end + 1 : end;
+      if (end == p && *p) break;
+    }
+  }
+  int passed = 0, failed = 0;
+  for (uint64_t seed : seeds) {
+    Bench bench(seed);
+    bench.dut_->i_chan_state = 0;
+    bench.dut_->i_code_busy = 0;
+    bench.dut_->i_job_ready = 0;
+    bench.dut_->i_fe_down = 0;
+    bench.dut_->i_slip_count = 0;
+    for (const Test& test : tests) {
+      size_t errors_before = bench.protocol_errors_.size();
+      bool ok = test.run(bench);
+      if (Verilated::gotError()) {
+        std::printf("  an RTL assertion failed\n");
+        Verilated::gotError(false);
+        ok = false;
+      }
+      for (size_t i = errors_before; i < bench.protocol_errors_.size(); i++) {
+        std::printf("  protocol: %s\n", bench.protocol_errors_[i].c_str());
+        ok = false;
+      }
+      std::printf("%s %s (seed %llu)\n", ok ? "PASS" : "FAIL", test.name,
+                  (unsigned long long)seed);
+      (ok ? passed : failed)++;
+    }
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
