@@ -53,3 +53,39 @@ job take thousands of cycles, so the merge is never in the way, but an event
 ring that stalls for longer holds the result. The FFT engine should therefore
 wait for the result hand-off before it streams the next job, and the unit
 asserts that a job start never meets a pending result.
+
+Replica builder
+~~~~~~~~~~~~~~~
+
+The builder runs the code NCO over groups of up to four replica samples per
+cycle. A group ends before the first sample whose chip is two past the
+group's first chip, so every sample of a group sees one of two chips and the
+chip state moves by at most one chip per cycle. At the shipped rates (4 to 16
+samples per chip) a group holds four samples. A faster code rate can give
+shorter groups, but never fewer than ``min(4, floor(2^32 / code_rate))``
+samples.
+
+* The point words follow the capture grid bit for bit: the same 49-bit
+  position, ``floor`` in the accumulate case, and the end point
+  ``ceil((n + 1) S / 2^32)`` (``N`` for the last sample) in the fill case.
+  Each cycle closes at most one point, so a group that crosses two point
+  boundaries takes two cycles. The point sum has 24 bits, as in the capture.
+* The build takes about ``max(L / 4, N)`` cycles after the code load wait,
+  plus about 15 cycles of pipeline.
+* The chip index wraps at ``CODE_LEN`` chips for the pilot and at twice
+  ``CODE_LEN`` composite chips for CM and CL, as in the lanes. The chip index
+  modulo 33 restarts at 0 on the wrap. The LFSR is reloaded with its initial
+  state on the wrap, so the CL code restarts with every composite period.
+  A short-cycle length of 0 means no short-cycle reload.
+* The builder waits while ``load_busy`` of the job's channel is set, for
+  every signal, and then holds the channel settings and ``TMBOC_MASK`` for the
+  rest of the build.
+* The pilot words are read in order from word 0 and wrap after word
+  ``(CODE_LEN - 1) >> 5``, whose chips above ``CODE_LEN`` are ignored. At most
+  two requests are outstanding and two words are held ahead of the current
+  one. The builder accepts responses in request order with any delay.
+* After an abort or the last sample the requests still in flight are counted
+  out and their responses dropped. ``o_cr_lane`` does not change while a
+  request is in flight, because the top selects the response by that lane.
+* An aborted build gives no ``o_done`` and no further point writes.
+  ``CODE_LEN`` must be between 1 and ``CODE_CHIPS``.

@@ -26,7 +26,6 @@ module mls_acq_capture
   localparam int unsigned POS_W = INDEX_W + 32;  // grid position, 2^-32 points
   localparam int unsigned MIX_W = 10;
   localparam int unsigned SUM_W = 24;
-  localparam logic [INDEX_W-1:0] LAST_POINT = INDEX_W'(FFT_POINTS - 1);
 
   // CARRIER TABLE
   // cos: round(15 cos(2 pi (k + 0.5) / 32)), sin: round(15 sin(2 pi (k + 0.5) / 32)),

@@ -1,0 +1,77 @@
+#!/bin/bash
+# Builds the replica testbench per FFT size and checks each case against the NumPy model.
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${TEST_BUILD:-$(mktemp -d)}
+passed=0
+failed=0
+
+build_sim() {
+  local points=$1
+  local dir="$build/replica_$points"
+  if [ ! -x "$dir/obj/sim" ]; then
+    mkdir -p "$dir"
+    if ! verilator --binary --timing -j 4 -Wall -Wno-fatal --assert \
+        -GFFT_POINTS="$points" --top-module tb_replica -Mdir "$dir/obj" -o sim \
+        "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" \
+        "$root/rtl/common/mls_code_gen.sv" "$root/rtl/acq/mls_replica_code.sv" \
+        "$root/rtl/acq/mls_replica.sv" "$here/tb_replica.sv" > "$dir/build.log" 2>&1; then
+      tail -20 "$dir/build.log"
+      return 1
+    fi
+  fi
+}
+
+# signal points dwell [options], accumulate when points <= dwell, fill otherwise
+cases=(
+  "pilot 1024 4092"
+  "pilot 4096 4092"
+  "cm 1024 4092"
+  "cm 4096 4092"
+  "cl 1024 4092"
+  "cl 4096 4092"
+  "pilot 1024 2560"
+  "pilot 1024 4092 --code-len 330 --rate 0x40001234 --busy 37"
+  "cm 4096 4092 --code-len 330 --rate 0x40001234"
+  "cl 1024 4092 --code-len 330 --lfsr-len 97 --busy 5"
+  "pilot 1024 4092 --code-len 990 --rate 0xB0000000"
+  "pilot 4096 4092 --code-len 33 --rate 0xB0000000"
+  "cm 1024 2560 --rate 0x7FFFFFFF --code-len 660"
+  "pilot 1024 204800 --rate 0x200000"
+  "pilot 4096 4092 --abort 1"
+  "pilot 1024 4092 --abort 1 --grant 5 --latency 9"
+  "cl 4096 4092 --abort 1"
+)
+
+for points in 1024 4096; do
+  if ! build_sim "$points"; then
+    echo "FAIL build for $points points"
+    failed=$((failed + 1))
+  fi
+done
+
+seed=1
+for case in "${cases[@]}"; do
+  set -- $case
+  signal=$1
+  points=$2
+  dwell=$3
+  shift 3
+  if [ ! -x "$build/replica_$points/obj/sim" ]; then
+    echo "FAIL $case: no simulator"
+    failed=$((failed + 1))
+    continue
+  fi
+  if python3 "$here/check_replica.py" --sim "$build/replica_$points/obj/sim" \
+      --work "$build/replica_$points" --signal "$signal" --points "$points" \
+      --dwell "$dwell" --seed "$seed" "$@"; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  seed=$((seed + 1))
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
