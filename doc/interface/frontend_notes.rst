@@ -79,10 +79,25 @@ Snapshots
 * The snapshot number counts every snapshot sample from 0, dropped ones
   included, so a dropped snapshot shows as a missing number in the
   measurement ring.
-* A snapshot sample is dropped when a record of the previous snapshot has
-  not yet been accepted on the measurement interface in the last cycle of
-  the frame before it. ``o_snap`` stays low for a dropped snapshot, so the
-  lanes keep their flags that run from the previous measurement.
-* A record is written for each channel whose lane wrote a snapshot entry in
-  the snapshot frame, in channel order. The lanes must finish their writes
-  within that frame.
+* The snapshot store has two halves, taken in turn. One half collects while
+  the other drains to the measurement interface. A half is free again in
+  the cycle after its last record is accepted there.
+* A snapshot sample is taken when the next half in turn is free in the last
+  cycle of the frame before it. Otherwise it is dropped. The halves drain in
+  the order they were filled, so the next half is busy only when the other
+  one is busy too, and a drop always means that neither half is free.
+  ``o_snap`` stays low for a dropped snapshot, so the lanes keep their flags
+  that run from the previous measurement.
+* A record is written for every populated channel, in channel order, and
+  the records of one snapshot all leave before those of the next.
+* A channel whose lane wrote no entry in the snapshot frame gives a record
+  with the header only: its channel, state IDLE, valid 0, the snapshot
+  number and sample, and every other field zero. An IDLE channel gives the
+  same record even when its lane wrote it, because the phase of a slot that
+  was never started is whatever its state memory holds.
+* The lane writes slot ``s`` in frame cycle ``s+2`` of the snapshot frame,
+  so every write lands in that frame with four cycles to spare. A write
+  outside a snapshot frame fails an assertion.
+* While the measurement interface takes a record every cycle, the store
+  gives one every cycle. A store read is issued only when the record
+  register or its skid register will have room for it.

@@ -39,7 +39,9 @@ Beat  Bits     Field
 ====  =======  ================================================
 
 One record is written per populated channel, in channel order, for every
-snapshot.
+snapshot. The record of an IDLE channel holds only its channel, the state
+IDLE, valid 0, the snapshot number and the sample, and every other field is
+zero.
 
 Correlator record
 ~~~~~~~~~~~~~~~~~

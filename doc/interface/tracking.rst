@@ -85,6 +85,10 @@ PULL_IN. Its carrier phase is discontinuous when, since the previous
 measurement of that channel, the channel saw a bad sample, a cycle slip, a
 state load or a half-cycle correction at secondary synchronization.
 
-When a snapshot sample arrives while the previous snapshot's records are
-still being written, the new snapshot is dropped whole, ``SNAP_DROPS``
-counts it and an ``EV_SNAP_DROP`` event is raised.
+Snapshots are double-buffered. One half of the buffer collects a snapshot
+while the records of the other half are written, so a snapshot sample that
+arrives while the previous snapshot's records are still being written is
+collected into the free half. A snapshot is dropped whole only when neither
+half is free, because the records of the snapshot before the previous one
+are still being written. ``SNAP_DROPS`` counts it and an ``EV_SNAP_DROP``
+event is raised. Records are written in snapshot order.

@@ -35,7 +35,9 @@ module mls_snapshot
   localparam int unsigned STORE_WORDS = BUFFERS * SLOTS;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_WORDS);
   localparam int unsigned SNAP_W = $bits(snap_t);
-  localparam int unsigned COUNT_W = CHAN_W + 1;
+  localparam int unsigned OUT_DEPTH = 2;  // record register and skid
+  localparam int unsigned OUT_COUNT_W = 2;
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(LANE_CHANNELS - 1);
 
   // SCHEDULE STATE
   stime_t                       next_snap_r;
@@ -45,13 +47,16 @@ module mls_snapshot
   logic      [            31:0] drops_r;
   logic                         drop_r;
   logic      [            31:0] drop_number_r;
-  logic                         busy;
+  logic                         half_free;
   logic                         accept;
 
-  // BUFFER STATE
-  logic                         collect_buf_r;
+  // HALF STATE
+  logic                         next_buf_r;
+  logic                         write_buf_r;
   logic                         drain_buf_r;
-  logic                         draining_r;
+
+  logic      [     BUFFERS-1:0] occupied_r;
+  logic      [     BUFFERS-1:0] collected_r;
   logic      [MAX_CHANNELS-1:0] written_r      [BUFFERS];
   stime_t                       buf_time_r     [BUFFERS];
   logic      [            31:0] buf_number_r   [BUFFERS];
@@ -64,19 +69,33 @@ module mls_snapshot
   logic      [      SNAP_W-1:0] store_rdata    [  LANES];
 
   // DRAIN STATE
-  logic      [     COUNT_W-1:0] drain_chan_r;
-  logic                         drain_lane;
-  logic      [      SLOT_W-1:0] drain_slot;
-  logic                         drain_written;
-  logic                         drain_step;
+  logic                         drain_lane_r;
+  logic      [      SLOT_W-1:0] drain_slot_r;
+  chan_t                        drain_chan;
+  logic                         drain_last;
   logic                         read_issue;
   logic                         read_pending_r;
   logic                         read_lane_r;
   chan_t                        read_chan_r;
+  logic                         read_buf_r;
+  logic                         read_written_r;
+  logic                         read_last_r;
   snap_t                        read_entry;
+  meas_rec_t                    meas_nxt;
+
+  // OUTPUT STAGE
   logic                         meas_valid_r;
   meas_rec_t                    meas_r;
-  meas_rec_t                    meas_nxt;
+  logic                         meas_last_r;
+  logic                         meas_buf_r;
+  logic                         skid_valid_r;
+  meas_rec_t                    skid_r;
+  logic                         skid_last_r;
+  logic                         skid_buf_r;
+  logic                         meas_pop;
+  logic                         head_free;
+  logic      [ OUT_COUNT_W-1:0] out_owed;
+  logic                         half_done;
 
   // SCHEDULE
   // The comparison is registered one frame cycle ahead of its use, since the
@@ -95,8 +114,11 @@ module mls_snapshot
     end
   end
 
-  assign busy   = snap_r || draining_r || read_pending_r || meas_valid_r;
-  assign accept = i_frame_last && match_r && !busy;
+  // Halves are taken in turn and drained in turn. When the next half in turn
+  // is still occupied, the other one holds a newer snapshot and is occupied
+  // too, so checking one half is enough.
+  assign half_free = !occupied_r[next_buf_r];
+  assign accept    = i_frame_last && match_r && half_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,7 +127,8 @@ module mls_snapshot
       drops_r       <= '0;
       drop_r        <= 1'b0;
       drop_number_r <= '0;
-      collect_buf_r <= 1'b0;
+      next_buf_r    <= 1'b0;
+      write_buf_r   <= 1'b0;
     end else begin
       drop_r <= 1'b0;
       if (i_frame_last) begin
@@ -113,22 +136,23 @@ module mls_snapshot
         if (match_r) begin
           number_r <= number_r + 32'd1;
         end
-        if (match_r && busy) begin
+        if (match_r && !half_free) begin
           drops_r       <= drops_r + 32'd1;
           drop_r        <= 1'b1;
           drop_number_r <= number_r;
         end
-        if (snap_r) begin
-          collect_buf_r <= !collect_buf_r;
-        end
+      end
+      if (accept) begin
+        next_buf_r  <= !next_buf_r;
+        write_buf_r <= next_buf_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      buf_time_r[collect_buf_r]   <= i_time_next;
-      buf_number_r[collect_buf_r] <= number_r;
+      buf_time_r[next_buf_r]   <= i_time_next;
+      buf_number_r[next_buf_r] <= number_r;
     end
   end
 
@@ -137,14 +161,38 @@ module mls_snapshot
   assign o_drop_number = drop_number_r;
   assign o_snap_drops  = drops_r;
 
+  // HALF OCCUPANCY
+  assign half_done     = meas_pop && meas_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupied_r  <= '0;
+      collected_r <= '0;
+    end else begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (accept && (next_buf_r == 1'(buffer))) begin
+          occupied_r[buffer] <= 1'b1;
+        end else if (half_done && (meas_buf_r == 1'(buffer))) begin
+          occupied_r[buffer] <= 1'b0;
+        end
+
+        if (i_frame_last && snap_r && (write_buf_r == 1'(buffer))) begin
+          collected_r[buffer] <= 1'b1;
+        end else if (read_issue && drain_last && (drain_buf_r == 1'(buffer))) begin
+          collected_r[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // COLLECT
   for (genvar lane = 0; lane < LANES; lane++) begin : g_store
     logic [SLOT_W-1:0] write_slot;
 
     assign write_slot        = SLOT_W'(i_snap_wr[lane].channel - chan_t'(lane * LANE_CHANNELS));
     assign store_we[lane]    = snap_r && i_snap_wr_valid[lane];
-    assign store_waddr[lane] = {collect_buf_r, write_slot};
-    assign store_re[lane]    = read_issue && (drain_lane == 1'(lane));
+    assign store_waddr[lane] = {write_buf_r, write_slot};
+    assign store_re[lane]    = read_issue && (drain_lane_r == 1'(lane));
 
     mls_ram_1r1w #(
         .WORDS(STORE_WORDS),
@@ -160,6 +208,8 @@ module mls_snapshot
     );
   end
 
+  // The accepted half is never the one being written, so clearing its
+  // flags cannot collide with a lane write.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int buffer = 0; buffer < BUFFERS; buffer++) begin
@@ -167,96 +217,128 @@ module mls_snapshot
       end
     end else begin
       if (accept) begin
-        written_r[collect_buf_r] <= '0;
+        written_r[next_buf_r] <= '0;
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (store_we[lane]) begin
-          written_r[collect_buf_r][i_snap_wr[lane].channel] <= 1'b1;
+          written_r[write_buf_r][i_snap_wr[lane].channel] <= 1'b1;
         end
       end
     end
   end
 
   // DRAIN
-  assign drain_lane = (drain_chan_r >= COUNT_W'(LANE_CHANNELS));
-  assign drain_slot    = drain_lane ? SLOT_W'(drain_chan_r - COUNT_W'(LANE_CHANNELS))
-                                    : SLOT_W'(drain_chan_r);
-  assign drain_written = written_r[drain_buf_r][drain_chan_r[CHAN_W-1:0]];
-  assign drain_step    = draining_r && !read_pending_r
-                      && (!drain_written || !meas_valid_r || i_meas_ready);
-  assign read_issue = drain_step && drain_written;
-  assign store_raddr = {drain_buf_r, drain_slot};
+  // A read is issued only when the record it returns has a place in the
+  // output stage, counting the read already in flight.
+  assign drain_chan = chan_t'(drain_lane_r ? LANE_CHANNELS : 0) + chan_t'(drain_slot_r);
+  assign drain_last = drain_lane_r && (drain_slot_r == LAST_SLOT);
+  assign meas_pop = meas_valid_r && i_meas_ready;
+  assign out_owed    = OUT_COUNT_W'(meas_valid_r) + OUT_COUNT_W'(skid_valid_r)
+                     + OUT_COUNT_W'(read_pending_r) - OUT_COUNT_W'(meas_pop);
+  assign read_issue = collected_r[drain_buf_r] && (out_owed < OUT_COUNT_W'(OUT_DEPTH));
+  assign store_raddr = {drain_buf_r, drain_slot_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      draining_r     <= 1'b0;
       drain_buf_r    <= 1'b0;
-      drain_chan_r   <= '0;
+      drain_lane_r   <= 1'b0;
+      drain_slot_r   <= '0;
       read_pending_r <= 1'b0;
-      read_lane_r    <= 1'b0;
-      read_chan_r    <= '0;
     end else begin
       read_pending_r <= read_issue;
       if (read_issue) begin
-        read_lane_r <= drain_lane;
-        read_chan_r <= drain_chan_r[CHAN_W-1:0];
-      end
-
-      if (i_frame_last && snap_r) begin
-        draining_r   <= 1'b1;
-        drain_buf_r  <= collect_buf_r;
-        drain_chan_r <= '0;
-      end else if (drain_step) begin
-        if (drain_chan_r == COUNT_W'(CHANNELS - 1)) begin
-          draining_r <= 1'b0;
+        if (drain_last) begin
+          drain_buf_r  <= !drain_buf_r;
+          drain_lane_r <= 1'b0;
+          drain_slot_r <= '0;
+        end else if (drain_slot_r == LAST_SLOT) begin
+          drain_lane_r <= 1'b1;
+          drain_slot_r <= '0;
+        end else begin
+          drain_slot_r <= drain_slot_r + SLOT_W'(1);
         end
-        drain_chan_r <= drain_chan_r + COUNT_W'(1);
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (read_issue) begin
+      read_lane_r    <= drain_lane_r;
+      read_chan_r    <= drain_chan;
+      read_buf_r     <= drain_buf_r;
+      read_written_r <= written_r[drain_buf_r][drain_chan];
+      read_last_r    <= drain_last;
+    end
+  end
+
   // RECORD FORMER
+  // A channel its lane did not write, or one that is IDLE, gives a record
+  // with the header only, so that stale store words never reach the ring.
   assign read_entry = store_rdata[read_lane_r];
 
   always_comb begin
     meas_nxt = '0;
     meas_nxt[0][7:0] = REC_MEAS;
     meas_nxt[0][15:8] = 8'(read_chan_r);
-    meas_nxt[0][18:16] = read_entry.status.state;
-    meas_nxt[0][24]        = (read_entry.status.state == ST_TRACK)
-                          && !read_entry.last_dump_bad
-                          && !read_entry.band_slip;
-    meas_nxt[0][25] = read_entry.discontinuous;
-    meas_nxt[0][26] = read_entry.status.sync;
-    meas_nxt[0][27] = read_entry.status.slip;
-    meas_nxt[0][63:32] = buf_number_r[drain_buf_r];
-    meas_nxt[1] = buf_time_r[drain_buf_r];
-    meas_nxt[2][15:0] = read_entry.chip_frac;
-    meas_nxt[2][29:16] = read_entry.chip;
-    meas_nxt[2][47:32] = read_entry.epoch;
-    meas_nxt[3][15:0] = read_entry.carr_frac;
-    meas_nxt[3][47:16] = read_entry.carr_cycles;
-    meas_nxt[4][31:0] = read_entry.carr_rate;
-    meas_nxt[4][63:32] = read_entry.code_rate;
+    meas_nxt[0][63:32] = buf_number_r[read_buf_r];
+    meas_nxt[1] = buf_time_r[read_buf_r];
+    if (read_written_r && (read_entry.status.state != ST_IDLE)) begin
+      meas_nxt[0][18:16] = read_entry.status.state;
+      meas_nxt[0][24]    = (read_entry.status.state == ST_TRACK)
+                        && !read_entry.last_dump_bad
+                        && !read_entry.band_slip;
+      meas_nxt[0][25] = read_entry.discontinuous;
+      meas_nxt[0][26] = read_entry.status.sync;
+      meas_nxt[0][27] = read_entry.status.slip;
+      meas_nxt[2][15:0] = read_entry.chip_frac;
+      meas_nxt[2][29:16] = read_entry.chip;
+      meas_nxt[2][47:32] = read_entry.epoch;
+      meas_nxt[3][15:0] = read_entry.carr_frac;
+      meas_nxt[3][47:16] = read_entry.carr_cycles;
+      meas_nxt[4][31:0] = read_entry.carr_rate;
+      meas_nxt[4][63:32] = read_entry.code_rate;
+    end
   end
+
+  // OUTPUT STAGE
+  // The skid register only fills when a read lands while the record
+  // register is held, and it empties first.
+  assign head_free = !meas_valid_r || i_meas_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       meas_valid_r <= 1'b0;
-    end else if (read_pending_r) begin
-      meas_valid_r <= 1'b1;
-    end else if (i_meas_ready) begin
-      meas_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (head_free) begin
+        meas_valid_r <= skid_valid_r || read_pending_r;
+        skid_valid_r <= skid_valid_r && read_pending_r;
+      end else if (read_pending_r) begin
+        skid_valid_r <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_pending_r) begin
-      meas_r <= meas_nxt;
+    if (head_free) begin
+      if (skid_valid_r) begin
+        meas_r      <= skid_r;
+        meas_last_r <= skid_last_r;
+        meas_buf_r  <= skid_buf_r;
+      end else if (read_pending_r) begin
+        meas_r      <= meas_nxt;
+        meas_last_r <= read_last_r;
+        meas_buf_r  <= read_buf_r;
+      end
+    end
+    if (read_pending_r && (skid_valid_r || !head_free)) begin
+      skid_r      <= meas_nxt;
+      skid_last_r <= read_last_r;
+      skid_buf_r  <= read_buf_r;
     end
   end
 
-  // The channel number is known from the drain counter.
+  // The channel number is known from the drain counters.
   logic unused_entry_channel;
   assign unused_entry_channel = ^read_entry.channel;
 
@@ -295,17 +377,57 @@ module mls_snapshot
   a_meas_stable :
   assert property (p_meas_stable);
 
-  property p_read_lands_free;
-    @(posedge i_clk) disable iff (!i_rst_n) read_issue |-> !meas_valid_r || i_meas_ready;
+  property p_skid_lands_free;
+    @(posedge i_clk) disable iff (!i_rst_n) read_pending_r && skid_valid_r |-> head_free;
   endproperty
-  a_read_lands_free :
-  assert property (p_read_lands_free);
+  a_skid_lands_free :
+  assert property (p_skid_lands_free);
 
-  property p_no_drain_while_collecting;
-    @(posedge i_clk) disable iff (!i_rst_n) snap_r |-> !draining_r;
+  property p_collect_half_held;
+    @(posedge i_clk) disable iff (!i_rst_n) snap_r |-> occupied_r[write_buf_r];
   endproperty
-  a_no_drain_while_collecting :
-  assert property (p_no_drain_while_collecting);
+  a_collect_half_held :
+  assert property (p_collect_half_held);
+
+  property p_drain_not_collecting;
+    @(posedge i_clk) disable iff (!i_rst_n) read_issue && snap_r |-> (drain_buf_r != write_buf_r);
+  endproperty
+  a_drain_not_collecting :
+  assert property (p_drain_not_collecting);
+
+  property p_drain_half_held;
+    @(posedge i_clk) disable iff (!i_rst_n) read_issue |-> occupied_r[drain_buf_r];
+  endproperty
+  a_drain_half_held :
+  assert property (p_drain_half_held);
+
+  // Snapshot order: a half's records leave together, and the halves leave in
+  // turn.
+  logic order_seen_r;
+  logic order_buf_r;
+  logic order_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_seen_r <= 1'b0;
+    end else if (meas_pop) begin
+      order_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (meas_pop) begin
+      order_buf_r  <= meas_buf_r;
+      order_last_r <= meas_last_r;
+    end
+  end
+
+  property p_records_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      meas_pop && order_seen_r |-> (meas_buf_r == (order_buf_r ^ order_last_r));
+  endproperty
+  a_records_in_order :
+  assert property (p_records_in_order);
 `endif
 
 endmodule

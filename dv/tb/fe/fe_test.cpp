@@ -30,7 +30,9 @@ constexpr int kLaneChannels = CHANNELS / kLanes;
 constexpr uint8_t kEvFeSlip = 0x0E;
 constexpr uint8_t kEvFeDown = 0x0F;
 constexpr uint8_t kEvSnapDrop = 0x12;
+constexpr int kStateIdle = 0;
 constexpr int kStateTrack = 2;
+constexpr size_t kSnapHalves = 2;
 
 // Level of a raw code, from the interface specification.
 int spec_level(unsigned code, int format) {
@@ -125,6 +127,7 @@ class Bench {
   int format = 0;
   double gap_rate = 0.05;
   double meas_ready_rate = 1.0;
+  double snap_skip_rate = 0.0;
   double event_ready_rate = 0.5;
   bool core_rst = false;
   bool fe_rst[kBands] = {false, false};
@@ -155,6 +158,10 @@ class Bench {
   std::vector<uint64_t> snap_drop_times;
   uint64_t snap_checked = 0;
   uint64_t snap_kept = 0;
+  uint64_t snap_overlaps = 0;  // kept while an earlier snapshot still owed records
+  uint64_t snap_skipped = 0;
+  uint64_t snap_header_only = 0;
+  std::vector<uint32_t> record_numbers;
 
   void fail(const char* what, uint64_t a = 0, uint64_t b = 0) {
     if (failures < 10) {
@@ -512,13 +519,15 @@ class Bench {
     const bool is_snap = snap_period == 0 ? offset == 0 : offset % snap_period == 0;
     if (!is_snap) return;
     const uint32_t number = snap_period == 0 ? 0 : static_cast<uint32_t>(offset / snap_period);
-    // Records of the previous snapshot still owed at the tick: drop.
-    if (!snap_expect.empty()) {
+    // One half collects while the other drains. A snapshot is dropped only
+    // when both halves still owe records at the last cycle of the frame.
+    if (snap_expect.size() >= kSnapHalves) {
       snap_dropped++;
       snap_drop_times.push_back(next_time);
       collecting_ = nullptr;
       return;
     }
+    if (!snap_expect.empty()) snap_overlaps++;
     snap_expect.push_back(SnapExpect{number, next_time, std::vector<SnapEntry>(CHANNELS), 0});
     collecting_ = &snap_expect.back();
     snap_kept++;
@@ -538,6 +547,12 @@ class Bench {
         const int spare = (kFrame - 1 - static_cast<int>(frame)) - (kLaneChannels - plan.first);
         if (spare > 0 && uniform() < 0.2) continue;
         const int channel = lane * kLaneChannels + plan.first;
+        // A lane may also leave a channel out altogether.
+        if (uniform() < snap_skip_rate) {
+          plan.first++;
+          snap_skipped++;
+          continue;
+        }
         SnapEntry entry;
         entry.written = true;
         entry.state = rng_() % 7;
@@ -574,22 +589,29 @@ class Bench {
     SnapExpect& snap = snap_expect.front();
     const int channel = snap.next_channel;
     const SnapEntry& entry = snap.entries[channel];
-    check(entry.written, "record for a channel that was not written", channel);
-    const uint32_t value = entry.value;
-    const bool valid = entry.state == kStateTrack && !(entry.flags & 0x4) && !(entry.flags & 0x10);
-    const uint64_t beat0 = 0x01 | (static_cast<uint64_t>(channel) << 8) |
-                           (static_cast<uint64_t>(entry.state) << 16) |
-                           (static_cast<uint64_t>(valid) << 24) |
-                           (static_cast<uint64_t>((entry.flags >> 3) & 1) << 25) |
-                           (static_cast<uint64_t>((entry.flags >> 1) & 1) << 26) |
-                           (static_cast<uint64_t>(entry.flags & 1) << 27) |
-                           (static_cast<uint64_t>(snap.number) << 32);
-    const uint64_t beat2 = (value >> 16) | (static_cast<uint64_t>((value >> 16) & 0x3fff) << 16) |
-                           (static_cast<uint64_t>((value ^ 0x5a5a) & 0xffff) << 32);
-    const uint64_t beat3 = (value & 0xffff) |
-                           (static_cast<uint64_t>(value ^ 0xdead0000u) << 16);
-    const uint64_t beat4 = static_cast<uint64_t>(value + 7) |
-                           (static_cast<uint64_t>(~value) << 32);
+    record_numbers.push_back(snap.number);
+    uint64_t beat0 = 0x01 | (static_cast<uint64_t>(channel) << 8) |
+                     (static_cast<uint64_t>(snap.number) << 32);
+    uint64_t beat2 = 0;
+    uint64_t beat3 = 0;
+    uint64_t beat4 = 0;
+    // A channel left out by its lane, or an IDLE one, gives the header only.
+    if (entry.written && entry.state != kStateIdle) {
+      const uint32_t value = entry.value;
+      const bool valid =
+          entry.state == kStateTrack && !(entry.flags & 0x4) && !(entry.flags & 0x10);
+      beat0 |= (static_cast<uint64_t>(entry.state) << 16) |
+               (static_cast<uint64_t>(valid) << 24) |
+               (static_cast<uint64_t>((entry.flags >> 3) & 1) << 25) |
+               (static_cast<uint64_t>((entry.flags >> 1) & 1) << 26) |
+               (static_cast<uint64_t>(entry.flags & 1) << 27);
+      beat2 = (value >> 16) | (static_cast<uint64_t>((value >> 16) & 0x3fff) << 16) |
+              (static_cast<uint64_t>((value ^ 0x5a5a) & 0xffff) << 32);
+      beat3 = (value & 0xffff) | (static_cast<uint64_t>(value ^ 0xdead0000u) << 16);
+      beat4 = static_cast<uint64_t>(value + 7) | (static_cast<uint64_t>(~value) << 32);
+    } else {
+      snap_header_only++;
+    }
     check(beats[0] == beat0, "record beat 0", beats[0], beat0);
     check(beats[1] == snap.time, "record beat 1 (sample)", beats[1], snap.time);
     check(beats[2] == beat2, "record beat 2 (code phase)", beats[2], beat2);
@@ -807,6 +829,7 @@ int gaps(uint32_t seed) {
 int snapshots(uint32_t seed) {
   Bench bench("snapshots", seed);
   bench.meas_ready_rate = 0.6;
+  bench.snap_skip_rate = 0.15;
   start(bench, 3, 0);
   bench.run_samples(20);
   bench.snapshot_config(bench.now_time() + 37, 25);
@@ -817,6 +840,9 @@ int snapshots(uint32_t seed) {
   bench.check(bench.snap_expect.size() <= 1, "snapshots without records", bench.snap_expect.size());
   bench.check(bench.snap_checked >= CHANNELS * (bench.snap_kept - 1), "records missing",
               bench.snap_checked);
+  bench.check(bench.snap_skipped > 0, "no channel left out", bench.snap_skipped);
+  bench.check(bench.snap_header_only > bench.snap_skipped, "too few header-only records",
+              bench.snap_header_only, bench.snap_skipped);
   return finish(bench);
 }
 
@@ -842,6 +868,63 @@ int snapshot_drops(uint32_t seed) {
   }
   // Drop events may themselves be dropped while one is pending.
   bench.check(matched >= 1 && matched <= bench.snap_drop_times.size(), "drop events", matched);
+  bench.check(bench.snap_overlaps > 0, "second half never used", bench.snap_overlaps);
+  return finish(bench);
+}
+
+// Snapshot 1 arrives while snapshot 0 drains and is kept; snapshot 2 finds
+// both halves owing records and is dropped.
+int snapshot_overlap(uint32_t seed) {
+  Bench bench("snapshot overlap", seed);
+  bench.meas_ready_rate = 1.0;
+  start(bench, 3, 0);
+  bench.run_samples(10);
+  const uint32_t period = 3;
+  const uint64_t epoch = bench.now_time() + 5;
+  bench.snapshot_config(epoch, period);
+
+  // Stall the ring part-way through snapshot 0.
+  for (int guard = 0; guard < 400 && bench.snap_checked < 2; guard++) bench.run_cycles(1);
+  bench.check(bench.snap_checked == 2, "snapshot 0 did not start draining", bench.snap_checked);
+  bench.meas_ready_rate = 0.0;
+  while (bench.now_time() < epoch + 2 * period + 1) bench.run_cycles(1);
+  bench.check(bench.snap_kept == 2, "snapshots kept before the third", bench.snap_kept);
+  bench.check(bench.snap_overlaps == 1, "snapshot 1 not taken during the drain",
+              bench.snap_overlaps);
+  bench.check(bench.snap_dropped == 1, "snapshot 2 not dropped", bench.snap_dropped);
+  if (!bench.snap_drop_times.empty()) {
+    bench.check(bench.snap_drop_times[0] == epoch + 2 * period, "first drop sample",
+                bench.snap_drop_times[0], epoch + 2 * period);
+  }
+  bench.check(bench.snap_drops() == 1, "SNAP_DROPS after the third snapshot", bench.snap_drops());
+
+  // Both kept snapshots leave in order, and the schedule then runs free.
+  bench.meas_ready_rate = 1.0;
+  bench.run_samples(40);
+  bench.check(bench.record_numbers.size() >= 2 * CHANNELS, "records of snapshots 0 and 1",
+              bench.record_numbers.size());
+  for (size_t index = 0; index < bench.record_numbers.size() && index < 2 * CHANNELS; index++) {
+    const uint32_t number = index < CHANNELS ? 0 : 1;
+    bench.check(bench.record_numbers[index] == number, "record order", index,
+                bench.record_numbers[index]);
+  }
+  if (bench.record_numbers.size() > 2 * CHANNELS) {
+    bench.check(bench.record_numbers[2 * CHANNELS] > 2, "snapshot after the drop",
+                bench.record_numbers[2 * CHANNELS]);
+  }
+  bench.check(bench.snap_drops() == bench.snap_dropped, "SNAP_DROPS against the model",
+              bench.snap_drops(), bench.snap_dropped);
+  int drop_events = 0;
+  for (const Event& event : bench.events) {
+    if (event.code != kEvSnapDrop) continue;
+    if (drop_events == 0) {
+      bench.check(event.args[0] == 2 && event.sample == epoch + 2 * period,
+                  "first drop event", event.args[0], event.sample);
+    }
+    drop_events++;
+  }
+  bench.check(drop_events >= 1, "no drop event");
+  bench.check(bench.snap_expect.size() <= 1, "snapshots without records", bench.snap_expect.size());
   return finish(bench);
 }
 
@@ -865,6 +948,7 @@ int main(int argc, char** argv) {
       {"enable_late", enable_late},
       {"snapshots", snapshots},
       {"snapshot_drops", snapshot_drops},
+      {"snapshot_overlap", snapshot_overlap},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
