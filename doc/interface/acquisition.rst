@@ -25,9 +25,10 @@ Word  Bits      Field             Meaning
 1     31:0      ``carr_word``     centre frequency, signed, cycles/sample x 2^32
 2     31:0      ``code_rate``     replica chips/sample x 2^32
 3     31:0      ``dwell``         samples in the dwell, ``L``
-4     31:0      ``step``          grid step ``S``, points/sample x 2^32
+4     31:0      ``step``          grid step ``S`` bits 31:0, points/sample x 2^32
 5     8:0       ``bin_count``     ``B``, 1..161
 5     23:16     ``bin_first``     signed first bin ``m0``
+5     31:24     ``step``          grid step ``S`` bits 39:32
 6     15:0      ``thr_floor``     unsigned Q8.8
 6     31:16     ``thr_second``    unsigned Q8.8
 7     15:0      ``window``        exclusion window ``W`` in points
@@ -131,7 +132,10 @@ radix 2, and the output exponent is ``E + sh``.
 
 Inverse per bin. For bin ``m`` the first pass reads
 ``Z[k] = conj(X[(k + m) mod N]) R[k]`` exactly (17-bit components) in place
-of ``x[k]``. Its shift uses ``b = bX + bR + 1`` where ``bX`` and ``bR`` are
+of ``x[k]``. Here ``X[f]`` and ``R[f]`` are the spectra by frequency ``f``,
+which the forward transforms leave at the digit-reversed position of ``f``,
+so the index ``(k + m) mod N`` is formed in natural order and then read at
+its digit-reversed position. Its shift uses ``b = bX + bR + 1`` where ``bX`` and ``bR`` are
 the bit lengths of the maxima of the X and R buffers, and its output exponent
 is ``EX + ER + sh``. The remaining passes are ordinary.
 

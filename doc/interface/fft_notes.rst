@@ -1,0 +1,98 @@
+FFT engine notes
+----------------
+
+These notes add what the FFT engine does where FFT arithmetic and Streaming
+leave a choice. We expect them to move into Acquisition once they are agreed.
+
+Spectrum order
+~~~~~~~~~~~~~~
+
+A forward transform leaves frequency ``f`` at the digit-reversed position
+given under Output order, and the engine does not reorder it. In the fused
+first pass of a bin, ``X[(k + m) mod N]`` and ``R[k]`` are indexed by
+frequency, so the engine adds ``m`` to ``k`` in natural order and then reads
+the digit-reversed position of the sum. Digit reversal keeps the digit sum of
+an index, and for odd ``log2 N`` the four operands of a radix-2 pair of
+butterflies differ only in the top digit of ``f >> 1``. The four reads of each
+buffer therefore still fall in four different banks.
+
+Sequence of a job
+~~~~~~~~~~~~~~~~~
+
+The engine accepts a job only when it is idle. It then starts the replica
+and, unless the job reuses the capture, the capture. Both write their points
+into their own buffers, and the replica transform may run while the capture
+is still being written. The capture transform follows once the capture is done.
+Each bin then runs its passes back to back, with the last pass streamed.
+
+The next job's capture starts only after the previous job has ended. The
+engine does not start it early, once the last bin's first pass has released
+X and R.
+
+Cycle counts
+~~~~~~~~~~~~
+
+Every pass takes ``N/4`` cycles of butterflies plus 16 cycles for setup and
+for the pipeline to drain. Because the maximum of a buffer is known only once
+its last word is written, a pass cannot overlap the next one.
+
+==========  ===============  ==========================
+``N``       Cycles per bin   Cycles per 161-bin search
+==========  ===============  ==========================
+1,024       1,358            about 221,000
+16,384      28,784           about 4.66 million
+65,536      131,201          about 21.3 million
+==========  ===============  ==========================
+
+Consecutive bins start 7 cycles apart beyond the bin time. The search time
+includes the capture transform, because the replica is normally transformed
+while the capture is still being written.
+
+``o_bin_cycles`` counts the clock edges from the one that starts the bin's
+first pass to the one that raises ``o_pk_bin_end``. ``o_search_cycles``
+counts the edges after the one that samples ``i_cap_done`` (or that accepts
+a job which reuses the capture) up to the one that raises ``o_pk_job_end``.
+Both keep their value until they are next updated.
+
+Stream
+~~~~~~
+
+* ``o_pk_bin``, ``o_pk_exponent``, ``o_pk_job``, ``o_pk_start_time`` and
+  ``o_pk_capture_bad`` are stable through a bin. The last three are stable
+  through the job.
+* ``o_code_busy`` falls in the cycle in which ``o_pk_job_end`` rises.
+  ``o_busy`` falls 5 cycles later, when the pipeline is empty.
+* An abort gives its ``o_pk_job_end`` and ``o_pk_aborted`` cycle one cycle
+  after ``i_abort``. The abort is ignored while the engine is idle.
+* A job with ``bin_count`` of 0 runs one bin.
+
+Capture reuse
+~~~~~~~~~~~~~
+
+A job that reuses the capture searches whatever buffer the role table names
+as X. After an abort during a capture or its transform, that buffer does not
+hold a valid spectrum, so the host must not reuse a capture after such an
+abort.
+
+Precision
+~~~~~~~~~
+
+The shift rule keeps room for the worst-case growth of every pass (four for
+radix 4), but noise-like data grows by only two per pass, so a forward
+spectrum ends with an rms word of about 2 against a maximum near 32. At
+65,536 points the forward spectra of the test captures differ from
+double precision by about 20 percent rms. The fused pass shift reserves room
+for ``2 MX MR``, which the products of two noise-like spectra rarely
+approach, so the words after it carry even fewer bits.
+
+We measured, against a double-precision correlation of the same words:
+
+* rms magnitude error of 0.3 to 0.65 of the bin's rms level on bins without
+  a peak, 1,024 to 65,536 points;
+* a correlation peak about 19 dB above the bin's rms level low by under
+  2 percent up to 16,384 points, 9 percent at 32,768 and 20 percent at
+  65,536.
+
+The peak still wins at every size. If the loss at 65,536 points matters,
+the specification could size the shift from a smaller growth allowance and
+rely on saturation for the rare overflow.

@@ -1,0 +1,65 @@
+#!/bin/bash
+set -u
+REPO=$(cd "$(dirname "$0")/../../.." && pwd)
+BUILD_DIR=${BUILD_DIR:-${TMPDIR:-/tmp}/mls_fft_tb}
+SIZES=${SIZES:-"1024 2048 4096 16384"}
+JOBS=${JOBS:-4}
+TB="$REPO/dv/tb/fft"
+RTL="$REPO/rtl/pkg/mls_pkg.sv $REPO/rtl/pkg/mls_axi_pkg.sv $REPO/rtl/macros/fakeram*.sv $REPO/rtl/common/mls_ram_1p.sv $REPO/rtl/acq/mls_fft*.sv"
+
+passed=0
+failed=0
+count() {
+  local log=$1
+  local line
+  line=$(tail -n 1 "$log")
+  if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+    passed=$((passed + BASH_REMATCH[1]))
+    failed=$((failed + BASH_REMATCH[2]))
+  else
+    echo "FAIL $log: no result line"
+    failed=$((failed + 1))
+  fi
+}
+
+# BANK CONFLICT ASSERTION MUST FIRE
+conflict_dir="$BUILD_DIR/conflict"
+mkdir -p "$conflict_dir"
+if verilator --binary --assert -Wno-fatal --top-module tb_bank_conflict -Mdir "$conflict_dir" -o sim \
+    $RTL "$TB/tb_bank_conflict.sv" > "$conflict_dir/build.log" 2>&1; then
+  "$conflict_dir/sim" > "$conflict_dir/run.log" 2>&1
+  if grep -q "bank conflict in bank" "$conflict_dir/run.log"; then
+    echo "bank conflict assertion fires on a forced conflict"
+    passed=$((passed + 1))
+  else
+    echo "FAIL bank conflict assertion did not fire"
+    failed=$((failed + 1))
+  fi
+else
+  echo "FAIL conflict testbench build, see $conflict_dir/build.log"
+  failed=$((failed + 1))
+fi
+
+# ENGINE AT EACH SIZE
+for points in $SIZES; do
+  dir="$BUILD_DIR/n$points"
+  mkdir -p "$dir"
+  if ! verilator --cc --exe --build --assert -O2 -j "$JOBS" --top-module tb_fft_top -GFFT_POINTS="$points" \
+      -Mdir "$dir/obj" -o tb_fft -CFLAGS "-O2 -std=c++17" $RTL "$TB/tb_fft_top.sv" "$TB/tb_fft.cpp" > "$dir/build.log" 2>&1; then
+    echo "FAIL N=$points build, see $dir/build.log"
+    failed=$((failed + 1))
+    continue
+  fi
+  python3 "$TB/fft_ref.py" gen --points "$points" --dir "$dir/vectors" --seed "$((points + ${SEED:-0}))" || { failed=$((failed + 1)); continue; }
+  "$dir/obj/tb_fft" --points "$points" --plan "$dir/vectors/plan.txt" --log "$dir/stream.log" > "$dir/sim.log" 2>&1
+  sim_status=$?
+  if [[ $sim_status -ne 0 ]]; then
+    echo "FAIL N=$points simulation exit $sim_status, see $dir/sim.log"
+    failed=$((failed + 1))
+  fi
+  python3 "$TB/fft_ref.py" check --points "$points" --dir "$dir/vectors" --log "$dir/stream.log" | tee "$dir/check.log"
+  count "$dir/check.log"
+done
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
