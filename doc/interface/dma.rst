@@ -116,8 +116,18 @@ channel and is refused when any of these holds (argument 0 of the event in
 parentheses):
 
 * the channel is not IDLE (1);
-* a queued or running job needs the channel's code (2);
+* the channel's code is in use by an acquisition job (2);
 * the channel is not below ``CHANNELS``, or ``P`` is 0 or too large (3).
+
+A channel's code is in use from the push of a job that names the channel
+until that job's search ends. The register block marks the channel in the
+cycle after the ``JOB_PUSH`` write and holds the mark while the job waits in
+the queue. The FFT engine raises its own mark in the cycle in which it takes
+the job, which is the cycle in which the queue's mark falls, and clears it
+when the search ends or is aborted. A flush of the queue releases the
+channels of the jobs it drops. A job whose channel is not below
+``CHANNELS`` marks nothing. Several queued jobs may name the same channel,
+and the channel stays in use until the last of them has been searched.
 
 A refused load writes nothing, records ``EV_LOAD_REFUSED``, sets
 ``LOAD_STATUS`` bit 3, ``IRQ_STATUS`` bit 6 and ``ERR_STATUS`` bit 2, and

@@ -98,6 +98,11 @@ Offset         Name                Access  Reset   Fields
 0x230          ``SEARCH_CYCLES``   RO      0       cycles of the last search, from the end of its capture
 =============  ==================  ======  ======  ==============================================
 
+A pushed job holds its channel's code in use until the job's search ends.
+While it does, a code load into that channel is refused with
+``EV_LOAD_REFUSED`` and ``ERR_STATUS`` bit 2, as the DMA section describes.
+A flush releases the channels of the jobs it drops.
+
 Channel window
 ~~~~~~~~~~~~~~
 

@@ -45,7 +45,7 @@ module mls_ram_1r1w #(
     assign o_rdata = rdata_r;
   end else begin : g_macros
     logic [COLUMNS*MACRO_WIDTH-1:0] wide_wdata;
-    logic [COLUMNS*MACRO_WIDTH-1:0] row_rdata [ROWS];
+    logic [COLUMNS*MACRO_WIDTH-1:0] row_rdata [2**ROW_W];
     logic [ROW_W-1:0]               wrow;
     logic [ROW_W-1:0]               rrow;
     logic [ROW_W-1:0]               rrow_r;
@@ -118,6 +118,11 @@ module mls_ram_1r1w #(
           );
         end
       end
+    end
+
+    // Spare rows of a non-power-of-two depth read zero
+    for (genvar row = ROWS; row < 2 ** ROW_W; row++) begin : g_spare
+      assign row_rdata[row] = '0;
     end
 
     assign o_rdata = WIDTH'(row_rdata[rrow_r]);

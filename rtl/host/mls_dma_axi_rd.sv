@@ -70,6 +70,7 @@ module mls_dma_axi_rd
   localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
   localparam int unsigned CODE_WORDS = (CODE_CHIPS + CODE_WORD_CHIPS - 1) / CODE_WORD_CHIPS;
   localparam int unsigned INDEX_W = $clog2(CHANNELS);
+  localparam int unsigned CHANNEL_SLOTS = 1 << INDEX_W;
   localparam int unsigned BEAT_W = 10;
   localparam int unsigned READ_W = $clog2(MAX_READS + 1);
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;
@@ -102,6 +103,13 @@ module mls_dma_axi_rd
   logic [ADDR_W-1:0] table_addr_r[CHANNELS];
   logic [8:0] table_words_r[CHANNELS];
   logic [CHANNELS-1:0] table_valid_r;
+
+  // READ VIEWS
+  chan_state_e state_view[CHANNEL_SLOTS];
+  logic [CHANNEL_SLOTS-1:0] code_busy_view;
+  logic [CHANNEL_SLOTS-1:0] table_valid_view;
+  logic [ADDR_W-1:0] table_addr_view[CHANNEL_SLOTS];
+  logic [8:0] table_words_view[CHANNEL_SLOTS];
 
   // HOST COMMAND
   logic host_pending_r;
@@ -169,6 +177,25 @@ module mls_dma_axi_rd
     return channel_lane(channel) ? SLOT_W'(32'(channel) - LANE_CHANNELS) : SLOT_W'(channel);
   endfunction
 
+  // CHANNEL READ VIEWS
+  // A channel index has spare values when CHANNELS is not a power of two. The spare entries read
+  // as idle, free and never loaded, so every read by channel index stays inside its array.
+  for (genvar c = 0; c < CHANNEL_SLOTS; c++) begin : g_view
+    if (c < CHANNELS) begin : g_channel
+      assign state_view[c]       = i_chan_state[c];
+      assign code_busy_view[c]   = i_code_busy[c];
+      assign table_valid_view[c] = table_valid_r[c];
+      assign table_addr_view[c]  = table_addr_r[c];
+      assign table_words_view[c] = table_words_r[c];
+    end else begin : g_spare
+      assign state_view[c]       = ST_IDLE;
+      assign code_busy_view[c]   = 1'b0;
+      assign table_valid_view[c] = 1'b0;
+      assign table_addr_view[c]  = '0;
+      assign table_words_view[c] = '0;
+    end
+  end
+
   // HOST COMMAND
   assign o_load_pending = host_pending_r || (state_r != LD_IDLE && !is_reload_r);
 
@@ -195,8 +222,8 @@ module mls_dma_axi_rd
   // REFUSAL
   assign bad_command = (32'(host_channel_r) >= CHANNELS) || (host_words_r == '0) ||
                        (32'(host_words_r) > CODE_WORDS);
-  assign host_idle = (i_chan_state[INDEX_W'(host_channel_r)] == ST_IDLE);
-  assign refuse = bad_command || !host_idle || i_code_busy[INDEX_W'(host_channel_r)];
+  assign host_idle = (state_view[INDEX_W'(host_channel_r)] == ST_IDLE);
+  assign refuse = bad_command || !host_idle || code_busy_view[INDEX_W'(host_channel_r)];
 
   // RELOAD SELECTION
   always_comb begin
@@ -262,7 +289,7 @@ module mls_dma_axi_rd
             is_reload_r <= 1'b0;
           end else if (reload_any) begin
             is_reload_r <= 1'b1;
-            if (table_valid_r[reload_pick]) begin
+            if (table_valid_view[reload_pick]) begin
               state_r <= LD_RUN;
             end else begin
               state_r  <= LD_EVENT;
@@ -321,10 +348,10 @@ module mls_dma_axi_rd
         inject_word_r    <= host_inject_word_r;
       end else begin
         channel_r        <= reload_pick;
-        ar_addr_r        <= table_addr_r[reload_pick];
-        ar_left_r        <= BEAT_W'(table_words_r[reload_pick]) + BEAT_W'(SEC_WORDS);
-        r_left_r         <= BEAT_W'(table_words_r[reload_pick]) + BEAT_W'(SEC_WORDS);
-        r_primary_left_r <= table_words_r[reload_pick];
+        ar_addr_r        <= table_addr_view[reload_pick];
+        ar_left_r        <= BEAT_W'(table_words_view[reload_pick]) + BEAT_W'(SEC_WORDS);
+        r_left_r         <= BEAT_W'(table_words_view[reload_pick]) + BEAT_W'(SEC_WORDS);
+        r_primary_left_r <= table_words_view[reload_pick];
         inject_r         <= 1'b0;
         inject_word_r    <= '0;
         why_r            <= WHY_NEVER_LOADED;

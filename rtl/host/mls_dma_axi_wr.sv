@@ -53,6 +53,8 @@ module mls_dma_axi_wr
   localparam int unsigned COUNT_W = $clog2(MAX_WRITES + 1);
   localparam int unsigned QUEUE_W = $clog2(MAX_WRITES);
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;
+  localparam int unsigned RING_W = 2;
+  localparam int unsigned RING_SLOTS = 1 << RING_W;
 
   typedef struct packed {
     logic [1:0]        ring;
@@ -82,7 +84,8 @@ module mls_dma_axi_wr
   logic   [        1:0]        w_rd_word_r;
   logic                        w_rd_all_r;  // every word of the record has been read
   logic                        rd_pending_r;
-  logic   [        1:0]        rd_ring_r;
+  logic   [ RING_W-1:0]        rd_ring_r;
+  logic   [      255:0]        rd_view                                               [RING_SLOTS];
   logic   [        1:0][255:0] buf_r;
   logic                        buf_head_r;
   logic   [        1:0]        buf_count_r;
@@ -208,13 +211,22 @@ module mls_dma_axi_wr
     end
   end
 
+  // The spare ring number reads zero, so the stage read stays inside the array.
+  for (genvar r = 0; r < RING_SLOTS; r++) begin : g_rd_view
+    if (r < RINGS) begin : g_ring
+      assign rd_view[r] = i_rd_data[r];
+    end else begin : g_spare
+      assign rd_view[r] = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!w_active_r && !q_empty) begin
       w_burst_r <= queue_r[q_head_r[QUEUE_W-1:0]];
     end
     rd_ring_r <= w_burst_r.ring;
     if (rd_pending_r) begin
-      buf_r[buf_head_r^buf_count_r[0]] <= i_rd_data[rd_ring_r];
+      buf_r[buf_head_r^buf_count_r[0]] <= rd_view[rd_ring_r];
     end
   end
 

@@ -37,6 +37,20 @@ module mls_dma_regs
 );
 
   localparam int unsigned MAX_LOG2_SIZE = 24;
+  localparam int unsigned RING_W = 2;
+  localparam int unsigned RING_SLOTS = 1 << RING_W;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] base;
+    logic [4:0]        log2_size;
+    logic              enable;
+    logic [31:0]       rd_index;
+    logic [31:0]       wr_index;
+    logic [31:0]       issue_index;
+    logic [31:0]       drops;
+    logic              stopped;
+    logic              busy;
+  } ring_view_t;
 
   // ring register offsets
   localparam logic [4:0] RING_BASE_LO = 5'h00;
@@ -56,33 +70,34 @@ module mls_dma_regs
   localparam logic [7:0] LOAD_STATUS = 8'h70;
 
   // RING SETTINGS
-  logic  [ADDR_W-1:0] base_r                                     [RINGS];
-  logic  [       4:0] log2_size_r                                [RINGS];
-  logic  [      31:0] mask_r                                     [RINGS];
-  logic               enable_r                                   [RINGS];
-  logic  [      31:0] rd_index_r                                 [RINGS];
-  logic               restart_r                                  [RINGS];
+  logic       [ADDR_W-1:0] base_r                                     [     RINGS];
+  logic       [       4:0] log2_size_r                                [     RINGS];
+  logic       [      31:0] mask_r                                     [     RINGS];
+  logic                    enable_r                                   [     RINGS];
+  logic       [      31:0] rd_index_r                                 [     RINGS];
+  logic                    restart_r                                  [     RINGS];
+  ring_view_t              view                                       [RING_SLOTS];
 
   // LOAD SETTINGS
-  logic  [ADDR_W-1:0] load_addr_r;
-  logic  [       8:0] load_words_r;
-  logic               load_start_r;
-  chan_t              load_channel_r;
-  logic               load_inject_r;
-  logic  [       8:0] load_inject_word_r;
-  logic  [       2:0] load_status_r;  // done, AXI error, refused
+  logic       [ADDR_W-1:0] load_addr_r;
+  logic       [       8:0] load_words_r;
+  logic                    load_start_r;
+  chan_t                   load_channel_r;
+  logic                    load_inject_r;
+  logic       [       8:0] load_inject_word_r;
+  logic       [       2:0] load_status_r;  // done, AXI error, refused
 
   // ACCESS
-  logic               wr;
-  logic               in_ring;
-  logic  [       1:0] ring;
-  logic  [       4:0] offset;
-  logic  [      31:0] wmask;
-  logic               error_nxt;
-  logic  [      31:0] rdata_nxt;
-  logic               rsp_ready_r;
-  logic               rsp_error_r;
-  logic  [      31:0] rsp_rdata_r;
+  logic                    wr;
+  logic                    in_ring;
+  logic       [RING_W-1:0] ring;
+  logic       [       4:0] offset;
+  logic       [      31:0] wmask;
+  logic                    error_nxt;
+  logic       [      31:0] rdata_nxt;
+  logic                    rsp_ready_r;
+  logic                    rsp_error_r;
+  logic       [      31:0] rsp_rdata_r;
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [31:0] mask);
     return (old & ~mask) | (data & mask);
@@ -99,6 +114,32 @@ module mls_dma_regs
     {8{i_reg_req.wstrb[0]}}
   };
 
+  if (RINGS > RING_SLOTS) begin : g_check_rings
+    $error("RINGS must fit the two-bit ring number");
+  end
+
+  // RING READ VIEW
+  // The ring number has four values for three rings, so the spare view entries are tied to zero
+  // and every read by ring number stays inside the array.
+  for (genvar r = 0; r < RING_SLOTS; r++) begin : g_view
+    if (r < RINGS) begin : g_ring
+      always_comb begin
+        view[r]             = '0;
+        view[r].base        = base_r[r];
+        view[r].log2_size   = log2_size_r[r];
+        view[r].enable      = enable_r[r];
+        view[r].rd_index    = rd_index_r[r];
+        view[r].wr_index    = i_wr_index[r];
+        view[r].issue_index = i_issue_index[r];
+        view[r].drops       = i_drops[r];
+        view[r].stopped     = i_stopped[r];
+        view[r].busy        = i_busy[r];
+      end
+    end else begin : g_spare
+      assign view[r] = '0;
+    end
+  end
+
   // DECODE
   // Base and size are fixed while a ring runs, and a ring restarts only with no write in flight.
   // The size field of CTRL is taken only by a write to a disabled ring.
@@ -108,25 +149,25 @@ module mls_dma_regs
     if (in_ring) begin
       unique case (offset)
         RING_BASE_LO: begin
-          rdata_nxt = base_r[ring][31:0];
-          error_nxt = i_reg_req.write && enable_r[ring];
+          rdata_nxt = view[ring].base[31:0];
+          error_nxt = i_reg_req.write && view[ring].enable;
         end
         RING_BASE_HI: begin
-          rdata_nxt = 32'(base_r[ring][ADDR_W-1:32]);
-          error_nxt = i_reg_req.write && enable_r[ring];
+          rdata_nxt = 32'(view[ring].base[ADDR_W-1:32]);
+          error_nxt = i_reg_req.write && view[ring].enable;
         end
         RING_CTRL: begin
-          rdata_nxt = {19'd0, log2_size_r[ring], 7'd0, enable_r[ring]};
-          if (i_reg_req.write && !enable_r[ring]) begin
-            error_nxt = (i_reg_req.wstrb[0] && i_reg_req.wdata[0] && i_busy[ring]) ||
+          rdata_nxt = {19'd0, view[ring].log2_size, 7'd0, view[ring].enable};
+          if (i_reg_req.write && !view[ring].enable) begin
+            error_nxt = (i_reg_req.wstrb[0] && i_reg_req.wdata[0] && view[ring].busy) ||
                         (i_reg_req.wstrb[1] && (i_reg_req.wdata[12:8] > 5'(MAX_LOG2_SIZE)));
           end
         end
-        RING_STATUS:      rdata_nxt = {30'd0, i_busy[ring], i_stopped[ring]};
-        RING_RD_INDEX:    rdata_nxt = rd_index_r[ring];
-        RING_WR_INDEX:    rdata_nxt = i_wr_index[ring];
-        RING_ISSUE_INDEX: rdata_nxt = i_issue_index[ring];
-        RING_DROPS:       rdata_nxt = i_drops[ring];
+        RING_STATUS:      rdata_nxt = {30'd0, view[ring].busy, view[ring].stopped};
+        RING_RD_INDEX:    rdata_nxt = view[ring].rd_index;
+        RING_WR_INDEX:    rdata_nxt = view[ring].wr_index;
+        RING_ISSUE_INDEX: rdata_nxt = view[ring].issue_index;
+        RING_DROPS:       rdata_nxt = view[ring].drops;
         default:          error_nxt = 1'b1;
       endcase
     end else begin

@@ -247,16 +247,21 @@ module mls_dma_rings
   end
 
   // ROUND ROBIN
+  // Each value of the last grant gets its own constant search order, so no ring is picked by a
+  // computed index.
+  function automatic int unsigned ring_after(int unsigned last, int unsigned step);
+    return (last + step >= RINGS) ? last + step - RINGS : last + step;
+  endfunction
+
   always_comb begin
     grant = '0;
-    for (int step = 1; step <= RINGS; step++) begin
-      logic [2:0] r;
-      r = 3'(last_grant_r) + 3'(step);
-      if (r >= 3'(RINGS)) begin
-        r = r - 3'(RINGS);
-      end
-      if (can_issue[r[1:0]] && (grant == '0)) begin
-        grant[r[1:0]] = 1'b1;
+    for (int unsigned last = 0; last < RINGS; last++) begin
+      if (32'(last_grant_r) == last) begin
+        for (int unsigned step = 1; step <= RINGS; step++) begin
+          if (can_issue[ring_after(last, step)] && (grant == '0)) begin
+            grant[ring_after(last, step)] = 1'b1;
+          end
+        end
       end
     end
   end

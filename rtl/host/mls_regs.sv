@@ -47,14 +47,15 @@ module mls_regs
     output chan_cmd_t                o_cmd,
 
     // ACQUISITION
-    output logic            o_job_valid,
-    input  logic            i_job_ready,
-    output acq_job_t        o_job,
-    output logic            o_fft_abort,
-    input  logic            i_fft_busy,
-    input  logic     [31:0] i_bin_cycles,
-    input  logic     [31:0] i_search_cycles,
-    input  logic     [31:0] i_update_latency,
+    output logic                    o_job_valid,
+    input  logic                    i_job_ready,
+    output acq_job_t                o_job,
+    output logic                    o_fft_abort,
+    output logic     [CHANNELS-1:0] o_queue_code_busy,
+    input  logic                    i_fft_busy,
+    input  logic     [        31:0] i_bin_cycles,
+    input  logic     [        31:0] i_search_cycles,
+    input  logic     [        31:0] i_update_latency,
 
     // FRONT END AND TIME BASE
     input logic   [31:0] i_fe_sample_count[2],
@@ -247,7 +248,9 @@ module mls_regs
   endfunction
 
   // ACQUISITION WINDOW
-  mls_regs_jobq u_jobq (
+  mls_regs_jobq #(
+      .CHANNELS(CHANNELS)
+  ) u_jobq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_wr_valid     (acc_wr && in_acq),
@@ -265,7 +268,8 @@ module mls_regs
       .i_fft_busy     (i_fft_busy),
       .i_bin_cycles   (i_bin_cycles),
       .i_search_cycles(i_search_cycles),
-      .o_queued       (jobs_queued)
+      .o_queued       (jobs_queued),
+      .o_code_busy    (o_queue_code_busy)
   );
 
   // CHANNEL WINDOW

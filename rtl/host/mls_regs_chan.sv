@@ -37,6 +37,8 @@ module mls_regs_chan
   localparam int unsigned START_ADDR_W = $clog2(START_RAM_WORDS);
   localparam int unsigned START_USED = 6;
   localparam int unsigned INDEX_W = $clog2(CHANNELS);
+  localparam int unsigned CHANNEL_SLOTS = 1 << INDEX_W;
+  localparam int unsigned START_SLOTS = 1 << START_ADDR_W;
 
   localparam logic [6:0] OFS_CL_LEN = 7'h20;
   localparam logic [6:0] OFS_COMMIT = 7'h30;
@@ -67,6 +69,13 @@ module mls_regs_chan
   chan_cfg_t applied_r[CHANNELS];
   logic [CHANNELS-1:0] frozen_r;
   stime_t stamp_r[CHANNELS];
+
+  // READ VIEWS
+  chan_cfg_t shadow_view[CHANNEL_SLOTS];
+  logic [CHANNEL_SLOTS-1:0] frozen_view;
+  stime_t stamp_view[CHANNEL_SLOTS];
+  chan_state_e state_view[CHANNEL_SLOTS];
+  logic [START_SLOTS-1:0] written_view;
 
   // BOUNDARY PIPELINE
   logic bnd_valid_r[LANES];
@@ -192,20 +201,40 @@ module mls_regs_chan
     endcase
   endfunction
 
+  // CHANNEL READ VIEWS
+  // Spare channel index values read as an idle, unfrozen channel, so every read by index stays
+  // inside its array when CHANNELS is not a power of two.
+  for (genvar c = 0; c < CHANNEL_SLOTS; c++) begin : g_view
+    if (c < CHANNELS) begin : g_channel
+      assign shadow_view[c] = shadow_r[c];
+      assign frozen_view[c] = frozen_r[c];
+      assign stamp_view[c]  = stamp_r[c];
+      assign state_view[c]  = i_chan_state[c];
+    end else begin : g_spare
+      assign shadow_view[c] = '0;
+      assign frozen_view[c] = 1'b0;
+      assign stamp_view[c]  = '0;
+      assign state_view[c]  = ST_IDLE;
+    end
+  end
+
+  assign written_view = START_SLOTS'(written_r);
+
   // ACCESS DECODE
   assign in_range = (32'(i_acc_channel) < CHANNELS);
   assign acc_index = INDEX_W'(i_acc_channel);
   assign is_shadow = (i_acc_offset <= OFS_CL_LEN);
   assign is_start = (i_acc_offset >= OFS_START_FIRST) && (i_acc_offset <= OFS_START_LAST);
   assign shadow_index = i_acc_offset[5:2];
-  assign shadow_old = shadow_word(shadow_r[acc_index], shadow_index);
+  assign shadow_old = shadow_word(shadow_view[acc_index], shadow_index);
   assign shadow_merged = merge(shadow_old, i_acc_wdata, i_acc_wstrb);
   assign cmd_op = i_acc_wdata[1:0];
 
-  assign shadow_write = i_acc_valid && i_acc_write && in_range && is_shadow && !frozen_r[acc_index];
+  assign shadow_write  = i_acc_valid && i_acc_write && in_range && is_shadow &&
+                         !frozen_view[acc_index];
   assign commit_write  = i_acc_valid && i_acc_write && in_range &&
                          (i_acc_offset == OFS_COMMIT) && i_acc_wstrb[0] && i_acc_wdata[0] &&
-                         !frozen_r[acc_index];
+                         !frozen_view[acc_index];
   assign cmd_write     = i_acc_valid && i_acc_write && in_range && (i_acc_offset == OFS_CMD) &&
                          i_acc_wstrb[0];
 
@@ -221,15 +250,15 @@ module mls_regs_chan
         error_nxt = 1'b1;
       end else if (is_shadow) begin
         if (i_acc_write) begin
-          error_nxt = frozen_r[acc_index];
+          error_nxt = frozen_view[acc_index];
         end else begin
           rdata_nxt = shadow_old;
         end
       end else begin
         unique case (i_acc_offset)
-          OFS_COMMIT: rdata_nxt = {31'd0, frozen_r[acc_index]};
+          OFS_COMMIT: rdata_nxt = {31'd0, frozen_view[acc_index]};
           OFS_CMD:    rdata_nxt = '0;
-          OFS_STATE:  rdata_nxt = {29'd0, i_chan_state[acc_index]};
+          OFS_STATE:  rdata_nxt = {29'd0, state_view[acc_index]};
           default:    error_nxt = 1'b1;
         endcase
       end
@@ -280,8 +309,9 @@ module mls_regs_chan
     endcase
   end
 
+  // The RAM has a word for every address value, so a read never passes its end.
   mls_ram_1p #(
-      .WORDS(START_RAM_WORDS),
+      .WORDS(START_SLOTS),
       .WIDTH(32)
   ) u_start_ram (
       .i_clk  (i_clk),
@@ -301,7 +331,7 @@ module mls_regs_chan
       if (ram_we) begin
         written_r[ram_addr] <= 1'b1;
       end else begin
-        ram_known_r <= written_r[ram_addr];
+        ram_known_r <= written_view[ram_addr];
       end
     end
   end
@@ -423,8 +453,8 @@ module mls_regs_chan
       apply[c] = frozen_r[c] && (i_chan_state[c] == ST_IDLE);
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      if (bnd_valid_r[lane] && frozen_r[bnd_channel_r[lane]] &&
-          (bnd_sample_r[lane] > stamp_r[bnd_channel_r[lane]])) begin
+      if (bnd_valid_r[lane] && frozen_view[bnd_channel_r[lane]] &&
+          (bnd_sample_r[lane] > stamp_view[bnd_channel_r[lane]])) begin
         apply[bnd_channel_r[lane]] = 1'b1;
       end
     end
@@ -447,7 +477,7 @@ module mls_regs_chan
         end
       end
       if (shadow_write) begin
-        shadow_r[acc_index] <= shadow_put(shadow_r[acc_index], shadow_index, shadow_merged);
+        shadow_r[acc_index] <= shadow_put(shadow_view[acc_index], shadow_index, shadow_merged);
       end
       if (commit_write) begin
         frozen_r[acc_index] <= 1'b1;

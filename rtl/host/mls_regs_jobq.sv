@@ -1,7 +1,9 @@
 // Acquisition job staging words and the eight-entry job queue.
 module mls_regs_jobq
   import mls_pkg::*;
-(
+#(
+    parameter int unsigned CHANNELS = 32
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -25,7 +27,8 @@ module mls_regs_jobq
     input  logic     [31:0] i_search_cycles,
 
     // STATUS
-    output logic [3:0] o_queued
+    output logic [         3:0] o_queued,
+    output logic [CHANNELS-1:0] o_code_busy  // channels named by a queued job
 );
 
   localparam int unsigned STAGE_WORDS = 8;
@@ -38,25 +41,29 @@ module mls_regs_jobq
   localparam logic [5:0] OFS_SEARCH_CYCLES = 6'h30;
 
   // STAGING WORDS
-  logic     [STAGE_WORDS-1:0][31:0] stage_r;
-  acq_job_t                         staged_job;
+  logic     [    STAGE_WORDS-1:0][31:0] stage_r;
+  acq_job_t                             staged_job;
 
   // QUEUE
-  acq_job_t                         queue_r     [JOB_QUEUE_DEPTH];
-  logic     [      PTR_W-1:0]       head_r;
-  logic     [      PTR_W-1:0]       head_nxt;
-  logic     [      PTR_W-1:0]       tail_r;
-  logic     [      PTR_W-1:0]       tail_nxt;
-  logic     [    COUNT_W-1:0]       count_r;
-  logic     [    COUNT_W-1:0]       count_nxt;
-  logic                             abort_r;
+  acq_job_t                             queue_r                             [JOB_QUEUE_DEPTH];
+  logic     [          PTR_W-1:0]       head_r;
+  logic     [          PTR_W-1:0]       head_nxt;
+  logic     [          PTR_W-1:0]       tail_r;
+  logic     [          PTR_W-1:0]       tail_nxt;
+  logic     [        COUNT_W-1:0]       count_r;
+  logic     [        COUNT_W-1:0]       count_nxt;
+  logic                                 abort_r;
+  logic     [JOB_QUEUE_DEPTH-1:0]       held_r;  // entry holds a queued job
+  logic     [JOB_QUEUE_DEPTH-1:0]       held_nxt;
+  logic     [       CHANNELS-1:0]       code_busy_r;
+  logic     [       CHANNELS-1:0]       code_busy_nxt;
 
-  logic                             stage_write;
-  logic                             push;
-  logic                             push_ok;
-  logic                             pop;
-  logic                             flush;
-  logic                             full;
+  logic                                 stage_write;
+  logic                                 push;
+  logic                                 push_ok;
+  logic                                 pop;
+  logic                                 flush;
+  logic                                 full;
 
   // DESCRIPTOR DECODE
   always_comb begin
@@ -144,10 +151,51 @@ module mls_regs_jobq
     end
   end
 
+  // CODE IN USE
+  // The busy set is built from the next queue state, so a pushed channel is busy in the cycle
+  // after the push and a popped one clears in the cycle in which the FFT engine marks it.
+  always_comb begin
+    held_nxt = held_r;
+    if (flush) begin
+      held_nxt = '0;
+    end else begin
+      if (pop) begin
+        held_nxt[head_r] = 1'b0;
+      end
+      if (push_ok) begin
+        held_nxt[tail_r] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    code_busy_nxt = '0;
+    for (int e = 0; e < JOB_QUEUE_DEPTH; e++) begin
+      chan_t channel;
+      channel = (push_ok && (32'(tail_r) == e)) ? staged_job.channel : queue_r[e].channel;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (held_nxt[e] && (32'(channel) == c)) begin
+          code_busy_nxt[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r      <= '0;
+      code_busy_r <= '0;
+    end else begin
+      held_r      <= held_nxt;
+      code_busy_r <= code_busy_nxt;
+    end
+  end
+
   assign o_job_valid = (count_r != '0);
   assign o_job       = queue_r[head_r];
   assign o_fft_abort = abort_r;
   assign o_queued    = 4'(count_r);
+  assign o_code_busy = code_busy_r;
 
   // READS
   always_comb begin
@@ -178,6 +226,14 @@ module mls_regs_jobq
   )) || $past(
       flush
   ));
+  a_held_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(held_r) == 32'(count_r));
+  a_head_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_valid && (32'(o_job.channel) < CHANNELS) |->
+    |(o_code_busy & (CHANNELS'(1) << o_job.channel)));
+  a_busy_needs_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_code_busy != '0) |-> (count_r != '0));
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_job_valid && !i_job_ready && !flush |=> o_job_valid && $stable(

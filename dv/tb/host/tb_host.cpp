@@ -1283,6 +1283,99 @@ bool test_load_refused_and_error(Bench& bench) {
   return check.fails == 0;
 }
 
+// Pushes a job whose descriptor names the channel; the other words stay as last written.
+void push_job(Bench& bench, int id, int channel) {
+  bench.write(0x200, uint32_t(id) | (uint32_t(channel) << 8));
+  bench.write(0x220, 1);
+}
+
+uint32_t load_status_after(Bench& bench, int channel) {
+  bench.write(kLoadCmd, uint32_t(channel));
+  if (!wait_load(bench)) return 0xFFFFFFFF;
+  return bench.rd(kLoadStatus);
+}
+
+bool test_code_busy_from_push(Bench& bench) {
+  Checker check;
+  const uint64_t ev_base = 0x700000;
+  setup_ring(bench, 2, ev_base, 5);
+  bench.dut_->i_job_ready = 0;
+  bench.dut_->i_code_busy = 0;
+  check.eq(bench.write(0x228, 1), 0, "flush before the test");
+  for (int c = 0; c < kChannels; c++) set_state(bench, c, 0);
+  bench.write(0x028, 0xFFFFFFFF);
+  const uint64_t host = 0x600000;
+  std::vector<uint64_t> image;
+  place_code(bench, host, 8, &image);
+  bench.write(kLoadAddrLo, uint32_t(host));
+  bench.write(kLoadAddrHi, 0);
+  bench.write(kLoadWords, 8);
+
+  // Reference: every channel named by a job still in the queue, in push order.
+  std::deque<int> queued;
+  auto queued_busy = [&] {
+    uint32_t busy = 0;
+    for (int c : queued) {
+      if (c < kChannels) busy |= 1u << c;
+    }
+    return busy;
+  };
+  const uint32_t refused = 1u << 3;
+  const uint32_t done = 1u << 1;
+  const int channel = kChannels - 1;
+  const int other = 1;
+
+  push_job(bench, 0x41, channel);
+  queued.push_back(channel);
+  check.eq<uint32_t>(bench.dut_->o_queue_code_busy, queued_busy(), "pushed channel is busy");
+  check.eq<uint32_t>(load_status_after(bench, channel), (channel << 8) | refused,
+                     "load of a queued job's channel refused");
+  check(bench.rd(0x028) & (1u << 2), "ERR load refused");
+  check.eq<uint32_t>(load_status_after(bench, other), (other << 8) | done,
+                     "load of a channel no job names accepted");
+
+  push_job(bench, 0x42, 31);
+  queued.push_back(31);
+  push_job(bench, 0x43, other);
+  queued.push_back(other);
+  check.eq<uint32_t>(bench.dut_->o_queue_code_busy, queued_busy(),
+                     "busy set of three queued jobs, one naming no channel");
+
+  // The engine takes the head job and holds the code until its search ends.
+  bench.dut_->eval();
+  check(bench.dut_->o_job_valid, "head job offered");
+  check.eq<uint64_t>(get_bits(&bench.dut_->o_job[0], kJob.lsb("channel"), 5), channel,
+                     "head job names the channel");
+  bench.dut_->i_job_ready = 1;
+  bench.tick();
+  bench.dut_->i_job_ready = 0;
+  bench.dut_->i_code_busy = 1u << channel;
+  queued.pop_front();
+  bench.tick();
+  check.eq<uint32_t>(bench.dut_->o_queue_code_busy, queued_busy(),
+                     "popped channel left the set");
+  check.eq<uint32_t>(load_status_after(bench, channel), (channel << 8) | refused,
+                     "load refused while the search runs");
+  bench.dut_->i_code_busy = 0;
+  check.eq<uint32_t>(load_status_after(bench, channel), (channel << 8) | done,
+                     "load accepted after the search ends");
+
+  // A flush releases the channels of the jobs it drops.
+  check.eq<uint32_t>(load_status_after(bench, other), (other << 8) | refused,
+                     "load of the other queued channel refused");
+  check.eq(bench.write(0x228, 1), 0, "flush");
+  queued.clear();
+  check.eq<uint32_t>(bench.dut_->o_queue_code_busy, 0, "flush clears the set");
+  check.eq<uint32_t>(load_status_after(bench, other), (other << 8) | done,
+                     "load accepted after the flush");
+
+  bench.run(200);
+  uint64_t at = find_event(bench, ev_base, 8, 0x15, channel);
+  check(at != 0, "EV_LOAD_REFUSED for the queued channel");
+  if (at) check.eq<uint64_t>(bench.mem_[at + 16] & 0xFFFFFFFF, 2, "reason: code busy");
+  return check.fails == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1311,6 +1404,7 @@ int main(int argc, char** argv) {
       {"ring_settings", test_ring_settings},
       {"code_load_and_reload", test_code_load},
       {"load_refused_and_error", test_load_refused_and_error},
+      {"code_busy_from_push", test_code_busy_from_push},
   };
   // Each seed reruns the list from reset with its own backpressure and response delays.
   std::vector<uint64_t> seeds = {12345, 2, 3};

@@ -68,7 +68,8 @@ module tb_host
     input  logic [            LANES-1:0][                  3:0] i_bnd_slot,
     input  logic [            LANES-1:0][                 63:0] i_bnd_sample,
     input  logic [         CHANNELS-1:0][                  2:0] i_chan_state,
-    input  logic [         CHANNELS-1:0]                        i_code_busy,
+    input  logic [         CHANNELS-1:0]                        i_code_busy,        // FFT engine
+    output logic [         CHANNELS-1:0]                        o_queue_code_busy,
     output logic [         CHANNELS-1:0]                        o_load_busy,
     output logic [         CHANNELS-1:0][$bits(chan_cfg_t)-1:0] o_chan_cfg,
     output logic                                                o_cmd_valid,
@@ -118,27 +119,27 @@ module tb_host
 
   localparam int unsigned VER_DELAY = 3;
 
-  chan_cfg_t                   chan_cfg   [CHANNELS];
-  chan_state_e                 chan_state [CHANNELS];
+  chan_cfg_t                   chan_cfg        [CHANNELS];
+  chan_state_e                 chan_state      [CHANNELS];
   glb_cfg_t                    glb_cfg;
   chan_cmd_t                   cmd;
   acq_job_t                    job;
-  logic                        bnd_valid  [   LANES];
-  logic        [   SLOT_W-1:0] bnd_slot   [   LANES];
-  stime_t                      bnd_sample [   LANES];
-  logic        [    SLOTS-1:0] reload_req [   LANES];
-  logic                        cw_valid   [   LANES];
-  logic                        cw_ready   [   LANES];
-  code_addr_t                  cw_addr    [   LANES];
-  code_word_t                  cw_data    [   LANES];
-  logic                        cw_corrupt [   LANES];
-  logic                        reload_done[   LANES];
-  logic        [   SLOT_W-1:0] reload_slot[   LANES];
-  logic                        reload_ok  [   LANES];
-  logic        [         31:0] fe_count   [       2];
-  logic        [         31:0] slip_count [       2];
-  logic                        fe_down    [       2];
-  stime_t                      gap_end    [       2];
+  logic                        bnd_valid       [   LANES];
+  logic        [   SLOT_W-1:0] bnd_slot        [   LANES];
+  stime_t                      bnd_sample      [   LANES];
+  logic        [    SLOTS-1:0] reload_req      [   LANES];
+  logic                        cw_valid        [   LANES];
+  logic                        cw_ready        [   LANES];
+  code_addr_t                  cw_addr         [   LANES];
+  code_word_t                  cw_data         [   LANES];
+  logic                        cw_corrupt      [   LANES];
+  logic                        reload_done     [   LANES];
+  logic        [   SLOT_W-1:0] reload_slot     [   LANES];
+  logic                        reload_ok       [   LANES];
+  logic        [         31:0] fe_count        [       2];
+  logic        [         31:0] slip_count      [       2];
+  logic                        fe_down         [       2];
+  stime_t                      gap_end         [       2];
   reg_req_t                    loop_req;
   reg_rsp_t                    loop_rsp;
   reg_req_t                    ver_req;
@@ -149,6 +150,8 @@ module tb_host
   logic        [          7:0] dma_err;
   logic        [VER_DELAY-1:0] ver_pipe_r;
   reg_req_t                    ver_held_r;
+  logic        [ CHANNELS-1:0] queue_code_busy;
+  logic        [ CHANNELS-1:0] code_busy;
 
   // PORT ADAPTERS
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
@@ -171,21 +174,26 @@ module tb_host
     assign o_reload_ok[lane]   = reload_ok[lane];
   end
 
-  assign fe_count[0]   = '0;
-  assign fe_count[1]   = '0;
-  assign slip_count[0] = i_slip_count;
-  assign slip_count[1] = '0;
-  assign fe_down[0]    = i_fe_down[0];
-  assign fe_down[1]    = i_fe_down[1];
-  assign gap_end[0]    = '0;
-  assign gap_end[1]    = '0;
-  assign o_cmd         = cmd;
-  assign o_job         = job;
+  assign fe_count[0]       = '0;
+  assign fe_count[1]       = '0;
+  assign slip_count[0]     = i_slip_count;
+  assign slip_count[1]     = '0;
+  assign fe_down[0]        = i_fe_down[0];
+  assign fe_down[1]        = i_fe_down[1];
+  assign gap_end[0]        = '0;
+  assign gap_end[1]        = '0;
+  assign o_cmd             = cmd;
+  assign o_job             = job;
+
+  // CODE IN USE
+  // A load is refused while a queued job or the running search needs the channel's code.
+  assign code_busy         = i_code_busy | queue_code_busy;
+  assign o_queue_code_busy = queue_code_busy;
 
   // UNIT WINDOWS
   // The loop window never answers, which exercises the time-out. The verification window
   // answers after VER_DELAY cycles with its offset in the read data.
-  assign loop_rsp      = '0;
+  assign loop_rsp          = '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -246,6 +254,7 @@ module tb_host
       .i_job_ready      (i_job_ready),
       .o_job            (job),
       .o_fft_abort      (o_fft_abort),
+      .o_queue_code_busy(queue_code_busy),
       .i_fft_busy       (1'b0),
       .i_bin_cycles     (32'd0),
       .i_search_cycles  (32'd0),
@@ -280,7 +289,7 @@ module tb_host
       .o_reg_rsp      (dma_rsp),
       .i_chan_cfg     (chan_cfg),
       .i_chan_state   (chan_state),
-      .i_code_busy    (i_code_busy),
+      .i_code_busy    (code_busy),
       .o_load_busy    (o_load_busy),
       .o_cw_valid     (cw_valid),
       .i_cw_ready     (cw_ready),
