@@ -30,7 +30,7 @@ Beat  Bits     Field
 0     63:32    snapshot number, from 0 after reset
 1     63:0     snapshot sample ``T``
 2     15:0     code phase fraction, 2^-16 chip
-2     29:16    chip index
+2     30:16    chip index
 2     47:32    epoch count
 3     15:0     carrier phase fraction, 2^-16 cycle
 3     47:16    carrier phase integer cycles, signed

@@ -117,8 +117,8 @@ the stamp does not apply the set.
 Offset   Name                  Access  Reset   Fields
 =======  ====================  ======  ======  ==============================================
 0x00     ``CFG``               RW      0       0 signal (0 L1C, 1 L2C), 1 band, 5:2 S1, 10:6 S2, 12:11 loop profile, 13 automatic handover, 18:14 paired L1C channel
-0x04     ``CODE_LEN``          RW      0       13:0 primary chips (L1C) or CM chips (L2C)
-0x08     ``DUMP_CHIPS``        RW      0       13:0 chips per dump, a divisor of the code length
+0x04     ``CODE_LEN``          RW      0       14:0 primary chips (L1C) or CM chips (L2C)
+0x08     ``DUMP_CHIPS``        RW      0       14:0 chips per dump (composite chips for L2C), a divisor of the epoch
 0x0C     ``SEC_LEN``           RW      0       10:0 secondary code bits, 0 for none
 0x10     ``CM_TAPS``           RW      0
 0x14     ``CM_INIT``           RW      0
@@ -130,7 +130,7 @@ Offset   Name                  Access  Reset   Fields
 0x38     ``STATE``             RO      0       2:0 channel state (0 IDLE, 1 PULL_IN, 2 TRACK, 3 COAST, 4 REACQ, 5 LOST, 6 ERROR)
 0x40     ``START_CARR_RATE``   RW      0       carrier rate, signed cycles/sample x 2^32
 0x44     ``START_CODE_RATE``   RW      0       code rate, chips/sample x 2^32
-0x48     ``START_CHIP``        RW      0       13:0 chip index
+0x48     ``START_CHIP``        RW      0       14:0 chip index
 0x4C     ``START_CODE_FRAC``   RW      0       code phase fraction, 2^-32 chip
 0x50     ``START_EPOCH``       RW      0       15:0 epoch count
 0x54     ``START_CARR_FRAC``   RW      0       carrier phase fraction, 2^-32 cycle

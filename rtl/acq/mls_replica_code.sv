@@ -56,7 +56,7 @@ module mls_replica_code
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       rate_three_r      <= RATE_W'(i_code_rate) + {1'b0, i_code_rate, 1'b0};
-      last_word_r       <= code_len_less[CHIP_W-1:5];
+      last_word_r       <= WORD_INDEX_W'(code_len_less[CHIP_W-1:5]);
       last_word_chips_r <= {1'b0, code_len_less[4:0]} + 6'd1;
       chip_period_r     <= pilot ? CHIP_LEFT_W'(i_code_len) : {i_code_len, 1'b0};
     end

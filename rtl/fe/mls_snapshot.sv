@@ -291,7 +291,7 @@ module mls_snapshot
       meas_nxt[0][26] = read_entry.status.sync;
       meas_nxt[0][27] = read_entry.status.slip;
       meas_nxt[2][15:0] = read_entry.chip_frac;
-      meas_nxt[2][29:16] = read_entry.chip;
+      meas_nxt[2][30:16] = read_entry.chip;
       meas_nxt[2][47:32] = read_entry.epoch;
       meas_nxt[3][15:0] = read_entry.carr_frac;
       meas_nxt[3][47:16] = read_entry.carr_cycles;

@@ -65,11 +65,11 @@ const Layout kJob({{"id", 8}, {"channel", 5}, {"band", 1}, {"signal_type", 2}, {
                    {"bin_first", 8}, {"thr_floor", 16}, {"thr_second", 16}, {"window", 16},
                    {"confirm_m", 4}, {"confirm_n", 4}, {"confirm_thr", 8}});
 const Layout kCfg({{"signal_type", 1}, {"band", 1}, {"arm_s1", 4}, {"arm_s2", 5}, {"profile", 2},
-                   {"auto_handover", 1}, {"pair", 5}, {"code_len", 14}, {"dump_chips", 14},
+                   {"auto_handover", 1}, {"pair", 5}, {"code_len", 15}, {"dump_chips", 15},
                    {"sec_len", 11}, {"cm_taps", 32}, {"cm_init", 32}, {"cl_taps", 32},
                    {"cl_init", 32}, {"cl_len", 20}});
 const Layout kCmd({{"channel", 5}, {"op", 2}, {"stamp", 64}, {"carr_cycles", 32},
-                   {"carr_frac", 32}, {"carr_rate", 32}, {"epoch", 16}, {"chip", 14},
+                   {"carr_frac", 32}, {"carr_rate", 32}, {"epoch", 16}, {"chip", 15},
                    {"code_frac", 32}, {"code_rate", 32}, {"chip_mod33", 6}, {"sec_index", 11},
                    {"cm_state", 32}, {"cl_state", 32}, {"cl_count", 20}});
 
@@ -792,8 +792,8 @@ ChannelSet random_set(std::mt19937_64& rng) {
   ChannelSet set;
   for (auto& word : set.words) word = uint32_t(rng());
   set.words[0] &= 0x7FFFF;
-  set.words[1] &= 0x3FFF;
-  set.words[2] &= 0x3FFF;
+  set.words[1] &= 0x7FFF;
+  set.words[2] &= 0x7FFF;
   set.words[3] &= 0x7FF;
   set.words[8] &= 0xFFFFF;
   return set;
@@ -878,15 +878,15 @@ bool test_commands(Bench& bench) {
     check.eq<uint64_t>(field("stamp"), 5000 + chip, "stamped with the current T");
     check.eq<uint64_t>(field("carr_rate"), start[0], "carrier rate");
     check.eq<uint64_t>(field("code_rate"), start[1], "code rate");
-    check.eq<uint64_t>(field("chip"), chip & 0x3FFF, "chip");
+    check.eq<uint64_t>(field("chip"), chip & 0x7FFF, "chip");
     check.eq<uint64_t>(field("code_frac"), start[3], "code fraction");
     check.eq<uint64_t>(field("epoch"), start[4] & 0xFFFF, "epoch");
     check.eq<uint64_t>(field("carr_frac"), start[5], "carrier fraction");
-    check.eq<uint64_t>(field("chip_mod33"), (chip & 0x3FFF) % 33, "chip modulo 33");
+    check.eq<uint64_t>(field("chip_mod33"), (chip & 0x7FFF) % 33, "chip modulo 33");
   }
   check.eq(bench.write(window + 0x48, 0xAB00, 0x2), 0, "START_CHIP byte write");
-  check.eq<uint32_t>(bench.rd(window + 0x48), ((12345 & 0xFF) | 0xAB00) & 0x3FFF,
-                     "START_CHIP byte lane 1, 14 bits kept");
+  check.eq<uint32_t>(bench.rd(window + 0x48), ((12345 & 0xFF) | 0xAB00) & 0x7FFF,
+                     "START_CHIP byte lane 1, 15 bits kept");
   check.eq(bench.write(window + 0x50, 0xFFFFFFFF), 0, "START_EPOCH write");
   check.eq<uint32_t>(bench.rd(window + 0x50), 0xFFFF, "START_EPOCH keeps 16 bits");
   bench.time_ = 77;

@@ -1,0 +1,718 @@
+// Unit test of mls_lane against the reference model in lane_model.h.
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vmls_lane.h"
+#include "lane_model.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+using namespace lane_model;
+
+namespace {
+
+constexpr int kSlotsUsed = SLOTS_USED;
+constexpr int kLane = LANE;
+constexpr int kAccWidth = ACC_WIDTH;
+constexpr int kCodeChips = CODE_CHIPS;
+constexpr int kCodeWords = (kCodeChips + 31) / 32;
+constexpr int kFrame = 22;
+constexpr int kSecWords = 32;
+constexpr int kSatSlot = 4;
+constexpr uint32_t kSatCodeRate = 1u << 27;  // 32 samples a composite chip
+
+// PACKED STRUCT ACCESS
+struct Bits {
+  std::vector<uint32_t> w;
+  explicit Bits(int width) : w((width + 31) / 32, 0) {}
+  void set(int lsb, int width, uint64_t value) {
+    for (int b = 0; b < width; b++) {
+      int p = lsb + b;
+      uint32_t bit = (value >> b) & 1u;
+      w[p / 32] = (w[p / 32] & ~(1u << (p % 32))) | (bit << (p % 32));
+    }
+  }
+};
+
+// Fields listed from the most significant one, as in the package.
+struct Layout {
+  std::vector<std::pair<std::string, int>> fields;
+  int width() const {
+    int t = 0;
+    for (auto& f : fields) t += f.second;
+    return t;
+  }
+  int lsb(const std::string& name) const {
+    int pos = width();
+    for (auto& f : fields) {
+      pos -= f.second;
+      if (f.first == name) return pos;
+    }
+    std::fprintf(stderr, "no field %s\n", name.c_str());
+    std::abort();
+  }
+  int size(const std::string& name) const {
+    for (auto& f : fields)
+      if (f.first == name) return f.second;
+    std::abort();
+  }
+};
+
+const Layout kCfg{{{"signal", 1}, {"band", 1}, {"s1", 4}, {"s2", 5}, {"profile", 2}, {"handover", 1},
+                   {"pair", 5}, {"code_len", 15}, {"dump_chips", 15}, {"sec_len", 11}, {"cm_taps", 32},
+                   {"cm_init", 32}, {"cl_taps", 32}, {"cl_init", 32}, {"cl_len", 20}}};
+const Layout kGlb{{{"tmboc", 33}, {"update_delay", 32}, {"band_enable", 2}, {"band_format", 2},
+                   {"half_bin", 32}, {"snap_epoch", 64}, {"snap_period", 32}, {"snap_enable", 1}}};
+const Layout kPhase{{{"carr_cycles", 32}, {"carr_frac", 32}, {"carr_rate", 32}, {"epoch", 16}, {"chip", 15},
+                     {"code_frac", 32}, {"code_rate", 32}, {"mod33", 6}, {"sec_index", 11}, {"cm_state", 32},
+                     {"cl_state", 32}, {"cl_count", 20}}};
+const Layout kStatus{{{"state", 3}, {"slip", 1}, {"sync", 1}, {"sec_invert", 1}}};
+const Layout kUpd{{{"apply", 64}, {"set_rates", 1}, {"carr_rate", 32}, {"code_rate", 32}, {"step", 1},
+                   {"step_sixteenths", 8}, {"load", 1}, {"phase", 292}, {"status", 6}}};
+const Layout kDump{{{"channel", 5}, {"sample", 64}, {"acc", 384}, {"bad", 1}, {"parity", 1}, {"saturated", 1},
+                    {"phase", 292}, {"status", 6}}};
+const Layout kSnap{{{"channel", 5}, {"epoch", 16}, {"chip", 15}, {"chip_frac", 16}, {"carr_cycles", 32},
+                    {"carr_frac", 16}, {"carr_rate", 32}, {"code_rate", 32}, {"status", 6}, {"last_dump_bad", 1},
+                    {"discontinuous", 1}, {"band_slip", 1}}};
+
+template <typename W>
+uint64_t get(const W& words, int lsb, int width) {
+  uint64_t v = 0;
+  for (int b = 0; b < width; b++) {
+    int p = lsb + b;
+    v |= static_cast<uint64_t>((words[p / 32] >> (p % 32)) & 1u) << b;
+  }
+  return v;
+}
+
+void put_phase(Bits& bits, int base, const Phase& p) {
+  auto f = [&](const char* n, uint64_t v) { bits.set(base + kPhase.lsb(n), kPhase.size(n), v); };
+  f("carr_cycles", static_cast<uint32_t>(p.carr_cycles));
+  f("carr_frac", p.carr_frac);
+  f("carr_rate", p.carr_rate);
+  f("epoch", p.epoch);
+  f("chip", p.chip);
+  f("code_frac", p.code_frac);
+  f("code_rate", p.code_rate);
+  f("mod33", p.chip_mod33);
+  f("sec_index", p.sec_index);
+  f("cm_state", p.cm_state);
+  f("cl_state", p.cl_state);
+  f("cl_count", p.cl_count);
+}
+
+uint64_t pack_status(const Status& s) {
+  return (static_cast<uint64_t>(s.state) << 3) | (s.slip << 2) | (s.sync << 1) | s.sec_invert;
+}
+
+template <typename W>
+Phase get_phase(const W& words, int base) {
+  auto f = [&](const char* n) { return get(words, base + kPhase.lsb(n), kPhase.size(n)); };
+  Phase p;
+  p.carr_cycles = static_cast<int32_t>(f("carr_cycles"));
+  p.carr_frac = f("carr_frac");
+  p.carr_rate = f("carr_rate");
+  p.epoch = f("epoch");
+  p.chip = f("chip");
+  p.code_frac = f("code_frac");
+  p.code_rate = f("code_rate");
+  p.chip_mod33 = f("mod33");
+  p.sec_index = f("sec_index");
+  p.cm_state = f("cm_state");
+  p.cl_state = f("cl_state");
+  p.cl_count = f("cl_count");
+  return p;
+}
+
+bool same_phase(const Phase& a, const Phase& b) {
+  return a.carr_cycles == b.carr_cycles && a.carr_frac == b.carr_frac && a.carr_rate == b.carr_rate &&
+         a.epoch == b.epoch && a.chip == b.chip && a.code_frac == b.code_frac && a.code_rate == b.code_rate &&
+         a.chip_mod33 == b.chip_mod33 && a.sec_index == b.sec_index && a.cm_state == b.cm_state &&
+         a.cl_state == b.cl_state && a.cl_count == b.cl_count;
+}
+
+// CHECK BOOK
+struct Check {
+  std::string name;
+  int errors = 0;
+  int hits = 0;
+};
+
+std::map<std::string, Check> g_checks;
+std::vector<std::string> g_order;
+
+Check& check(const std::string& name) {
+  if (!g_checks.count(name)) {
+    g_checks[name].name = name;
+    g_order.push_back(name);
+  }
+  return g_checks[name];
+}
+
+void fail(const std::string& name, const char* what, uint64_t t) {
+  Check& c = check(name);
+  if (c.errors < 5) std::printf("  %s: %s at sample %llu\n", name.c_str(), what, (unsigned long long)t);
+  c.errors++;
+}
+
+// TEST BENCH
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng(seed), model(kSlotsUsed, kAccWidth) {
+    dut = std::make_unique<Vmls_lane>();
+  }
+
+  std::mt19937_64 rng;
+  Lane model;
+  std::unique_ptr<Vmls_lane> dut;
+  uint64_t t = 0;
+  int frame_cycle = 0;
+  Sample samples[2];
+  bool band_slip[2] = {false, false};
+  bool snap = false;
+  bool constant_l2 = false;
+
+  struct Write {
+    int slot, word;
+    uint64_t data;
+    bool corrupt;
+  };
+  std::deque<Write> writes;
+  std::deque<std::pair<int, Update>> updates;
+  std::vector<std::vector<uint64_t>> image;  // code memory image per slot, in words
+  std::vector<std::vector<uint8_t>> written;
+  uint64_t good_word = 0;
+  struct ReaderOp {
+    bool busy = false;
+    int slot = 0, word = 0;
+    bool expect = false;
+    bool known = false;
+    int wait = 0;
+    uint64_t value = 0;
+  } readers[3];
+
+  int parity_slot = 1;
+  uint32_t parity_word = 10;
+  int reload_state = 0;  // 0 planted, 1 requested, 2 rewritten, 3 done
+  uint64_t reload_request_sample = 0;
+  std::vector<uint64_t> boundary_log;
+  std::vector<uint64_t> dump_log;
+  std::set<std::pair<int, int>> arm_pairs;
+  size_t next_pair = 0;
+  int late_seen = 0, refused_seen = 0;
+
+  uint64_t rand(uint64_t n) { return rng() % n; }
+
+  void set_cfg() {
+    for (int s = 0; s < 16; s++) {
+      Bits b(kCfg.width());
+      if (s < kSlotsUsed) {
+        const Config& c = model.ch[s].cfg;
+        auto f = [&](const char* n, uint64_t v) { b.set(kCfg.lsb(n), kCfg.size(n), v); };
+        f("signal", c.l2c);
+        f("band", c.band);
+        f("s1", c.s1);
+        f("s2", c.s2);
+        f("code_len", c.code_len);
+        f("dump_chips", c.dump_chips);
+        f("sec_len", c.sec_len);
+        f("cm_taps", c.cm_taps);
+        f("cm_init", c.cm_init);
+        f("cl_taps", c.cl_taps);
+        f("cl_init", c.cl_init);
+        f("cl_len", c.cl_len);
+      }
+      for (size_t k = 0; k < b.w.size(); k++) dut->i_chan_cfg[s][k] = b.w[k];
+    }
+  }
+
+  void set_glb() {
+    Bits b(kGlb.width());
+    b.set(kGlb.lsb("tmboc"), 33, model.tmboc_mask);
+    for (size_t k = 0; k < b.w.size(); k++) dut->i_glb_cfg[k] = b.w[k];
+  }
+
+
+  void new_sample() {
+    for (int b = 0; b < 2; b++) {
+      samples[b].bad = rand(700) == 0;
+      samples[b].i = samples[b].bad ? 0 : static_cast<int>(rand(16)) * 2 - 15;
+      samples[b].q = samples[b].bad ? 0 : static_cast<int>(rand(16)) * 2 - 15;
+    }
+    // a full-scale constant L2 stream drives the saturation channel
+    if (constant_l2) samples[1] = {15, 15, false};
+    uint32_t bus = 0;
+    for (int b = 0; b < 2; b++) {
+      uint32_t field = ((samples[b].i & 31u) << 6) | ((samples[b].q & 31u) << 1) | (samples[b].bad ? 1u : 0u);
+      bus |= field << (11 * b);
+    }
+    dut->i_sample = bus;
+  }
+
+  void configure() {
+    model.tmboc_mask = rng() & ((1ull << 33) - 1);
+    image.assign(16, std::vector<uint64_t>(kCodeWords + kSecWords, 0));
+    written.assign(16, std::vector<uint8_t>(kCodeWords + kSecWords, 0));
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Config& c = model.ch[s].cfg;
+      c.l2c = (s == 4 || s == 6);
+      c.band = (s == kSatSlot || s == 5) ? 1 : 0;
+      c.s1 = 1;
+      c.s2 = 1;
+      c.code_len = c.l2c ? 1023 : kCodeChips;
+      c.dump_chips = s == kSatSlot ? 2046 : (c.l2c ? 2 * 341 : (s == 3 ? 31 : 93));
+      c.sec_len = c.l2c ? 0 : 100 + s * 37;
+      // an all-zero CM code on the saturation channel
+      c.cm_taps = s == kSatSlot ? 0 : 0x80000057u ^ static_cast<uint32_t>(s);
+      c.cm_init = s == kSatSlot ? 0 : 0x1234567u + s;
+      c.cl_taps = 0xA3000001u ^ static_cast<uint32_t>(s << 4);
+      c.cl_init = 0x7654321u + s;
+      c.cl_len = 3001;
+      model.build_sequences(s);
+      model.pilot[s].assign(c.code_len, 0);
+      model.data[s].assign(c.code_len, 0);
+      model.zeroed[s].assign(c.code_len, 0);
+      model.sec[s].assign(2048, 0);
+      for (int w = 0; w < kCodeWords + kSecWords; w++) {
+        uint64_t word = rng();
+        writes.push_back({s, w, word, false});
+        for (int j = 0; j < 32; j++) {
+          uint32_t chip = 32 * w + j;
+          if (w < kCodeWords && chip < c.code_len) {
+            model.pilot[s][chip] = (word >> (32 + j)) & 1u;
+            model.data[s][chip] = (word >> j) & 1u;
+          }
+        }
+        if (w >= kCodeWords) {
+          for (int j = 0; j < 64; j++) model.sec[s][64 * (w - kCodeWords) + j] = (word >> j) & 1u;
+        }
+      }
+    }
+    // a corrupt word that the parity channel will reach
+    good_word = writes[parity_slot * (kCodeWords + kSecWords) + parity_word].data;
+    writes.push_back({parity_slot, static_cast<int>(parity_word), good_word, true});
+    for (uint32_t chip = 32 * parity_word; chip < 32 * parity_word + 32; chip++) model.zeroed[parity_slot][chip] = 1;
+    set_cfg();
+    set_glb();
+  }
+
+  Phase start_phase(int s, uint32_t chip) {
+    const Config& c = model.ch[s].cfg;
+    Phase p;
+    p.carr_cycles = static_cast<int32_t>(rng());
+    p.carr_frac = rng();
+    p.carr_rate = static_cast<uint32_t>(static_cast<int32_t>(rand(40000000)) - 20000000);
+    p.code_rate = (1u << 30) + static_cast<uint32_t>(rand(200000)) - 100000;
+    p.epoch = rand(65536);
+    p.chip = chip;
+    p.code_frac = rng();
+    p.chip_mod33 = chip % 33;
+    p.sec_index = c.sec_len ? rand(c.sec_len) : 0;
+    if (c.l2c) {
+      p.cl_count = rand(c.cl_len);
+      p.cl_state = model.cl_seq[s][p.cl_count];
+      p.cm_state = model.cm_seq[s][chip / 2];
+    }
+    return p;
+  }
+
+  void post_update(int s, const Update& u) { updates.push_back({s, u}); }
+
+  void write_update(int s, const Update& u) {
+    Bits b(kUpd.width());
+    auto f = [&](const char* n, uint64_t v) { b.set(kUpd.lsb(n), kUpd.size(n), v); };
+    f("apply", u.apply);
+    f("set_rates", u.set_rates);
+    f("carr_rate", u.carr_rate);
+    f("code_rate", u.code_rate);
+    f("step", u.step);
+    f("step_sixteenths", static_cast<uint8_t>(u.step_sixteenths));
+    f("load", u.load);
+    put_phase(b, kUpd.lsb("phase"), u.phase);
+    f("status", pack_status(u.status));
+    for (size_t k = 0; k < b.w.size(); k++) dut->i_upd[k] = b.w[k];
+    dut->i_upd_slot = s;
+    dut->i_upd_valid = 1;
+    model.post(s, u);
+  }
+
+  void check_dump() {
+    const auto& w = dut->o_dump;
+    int channel = get(w, kDump.lsb("channel"), 5);
+    int slot = channel - kLane * kSlotsUsed;
+    uint64_t sample = get(w, kDump.lsb("sample"), 64);
+    check("dump records");
+    if (slot < 0 || slot >= kSlotsUsed) {
+      std::printf("  channel %d\n", channel);
+      fail("dump records", "dump from an unpopulated slot", t);
+      return;
+    }
+    if (slot == 7) fail("idle slot quiet", "idle slot dumped", t);
+    auto it = model.dumps.begin();
+    while (it != model.dumps.end() && it->slot != slot) ++it;
+    if (it == model.dumps.end()) {
+      fail("dump records", "unexpected dump", sample);
+      return;
+    }
+    Dump d = *it;
+    model.dumps.erase(it);
+    dump_log.push_back((uint64_t(slot) << 56) | sample);
+    bool ok = d.sample == sample;
+    for (int k = 0; k < kAccs; k++) {
+      int64_t v = static_cast<int32_t>(get(w, kDump.lsb("acc") + 32 * k, 32));
+      ok = ok && v == d.acc[k];
+    }
+    ok = ok && get(w, kDump.lsb("bad"), 1) == d.bad && get(w, kDump.lsb("parity"), 1) == d.parity &&
+         get(w, kDump.lsb("saturated"), 1) == d.saturated;
+    ok = ok && same_phase(get_phase(w, kDump.lsb("phase")), d.phase);
+    ok = ok && get(w, kDump.lsb("status"), 6) == pack_status(d.status);
+    check("dump records").hits++;
+    if (!ok) {
+      std::printf("  slot %d sample %llu/%llu bad %d/%d parity %d/%d P %d/%lld\n", slot,
+                  (unsigned long long)sample, (unsigned long long)d.sample, (int)get(w, kDump.lsb("bad"), 1), d.bad,
+                  (int)get(w, kDump.lsb("parity"), 1), d.parity,
+                  (int)(int32_t)get(w, kDump.lsb("acc") + 64, 32), (long long)d.acc[2]);
+      fail("dump records", "dump differs from the model", sample);
+    }
+    if (ok) check(model.ch[slot].cfg.l2c ? "L2C dumps" : "L1C dumps").hits++;
+    if (d.parity) check("parity zeroes chips").hits++;
+    if (d.saturated) check("accumulator saturation").hits++;
+    if (slot == parity_slot && d.bad && !d.parity && reload_state >= 1) check("dumps bad during reload").hits++;
+    if (slot == parity_slot && reload_state == 3 && !d.bad) check("dumps good after reload").hits++;
+    // the next update, as the loop engine would post it
+    Update u;
+    u.apply = sample + 30 + rand(20);
+    u.set_rates = true;
+    Channel& c = model.ch[slot];
+    u.carr_rate = c.ph.carr_rate + static_cast<uint32_t>(static_cast<int>(rand(2001)) - 1000);
+    u.code_rate = (1u << 30) + static_cast<uint32_t>(rand(200000)) - 100000;
+    if (slot == kSatSlot) {
+      u.carr_rate = 0;
+      u.code_rate = kSatCodeRate;
+    }
+    if (!c.cfg.l2c && rand(3) == 0) {
+      u.step = true;
+      int mag = 1 + static_cast<int>(rand(rand(4) == 0 ? 127 : 16));
+      u.step_sixteenths = rand(2) ? mag : -mag;
+    }
+    u.status = c.status;
+    post_update(slot, u);
+    // walk through every arm spacing
+    if (ok) arm_pairs.insert({c.cfg.s1, c.cfg.s2});
+    if (rand(2) == 0) {
+      std::vector<std::pair<int, int>> pairs;
+      for (int s1 = 1; s1 <= 8; s1++)
+        for (int s2 = s1; s2 <= 16; s2++) pairs.push_back({s1, s2});
+      c.cfg.s1 = pairs[next_pair % pairs.size()].first;
+      c.cfg.s2 = pairs[next_pair % pairs.size()].second;
+      next_pair++;
+      set_cfg();
+    }
+  }
+
+  void check_snap() {
+    const auto& w = dut->o_snap;
+    int slot = static_cast<int>(get(w, kSnap.lsb("channel"), 5)) - kLane * kSlotsUsed;
+    if (model.snaps.empty()) {
+      fail("snapshot records", "unexpected snapshot", t);
+      return;
+    }
+    Snap s = model.snaps.front();
+    model.snaps.pop_front();
+    bool ok = slot == s.slot && get(w, kSnap.lsb("status"), 6) == pack_status(s.status);
+    if (s.status.state != kIdle) {
+      ok = ok && get(w, kSnap.lsb("epoch"), 16) == s.phase.epoch && get(w, kSnap.lsb("chip"), 15) == s.phase.chip &&
+           get(w, kSnap.lsb("chip_frac"), 16) == (s.phase.code_frac >> 16) &&
+           static_cast<int32_t>(get(w, kSnap.lsb("carr_cycles"), 32)) == s.phase.carr_cycles &&
+           get(w, kSnap.lsb("carr_frac"), 16) == (s.phase.carr_frac >> 16) &&
+           get(w, kSnap.lsb("carr_rate"), 32) == s.phase.carr_rate &&
+           get(w, kSnap.lsb("code_rate"), 32) == s.phase.code_rate &&
+           get(w, kSnap.lsb("last_dump_bad"), 1) == s.last_dump_bad &&
+           get(w, kSnap.lsb("discontinuous"), 1) == s.discontinuous;
+    }
+    ok = ok && get(w, kSnap.lsb("band_slip"), 1) == s.band_slip;
+    check("snapshot records").hits++;
+    if (s.band_slip) check("band slip sticky").hits++;
+    if (!ok) fail("snapshot records", "snapshot differs from the model", t);
+  }
+
+  void tick() {
+    dut->i_clk = 0;
+    dut->eval();
+    dut->i_clk = 1;
+    dut->eval();
+  }
+
+  void cycle() {
+    // inputs of this cycle
+    dut->i_tick = frame_cycle == 0;
+    dut->i_frame_cycle = frame_cycle;
+    dut->i_time = t;
+    dut->i_snap = snap;
+    dut->i_band_slip[0] = band_slip[0];
+    dut->i_band_slip[1] = band_slip[1];
+    dut->i_upd_valid = 0;
+    dut->i_reload_done = 0;
+    if (frame_cycle >= 20 && !updates.empty()) {
+      auto u = updates.front();
+      updates.pop_front();
+      write_update(u.first, u.second);
+    }
+    if (frame_cycle == 21 && reload_state == 2 && writes.empty()) {
+      dut->i_reload_done = 1;
+      dut->i_reload_slot = parity_slot;
+      dut->i_reload_ok = 1;
+      model.reload_pending[parity_slot] = false;
+      for (uint32_t chip = 32 * parity_word; chip < 32 * parity_word + 32; chip++)
+        model.zeroed[parity_slot][chip] = 0;
+      reload_state = 3;
+      check("parity reload").hits++;
+    }
+    dut->i_cw_valid = !writes.empty();
+    if (!writes.empty()) {
+      dut->i_cw_addr = (writes.front().slot << 9) | writes.front().word;
+      dut->i_cw_data = writes.front().data;
+      dut->i_cw_corrupt = writes.front().corrupt;
+    }
+    for (int r = 0; r < 3; r++) {
+      if (!readers[r].busy && rand(4) == 0) {
+        readers[r].busy = true;
+        readers[r].slot = static_cast<int>(rand(kSlotsUsed));
+        readers[r].word = static_cast<int>(rand(kCodeWords + kSecWords));
+      }
+      dut->i_cr_valid[r] = readers[r].busy;
+      dut->i_cr_addr[r] = (readers[r].slot << 9) | readers[r].word;
+    }
+    dut->i_dump_pop = 0;
+    dut->i_clk = 0;
+    dut->eval();
+    if (dut->o_dump_valid) {
+      check_dump();
+      dut->i_dump_pop = 1;
+    }
+    dut->eval();
+
+    // outputs before the edge
+    for (int r = 0; r < 3; r++) {
+      if (readers[r].expect && readers[r].known) {
+        check("reader data").hits++;
+        if (!dut->o_cr_rvalid[r] || dut->o_cr_rdata != readers[r].value) {
+          fail("reader data", "wrong read data", t);
+        }
+      } else if (dut->o_cr_rvalid[r] != readers[r].expect) {
+        fail("reader data", "read valid out of place", t);
+      }
+      readers[r].expect = false;
+      // round robin over four requesters serves a request within one frame
+      if (readers[r].busy && !dut->o_cr_ready[r] && ++readers[r].wait > kFrame) {
+        fail("reader fairness", "a read waited more than a frame", t);
+        readers[r].wait = 0;
+      }
+      if (readers[r].busy && dut->o_cr_ready[r]) {
+        check("reader fairness").hits++;
+        readers[r].wait = 0;
+        readers[r].busy = false;
+        readers[r].expect = true;
+        readers[r].value = image[readers[r].slot][readers[r].word];
+        readers[r].known = written[readers[r].slot][readers[r].word];
+      }
+    }
+    if (!writes.empty() && dut->o_cw_ready) {
+      const Write& w = writes.front();
+      image[w.slot][w.word] = w.data;
+      written[w.slot][w.word] = 1;
+      writes.pop_front();
+    }
+    if (dut->o_snap_valid) check_snap();
+    if (dut->o_upd_late) {
+      late_seen++;
+      if (model.late_events.empty() || model.late_events.front() != dut->o_late_slot)
+        fail("late rate update", "unexpected late report", t);
+      else
+        model.late_events.pop_front();
+    }
+    if (dut->o_load_refused) {
+      refused_seen++;
+      if (model.refused_events.empty() || model.refused_events.front() != dut->o_late_slot)
+        fail("late state load", "unexpected refusal", t);
+      else
+        model.refused_events.pop_front();
+    }
+    if (dut->o_boundary_valid) boundary_log.push_back((uint64_t(dut->o_boundary_slot) << 56) | dut->o_boundary_sample);
+    bool requested = (dut->o_reload_req >> parity_slot) & 1u;
+    if ((dut->o_reload_req & ~(1u << parity_slot)) != 0) fail("parity reload", "reload request from a clean slot", t);
+    if (reload_state == 0 && requested) {
+      reload_state = 1;
+      reload_request_sample = t;
+      model.reload_pending[parity_slot] = true;
+    }
+    tick();
+  }
+
+  void run_frame() {
+    frame_cycle = 0;
+    new_sample();
+    model.process(t, samples, band_slip, snap);
+    for (frame_cycle = 0; frame_cycle < kFrame; frame_cycle++) cycle();
+    t++;
+  }
+
+  void reset() {
+    dut->i_rst_n = 0;
+    dut->i_reload_ok = 0;
+    dut->i_reload_slot = 0;
+    for (int k = 0; k < 4; k++) tick();
+    dut->i_rst_n = 1;
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = argc > 1 ? static_cast<uint32_t>(std::atoi(argv[1])) : 1;
+  uint64_t samples = argc > 2 ? std::strtoull(argv[2], nullptr, 10) : 70000;
+  Bench b(seed);
+  b.configure();
+  b.reset();
+
+  // code load, then a state load per active channel
+  while (!b.writes.empty() || b.t < 10) b.run_frame();
+  uint64_t start = b.t + 30;
+  for (int s = 0; s < kSlotsUsed; s++) {
+    if (s == 7) continue;
+    Update u;
+    u.load = true;
+    u.apply = start + 3 * s;
+    uint32_t chip = s == b.parity_slot ? 200 : static_cast<uint32_t>(b.rand(b.model.ch[s].cfg.l2c ? 2046 : 1023));
+    if (s == kSatSlot) chip = 0;
+    u.phase = b.start_phase(s, chip);
+    if (s == kSatSlot) {
+      // carrier held in table bin 4, where the wipe of (15, 15) is (330, -30)
+      u.phase.carr_rate = 0;
+      u.phase.carr_frac = 0x24000000u;
+      u.phase.code_rate = kSatCodeRate;
+    }
+    u.status.state = (s == 3) ? kPullIn : kTrack;
+    u.status.sync = !b.model.ch[s].cfg.l2c && s != 0;
+    u.status.sec_invert = s == 2;
+    b.post_update(s, u);
+    check("state load").hits++;
+  }
+  b.constant_l2 = true;
+
+  uint64_t late_rate_at = start + 3000, late_load_at = start + 5000, reload_load_at = start + 9000;
+  std::set<uint64_t> snaps = {start + 2000, start + 7001, samples - 500};
+  uint64_t slip_at = start + 1500;
+  while (b.t < samples) {
+    b.snap = snaps.count(b.t) > 0;
+    b.band_slip[0] = b.t == slip_at;
+    if (b.t == late_rate_at) {
+      Update u;
+      u.apply = b.t - 4;
+      u.set_rates = true;
+      u.carr_rate = b.model.ch[2].ph.carr_rate + 777;
+      u.code_rate = b.model.ch[2].ph.code_rate - 99;
+      u.status = b.model.ch[2].status;
+      b.post_update(2, u);
+    }
+    if (b.t == late_load_at) {
+      Update u;
+      u.load = true;
+      u.apply = b.t - 2;
+      u.phase = b.start_phase(5, 17);
+      u.status.state = kPullIn;
+      b.post_update(5, u);
+    }
+    if (b.t == reload_load_at) {
+      // a fresh load on a tracking channel, into another word, entering pull-in again
+      Update u;
+      u.load = true;
+      u.apply = b.t + 60;
+      u.phase = b.start_phase(0, 600);
+      u.status.state = kPullIn;
+      b.post_update(0, u);
+      check("state load").hits++;
+    }
+    // steps across the code boundary, forward on slot 2 and backward on slot 5
+    for (int s : {2, 5}) {
+      Channel& c = b.model.ch[s];
+      bool forward = s == 2;
+      bool done = forward ? c.steps_wrap_forward > 0 : c.steps_wrap_backward > 0;
+      bool near = forward ? c.ph.chip == 1020 : c.ph.chip == 2;
+      if (!done && near && c.status.state != kIdle && b.t > late_load_at + 100) {
+        Update u;
+        u.apply = b.t + 2;
+        u.step = true;
+        u.step_sixteenths = forward ? 100 : -100;
+        u.status = c.status;
+        b.post_update(s, u);
+      }
+    }
+
+    // rewrite the corrupt word once the channel is well inside the following word
+    uint32_t chip = b.model.ch[b.parity_slot].ph.chip;
+    if (b.reload_state == 1 && chip >= 32 * (b.parity_word + 1) + 8 && chip < 32 * (b.parity_word + 1) + 20) {
+      b.writes.push_back({b.parity_slot, static_cast<int>(b.parity_word), b.good_word, false});
+      b.reload_state = 2;
+    }
+    b.run_frame();
+  }
+  for (int k = 0; k < 4; k++) b.run_frame();
+
+  // ARM SPACINGS AND CODE STEPS
+  int forward = 0, backward = 0;
+  for (auto& c : b.model.ch) {
+    forward += c.steps_word_forward;
+    backward += c.steps_word_backward;
+  }
+  check("step across a word, forward").hits = forward;
+  check("step across the code end, forward").hits = b.model.ch[2].steps_wrap_forward;
+  check("step across the code end, backward").hits = b.model.ch[5].steps_wrap_backward;
+  check("step across a word, backward").hits = backward;
+  check("late rate update").hits = b.late_seen;
+  check("late state load").hits = b.refused_seen;
+  if (!b.model.late_events.empty()) fail("late rate update", "late report missing", b.t);
+  if (!b.model.refused_events.empty()) fail("late state load", "refusal missing", b.t);
+  if (b.model.snaps.size() != 0) fail("snapshot records", "snapshot missing", b.t);
+  size_t leftover = 0;
+  for (auto& d : b.model.dumps)
+    if (d.sample + 4 < b.t) leftover++;
+  if (leftover) fail("dump records", "dumps missing", b.t);
+  check("boundary pulses").hits = static_cast<int>(b.boundary_log.size());
+  std::sort(b.boundary_log.begin(), b.boundary_log.end());
+  std::sort(b.dump_log.begin(), b.dump_log.end());
+  if (b.boundary_log != b.dump_log) fail("boundary pulses", "boundary pulses differ from the dumps", b.t);
+  check("idle slot quiet").hits++;
+  check("arm spacings").hits = static_cast<int>(b.arm_pairs.size());
+  if (b.arm_pairs.size() != 100) fail("arm spacings", "not every S1, S2 pair was dumped", b.t);
+  check("parity zeroes chips");
+  check("dumps bad during reload");
+  check("dumps good after reload");
+  check("band slip sticky");
+  check("accumulator saturation");
+
+  int passed = 0, failed = 0;
+  for (auto& name : g_order) {
+    Check& c = g_checks[name];
+    bool ok = c.errors == 0 && c.hits > 0;
+    std::printf("%s %s (%d)\n", ok ? "PASS" : "FAIL", name.c_str(), c.hits);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  b.dut->final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write(std::getenv("COVERAGE_FILE") ? std::getenv("COVERAGE_FILE") : "coverage.dat");
+#endif
+  return failed ? 1 : 0;
+}
