@@ -1,0 +1,284 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <optional>
+#include <string>
+#include <vector>
+
+namespace mls {
+
+// BUILD PARAMETERS
+struct Build {
+  unsigned fft_points = 65536;
+  unsigned channels = 32;
+  unsigned sample_width = 4;
+  unsigned code_chips = 10230;
+  unsigned acc_width = 28;
+};
+
+// SAMPLE LEVELS
+struct Sample {
+  int i = 0;
+  int q = 0;
+  bool bad = true;
+};
+
+int code_to_level(unsigned code, unsigned width, unsigned format);
+bool is_saturated(const Sample& sample, unsigned width);
+
+// CARRIER TABLE
+struct Carrier {
+  int c;
+  int s;
+};
+
+Carrier carrier_entry(uint32_t phase);
+void wipe(const Sample& sample, uint32_t phase, int64_t& out_i, int64_t& out_q);
+
+// PROGRAMMABLE LFSR
+struct Lfsr {
+  uint32_t taps = 0;
+  uint32_t init = 0;
+  uint32_t length = 0;  // short cycle K, 0 for none
+  uint32_t state = 0;
+  uint32_t count = 0;
+
+  void reset();
+  int chip() const { return static_cast<int>(state & 1u); }
+  void step();
+};
+
+std::vector<uint8_t> lfsr_sequence(uint32_t taps, uint32_t init, uint32_t length, size_t chips);
+
+// CHANNEL CODES AND SETTINGS
+struct ChannelCode {
+  std::vector<uint8_t> pilot;  // L1C primary bits
+  std::vector<uint8_t> data;
+  std::vector<uint8_t> secondary;
+};
+
+struct ChannelConfig {
+  unsigned signal = 0;  // 0 L1C, 1 L2C
+  unsigned band = 0;
+  unsigned arm_s1 = 4;
+  unsigned arm_s2 = 8;
+  unsigned code_len = 0;
+  unsigned dump_chips = 0;
+  unsigned sec_len = 0;
+  uint32_t cm_taps = 0;
+  uint32_t cm_init = 0;
+  uint32_t cl_taps = 0;
+  uint32_t cl_init = 0;
+  uint32_t cl_len = 0;
+};
+
+// ACQUISITION JOB
+struct AcqJob {
+  unsigned id = 0;
+  unsigned channel = 0;
+  unsigned band = 0;
+  unsigned signal = 0;  // 0 pilot, 1 CM, 2 CL
+  bool half_bin = false;
+  bool reuse = false;
+  bool confirm = false;
+  unsigned cap_shift = 0;
+  uint32_t carr_word = 0;
+  uint32_t code_rate = 0;
+  uint32_t dwell = 0;
+  uint32_t step = 0;
+  unsigned bin_count = 1;
+  int bin_first = 0;
+  unsigned thr_floor = 0;
+  unsigned thr_second = 0;
+  unsigned window = 0;
+  unsigned confirm_m = 0;
+  unsigned confirm_n = 0;
+  unsigned confirm_thr = 0;
+
+  std::array<uint32_t, 8> words() const;
+  static AcqJob from_words(const std::array<uint32_t, 8>& words);
+};
+
+uint32_t grid_step(unsigned points, uint32_t dwell);
+
+// FFT BUFFERS
+struct Word {
+  int i = 0;
+  int q = 0;
+};
+
+struct Buffer {
+  std::vector<Word> words;
+  int exponent = 0;
+};
+
+int bit_length(uint64_t value);
+int sat8(int64_t value);
+int64_t round_shift(int64_t value, unsigned shift);
+
+Buffer capture(const std::vector<Sample>& samples, const AcqJob& job, uint32_t half_bin_word,
+               unsigned points, bool& bad);
+Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode& code,
+               uint64_t tmboc_mask, unsigned points);
+
+struct Twiddle {
+  int re;
+  int im;
+};
+
+Twiddle twiddle(unsigned e);
+void fft_forward(Buffer& buffer);
+unsigned digit_reverse(unsigned position, unsigned log2_points);
+
+// One bin of the inverse search: the last pass outputs in stream order.
+struct BinOutput {
+  int exponent = 0;
+  std::vector<Word> last_pass;  // position p holds lag digit_reverse(p)
+};
+
+BinOutput inverse_bin(const Buffer& spectrum, const Buffer& replica_spectrum, int bin);
+
+// PEAK SEARCH
+struct Entry {
+  uint32_t power = 0;
+  int exponent = 0;  // power exponent, 2 E
+  unsigned lag = 0;
+  int bin = 0;
+};
+
+int compare_power(uint64_t a, int ea, uint64_t b, int eb);
+
+class PeakSearch {
+ public:
+  PeakSearch(unsigned points, unsigned window);
+  void bin_start(int bin, int block_exponent);
+  void point(unsigned list, unsigned lag, const Word& word);
+  void bin_end();
+  std::vector<Entry> merge() const;
+  const std::array<std::vector<Entry>, 4>& lists() const { return lists_; }
+  uint64_t floor_sum() const { return floor_sum_; }
+  int floor_exponent() const { return 2 * reference_; }
+
+ private:
+  bool within(unsigned a, unsigned b) const;
+  void offer(std::vector<Entry>& list, const Entry& entry);
+
+  unsigned points_;
+  unsigned window_;
+  std::array<std::vector<Entry>, 4> lists_;
+  bool first_bin_ = true;
+  int reference_ = 0;
+  int bin_ = 0;
+  int block_exponent_ = 0;
+  uint64_t bin_sum_ = 0;
+  uint64_t floor_sum_ = 0;
+};
+
+struct AcqResult {
+  unsigned id = 0;
+  unsigned channel = 0;
+  uint64_t start = 0;
+  bool capture_bad = false;
+  bool aborted = false;
+  bool pass_floor = false;
+  bool pass_second = false;
+  uint64_t floor_sum = 0;
+  int floor_exponent = 0;
+  std::vector<Entry> candidates;
+  std::vector<unsigned> code_points;
+
+  std::array<uint64_t, 16> record() const;
+};
+
+struct AcqRun {
+  Buffer capture;
+  Buffer replica;
+  AcqResult result;
+};
+
+// Full job: capture (or the previous one), replica, transforms, bins and peak search.
+AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_capture,
+               const AcqJob& job, const ChannelConfig& config, const ChannelCode& code,
+               uint64_t tmboc_mask, uint32_t half_bin_word, unsigned points, uint64_t start);
+
+std::string describe_record(const std::array<uint64_t, 16>& record);
+
+// REGISTER BLOCK
+struct RegResult {
+  bool error = false;
+  bool known = true;  // false when the model cannot predict the read data
+  uint32_t data = 0;
+};
+
+class RegModel {
+ public:
+  explicit RegModel(const Build& build);
+  void reset();
+  RegResult read(uint16_t address);
+  RegResult write(uint16_t address, uint32_t data, unsigned strobe);
+  bool mapped(uint16_t address) const;
+  unsigned queued() const { return static_cast<unsigned>(queue_.size()); }
+  void job_taken();
+  uint32_t params() const;
+
+  std::deque<AcqJob> queue_;
+  std::array<uint32_t, 8> staging_{};
+  std::map<uint16_t, uint32_t> rw_;
+
+ private:
+  Build build_;
+  bool dma_fresh_ = true;  // DMA window untouched since reset
+};
+
+// CORRELATOR LANE CHANNEL
+struct Dump {
+  uint64_t sample = 0;
+  std::array<int64_t, 12> acc{};  // VE, E, P, L, VL, D; I then Q
+  bool bad = false;
+  bool saturated = false;
+  uint32_t chip = 0;
+  uint32_t epoch = 0;
+};
+
+struct ChannelState {
+  int32_t carr_cycles = 0;
+  uint32_t carr_frac = 0;
+  uint32_t carr_rate = 0;
+  uint32_t epoch = 0;
+  uint32_t chip = 0;
+  uint32_t code_frac = 0;
+  uint32_t code_rate = 0;
+  uint32_t sec_index = 0;
+  bool sync = false;
+  bool sec_invert = false;
+};
+
+class LaneChannel {
+ public:
+  LaneChannel(const ChannelConfig& config, const ChannelCode& code, uint64_t tmboc_mask,
+              unsigned acc_width);
+  void load(const ChannelState& state);
+  std::optional<Dump> process(const Sample& sample, uint64_t time);
+  const ChannelState& state() const { return state_; }
+  int arm_value(unsigned arm, const ChannelState& at) const;
+
+ private:
+  int pilot_value(uint32_t chip, uint32_t frac) const;
+  int composite_chip(uint32_t chip, bool want_cl) const;
+  uint32_t period() const;
+  void accumulate(unsigned index, int64_t value);
+
+  ChannelConfig config_;
+  ChannelCode code_;
+  std::vector<uint8_t> cm_;
+  std::vector<uint8_t> cl_;
+  uint64_t tmboc_mask_;
+  unsigned acc_width_;
+  ChannelState state_;
+  Dump dump_;
+};
+
+}  // namespace mls

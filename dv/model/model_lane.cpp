@@ -1,0 +1,128 @@
+#include <algorithm>
+
+#include "mls_model.h"
+
+namespace mls {
+
+namespace {
+
+// ARM OFFSETS
+enum Arm : unsigned { kVeryEarly = 0, kEarly, kPrompt, kLate, kVeryLate, kData, kArms };
+
+void offset_phase(uint32_t& chip, uint32_t& frac, int sixteenths, uint32_t period) {
+  const int64_t total = (static_cast<int64_t>(chip) << 32 | frac) + (static_cast<int64_t>(sixteenths) << 28);
+  const int64_t span = static_cast<int64_t>(period) << 32;
+  const int64_t wrapped = ((total % span) + span) % span;
+  chip = static_cast<uint32_t>(wrapped >> 32);
+  frac = static_cast<uint32_t>(wrapped);
+}
+
+}  // namespace
+
+LaneChannel::LaneChannel(const ChannelConfig& config, const ChannelCode& code, uint64_t tmboc_mask,
+                         unsigned acc_width)
+    : config_(config), code_(code), tmboc_mask_(tmboc_mask), acc_width_(acc_width) {
+  if (config_.signal == 1) {
+    cm_ = lfsr_sequence(config_.cm_taps, config_.cm_init, config_.code_len, config_.code_len);
+    const uint32_t cl_chips = config_.cl_len != 0 ? config_.cl_len : config_.code_len;
+    cl_ = lfsr_sequence(config_.cl_taps, config_.cl_init, config_.cl_len, cl_chips);
+  }
+}
+
+uint32_t LaneChannel::period() const { return config_.signal == 1 ? 2 * config_.code_len : config_.code_len; }
+
+void LaneChannel::load(const ChannelState& state) {
+  state_ = state;
+  dump_ = Dump{};
+}
+
+int LaneChannel::pilot_value(uint32_t chip, uint32_t frac) const {
+  const int bit = code_.pilot.at(chip) ? -1 : 1;
+  int subcarrier = frac < 0x80000000u ? 1 : -1;
+  if ((tmboc_mask_ >> (chip % 33)) & 1u) {
+    const uint32_t twelfths = ((frac >> 16) * 12u) >> 16;
+    subcarrier = (twelfths % 2 == 0) ? 1 : -1;
+  }
+  return bit * subcarrier;
+}
+
+int LaneChannel::composite_chip(uint32_t chip, bool want_cl) const {
+  if (want_cl) {
+    if (chip % 2 == 0) return 0;
+    const uint64_t index = uint64_t{state_.epoch} * config_.code_len + (chip - 1) / 2;
+    return cl_.at(index % cl_.size()) ? -1 : 1;
+  }
+  if (chip % 2 == 1) return 0;
+  return cm_.at(chip / 2) ? -1 : 1;
+}
+
+int LaneChannel::arm_value(unsigned arm, const ChannelState& at) const {
+  static const int kSign[] = {1, 1, 0, -1, -1, 0};
+  const int sixteenths = kSign[arm] * static_cast<int>(arm == kVeryEarly || arm == kVeryLate ? config_.arm_s2 : config_.arm_s1);
+  uint32_t chip = at.chip;
+  uint32_t frac = at.code_frac;
+  offset_phase(chip, frac, sixteenths, period());
+  if (config_.signal == 1) return composite_chip(chip, arm != kData);
+  if (arm == kData) {
+    const int bit = code_.data.at(chip) ? -1 : 1;
+    return bit * (frac < 0x80000000u ? 1 : -1);
+  }
+  int value = pilot_value(chip, frac);
+  if (at.sync && config_.sec_len != 0) {
+    const int secondary = code_.secondary.at(at.sec_index % config_.sec_len) ? -1 : 1;
+    value *= at.sec_invert ? -secondary : secondary;
+  }
+  return value;
+}
+
+void LaneChannel::accumulate(unsigned index, int64_t value) {
+  const int64_t largest = (int64_t{1} << (acc_width_ - 1)) - 1;
+  const int64_t smallest = -(int64_t{1} << (acc_width_ - 1));
+  int64_t sum = dump_.acc[index] + value;
+  if (sum > largest || sum < smallest) dump_.saturated = true;
+  dump_.acc[index] = std::clamp(sum, smallest, largest);
+}
+
+std::optional<Dump> LaneChannel::process(const Sample& sample, uint64_t time) {
+  // WIPE AND ACCUMULATE
+  if (sample.bad) {
+    dump_.bad = true;
+  } else {
+    int64_t wiped_i = 0;
+    int64_t wiped_q = 0;
+    wipe(sample, state_.carr_frac, wiped_i, wiped_q);
+    for (unsigned arm = 0; arm < kArms; arm++) {
+      const int value = arm_value(arm, state_);
+      accumulate(arm, wiped_i * value);
+      accumulate(arm + kArms, wiped_q * value);
+    }
+  }
+
+  // ADVANCE
+  const uint64_t carrier = (static_cast<uint64_t>(static_cast<uint32_t>(state_.carr_cycles)) << 32 | state_.carr_frac) +
+                           static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(state_.carr_rate)));
+  state_.carr_cycles = static_cast<int32_t>(carrier >> 32);
+  state_.carr_frac = static_cast<uint32_t>(carrier);
+  const uint64_t code = uint64_t{state_.code_frac} + state_.code_rate;
+  state_.code_frac = static_cast<uint32_t>(code);
+  if (code >> 32) {
+    state_.chip++;
+    if (state_.chip == period()) {
+      state_.chip = 0;
+      state_.epoch = (state_.epoch + 1) & 0xFFFFu;
+      if (config_.sec_len != 0) state_.sec_index = (state_.sec_index + 1) % config_.sec_len;
+    }
+  }
+
+  // DUMP BOUNDARY
+  const bool carried = (code >> 32) != 0;
+  if (!carried || config_.dump_chips == 0 || state_.chip % config_.dump_chips != 0) return std::nullopt;
+  Dump done = dump_;
+  done.sample = time;
+  done.chip = state_.chip;
+  done.epoch = state_.epoch;
+  dump_ = Dump{};
+  return done;
+}
+
+}  // namespace mls

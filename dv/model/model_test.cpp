@@ -1,0 +1,275 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <string>
+
+#include "mls_model.h"
+#include "scenario_io.h"
+
+using namespace mls;
+
+namespace {
+
+int failures = 0;
+
+void check(bool condition, const char* what) {
+  if (!condition) {
+    std::printf("FAIL %s\n", what);
+    failures++;
+  }
+}
+
+// SAMPLE LEVELS
+void test_levels() {
+  check(code_to_level(0, 4, 0) == -15, "offset binary 0");
+  check(code_to_level(15, 4, 0) == 15, "offset binary 15");
+  check(code_to_level(8, 4, 0) == 1, "offset binary 8");
+  check(code_to_level(0, 2, 0) == -3, "offset binary 2-bit 0");
+  check(code_to_level(0x0, 4, 1) == 1, "sign-magnitude +0");
+  check(code_to_level(0x7, 4, 1) == 15, "sign-magnitude +7");
+  check(code_to_level(0xF, 4, 1) == -15, "sign-magnitude -7");
+  check(code_to_level(0x2, 2, 1) == -1, "sign-magnitude 2-bit -0");
+  check(is_saturated(Sample{-15, 3, false}, 4), "saturated I");
+  check(!is_saturated(Sample{13, 3, false}, 4), "not saturated");
+}
+
+// CARRIER TABLE AND TWIDDLES
+void test_tables() {
+  check(carrier_entry(0).c == 15 && carrier_entry(0).s == 1, "carrier k=0");
+  check(carrier_entry(8u << 27).c == -1 && carrier_entry(8u << 27).s == 15, "carrier k=8");
+  check(twiddle(0).re == 16384 && twiddle(0).im == 0, "twiddle 0");
+  check(twiddle(16384).re == 0 && twiddle(16384).im == -16384, "twiddle quarter");
+  check(twiddle(32768).re == -16384 && twiddle(32768).im == 0, "twiddle half");
+}
+
+// LFSR
+void test_lfsr() {
+  // Taps 0b1100 on a 4-bit state from 0b0001: 1 -> 0 ^ 1100 = 1100 -> 0110 -> 0011 -> 1 ^ 1100 = 1101.
+  std::vector<uint8_t> bits = lfsr_sequence(0xCu, 0x1u, 0, 6);
+  const uint8_t expected[] = {1, 0, 0, 1, 1, 0};
+  bool same = true;
+  for (int k = 0; k < 6; k++) same = same && bits[k] == expected[k];
+  check(same, "lfsr sequence");
+  std::vector<uint8_t> short_cycle = lfsr_sequence(0xCu, 0x1u, 3, 6);
+  check(short_cycle[3] == 1 && short_cycle[4] == 0 && short_cycle[5] == 0, "lfsr short cycle reload");
+}
+
+// GRID AND CAPTURE
+void test_capture() {
+  AcqJob job;
+  job.dwell = 4092;
+  job.step = grid_step(1024, job.dwell);
+  std::vector<Sample> samples(job.dwell, Sample{1, 0, false});
+  bool bad = true;
+  Buffer accumulate = capture(samples, job, 0, 1024, bad);
+  check(!bad, "capture good");
+  bool every = true;
+  for (const Word& w : accumulate.words) every = every && w.i >= 3 * 15 && w.i <= 5 * 15;
+  check(every, "accumulate grid: 3..5 samples a point");
+
+  job.dwell = 1000;
+  job.step = grid_step(1024, job.dwell);
+  samples.assign(job.dwell, Sample{0, 0, false});
+  samples[999] = Sample{1, 0, false};
+  samples[500] = Sample{0, 0, true};
+  Buffer fill = capture(samples, job, 0, 1024, bad);
+  check(bad, "capture bad on a bad sample");
+  check(fill.words[1023].i == 15 && fill.words[1022].i == 0, "fill grid: last sample owns the last point");
+  check(fill.words[0].i == 0, "fill grid: first point");
+
+  job.cap_shift = 2;
+  job.dwell = 1024;
+  samples.assign(1024, Sample{15, 15, false});
+  Buffer scaled = capture(samples, job, 0, 1024, bad);
+  check(scaled.words[0].i == sat8(round_shift(15 * 15 + 15 * 1, 2)), "cap_shift rounding");
+}
+
+// PEAK SEARCH
+void test_peak() {
+  PeakSearch search(1024, 4);
+  search.bin_start(0, 0);
+  search.point(0, 100, Word{10, 0});  // 100
+  search.point(0, 102, Word{5, 0});   // within, smaller: dropped
+  search.point(0, 500, Word{8, 0});   // 64
+  search.point(0, 101, Word{11, 0});  // within 100, larger: replaces it
+  search.point(1, 1022, Word{9, 0});  // 81, wraps near 1
+  search.point(2, 1, Word{9, 0});     // 81, tie with list 1 in merge
+  search.bin_end();
+  const auto& list = search.lists()[0];
+  check(list.size() == 2 && list[0].lag == 101 && list[1].lag == 500, "list window replace");
+  std::vector<Entry> merged = search.merge();
+  check(merged.size() == 3, "merge count");
+  check(merged[0].lag == 101 && merged[1].lag == 1022 && merged[2].lag == 500, "merge order and circular window");
+  check(search.floor_sum() == 121 + 100 + 64 + 25 + 81 + 81, "floor sum of one bin");
+
+  PeakSearch full(1024, 0);
+  full.bin_start(-3, 1);
+  for (unsigned k = 0; k < 10; k++) full.point(0, k * 10, Word{static_cast<int>(k), 0});
+  full.bin_end();
+  full.bin_start(-2, 0);
+  full.point(0, 5, Word{1, 0});  // 1 at exponent 0 is below 81 * 4 and above nothing
+  full.bin_end();
+  check(full.lists()[0].size() == 8 && full.lists()[0][0].power == 81 && full.lists()[0][7].power == 4,
+        "full list keeps the eight largest");
+  check(full.floor_exponent() == 2, "floor exponent of first bin");
+  check(full.floor_sum() == 285 + 0, "later bin at lower exponent shifted out");
+
+  PeakSearch ties(1024, 0);
+  ties.bin_start(0, 0);
+  ties.point(3, 7, Word{3, 0});
+  ties.point(0, 9, Word{3, 0});
+  ties.point(0, 8, Word{0, 3});
+  ties.bin_end();
+  std::vector<Entry> order = ties.merge();
+  check(order[0].lag == 9 && order[1].lag == 8 && order[2].lag == 7, "ties: lower list, then list order");
+}
+
+// DIGIT REVERSAL AGAINST AN IMPULSE
+void test_order(unsigned points) {
+  unsigned log2_points = 0;
+  while ((1u << log2_points) < points) log2_points++;
+  bool ok = true;
+  for (unsigned f : {1u, 3u, points / 2 + 5}) {
+    Buffer tone;
+    tone.words.resize(points);
+    // A complex exponential at frequency -f lands in bin f of the forward kernel exp(-j...).
+    for (unsigned n = 0; n < points; n++) {
+      const double angle = 2.0 * 3.14159265358979323846 * f * n / points;
+      tone.words[n] = Word{static_cast<int>(100 * std::cos(angle)), static_cast<int>(100 * std::sin(angle))};
+    }
+    fft_forward(tone);
+    unsigned best = 0;
+    int best_power = -1;
+    for (unsigned p = 0; p < points; p++) {
+      const int power = tone.words[p].i * tone.words[p].i + tone.words[p].q * tone.words[p].q;
+      if (power > best_power) {
+        best_power = power;
+        best = p;
+      }
+    }
+    ok = ok && digit_reverse(best, log2_points) == f;
+  }
+  check(ok, points == 1024 ? "digit reversal 1024" : "digit reversal other size");
+}
+
+// FFT DUMP FOR THE NUMPY CHECK
+int dump_fft(unsigned points, unsigned seed, const char* path) {
+  std::mt19937 random(seed);
+  std::uniform_int_distribution<int> level(-128, 127);
+  Buffer buffer;
+  buffer.words.resize(points);
+  for (Word& w : buffer.words) w = Word{level(random) / 2, level(random) / 2};
+  const Buffer input = buffer;
+  fft_forward(buffer);
+  unsigned log2_points = 0;
+  while ((1u << log2_points) < points) log2_points++;
+  FILE* file = std::fopen(path, "w");
+  if (file == nullptr) return 1;
+  std::fprintf(file, "%u %d\n", points, buffer.exponent);
+  for (unsigned p = 0; p < points; p++) {
+    std::fprintf(file, "%d %d %u %d %d\n", input.words[p].i, input.words[p].q, digit_reverse(p, log2_points),
+                 buffer.words[p].i, buffer.words[p].q);
+  }
+  std::fclose(file);
+  return 0;
+}
+
+// MODEL ACQUISITION AGAINST SCENARIO TRUTH
+int acquire(const std::string& folder, unsigned points) {
+  const Scenario scenario = load_scenario(folder);
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  const bool composite = scenario.config.signal == 1;
+
+  AcqJob job;
+  job.signal = composite ? 1 : 0;
+  job.dwell = std::max(4 * scenario.config.code_len, points + 1);
+  job.step = grid_step(points, job.dwell);
+  job.code_rate = composite ? 0x80000000u : 0x40000000u;
+  job.bin_first = -3;
+  job.bin_count = 7;
+  job.window = 2 * points / scenario.config.code_len + 1;
+  job.cap_shift = points * 2 > job.dwell ? 2 : 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+
+  std::vector<Sample> samples;
+  for (uint32_t n = 0; n < job.dwell; n++) samples.push_back(to_level(scenario.samples.at(n), width, format));
+  AcqRun run = run_job(samples, nullptr, job, scenario.config, scenario.code, 0x20000051u, 13120, points, 0);
+
+  const double chips = scenario.value("chip_at_sample0") / (composite ? 2.0 : 1.0);
+  const double expected_point = chips * points / scenario.config.code_len;
+  const double expected_bin = scenario.value("doppler_cycles_per_sample") * job.dwell;
+  const Entry& peak = run.result.candidates.at(0);
+  const double point = run.result.code_points.at(0);
+  double miss = std::fabs(point - expected_point);
+  miss = std::min(miss, points - miss);
+  std::printf("%s N=%u: peak at point %.0f bin %d (truth %.2f, %.2f), floor %s, second %s\n%s", folder.c_str(), points,
+              point, peak.bin, expected_point, expected_bin, run.result.pass_floor ? "pass" : "fail",
+              run.result.pass_second ? "pass" : "fail", describe_record(run.result.record()).c_str());
+  const bool found = miss <= 2.0 * points / scenario.config.code_len + 1 && std::fabs(peak.bin - expected_bin) <= 1.0 &&
+                     run.result.pass_floor;
+  std::printf("model acquisition: %s\n", found ? "PASS" : "FAIL");
+  return found ? 0 : 1;
+}
+
+// LANE MODEL ON A SCENARIO STARTED AT ITS TRUE STATE
+int track(const std::string& folder) {
+  const Scenario scenario = load_scenario(folder);
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  LaneChannel channel(scenario.config, scenario.code, 0x20000051u, 28);
+  ChannelState start;
+  const double chip = scenario.value("chip_at_sample0");
+  start.chip = static_cast<uint32_t>(chip);
+  start.code_frac = static_cast<uint32_t>((chip - start.chip) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  channel.load(start);
+
+  const uint32_t period = scenario.config.signal == 1 ? 2 * scenario.config.code_len : scenario.config.code_len;
+  unsigned dumps = 0;
+  bool ok = true;
+  for (size_t n = 0; n < scenario.samples.size(); n++) {
+    auto dump = channel.process(to_level(scenario.samples[n], width, format), n);
+    if (!dump) continue;
+    dumps++;
+    auto power = [&](unsigned arm) {
+      return static_cast<double>(dump->acc[arm]) * dump->acc[arm] + static_cast<double>(dump->acc[arm + 6]) * dump->acc[arm + 6];
+    };
+    // BOC side lobes make VE and VL larger than E and L, so only the prompt is ranked.
+    const bool peaked = power(2) >= power(1) && power(2) >= power(3) && power(2) > power(0) && power(2) > power(4);
+    const bool on_boundary = dump->chip % scenario.config.dump_chips == 0;
+    std::printf("dump at %llu chip %u: VE %.3g E %.3g P %.3g L %.3g VL %.3g D %.3g\n",
+                static_cast<unsigned long long>(dump->sample), dump->chip, power(0), power(1), power(2), power(3),
+                power(4), power(5));
+    ok = ok && on_boundary && (dumps == 1 || peaked);
+  }
+  const double expected = (chip + scenario.samples.size() * scenario.value("code_rate")) / period;
+  ok = ok && dumps == static_cast<unsigned>(expected);
+  std::printf("lane model: %s (%u dumps)\n", ok ? "PASS" : "FAIL", dumps);
+  return ok ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc == 5 && std::string(argv[1]) == "fft") {
+    return dump_fft(static_cast<unsigned>(std::atoi(argv[2])), static_cast<unsigned>(std::atoi(argv[3])), argv[4]);
+  }
+  if (argc == 4 && std::string(argv[1]) == "acq") {
+    return acquire(argv[2], static_cast<unsigned>(std::atoi(argv[3])));
+  }
+  if (argc == 3 && std::string(argv[1]) == "lane") return track(argv[2]);
+  test_levels();
+  test_tables();
+  test_lfsr();
+  test_capture();
+  test_peak();
+  test_order(1024);
+  test_order(2048);
+  std::printf("model self-test: %s (%d failures)\n", failures == 0 ? "PASS" : "FAIL", failures);
+  return failures == 0 ? 0 : 1;
+}

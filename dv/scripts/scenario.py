@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+
+import numpy as np
+from scipy import signal as sps
+
+SAMPLE_RATE = 16.368e6
+CARRIER_HZ = {"L1": 1575.42e6, "L2": 1227.60e6}
+TMBOC_MASK = 0x20000051
+FLAG_VALID = 1
+FLAG_STOPPED = 2
+
+
+# CODES
+def random_bits(rng, count):
+    return rng.integers(0, 2, count, dtype=np.uint8)
+
+
+def lfsr_bits(taps, init, length, count):
+    state = init
+    bits = np.zeros(count, dtype=np.uint8)
+    steps = 0
+    for k in range(count):
+        bits[k] = state & 1
+        state = (state >> 1) ^ (taps if state & 1 else 0)
+        steps += 1
+        if length and steps == length:
+            state = init
+            steps = 0
+    return bits
+
+
+# Random taps can give a short or lopsided sequence, so draw until it is balanced.
+def balanced_lfsr(rng, chips, length):
+    while True:
+        taps = int(rng.integers(1, 1 << 26)) | (1 << 26)
+        init = int(rng.integers(1, 1 << 27))
+        bits = lfsr_bits(taps, init, length, chips)
+        if abs(bits.mean() - 0.5) < 0.05:
+            return taps, init, bits
+
+
+def signs(bits):
+    return 1.0 - 2.0 * bits.astype(np.float64)
+
+
+# SUBCARRIERS
+def boc11(frac):
+    return np.where(frac < 0.5, 1.0, -1.0)
+
+
+def boc61(frac):
+    return np.where(np.floor(frac * 12) % 2 == 0, 1.0, -1.0)
+
+
+# CHANNEL IMPAIRMENTS
+def rayleigh_gain(rng, count, spread_hz):
+    if spread_hz <= 0:
+        return np.ones(count, dtype=complex)
+    white = rng.normal(size=count) + 1j * rng.normal(size=count)
+    b, a = sps.butter(2, spread_hz / (SAMPLE_RATE / 2))
+    faded = sps.lfilter(b, a, white)
+    return faded / np.sqrt(np.mean(np.abs(faded) ** 2))
+
+
+def quantize(values, width, fmt):
+    top = (1 << width) - 1
+    level = np.clip(2 * np.floor(values / 2) + 1, -top, top).astype(np.int64)
+    if fmt == "offset":
+        return ((level + top) // 2).astype(np.uint8)
+    sign = (level < 0).astype(np.uint8) << (width - 1)
+    return (sign | ((np.abs(level) - 1) // 2)).astype(np.uint8)
+
+
+# SIGNALS
+def code_phase(scenario, count):
+    band = scenario["band"]
+    chips_per_sample = scenario.get("chips_per_sample", 0.25)
+    code_doppler = 1.0 + scenario.get("doppler_hz", 0.0) / CARRIER_HZ[band]
+    rate = chips_per_sample * code_doppler
+    return scenario.get("code_phase_chips", 0.0) + rate * np.arange(count), rate
+
+
+def l1c_signal(scenario, codes, count):
+    chips = scenario["code_chips"]
+    phase, rate = code_phase(scenario, count)
+    chip = np.floor(phase).astype(np.int64)
+    frac = phase - chip
+    epoch = chip // chips
+    index = chip % chips
+    tmboc = ((TMBOC_MASK >> (index % 33)) & 1).astype(bool)
+    subcarrier = np.where(tmboc, boc61(frac), boc11(frac))
+    secondary = signs(codes["secondary"])[epoch % len(codes["secondary"])]
+    data_bits = signs(codes["data_bits"])[epoch % len(codes["data_bits"])]
+    pilot = signs(codes["pilot"])[index] * subcarrier * secondary
+    data = signs(codes["data"])[index] * boc11(frac) * data_bits
+    return np.sqrt(0.75) * pilot + np.sqrt(0.25) * data, rate, epoch, index, frac
+
+
+def l2c_signal(scenario, codes, count):
+    chips = scenario["code_chips"]
+    phase, rate = code_phase(scenario, count)
+    composite_phase = 2 * phase
+    composite = np.floor(composite_phase).astype(np.int64)
+    epoch = composite // (2 * chips)
+    index = composite % (2 * chips)
+    data_bits = signs(codes["data_bits"])[epoch % len(codes["data_bits"])]
+    cm = signs(codes["cm"])[index // 2] * data_bits
+    cl_index = (epoch * chips + index // 2) % len(codes["cl"])
+    cl = signs(codes["cl"])[cl_index]
+    value = np.where(index % 2 == 0, cm, cl)
+    return value, 2 * rate, epoch, index, composite_phase - composite
+
+
+def make_codes(scenario, rng):
+    chips = scenario["code_chips"]
+    codes = {"data_bits": random_bits(rng, 64)}
+    if scenario["signal"] == "L1C":
+        codes["pilot"] = random_bits(rng, chips)
+        codes["data"] = random_bits(rng, chips)
+        codes["secondary"] = random_bits(rng, scenario.get("sec_len", 64))
+        return codes, {}
+    cl_len = scenario.get("cl_len", 75 * chips)
+    cm_taps, cm_init, cm = balanced_lfsr(rng, chips, chips)
+    cl_taps, cl_init, cl = balanced_lfsr(rng, cl_len, cl_len)
+    codes["cm"] = cm
+    codes["cl"] = cl
+    return codes, {"cm_taps": cm_taps, "cm_init": cm_init, "cl_taps": cl_taps, "cl_init": cl_init, "cl_len": cl_len}
+
+
+def generate(scenario, seed):
+    rng = np.random.default_rng(seed)
+    count = scenario["samples"]
+    codes, lfsr = make_codes(scenario, np.random.default_rng(scenario.get("code_seed", seed)))
+    builder = l1c_signal if scenario["signal"] == "L1C" else l2c_signal
+    baseband, rate, epoch, index, frac = builder(scenario, codes, count)
+
+    # CARRIER, FADING AND BLOCKAGE
+    doppler = (scenario.get("if_hz", 0.0) + scenario.get("doppler_hz", 0.0)) / SAMPLE_RATE
+    carrier_phase = scenario.get("carrier_phase_cycles", 0.0) + doppler * np.arange(count)
+    gain = rayleigh_gain(rng, count, scenario.get("fading_hz", 0.0))
+    for start, stop in scenario.get("blockages", []):
+        gain[start:stop] = 0.0
+
+    # NOISE AT THE GIVEN C/N0
+    sigma = scenario.get("noise_sigma", 5.0)
+    cn0 = 10.0 ** (scenario.get("cn0_dbhz", 50.0) / 10.0)
+    amplitude = np.sqrt(cn0 * 2 * sigma**2 / SAMPLE_RATE)
+    noise = sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
+    analog = amplitude * gain * baseband * np.exp(2j * np.pi * carrier_phase) + noise
+
+    # QUANTIZER AND FRONT-END FAULTS
+    width = scenario.get("width", 4)
+    fmt = scenario.get("format", "offset")
+    codes_i = quantize(analog.real, width, fmt)
+    codes_q = quantize(analog.imag, width, fmt)
+    flags = np.full(count, FLAG_VALID, dtype=np.uint8)
+    for start, stop in scenario.get("gaps", []):
+        flags[start:stop] = 0
+    for start, stop in scenario.get("stopped", []):
+        flags[start:stop] |= FLAG_STOPPED
+    packed = np.stack([codes_i | (codes_q << 4), flags], axis=1).astype(np.uint8)
+
+    truth = {
+        "seed": seed,
+        "samples": count,
+        "code_rate": rate,
+        "chip_at_sample0": float(index[0] + frac[0]),
+        "epoch_at_sample0": int(epoch[0]),
+        "doppler_cycles_per_sample": doppler,
+        "amplitude": float(amplitude),
+        "noise_sigma": sigma,
+    }
+    truth.update(lfsr)
+    return packed, codes, truth
+
+
+def bit_string(bits):
+    return "".join("1" if b else "0" for b in bits)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a sample stream and its truth for a scenario.")
+    parser.add_argument("scenario", help="scenario JSON file")
+    parser.add_argument("out", help="output folder")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    with open(args.scenario) as handle:
+        scenario = json.load(handle)
+    os.makedirs(args.out, exist_ok=True)
+    packed, codes, truth = generate(scenario, args.seed)
+    packed.tofile(os.path.join(args.out, "samples.bin"))
+    with open(os.path.join(args.out, "codes.txt"), "w") as handle:
+        for name in ("pilot", "data", "secondary", "cm", "cl", "data_bits"):
+            if name in codes:
+                handle.write(f"{name} {bit_string(codes[name])}\n")
+        for name in ("cm_taps", "cm_init", "cl_taps", "cl_init", "cl_len"):
+            if name in truth:
+                handle.write(f"{name} {truth[name]}\n")
+    truth["width"] = scenario.get("width", 4)
+    truth["format"] = 0 if scenario.get("format", "offset") == "offset" else 1
+    truth["code_chips"] = scenario["code_chips"]
+    truth["signal"] = 0 if scenario["signal"] == "L1C" else 1
+    truth["band"] = 0 if scenario["band"] == "L1" else 1
+    with open(os.path.join(args.out, "truth.json"), "w") as handle:
+        json.dump(truth, handle, indent=2)
+    with open(os.path.join(args.out, "truth.txt"), "w") as handle:
+        for name, value in truth.items():
+            handle.write(f"{name} {float(value)!r}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+set -u
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+out="${DV_OUT:-/tmp/dv}"
+list="$here/tests.txt"
+
+# Sources of the top, packages first. DV_TOP_FILES replaces the RTL with a stand-in,
+# and DV_EXTRA_FILES adds stand-ins for units that are not written yet.
+rtl_files() {
+  if [ -n "${DV_TOP_FILES:-}" ]; then
+    echo "$root/rtl/pkg/mls_pkg.sv $root/rtl/pkg/mls_axi_pkg.sv $DV_TOP_FILES"
+    return
+  fi
+  local pkgs others
+  pkgs="$root/rtl/pkg/mls_pkg.sv $root/rtl/pkg/mls_axi_pkg.sv"
+  others="$(find "$root/rtl" -name '*.sv' ! -path '*/rtl/pkg/mls_pkg.sv' ! -path '*/rtl/pkg/mls_axi_pkg.sv' | sort)"
+  # Unit packages must come before their users.
+  echo "$pkgs $(echo "$others" | grep '_pkg\.sv$') $(echo "$others" | grep -v '_pkg\.sv$') ${DV_EXTRA_FILES:-}"
+}
+
+build() {
+  local name="$1" folder="$out/build_$1"
+  local params
+  params="$(tr '\n' ' ' < "$root/rtl/builds/$name.f")"
+  local defines=""
+  for p in $params; do defines="$defines -CFLAGS -D${p#-G}"; done
+  mkdir -p "$folder"
+  # shellcheck disable=SC2046,SC2086
+  verilator --cc --exe --build -j 8 -O2 --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss $params \
+    -CFLAGS "-std=c++17 -O2 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
+    --Mdir "$folder" -o Vtb \
+    $(rtl_files) \
+    "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" "$here/tests.cpp" \
+    "$root/dv/model/model_acq.cpp" "$root/dv/model/model_regs.cpp" "$root/dv/model/model_lane.cpp" \
+    "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
+}
+
+scenarios() {
+  mkdir -p "$out/cases"
+  for case_file in "$root"/dv/tests/cases/*.json; do
+    local name
+    name="$(basename "$case_file" .json)"
+    python3 "$root/dv/scripts/scenario.py" "$case_file" "$out/cases/$name" --seed 1 || return 1
+  done
+}
+
+run_one() {
+  local test="$1" seed="$2" name="$3" log="$out/logs/$1_$3_$2.log"
+  mkdir -p "$out/logs"
+  if [ ! -x "$out/build_$name/Vtb" ]; then
+    echo "FAIL $test seed $seed ($name): no testbench binary, see $out/build_$name/build.log" | tee "$log"
+    return 1
+  fi
+  "$out/build_$name/Vtb" "$test" "$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+  local status=$?
+  tail -n 1 "$log"
+  return $status
+}
+
+scenarios || { echo "scenario generation failed"; echo "0 passed, 1 failed"; exit 1; }
+
+if [ $# -ge 2 ]; then
+  name="${3:-r1k}"
+  # DV_NO_BUILD=1 reuses an existing testbench binary.
+  if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$name/Vtb" ]; then
+    build "$name" || echo "build $name failed, see $out/build_$name/build.log"
+  fi
+  run_one "$1" "$2" "$name"
+  exit $?
+fi
+
+# Model self-tests, then every listed top-level test.
+passed=0
+failed=0
+mkdir -p "$out/model"
+if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_test.cpp "$root"/dv/model/model_acq.cpp \
+    "$root"/dv/model/model_regs.cpp "$root"/dv/model/model_lane.cpp "$root"/dv/model/scenario_io.cpp; then
+  for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
+      "lane acq_l1c_pilot" "lane acq_l2c_cm"; do
+    set -- $check
+    case "$1" in
+      self) "$out/model/model_test" ;;
+      fft) python3 "$root/dv/model/check_fft.py" "$out/model/model_test" "$out/model" ;;
+      acq) "$out/model/model_test" acq "$out/cases/$2" "$3" | tail -n 1 ;;
+      lane) "$out/model/model_test" lane "$out/cases/$2" | tail -n 1 ;;
+    esac
+    if [ "${PIPESTATUS[0]}" -eq 0 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); echo "FAIL model $check"; fi
+  done
+else
+  failed=$((failed + 1))
+  echo "FAIL model build"
+fi
+
+for name in $(awk '!/^#/ && NF {print $3}' "$list" | sort -u); do
+  if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$name/Vtb" ]; then
+    build "$name" || echo "build $name failed, see $out/build_$name/build.log"
+  fi
+done
+while read -r test seed name; do
+  case "$test" in ''|'#'*) continue ;; esac
+  if run_one "$test" "$seed" "$name"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+done < "$list"
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
