@@ -172,9 +172,9 @@ module mls_replica
 
   // GRID POSITIONS
   logic [  POS_W-1:0] pos_r;
-  logic [  POS_W-1:0] pos        [GROUP+1];
-  logic [INDEX_W-1:0] floor_idx  [GROUP+1];
-  logic [INDEX_W-1:0] ceil_idx   [GROUP+1];
+  logic [  POS_W-1:0] pos        [2*GROUP];
+  logic [INDEX_W-1:0] floor_idx  [2*GROUP];
+  logic [INDEX_W-1:0] ceil_idx   [2*GROUP];
   logic [INDEX_W-1:0] prev_idx_r;
   logic               first_r;
 
@@ -187,6 +187,13 @@ module mls_replica
   for (genvar k = 0; k <= GROUP; k++) begin : g_index
     assign floor_idx[k] = pos[k][POS_W-1:32];
     assign ceil_idx[k]  = pos[k][POS_W-1:32] + INDEX_W'(pos[k][31:0] != '0);
+  end
+
+  // Counts above GROUP never occur; the spare entries keep every index in range
+  for (genvar k = GROUP + 1; k < 2 * GROUP; k++) begin : g_spare
+    assign pos[k]       = '0;
+    assign floor_idx[k] = '0;
+    assign ceil_idx[k]  = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -240,12 +247,12 @@ module mls_replica
   end
 
   // GROUP FIFO
-  logic [           2:0] fifo_count_r   [FIFO_DEPTH_GROUPS];
-  logic                  fifo_last_r    [FIFO_DEPTH_GROUPS];
-  logic [     GROUP-1:0] fifo_nonzero_r [FIFO_DEPTH_GROUPS];
-  logic [     GROUP-1:0] fifo_negative_r[FIFO_DEPTH_GROUPS];
-  logic [     GROUP-1:0] fifo_bound_r   [FIFO_DEPTH_GROUPS];
-  logic [   INDEX_W-1:0] fifo_idx_r     [FIFO_DEPTH_GROUPS] [GROUP];
+  logic [           2:0] fifo_count_r   [2**FIFO_PTR_W];
+  logic                  fifo_last_r    [2**FIFO_PTR_W];
+  logic [     GROUP-1:0] fifo_nonzero_r [2**FIFO_PTR_W];
+  logic [     GROUP-1:0] fifo_negative_r[2**FIFO_PTR_W];
+  logic [     GROUP-1:0] fifo_bound_r   [2**FIFO_PTR_W];
+  logic [   INDEX_W-1:0] fifo_idx_r     [2**FIFO_PTR_W] [GROUP];
   logic [FIFO_PTR_W-1:0] fifo_read_r;
   logic [FIFO_PTR_W-1:0] fifo_write_r;
   logic [FIFO_PTR_W-1:0] fifo_used_r;

@@ -168,7 +168,7 @@ module mls_replica_code
   logic [            5:0] bits_left_r;
 
   // GROUP SPAN
-  logic [     RATE_W-1:0] sum                                                            [GROUP+1];
+  logic [     RATE_W-1:0] sum                                                            [2*GROUP];
   logic [            2:0] span;
   logic [            2:0] count;
   logic                   last;
@@ -182,6 +182,11 @@ module mls_replica_code
   assign sum[2] = RATE_W'(frac_r) + {1'b0, i_code_rate, 1'b0};
   assign sum[3] = RATE_W'(frac_r) + rate_three_r;
   assign sum[4] = RATE_W'(frac_r) + {i_code_rate, 2'b00};
+
+  // Counts above GROUP never occur; the spare entries keep every index in range
+  for (genvar k = GROUP + 1; k < 2 * GROUP; k++) begin : g_spare
+    assign sum[k] = '0;
+  end
 
   // A group ends before the sample whose chip is two past the base, so the
   // base moves by at most one chip and every sample sees the base or the next.
