@@ -18,13 +18,13 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
 	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall --top-module $(TOP) -F rtl/builds/$$b.f -F rtl/waivers.f; \
+	  verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -F rtl/mls_gnss.f -F rtl/macros/macros.f -F rtl/builds/$$b.f; \
 	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang lint: $$b"; \
-	  slang --quiet --top $(TOP) -F rtl/builds/$$b.f; \
+	  slang --quiet --top $(TOP) -F rtl/mls_gnss.f -F rtl/macros/macros.f -F rtl/builds/$$b.f; \
 	done
 
 # TESTS
@@ -35,7 +35,7 @@ test:
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
 	  echo "elab: $$b"; \
-	  $(ELAB_CMD) -F rtl/builds/$$b.f > $(BUILD)/elab/$$b.log 2>&1 || { cat $(BUILD)/elab/$$b.log; exit 1; }; \
+	  $(ELAB_CMD) $(addprefix --ours ,$(wildcard rtl/macros/*.sv)) -F rtl/mls_gnss.f -F rtl/builds/$$b.f > $(BUILD)/elab/$$b.log 2>&1 || { cat $(BUILD)/elab/$$b.log; exit 1; }; \
 	done
 
 clean:

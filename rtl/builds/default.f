@@ -1,4 +1,3 @@
--F ../mls_gnss.f
 -GFFT_POINTS=65536
 -GCHANNELS=32
 -GSAMPLE_WIDTH=4

@@ -1,4 +1,3 @@
--F ../mls_gnss.f
 -GFFT_POINTS=16384
 -GCHANNELS=8
 -GSAMPLE_WIDTH=4

@@ -1,4 +1,3 @@
--F ../mls_gnss.f
 -GFFT_POINTS=1024
 -GCHANNELS=4
 -GSAMPLE_WIDTH=4

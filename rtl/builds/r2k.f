@@ -1,4 +1,3 @@
--F ../mls_gnss.f
 -GFFT_POINTS=2048
 -GCHANNELS=4
 -GSAMPLE_WIDTH=2
