@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+"""Applies each mutant row to a copy of the tree and runs the row's test; a killed mutant passes."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+BUILD_VARIABLES = ["BUILD_DIR", "TEST_BUILD", "VERIFY_BUILD", "DV_OUT", "TMPDIR"]
+MAX_JOBS = 8
+
+
+def read_table(path):
+    rows = []
+    header = None
+    with open(path) as handle:
+        for line in handle:
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if header is None:
+                header = fields
+                continue
+            rows.append(dict(zip(header, fields)))
+    return rows
+
+
+def listed_tests(tree):
+    """Tests of dv/tests.txt by name, as (command, time-out)."""
+    tests = {}
+    path = os.path.join(tree, "dv", "tests.txt")
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) >= 3:
+                tests[fields[0]] = (fields[2], int(fields[1]))
+    return tests
+
+
+def resolve(test, tree, listed, unlisted):
+    if test in listed:
+        return listed[test]
+    script = os.path.join("dv", "tb", test.removesuffix("_unit"), "run.sh")
+    if unlisted and os.path.exists(os.path.join(tree, script)):
+        return "bash " + script, None
+    return None, None
+
+
+def copy_tree(source, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    shutil.copytree(source, target, symlinks=True, ignore=lambda folder, names: [
+        name for name in names if folder == source and name in (".git", "build")])
+
+
+def build_failed(folder):
+    for base, _, files in os.walk(folder):
+        for name in files:
+            if name == "build.log":
+                with open(os.path.join(base, name), errors="replace") as log:
+                    if any(line.startswith("%Error") for line in log):
+                        return True
+    return False
+
+
+def run_test(tree, command, folder, timeout):
+    """Returns (outcome, seconds): pass, fail, build error or time-out."""
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    env = dict(os.environ)
+    for name in BUILD_VARIABLES:
+        env[name] = folder
+    start = time.time()
+    with open(os.path.join(folder, "test.log"), "w") as log:
+        process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=log, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # The test's own group only: simulators started by run.sh outlive a plain kill.
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "time-out", time.time() - start
+    seconds = time.time() - start
+    if build_failed(folder):
+        return "build error", seconds
+    return ("pass" if status == 0 else "fail"), seconds
+
+
+def locate(row, tree):
+    """Line number of the row's old text in the copy, nearest the drawn one, or None when it is gone."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return None
+    lines = open(path).read().split("\n")
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda match: abs(match - number))
+
+
+def mutate(row, base, folder):
+    tree = os.path.join(folder, "tree")
+    copy_tree(base, tree)
+    number = locate(row, tree)
+    if number is None:
+        return None
+    path = os.path.join(tree, row["file"])
+    lines = open(path).read().split("\n")
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return tree
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--jobs", type=int, default=MAX_JOBS)
+    parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--unlisted", action="store_true",
+                        help="run rows whose test is not in dv/tests.txt from dv/tb/<unit>/run.sh")
+    args = parser.parse_args()
+    jobs = max(1, min(args.jobs, MAX_JOBS))
+    build = os.path.abspath(args.build)
+
+    rows = read_table(args.table)
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    # SNAPSHOT OF THE TREE
+    base = os.path.join(build, "base")
+    copy_tree(ROOT, base)
+    listed = listed_tests(base)
+
+    # TESTS ON THE UNMODIFIED DESIGN
+    tests = {}
+    for name in sorted({row["test"] for row in rows}):
+        command, timeout = resolve(name, base, listed, args.unlisted)
+        tests[name] = {"command": command, "timeout": timeout, "ready": False, "why": "test not listed"}
+
+    def baseline(name):
+        test = tests[name]
+        outcome, seconds = run_test(base, test["command"], os.path.join(build, "clean", name), test["timeout"])
+        return name, outcome, seconds
+
+    runnable = [name for name in tests if tests[name]["command"]]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for name, outcome, seconds in pool.map(baseline, runnable):
+            test = tests[name]
+            print(f"unmodified {name:10s} {outcome:12s} {seconds:7.1f} s")
+            if outcome == "pass":
+                test["ready"] = True
+                test["limit"] = max(test["timeout"] or 0, 4 * seconds, seconds + 300)
+            else:
+                test["why"] = f"test is '{outcome}' on the unmodified design"
+
+    # MUTANTS
+    def run_row(row):
+        test = tests[row["test"]]
+        if not test["ready"]:
+            return row, "pending", test["why"], 0.0
+        folder = os.path.join(build, row["id"])
+        tree = mutate(row, base, folder)
+        if tree is None:
+            return row, "line gone", "old text not found in the copy", 0.0
+        outcome, seconds = run_test(tree, test["command"], os.path.join(folder, "out"), test["limit"])
+        verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        return row, verdict, os.path.join(folder, "out", "test.log"), seconds
+
+    counts = {"passed": 0, "failed": 0, "pending": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, detail, seconds in pool.map(run_row, rows):
+            where = f"{row['file']}:{row['line']}"
+            print(f"{row['id']:4s} {verdict:12s} {row['class']:8s} {row['test']:8s} {where:40s} {seconds:7.1f} s")
+            if verdict == "killed":
+                counts["passed"] += 1
+            elif verdict == "pending":
+                counts["pending"] += 1
+                print(f"     pending: {detail}")
+            else:
+                counts["failed"] += 1
+                print(f"     {row['old']}\n  -> {row['new']}\n     log: {detail}")
+
+    print(f"pending, test not yet passing or not listed: {counts['pending']}")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
