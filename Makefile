@@ -38,5 +38,9 @@ elab:
 	  $(ELAB_CMD) $(addprefix --ours ,$(wildcard rtl/macros/*.sv)) -F rtl/mls_gnss.f -F rtl/builds/$$b.f > $(BUILD)/elab/$$b.log 2>&1 || { cat $(BUILD)/elab/$$b.log; exit 1; }; \
 	done
 
+# MUTANTS
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
+
 clean:
 	rm -rf $(BUILD)

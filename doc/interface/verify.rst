@@ -21,31 +21,43 @@ Any other result is dropped and counted in ``SKIPPED``.
 A task belongs to the job's channel and tests the candidates one at a time
 in rank order. It stops at the first confirmed candidate, which produces a
 state load, or after the last candidate. Every candidate tested produces one
-``EV_CONFIRM`` event. Only the L1C pilot is supported in this release. A CM
-or CL job ends at once with one event that has the ``unsupported`` flag set
-and no dwells.
+``EV_CONFIRM`` event. The L1C pilot, CM and CL are supported. A job with
+any other signal value ends at once with one event that has the
+``unsupported`` flag set and no dwells.
 
-The unit holds at most one task per channel. The queue head and the
-per-channel request flags (below) are served round robin, one per cycle, and
-a requester whose channel already has a task waits. The queue head also
-waits for a free group.
+The unit holds at most one task per channel. The queue head, the
+per-channel request flags and the per-channel rerun flags (below) are served
+round robin, one per cycle, and a requester whose channel already has a task
+waits. The queue head and a rerun also wait for a free group. A granted rerun
+starts its group one cycle after the grant, and nothing is granted in that
+cycle.
 
 Candidate
 ~~~~~~~~~
 
-We write ``N`` for ``FFT_POINTS``, ``C`` for the channel's ``CODE_LEN``,
-``R`` for the job's ``code_rate``, ``L`` for its ``dwell``, ``S`` for its
+We write ``N`` for ``FFT_POINTS``, ``C`` for the code period in chips,
+which is the channel's ``CODE_LEN`` for the L1C pilot and twice
+``CODE_LEN`` composite chips for CM and CL, ``R`` for the job's
+``code_rate``, ``L`` for its ``dwell``, ``S`` for its
 ``step`` and ``T_c`` for the capture start sample. For a candidate with code
 point ``p`` and bin ``m``:
 
-* the carrier rate is ``F = carr_word + HALF_BIN_WORD (when half_bin is set)
-  + floor(m S / N)``, modulo 2^32, where ``m S`` is the exact signed product
-  and the floor rounds toward minus infinity;
+* the carrier rate of bin step ``s`` (-1, 0 or +1) is
+  ``F_s = carr_word + HALF_BIN_WORD (when half_bin is set) + floor((m + s) S / N)``,
+  modulo 2^32, where ``(m + s) S`` is the exact signed product and the floor
+  rounds toward minus infinity;
 * the code phase at ``T_c`` is ``P_c = p C 2^32 / N`` in units of 2^-32 chip,
   which is exact because ``N`` is a power of two.
 
-The eight cells of the group sit at code offsets of ``d = k - 4`` sixteenths
-of a chip for cell ``k`` (``-4/16`` to ``+3/16``).
+A task confirms every candidate at the three bins ``m - 1``, ``m`` and
+``m + 1``. A secondary code transition inside the capture dwell splits the
+peak between the two bins next to the true carrier, so the candidate's own
+bin can be one bin away from the signal.
+
+The eight cells of the group sit at code offsets of ``d`` sixteenths of a
+chip for cell ``k``. For the L1C pilot ``d = k - 4`` (``-4/16`` to
+``+3/16``). For CM and CL ``d = 8 (k - 4)``, half a composite chip apart
+(``-2`` to ``+3/2`` chips). ``C`` must be below 2^15.
 
 Phase at a sample
 ~~~~~~~~~~~~~~~~~
@@ -57,8 +69,9 @@ must be less than 2^32) and a cell offset ``d`` as follows:
 * code fraction ``Q mod 2^32``, total chips ``K = floor(Q / 2^32)``;
 * chip ``K mod C``, epoch ``floor(K / C) mod 2^16`` and chip modulo 33 of
   that chip;
-* carrier ``F e`` as a signed 64-bit product, with the integer cycles in bits
-  63:32 and the fraction in bits 31:0.
+* carrier ``F_s e`` as a signed 64-bit product for the bin step ``s`` in
+  question, with the integer cycles in bits 63:32 and the fraction in bits
+  31:0.
 
 The carrier phase is therefore zero at the capture start. The acquisition
 gives no carrier phase, and a fixed reference keeps the load exact.
@@ -67,38 +80,89 @@ Dwells
 ~~~~~~
 
 After a task takes a candidate it waits while the channel's code load is in
-progress (``load_busy``). In the cycle it stops waiting it picks its first
-dwell start ``T_0 = T_s + START_LEAD``, where ``T_s`` is the current sample
-time, computes the start phases and reads three code words around the centre
-cell. If these steps are not done before the tick of ``T_0`` it picks a new
-``T_0`` the same way. ``T_0`` depends on scheduling and is reported as the
-event's sample.
+progress (``load_busy``). In the cycle it stops waiting it takes
+``T_m = T_s + START_LEAD``, where ``T_s`` is the current sample time. The
+first dwell starts at ``T_0``, the first sample at or after ``T_m`` at which
+the candidate starts a code period:
 
-Dwell ``j`` (from 0) covers the ``L`` samples ``T_0 + j L`` to
-``T_0 + (j + 1) L - 1`` of the job's band, so the dwells are back to back.
-``L`` is the job's dwell, one code period for the shipped settings.
+* with ``r = Q mod (C 2^32)`` for ``Q`` at ``T_m`` and ``d = 0``,
+  ``T_0 = T_m`` when ``r < R``, and otherwise
+  ``T_0 = T_m + ceil((C 2^32 - r) / R)``;
+* equivalently, ``T_0`` is the first sample ``T >= T_m`` whose ``Q mod (C 2^32)``
+  at ``d = 0`` is less than ``R``.
+
+The unit then computes the start phases at ``T_0`` and, for the L1C pilot,
+reads three code words around the centre cell. If these steps are not done before the tick of
+``T_0`` it takes a new ``T_m`` the same way. ``T_0`` depends on scheduling
+and is reported as the event's sample. Because a dwell starts a code period,
+a secondary code transition never falls inside a dwell when ``L`` is one
+code period.
+
+The task runs in rounds of three dwells. Dwell ``j`` (from 0) covers the
+``L`` samples ``T_0 + j L`` to ``T_0 + (j + 1) L - 1`` of the job's band, so
+the dwells are back to back. Dwell ``j`` belongs to round ``floor(j / 3)``
+and uses the carrier rate ``F_s`` with ``s = (j mod 3) - 1``, so a round
+tests ``m - 1``, ``m`` and ``m + 1`` in that order. ``L`` is the job's dwell,
+one code period for the shipped settings.
 
 Correlator arithmetic
 ~~~~~~~~~~~~~~~~~~~~~
 
 Cell ``k`` starts at ``T_0`` with its code phase (chip, fraction, chip modulo
-33) stated for ``T_0`` and offset ``d = k - 4``, and with the carrier fraction
-stated for ``T_0``. For each sample it then follows the lane rules of the
-carrier and code NCOs (Correlator lanes), without secondary code:
+33) stated for ``T_0`` and its offset ``d``, and with the carrier fraction
+of ``F_-1`` stated for ``T_0``. For each sample it then follows the lane
+rules of the carrier and code NCOs (Correlator lanes), without secondary
+code:
 
-* the replica is the L1C pilot chip at the cell's chip index times the TMBOC
-  subcarrier at its fraction and chip modulo 33 (see Replica);
+* for the L1C pilot the replica is the pilot chip at the cell's chip index
+  times the TMBOC subcarrier at its fraction and chip modulo 33 (see
+  Replica);
+* for CM the replica is the CM chip at even chip indices and 0 at odd ones,
+  and for CL it is the CL chip at odd chip indices and 0 at even ones
+  (below);
 * the wiped sample uses the carrier table at ``frac[31:27]`` of the cell's
   carrier phase, ``(I c + Q s) + j (Q c - I s)``;
 * the replica sign times the wiped sample is added to the I and Q
   accumulators, which saturate at +-(2^27 - 1);
 * a bad sample adds nothing;
-* after the sample the carrier fraction advances by ``F`` and the code
-  fraction by ``R``, with a carry into the chip index, which wraps to 0 at
-  ``C``. The chip modulo 33 advances with it and wraps at 33.
+* after the sample the carrier fraction advances by the dwell's ``F_s`` and
+  the code fraction by ``R``, with a carry into the chip index, which wraps
+  to 0 at ``C``. The chip modulo 33 advances with it and wraps at 33.
 
 The accumulators restart from zero at the first sample of every dwell. The
-phases run on across dwells.
+phases run on across dwells, so the carrier fraction at the start of a dwell
+is the sum of the rates of every earlier sample.
+
+CM and CL cells. Each cell keeps a generator state (the programmable LFSR
+with the channel's ``CM_TAPS`` or ``CL_TAPS``), a CL chip count and a known
+flag. The flag is set when ``(Q mod (C 2^32)) + d 2^28`` is 0 or more, with
+``Q`` taken at ``T_0`` and ``d = 0``, and clear when the cell starts in the
+period before the centre's. At ``T_0`` every cell holds the start state:
+
+* for CM, ``CM_INIT``;
+* for CL, ``CL_INIT`` stepped ``n_0 = floor(Q / 2^33)`` times, with ``Q`` at
+  ``T_0`` and ``d = 0``, and reloaded with ``CL_INIT`` after every
+  ``CL_LEN`` steps. The count is ``n_0 mod CL_LEN``.
+
+``n_0`` counts CM chips from the start of the code period that contains the
+capture start, where the acquisition replica places CL chip 0. The replica
+at a chip index of the signal's parity (even for CM, odd for CL) is +1 for
+``state[0] = 0`` and -1 for ``state[0] = 1`` when the flag is set, and 0
+otherwise. When a carry moves the chip index to an even value:
+
+* a cell with a clear flag sets it on reaching chip 0 and keeps its state;
+* a CL cell steps once, or reloads ``CL_INIT`` and clears its count when the
+  count would reach ``CL_LEN``;
+* a CM cell reloads ``CM_INIT`` on reaching chip 0 and steps once otherwise.
+
+A cell with a clear flag therefore contributes nothing until it reaches the
+centre's period start, which is at most two chips.
+
+The CL start state is found by stepping once per cycle from ``CL_INIT``, and
+it is part of the start steps above: a task whose CL state is not ready at
+the tick of ``T_0`` takes a new ``T_m``. The stepping continues from where it
+stopped, so a task whose capture lies many periods back starts after a few
+attempts.
 
 Decision
 ~~~~~~~~
@@ -111,18 +175,21 @@ Q4.4 value ``t`` (bits 7:0 of the job field), the dwell passes when
 
 ``16 P_b >= 225 t E``
 
-where 225 is the mean of ``c^2 + s^2`` over the carrier table. For noise
-alone ``P_k / (225 E)`` has a mean of 1 in every cell, so ``t`` sets the
-wanted ratio of signal-plus-noise power to noise power in one dwell. The
-strongest of eight noise cells is larger than 1, and ``t`` must allow for
-that. A dwell that contains a bad sample is not a detection even when it
-passes.
+where 225 is the mean of ``c^2 + s^2`` over the carrier table.
+
+The strongest dwell of a round is the one with the largest ``P_b``. On equal
+powers the earlier dwell (the lower bin) wins. The round passes when its
+strongest dwell passes, and it is a detection when it passes and none of its
+three dwells contains a bad sample. For noise alone ``P_k / (225 E)`` has a
+mean of 1 in every cell, so ``t`` sets the wanted ratio of signal-plus-noise
+power to noise power in one dwell. The strongest of the 24 noise cells of a
+round is well above 1 (about 3.8 on average), and ``t`` must allow for that.
 
 With ``M = confirm_m`` and ``N_d = confirm_n`` (at most 15) the task runs
-dwells until one of the following holds, tested after every dwell:
+rounds until one of the following holds, tested after every round:
 
 * the detections reach ``M``, and the candidate is confirmed;
-* the detections plus the dwells left are fewer than ``M``, and the candidate
+* the detections plus the rounds left are fewer than ``M``, and the candidate
   is rejected.
 
 A job with ``M = 0``, ``M > N_d`` or ``L < 16`` tests no candidate. It ends
@@ -132,16 +199,33 @@ State load
 ~~~~~~~~~~
 
 A confirmed candidate hands one state load to the loop engine on
-``o_load_valid`` (one cycle) before its event. With ``D`` dwells run and
-``b`` the strongest cell of the last dwell:
+``o_load_valid`` (one cycle) before its event. With ``D`` rounds run, ``s``
+the bin step of the strongest dwell of the last round and ``b`` that dwell's
+strongest cell:
 
 * ``kind`` is ``TASK_CONFIRM`` and ``channel`` is the job channel;
-* ``apply`` is ``A = T_0 + D L - 1 + UPDATE_DELAY``, the last dwell's end plus
-  the ``UPDATE_DELAY`` in force when the last dwell was decided;
+* ``apply`` is ``A = T_0 + 3 D L - 1 + UPDATE_DELAY``, the last dwell's end
+  plus the ``UPDATE_DELAY`` in force when the last round was decided;
 * the code phase (epoch, chip, fraction, chip modulo 33) and the carrier
-  phase (cycles, fraction) are stated at ``A`` with offset ``d = b - 4``;
-* ``carr_rate`` is ``F`` and ``code_rate`` is ``R``;
-* ``sec_index``, ``cm_state``, ``cl_state`` and ``cl_count`` are 0.
+  phase (cycles, fraction) are stated at ``A`` with the offset ``d`` of cell
+  ``b`` and carrier rate ``F_s``;
+* ``carr_rate`` is ``F_s`` and ``code_rate`` is ``R``;
+* for CM and CL, ``cm_state`` is ``CM_INIT`` stepped ``floor(chip / 2)``
+  times, where ``chip`` is the loaded chip index, so it is the state that
+  belongs to the CM chip of the load;
+* for CL, ``cl_state`` and ``cl_count`` are the CL generator after
+  ``floor(Q_A / 2^33)`` chips from ``CL_INIT``, stepped and reloaded as
+  above, where ``Q_A`` is ``Q`` at ``A`` with the load offset;
+* ``sec_index`` is 0. ``cm_state`` is 0 for the L1C pilot, and ``cl_state``
+  and ``cl_count`` are 0 for the L1C pilot and CM. A CM search does not
+  resolve the CL phase, so a CM load leaves it to the loop engine.
+
+The generator states are formed by stepping once per cycle after the load
+phase is known. Because the last dwell ends a code period, this takes about
+``UPDATE_DELAY R / 2^33`` cycles for CM, plus up to ``CODE_LEN`` cycles for
+CL while the CL position catches up with the last period start. For CM and
+CL the load sample must lie in the period after the last dwell for every
+cell, so ``(UPDATE_DELAY - 1) R`` must be at least ``2^33``.
 
 ``EV_CONFIRM``
 ~~~~~~~~~~~~~~
@@ -154,17 +238,19 @@ id         7:0      job id
 flags      0        candidate confirmed
 flags      1        unsupported signal, no dwells
 flags      2        bad setting, no dwells
+flags      3        strongest dwell of the last round at ``m - 1``
 flags      6:4      candidate rank
+flags      7        strongest dwell of the last round at ``m + 1``
 sample     63:0     ``T_0``, or ``T_c`` when no dwell ran
-arg 0      3:0      dwells run ``D``
+arg 0      3:0      rounds run ``D``
 arg 0      7:4      detections
-arg 0      11:8     dwells with a bad sample
-arg 0      14:12    strongest cell ``b`` of the last dwell
+arg 0      11:8     rounds with a bad sample
+arg 0      14:12    strongest cell ``b`` of the strongest dwell of the last round
 arg 0      31:16    candidate code point
-arg 1      14:0     bit ``j`` set when dwell ``j`` was a detection
-arg 1      30:16    bit ``16 + j`` set when dwell ``j`` had a bad sample
-arg 2      31:0     I accumulator of cell ``b`` in the last dwell, sign-extended
-arg 3      31:0     Q accumulator of cell ``b`` in the last dwell, sign-extended
+arg 1      14:0     bit ``j`` set when round ``j`` was a detection
+arg 1      30:16    bit ``16 + j`` set when round ``j`` had a bad sample
+arg 2      31:0     I accumulator of cell ``b`` in that dwell, sign-extended
+arg 3      31:0     Q accumulator of cell ``b`` in that dwell, sign-extended
 =========  =======  ===============================================
 
 The event is held on ``o_event_valid`` until ``i_event_ready``. Events of
@@ -187,24 +273,41 @@ cycle:
 In this release a served request starts no correlation and produces no load
 or event. It is counted in ``SERVED``.
 
+Reruns
+~~~~~~
+
+The loop engine refuses a state load whose apply sample has passed
+(``EV_LOAD_LATE``) and pulses ``i_rerun_valid`` for one cycle with the
+load's channel on ``i_rerun_channel``. The pulse sets the channel's rerun
+flag when the channel has run a task since reset, and is ignored otherwise. A
+flag that is already set stays set, so pulses do not add up.
+
+A served rerun flag clears and starts the channel's last task again from
+rank 0, with the same job fields and candidate list and a fresh ``T_0``
+picked as above. It produces its own events and load exactly like the first
+run. The last task of a channel is the last queue head that started a group
+for it, and a rerun does not change it. A rerun is counted in ``RERUNS``.
+
 Registers
 ~~~~~~~~~
 
 The window is 0x0500 to 0x05FF. Offsets below are from 0x0500. Any other
 offset returns an error. Writes to read-only registers are ignored.
 
-=======  ================  ======  ======  =============================================
-Offset   Name              Access  Reset   Fields
-=======  ================  ======  ======  =============================================
-0x00     ``START_LEAD``    RW      16      15:0 samples from a task's start to its first dwell
-0x04     ``STATUS``        RO      0       7:0 groups busy, 9:8 results queued
-0x08     ``REQ_PENDING``   RO      0       bit ``c`` set while channel ``c`` has a request flag
-0x0C     ``REQ_HANDOVER``  RO      0       bit ``c`` set when that request is a handover
-0x10     ``CONFIRMED``     RO      0       candidates confirmed
-0x14     ``REJECTED``      RO      0       candidates rejected after their dwells
-0x18     ``BAD_DWELLS``    RO      0       dwells that contained a bad sample
-0x1C     ``SKIPPED``       RO      0       results that started no task
-0x20     ``SERVED``        RO      0       loop-engine requests served
-=======  ================  ======  ======  =============================================
+=======  ==================  ======  ======  =============================================
+Offset   Name                Access  Reset   Fields
+=======  ==================  ======  ======  =============================================
+0x00     ``START_LEAD``      RW      16      15:0 samples from a task's start to its first dwell
+0x04     ``STATUS``          RO      0       7:0 groups busy, 9:8 results queued
+0x08     ``REQ_PENDING``     RO      0       bit ``c`` set while channel ``c`` has a request flag
+0x0C     ``REQ_HANDOVER``    RO      0       bit ``c`` set when that request is a handover
+0x10     ``CONFIRMED``       RO      0       candidates confirmed
+0x14     ``REJECTED``        RO      0       candidates rejected after their dwells
+0x18     ``BAD_DWELLS``      RO      0       rounds that contained a bad sample
+0x1C     ``SKIPPED``         RO      0       results that started no task
+0x20     ``SERVED``          RO      0       loop-engine requests served
+0x24     ``RERUN_PENDING``   RO      0       bit ``c`` set while channel ``c`` has a rerun flag
+0x28     ``RERUNS``          RO      0       reruns started
+=======  ==================  ======  ======  =============================================
 
 Counters are 32 bits and wrap.

@@ -127,6 +127,22 @@ def mutate(row, base, folder):
     return tree
 
 
+def read_survivors(path):
+    """Rows that survive for a written reason: equivalent, waived or open."""
+    listed = {}
+    if not os.path.exists(path):
+        return listed
+    with open(path) as handle:
+        for line in handle:
+            if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 3 or fields[1] not in ("equivalent", "waived", "open"):
+                sys.exit(f"{path}: bad line: {line.strip()}")
+            listed[fields[0]] = (fields[1], fields[2])
+    return listed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=TABLE)
@@ -188,7 +204,8 @@ def main():
         verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
         return row, verdict, os.path.join(folder, "out", "test.log"), seconds
 
-    counts = {"passed": 0, "failed": 0, "pending": 0}
+    counts = {"passed": 0, "failed": 0, "pending": 0, "listed": 0}
+    listed = read_survivors(os.path.join(os.path.dirname(os.path.abspath(__file__)), "survivors.tsv"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, detail, seconds in pool.map(run_row, rows):
             where = f"{row['file']}:{row['line']}"
@@ -198,11 +215,16 @@ def main():
             elif verdict == "pending":
                 counts["pending"] += 1
                 print(f"     pending: {detail}")
+            elif verdict == "survived" and row["id"] in listed:
+                counts["listed"] += 1
+                kind, reason = listed[row["id"]]
+                print(f"     survived as listed ({kind}): {reason}")
             else:
                 counts["failed"] += 1
                 print(f"     {row['old']}\n  -> {row['new']}\n     log: {detail}")
 
     print(f"pending, test not yet passing or not listed: {counts['pending']}")
+    print(f"survivors listed in survivors.tsv: {counts['listed']}")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     return 1 if counts["failed"] else 0
 

@@ -151,8 +151,10 @@ module mls_gnss
   logic                pk_capture_bad;
   logic                pk_aborted;
   logic                fft_abort;
-  logic                fft_flush;
   logic                fft_busy;
+  logic                acq_busy;
+  logic [CHANNELS-1:0] fft_code_busy;
+  logic [CHANNELS-1:0] queue_code_busy;
   logic [31:0]         fft_bin_cycles;
   logic [31:0]         fft_search_cycles;
   logic [CHANNELS-1:0] job_code_busy;
@@ -222,6 +224,8 @@ module mls_gnss
   chan_t               vabort_channel;
   logic                vload_valid;
   state_load_t         vload;
+  logic                vrerun_valid;
+  chan_t               vrerun_channel;
 
   // RECORDS AND EVENTS
   logic                meas_valid;
@@ -378,7 +382,8 @@ module mls_gnss
 
   // FFT ENGINE
   mls_fft #(
-    .FFT_POINTS(FFT_POINTS)
+    .FFT_POINTS(FFT_POINTS),
+    .CHANNELS  (CHANNELS)
   ) u_fft (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -414,10 +419,13 @@ module mls_gnss
     .o_pk_capture_bad (pk_capture_bad),
     .o_pk_aborted     (pk_aborted),
     .o_busy           (fft_busy),
-    .o_code_busy      (job_code_busy),
+    .o_code_busy      (fft_code_busy),
     .o_bin_cycles     (fft_bin_cycles),
     .o_search_cycles  (fft_search_cycles)
   );
+
+  assign acq_busy      = fft_busy || cap_busy || rep_busy;
+  assign job_code_busy = fft_code_busy | queue_code_busy;
 
   // PEAK SEARCH
   mls_peak #(
@@ -563,10 +571,15 @@ module mls_gnss
     .o_update_latency  (loop_update_latency)
   );
 
+  // Re-running a task whose state load was refused as late is not wired yet.
+  assign vrerun_valid   = 1'b0;
+  assign vrerun_channel = '0;
+
   // VERIFICATION AND AIDED SEARCH
   mls_verify #(
     .CHANNELS  (CHANNELS),
-    .CODE_CHIPS(CODE_CHIPS)
+    .CODE_CHIPS(CODE_CHIPS),
+    .FFT_POINTS(FFT_POINTS)
   ) u_verify (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -589,6 +602,8 @@ module mls_gnss
     .i_req           (vreq),
     .i_abort_valid   (vabort_valid),
     .i_abort_channel (vabort_channel),
+    .i_rerun_valid   (vrerun_valid),
+    .i_rerun_channel (vrerun_channel),
     .o_load_valid    (vload_valid),
     .o_load          (vload),
     .o_cr_valid      (ver_cr_valid),
@@ -721,7 +736,8 @@ module mls_gnss
     .i_job_ready        (job_ready),
     .o_job              (job),
     .o_fft_abort        (fft_abort),
-    .i_fft_busy         (fft_busy),
+    .o_queue_code_busy  (queue_code_busy),
+    .i_fft_busy         (acq_busy),
     .i_bin_cycles       (fft_bin_cycles),
     .i_search_cycles    (fft_search_cycles),
     .i_update_latency   (loop_update_latency),

@@ -28,6 +28,8 @@ module mls_verify
     input  estimate_t                   i_req,
     input  logic                        i_abort_valid,
     input  chan_t                       i_abort_channel,
+    input  logic                        i_rerun_valid,
+    input  chan_t                       i_rerun_channel,
     output logic                        o_load_valid,
     output state_load_t                 o_load,
     output logic                        o_cr_valid     [   LANES],
@@ -41,7 +43,7 @@ module mls_verify
 );
 
   localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
-  localparam int unsigned REQUESTERS = CHANNELS + 1;
+  localparam int unsigned REQUESTERS = 2 * CHANNELS + 1;  // requests, reruns, queue head
   localparam int unsigned REQ_W = $clog2(REQUESTERS);
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned INDEX_W = $clog2(CHANNELS);
@@ -85,24 +87,48 @@ module mls_verify
   endfunction
 
   // CONFIRMATION QUEUE
-  confirm_task_t               queue_r       [QUEUE_DEPTH];
-  logic          [QUEUE_W-1:0] queue_write_r;
-  logic          [QUEUE_W-1:0] queue_read_r;
-  logic          [  QUEUE_W:0] queue_level_r;
-  logic                        queue_push;
-  logic                        queue_pop;
-  confirm_task_t               head;
-  logic                        head_skip;
+  confirm_task_t                   queue_r       [QUEUE_DEPTH];
+  logic          [QUEUE_DEPTH-1:0] queue_skip_r;
+  logic          [    QUEUE_W-1:0] queue_write_r;
+  logic          [    QUEUE_W-1:0] queue_read_r;
+  logic          [      QUEUE_W:0] queue_level_r;
+  logic                            queue_push;
+  logic                            queue_pop;
+  confirm_task_t                   incoming;
+  confirm_task_t                   head;
+  logic                            head_skip;
 
   assign o_cand_ready = (queue_level_r < (QUEUE_W + 1)'(QUEUE_DEPTH));
-  assign queue_push = i_cand_valid && o_cand_ready;
-  assign head = queue_r[queue_read_r];
-  assign head_skip    = !head.job.confirm || head.result.capture_bad || head.result.aborted ||
-                        (head.result.count == '0);
+  assign queue_push   = i_cand_valid && o_cand_ready;
+  assign head         = queue_r[queue_read_r];
+  assign head_skip    = queue_skip_r[queue_read_r];
+
+  always_comb begin
+    incoming.id          = i_cand_job.id;
+    incoming.channel     = i_cand_job.channel;
+    incoming.band        = i_cand_job.band;
+    incoming.signal_type = i_cand_job.signal_type;
+    incoming.half_bin    = i_cand_job.half_bin;
+    incoming.carr_word   = i_cand_job.carr_word;
+    incoming.code_rate   = i_cand_job.code_rate;
+    incoming.dwell       = i_cand_job.dwell;
+    incoming.step        = i_cand_job.step;
+    incoming.confirm_m   = i_cand_job.confirm_m;
+    incoming.confirm_n   = i_cand_job.confirm_n;
+    incoming.confirm_thr = i_cand_job.confirm_thr;
+    incoming.start       = i_cand.start;
+    incoming.count       = i_cand.count;
+    for (int rank = 0; rank < CANDIDATES; rank++) begin
+      incoming.cand_points[rank] = i_cand.cands[rank][47-:POINT_W];
+      incoming.cand_bins[rank]   = i_cand.cands[rank][31:24];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (queue_push) begin
-      queue_r[queue_write_r] <= '{result: i_cand, job: i_cand_job};
+      queue_r[queue_write_r] <= incoming;
+      queue_skip_r[queue_write_r] <= !i_cand_job.confirm || i_cand.capture_bad || i_cand.aborted ||
+                                     (i_cand.count == '0);
     end
   end
 
@@ -150,33 +176,106 @@ module mls_verify
   end
 
   // REQUEST FLAGS
-  logic [  CHANNELS-1:0] req_pending_r;
-  logic [  CHANNELS-1:0] req_handover_r;
-  logic [  CHANNELS-1:0] req_pending_nxt;
-  logic [  CHANNELS-1:0] req_handover_nxt;
+  logic          [  CHANNELS-1:0] req_pending_r;
+  logic          [  CHANNELS-1:0] req_handover_r;
+  logic          [  CHANNELS-1:0] req_pending_nxt;
+  logic          [  CHANNELS-1:0] req_handover_nxt;
+
+  // RERUN FLAGS
+  logic          [  CHANNELS-1:0] rerun_pending_r;
+  logic          [  CHANNELS-1:0] rerun_pending_nxt;
+  logic          [  CHANNELS-1:0] stored_r;  // channel has a task to repeat
 
   // DISPATCH
-  logic [REQUESTERS-1:0] requests;
-  logic                  head_ready;
-  logic [     REQ_W-1:0] rr_pointer_r;
-  logic [     REQ_W-1:0] grant;
-  logic                  dispatch;
-  logic                  serve_request;
-  logic [    GROUPS-1:0] group_start;
+  // A rerun reads its task from the store in the cycle it is granted and
+  // starts its group one cycle later. Dispatch pauses for that cycle so the
+  // group and the channel stay free.
+  logic          [REQUESTERS-1:0] requests;
+  logic                           head_ready;
+  logic          [  CHANNELS-1:0] rerun_ready;
+  logic          [     REQ_W-1:0] rr_pointer_r;
+  logic          [     REQ_W-1:0] grant;
+  logic                           dispatch;
+  logic                           serve_request;
+  logic                           serve_rerun;
+  logic          [   INDEX_W-1:0] rerun_index;
+  logic                           launch_r;
+  logic          [   GROUP_W-1:0] launch_group_r;
+  logic          [    GROUPS-1:0] group_start;
+  confirm_task_t                  stored_task;
+  confirm_task_t                  start_task;
 
-  assign head_ready = (queue_level_r != '0) &&
-                      (head_skip || (group_free && !channel_busy[INDEX_W'(head.job.channel)]));
-  assign requests = {head_ready, req_pending_r & ~channel_busy};
+  assign head_ready  = !launch_r && (queue_level_r != '0) &&
+                       (head_skip || (group_free && !channel_busy[INDEX_W'(head.channel)]));
+  assign rerun_ready = launch_r ? '0 : (group_free ? rerun_pending_r & ~channel_busy : '0);
+  assign requests = {head_ready, rerun_ready, launch_r ? '0 : req_pending_r & ~channel_busy};
   assign grant = pick_requester(requests, rr_pointer_r);
   assign dispatch = |requests;
 
-  assign queue_pop = dispatch && (grant == REQ_W'(CHANNELS));
-  assign serve_request = dispatch && (grant != REQ_W'(CHANNELS));
+  assign queue_pop = dispatch && (grant == REQ_W'(2 * CHANNELS));
+  assign serve_rerun = dispatch && (grant >= REQ_W'(CHANNELS)) && (grant < REQ_W'(2 * CHANNELS));
+  assign serve_request = dispatch && (grant < REQ_W'(CHANNELS));
+  assign rerun_index = INDEX_W'(grant - REQ_W'(CHANNELS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_r       <= 1'b0;
+      launch_group_r <= '0;
+    end else begin
+      launch_r       <= serve_rerun;
+      launch_group_r <= free_group;
+    end
+  end
 
   always_comb begin
     group_start = '0;
     if (queue_pop && !head_skip) begin
       group_start[free_group] = 1'b1;
+    end
+    if (launch_r) begin
+      group_start[launch_group_r] = 1'b1;
+    end
+  end
+
+  assign start_task = launch_r ? stored_task : head;
+
+  // TASK STORE
+  mls_ram_1r1w #(
+      .WORDS(CHANNELS),
+      .WIDTH($bits(confirm_task_t))
+  ) u_task_store (
+      .i_clk  (i_clk),
+      .i_we   (queue_pop && !head_skip),
+      .i_waddr(INDEX_W'(head.channel)),
+      .i_wdata(head),
+      .i_re   (serve_rerun),
+      .i_raddr(rerun_index),
+      .o_rdata(stored_task)
+  );
+
+  logic [INDEX_W-1:0] rerun_channel_index;
+
+  assign rerun_channel_index = INDEX_W'(i_rerun_channel);
+
+  always_comb begin
+    rerun_pending_nxt = rerun_pending_r;
+    if (serve_rerun) begin
+      rerun_pending_nxt[rerun_index] = 1'b0;
+    end
+    if (i_rerun_valid && (32'(i_rerun_channel) < CHANNELS) && stored_r[rerun_channel_index]) begin
+      rerun_pending_nxt[rerun_channel_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rerun_pending_r <= '0;
+      stored_r        <= '0;
+    end else begin
+      rerun_pending_r <= rerun_pending_nxt;
+      if (queue_pop && !head_skip) begin
+        stored_r[INDEX_W'(head.channel)] <= 1'b1;
+      end
     end
   end
 
@@ -258,10 +357,15 @@ module mls_verify
         .i_sample      (i_sample),
         .i_glb_cfg     (i_glb_cfg),
         .i_code_len    (i_chan_cfg[INDEX_W'(group_channel[group])].code_len),
+        .i_cm_taps     (i_chan_cfg[INDEX_W'(group_channel[group])].cm_taps),
+        .i_cm_init     (i_chan_cfg[INDEX_W'(group_channel[group])].cm_init),
+        .i_cl_taps     (i_chan_cfg[INDEX_W'(group_channel[group])].cl_taps),
+        .i_cl_init     (i_chan_cfg[INDEX_W'(group_channel[group])].cl_init),
+        .i_cl_len      (i_chan_cfg[INDEX_W'(group_channel[group])].cl_len),
         .i_load_busy   (i_load_busy[INDEX_W'(group_channel[group])]),
         .i_start_lead  (start_lead),
         .i_start       (group_start[group]),
-        .i_task        (head),
+        .i_task        (start_task),
         .o_busy        (group_busy[group]),
         .o_channel     (group_channel[group]),
         .o_ctl         (group_ctl[group]),
@@ -510,11 +614,13 @@ module mls_verify
       .i_count_rejected  (count_rejected),
       .i_count_bad_dwells(event_take ? picked_event.args[0][11:8] : 4'd0),
       .i_count_skipped   (queue_pop && head_skip),
-      .i_count_served    (serve_request)
+      .i_count_served    (serve_request),
+      .i_rerun_pending   (rerun_pending_r),
+      .i_count_rerun     (launch_r)
   );
 
   logic unused_bits;
-  assign unused_bits = ^{i_req.sample, i_req.phase};
+  assign unused_bits = ^{i_req.sample, i_req.phase, i_cand, i_cand_job};
 
   logic unused_state;
   always_comb begin
@@ -542,10 +648,23 @@ module mls_verify
 
   property p_one_task_per_channel;
     @(posedge i_clk) disable iff (!i_rst_n)
-      queue_pop && !head_skip |-> !channel_busy[INDEX_W'(head.job.channel)];
+      queue_pop && !head_skip |-> !channel_busy[INDEX_W'(head.channel)];
   endproperty
   a_one_task_per_channel :
   assert property (p_one_task_per_channel);
+
+  property p_rerun_channel_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      launch_r |-> !channel_busy[INDEX_W'(stored_task.channel)] && !group_busy[launch_group_r];
+  endproperty
+  a_rerun_channel_idle :
+  assert property (p_rerun_channel_idle);
+
+  property p_rerun_stored;
+    @(posedge i_clk) disable iff (!i_rst_n) serve_rerun |-> stored_r[rerun_index];
+  endproperty
+  a_rerun_stored :
+  assert property (p_rerun_stored);
 
   property p_queue_bounded;
     @(posedge i_clk) disable iff (!i_rst_n) queue_level_r <= (QUEUE_W + 1)'(QUEUE_DEPTH);
@@ -555,7 +674,7 @@ module mls_verify
 
   property p_code_len_in_build;
     @(posedge i_clk) disable iff (!i_rst_n)
-      group_start[free_group] |-> (32'(i_chan_cfg[INDEX_W'(head.job.channel)].code_len) <= CODE_CHIPS);
+      queue_pop && !head_skip |-> (32'(i_chan_cfg[INDEX_W'(head.channel)].code_len) <= CODE_CHIPS);
   endproperty
   a_code_len_in_build :
   assert property (p_code_len_in_build);

@@ -99,13 +99,13 @@ module mls_verify_cache
       if (i_init) begin
         cache_r[0] <= '{
             valid: 1'b0,
-            word: word_before(i_centre_chip[CHIP_W-1:5], i_word_count),
+            word: word_before(WORD_W'(i_centre_chip >> 5), i_word_count),
             pilot: '0
         };
-        cache_r[1] <= '{valid: 1'b0, word: i_centre_chip[CHIP_W-1:5], pilot: '0};
+        cache_r[1] <= '{valid: 1'b0, word: WORD_W'(i_centre_chip >> 5), pilot: '0};
         cache_r[2] <= '{
             valid: 1'b0,
-            word: word_after(i_centre_chip[CHIP_W-1:5], i_word_count),
+            word: word_after(WORD_W'(i_centre_chip >> 5), i_word_count),
             pilot: '0
         };
       end else begin

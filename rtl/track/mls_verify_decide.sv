@@ -13,7 +13,8 @@ module mls_verify_decide
     output logic                        o_pass,
     output logic         [  CELL_W-1:0] o_best_index,
     output logic         [   ACC_W-1:0] o_best_i,
-    output logic         [   ACC_W-1:0] o_best_q
+    output logic         [   ACC_W-1:0] o_best_q,
+    output logic         [ POWER_W-1:0] o_best_power
 );
 
   localparam int unsigned HALF_W = 14;
@@ -146,6 +147,7 @@ module mls_verify_decide
   logic               pass_r;
   logic [ CELL_W-1:0] index_r;
   logic [2*ACC_W-1:0] acc_r;
+  logic [POWER_W-1:0] best_r;
 
   assign floor_total = (FLOOR_W'(floor_high_r) << ENERGY_HALF_W) + FLOOR_W'(floor_low_r);
   assign best_scaled = FLOOR_W'(floor_best_r) << 4;
@@ -163,6 +165,7 @@ module mls_verify_decide
       pass_r  <= best_scaled >= floor_total;
       index_r <= floor_index_r;
       acc_r   <= floor_acc_r;
+      best_r  <= floor_best_r;
     end
   end
 
@@ -171,6 +174,7 @@ module mls_verify_decide
   assign o_best_index = index_r;
   assign o_best_i     = acc_r[ACC_W+:ACC_W];
   assign o_best_q     = acc_r[ACC_W-1:0];
+  assign o_best_power = best_r;
 
 `ifndef SYNTHESIS
   property p_cells_in_order;

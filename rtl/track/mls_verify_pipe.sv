@@ -57,15 +57,6 @@ module mls_verify_pipe
     return next;
   endfunction
 
-  function automatic code_phase_t chip_backward(input code_phase_t phase,
-                                                input logic [CHIP_W-1:0] code_len);
-    code_phase_t next;
-    next = phase;
-    next.chip = (phase.chip == '0) ? code_len - 1'b1 : phase.chip - 1'b1;
-    next.chip_mod33 = (phase.chip_mod33 == '0) ? 6'd32 : phase.chip_mod33 - 1'b1;
-    return next;
-  endfunction
-
   // ISSUE
   logic              in_window;
   logic [SLOT_W-1:0] issue_slot;
@@ -95,13 +86,18 @@ module mls_verify_pipe
   );
 
   // STAGE 1 START PHASE
-  logic                     s1_valid_r;
-  logic        [SLOT_W-1:0] s1_slot_r;
-  group_ctl_t               s1_ctl;
-  logic signed [       2:0] s1_offset;
-  logic signed [      33:0] s1_frac_sum;
-  code_phase_t              s1_start_code;
-  cell_state_t              s1_state;
+  logic                       s1_valid_r;
+  logic        [  SLOT_W-1:0] s1_slot_r;
+  group_ctl_t                 s1_ctl;
+  logic signed [         2:0] s1_cell;
+  logic signed [OFFSET_W-1:0] s1_offset;
+  logic signed [        35:0] s1_frac_sum;
+  logic signed [         3:0] s1_carry;
+  logic signed [    CHIP_W:0] s1_chip_sum;
+  logic signed [         6:0] s1_mod33_sum;
+  logic                       s1_behind;
+  code_phase_t                s1_start_code;
+  cell_state_t                s1_state;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,25 +109,46 @@ module mls_verify_pipe
     end
   end
 
-  assign s1_ctl      = i_ctl[s1_slot_r[SLOT_W-1]];
-  assign s1_offset   = {~s1_slot_r[2], s1_slot_r[1:0]};
-  assign s1_frac_sum = $signed({2'b00, s1_ctl.base_code.frac}) + (34'(s1_offset) <<< 28);
+  // Composite cells sit half a chip apart, so a cell can be up to two chips
+  // from the centre and the carry is a signed chip count.
+  assign s1_ctl       = i_ctl[s1_slot_r[SLOT_W-1]];
+  assign s1_cell      = {~s1_slot_r[2], s1_slot_r[1:0]};
+  assign s1_offset    = s1_ctl.composite ? OFFSET_W'(s1_cell) <<< 3 : OFFSET_W'(s1_cell);
+  assign s1_frac_sum  = $signed({4'b0000, s1_ctl.base_code.frac}) + (36'(s1_offset) <<< 28);
+  assign s1_carry     = s1_frac_sum[35:32];
+  assign s1_chip_sum  = $signed({1'b0, s1_ctl.base_code.chip}) + (CHIP_W + 1)'(s1_carry);
+  assign s1_mod33_sum = $signed({1'b0, s1_ctl.base_code.chip_mod33}) + 7'(s1_carry);
+  assign s1_behind    = s1_chip_sum < 0;
 
   always_comb begin
     s1_start_code      = s1_ctl.base_code;
     s1_start_code.frac = s1_frac_sum[31:0];
-    if (s1_frac_sum[33]) begin
-      s1_start_code = chip_backward(s1_start_code, s1_ctl.code_len);
-    end else if (s1_frac_sum[32]) begin
-      s1_start_code = chip_forward(s1_start_code, s1_ctl.code_len);
+    if (s1_behind) begin
+      s1_start_code.chip = CHIP_W'(s1_chip_sum + $signed({1'b0, s1_ctl.code_len}));
+    end else if (s1_chip_sum >= $signed({1'b0, s1_ctl.code_len})) begin
+      s1_start_code.chip = CHIP_W'(s1_chip_sum - $signed({1'b0, s1_ctl.code_len}));
+    end else begin
+      s1_start_code.chip = CHIP_W'(s1_chip_sum);
+    end
+    if (s1_mod33_sum < 0) begin
+      s1_start_code.chip_mod33 = 6'(s1_mod33_sum + 7'sd33);
+    end else if (s1_mod33_sum >= 7'sd33) begin
+      s1_start_code.chip_mod33 = 6'(s1_mod33_sum - 7'sd33);
+    end else begin
+      s1_start_code.chip_mod33 = 6'(s1_mod33_sum);
     end
   end
 
+  // A cell that starts behind the centre's period start has no CM state until
+  // it reaches chip 0, where every cell takes the initial state.
   always_comb begin
     s1_state = ram_rdata;
     if (s1_ctl.init) begin
-      s1_state.carr_frac = s1_ctl.base_carr_frac;
-      s1_state.code      = s1_start_code;
+      s1_state.carr_frac  = s1_ctl.base_carr_frac;
+      s1_state.code       = s1_start_code;
+      s1_state.lfsr_valid = !s1_behind;
+      s1_state.lfsr       = s1_ctl.lfsr_start;
+      s1_state.lfsr_count = s1_ctl.count_start;
     end
   end
 
@@ -150,6 +167,11 @@ module mls_verify_pipe
   logic         [      32:0] s2_code_sum;
   code_phase_t               s2_code_next;
   band_sample_t              s2_sample;
+  logic                      s2_zero;
+  logic                      s2_neg;
+  logic                      s2_lfsr_valid;
+  logic         [      31:0] s2_lfsr;
+  logic         [      19:0] s2_lfsr_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,7 +194,7 @@ module mls_verify_pipe
     s2_hit       = 1'b0;
     s2_pilot_bit = 1'b0;
     for (int entry = 0; entry < CACHE_WORDS; entry++) begin
-      if (s2_cache[entry].valid && (s2_cache[entry].word == s2_state_r.code.chip[CHIP_W-1:5])) begin
+      if (s2_cache[entry].valid && (s2_cache[entry].word == WORD_W'(s2_state_r.code.chip >> 5))) begin
         s2_hit       = 1'b1;
         s2_pilot_bit = s2_cache[entry].pilot[s2_state_r.code.chip[4:0]];
       end
@@ -187,8 +209,8 @@ module mls_verify_pipe
       .i_data_bit  (1'b0),
       .o_pilot_neg (s2_pilot_neg),
       .o_data_neg  (s2_data_neg),
-      .i_lfsr_state('0),
-      .i_lfsr_taps ('0),
+      .i_lfsr_state(s2_state_r.lfsr),
+      .i_lfsr_taps (s2_ctl.lfsr_taps),
       .o_lfsr_next (s2_lfsr_next),
       .o_lfsr_chip (s2_lfsr_chip)
   );
@@ -203,6 +225,35 @@ module mls_verify_pipe
     end
   end
 
+  // CM AND CL REPLICA
+  // CM chips sit on even composite chips and CL chips on odd ones. Entering an
+  // even chip steps the generator. CM reloads at chip 0, CL after CL_LEN chips.
+  always_comb begin
+    s2_zero = s2_ctl.composite &&
+              (!s2_state_r.lfsr_valid || (s2_state_r.code.chip[0] != s2_ctl.cl));
+    s2_neg = s2_ctl.composite ? s2_lfsr_chip : s2_pilot_neg;
+    s2_lfsr_valid = s2_state_r.lfsr_valid;
+    s2_lfsr = s2_state_r.lfsr;
+    s2_lfsr_count = s2_state_r.lfsr_count;
+    if (s2_code_sum[32] && !s2_code_next.chip[0]) begin
+      if (!s2_state_r.lfsr_valid) begin
+        s2_lfsr_valid = (s2_code_next.chip == '0);
+      end else if (s2_ctl.cl) begin
+        if (s2_state_r.lfsr_count + 20'd1 == s2_ctl.cl_len) begin
+          s2_lfsr       = s2_ctl.lfsr_init;
+          s2_lfsr_count = '0;
+        end else begin
+          s2_lfsr       = s2_lfsr_next;
+          s2_lfsr_count = s2_state_r.lfsr_count + 20'd1;
+        end
+      end else if (s2_code_next.chip == '0) begin
+        s2_lfsr = s2_ctl.lfsr_init;
+      end else begin
+        s2_lfsr = s2_lfsr_next;
+      end
+    end
+  end
+
   assign s2_sample = (s2_ctl.band == BAND_L2) ? i_sample.l2 : i_sample.l1;
 
   // STAGE 3 CARRIER WIPE
@@ -210,6 +261,7 @@ module mls_verify_pipe
   logic        [SLOT_W-1:0] s3_slot_r;
   logic                     s3_neg_r;
   logic                     s3_bad_r;
+  logic                     s3_zero_r;
   level_t                   s3_i_r;
   level_t                   s3_q_r;
   logic signed [       4:0] s3_cos_r;
@@ -229,16 +281,20 @@ module mls_verify_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    s3_neg_r             <= s2_pilot_neg;
-    s3_bad_r             <= s2_sample.bad;
-    s3_i_r               <= s2_sample.i;
-    s3_q_r               <= s2_sample.q;
-    s3_cos_r             <= carrier_cos(s2_state_r.carr_frac[31:27]);
-    s3_sin_r             <= carrier_sin(s2_state_r.carr_frac[31:27]);
-    s3_state_r.carr_frac <= s2_state_r.carr_frac + s2_ctl.carr_rate;
-    s3_state_r.code      <= s2_code_next;
-    s3_state_r.acc_i     <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_i;
-    s3_state_r.acc_q     <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_q;
+    s3_neg_r              <= s2_neg;
+    s3_bad_r              <= s2_sample.bad;
+    s3_zero_r             <= s2_zero;
+    s3_i_r                <= s2_sample.i;
+    s3_q_r                <= s2_sample.q;
+    s3_cos_r              <= carrier_cos(s2_state_r.carr_frac[31:27]);
+    s3_sin_r              <= carrier_sin(s2_state_r.carr_frac[31:27]);
+    s3_state_r.carr_frac  <= s2_state_r.carr_frac + s2_ctl.carr_rate;
+    s3_state_r.code       <= s2_code_next;
+    s3_state_r.lfsr_valid <= s2_lfsr_valid;
+    s3_state_r.lfsr       <= s2_lfsr;
+    s3_state_r.lfsr_count <= s2_lfsr_count;
+    s3_state_r.acc_i      <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_i;
+    s3_state_r.acc_q      <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_q;
   end
 
   assign s3_wipe_i = WIPE_W'(s3_i_r) * WIPE_W'(s3_cos_r) + WIPE_W'(s3_q_r) * WIPE_W'(s3_sin_r);
@@ -268,7 +324,7 @@ module mls_verify_pipe
 
   always_ff @(posedge i_clk) begin
     s4_state_r <= s3_state_r;
-    if (s3_bad_r) begin
+    if (s3_bad_r || s3_zero_r) begin
       s4_wipe_i_r <= '0;
       s4_wipe_q_r <= '0;
     end else if (s3_neg_r) begin
@@ -334,7 +390,7 @@ module mls_verify_pipe
   assign o_result       = result_r;
 
   logic unused_bits;
-  assign unused_bits = ^{s2_data_neg, s2_lfsr_next, s2_lfsr_chip, s1_ctl, s2_ctl, s4_ctl};
+  assign unused_bits = ^{s2_data_neg, s1_ctl, s2_ctl, s4_ctl};
 
   // SERVICE TRACKING
   logic [SLOTS-1:0] served_r;
@@ -367,7 +423,7 @@ module mls_verify_pipe
   assert property (p_served_every_sample);
 
   property p_code_word_cached;
-    @(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> s2_hit;
+    @(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && !s2_ctl.composite |-> s2_hit;
   endproperty
   a_code_word_cached :
   assert property (p_code_word_cached);

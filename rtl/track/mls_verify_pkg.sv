@@ -18,6 +18,10 @@ package mls_verify_pkg;
   localparam int unsigned DWELL_MAX = 15;
   localparam int unsigned START_LEAD_RESET = 16;
   localparam int unsigned FLOOR_GAIN = 225;  // mean of c^2 + s^2 over the carrier table
+  localparam int unsigned BINS = 3;  // candidate bin and its two neighbours
+  localparam int unsigned BIN_W = 2;
+  localparam int unsigned ALIGN_W = 47;  // samples to the next code period, quotient width
+  localparam int unsigned OFFSET_W = 7;  // cell offset in sixteenths, -32 to +24
 
   // CODE PHASE OF ONE CORRELATOR
   typedef struct packed {
@@ -30,6 +34,9 @@ package mls_verify_pkg;
   typedef struct packed {
     logic [31:0]             carr_frac;
     code_phase_t             code;
+    logic                    lfsr_valid;  // state known, clear behind the first period start
+    logic [31:0]             lfsr;
+    logic [19:0]             lfsr_count;  // CL chips since CL_INIT
     logic signed [ACC_W-1:0] acc_i;
     logic signed [ACC_W-1:0] acc_q;
   } cell_state_t;
@@ -41,6 +48,13 @@ package mls_verify_pkg;
     logic              dwell_first;
     logic              dwell_last;
     band_e             band;
+    logic              composite;       // CM or CL on composite chips at half-chip cell spacing
+    logic              cl;
+    logic [31:0]       lfsr_taps;
+    logic [31:0]       lfsr_init;       // state after a reload
+    logic [31:0]       lfsr_start;      // state of every cell at the first dwell
+    logic [19:0]       count_start;
+    logic [19:0]       cl_len;
     logic [31:0]       carr_rate;
     logic [31:0]       code_rate;
     logic [CHIP_W-1:0] code_len;
@@ -64,8 +78,22 @@ package mls_verify_pkg;
 
   // CONFIRMATION TASK
   typedef struct packed {
-    acq_result_t result;
-    acq_job_t    job;
+    logic [7:0]                         id;
+    chan_t                              channel;
+    band_e                              band;
+    acq_signal_e                        signal_type;
+    logic                               half_bin;
+    logic [31:0]                        carr_word;
+    logic [31:0]                        code_rate;
+    logic [31:0]                        dwell;
+    logic [39:0]                        step;
+    logic [3:0]                         confirm_m;
+    logic [3:0]                         confirm_n;
+    logic [7:0]                         confirm_thr;  // Q4.4
+    stime_t                             start;        // capture start
+    logic [3:0]                         count;
+    logic [CANDIDATES-1:0][POINT_W-1:0] cand_points;
+    logic [CANDIDATES-1:0][7:0]         cand_bins;
   } confirm_task_t;
 
   // SEQUENCER STATES
@@ -75,6 +103,8 @@ package mls_verify_pkg;
     PROP_SUM,
     PROP_EPOCH,
     PROP_MOD33,
+    PROP_ALIGN_SET,
+    PROP_ALIGN,
     PROP_DONE
   } prop_state_e;
 
@@ -84,10 +114,13 @@ package mls_verify_pkg;
     TASK_RATES,
     TASK_WAIT_CODE,
     TASK_PROP_START,
+    TASK_ALIGN,
+    TASK_PROP_BASE,
     TASK_FETCH,
     TASK_ARM,
     TASK_DWELL,
     TASK_PROP_LOAD,
+    TASK_STEP,
     TASK_LOAD,
     TASK_EVENT
   } task_state_e;
@@ -96,5 +129,7 @@ package mls_verify_pkg;
   localparam int unsigned FLAG_CONFIRMED = 0;
   localparam int unsigned FLAG_UNSUPPORTED = 1;
   localparam int unsigned FLAG_BAD_SETTING = 2;
+  localparam int unsigned FLAG_BIN_BELOW = 3;
+  localparam int unsigned FLAG_BIN_ABOVE = 7;
 
 endpackage

@@ -3,21 +3,23 @@ module mls_verify_prop
   import mls_pkg::*;
   import mls_verify_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_start,
-    input  logic        [       31:0] i_elapsed,      // samples from the capture start
-    input  logic        [       31:0] i_code_rate,
-    input  logic        [       31:0] i_carr_rate,
-    input  logic        [       47:0] i_code_start,   // 2^-32 chip
-    input  logic signed [        3:0] i_offset,       // sixteenths of a chip
-    input  logic        [ CHIP_W-1:0] i_code_len,
-    output logic                      o_busy,
-    output logic                      o_done,
-    output logic        [EPOCH_W-1:0] o_epoch,
-    output code_phase_t               o_code,
-    output logic        [       31:0] o_carr_cycles,
-    output logic        [       31:0] o_carr_frac
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_start,
+    input  logic                       i_align,        // also find the next code period start
+    input  logic        [        31:0] i_elapsed,      // samples from the capture start
+    input  logic        [        31:0] i_code_rate,
+    input  logic        [        31:0] i_carr_rate,
+    input  logic        [        47:0] i_code_start,   // 2^-32 chip
+    input  logic signed [OFFSET_W-1:0] i_offset,       // sixteenths of a chip
+    input  logic        [  CHIP_W-1:0] i_code_len,
+    output logic                       o_busy,
+    output logic                       o_done,
+    output logic        [ EPOCH_W-1:0] o_epoch,
+    output code_phase_t                o_code,
+    output logic        [        31:0] o_carr_cycles,
+    output logic        [        31:0] o_carr_frac,
+    output logic        [ ALIGN_W-1:0] o_align         // samples to the next code period start
 );
 
   localparam int unsigned PART_STEPS = 8;
@@ -25,19 +27,21 @@ module mls_verify_prop
   localparam int unsigned TOTAL_W = 66;
   localparam logic [5:0] MOD33 = 6'd33;
 
-  prop_state_e              state_r;
-  prop_state_e              state_nxt;
+  prop_state_e                state_r;
+  prop_state_e                state_nxt;
 
   // OPERANDS
-  logic        [      31:0] elapsed_r;
-  logic        [      31:0] code_rate_r;
-  logic        [      31:0] carr_rate_r;
-  logic        [      47:0] code_start_r;
-  logic signed [       3:0] offset_r;
-  logic        [CHIP_W-1:0] code_len_r;
+  logic        [        31:0] elapsed_r;
+  logic        [        31:0] code_rate_r;
+  logic        [        31:0] carr_rate_r;
+  logic        [        47:0] code_start_r;
+  logic signed [OFFSET_W-1:0] offset_r;
+  logic        [  CHIP_W-1:0] code_len_r;
+  logic                       align_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
+      align_r      <= i_align;
       elapsed_r    <= i_elapsed;
       code_rate_r  <= i_code_rate;
       carr_rate_r  <= i_carr_rate;
@@ -116,6 +120,7 @@ module mls_verify_prop
   logic [   CHIP_W:0] remainder_shift;
   logic               remainder_ge;
   logic [       31:0] frac_r;
+  logic [ CHIP_W-1:0] chip_r;
 
   assign remainder_shift = {remainder_r, quotient_r[CHIPS_W-1]};
   assign remainder_ge    = remainder_shift >= {1'b0, code_len_r};
@@ -154,6 +159,45 @@ module mls_verify_prop
         mod_remainder_r <= mod_ge ? 6'(mod_shift - {1'b0, MOD33}) : mod_shift[5:0];
         count_r         <= count_r - 1'b1;
       end
+      PROP_ALIGN_SET: begin
+        count_r <= 6'(ALIGN_W);
+      end
+      PROP_ALIGN: begin
+        count_r <= count_r - 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // CODE PERIOD ALIGNMENT
+  // Restoring division of the distance to the next period by the code rate,
+  // one quotient bit per cycle, with the quotient shifted into the dividend.
+  logic [ALIGN_W-1:0] align_dividend_r;
+  logic [       31:0] align_remainder_r;
+  logic [       32:0] align_shift;
+  logic               align_ge;
+  logic [       47:0] align_phase;
+  logic [       47:0] align_period;
+  logic               align_none;
+
+  assign align_phase  = 48'({chip_r, frac_r});
+  assign align_period = 48'({code_len_r, 32'd0});
+  assign align_none   = align_phase < 48'(code_rate_r);
+  assign align_shift  = {align_remainder_r, align_dividend_r[ALIGN_W-1]};
+  assign align_ge     = align_shift >= {1'b0, code_rate_r};
+
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      PROP_ALIGN_SET: begin
+        align_dividend_r  <= align_none ? '0 :
+                             ALIGN_W'(align_period - align_phase + 48'(code_rate_r) - 48'd1);
+        align_remainder_r <= '0;
+      end
+      PROP_ALIGN: begin
+        align_dividend_r  <= {align_dividend_r[ALIGN_W-2:0], align_ge};
+        align_remainder_r <= align_ge ? 32'(align_shift - {1'b0, code_rate_r}) : align_shift[31:0];
+      end
       default: begin
       end
     endcase
@@ -178,10 +222,18 @@ module mls_verify_prop
       end
       PROP_EPOCH: begin
         if (count_r == 6'd1) begin
-          state_nxt = PROP_MOD33;
+          state_nxt = align_r ? PROP_ALIGN_SET : PROP_MOD33;
         end
       end
       PROP_MOD33: begin
+        if (count_r == 6'd1) begin
+          state_nxt = PROP_DONE;
+        end
+      end
+      PROP_ALIGN_SET: begin
+        state_nxt = PROP_ALIGN;
+      end
+      PROP_ALIGN: begin
         if (count_r == 6'd1) begin
           state_nxt = PROP_DONE;
         end
@@ -201,8 +253,6 @@ module mls_verify_prop
   end
 
   // RESULTS
-  logic [CHIP_W-1:0] chip_r;
-
   always_ff @(posedge i_clk) begin
     if ((state_r == PROP_EPOCH) && (count_r == 6'd1)) begin
       chip_r <= remainder_ge ? CHIP_W'(remainder_shift - {1'b0, code_len_r}) :
@@ -218,6 +268,7 @@ module mls_verify_prop
   assign o_code.chip_mod33 = mod_remainder_r;
   assign o_carr_cycles     = carr_prod_r[63:32];
   assign o_carr_frac       = carr_prod_r[31:0];
+  assign o_align           = align_dividend_r;
 
   logic unused_bits;
   assign unused_bits = ^{total[TOTAL_W-1], quotient_r[CHIPS_W-1:EPOCH_W], mod_quotient_r};

@@ -18,7 +18,9 @@ module mls_verify_regs
     input  logic                    i_count_rejected,
     input  logic     [         3:0] i_count_bad_dwells,
     input  logic                    i_count_skipped,
-    input  logic                    i_count_served
+    input  logic                    i_count_served,
+    input  logic     [CHANNELS-1:0] i_rerun_pending,
+    input  logic                    i_count_rerun
 );
 
   // OFFSETS
@@ -31,6 +33,8 @@ module mls_verify_regs
   localparam logic [11:0] OFS_BAD_DWELLS = 12'h018;
   localparam logic [11:0] OFS_SKIPPED = 12'h01C;
   localparam logic [11:0] OFS_SERVED = 12'h020;
+  localparam logic [11:0] OFS_RERUN_PENDING = 12'h024;
+  localparam logic [11:0] OFS_RERUNS = 12'h028;
 
   // SETTINGS
   logic [15:0] start_lead_r;
@@ -56,6 +60,7 @@ module mls_verify_regs
   logic [31:0] bad_dwells_r;
   logic [31:0] skipped_r;
   logic [31:0] served_r;
+  logic [31:0] reruns_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,12 +69,14 @@ module mls_verify_regs
       bad_dwells_r <= '0;
       skipped_r    <= '0;
       served_r     <= '0;
+      reruns_r     <= '0;
     end else begin
       confirmed_r  <= confirmed_r + 32'(i_count_confirmed);
       rejected_r   <= rejected_r + 32'(i_count_rejected);
       bad_dwells_r <= bad_dwells_r + 32'(i_count_bad_dwells);
       skipped_r    <= skipped_r + 32'(i_count_skipped);
       served_r     <= served_r + 32'(i_count_served);
+      reruns_r     <= reruns_r + 32'(i_count_rerun);
     end
   end
 
@@ -81,16 +88,18 @@ module mls_verify_regs
     rdata  = '0;
     mapped = 1'b1;
     case (i_reg_req.addr)
-      OFS_START_LEAD:   rdata = 32'(start_lead_r);
-      OFS_STATUS:       rdata = {22'd0, i_queue_level, i_groups_busy};
-      OFS_REQ_PENDING:  rdata = 32'(i_req_pending);
-      OFS_REQ_HANDOVER: rdata = 32'(i_req_handover);
-      OFS_CONFIRMED:    rdata = confirmed_r;
-      OFS_REJECTED:     rdata = rejected_r;
-      OFS_BAD_DWELLS:   rdata = bad_dwells_r;
-      OFS_SKIPPED:      rdata = skipped_r;
-      OFS_SERVED:       rdata = served_r;
-      default:          mapped = 1'b0;
+      OFS_START_LEAD:    rdata = 32'(start_lead_r);
+      OFS_STATUS:        rdata = {22'd0, i_queue_level, i_groups_busy};
+      OFS_REQ_PENDING:   rdata = 32'(i_req_pending);
+      OFS_REQ_HANDOVER:  rdata = 32'(i_req_handover);
+      OFS_CONFIRMED:     rdata = confirmed_r;
+      OFS_REJECTED:      rdata = rejected_r;
+      OFS_BAD_DWELLS:    rdata = bad_dwells_r;
+      OFS_SKIPPED:       rdata = skipped_r;
+      OFS_SERVED:        rdata = served_r;
+      OFS_RERUN_PENDING: rdata = 32'(i_rerun_pending);
+      OFS_RERUNS:        rdata = reruns_r;
+      default:           mapped = 1'b0;
     endcase
   end
 

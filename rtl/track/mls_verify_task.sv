@@ -13,6 +13,11 @@ module mls_verify_task
     input sample_pair_t               i_sample,
     input glb_cfg_t                   i_glb_cfg,
     input logic         [ CHIP_W-1:0] i_code_len,
+    input logic         [       31:0] i_cm_taps,
+    input logic         [       31:0] i_cm_init,
+    input logic         [       31:0] i_cl_taps,
+    input logic         [       31:0] i_cl_init,
+    input logic         [       19:0] i_cl_len,
     input logic                       i_load_busy,
     input logic         [       15:0] i_start_lead,
 
@@ -72,104 +77,146 @@ module mls_verify_task
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      id_r            <= i_task.job.id;
-      channel_r       <= i_task.job.channel;
-      band_r          <= i_task.job.band;
-      signal_r        <= i_task.job.signal_type;
-      half_bin_r      <= i_task.job.half_bin;
-      carr_word_r     <= i_task.job.carr_word;
-      code_rate_r     <= i_task.job.code_rate;
-      dwell_r         <= i_task.job.dwell;
-      step_r          <= i_task.job.step;
-      confirm_m_r     <= i_task.job.confirm_m;
-      confirm_n_r     <= i_task.job.confirm_n;
-      threshold_r     <= i_task.job.confirm_thr[7:0];
-      capture_start_r <= i_task.result.start;
-      count_r         <= i_task.result.count;
-      for (int rank = 0; rank < CANDIDATES; rank++) begin
-        code_point_r[rank] <= i_task.result.cands[rank][47-:POINT_W];
-        bin_r[rank]        <= i_task.result.cands[rank][31:24];
-      end
+      id_r            <= i_task.id;
+      channel_r       <= i_task.channel;
+      band_r          <= i_task.band;
+      signal_r        <= i_task.signal_type;
+      half_bin_r      <= i_task.half_bin;
+      carr_word_r     <= i_task.carr_word;
+      code_rate_r     <= i_task.code_rate;
+      dwell_r         <= i_task.dwell;
+      step_r          <= i_task.step;
+      confirm_m_r     <= i_task.confirm_m;
+      confirm_n_r     <= i_task.confirm_n;
+      threshold_r     <= i_task.confirm_thr;
+      capture_start_r <= i_task.start;
+      count_r         <= i_task.count;
+      code_point_r    <= i_task.cand_points;
+      bin_r           <= i_task.cand_bins;
     end
   end
 
   // CANDIDATE SETUP
-  logic        [       POINT_W-1:0] cand_point;
-  logic signed [               7:0] cand_bin;
-  logic        [POINT_W+CHIP_W-1:0] point_chips;
-  logic signed [              48:0] bin_product;
-  logic        [              31:0] bin_word;
-  logic        [POINT_W+CHIP_W-1:0] point_chips_r;
-  logic        [              31:0] bin_word_r;
-  logic        [              31:0] carr_rate;
-  logic                             setting_bad;
-  logic                             unsupported;
-  logic        [              47:0] code_start_r;
-  logic        [              31:0] carr_rate_r;
-  logic        [        CHIP_W-1:0] code_len_r;
-  logic        [        WORD_W-1:0] word_count_r;
+  logic        [       POINT_W-1:0]       cand_point;
+  logic signed [               7:0]       cand_bin;
+  logic        [POINT_W+CHIP_W-1:0]       point_chips;
+  logic signed [              48:0]       bin_product;
+  logic signed [              49:0]       bin_product_r;
+  logic        [POINT_W+CHIP_W-1:0]       point_chips_r;
+  logic        [          BINS-1:0][31:0] bin_word_r;
+  logic        [              31:0]       carr_base;
+  logic                                   setting_bad;
+  logic                                   unsupported;
+  logic                                   composite;
+  logic                                   cl;
+  logic        [        CHIP_W-1:0]       nco_len;  // composite chips for CM and CL
+  logic        [              31:0]       cm_taps_r;
+  logic        [              31:0]       cm_init_r;
+  logic        [              31:0]       cl_taps_r;
+  logic        [              31:0]       cl_init_r;
+  logic        [              19:0]       cl_len_r;
+  logic        [              31:0]       cl_state;
+  logic        [              19:0]       cl_count;
+  logic                                   lfsr_ready;  // CL state of the first dwell known
+  logic        [              47:0]       code_start_r;
+  logic        [          BINS-1:0][31:0] carr_rate_r;
+  logic        [        CHIP_W-1:0]       code_len_r;
+  logic        [        WORD_W-1:0]       word_count_r;
 
   assign cand_point = code_point_r[rank_r];
   assign cand_bin = bin_r[rank_r];
-  assign point_chips = (POINT_W + CHIP_W)'(cand_point) * (POINT_W + CHIP_W)'(i_code_len);
+  assign point_chips = (POINT_W + CHIP_W)'(cand_point) * (POINT_W + CHIP_W)'(nco_len);
   assign bin_product = 49'(cand_bin) * $signed({9'd0, step_r});
-  assign bin_word = 32'(bin_product >>> LOG2_POINTS);
-  assign carr_rate = carr_word_r + (half_bin_r ? i_glb_cfg.half_bin_word : 32'd0) + bin_word_r;
-  assign unsupported = (signal_r != ACQ_PILOT);
+  assign carr_base = carr_word_r + (half_bin_r ? i_glb_cfg.half_bin_word : 32'd0);
+  assign unsupported = (signal_r != ACQ_PILOT) && (signal_r != ACQ_CM) && (signal_r != ACQ_CL);
+  assign composite = (signal_r == ACQ_CM) || (signal_r == ACQ_CL);
+  assign cl = (signal_r == ACQ_CL);
+  assign nco_len = composite ? i_code_len << 1 : i_code_len;
   assign setting_bad = (confirm_m_r == '0) || (confirm_m_r > confirm_n_r) ||
                        (dwell_r < 32'(DWELL_MIN));
 
-  // The products are registered first and the rates formed a cycle later.
+  // Bins m-1, m and m+1 take the products (m-1) S, m S and (m+1) S. The
+  // products are registered first and the rates formed over the next two states.
   always_ff @(posedge i_clk) begin
     if (state_r == TASK_SETUP) begin
       point_chips_r <= point_chips;
-      bin_word_r    <= bin_word;
-      code_len_r    <= i_code_len;
+      bin_product_r <= 50'(bin_product);
+      code_len_r    <= nco_len;
+      cm_taps_r     <= i_cm_taps;
+      cm_init_r     <= i_cm_init;
+      cl_taps_r     <= i_cl_taps;
+      cl_init_r     <= i_cl_init;
+      cl_len_r      <= i_cl_len;
       word_count_r  <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
     end
     if (state_r == TASK_RATES) begin
-      code_start_r <= 48'(point_chips_r) << (32 - LOG2_POINTS);
-      carr_rate_r  <= carr_rate;
+      code_start_r  <= 48'(point_chips_r) << (32 - LOG2_POINTS);
+      bin_word_r[0] <= 32'((bin_product_r - $signed({10'd0, step_r})) >>> LOG2_POINTS);
+      bin_word_r[1] <= 32'(bin_product_r >>> LOG2_POINTS);
+      bin_word_r[2] <= 32'((bin_product_r + $signed({10'd0, step_r})) >>> LOG2_POINTS);
+    end
+    if (state_r == TASK_WAIT_CODE) begin
+      for (int bin = 0; bin < BINS; bin++) begin
+        carr_rate_r[bin] <= carr_base + bin_word_r[bin];
+      end
     end
   end
 
   // PROPAGATION
-  logic                      prop_start;
-  logic        [       31:0] prop_elapsed;
-  logic signed [        3:0] prop_offset;
-  logic                      prop_busy;
-  logic                      prop_done;
-  logic        [EPOCH_W-1:0] prop_epoch;
-  code_phase_t               prop_code;
-  logic        [       31:0] prop_carr_cycles;
-  logic        [       31:0] prop_carr_frac;
-  stime_t                    start_sample_r;
-  stime_t                    load_sample_r;
-  stime_t                    prop_target;
-  stime_t                    prop_span;
-  stime_t                    load_target;
-  logic        [ CELL_W-1:0] best_index_r;
-  stime_t                    dwell_end_r;
-  logic                      decide_done;
-  logic                      decide_pass;
-  logic        [ CELL_W-1:0] decide_index;
-  logic        [  ACC_W-1:0] decide_i;
-  logic        [  ACC_W-1:0] decide_q;
+  logic                       prop_start;
+  logic                       prop_align_mode;
+  logic        [        31:0] prop_carr_rate;
+  logic        [ ALIGN_W-1:0] prop_align;
+  logic        [        31:0] prop_elapsed;
+  logic signed [OFFSET_W-1:0] prop_offset;
+  logic signed [OFFSET_W-1:0] final_offset;
+  logic                       prop_busy;
+  logic                       prop_done;
+  logic        [ EPOCH_W-1:0] prop_epoch;
+  code_phase_t                prop_code;
+  logic        [        31:0] prop_carr_cycles;
+  logic        [        31:0] prop_carr_frac;
+  stime_t                     start_sample_r;
+  stime_t                     load_sample_r;
+  stime_t                     prop_target;
+  stime_t                     prop_span;
+  stime_t                     load_target;
+  logic        [  CELL_W-1:0] best_index_r;
+  stime_t                     dwell_end_r;
+  logic                       decide_done;
+  logic                       decide_pass;
+  logic        [  CELL_W-1:0] decide_index;
+  logic        [   ACC_W-1:0] decide_i;
+  logic        [   ACC_W-1:0] decide_q;
+  logic        [ POWER_W-1:0] decide_power;
+  logic        [  CELL_W-1:0] final_index;
+  logic        [   BIN_W-1:0] final_bin;
 
-  // A dwell that completes the count is itself a detection, so its best cell is the load cell.
+  // A round that completes the count is itself a detection, so its best cell is the load cell.
   assign load_target = dwell_end_r + stime_t'(i_glb_cfg.update_delay);
-  assign prop_target = (state_r == TASK_DWELL) ? load_target : i_time + stime_t'(i_start_lead);
+  always_comb begin
+    case (state_r)
+      TASK_DWELL: prop_target = load_target;
+      TASK_ALIGN: prop_target = start_sample_r;
+      default:    prop_target = i_time + stime_t'(i_start_lead);
+    endcase
+  end
+
   assign prop_span = prop_target - capture_start_r;
   assign prop_elapsed = prop_span[31:0];
-  assign prop_offset  = (state_r == TASK_DWELL) ? {~decide_index[2], ~decide_index[2], decide_index[1:0]} : '0;
+  assign prop_align_mode = (state_r == TASK_WAIT_CODE);
+  assign prop_carr_rate = (state_r == TASK_DWELL) ? carr_rate_r[final_bin] : carr_rate_r[0];
+  assign final_offset = OFFSET_W'($signed({~final_index[2], final_index[1:0]}));
+  assign prop_offset = (state_r != TASK_DWELL) ? '0 : composite ? final_offset <<< 3 : final_offset;
 
   mls_verify_prop u_prop (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (prop_start),
+      .i_align      (prop_align_mode),
       .i_elapsed    (prop_elapsed),
       .i_code_rate  (code_rate_r),
-      .i_carr_rate  (carr_rate_r),
+      .i_carr_rate  (prop_carr_rate),
       .i_code_start (code_start_r),
       .i_offset     (prop_offset),
       .i_code_len   (code_len_r),
@@ -178,26 +225,31 @@ module mls_verify_task
       .o_epoch      (prop_epoch),
       .o_code       (prop_code),
       .o_carr_cycles(prop_carr_cycles),
-      .o_carr_frac  (prop_carr_frac)
+      .o_carr_frac  (prop_carr_frac),
+      .o_align      (prop_align)
   );
 
   // FRAME CONTROL
-  logic               frame_run;
-  logic               frame_init;
-  logic               frame_first;
-  logic               frame_last;
-  logic               run_r;
-  logic               init_r;
-  logic               first_r;
-  logic               last_r;
-  logic        [31:0] sample_count_r;
-  code_phase_t        base_code_r;
-  logic        [31:0] base_carr_r;
+  logic                    frame_run;
+  logic                    frame_init;
+  logic                    frame_first;
+  logic                    frame_last;
+  logic                    run_r;
+  logic                    init_r;
+  logic                    first_r;
+  logic                    last_r;
+  logic        [     31:0] sample_count_r;
+  logic        [BIN_W-1:0] bin_count_r;
+  logic        [BIN_W-1:0] frame_bin;
+  logic        [     31:0] ctl_rate_r;
+  code_phase_t             base_code_r;
+  logic        [     31:0] base_carr_r;
 
-  assign frame_init  = (state_r == TASK_ARM) && (i_time == start_sample_r);
+  assign frame_init  = (state_r == TASK_ARM) && (i_time == start_sample_r) && lfsr_ready;
   assign frame_run   = frame_init || (state_r == TASK_DWELL);
   assign frame_first = frame_init || (sample_count_r == '0);
   assign frame_last  = !frame_init && (sample_count_r == dwell_r - 1'b1);
+  assign frame_bin   = frame_init ? '0 : bin_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,15 +258,22 @@ module mls_verify_task
       first_r        <= 1'b0;
       last_r         <= 1'b0;
       sample_count_r <= '0;
+      bin_count_r    <= '0;
+      ctl_rate_r     <= '0;
     end else if (i_tick) begin
-      run_r   <= frame_run;
-      init_r  <= frame_init;
-      first_r <= frame_run && frame_first;
-      last_r  <= frame_run && frame_last;
+      run_r      <= frame_run;
+      init_r     <= frame_init;
+      first_r    <= frame_run && frame_first;
+      last_r     <= frame_run && frame_last;
+      ctl_rate_r <= carr_rate_r[frame_bin];
       if (frame_init) begin
         sample_count_r <= 32'd1;
+        bin_count_r    <= '0;
       end else if (frame_run) begin
         sample_count_r <= frame_last ? '0 : sample_count_r + 1'b1;
+        if (frame_last) begin
+          bin_count_r <= (bin_count_r == BIN_W'(BINS - 1)) ? '0 : bin_count_r + 1'b1;
+        end
       end
     end
   end
@@ -225,7 +284,14 @@ module mls_verify_task
     o_ctl.dwell_first    = first_r;
     o_ctl.dwell_last     = last_r;
     o_ctl.band           = band_r;
-    o_ctl.carr_rate      = carr_rate_r;
+    o_ctl.composite      = composite;
+    o_ctl.cl             = cl;
+    o_ctl.lfsr_taps      = cl ? cl_taps_r : cm_taps_r;
+    o_ctl.lfsr_init      = cl ? cl_init_r : cm_init_r;
+    o_ctl.lfsr_start     = cl ? cl_state : cm_init_r;
+    o_ctl.count_start    = cl ? cl_count : '0;
+    o_ctl.cl_len         = cl_len_r;
+    o_ctl.carr_rate      = ctl_rate_r;
     o_ctl.code_rate      = code_rate_r;
     o_ctl.code_len       = code_len_r;
     o_ctl.base_carr_frac = base_carr_r;
@@ -278,25 +344,78 @@ module mls_verify_task
       .o_pass        (decide_pass),
       .o_best_index  (decide_index),
       .o_best_i      (decide_i),
-      .o_best_q      (decide_q)
+      .o_best_q      (decide_q),
+      .o_best_power  (decide_power)
   );
 
-  // DWELL TALLY
+  // ROUND OF THREE BINS
+  // The strongest dwell of a round decides it. Strictly greater replaces, so
+  // the lower bin wins a tie.
+  logic [  BIN_W-1:0] round_bin_r;  // dwells of the round already decided
+  logic [POWER_W-1:0] round_power_r;
+  logic               round_pass_r;
+  logic               round_bad_r;
+  logic [ CELL_W-1:0] round_index_r;
+  logic [  BIN_W-1:0] round_best_r;
+  logic [  ACC_W-1:0] round_i_r;
+  logic [  ACC_W-1:0] round_q_r;
+  logic               round_last;
+  logic               round_take;
+  logic               final_pass;
+  logic               final_bad;
+  logic [  ACC_W-1:0] final_i;
+  logic [  ACC_W-1:0] final_q;
+
+  assign round_last  = (round_bin_r == BIN_W'(BINS - 1));
+  assign round_take  = (round_bin_r == '0) || (decide_power > round_power_r);
+  assign final_pass  = round_take ? decide_pass : round_pass_r;
+  assign final_index = round_take ? decide_index : round_index_r;
+  assign final_bin   = round_take ? round_bin_r : round_best_r;
+  assign final_i     = round_take ? decide_i : round_i_r;
+  assign final_q     = round_take ? decide_q : round_q_r;
+  assign final_bad   = ((round_bin_r != '0) && round_bad_r) || dwell_bad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_bin_r <= '0;
+    end else if (state_r == TASK_SETUP) begin
+      round_bin_r <= '0;
+    end else if ((state_r == TASK_DWELL) && decide_done) begin
+      round_bin_r <= round_last ? '0 : round_bin_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == TASK_DWELL) && decide_done) begin
+      round_power_r <= round_take ? decide_power : round_power_r;
+      round_pass_r  <= final_pass;
+      round_bad_r   <= final_bad;
+      round_index_r <= final_index;
+      round_best_r  <= final_bin;
+      round_i_r     <= final_i;
+      round_q_r     <= final_q;
+    end
+  end
+
+  // ROUND TALLY
   logic [          3:0] dwells_r;
   logic [          3:0] detections_r;
   logic [          3:0] bad_count_r;
   logic [DWELL_MAX-1:0] detect_bits_r;
   logic [DWELL_MAX-1:0] bad_bits_r;
   logic                 confirmed_r;
+  logic [    BIN_W-1:0] best_bin_r;
   logic [    ACC_W-1:0] best_i_r;
   logic [    ACC_W-1:0] best_q_r;
   logic                 detect;
+  logic                 round_done;
   logic [          3:0] dwells_nxt;
   logic [          3:0] detections_nxt;
   logic                 success;
   logic                 failure;
 
-  assign detect         = decide_pass && !dwell_bad_r;
+  assign round_done     = (state_r == TASK_DWELL) && decide_done && round_last;
+  assign detect         = final_pass && !final_bad;
   assign dwells_nxt     = dwells_r + 1'b1;
   assign detections_nxt = detections_r + 4'(detect);
   assign success        = detections_nxt >= confirm_m_r;
@@ -311,6 +430,7 @@ module mls_verify_task
       bad_bits_r    <= '0;
       confirmed_r   <= 1'b0;
       best_index_r  <= '0;
+      best_bin_r    <= BIN_W'(1);
       best_i_r      <= '0;
       best_q_r      <= '0;
       load_sample_r <= '0;
@@ -322,20 +442,22 @@ module mls_verify_task
       bad_bits_r    <= '0;
       confirmed_r   <= 1'b0;
       best_index_r  <= '0;
+      best_bin_r    <= BIN_W'(1);
       best_i_r      <= '0;
       best_q_r      <= '0;
       load_sample_r <= '0;
-    end else if ((state_r == TASK_DWELL) && decide_done) begin
+    end else if (round_done) begin
       dwells_r                <= dwells_nxt;
       detections_r            <= detections_nxt;
-      bad_count_r             <= bad_count_r + 4'(dwell_bad_r);
+      bad_count_r             <= bad_count_r + 4'(final_bad);
       detect_bits_r[dwells_r] <= detect;
-      bad_bits_r[dwells_r]    <= dwell_bad_r;
+      bad_bits_r[dwells_r]    <= final_bad;
       confirmed_r             <= success;
       load_sample_r           <= load_target;
-      best_index_r            <= decide_index;
-      best_i_r                <= decide_i;
-      best_q_r                <= decide_q;
+      best_index_r            <= final_index;
+      best_bin_r              <= final_bin;
+      best_i_r                <= final_i;
+      best_q_r                <= final_q;
     end
   end
 
@@ -344,19 +466,20 @@ module mls_verify_task
   logic cache_full;
   logic fetch_inflight;
 
-  assign cache_active = (state_r == TASK_FETCH) || (state_r == TASK_ARM) || (state_r == TASK_DWELL);
+  assign cache_active = !composite &&
+                        ((state_r == TASK_FETCH) || (state_r == TASK_ARM) || (state_r == TASK_DWELL));
 
   mls_verify_cache u_cache (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_init        ((state_r == TASK_PROP_START) && prop_done),
+      .i_init        ((state_r == TASK_PROP_BASE) && prop_done && !composite),
       .i_centre_chip (prop_code.chip),
       .i_centre_frac (prop_code.frac),
       .i_word_count  (word_count_r),
       .i_code_rate   (code_rate_r),
       .i_code_len    (code_len_r),
       .i_active      (cache_active),
-      .i_advance     (i_tick && (state_r == TASK_DWELL)),
+      .i_advance     (i_tick && (state_r == TASK_DWELL) && !composite),
       .o_cache       (o_cache),
       .o_full        (cache_full),
       .o_inflight    (fetch_inflight),
@@ -373,15 +496,72 @@ module mls_verify_task
       start_sample_r <= '0;
     end else if ((state_r == TASK_WAIT_CODE) && !i_load_busy) begin
       start_sample_r <= prop_target;
+    end else if ((state_r == TASK_PROP_START) && prop_done) begin
+      start_sample_r <= start_sample_r + stime_t'(prop_align);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == TASK_PROP_START) && prop_done) begin
+    if ((state_r == TASK_PROP_BASE) && prop_done) begin
       base_code_r <= prop_code;
       base_carr_r <= prop_carr_frac;
     end
   end
+
+  // GENERATOR STATES
+  // The CL position follows the period starts of the dwells and steps on to the
+  // load chip once the load phase is known. It stops after the load, because
+  // the goal then falls back behind it.
+  logic [EPOCH_W-1:0] target_r;
+  logic [EPOCH_W-1:0] goal_epoch;
+  logic [ CHIP_W-1:0] goal_pair;
+  logic               stepping;
+  logic               cl_run;
+  logic               cl_at_goal;
+  logic               cm_done;
+  logic [       31:0] cm_state;
+  logic               step_done;
+
+  assign stepping = (state_r == TASK_STEP) || ((state_r == TASK_PROP_LOAD) && prop_done);
+  assign cl_run     = cl && (state_r != TASK_IDLE) && (state_r != TASK_SETUP) &&
+                      (state_r != TASK_LOAD) && (state_r != TASK_EVENT);
+  assign goal_epoch = stepping ? prop_epoch : target_r;
+  assign goal_pair = stepping ? prop_code.chip >> 1 : '0;
+  assign lfsr_ready = !cl || cl_at_goal;
+  assign step_done = cm_done && (!cl || cl_at_goal);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_r <= '0;
+    end else if (state_r == TASK_SETUP) begin
+      target_r <= '0;
+    end else if ((state_r == TASK_PROP_BASE) && prop_done) begin
+      target_r <= prop_epoch;
+    end else if (i_tick && frame_run && frame_last) begin
+      target_r <= target_r + 1'b1;
+    end
+  end
+
+  mls_verify_lfsr u_lfsr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_setup     (state_r == TASK_SETUP),
+      .i_cl        (cl_run),
+      .i_cm_taps   (cm_taps_r),
+      .i_cm_init   (cm_init_r),
+      .i_cl_taps   (cl_taps_r),
+      .i_cl_init   (cl_init_r),
+      .i_cl_len    (cl_len_r),
+      .i_pairs     (code_len_r >> 1),
+      .i_goal_epoch(goal_epoch),
+      .i_goal_pair (goal_pair),
+      .i_cm_start  ((state_r == TASK_PROP_LOAD) && prop_done && composite),
+      .o_cl_at_goal(cl_at_goal),
+      .o_cl_state  (cl_state),
+      .o_cl_count  (cl_count),
+      .o_cm_done   (cm_done),
+      .o_cm_state  (cm_state)
+  );
 
   // SEQUENCE
   logic start_missed;
@@ -389,7 +569,7 @@ module mls_verify_task
 
   assign start_missed = i_tick && (i_time >= start_sample_r);
   assign last_rank = (4'(rank_r) + 4'd1 >= count_r);
-  assign prop_start   = ((state_r == TASK_WAIT_CODE) && !i_load_busy) ||
+  assign prop_start   = ((state_r == TASK_WAIT_CODE) && !i_load_busy) || (state_r == TASK_ALIGN) ||
                         ((state_r == TASK_DWELL) && (state_nxt == TASK_PROP_LOAD));
 
   always_comb begin
@@ -413,32 +593,45 @@ module mls_verify_task
       end
       TASK_PROP_START: begin
         if (prop_done) begin
+          state_nxt = TASK_ALIGN;
+        end
+      end
+      TASK_ALIGN: begin
+        state_nxt = TASK_PROP_BASE;
+      end
+      TASK_PROP_BASE: begin
+        if (prop_done) begin
           state_nxt = TASK_FETCH;
         end
       end
       TASK_FETCH: begin
         if (start_missed) begin
           state_nxt = TASK_WAIT_CODE;
-        end else if (cache_full) begin
+        end else if (cache_full || composite) begin
           state_nxt = TASK_ARM;
         end
       end
       TASK_ARM: begin
-        if (i_tick && (i_time == start_sample_r)) begin
+        if (i_tick && (i_time == start_sample_r) && lfsr_ready) begin
           state_nxt = TASK_DWELL;
         end else if (start_missed) begin
           state_nxt = TASK_WAIT_CODE;
         end
       end
       TASK_DWELL: begin
-        if (decide_done && success) begin
+        if (round_done && success) begin
           state_nxt = TASK_PROP_LOAD;
-        end else if (decide_done && failure) begin
+        end else if (round_done && failure) begin
           state_nxt = TASK_EVENT;
         end
       end
       TASK_PROP_LOAD: begin
         if (prop_done) begin
+          state_nxt = TASK_STEP;
+        end
+      end
+      TASK_STEP: begin
+        if (step_done) begin
           state_nxt = TASK_LOAD;
         end
       end
@@ -486,16 +679,18 @@ module mls_verify_task
       load_r.apply             <= load_sample_r;
       load_r.phase.carr_cycles <= prop_carr_cycles;
       load_r.phase.carr_frac   <= prop_carr_frac;
-      load_r.phase.carr_rate   <= carr_rate_r;
+      load_r.phase.carr_rate   <= carr_rate_r[best_bin_r];
       load_r.phase.epoch       <= prop_epoch;
       load_r.phase.chip        <= prop_code.chip;
       load_r.phase.code_frac   <= prop_code.frac;
       load_r.phase.code_rate   <= code_rate_r;
       load_r.phase.chip_mod33  <= prop_code.chip_mod33;
       load_r.phase.sec_index   <= '0;
-      load_r.phase.cm_state    <= '0;
-      load_r.phase.cl_state    <= '0;
-      load_r.phase.cl_count    <= '0;
+    end
+    if (state_r == TASK_STEP) begin
+      load_r.phase.cm_state <= composite ? cm_state : '0;
+      load_r.phase.cl_state <= cl ? cl_state : '0;
+      load_r.phase.cl_count <= cl ? cl_count : '0;
     end
   end
 
@@ -511,6 +706,8 @@ module mls_verify_task
     o_event.flags[FLAG_CONFIRMED] = confirmed_r;
     o_event.flags[FLAG_UNSUPPORTED] = unsupported;
     o_event.flags[FLAG_BAD_SETTING] = setting_bad;
+    o_event.flags[FLAG_BIN_BELOW] = (best_bin_r == '0);
+    o_event.flags[FLAG_BIN_ABOVE] = (best_bin_r == BIN_W'(BINS - 1));
     o_event.flags[6:4] = rank_r;
     o_event.sample = (unsupported || setting_bad) ? capture_start_r : start_sample_r;
     o_event.args[0][3:0] = dwells_r;
@@ -561,6 +758,14 @@ module mls_verify_task
   endproperty
   a_event_held :
   assert property (p_event_held);
+
+  // A load sample behind the CL position would wrap the epoch, so it must not happen.
+  property p_load_not_behind;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == TASK_STEP) && cl |-> (EPOCH_W'(prop_epoch - target_r) <= EPOCH_W'(1));
+  endproperty
+  a_load_not_behind :
+  assert property (p_load_not_behind);
 
   property p_results_only_while_running;
     @(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> (state_r == TASK_DWELL);

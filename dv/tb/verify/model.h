@@ -23,6 +23,11 @@ struct Settings {
   uint64_t tmboc_mask;
   uint32_t half_bin_word;
   uint32_t update_delay;
+  uint32_t cm_taps;
+  uint32_t cm_init;
+  uint32_t cl_taps;
+  uint32_t cl_init;
+  uint32_t cl_len;
 };
 
 struct Job {
@@ -34,6 +39,7 @@ struct Job {
   unsigned m;
   unsigned n;
   unsigned threshold;  // Q4.4
+  unsigned signal = 0;  // 0 L1C pilot, 1 CM, 2 CL
 };
 
 struct Candidate {
@@ -51,13 +57,17 @@ struct Phase {
   uint32_t code_frac;
   uint32_t code_rate;
   unsigned chip_mod33;
+  uint32_t cm_state;
+  uint32_t cl_state;
+  uint32_t cl_count;
 };
 
 struct Outcome {
-  unsigned dwells = 0;
+  unsigned dwells = 0;  // rounds of three dwells
   unsigned detections = 0;
   unsigned bad_dwells = 0;
-  unsigned best = 0;  // strongest cell of the last dwell
+  unsigned best = 0;  // strongest cell of the strongest dwell of the last round
+  int best_step = 0;  // its bin, -1, 0 or +1 from the candidate's
   int64_t best_i = 0;
   int64_t best_q = 0;
   uint32_t detect_bits = 0;
@@ -75,9 +85,31 @@ inline int table_sin(unsigned k) {
   return static_cast<int>(std::round(15.0 * std::sin(2.0 * M_PI * (k + 0.5) / 32.0)));
 }
 
-// Carrier rate of a candidate: the bin spacing 1/L is formed as step / N, floored.
-inline uint32_t carrier_rate(const Settings& s, const Job& job, const Candidate& cand) {
-  int64_t product = static_cast<int64_t>(cand.bin) * static_cast<int64_t>(job.step);
+// CM and CL run on composite chips, two per CM chip.
+inline Settings nco_settings(const Settings& s, const Job& job) {
+  Settings n = s;
+  if (job.signal != 0) n.code_len = 2 * s.code_len;
+  return n;
+}
+
+inline uint32_t lfsr_next(uint32_t state, uint32_t taps) {
+  return (state >> 1) ^ ((state & 1) ? taps : 0u);
+}
+
+// CL generator after a number of CL chips from CL_INIT, reloaded every CL_LEN chips.
+inline void cl_after(const Settings& s, uint64_t chips, uint32_t* state, uint32_t* count) {
+  uint64_t n = chips % s.cl_len;
+  uint32_t st = s.cl_init;
+  for (uint64_t k = 0; k < n; k++) st = lfsr_next(st, s.cl_taps);
+  *state = st;
+  *count = static_cast<uint32_t>(n);
+}
+
+// Carrier rate of a candidate's bin plus a step: the bin spacing 1/L is formed as step / N,
+// floored.
+inline uint32_t carrier_rate(const Settings& s, const Job& job, const Candidate& cand,
+                             int bin_step = 0) {
+  int64_t product = static_cast<int64_t>(cand.bin + bin_step) * static_cast<int64_t>(job.step);
   int64_t points = int64_t(1) << s.log2_points;
   int64_t bin_word = product >= 0 ? product / points : -((-product + points - 1) / points);
   uint32_t rate = job.carr_word + (job.half_bin ? s.half_bin_word : 0u);
@@ -93,7 +125,7 @@ inline s128 code_total(const Settings& s, const Job& job, const Candidate& cand,
 }
 
 inline Phase phase_at(const Settings& s, const Job& job, const Candidate& cand, uint64_t sample,
-                      int sixteenths) {
+                      int sixteenths, int bin_step = 0) {
   Phase p{};
   s128 total = code_total(s, job, cand, sample, sixteenths);
   u128 chips = u128(total) >> 32;
@@ -102,11 +134,19 @@ inline Phase phase_at(const Settings& s, const Job& job, const Candidate& cand, 
   p.chip = static_cast<unsigned>(chips % s.code_len);
   p.chip_mod33 = p.chip % 33;
   p.code_rate = job.code_rate;
-  p.carr_rate = carrier_rate(s, job, cand);
+  p.carr_rate = carrier_rate(s, job, cand, bin_step);
   s128 carrier = s128(static_cast<int32_t>(p.carr_rate)) * s128(sample - cand.capture_start);
   p.carr_frac = static_cast<uint32_t>(u128(carrier));
   p.carr_cycles = static_cast<int32_t>(static_cast<uint32_t>(u128(carrier) >> 32));
   return p;
+}
+
+// A dwell start is aligned when the centre cell's code phase lies in the first code step of a
+// period.
+inline bool aligned(const Settings& s, const Job& job, const Candidate& cand, uint64_t sample) {
+  s128 total = code_total(s, job, cand, sample, 0);
+  u128 period = u128(s.code_len) << 32;
+  return u128(total) % period < u128(job.code_rate);
 }
 
 // Replica sign of the L1C pilot at one code phase.
@@ -127,68 +167,127 @@ inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate&
                              const std::vector<uint8_t>& code, uint64_t first_start,
                              const std::function<Sample(uint64_t)>& sample_at) {
   const int cells = 8;
+  const int bins = 3;
+  const bool composite = job.signal != 0;
+  const bool cl = job.signal == 2;
+  const int spacing = composite ? 8 : 1;
+  const Settings n_s = nco_settings(s, job);
   Outcome out;
-  uint32_t carr_rate = carrier_rate(s, job, cand);
+  uint32_t rates[bins];
+  for (int b = 0; b < bins; b++) rates[b] = carrier_rate(s, job, cand, b - 1);
   struct Cell {
     uint32_t carr;
     unsigned chip;
     uint32_t frac;
     unsigned mod33;
+    bool valid;  // generator state known
+    uint32_t lfsr;
+    uint32_t count;
   } cell[cells];
+  Phase centre = phase_at(n_s, job, cand, first_start, 0, -1);
+  // The CL chip count at a period start is the number of CM chips since the capture's period.
+  uint32_t start_state = s.cm_init, start_count = 0;
+  if (cl) {
+    u128 chips = u128(code_total(n_s, job, cand, first_start, 0)) >> 32;
+    cl_after(s, static_cast<uint64_t>(chips / 2), &start_state, &start_count);
+  }
   for (int k = 0; k < cells; k++) {
-    Phase p = phase_at(s, job, cand, first_start, k - 4);
-    cell[k] = {p.carr_frac, p.chip, p.code_frac, p.chip_mod33};
+    int d = (k - 4) * spacing;
+    Phase p = phase_at(n_s, job, cand, first_start, d, -1);
+    s128 unwrapped = (s128(centre.chip) << 32) + centre.code_frac + s128(d) * (s128(1) << 28);
+    cell[k] = {p.carr_frac,    p.chip,      p.code_frac, p.chip_mod33,
+               unwrapped >= 0, start_state, start_count};
   }
   const int64_t acc_max = (int64_t(1) << 27) - 1;
   uint64_t sample = first_start;
   for (unsigned d = 0; d < job.n; d++) {
-    int64_t acc_i[cells] = {0};
-    int64_t acc_q[cells] = {0};
-    u128 energy = 0;
-    bool bad = false;
-    for (uint32_t n = 0; n < job.dwell; n++, sample++) {
-      Sample x = sample_at(sample);
-      energy += u128(x.i * x.i + x.q * x.q);
-      bad = bad || x.bad;
+    u128 round_power = 0;
+    bool round_pass = false;
+    bool round_bad = false;
+    unsigned round_cell = 0;
+    int round_step = 0;
+    int64_t round_i = 0, round_q = 0;
+    for (int b = 0; b < bins; b++) {
+      int64_t acc_i[cells] = {0};
+      int64_t acc_q[cells] = {0};
+      u128 energy = 0;
+      bool bad = false;
+      for (uint32_t n = 0; n < job.dwell; n++, sample++) {
+        Sample x = sample_at(sample);
+        energy += u128(x.i * x.i + x.q * x.q);
+        bad = bad || x.bad;
+        for (int k = 0; k < cells; k++) {
+          Cell& c = cell[k];
+          unsigned index = c.carr >> 27;
+          int cs = table_cos(index);
+          int sn = table_sin(index);
+          int wipe_i = x.i * cs + x.q * sn;
+          int wipe_q = x.q * cs - x.i * sn;
+          int r;
+          if (composite) {
+            bool on = c.valid && (c.chip % 2 == (cl ? 1u : 0u));
+            r = on ? ((c.lfsr & 1) ? -1 : 1) : 0;
+          } else {
+            r = pilot_replica(s, code, c.chip, c.frac, c.mod33);
+          }
+          if (!x.bad) {
+            acc_i[k] = std::max(-acc_max, std::min(acc_max, acc_i[k] + r * wipe_i));
+            acc_q[k] = std::max(-acc_max, std::min(acc_max, acc_q[k] + r * wipe_q));
+          }
+          c.carr += rates[b];
+          uint64_t f = uint64_t(c.frac) + job.code_rate;
+          c.frac = static_cast<uint32_t>(f);
+          if (f >> 32) {
+            c.chip = (c.chip + 1 == n_s.code_len) ? 0 : c.chip + 1;
+            c.mod33 = (c.mod33 == 32) ? 0 : c.mod33 + 1;
+            if (c.chip % 2 == 0) {
+              if (!c.valid) {
+                c.valid = c.chip == 0;
+              } else if (cl) {
+                c.count++;
+                c.lfsr = lfsr_next(c.lfsr, s.cl_taps);
+                if (c.count == s.cl_len) {
+                  c.count = 0;
+                  c.lfsr = s.cl_init;
+                }
+              } else if (c.chip == 0) {
+                c.lfsr = s.cm_init;
+              } else {
+                c.lfsr = lfsr_next(c.lfsr, s.cm_taps);
+              }
+            }
+          }
+        }
+      }
+      u128 best_power = 0;
+      unsigned best = 0;
       for (int k = 0; k < cells; k++) {
-        Cell& c = cell[k];
-        unsigned index = c.carr >> 27;
-        int cs = table_cos(index);
-        int sn = table_sin(index);
-        int wipe_i = x.i * cs + x.q * sn;
-        int wipe_q = x.q * cs - x.i * sn;
-        int r = pilot_replica(s, code, c.chip, c.frac, c.mod33);
-        if (!x.bad) {
-          acc_i[k] = std::max(-acc_max, std::min(acc_max, acc_i[k] + r * wipe_i));
-          acc_q[k] = std::max(-acc_max, std::min(acc_max, acc_q[k] + r * wipe_q));
-        }
-        c.carr += carr_rate;
-        uint64_t f = uint64_t(c.frac) + job.code_rate;
-        c.frac = static_cast<uint32_t>(f);
-        if (f >> 32) {
-          c.chip = (c.chip + 1 == s.code_len) ? 0 : c.chip + 1;
-          c.mod33 = (c.mod33 == 32) ? 0 : c.mod33 + 1;
+        u128 power = u128(acc_i[k] * acc_i[k]) + u128(acc_q[k] * acc_q[k]);
+        if (k == 0 || power > best_power) {
+          best_power = power;
+          best = k;
         }
       }
-    }
-    u128 best_power = 0;
-    unsigned best = 0;
-    for (int k = 0; k < cells; k++) {
-      u128 power = u128(acc_i[k] * acc_i[k]) + u128(acc_q[k] * acc_q[k]);
-      if (k == 0 || power > best_power) {
-        best_power = power;
-        best = k;
+      bool pass = best_power * 16 >= u128(job.threshold) * 225u * energy;
+      round_bad = round_bad || bad;
+      if (b == 0 || best_power > round_power) {
+        round_power = best_power;
+        round_pass = pass;
+        round_cell = best;
+        round_step = b - 1;
+        round_i = acc_i[best];
+        round_q = acc_q[best];
       }
     }
-    bool pass = best_power * 16 >= u128(job.threshold) * 225u * energy;
-    bool detect = pass && !bad;
+    bool detect = round_pass && !round_bad;
     out.detect_bits |= uint32_t(detect) << d;
-    out.bad_bits |= uint32_t(bad) << d;
+    out.bad_bits |= uint32_t(round_bad) << d;
     out.dwells = d + 1;
-    out.bad_dwells += bad;
-    out.best = best;
-    out.best_i = acc_i[best];
-    out.best_q = acc_q[best];
+    out.bad_dwells += round_bad;
+    out.best = round_cell;
+    out.best_step = round_step;
+    out.best_i = round_i;
+    out.best_q = round_q;
     if (detect) {
       out.detections++;
     }
@@ -201,9 +300,23 @@ inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate&
     }
   }
   if (out.confirmed) {
-    uint64_t last_end = first_start + uint64_t(out.dwells) * job.dwell - 1;
+    uint64_t last_end = first_start + uint64_t(out.dwells) * bins * job.dwell - 1;
     out.load_sample = last_end + s.update_delay;
-    out.load = phase_at(s, job, cand, out.load_sample, int(out.best) - 4);
+    out.load = phase_at(n_s, job, cand, out.load_sample, (int(out.best) - 4) * spacing,
+                        out.best_step);
+    out.load.cm_state = 0;
+    out.load.cl_state = 0;
+    out.load.cl_count = 0;
+    if (composite) {
+      out.load.cm_state = s.cm_init;
+      for (unsigned j = 0; j < out.load.chip / 2; j++) {
+        out.load.cm_state = lfsr_next(out.load.cm_state, s.cm_taps);
+      }
+    }
+    if (cl) {
+      u128 chips = u128(code_total(n_s, job, cand, out.load_sample, (int(out.best) - 4) * spacing)) >> 32;
+      cl_after(s, static_cast<uint64_t>(chips / 2), &out.load.cl_state, &out.load.cl_count);
+    }
   }
   return out;
 }

@@ -14,6 +14,7 @@ rtl=(
   "$root/rtl/common/mls_ram_1r1w.sv"
   "$root/rtl/common/mls_code_gen.sv"
   "$root/rtl/track/mls_verify_prop.sv"
+  "$root/rtl/track/mls_verify_lfsr.sv"
   "$root/rtl/track/mls_verify_decide.sv"
   "$root/rtl/track/mls_verify_cache.sv"
   "$root/rtl/track/mls_verify_task.sv"

@@ -29,6 +29,11 @@ const uint32_t HALF_BIN_WORD = 13120;
 const uint32_t UPDATE_DELAY = 400;
 const unsigned START_LEAD = 16;
 const unsigned READ_DELAY = 3;
+const uint32_t CM_TAPS = 0x04A93C65;
+const uint32_t CM_INIT = 0x0123ABCD;
+const uint32_t CL_TAPS = 0x05D1B2A7;
+const uint32_t CL_INIT = 0x00F0E1D3;
+const uint32_t CL_LEN = 3100;
 
 // SIGNAL
 struct Component {
@@ -38,6 +43,9 @@ struct Component {
   double freq;  // cycles per sample
   double carrier_phase;
   double amplitude;
+  std::vector<int> secondary;  // sign per code period from the reference, empty for none
+  bool cm = false;  // CM at even composite chips, random CL chips at odd ones
+  bool cl = false;  // CM at even composite chips, the CL sequence at odd ones
 };
 
 struct Event {
@@ -51,6 +59,8 @@ struct Load {
   uint64_t apply;
   Phase phase;
   unsigned sec_index;
+  uint32_t cl_state;
+  uint32_t cl_count;
 };
 
 struct Response {
@@ -62,11 +72,27 @@ class Bench {
  public:
   explicit Bench(uint32_t seed) : rng_(seed) {
     top_ = new Vtb_verify;
-    settings_ = {CODE_LEN, LOG2_POINTS, TMBOC_MASK, HALF_BIN_WORD, UPDATE_DELAY};
+    settings_ = {CODE_LEN, LOG2_POINTS, TMBOC_MASK, HALF_BIN_WORD, UPDATE_DELAY,
+                 CM_TAPS,  CM_INIT,     CL_TAPS,    CL_INIT,       CL_LEN};
     std::uniform_int_distribution<int> bit(0, 1);
     for (unsigned c = 0; c < CHANNELS; c++) {
       code_[c].resize(CODE_LEN);
       for (unsigned k = 0; k < CODE_LEN; k++) code_[c][k] = bit(rng_);
+    }
+    std::mt19937 cl_rng(seed + 1);
+    uint32_t state = CM_INIT;
+    cm_code_.resize(CODE_LEN);
+    cl_code_.resize(CODE_LEN);
+    for (unsigned k = 0; k < CODE_LEN; k++) {
+      cm_code_[k] = state & 1;
+      state = lfsr_next(state, CM_TAPS);
+      cl_code_[k] = bit(cl_rng);
+    }
+    state = CL_INIT;
+    cl_seq_.resize(CL_LEN);
+    for (unsigned k = 0; k < CL_LEN; k++) {
+      cl_seq_[k] = state & 1;
+      state = lfsr_next(state, CL_TAPS);
     }
   }
   ~Bench() { delete top_; }
@@ -90,6 +116,11 @@ class Bench {
     top_->i_update_delay = UPDATE_DELAY;
     top_->i_half_bin_word = HALF_BIN_WORD;
     top_->i_code_len = CODE_LEN;
+    top_->i_cm_taps = CM_TAPS;
+    top_->i_cm_init = CM_INIT;
+    top_->i_cl_taps = CL_TAPS;
+    top_->i_cl_init = CL_INIT;
+    top_->i_cl_len = CL_LEN;
     top_->i_event_ready = 1;
     for (int k = 0; k < 2 * int(FRAME); k++) clock();
     top_->i_rst_n = 1;
@@ -146,6 +177,9 @@ class Bench {
       l.phase.code_rate = top_->o_load_code_rate;
       l.phase.chip_mod33 = top_->o_load_chip_mod33;
       l.sec_index = top_->o_load_sec_index;
+      l.phase.cm_state = top_->o_load_cm_state;
+      l.cl_state = top_->o_load_cl_state;
+      l.cl_count = top_->o_load_cl_count;
       loads_.push_back(l);
     }
     for (unsigned lane = 0; lane < 2; lane++) {
@@ -176,6 +210,7 @@ class Bench {
     top_->i_reg_valid = 0;
     top_->i_req_valid = 0;
     top_->i_abort_valid = 0;
+    top_->i_rerun_valid = 0;
   }
 
   void run_samples(uint64_t count) {
@@ -199,7 +234,24 @@ class Bench {
       u128 chips = u128(total) >> 32;
       unsigned chip = static_cast<unsigned>(chips % CODE_LEN);
       uint32_t frac = static_cast<uint32_t>(u128(total));
-      int r = pilot_replica(settings_, code_[c.channel], chip, frac, chip % 33);
+      int r;
+      if (c.cm || c.cl) {
+        unsigned composite = static_cast<unsigned>(chips % (2 * CODE_LEN));
+        if (composite % 2 == 0) {
+          r = cm_code_[composite / 2] ? -1 : 1;
+        } else if (c.cl) {
+          r = cl_seq_[static_cast<size_t>((chips / 2) % CL_LEN)] ? -1 : 1;
+        } else {
+          r = cl_code_[composite / 2] ? -1 : 1;
+        }
+      } else {
+        r = pilot_replica(settings_, code_[c.channel], chip, frac, chip % 33);
+      }
+      if (!c.secondary.empty()) {
+        u128 start_chips = u128(c.start_phase) >> 32;
+        u128 period = (chips - (start_chips - start_chips % CODE_LEN)) / CODE_LEN;
+        r *= c.secondary[static_cast<size_t>(period % c.secondary.size())];
+      }
       double phase = 2.0 * M_PI * (c.freq * double(t - c.reference)) + c.carrier_phase;
       i += c.amplitude * r * std::cos(phase);
       q += c.amplitude * r * std::sin(phase);
@@ -221,9 +273,10 @@ class Bench {
   void set_busy(unsigned mask, uint64_t until) { busy_mask_ = mask; busy_until_ = until; }
 
   void submit(unsigned id, unsigned channel, unsigned signal, const Job& job, uint64_t start,
-              const std::vector<Candidate>& cands, bool capture_bad = false) {
+              const std::vector<Candidate>& cands, bool capture_bad = false, unsigned band = 0) {
     top_->i_job_id = id;
     top_->i_job_channel = channel;
+    top_->i_job_band = band;
     top_->i_job_signal = signal;
     top_->i_job_half_bin = job.half_bin;
     top_->i_job_confirm = 1;
@@ -253,6 +306,12 @@ class Bench {
     top_->i_req_valid = 1;
     top_->i_req_kind = kind;
     top_->i_req_channel = channel;
+    clock();
+  }
+
+  void rerun(unsigned channel) {
+    top_->i_rerun_valid = 1;
+    top_->i_rerun_channel = channel;
     clock();
   }
 
@@ -296,6 +355,10 @@ class Bench {
     check((e.flags & 1) == unsigned(m.confirmed), name + ": confirmed flag");
     check(((e.flags >> 4) & 7) == rank, name + ": rank");
     check((e.flags & 6) == 0, name + ": no setting flags");
+    unsigned bin_flags = (m.best_step < 0 ? 0x08u : 0u) | (m.best_step > 0 ? 0x80u : 0u);
+    check((e.flags & 0x88) == bin_flags, name + ": strongest bin flags");
+    check(aligned(nco_settings(settings_, job), job, cand, e.sample),
+          name + ": first dwell starts a code period");
     uint32_t arg0 = m.dwells | (m.detections << 4) | (m.bad_dwells << 8) | (m.best << 12) |
                     ((cand.point & 0xFFFF) << 16);
     check(e.args[0] == arg0, name + ": argument 0 (dwells, detections, best cell, point)");
@@ -323,6 +386,9 @@ class Bench {
     check(l.phase.code_rate == m.load.code_rate, name + ": code rate");
     check(l.phase.chip_mod33 == m.load.chip_mod33, name + ": chip modulo 33");
     check(l.sec_index == 0, name + ": secondary index");
+    check(l.phase.cm_state == m.load.cm_state, name + ": CM state");
+    check(l.cl_state == m.load.cl_state, name + ": CL state");
+    check(l.cl_count == m.load.cl_count, name + ": CL count");
   }
 
   std::vector<Event>& events() { return events_; }
@@ -337,6 +403,9 @@ class Bench {
   std::normal_distribution<double> noise_{0.0, 1.0};
   Settings settings_;
   std::vector<uint8_t> code_[CHANNELS];
+  std::vector<uint8_t> cm_code_;
+  std::vector<uint8_t> cl_code_;
+  std::vector<uint8_t> cl_seq_;
   std::vector<Component> components_;
   std::vector<Sample> samples_;
   std::deque<Response> pending_[2];
@@ -370,12 +439,14 @@ Job make_job(unsigned m, unsigned n, unsigned threshold, bool half_bin = false) 
 
 // A signal whose code phase at the capture start is the candidate's plus an offset.
 Component signal_for(const Settings& s, unsigned channel, const Job& job, const Candidate& cand,
-                     int sixteenths, double amplitude) {
+                     int sixteenths, double amplitude, int bin_step = 0) {
   Component c;
   c.channel = channel;
   c.reference = cand.capture_start;
-  c.start_phase = code_total(s, job, cand, cand.capture_start, sixteenths);
-  c.freq = double(static_cast<int32_t>(carrier_rate(s, job, cand))) / 4294967296.0;
+  c.start_phase = code_total(nco_settings(s, job), job, cand, cand.capture_start, sixteenths);
+  c.cm = job.signal == 1;
+  c.cl = job.signal == 2;
+  c.freq = double(static_cast<int32_t>(carrier_rate(s, job, cand, bin_step))) / 4294967296.0;
   c.carrier_phase = 0.7;
   c.amplitude = amplitude;
   return c;
@@ -412,7 +483,7 @@ int main(int argc, char** argv) {
     Candidate cand_b1{900, 5, 60};
     bench.submit(7, 2, 0, job_a, cand_a.capture_start, {cand_a});
     bench.submit(8, 1, 0, job_b, cand_b0.capture_start, {cand_b0, cand_b1});
-    bool done = bench.wait_events(3, 60000);
+    bool done = bench.wait_events(3, 70000);
     bench.check(done, "three events from two concurrent tasks");
     if (done) {
       const Event* ev_a = nullptr;
@@ -431,10 +502,51 @@ int main(int argc, char** argv) {
         Outcome n0 = bench.check_event("noise rank 0", *ev_b[0], 1, 8, 0, job_b, cand_b0);
         Outcome n1 = bench.check_event("noise rank 1", *ev_b[1], 1, 8, 1, job_b, cand_b1);
         bench.check(!n0.confirmed && !n1.confirmed, "noise: model rejects both");
-        bench.check(ev_b[1]->sample >= ev_b[0]->sample + uint64_t(n0.dwells) * DWELL,
+        bench.check(ev_b[1]->sample >= ev_b[0]->sample + uint64_t(n0.dwells) * 3 * DWELL,
                     "noise: rank 1 starts after rank 0 ends");
       }
     }
+  }
+
+  // RERUN OF A CHANNEL'S LAST TASK
+  {
+    bench.check(bench.reg_read(0x024) == 0, "no rerun pending after reset");
+    bench.rerun(3);
+    bench.run_samples(1);
+    bench.check(bench.reg_read(0x024) == 0, "rerun of a channel without a task is ignored");
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job job = make_job(1, 1, 0x80);
+    Candidate cand{613, 3, 40};
+    bench.submit(20, 2, 0, job, cand.capture_start, {cand});
+    bool done = bench.wait_events(events_before + 1, 20000);
+    bench.check(done, "rerun: first run finished");
+    uint64_t rerun_at = bench.now();
+    bench.rerun(2);
+    bench.run_samples(100);
+    bench.rerun(2);
+    bench.run_samples(1);
+    bench.check((bench.reg_read(0x024) & 0x4) != 0, "rerun waits while the channel has a task");
+    done = done && bench.wait_events(events_before + 3, 40000);
+    bench.check(done, "rerun: two more runs finished");
+    if (done) {
+      for (size_t k = 0; k < 3; k++) {
+        std::string name = "rerun " + std::to_string(k);
+        const Event& e = bench.events()[events_before + k];
+        Outcome m = bench.check_event(name, e, 2, 20, 0, job, cand);
+        bench.check(m.confirmed, name + ": model confirms");
+        if (bench.loads().size() > loads_before + k) {
+          bench.check_load(name, bench.loads()[loads_before + k], 2, m);
+        }
+      }
+      const Event& second = bench.events()[events_before + 1];
+      const Event& third = bench.events()[events_before + 2];
+      bench.check(second.sample >= rerun_at + START_LEAD, "rerun: fresh dwell after the pulse");
+      bench.check(third.sample >= second.sample + 3 * DWELL, "rerun: second rerun after the first");
+    }
+    bench.check(bench.loads().size() == loads_before + 3, "rerun: one load per run");
+    bench.check(bench.reg_read(0x024) == 0, "rerun flags clear");
+    bench.check(bench.reg_read(0x028) == 2, "RERUNS count");
   }
 
   // SECOND CANDIDATE, HALF BIN, REQUEST FLAGS WHILE BUSY
@@ -466,7 +578,7 @@ int main(int argc, char** argv) {
     bench.check(bench.reg_read(0x020) == served_before + 1, "served count");
     bench.check((bench.reg_read(0x008) & 1) == 1, "busy channel request held");
 
-    bool done = bench.wait_events(events_before + 2, 40000);
+    bool done = bench.wait_events(events_before + 2, 60000);
     bench.check(done, "two events for two ranks");
     if (done) {
       Outcome m0 = bench.check_event("rank 0 wrong", bench.events()[events_before], 0, 9, 0, job, wrong);
@@ -489,9 +601,9 @@ int main(int argc, char** argv) {
     bench.add_component(signal_for(s, 3, job, cand, 0, 2.5));
     uint64_t release = bench.now() + 300;
     bench.set_busy(1u << 3, release);
-    bench.set_bad(release + 1000, release + 1010);
+    bench.set_bad(release + 5000, release + 5010);
     bench.submit(10, 3, 0, job, start, {cand});
-    bool done = bench.wait_events(events_before + 1, 40000);
+    bool done = bench.wait_events(events_before + 1, 60000);
     bench.check(done, "bad-sample task finished");
     if (done) {
       const Event& e = bench.events()[events_before];
@@ -507,12 +619,12 @@ int main(int argc, char** argv) {
   // THRESHOLD NEAR THE NOISE FLOOR
   {
     size_t events_before = bench.events().size();
-    Job job = make_job(4, 8, 0x30);
+    Job job = make_job(3, 5, 0x38);
     uint64_t start = bench.now() - 2000;
     Candidate cand{421, 1, start};
-    bench.add_component(signal_for(s, 1, job, cand, 0, 0.15));
+    bench.add_component(signal_for(s, 1, job, cand, 0, 0.12));
     bench.submit(13, 1, 0, job, start, {cand});
-    bool done = bench.wait_events(events_before + 1, 40000);
+    bool done = bench.wait_events(events_before + 1, 70000);
     bench.check(done, "marginal task finished");
     if (done) {
       Outcome m = bench.check_event("marginal", bench.events()[events_before], 1, 13, 0, job, cand);
@@ -520,18 +632,96 @@ int main(int argc, char** argv) {
     }
   }
 
+  // CARRIER ONE BIN ABOVE THE CANDIDATE, SECONDARY CODE FLIPS
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job job = make_job(2, 3, 0x80);
+    uint64_t start = bench.now() - 1500;
+    Candidate cand{250, 2, start};
+    Component c = signal_for(s, 0, job, cand, 0, 2.5, 1);
+    c.secondary = {1, -1, -1, 1, -1, 1, 1, -1, -1, -1, 1, 1, -1};
+    bench.add_component(c);
+    bench.submit(14, 0, 0, job, start, {cand});
+    bool done = bench.wait_events(events_before + 1, 50000);
+    bench.check(done, "neighbour bin task finished");
+    if (done) {
+      const Event& e = bench.events()[events_before];
+      Outcome m = bench.check_event("neighbour bin", e, 0, 14, 0, job, cand);
+      bench.check(m.confirmed && m.best_step == 1, "neighbour bin: model confirms at bin m+1");
+      bench.check(bench.loads().size() == loads_before + 1, "neighbour bin: one load");
+      if (bench.loads().size() == loads_before + 1) {
+        bench.check_load("neighbour bin", bench.loads().back(), 0, m);
+        bench.check(bench.loads().back().phase.carr_rate == carrier_rate(s, job, cand, 1),
+                    "neighbour bin: load carries the m+1 carrier");
+      }
+    }
+  }
+
+  // CM CANDIDATE AT HALF-CHIP CELLS ON L2
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job job = make_job(2, 3, 0x80);
+    job.signal = 1;
+    job.dwell = 2 * DWELL;
+    job.step = ((uint64_t(POINTS) << 32) + job.dwell - 1) / job.dwell;
+    uint64_t start = bench.now() - 2500;
+    Candidate cand{600, -1, start};
+    bench.add_component(signal_for(s, 1, job, cand, 5, 2.5, -1));
+    bench.submit(15, 1, 1, job, start, {cand}, false, 1);
+    bool done = bench.wait_events(events_before + 1, 80000);
+    bench.check(done, "CM task finished");
+    if (done) {
+      Outcome m = bench.check_event("CM", bench.events()[events_before], 1, 15, 0, job, cand);
+      bench.check(m.confirmed && m.best_step == -1 && (m.best == 4 || m.best == 5),
+                  "CM: model confirms at bin m-1 near +5/16 chip");
+      bench.check(bench.loads().size() == loads_before + 1, "CM: one load");
+      if (bench.loads().size() == loads_before + 1) {
+        bench.check_load("CM", bench.loads().back(), 1, m);
+        bench.check(bench.loads().back().phase.chip < 2 * CODE_LEN, "CM: composite chip index");
+      }
+    }
+  }
+
+  // CL CANDIDATE SEVERAL PERIODS AFTER ITS CAPTURE
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job job = make_job(2, 3, 0x80);
+    job.signal = 2;
+    job.dwell = 2 * DWELL;
+    job.step = ((uint64_t(POINTS) << 32) + job.dwell - 1) / job.dwell;
+    uint64_t start = bench.now() - 3 * job.dwell - 700;
+    Candidate cand{150, 1, start};
+    bench.add_component(signal_for(s, 3, job, cand, -3, 2.5, 0));
+    bench.submit(16, 3, 2, job, start, {cand}, false, 1);
+    bool done = bench.wait_events(events_before + 1, 80000);
+    bench.check(done, "CL task finished");
+    if (done) {
+      Outcome m = bench.check_event("CL", bench.events()[events_before], 3, 16, 0, job, cand);
+      bench.check(m.confirmed && m.best_step == 0 && (m.best == 3 || m.best == 4),
+                  "CL: model confirms at bin m near -3/16 chip");
+      bench.check(bench.loads().size() == loads_before + 1, "CL: one load");
+      if (bench.loads().size() == loads_before + 1) {
+        bench.check_load("CL", bench.loads().back(), 3, m);
+        bench.check(bench.loads().back().cl_count != 0, "CL: count past the capture period");
+      }
+    }
+  }
+
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
   {
     size_t events_before = bench.events().size();
     Job job = make_job(1, 1, 0x80);
-    bench.submit(11, 1, 1, job, 1234, {Candidate{5, 0, 1234}});
+    bench.submit(11, 1, 3, job, 1234, {Candidate{5, 0, 1234}});
     bool done = bench.wait_events(events_before + 1, 100);
-    bench.check(done, "CM candidate answered");
+    bench.check(done, "undefined signal answered");
     if (done) {
       const Event& e = bench.events()[events_before];
       bench.check(e.code == 0x02 && (e.flags & 0x2) && !(e.flags & 1) && e.sample == 1234 &&
                       (e.args[0] & 0xF) == 0,
-                  "CM candidate reported unsupported without dwells");
+                  "undefined signal reported unsupported without dwells");
     }
     uint32_t skipped = bench.reg_read(0x01C);
     bench.submit(12, 1, 0, job, 1234, {Candidate{5, 0, 1234}}, true);

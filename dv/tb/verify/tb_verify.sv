@@ -19,6 +19,11 @@ module tb_verify
     input logic [        31:0] i_half_bin_word,
     input logic [  CHIP_W-1:0] i_code_len,
     input logic [CHANNELS-1:0] i_load_busy,
+    input logic [        31:0] i_cm_taps,
+    input logic [        31:0] i_cm_init,
+    input logic [        31:0] i_cl_taps,
+    input logic [        31:0] i_cl_init,
+    input logic [        19:0] i_cl_len,
 
     // REGISTERS
     input  logic        i_reg_valid,
@@ -34,6 +39,7 @@ module tb_verify
     output logic                     o_cand_ready,
     input  logic [              7:0] i_job_id,
     input  logic [       CHAN_W-1:0] i_job_channel,
+    input  logic                     i_job_band,
     input  logic [              1:0] i_job_signal,
     input  logic                     i_job_half_bin,
     input  logic                     i_job_confirm,
@@ -56,6 +62,8 @@ module tb_verify
     input logic [CHAN_W-1:0] i_req_channel,
     input logic              i_abort_valid,
     input logic [CHAN_W-1:0] i_abort_channel,
+    input logic              i_rerun_valid,
+    input logic [CHAN_W-1:0] i_rerun_channel,
 
     // STATE LOAD
     output logic               o_load_valid,
@@ -71,6 +79,9 @@ module tb_verify
     output logic [       31:0] o_load_code_rate,
     output logic [        5:0] o_load_chip_mod33,
     output logic [       10:0] o_load_sec_index,
+    output logic [       31:0] o_load_cm_state,
+    output logic [       31:0] o_load_cl_state,
+    output logic [       19:0] o_load_cl_count,
 
     // CODE READERS
     output logic [       LANES-1:0] o_cr_valid,
@@ -114,7 +125,7 @@ module tb_verify
     sample.l1.i           = level_t'(i_l1_i);
     sample.l1.q           = level_t'(i_l1_q);
     sample.l1.bad         = i_l1_bad;
-    sample.l2.bad         = 1'b1;
+    sample.l2             = sample.l1;
     glb_cfg               = '0;
     glb_cfg.tmboc_mask    = i_tmboc_mask;
     glb_cfg.update_delay  = i_update_delay;
@@ -126,6 +137,11 @@ module tb_verify
     always_comb begin
       chan_cfg[channel]          = '0;
       chan_cfg[channel].code_len = i_code_len;
+      chan_cfg[channel].cm_taps  = i_cm_taps;
+      chan_cfg[channel].cm_init  = i_cm_init;
+      chan_cfg[channel].cl_taps  = i_cl_taps;
+      chan_cfg[channel].cl_init  = i_cl_init;
+      chan_cfg[channel].cl_len   = i_cl_len;
       chan_state[channel]        = ST_IDLE;
     end
   end
@@ -147,7 +163,7 @@ module tb_verify
     cand_job             = '0;
     cand_job.id          = i_job_id;
     cand_job.channel     = i_job_channel;
-    cand_job.band        = BAND_L1;
+    cand_job.band        = band_e'(i_job_band);
     cand_job.signal_type = acq_signal_e'(i_job_signal);
     cand_job.half_bin    = i_job_half_bin;
     cand_job.confirm     = i_job_confirm;
@@ -212,6 +228,8 @@ module tb_verify
       .i_req          (req),
       .i_abort_valid  (i_abort_valid),
       .i_abort_channel(i_abort_channel),
+      .i_rerun_valid  (i_rerun_valid),
+      .i_rerun_channel(i_rerun_channel),
       .o_load_valid   (o_load_valid),
       .o_load         (load),
       .o_cr_valid     (cr_valid),
@@ -236,6 +254,9 @@ module tb_verify
   assign o_load_code_rate   = load.phase.code_rate;
   assign o_load_chip_mod33  = load.phase.chip_mod33;
   assign o_load_sec_index   = load.phase.sec_index;
+  assign o_load_cm_state    = load.phase.cm_state;
+  assign o_load_cl_state    = load.phase.cl_state;
+  assign o_load_cl_count    = load.phase.cl_count;
 
   assign o_event_code       = ev.code;
   assign o_event_channel    = ev.channel;

@@ -1,0 +1,142 @@
+// Steps the CL generator of a task to a period start or a load chip, and the CM generator to a load chip.
+module mls_verify_lfsr
+  import mls_pkg::*;
+  import mls_verify_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_setup,       // restart both generators
+    input  logic               i_cl,          // step the CL generator toward its goal
+    input  logic [       31:0] i_cm_taps,
+    input  logic [       31:0] i_cm_init,
+    input  logic [       31:0] i_cl_taps,
+    input  logic [       31:0] i_cl_init,
+    input  logic [       19:0] i_cl_len,
+    input  logic [ CHIP_W-1:0] i_pairs,       // CM chips per code period
+    input  logic [EPOCH_W-1:0] i_goal_epoch,
+    input  logic [ CHIP_W-1:0] i_goal_pair,
+    input  logic               i_cm_start,    // step the CM generator to i_goal_pair
+    output logic               o_cl_at_goal,
+    output logic [       31:0] o_cl_state,
+    output logic [       19:0] o_cl_count,
+    output logic               o_cm_done,
+    output logic [       31:0] o_cm_state
+);
+
+  // GENERATOR STEPS
+  logic [31:0] cl_next;
+  logic [31:0] cm_next;
+  logic [ 1:0] unused_neg;
+  logic [ 1:0] unused_data_neg;
+  logic [ 1:0] unused_chip;
+
+  mls_code_gen u_cl_gen (
+      .i_frac      (32'd0),
+      .i_chip_mod33(6'd0),
+      .i_tmboc_mask(33'd0),
+      .i_pilot_bit (1'b0),
+      .i_data_bit  (1'b0),
+      .o_pilot_neg (unused_neg[0]),
+      .o_data_neg  (unused_data_neg[0]),
+      .i_lfsr_state(o_cl_state),
+      .i_lfsr_taps (i_cl_taps),
+      .o_lfsr_next (cl_next),
+      .o_lfsr_chip (unused_chip[0])
+  );
+
+  mls_code_gen u_cm_gen (
+      .i_frac      (32'd0),
+      .i_chip_mod33(6'd0),
+      .i_tmboc_mask(33'd0),
+      .i_pilot_bit (1'b0),
+      .i_data_bit  (1'b0),
+      .o_pilot_neg (unused_neg[1]),
+      .o_data_neg  (unused_data_neg[1]),
+      .i_lfsr_state(o_cm_state),
+      .i_lfsr_taps (i_cm_taps),
+      .o_lfsr_next (cm_next),
+      .o_lfsr_chip (unused_chip[1])
+  );
+
+  // CL POSITION
+  // The position counts CL chips from CL_INIT at the start of the capture's
+  // own code period, as period and CM chip within it.
+  logic [       31:0] cl_state_r;
+  logic [       19:0] cl_count_r;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic [ CHIP_W-1:0] pair_r;
+  logic               cl_step;
+
+  assign o_cl_at_goal = (epoch_r == i_goal_epoch) && (pair_r == i_goal_pair);
+  assign cl_step      = i_cl && !o_cl_at_goal;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cl_state_r <= '0;
+      cl_count_r <= '0;
+      epoch_r    <= '0;
+      pair_r     <= '0;
+    end else if (i_setup) begin
+      cl_state_r <= i_cl_init;
+      cl_count_r <= '0;
+      epoch_r    <= '0;
+      pair_r     <= '0;
+    end else if (cl_step) begin
+      if (cl_count_r + 20'd1 == i_cl_len) begin
+        cl_state_r <= i_cl_init;
+        cl_count_r <= '0;
+      end else begin
+        cl_state_r <= cl_next;
+        cl_count_r <= cl_count_r + 20'd1;
+      end
+      if (pair_r == i_pairs - 1'b1) begin
+        pair_r  <= '0;
+        epoch_r <= epoch_r + 1'b1;
+      end else begin
+        pair_r <= pair_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_cl_state = cl_state_r;
+  assign o_cl_count = cl_count_r;
+
+  // CM AT THE LOAD
+  logic [CHIP_W-1:0] cm_left_r;
+  logic [      31:0] cm_state_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cm_left_r  <= '0;
+      cm_state_r <= '0;
+    end else if (i_cm_start) begin
+      cm_left_r  <= i_goal_pair;
+      cm_state_r <= i_cm_init;
+    end else if (cm_left_r != '0) begin
+      cm_left_r  <= cm_left_r - 1'b1;
+      cm_state_r <= cm_next;
+    end
+  end
+
+  assign o_cm_done  = (cm_left_r == '0);
+  assign o_cm_state = cm_state_r;
+
+  logic unused_bits;
+  assign unused_bits = ^{unused_neg, unused_data_neg, unused_chip};
+
+`ifndef SYNTHESIS
+  property p_goal_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_cl && !i_setup && (epoch_r == i_goal_epoch) |-> (pair_r <= i_goal_pair);
+  endproperty
+  a_goal_ahead :
+  assert property (p_goal_ahead);
+
+  property p_count_in_cycle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cl && !i_setup |-> (cl_count_r < i_cl_len);
+  endproperty
+  a_count_in_cycle :
+  assert property (p_count_in_cycle);
+`endif
+
+endmodule
