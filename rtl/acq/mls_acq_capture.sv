@@ -27,78 +27,6 @@ module mls_acq_capture
   localparam int unsigned MIX_W = 10;
   localparam int unsigned SUM_W = 24;
 
-  // CARRIER TABLE
-  // cos: round(15 cos(2 pi (k + 0.5) / 32)), sin: round(15 sin(2 pi (k + 0.5) / 32)),
-  // rounded half away from zero.
-  localparam logic signed [4:0] CARRIER_COS[32] = '{
-      5'sd15,
-      5'sd14,
-      5'sd13,
-      5'sd12,
-      5'sd10,
-      5'sd7,
-      5'sd4,
-      5'sd1,
-      -5'sd1,
-      -5'sd4,
-      -5'sd7,
-      -5'sd10,
-      -5'sd12,
-      -5'sd13,
-      -5'sd14,
-      -5'sd15,
-      -5'sd15,
-      -5'sd14,
-      -5'sd13,
-      -5'sd12,
-      -5'sd10,
-      -5'sd7,
-      -5'sd4,
-      -5'sd1,
-      5'sd1,
-      5'sd4,
-      5'sd7,
-      5'sd10,
-      5'sd12,
-      5'sd13,
-      5'sd14,
-      5'sd15
-  };
-  localparam logic signed [4:0] CARRIER_SIN[32] = '{
-      5'sd1,
-      5'sd4,
-      5'sd7,
-      5'sd10,
-      5'sd12,
-      5'sd13,
-      5'sd14,
-      5'sd15,
-      5'sd15,
-      5'sd14,
-      5'sd13,
-      5'sd12,
-      5'sd10,
-      5'sd7,
-      5'sd4,
-      5'sd1,
-      -5'sd1,
-      -5'sd4,
-      -5'sd7,
-      -5'sd10,
-      -5'sd12,
-      -5'sd13,
-      -5'sd14,
-      -5'sd15,
-      -5'sd15,
-      -5'sd14,
-      -5'sd13,
-      -5'sd12,
-      -5'sd10,
-      -5'sd7,
-      -5'sd4,
-      -5'sd1
-  };
-
   typedef enum logic [1:0] {
     CAP_IDLE  = 2'd0,
     CAP_ARMED = 2'd1,
@@ -238,8 +166,8 @@ module mls_acq_capture
   always_ff @(posedge i_clk) begin
     logic signed [4:0] c;
     logic signed [4:0] s;
-    c = CARRIER_COS[smp_index_r];
-    s = CARRIER_SIN[smp_index_r];
+    c = carrier_cos(smp_index_r);
+    s = carrier_sin(smp_index_r);
     mix_last_r <= smp_last_r;
     mix_pos_r  <= smp_pos_r;
     mix_i_r    <= MIX_W'(smp_i_r * c) + MIX_W'(smp_q_r * s);

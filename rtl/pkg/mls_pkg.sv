@@ -66,6 +66,36 @@ package mls_pkg;
     BAND_TRIM  = 2'd3
   } band_state_e;
 
+  // CARRIER TABLE
+  // round(15 cos(2 pi (k + 0.5) / 32)) at the first eight bin centres, rounded half away from zero
+  function automatic logic signed [4:0] carrier_octant(input logic [2:0] index);
+    logic signed [4:0] value;
+    case (index)
+      3'd0: value = 5'sd15;
+      3'd1: value = 5'sd14;
+      3'd2: value = 5'sd13;
+      3'd3: value = 5'sd12;
+      3'd4: value = 5'sd10;
+      3'd5: value = 5'sd7;
+      3'd6: value = 5'sd4;
+      default: value = 5'sd1;
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic signed [4:0] carrier_cos(input logic [4:0] index);
+    logic signed [4:0] magnitude;
+    logic        [2:0] folded;
+    folded    = index[3] ? (3'd7 - index[2:0]) : index[2:0];
+    magnitude = carrier_octant(folded);
+    return (index[4] ^ index[3]) ? -magnitude : magnitude;
+  endfunction
+
+  // The sine is the cosine a quarter turn earlier
+  function automatic logic signed [4:0] carrier_sin(input logic [4:0] index);
+    return carrier_cos(index - 5'd8);
+  endfunction
+
   // SAMPLE BUS
   typedef struct packed {
     level_t i;
@@ -80,28 +110,28 @@ package mls_pkg;
 
   // CHANNEL SETTINGS
   typedef struct packed {
-    signal_e            signal_type;
-    band_e              band;
-    logic [3:0]         arm_s1;  // sixteenths of a chip, 1..8
-    logic [4:0]         arm_s2;  // sixteenths of a chip, s1..16
-    logic [1:0]         profile;
-    logic               auto_handover;
-    chan_t              pair;  // L1C channel that aids this L2C channel
-    logic [CHIP_W-1:0]  code_len;  // primary chips (L1C) or CM chips (L2C)
-    logic [CHIP_W-1:0]  dump_chips;
-    logic [10:0]        sec_len;  // secondary bits, 0 for none
-    logic [31:0]        cm_taps;
-    logic [31:0]        cm_init;
-    logic [31:0]        cl_taps;
-    logic [31:0]        cl_init;
-    logic [19:0]        cl_len;  // CL short cycle in chips
+    signal_e           signal_type;
+    band_e             band;
+    logic [3:0]        arm_s1;         // sixteenths of a chip, 1..8
+    logic [4:0]        arm_s2;         // sixteenths of a chip, s1..16
+    logic [1:0]        profile;
+    logic              auto_handover;
+    chan_t             pair;           // L1C channel that aids this L2C channel
+    logic [CHIP_W-1:0] code_len;       // primary chips (L1C) or CM chips (L2C)
+    logic [CHIP_W-1:0] dump_chips;
+    logic [10:0]       sec_len;        // secondary bits, 0 for none
+    logic [31:0]       cm_taps;
+    logic [31:0]       cm_init;
+    logic [31:0]       cl_taps;
+    logic [31:0]       cl_init;
+    logic [19:0]       cl_len;         // CL short cycle in chips
   } chan_cfg_t;
 
   typedef struct packed {
     logic [32:0] tmboc_mask;
     logic [31:0] update_delay;
     logic [1:0]  band_enable;
-    logic [1:0]  band_format;  // 0 offset binary, 1 sign-magnitude
+    logic [1:0]  band_format;    // 0 offset binary, 1 sign-magnitude
     logic [31:0] half_bin_word;
     stime_t      snap_epoch;
     logic [31:0] snap_period;
@@ -126,34 +156,34 @@ package mls_pkg;
 
   typedef struct packed {
     chan_state_e state;
-    logic        slip;  // cycle slip since the last measurement
-    logic        sync;  // secondary code resolved and wiped
+    logic        slip;        // cycle slip since the last measurement
+    logic        sync;        // secondary code resolved and wiped
     logic        sec_invert;  // secondary polarity found at sync
   } chan_status_t;
 
   // LANE TO LOOP ENGINE
   typedef struct packed {
-    chan_t                   channel;
-    stime_t                  sample;  // last sample of the integration
-    logic [ACCS-1:0][31:0]   acc;  // I of VE, E, P, L, VL, D at 0..5, their Q at 6..11
-    logic                    bad;
-    logic                    parity;
-    logic                    saturated;
-    chan_phase_t             phase;  // state after the last sample
-    chan_status_t            status;
+    chan_t                 channel;
+    stime_t sample;                    // last sample of the integration
+    logic [ACCS-1:0][31:0] acc;        // I of VE, E, P, L, VL, D at 0..5, their Q at 6..11
+    logic                  bad;
+    logic                  parity;
+    logic                  saturated;
+    chan_phase_t           phase;      // state after the last sample
+    chan_status_t          status;
   } dump_t;
 
   // LOOP ENGINE TO LANE
   typedef struct packed {
-    stime_t             apply;
-    logic               set_rates;
-    logic [31:0]        carr_rate;
-    logic [31:0]        code_rate;
-    logic               step;
-    logic signed [7:0]  step_sixteenths;
-    logic               load;
-    chan_phase_t        phase;
-    chan_status_t       status;
+    stime_t            apply;
+    logic              set_rates;
+    logic [31:0]       carr_rate;
+    logic [31:0]       code_rate;
+    logic              step;
+    logic signed [7:0] step_sixteenths;
+    logic              load;
+    chan_phase_t       phase;
+    chan_status_t      status;
   } pend_update_t;
 
   // LANE TO TIME BASE
@@ -169,52 +199,52 @@ package mls_pkg;
     chan_status_t       status;
     logic               last_dump_bad;
     logic               discontinuous;
-    logic               band_slip;  // band slipped since the channel last passed pull-in
+    logic               band_slip;      // band slipped since the channel last passed pull-in
   } snap_t;
 
   // ACQUISITION JOB
   typedef struct packed {
-    logic [7:0]         id;
-    chan_t              channel;
-    band_e              band;
-    acq_signal_e        signal_type;
-    logic               half_bin;
-    logic               reuse_capture;
-    logic               confirm;
-    logic [2:0]         cap_shift;
-    logic [31:0]        carr_word;
-    logic [31:0]        code_rate;
-    logic [31:0]        dwell;  // samples in the dwell
-    logic [39:0]        step;  // points per sample, 2^-32
-    logic [8:0]         bin_count;
-    logic signed [7:0]  bin_first;
-    logic [15:0]        thr_floor;  // Q8.8
-    logic [15:0]        thr_second;  // Q8.8
-    logic [15:0]        window;  // exclusion window in points
-    logic [3:0]         confirm_m;
-    logic [3:0]         confirm_n;
-    logic [7:0]         confirm_thr;  // Q4.4
+    logic [7:0]        id;
+    chan_t             channel;
+    band_e             band;
+    acq_signal_e       signal_type;
+    logic              half_bin;
+    logic              reuse_capture;
+    logic              confirm;
+    logic [2:0]        cap_shift;
+    logic [31:0]       carr_word;
+    logic [31:0]       code_rate;
+    logic [31:0]       dwell;          // samples in the dwell
+    logic [39:0]       step;           // points per sample, 2^-32
+    logic [8:0]        bin_count;
+    logic signed [7:0] bin_first;
+    logic [15:0]       thr_floor;      // Q8.8
+    logic [15:0]       thr_second;     // Q8.8
+    logic [15:0]       window;         // exclusion window in points
+    logic [3:0]        confirm_m;
+    logic [3:0]        confirm_n;
+    logic [7:0]        confirm_thr;    // Q4.4
   } acq_job_t;
 
   typedef struct packed {
     logic [POINT_W-1:0] code_point;
     logic signed [7:0]  bin;
-    logic [7:0]         exponent;  // power exponent, 2 * block exponent
+    logic [7:0]         exponent;    // power exponent, 2 * block exponent
     logic [15:0]        power;
   } candidate_t;
 
   typedef struct packed {
-    logic [7:0]                     id;
-    chan_t                          channel;
-    stime_t                         start;
-    logic                           capture_bad;
-    logic                           aborted;
-    logic                           pass_floor;
-    logic                           pass_second;
-    logic [3:0]                     count;
-    logic [63:0]                    floor_sum;
-    logic [7:0]                     floor_exponent;
-    logic [CANDIDATES-1:0][63:0]    cands;  // candidate_t, zero-extended
+    logic [7:0]                  id;
+    chan_t                       channel;
+    stime_t                      start;
+    logic                        capture_bad;
+    logic                        aborted;
+    logic                        pass_floor;
+    logic                        pass_second;
+    logic [3:0]                  count;
+    logic [63:0]                 floor_sum;
+    logic [7:0]                  floor_exponent;
+    logic [CANDIDATES-1:0][63:0] cands;           // candidate_t, zero-extended
   } acq_result_t;
 
   // VERIFICATION TO LOOP ENGINE
@@ -225,16 +255,16 @@ package mls_pkg;
   } task_e;
 
   typedef struct packed {
-    chan_t        channel;
-    task_e        kind;
-    stime_t       apply;
-    chan_phase_t  phase;
+    chan_t       channel;
+    task_e       kind;
+    stime_t      apply;
+    chan_phase_t phase;
   } state_load_t;
 
   typedef struct packed {
-    chan_t        channel;
-    stime_t       sample;  // estimate valid at this sample
-    chan_phase_t  phase;
+    chan_t          channel;
+    stime_t sample;           // estimate valid at this sample
+    chan_phase_t    phase;
   } estimate_t;
 
   // EVENTS
@@ -263,12 +293,12 @@ package mls_pkg;
   } event_code_e;
 
   typedef struct packed {
-    event_code_e       code;
-    logic [7:0]        channel;  // 8'hFF for none
-    logic [7:0]        id;
-    logic [7:0]        flags;
-    stime_t            sample;
-    logic [3:0][31:0]  args;
+    event_code_e      code;
+    logic [7:0]       channel;  // 8'hFF for none
+    logic [7:0]       id;
+    logic [7:0]       flags;
+    stime_t sample;
+    logic [3:0][31:0] args;
   } event_t;
 
   // RECORDS
@@ -304,7 +334,7 @@ package mls_pkg;
   typedef struct packed {
     logic        valid;  // one-cycle request
     logic        write;
-    logic [11:0] addr;  // byte offset inside the unit window
+    logic [11:0] addr;   // byte offset inside the unit window
     logic [31:0] wdata;
     logic [3:0]  wstrb;
   } reg_req_t;
@@ -319,14 +349,14 @@ package mls_pkg;
   typedef enum logic [1:0] {
     CMD_NONE  = 2'd0,
     CMD_STOP  = 2'd1,
-    CMD_START = 2'd2  // state load from the command registers
+    CMD_START = 2'd2   // state load from the command registers
   } chan_cmd_e;
 
   typedef struct packed {
-    chan_t        channel;
-    chan_cmd_e    op;
-    stime_t       stamp;  // sample index at the command
-    chan_phase_t  phase;
+    chan_t       channel;
+    chan_cmd_e   op;
+    stime_t      stamp;    // sample index at the command
+    chan_phase_t phase;
   } chan_cmd_t;
 
   // REGISTER MAP
