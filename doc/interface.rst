@@ -35,21 +35,21 @@ builds use 1,023-chip codes at 4 samples per chip, so one code period is
 Ports
 -----
 
-=====================  =====  ========================  ==========================================
-Port                   Dir    Clock                     Function
-=====================  =====  ========================  ==========================================
-``i_clk``              in     --                        core clock
-``i_rst_n``            in     ``i_clk``                 core reset, synchronous, active low
-``i_l1_clk``           in     --                        L1 sample clock
-``i_l1_rst_n``         in     ``i_l1_clk``              L1 sample-domain reset
-``i_l2_clk``           in     --                        L2 sample clock
-``i_l2_rst_n``         in     ``i_l2_clk``              L2 sample-domain reset
-``i_lN_valid``         in     ``i_lN_clk``              sample present; low marks a gap
-``i_lN_i``, ``i_lN_q`` in     ``i_lN_clk``              ``SAMPLE_WIDTH`` bits each
-``i_s_*``, ``o_s_*``   --     ``i_clk``                 AXI4-Lite slave, 16-bit address, 32-bit data
-``i_m_*``, ``o_m_*``   --     ``i_clk``                 AXI4 master, 40-bit address, 64-bit data, 4-bit ID
-``o_irq``              out    ``i_clk``                 level interrupt
-=====================  =====  ========================  ==========================================
+========================  =====  ========================  ==========================================
+Port                      Dir    Clock                     Function
+========================  =====  ========================  ==========================================
+``i_clk``                 in     --                        core clock
+``i_rst_n``               in     ``i_clk``                 core reset, synchronous, active low
+``i_l1_clk``              in     --                        L1 sample clock
+``i_l1_rst_n``            in     ``i_l1_clk``              L1 sample-domain reset
+``i_l2_clk``              in     --                        L2 sample clock
+``i_l2_rst_n``            in     ``i_l2_clk``              L2 sample-domain reset
+``i_lN_valid``            in     ``i_lN_clk``              sample present; low marks a gap
+``i_lN_i``, ``i_lN_q``    in     ``i_lN_clk``              ``SAMPLE_WIDTH`` bits each
+``i_s_*``, ``o_s_*``      --     ``i_clk``                 AXI4-Lite slave, 16-bit address, 32-bit data
+``i_m_*``, ``o_m_*``      --     ``i_clk``                 AXI4 master, 40-bit address, 64-bit data, 4-bit ID
+``o_irq``                 out    ``i_clk``                 level interrupt
+========================  =====  ========================  ==========================================
 
 ``i_rst_n`` is ARESETn of both AXI interfaces. The interconnect attached to
 them must be reset together with the core, because outstanding bursts and
@@ -71,7 +71,11 @@ All resets are synchronous and active low, each in its own clock domain.
   the band as down: the band delivers bad samples, its fault count and the
   ``down`` fault flag are set, and an ``EV_FE_DOWN`` event is recorded. When
   writes resume the core re-primes the band (below). The other band and the
-  core carry on unchanged.
+  core carry on unchanged. A band counts as down only after its sample
+  domain has seen the core out of reset, which takes a few sample-clock
+  cycles after a core reset. Until then the band is unprimed but not down,
+  so neither the handshake that follows a core reset nor a sample-domain
+  reset that outlasts the core reset is a fault.
 
 The sample stream
 -----------------
@@ -105,7 +109,9 @@ entries. A full FIFO at a write (overflow) drops the incoming sample, and at
 the next tick the time base discards entries until 8 remain. Both shift the
 stream by whole samples, add one to the band's slip count, set the sticky
 fault flag and record an ``EV_FE_SLIP`` event whose sample is the ``T`` of
-the tick that saw the slip.
+the tick that saw the slip. A stopped sample clock writes nothing, so the
+band delivers every sample written before the stop and underflows at the
+next tick, where the first missing sample would have been delivered.
 
 Gap end. Each band keeps ``GAP_END``, the ``T`` of the first good sample
 after the most recent bad one. A testbench or a host that starts driving
@@ -116,13 +122,21 @@ bad. A dump whose integration contains a bad sample is marked bad. A
 verification dwell that contains a bad sample is not counted as a detection.
 A measurement is valid only as stated under Measurements.
 
+.. include:: interface/frontend_notes.rst
+
 .. include:: interface/registers.rst
 
 .. include:: interface/records.rst
 
 .. include:: interface/acquisition.rst
 
+.. include:: interface/fft_notes.rst
+
+.. include:: interface/acq_notes.rst
+
 .. include:: interface/tracking.rst
+
+.. include:: interface/lane_notes.rst
 
 .. include:: interface/loop.rst
 

@@ -1,5 +1,5 @@
 Records and events
------------------
+------------------
 
 The block writes three rings in host memory: measurement, correlator and
 event. A record is a whole number of 64-bit beats, written little-endian as

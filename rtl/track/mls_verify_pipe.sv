@@ -18,35 +18,6 @@ module mls_verify_pipe
   localparam logic signed [ACC_W:0] ACC_MAX = (ACC_W + 1)'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [ACC_W:0] ACC_MIN = -ACC_MAX;
 
-  // CARRIER TABLE
-  function automatic logic signed [4:0] carrier_cos(input logic [4:0] index);
-    logic signed [4:0] value;
-    case (index)
-      5'd0, 5'd31: value = 5'sd15;
-      5'd1, 5'd30: value = 5'sd14;
-      5'd2, 5'd29: value = 5'sd13;
-      5'd3, 5'd28: value = 5'sd12;
-      5'd4, 5'd27: value = 5'sd10;
-      5'd5, 5'd26: value = 5'sd7;
-      5'd6, 5'd25: value = 5'sd4;
-      5'd7, 5'd24: value = 5'sd1;
-      5'd8, 5'd23: value = -5'sd1;
-      5'd9, 5'd22: value = -5'sd4;
-      5'd10, 5'd21: value = -5'sd7;
-      5'd11, 5'd20: value = -5'sd10;
-      5'd12, 5'd19: value = -5'sd12;
-      5'd13, 5'd18: value = -5'sd13;
-      5'd14, 5'd17: value = -5'sd14;
-      default: value = -5'sd15;
-    endcase
-    return value;
-  endfunction
-
-  // The sine is the cosine a quarter turn earlier.
-  function automatic logic signed [4:0] carrier_sin(input logic [4:0] index);
-    return carrier_cos(index - 5'd8);
-  endfunction
-
   // CODE PHASE STEPS
   function automatic code_phase_t chip_forward(input code_phase_t phase,
                                                input logic [CHIP_W-1:0] code_len);
