@@ -7,8 +7,9 @@ PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
 include tools/tools.mk
+include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants clean
 
 all: lint test elab
 
