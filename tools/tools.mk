@@ -11,3 +11,17 @@ ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches --blackbox mls
 .PHONY: tools-check
 tools-check:
 	@for t in $(GATESYN) verilator slang; do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# FORMAL HARNESSES IN THE SIMULATOR
+# Runs the concurrent form of every proof property on random legal traffic.
+FORMAL_SIM_SEEDS ?= 1 2
+
+.PHONY: formal-sim
+formal-sim:
+	@set -e; for p in $(FORMAL_PROOFS); do \
+	  top=$$(basename formal/$$p/*_prove_tb.sv .sv); \
+	  for s in $(FORMAL_SIM_SEEDS); do \
+	    echo "formal-sim: $$p seed $$s"; \
+	    $(SIMULATOR) sim -F formal/$$p/sim.f --top $$top --seed $$s; \
+	  done; \
+	done
