@@ -1,12 +1,16 @@
 Front end and time base notes
 -----------------------------
 
-Each band has a sample-domain capture register feeding a 16-entry
-asynchronous FIFO with gray-coded pointers. The write side holds its pointers
+Each band writes its input pins straight into a 16-entry asynchronous FIFO
+with gray-coded pointers. There is no capture register in front of the FIFO,
+so the sample taken on a rising edge is in the FIFO after that edge, and a
+stopped clock leaves nothing behind. The write side holds its pointers
 cleared until it has seen the core's request flag low and then high again, so
-a core reset of any length leaves both pointers at zero. The read side treats
-the band as down while the write side is not up and clears its own pointer,
-so a band that comes back after its own reset primes from an empty FIFO.
+a core reset of any length leaves both pointers at zero. The read side clears
+its own pointer while the write side is not up, so a band that comes back
+after its own reset primes from an empty FIFO. It reports the band down only
+when the write side drops after having been up since the core reset, so the
+handshake that follows a core reset is not a fault.
 The time base reads both FIFOs in the last cycle of a frame and presents the
 sample pair from frame cycle 0 for the whole frame.
 

@@ -35,29 +35,27 @@ module mls_fe_port
   } entry_t;
 
   // SAMPLE DOMAIN STATE
-  logic                      enable_fe;
-  logic                      valid_r;
-  logic   [SAMPLE_WIDTH-1:0] inphase_r;
-  logic   [SAMPLE_WIDTH-1:0] quadrature_r;
-  logic                      write_r;
-  entry_t                    wr_entry;
-  logic                      wr_full;
-  logic                      wr_up;
-  logic                      push;
-  logic                      overflow;
-  logic                      ovf_toggle_r;
+  logic          enable_fe;
+  logic          write_r;
+  entry_t        wr_entry;
+  logic          wr_full;
+  logic          wr_up;
+  logic          push;
+  logic          overflow;
+  logic          ovf_toggle_r;
 
   // CORE DOMAIN STATE
-  entry_t                    rd_entry;
-  logic                      rd_up;
-  logic                      ovf_toggle_sync;
-  logic                      ovf_toggle_d_r;
-  logic                      ovf_seen_r;
-  logic                      inphase_saturated;
-  logic                      quadrature_saturated;
-  logic   [            31:0] sample_count_r;
-  logic   [            31:0] sat_count_r;
-  logic   [            31:0] gap_count_r;
+  entry_t        rd_entry;
+  logic          rd_up;
+  logic          up_seen_r;
+  logic          ovf_toggle_sync;
+  logic          ovf_toggle_d_r;
+  logic          ovf_seen_r;
+  logic          inphase_saturated;
+  logic          quadrature_saturated;
+  logic   [31:0] sample_count_r;
+  logic   [31:0] sat_count_r;
+  logic   [31:0] gap_count_r;
 
   // SAMPLE DOMAIN
   mls_sync #(
@@ -72,23 +70,18 @@ module mls_fe_port
 
   always_ff @(posedge i_fe_clk) begin
     if (!i_fe_rst_n) begin
-      valid_r <= 1'b0;
       write_r <= 1'b0;
     end else begin
-      valid_r <= i_valid;
       write_r <= enable_fe;
     end
   end
 
-  always_ff @(posedge i_fe_clk) begin
-    inphase_r <= i_i;
-    quadrature_r <= i_q;
-  end
-
-  // A gap is written as a zero sample marked bad.
-  assign wr_entry.bad = !valid_r;
-  assign wr_entry.i   = valid_r ? inphase_r : '0;
-  assign wr_entry.q   = valid_r ? quadrature_r : '0;
+  // The pins go straight into the FIFO row, with no capture register ahead of
+  // it. A register there would hold the last sample before a stopped clock
+  // until the clock came back, and the band would underflow one tick early.
+  assign wr_entry.bad = !i_valid;
+  assign wr_entry.i   = i_valid ? i_i : '0;
+  assign wr_entry.q   = i_valid ? i_q : '0;
   assign push         = write_r && wr_up && !wr_full;
   assign overflow     = write_r && wr_up && wr_full;
 
@@ -145,8 +138,20 @@ module mls_fe_port
     end
   end
 
+  // BAND DOWN
+  // The write side is not up during the handshake that follows a core reset,
+  // and that is not a fault. The band counts as down only once it has been up
+  // since the core reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_seen_r <= 1'b0;
+    end else if (rd_up) begin
+      up_seen_r <= 1'b1;
+    end
+  end
+
   assign o_overflow = rd_up && (ovf_toggle_d_r != ovf_seen_r);
-  assign o_down     = !rd_up;
+  assign o_down     = up_seen_r && !rd_up;
 
   // LEVEL MAPPING
   function automatic level_t map_level(input logic [SAMPLE_WIDTH-1:0] code, input logic format);
@@ -222,6 +227,16 @@ module mls_fe_port
   endproperty
   a_overflow_only_up :
   assert property (p_overflow_only_up);
+
+  property p_down_only_from_up;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+        o_down
+    ) |-> $past(
+        rd_up
+    );
+  endproperty
+  a_down_only_from_up :
+  assert property (p_down_only_from_up);
 
   property p_bad_is_zero;
     @(posedge i_clk) disable iff (!i_rst_n)

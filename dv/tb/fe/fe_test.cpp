@@ -488,6 +488,26 @@ class Bench {
     return count;
   }
 
+  // Sample time at which the band delivered driven sample `index`, found by
+  // lining the delivered stream up with the driven one. Only meaningful for a
+  // stream without breaks. Returns false when the sample was not delivered.
+  bool delivered_time(int band, size_t index, uint64_t& time) {
+    const std::vector<Delivered>& got = fifo_samples[band];
+    const size_t window = std::min<size_t>(6, got.size());
+    if (window == 0) return false;
+    for (size_t start = 0; start + window <= driven[band].size(); start++) {
+      bool same = true;
+      for (size_t k = 0; k < window && same; k++) {
+        same = expect_level(driven[band][start + k], band) == got[k].level;
+      }
+      if (!same) continue;
+      if (index < start || index - start >= got.size()) return false;
+      time = got[index - start].time;
+      return true;
+    }
+    return false;
+  }
+
   int count_events(uint8_t code, int band = -1, int kind = -1) const {
     int total = 0;
     for (const Event& event : events) {
@@ -661,6 +681,7 @@ int clean_stream(uint32_t seed, int format) {
     bench.check_counts(band);
   }
   bench.check(bench.events.empty(), "event in a clean stream", bench.events.size());
+  bench.check(!bench.saw_down[0] && !bench.saw_down[1], "band down after the core reset");
   return finish(bench);
 }
 
@@ -673,6 +694,7 @@ int underflow(uint32_t seed) {
   start(bench, 3, 2);
   bench.run_samples(400);
   bench.stop_clock(0);
+  const size_t last_before_stop = bench.driven[0].size() - 1;
   bench.run_samples(40);
   bench.check(!bench.primed_now[0], "band still primed with its clock stopped");
   bench.start_clock(0);
@@ -687,6 +709,22 @@ int underflow(uint32_t seed) {
   for (int band = 0; band < kBands; band++) {
     bench.check(bench.breaks(band) == 0, "stream has a break", band);
     bench.check_counts(band);
+  }
+
+  // Every sample written before the stop is delivered first, and the slip is
+  // the tick right after the last of them.
+  uint64_t last_time = 0;
+  const bool found = bench.delivered_time(0, last_before_stop, last_time);
+  bench.check(found, "last sample before the stop not delivered", last_before_stop);
+  if (found && !bench.slip_frames[0].empty()) {
+    bench.check(bench.slip_frames[0][0] == last_time + 1, "slip frame against the model",
+                bench.slip_frames[0][0], last_time + 1);
+  }
+  for (const Event& event : bench.events) {
+    if (found && event.code == kEvFeSlip) {
+      bench.check(event.sample == last_time + 1, "slip event sample against the model", event.sample,
+                  last_time + 1);
+    }
   }
   return finish(bench);
 }
@@ -791,6 +829,7 @@ int core_reset(uint32_t seed) {
     bench.check_counts(band);
   }
   bench.check(bench.count_events(kEvFeDown) == 0, "down event on a core reset");
+  bench.check(!bench.saw_down[0] && !bench.saw_down[1], "band down after a core reset");
   return finish(bench);
 }
 
