@@ -76,6 +76,10 @@ All resets are synchronous and active low, each in its own clock domain.
   cycles after a core reset. Until then the band is unprimed but not down,
   so neither the handshake that follows a core reset nor a sample-domain
   reset that outlasts the core reset is a fault.
+* At power-up the core reset must have been applied on at least one core
+  clock edge before either sample-domain reset is released. Otherwise the
+  write side can take the core's unreset request flag for a live one, come
+  up, and lose its first entries when the real request arrives.
 
 The sample stream
 -----------------

@@ -194,6 +194,18 @@ module mls_cdc_fifo #(
   a_fill_in_range :
   assert property (p_fill_in_range);
 
+  property p_wr_reset_clears;
+    @(posedge i_wr_clk) !i_wr_rst_n |=> (wr_gray_r == '0) && (wr_bin_r == '0);
+  endproperty
+  a_wr_reset_clears :
+  assert property (p_wr_reset_clears);
+
+  property p_rd_reset_clears;
+    @(posedge i_rd_clk) !i_rd_rst_n |=> (rd_gray_r == '0) && (rd_bin_r == '0);
+  endproperty
+  a_rd_reset_clears :
+  assert property (p_rd_reset_clears);
+
   property p_wr_gray_one_bit;
     @(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_up_r && $past(
         wr_up_r
