@@ -9,7 +9,7 @@ JOBS     ?= $(shell nproc)
 include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full clean
 
 all: lint test elab
 
@@ -38,6 +38,10 @@ elab:
 	  echo "elab: $$b"; \
 	  $(ELAB_CMD) $(addprefix --ours ,$(wildcard rtl/macros/*.sv)) -F rtl/mls_gnss.f -F rtl/builds/$$b.f > $(BUILD)/elab/$$b.log 2>&1 || { cat $(BUILD)/elab/$$b.log; exit 1; }; \
 	done
+
+# FULL-SIZE FFT TIMING
+fft-full:
+	BUILD_DIR=$(abspath $(BUILD))/fft-full SIZES=65536 dv/tb/fft/run.sh
 
 # MUTANTS
 mutants:
