@@ -165,8 +165,11 @@ PULL_IN     does not pass (counter to 0)                  PULL_IN               
 TRACK       fails, counter + 1 reaches the loss target    COAST       ``EV_LOSS_OF_LOCK``    status only
 TRACK       fails, below the target (counter + 1)         TRACK                              rates
 TRACK       does not fail (counter to 0)                  TRACK                              rates
-others      any                                           unchanged                          none
+IDLE, LOST  any                                           unchanged                          none
 ==========  ============================================  ==========  =====================  ===========
+
+COAST and REACQ, and PULL_IN during a loss episode, follow the rules of Loss
+recovery below.
 
 A start command or a state load puts the channel in PULL_IN and a stop
 command in IDLE, when the command is served. ``o_chan_state`` shows the state
@@ -176,9 +179,7 @@ Cycle slip. A good dump in TRACK flags a slip when ``SLIP_THR`` is not 0 and
 ``|PLL| > SLIP_THR`` (unsigned). The slip bit goes out in that dump's update
 and an ``EV_CYCLE_SLIP`` event is raised.
 
-COAST, REACQ, LOST and ERROR are encoded but their transitions are not built
-yet. A channel that enters COAST stays there, its NCOs hold their rates, and
-its dumps still produce records.
+ERROR is encoded but its transitions are not built yet.
 
 Updates
 ~~~~~~~
@@ -197,7 +198,7 @@ rates           filter outputs, or 0       loaded rates             0
 ``phase``       0                          command or load phase    0
 ``status``      state after the dump,      PULL_IN                  IDLE
                 slip, sync, polarity
-``step``        0                          0                        0
+``step``        bump-jump step, or 0       0                        0
 ==============  =========================  =======================  ====================
 
 The delay is ``UPDATE_DELAY``. A state load from the verification unit is
@@ -236,8 +237,9 @@ Beat  Bits     Value
 Events
 ~~~~~~
 
-The engine pushes at most one event per cycle. A dump's lock event goes
-first, then its slip event, then the late reports of lane 0 and lane 1.
+The engine pushes at most one event per cycle. A dump's lock event
+(``EV_TRACK``, ``EV_LOSS_OF_LOCK`` or ``EV_LOST``) goes first, then its slip
+event, then the late reports of lane 0 and lane 1.
 Unused fields are 0.
 
 =====================  ==========================  ===========================  ==============================
@@ -245,6 +247,7 @@ Event                  Channel                     Sample                       
 =====================  ==========================  ===========================  ==============================
 ``EV_TRACK``           the dump's                  dump sample                  0: C/N0, 1: PLI
 ``EV_LOSS_OF_LOCK``    the dump's                  dump sample                  0: PLI, 1: ``m``
+``EV_LOST``            the dump's                  dump sample                  0: requests in the episode, 1: ``m``
 ``EV_CYCLE_SLIP``      the dump's                  dump sample                  0: PLL
 ``EV_LOAD_LATE``       lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
 ``EV_UPDATE_LATE``     lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
@@ -297,10 +300,144 @@ Offset  Name              Access  Reset        Fields
 0x49C   ``CMD_DROPS``     RO      0            commands and state loads dropped
 ======  ================  ======  ===========  ==============================================
 
+Recovery settings:
+
+======  ================  ======  ===========  ==============================================
+Offset  Name              Access  Reset        Fields
+======  ================  ======  ===========  ==============================================
+0x4A0   ``COAST_CTRL``    RW      0x00050032   15:0 ``COAST_WINDOW``, 23:16 ``RETURN_DUMPS``
+0x4A4   ``PULLIN_LIMIT``  RW      100          15:0 ``PULLIN_LIMIT``
+0x4A8   ``REACQ_CTRL``    RW      0x000301F4   15:0 ``REACQ_TIMEOUT``, 23:16 ``REACQ_ATTEMPTS``
+0x4AC   ``RERUNS``        RO      0            rerun pulses sent to the verification unit
+0x4B0   ``BUMP_CTRL``     RW      0            7:0 ``BUMP_LIMIT``, 0 for bump-jump off
+======  ================  ======  ===========  ==============================================
+
+The window, the limit and the time-out count kept dumps. Each of them and
+``RETURN_DUMPS`` is read as 1 when programmed 0. ``REACQ_ATTEMPTS`` may be 0,
+in which case a loss episode goes to LOST without a request.
+
+Loss recovery
+~~~~~~~~~~~~~
+
+A loss episode opens at the dump that raises ``EV_LOSS_OF_LOCK`` and closes
+when the channel reaches TRACK or LOST. An episode has one loss event, one
+coast window and one attempt count ``A``, which starts at 0. In COAST the NCOs
+hold their rates and the engine watches the prompt envelope of each dump for
+the signal's return. Reacquisition is left to the verification unit, which is
+asked for it with a request and answers with a state load.
+
+The engine keeps a second per-channel counter ``n`` of kept dumps. It
+restarts at 0 on every state change, every state load and every new request,
+and saturates at 65,535. Unlike the lock counter, ``n`` also counts bad dumps,
+so a recovery step ends even while the signal is blocked. The lock counter
+keeps its rules and, in COAST, counts returns.
+
+Every kept dump in COAST and REACQ, and every kept dump of an episode's
+PULL_IN that does not lock, first adds one to ``n``. A good dump returns
+when ``m >= PROMPT_MIN``.
+
+========  =========================================================  ==========  ==================
+State     Kept dump                                                  Next        Action
+========  =========================================================  ==========  ==================
+COAST     good, returns, lock counter + 1 reaches ``RETURN_DUMPS``   PULL_IN     status update
+COAST     otherwise, ``n`` reaches ``COAST_WINDOW``                  REACQ       give up or ask
+COAST     otherwise                                                  COAST       none
+PULL_IN   in an episode, not locked, ``n`` reaches ``PULLIN_LIMIT``  REACQ       give up or ask
+REACQ     ``n`` reaches ``REACQ_TIMEOUT``                            REACQ       give up or ask
+REACQ     otherwise                                                  REACQ       none
+========  =========================================================  ==========  ==================
+
+In COAST a good dump that returns adds one to the lock counter and a good dump
+that does not return sets it to 0. A bad dump leaves the lock counter alone.
+A PULL_IN dump in an episode otherwise follows the PULL_IN rows of the channel
+state machine, and the dump that reaches the lock target ends the episode in
+TRACK with ``EV_TRACK`` as before. A PULL_IN dump outside an episode (after a
+start command, or a state load while no episode is open) has no limit.
+
+"Give up or ask" is decided on ``A``:
+
+* When ``A < REACQ_ATTEMPTS`` the channel goes to (or stays in) REACQ, ``A``
+  goes up by one and a reacquisition request is raised.
+* Otherwise the channel goes to LOST, the episode closes and one ``EV_LOST``
+  is raised with ``A`` as argument 0.
+
+Every dump that changes the state in this section, and every dump that raises
+a request, posts a status update: ``set_rates`` 0, rates 0 and the new state
+in ``status``, with the apply sample of a dump update. The filter state does
+not change on such a dump. The other dumps of COAST, REACQ and LOST post
+nothing.
+
+A state load of kind ``TASK_REACQ`` puts the channel in PULL_IN as any state
+load does and, when an episode is open, keeps it open with its count ``A``.
+Any other state load, a start command and a stop command close the episode.
+A state load of another kind is not an answer, and a channel in LOST leaves
+it only through a command or a state load.
+
+Bound. An episode spends at most ``COAST_WINDOW`` dumps in COAST, and each
+attempt at most ``REACQ_TIMEOUT`` dumps waiting for its task's load plus
+``PULLIN_LIMIT`` dumps in PULL_IN. A return from COAST adds at most one
+pull-in of its own, because a failed pull-in never goes back to COAST.
+Counted in kept dumps after its ``EV_LOSS_OF_LOCK``, an episode therefore
+ends within ``COAST_WINDOW + PULLIN_LIMIT + REACQ_ATTEMPTS (REACQ_TIMEOUT +
+PULLIN_LIMIT)`` dumps, with every field read as above. Dumps dropped while a
+state load is pending are not counted, so the lead of each answering load
+adds to this bound.
+
+Reacquisition requests
+~~~~~~~~~~~~~~~~~~~~~~
+
+A request goes out on ``o_vreq_valid`` for one cycle, one cycle after the
+commit of the dump that raised it, with ``o_vreq_kind`` set to
+``TASK_REACQ``. The estimate ``o_vreq`` holds the dump's channel, the dump
+sample and the dump's phase fields unchanged (the phase and rates after the
+dump's last sample). At most one request leaves per cycle, and the
+verification unit never refuses one.
+
+Reruns of refused loads
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine remembers, per channel, whether the last state load it posted came
+from the verification unit. A start or stop command clears this mark, and a
+state load from ``i_vload`` sets it. When a lane reports a refused load
+(``i_load_refused`` with ``i_late_slot``) for a channel whose mark is set, the
+channel's rerun flag is set in the next cycle. This happens whether or not
+the report's ``EV_LOAD_LATE`` is kept.
+
+In every cycle in which a flag is set, one flag is served and cleared. The
+flag served is the first set flag after the channel served last, in channel
+order, wrapping at ``CHANNELS``. After reset the search starts at channel 0.
+One cycle later ``o_vrerun_valid`` pulses with the channel on
+``o_vrerun_channel``, and ``RERUNS`` counts the pulse. A refusal for a channel
+whose flag is still set adds no pulse, except in the cycle the flag is
+served, when the flag is set again.
+
+Bump-jump
+~~~~~~~~~
+
+Bump-jump guards a BOC channel against tracking a side peak. Every kept dump
+also computes the raw envelopes ``Rve = V(IVE, QVE).R`` and
+``Rvl = V(IVL, QVL).R`` and compares them with the raw prompt envelope
+``Rp``. Each channel has an early counter ``e`` and a late counter ``l`` of
+8 bits, which are 0 after a state load and after every state change.
+
+While ``BUMP_LIMIT`` is 0 the counters stay as they are and nothing else
+happens. Otherwise, on a good dump that leaves the channel in TRACK:
+
+#. ``e' = min(e + 1, 255)`` when ``Rve > Rp``, and ``max(e - 1, 0)``
+   otherwise. ``l'`` follows the same rule with ``Rvl``.
+#. When ``e' >= BUMP_LIMIT`` or ``l' >= BUMP_LIMIT``, the dump's update
+   carries a code step of half a chip toward the larger counter, ``step`` 1
+   and ``step_sixteenths`` +8 when ``e' >= l'``, and -8 otherwise. Both
+   counters then restart at 0.
+#. Otherwise the counters take ``e'`` and ``l'``, and ``step`` stays 0.
+
+A step of +8 moves the prompt toward the very early arm. The step goes out
+with the dump's normal rate update and changes no filter state. The
+correlator record does not show it.
+
 Not built yet
 ~~~~~~~~~~~~~
 
-COAST recovery, REACQ, LOST and ERROR transitions, bump-jump and secondary
-synchronization are not built. The engine makes no secondary-table reads,
-reacquisition requests or handover aborts, and it posts the sync and polarity
-status bits as 0.
+ERROR transitions and secondary synchronization are not built.
+The engine makes no secondary-table reads or handover aborts, and it posts
+the sync and polarity status bits as 0.

@@ -276,9 +276,10 @@ or event. It is counted in ``SERVED``.
 Reruns
 ~~~~~~
 
-The loop engine refuses a state load whose apply sample has passed
-(``EV_LOAD_LATE``) and pulses ``i_rerun_valid`` for one cycle with the
-load's channel on ``i_rerun_channel``. The pulse sets the channel's rerun
+The lane refuses a state load whose apply sample has passed, and the loop
+engine raises ``EV_LOAD_LATE``. When the refused load came from this unit the
+engine pulses ``i_rerun_valid`` for one cycle with the load's channel on
+``i_rerun_channel``. The pulse sets the channel's rerun
 flag when the channel has run a task since reset, and is ignored otherwise. A
 flag that is already set stays set, so pulses do not add up.
 

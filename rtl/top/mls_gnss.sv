@@ -559,6 +559,8 @@ module mls_gnss
     .o_vreq            (vreq),
     .o_vabort_valid    (vabort_valid),
     .o_vabort_channel  (vabort_channel),
+    .o_vrerun_valid    (vrerun_valid),
+    .o_vrerun_channel  (vrerun_channel),
     .i_vload_valid     (vload_valid),
     .i_vload           (vload),
     .o_corr_valid      (corr_valid),
@@ -570,10 +572,6 @@ module mls_gnss
     .o_chan_state      (chan_state),
     .o_update_latency  (loop_update_latency)
   );
-
-  // Re-running a task whose state load was refused as late is not wired yet.
-  assign vrerun_valid   = 1'b0;
-  assign vrerun_channel = '0;
 
   // VERIFICATION AND AIDED SEARCH
   mls_verify #(

@@ -45,6 +45,8 @@ module mls_loop
     output estimate_t   o_vreq,
     output logic        o_vabort_valid,
     output chan_t       o_vabort_channel,
+    output logic        o_vrerun_valid,
+    output chan_t       o_vrerun_channel,
     input  logic        i_vload_valid,
     input  state_load_t i_vload,
 
@@ -70,8 +72,10 @@ module mls_loop
   // REGISTER WINDOW
   loop_profile_t        profile     [PROFILES];
   lock_cfg_t            lock_cfg;
+  recover_cfg_t         recover_cfg;
   logic          [31:0] event_drops;
   logic          [31:0] cmd_drops_r;
+  logic          [31:0] reruns;
 
   mls_loop_regs u_regs (
       .i_clk        (i_clk),
@@ -80,8 +84,10 @@ module mls_loop
       .o_reg_rsp    (o_reg_rsp),
       .i_event_drops(event_drops),
       .i_cmd_drops  (cmd_drops_r),
+      .i_reruns     (reruns),
       .o_profile    (profile),
-      .o_lock_cfg   (lock_cfg)
+      .o_lock_cfg   (lock_cfg),
+      .o_recover_cfg(recover_cfg)
   );
 
   // COMMAND AND LOAD QUEUES
@@ -188,48 +194,74 @@ module mls_loop
   );
 
   // CHANNEL STATE MACHINE
-  logic                      fsm_eval;
-  logic                      fsm_good;
-  logic                      fsm_set;
-  chan_t                     fsm_set_channel;
-  chan_state_e               fsm_set_state;
-  chan_state_e               cur_state;
-  chan_state_e               next_state;
-  logic        [COUNT_W-1:0] next_count;
-  logic                      post_update;
-  logic                      set_rates;
-  logic                      slip;
-  logic                      ev_track;
-  logic                      ev_loss;
-  logic signed [       15:0] pli;
-  logic        [       31:0] envelope;
-  logic signed [       31:0] pll;
+  logic                        fsm_eval;
+  logic                        fsm_good;
+  logic                        fsm_set;
+  chan_t                       fsm_set_channel;
+  chan_state_e                 fsm_set_state;
+  logic                        fsm_set_keep;
+  chan_state_e                 cur_state;
+  chan_state_e                 next_state;
+  logic        [  COUNT_W-1:0] next_count;
+  logic        [RECOVER_W-1:0] next_state_dumps;
+  logic        [  COUNT_W-1:0] next_bump_early;
+  logic        [  COUNT_W-1:0] next_bump_late;
+  logic                        code_step;
+  logic signed [          7:0] step_sixteenths;
+  logic                        ve_above;
+  logic                        vl_above;
+  logic                        post_update;
+  logic                        set_rates;
+  logic                        slip;
+  logic                        ev_track;
+  logic                        ev_loss;
+  logic                        ev_lost;
+  logic        [  COUNT_W-1:0] attempts;
+  logic                        request;
+  logic signed [         15:0] pli;
+  logic        [         31:0] envelope;
+  logic signed [         31:0] pll;
 
   mls_loop_fsm #(
       .CHANNELS(CHANNELS)
   ) u_fsm (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_eval       (fsm_eval),
-      .i_channel    (dump_r.channel),
-      .i_good       (fsm_good),
-      .i_pli        (pli),
-      .i_envelope   (envelope),
-      .i_pll        (pll),
-      .i_count      (word.lock_count),
-      .i_cfg        (lock_cfg),
-      .o_state      (cur_state),
-      .o_next_state (next_state),
-      .o_next_count (next_count),
-      .o_post       (post_update),
-      .o_set_rates  (set_rates),
-      .o_slip       (slip),
-      .o_ev_track   (ev_track),
-      .o_ev_loss    (ev_loss),
-      .i_set        (fsm_set),
-      .i_set_channel(fsm_set_channel),
-      .i_set_state  (fsm_set_state),
-      .o_chan_state (o_chan_state)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_eval            (fsm_eval),
+      .i_channel         (dump_r.channel),
+      .i_good            (fsm_good),
+      .i_pli             (pli),
+      .i_envelope        (envelope),
+      .i_pll             (pll),
+      .i_count           (word.lock_count),
+      .i_state_dumps     (word.state_dumps),
+      .i_ve_above        (ve_above),
+      .i_vl_above        (vl_above),
+      .i_bump_early      (word.bump_early),
+      .i_bump_late       (word.bump_late),
+      .i_cfg             (lock_cfg),
+      .i_recover         (recover_cfg),
+      .o_state           (cur_state),
+      .o_next_state      (next_state),
+      .o_next_count      (next_count),
+      .o_next_state_dumps(next_state_dumps),
+      .o_next_bump_early (next_bump_early),
+      .o_next_bump_late  (next_bump_late),
+      .o_step            (code_step),
+      .o_step_sixteenths (step_sixteenths),
+      .o_post            (post_update),
+      .o_set_rates       (set_rates),
+      .o_slip            (slip),
+      .o_ev_track        (ev_track),
+      .o_ev_loss         (ev_loss),
+      .o_ev_lost         (ev_lost),
+      .o_attempts        (attempts),
+      .o_request         (request),
+      .i_set             (fsm_set),
+      .i_set_channel     (fsm_set_channel),
+      .i_set_state       (fsm_set_state),
+      .i_set_keep        (fsm_set_keep),
+      .o_chan_state      (o_chan_state)
   );
 
   // PROGRAM
@@ -266,7 +298,9 @@ module mls_loop
       .o_code_rate (code_rate),
       .o_sum_mag   (sum_mag),
       .o_sum_pow   (sum_pow),
-      .o_cn0       (cn0_calc)
+      .o_cn0       (cn0_calc),
+      .o_ve_above  (ve_above),
+      .o_vl_above  (vl_above)
   );
 
   // DISCARD RULE
@@ -315,6 +349,9 @@ module mls_loop
     commit_word.prev_sample  = dump_r.sample;
     commit_word.prev_valid   = fsm_good;
     commit_word.lock_count   = next_count;
+    commit_word.state_dumps  = next_state_dumps;
+    commit_word.bump_early   = next_bump_early;
+    commit_word.bump_late    = next_bump_late;
     if (fsm_good) begin
       commit_word.prev_angle = pll;
       if (window_end) begin
@@ -378,6 +415,7 @@ module mls_loop
     fsm_set         = start_cmd || start_vload;
     fsm_set_channel = load_channel;
     fsm_set_state   = (start_cmd && (cmd.op == CMD_STOP)) ? ST_IDLE : ST_PULL_IN;
+    fsm_set_keep    = start_vload && (vload.kind == TASK_REACQ);
   end
 
   // SEQUENCER
@@ -435,6 +473,8 @@ module mls_loop
       post.set_rates         = set_rates;
       post.carr_rate         = set_rates ? carr_rate : '0;
       post.code_rate         = set_rates ? code_rate : '0;
+      post.step              = code_step;
+      post.step_sixteenths   = step_sixteenths;
       post.status.state      = next_state;
       post.status.slip       = slip;
       post.status.sync       = word.sync;
@@ -529,25 +569,33 @@ module mls_loop
   mls_loop_events #(
       .LANE_CHANNELS(LANE_CHANNELS)
   ) u_events (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_time        (i_time),
-      .i_commit      (commit),
-      .i_ev_track    (ev_track),
-      .i_ev_loss     (ev_loss),
-      .i_slip        (slip),
-      .i_channel     (dump_r.channel),
-      .i_sample      (dump_r.sample),
-      .i_cn0         (cn0_now),
-      .i_pli         (pli),
-      .i_envelope    (envelope),
-      .i_pll         (pll),
-      .i_upd_late    (i_upd_late),
-      .i_load_refused(i_load_refused),
-      .i_late_slot   (i_late_slot),
-      .o_event_valid (o_event_valid),
-      .o_event       (o_event),
-      .o_drops       (event_drops)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time         (i_time),
+      .i_commit       (commit),
+      .i_ev_track     (ev_track),
+      .i_ev_loss      (ev_loss),
+      .i_ev_lost      (ev_lost),
+      .i_attempts     (attempts),
+      .i_slip         (slip),
+      .i_channel      (dump_r.channel),
+      .i_sample       (dump_r.sample),
+      .i_cn0          (cn0_now),
+      .i_pli          (pli),
+      .i_envelope     (envelope),
+      .i_pll          (pll),
+      .i_upd_late     (i_upd_late),
+      .i_load_refused (i_load_refused),
+      .i_late_slot    (i_late_slot),
+      .i_load         (fsm_set),
+      .i_load_channel (fsm_set_channel),
+      .i_load_verify  (start_vload),
+      .o_event_valid  (o_event_valid),
+      .o_event        (o_event),
+      .o_drops        (event_drops),
+      .o_rerun_valid  (o_vrerun_valid),
+      .o_rerun_channel(o_vrerun_channel),
+      .o_reruns       (reruns)
   );
 
   // COMMAND DROPS
@@ -559,16 +607,37 @@ module mls_loop
     end
   end
 
+  // REACQUISITION REQUEST
+  logic      vreq_valid_r;
+  estimate_t vreq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vreq_valid_r <= 1'b0;
+    end else begin
+      vreq_valid_r <= commit && request;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit && request) begin
+      vreq_r.channel <= dump_r.channel;
+      vreq_r.sample  <= dump_r.sample;
+      vreq_r.phase   <= dump_r.phase;
+    end
+  end
+
+  assign o_vreq_valid = vreq_valid_r;
+  assign o_vreq_kind  = TASK_REACQ;
+  assign o_vreq       = vreq_r;
+
   // NOT BUILT YET
-  // Secondary sync, reacquisition requests and handover aborts come with the recovery states.
+  // Secondary sync and handover aborts come with the secondary table reads.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_table
     assign o_cr_valid[lane] = 1'b0;
     assign o_cr_addr[lane]  = '0;
   end
 
-  assign o_vreq_valid     = 1'b0;
-  assign o_vreq_kind      = TASK_REACQ;
-  assign o_vreq           = '0;
   assign o_vabort_valid   = 1'b0;
   assign o_vabort_channel = '0;
 
@@ -576,8 +645,7 @@ module mls_loop
   // read port waits for secondary sync.
   logic unused;
   assign unused = ^{i_corr_ready, i_event_ready, i_cr_ready[0], i_cr_ready[1], i_cr_rvalid[0],
-                    i_cr_rvalid[1], i_cr_rdata[0], i_cr_rdata[1], i_glb_cfg, dump_r.phase,
-                    dump_r.status, vload.kind};
+                    i_cr_rvalid[1], i_cr_rdata[0], i_cr_rdata[1], i_glb_cfg, dump_r.status};
 
 `ifndef SYNTHESIS
   property p_lane_order;

@@ -1,4 +1,4 @@
-// Event sources of the loop engine and their one-per-cycle arbiter.
+// Event sources of the loop engine, their one-per-cycle arbiter and the rerun requests.
 module mls_loop_events
   import mls_pkg::*;
 #(
@@ -12,6 +12,8 @@ module mls_loop_events
     input logic               i_commit,
     input logic               i_ev_track,
     input logic               i_ev_loss,
+    input logic               i_ev_lost,
+    input logic        [ 7:0] i_attempts,
     input logic               i_slip,
     input chan_t              i_channel,
     input stime_t             i_sample,
@@ -25,10 +27,23 @@ module mls_loop_events
     input logic              i_load_refused[LANES],
     input logic [SLOT_W-1:0] i_late_slot   [LANES],
 
+    // STATE LOADS
+    input logic  i_load,
+    input chan_t i_load_channel,
+    input logic  i_load_verify,
+
     output logic          o_event_valid,
     output event_t        o_event,
-    output logic   [31:0] o_drops
+    output logic   [31:0] o_drops,
+
+    // RERUNS
+    output logic         o_rerun_valid,
+    output chan_t        o_rerun_channel,
+    output logic  [31:0] o_reruns
 );
+
+  localparam int unsigned CHANNELS = LANES * LANE_CHANNELS;
+  localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
   localparam int unsigned EVENT_SOURCES = 4;
 
@@ -57,11 +72,21 @@ module mls_loop_events
     end
 
     lock_event         = '0;
-    lock_event.code    = i_ev_track ? EV_TRACK : EV_LOSS_OF_LOCK;
     lock_event.channel = 8'(i_channel);
     lock_event.sample  = i_sample;
-    lock_event.args[0] = i_ev_track ? 32'(i_cn0) : 32'($signed(i_pli));
-    lock_event.args[1] = i_ev_track ? 32'($signed(i_pli)) : i_envelope;
+    if (i_ev_track) begin
+      lock_event.code    = EV_TRACK;
+      lock_event.args[0] = 32'(i_cn0);
+      lock_event.args[1] = 32'($signed(i_pli));
+    end else if (i_ev_lost) begin
+      lock_event.code    = EV_LOST;
+      lock_event.args[0] = 32'(i_attempts);
+      lock_event.args[1] = i_envelope;
+    end else begin
+      lock_event.code    = EV_LOSS_OF_LOCK;
+      lock_event.args[0] = 32'($signed(i_pli));
+      lock_event.args[1] = i_envelope;
+    end
 
     slip_event         = '0;
     slip_event.code    = EV_CYCLE_SLIP;
@@ -83,7 +108,7 @@ module mls_loop_events
           src_valid_r[src] <= 1'b0;
         end
       end
-      if (i_commit && (i_ev_track || i_ev_loss)) begin
+      if (i_commit && (i_ev_track || i_ev_loss || i_ev_lost)) begin
         src_valid_r[EV_SRC_LOCK] <= 1'b1;
       end
       if (i_commit && i_slip) begin
@@ -152,9 +177,93 @@ module mls_loop_events
 
   assign o_drops = drops_r;
 
+  // LOAD ORIGIN
+  // Set while the channel's last posted state load came from the verification unit, so a
+  // refusal of it is sent back for a rerun. A host start or stop clears it.
+  logic [CHANNELS-1:0] verify_load_r;
+  logic [CHANNELS-1:0] refused;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verify_load_r <= '0;
+    end else if (i_load) begin
+      verify_load_r[INDEX_W'(i_load_channel)] <= i_load_verify;
+    end
+  end
+
+  always_comb begin
+    refused = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_load_refused[lane]) begin
+        refused[lane*LANE_CHANNELS+32'(i_late_slot[lane])] = 1'b1;
+      end
+    end
+  end
+
+  // RERUN FLAGS
+  logic [CHANNELS-1:0] rerun_r;
+  logic [ INDEX_W-1:0] last_r;
+  logic [CHANNELS-1:0] above;
+  logic [CHANNELS-1:0] rerun_above;
+  logic [CHANNELS-1:0] rerun_grant;
+  logic [ INDEX_W-1:0] rerun_pick;
+  logic                rerun_any;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      above[c] = (c > 32'(last_r));
+    end
+    rerun_above = rerun_r & above;
+    rerun_any   = (rerun_r != '0);
+    rerun_pick  = '0;
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (rerun_r[c]) begin
+        rerun_pick = INDEX_W'(c);
+      end
+    end
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (rerun_above[c]) begin
+        rerun_pick = INDEX_W'(c);
+      end
+    end
+    rerun_grant = '0;
+    if (rerun_any) begin
+      rerun_grant[rerun_pick] = 1'b1;
+    end
+  end
+
+  logic         rerun_valid_r;
+  chan_t        rerun_channel_r;
+  logic  [31:0] reruns_r;
+
+  // A refusal in the cycle its channel is granted sets the flag again, to avoid losing it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rerun_r         <= '0;
+      last_r          <= INDEX_W'(CHANNELS - 1);
+      rerun_valid_r   <= 1'b0;
+      rerun_channel_r <= '0;
+      reruns_r        <= '0;
+    end else begin
+      rerun_r       <= (rerun_r & ~rerun_grant) | (refused & verify_load_r);
+      rerun_valid_r <= rerun_any;
+      if (rerun_any) begin
+        last_r          <= rerun_pick;
+        rerun_channel_r <= chan_t'(rerun_pick);
+        reruns_r        <= reruns_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_rerun_valid   = rerun_valid_r;
+  assign o_rerun_channel = rerun_channel_r;
+  assign o_reruns        = reruns_r;
+
 `ifndef SYNTHESIS
   property p_one_lock_event;
-    @(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !(i_ev_track && i_ev_loss);
+    @(posedge i_clk) disable iff (!i_rst_n) i_commit |-> $onehot0(
+        {i_ev_track, i_ev_loss, i_ev_lost}
+    );
   endproperty
   a_one_lock_event :
   assert property (p_one_lock_event);
@@ -165,6 +274,32 @@ module mls_loop_events
   endproperty
   a_program_events_drained :
   assert property (p_program_events_drained);
+
+  property p_late_slot;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_load_refused[0] |-> (32'(i_late_slot[0]) < LANE_CHANNELS))
+      and (i_load_refused[1] |-> (32'(i_late_slot[1]) < LANE_CHANNELS));
+  endproperty
+  a_late_slot :
+  assert property (p_late_slot);
+
+  property p_load_channel;
+    @(posedge i_clk) disable iff (!i_rst_n) i_load |-> (32'(i_load_channel) < CHANNELS);
+  endproperty
+  a_load_channel :
+  assert property (p_load_channel);
+
+  property p_rerun_granted_flag;
+    @(posedge i_clk) disable iff (!i_rst_n) rerun_any |-> rerun_r[rerun_pick];
+  endproperty
+  a_rerun_granted_flag :
+  assert property (p_rerun_granted_flag);
+
+  property p_rerun_served;
+    @(posedge i_clk) disable iff (!i_rst_n) rerun_any |=> o_rerun_valid;
+  endproperty
+  a_rerun_served :
+  assert property (p_rerun_served);
 `endif
 
 endmodule

@@ -13,11 +13,17 @@ package mls_loop_pkg;
   localparam int unsigned LOG_W = 14;  // log2 in Q6.8
   localparam int unsigned SUM_MAG_W = 40;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned RECOVER_W = 16;
 
   // ARMS IN THE DUMP, I AT THE ARM AND Q AT THE ARM PLUS ARMS
+  localparam int unsigned ARM_VE = 0;
   localparam int unsigned ARM_E = 1;
   localparam int unsigned ARM_P = 2;
   localparam int unsigned ARM_L = 3;
+  localparam int unsigned ARM_VL = 4;
+
+  // BUMP-JUMP
+  localparam logic signed [7:0] HALF_CHIP = 8'sd8;  // code step in sixteenths of a chip
 
   // FIXED CONSTANTS
   localparam logic signed [31:0] GAIN_INV = 32'sd1304065748;  // 1/K of 20 iterations, Q1.31
@@ -34,9 +40,13 @@ package mls_loop_pkg;
   localparam int unsigned S_DECIDE = 1;
   localparam int unsigned S_VEC_L = 1;
   localparam int unsigned S_VEC_P = 2;
+  localparam int unsigned S_VEC_VE = 3;
+  localparam int unsigned S_VEC_VL = 4;
   localparam int unsigned R_E = S_VEC_E + CORDIC_LATENCY;
   localparam int unsigned R_L = S_VEC_L + CORDIC_LATENCY;
   localparam int unsigned R_P = S_VEC_P + CORDIC_LATENCY;
+  localparam int unsigned R_VE = S_VEC_VE + CORDIC_LATENCY;
+  localparam int unsigned R_VL = S_VEC_VL + CORDIC_LATENCY;
   localparam int unsigned S_ADD_SUM = R_L;
   localparam int unsigned S_ADD_DIF = R_P;
   localparam int unsigned S_DIV_DLL = S_ADD_DIF + 1;
@@ -120,6 +130,16 @@ package mls_loop_pkg;
     logic [31:0]        slip_thr;
   } lock_cfg_t;
 
+  // RECOVERY SETTINGS
+  typedef struct packed {
+    logic [RECOVER_W-1:0] coast_window;
+    logic [COUNT_W-1:0]   return_dumps;
+    logic [RECOVER_W-1:0] pullin_limit;
+    logic [RECOVER_W-1:0] reacq_timeout;
+    logic [COUNT_W-1:0]   reacq_attempts;
+    logic [COUNT_W-1:0]   bump_limit;      // 0 turns bump-jump off
+  } recover_cfg_t;
+
   // CHANNEL WORD OF THE STATE RAM
   typedef struct packed {
     logic                 load_pending;
@@ -135,6 +155,9 @@ package mls_loop_pkg;
     logic signed [31:0]   carr_base;
     logic signed [31:0]   code_base;
     logic [COUNT_W-1:0]   lock_count;
+    logic [RECOVER_W-1:0] state_dumps;   // kept dumps in the current recovery step
+    logic [COUNT_W-1:0]   bump_early;
+    logic [COUNT_W-1:0]   bump_late;
     logic [COUNT_W-1:0]   cn0_count;
     logic [SUM_MAG_W-1:0] sum_mag;
     logic [63:0]          sum_pow;

@@ -26,7 +26,9 @@ module mls_loop_program
     output logic signed [         31:0] o_code_rate,
     output logic        [SUM_MAG_W-1:0] o_sum_mag,
     output logic        [         63:0] o_sum_pow,
-    output logic        [         15:0] o_cn0
+    output logic        [         15:0] o_cn0,
+    output logic                        o_ve_above,
+    output logic                        o_vl_above
 );
 
   logic               at_step [S_COMMIT+1];
@@ -92,6 +94,9 @@ module mls_loop_program
   // RESULT REGISTERS
   logic        [    MAG_W-1:0] env_early_r;
   logic        [    MAG_W-1:0] env_late_r;
+  logic        [    MAG_W-1:0] env_prompt_r;
+  logic                        ve_above_r;
+  logic                        vl_above_r;
   logic signed [         63:0] env_sum_r;
   logic                        dll_zero_r;
   logic                        cos_zero_r;
@@ -153,8 +158,15 @@ module mls_loop_program
       env_late_r <= cordic_mag;
     end
     if (at_step[R_P]) begin
-      angle_r   <= cordic_z;
-      env_sum_r <= add_out;
+      angle_r      <= cordic_z;
+      env_sum_r    <= add_out;
+      env_prompt_r <= cordic_mag;
+    end
+    if (at_step[R_VE]) begin
+      ve_above_r <= (cordic_mag > env_prompt_r);
+    end
+    if (at_step[R_VL]) begin
+      vl_above_r <= (cordic_mag > env_prompt_r);
     end
     if (at_step[S_DIV_DLL]) begin
       dll_zero_r <= (env_sum_r == '0);
@@ -254,6 +266,14 @@ module mls_loop_program
       cordic_op    = i_word.sync ? CORDIC_ATAN2 : CORDIC_COSTAS;
       cordic_x     = CORDIC_W'($signed(i_dump.acc[ARM_P])) <<< CORDIC_GUARD;
       cordic_y     = CORDIC_W'($signed(i_dump.acc[ARM_P+ARMS])) <<< CORDIC_GUARD;
+    end else if (at_step[S_VEC_VE]) begin
+      cordic_valid = 1'b1;
+      cordic_x     = CORDIC_W'($signed(i_dump.acc[ARM_VE])) <<< CORDIC_GUARD;
+      cordic_y     = CORDIC_W'($signed(i_dump.acc[ARM_VE+ARMS])) <<< CORDIC_GUARD;
+    end else if (at_step[S_VEC_VL]) begin
+      cordic_valid = 1'b1;
+      cordic_x     = CORDIC_W'($signed(i_dump.acc[ARM_VL])) <<< CORDIC_GUARD;
+      cordic_y     = CORDIC_W'($signed(i_dump.acc[ARM_VL+ARMS])) <<< CORDIC_GUARD;
     end else if (at_step[S_DIV_DLL]) begin
       cordic_valid = 1'b1;
       cordic_op    = CORDIC_DIVIDE;
@@ -452,13 +472,15 @@ module mls_loop_program
   assign o_sum_mag   = sum_mag_r;
   assign o_sum_pow   = sum_pow_r;
   assign o_cn0       = cn0_calc_r;
+  assign o_ve_above  = ve_above_r;
+  assign o_vl_above  = vl_above_r;
 
-  // The program reads three arms and the filter part of the channel word.
+  // The program reads the five pilot arms and the filter part of the channel word.
   logic unused;
-  assign unused = ^{i_dump.channel, i_dump.sample, i_dump.acc[0], i_dump.acc[4], i_dump.acc[5],
-                    i_dump.acc[6], i_dump.acc[10], i_dump.acc[11], i_dump.bad, i_dump.parity,
+  assign unused = ^{i_dump.channel, i_dump.sample, i_dump.acc[5], i_dump.acc[11], i_dump.bad,
+                    i_dump.parity, i_word.bump_early, i_word.bump_late,
                     i_dump.saturated, i_dump.phase, i_dump.status, i_word.load_pending,
-                    i_word.load_sample, i_word.prev_sample, i_word.sec_invert, i_word.lock_count,
+                    i_word.load_sample, i_word.prev_sample, i_word.sec_invert, i_word.lock_count, i_word.state_dumps,
                     i_word.cn0_count, i_word.cn0};
 
 `ifndef SYNTHESIS

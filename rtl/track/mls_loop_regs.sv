@@ -9,8 +9,10 @@ module mls_loop_regs
     output reg_rsp_t             o_reg_rsp,
     input  logic          [31:0] i_event_drops,
     input  logic          [31:0] i_cmd_drops,
+    input  logic          [31:0] i_reruns,
     output loop_profile_t        o_profile    [PROFILES],
-    output lock_cfg_t            o_lock_cfg
+    output lock_cfg_t            o_lock_cfg,
+    output recover_cfg_t         o_recover_cfg
 );
 
   // OFFSETS
@@ -23,6 +25,11 @@ module mls_loop_regs
   localparam logic [7:0] OFF_SLIP_THR = 8'h94;
   localparam logic [7:0] OFF_EVENT_DROPS = 8'h98;
   localparam logic [7:0] OFF_CMD_DROPS = 8'h9C;
+  localparam logic [7:0] OFF_COAST_CTRL = 8'hA0;
+  localparam logic [7:0] OFF_PULLIN_LIMIT = 8'hA4;
+  localparam logic [7:0] OFF_REACQ_CTRL = 8'hA8;
+  localparam logic [7:0] OFF_RERUNS = 8'hAC;
+  localparam logic [7:0] OFF_BUMP_CTRL = 8'hB0;
   localparam int unsigned PROFILE_WORDS = 8;
 
   // RESET VALUES
@@ -30,6 +37,9 @@ module mls_loop_regs
   localparam logic [31:0] LOSS_PLI_RESET = 32'd16384;  // 0.5
   localparam logic [31:0] LOCK_COUNTS_RESET = 32'h0000_1414;
   localparam logic [31:0] CN0_CTRL_RESET = 32'h0000_0005;
+  localparam logic [31:0] COAST_CTRL_RESET = 32'h0005_0032;  // return 5, window 50
+  localparam logic [31:0] PULLIN_LIMIT_RESET = 32'h0000_0064;  // 100
+  localparam logic [31:0] REACQ_CTRL_RESET = 32'h0003_01F4;  // attempts 3, time-out 500
 
   logic     [PROFILES-1:0][PROFILE_WORDS-1:0][31:0] profile_r;
   logic     [        31:0]                          lock_pli_r;
@@ -38,6 +48,10 @@ module mls_loop_regs
   logic     [        31:0]                          lock_counts_r;
   logic     [        31:0]                          cn0_ctrl_r;
   logic     [        31:0]                          slip_thr_r;
+  logic     [        31:0]                          coast_ctrl_r;
+  logic     [        31:0]                          pullin_limit_r;
+  logic     [        31:0]                          reacq_ctrl_r;
+  logic     [        31:0]                          bump_ctrl_r;
   reg_rsp_t                                         rsp_r;
 
   logic     [         7:0]                          offset;
@@ -96,6 +110,23 @@ module mls_loop_regs
         OFF_SLIP_THR:    read_word = slip_thr_r;
         OFF_EVENT_DROPS: read_word = i_event_drops;
         OFF_CMD_DROPS:   read_word = i_cmd_drops;
+        OFF_COAST_CTRL: begin
+          read_word  = coast_ctrl_r;
+          write_mask = byte_mask & 32'h00FF_FFFF;
+        end
+        OFF_PULLIN_LIMIT: begin
+          read_word  = pullin_limit_r;
+          write_mask = byte_mask & 32'h0000_FFFF;
+        end
+        OFF_REACQ_CTRL: begin
+          read_word  = reacq_ctrl_r;
+          write_mask = byte_mask & 32'h00FF_FFFF;
+        end
+        OFF_RERUNS:      read_word = i_reruns;
+        OFF_BUMP_CTRL: begin
+          read_word  = bump_ctrl_r;
+          write_mask = byte_mask & 32'h0000_00FF;
+        end
         default:         mapped = 1'b0;
       endcase
     end
@@ -104,13 +135,17 @@ module mls_loop_regs
   // WRITES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      profile_r     <= '0;
-      lock_pli_r    <= LOCK_PLI_RESET;
-      loss_pli_r    <= LOSS_PLI_RESET;
-      prompt_min_r  <= '0;
-      lock_counts_r <= LOCK_COUNTS_RESET;
-      cn0_ctrl_r    <= CN0_CTRL_RESET;
-      slip_thr_r    <= '0;
+      profile_r      <= '0;
+      lock_pli_r     <= LOCK_PLI_RESET;
+      loss_pli_r     <= LOSS_PLI_RESET;
+      prompt_min_r   <= '0;
+      lock_counts_r  <= LOCK_COUNTS_RESET;
+      cn0_ctrl_r     <= CN0_CTRL_RESET;
+      slip_thr_r     <= '0;
+      coast_ctrl_r   <= COAST_CTRL_RESET;
+      pullin_limit_r <= PULLIN_LIMIT_RESET;
+      reacq_ctrl_r   <= REACQ_CTRL_RESET;
+      bump_ctrl_r    <= '0;
     end else if (i_reg_req.valid && i_reg_req.write) begin
       if (hit_profile) begin
         profile_r[profile_index][profile_word] <=
@@ -127,6 +162,14 @@ module mls_loop_regs
           lock_counts_r <= (lock_counts_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           OFF_CN0_CTRL: cn0_ctrl_r <= (cn0_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           OFF_SLIP_THR: slip_thr_r <= (slip_thr_r & ~write_mask) | (i_reg_req.wdata & write_mask);
+          OFF_COAST_CTRL:
+          coast_ctrl_r <= (coast_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
+          OFF_PULLIN_LIMIT:
+          pullin_limit_r <= (pullin_limit_r & ~write_mask) | (i_reg_req.wdata & write_mask);
+          OFF_REACQ_CTRL:
+          reacq_ctrl_r <= (reacq_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
+          OFF_BUMP_CTRL:
+          bump_ctrl_r <= (bump_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           default: ;
         endcase
       end
@@ -158,14 +201,21 @@ module mls_loop_regs
     assign o_profile[p].third_order = profile_r[p][7][0];
   end
 
-  assign o_lock_cfg.lock_pli   = lock_pli_r[15:0];
-  assign o_lock_cfg.loss_pli   = loss_pli_r[15:0];
-  assign o_lock_cfg.prompt_min = prompt_min_r;
-  assign o_lock_cfg.lock_dumps = lock_counts_r[7:0];
-  assign o_lock_cfg.loss_dumps = lock_counts_r[15:8];
-  assign o_lock_cfg.cn0_log2   = cn0_ctrl_r[2:0];
-  assign o_lock_cfg.cn0_offset = cn0_ctrl_r[31:16];
-  assign o_lock_cfg.slip_thr   = slip_thr_r;
+  assign o_lock_cfg.lock_pli          = lock_pli_r[15:0];
+  assign o_lock_cfg.loss_pli          = loss_pli_r[15:0];
+  assign o_lock_cfg.prompt_min        = prompt_min_r;
+  assign o_lock_cfg.lock_dumps        = lock_counts_r[7:0];
+  assign o_lock_cfg.loss_dumps        = lock_counts_r[15:8];
+  assign o_lock_cfg.cn0_log2          = cn0_ctrl_r[2:0];
+  assign o_lock_cfg.cn0_offset        = cn0_ctrl_r[31:16];
+  assign o_lock_cfg.slip_thr          = slip_thr_r;
+
+  assign o_recover_cfg.coast_window   = coast_ctrl_r[15:0];
+  assign o_recover_cfg.return_dumps   = coast_ctrl_r[23:16];
+  assign o_recover_cfg.pullin_limit   = pullin_limit_r[15:0];
+  assign o_recover_cfg.reacq_timeout  = reacq_ctrl_r[15:0];
+  assign o_recover_cfg.reacq_attempts = reacq_ctrl_r[23:16];
+  assign o_recover_cfg.bump_limit     = bump_ctrl_r[7:0];
 
 `ifndef SYNTHESIS
   property p_one_response;

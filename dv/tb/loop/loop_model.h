@@ -1,13 +1,14 @@
 // Reference model of the loop engine arithmetic and state machine.
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <vector>
 
 namespace loop_model {
 
-enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3 };
-enum EventCode { EV_LOSS_OF_LOCK = 0x03, EV_LOAD_LATE = 0x05, EV_UPDATE_LATE = 0x06,
+enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3, REACQ = 4, LOST = 5 };
+enum EventCode { EV_LOSS_OF_LOCK = 0x03, EV_LOST = 0x04, EV_LOAD_LATE = 0x05, EV_UPDATE_LATE = 0x06,
                  EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13 };
 
 struct Profile {
@@ -26,11 +27,27 @@ struct LockCfg {
   uint32_t slip_thr = 0;
 };
 
+struct RecoverCfg {
+  uint16_t coast_window = 50;
+  uint8_t return_dumps = 5;
+  uint16_t pullin_limit = 100;
+  uint16_t reacq_timeout = 500;
+  uint8_t reacq_attempts = 3;
+  uint8_t bump_limit = 0;
+};
+
 struct Dump {
   unsigned channel = 0;
   uint64_t sample = 0;
   int32_t acc[12] = {};
   bool bad = false, parity = false, saturated = false;
+  uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0;
+};
+
+// Reacquisition request: the dump's sample and phase.
+struct Request {
+  uint64_t sample = 0;
+  uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0;
 };
 
 struct Update {
@@ -42,6 +59,8 @@ struct Update {
   uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0, ph_epoch = 0, ph_cfrac = 0;
   unsigned state = 0;
   bool slip = false, sync = false;
+  bool step = false;
+  int step16 = 0;
 };
 
 struct Event {
@@ -148,6 +167,10 @@ struct Channel {
   int32_t prev_angle = 0;
   int32_t w = 0, a = 0, k = 0, c0 = 0, k0 = 0;
   unsigned count = 0;
+  unsigned state_dumps = 0;
+  bool episode = false;
+  unsigned attempts = 0;
+  unsigned bump_early = 0, bump_late = 0;
   unsigned cn0_count = 0;
   uint64_t sum_mag = 0, sum_pow = 0;
   uint32_t cn0 = 0;
@@ -156,16 +179,28 @@ struct Channel {
 struct Model {
   Profile profile[4];
   LockCfg lock;
+  RecoverCfg recover;
   unsigned chan_profile[32] = {};
   uint32_t update_delay = 400;
   Channel chan[32];
   std::vector<Update> updates[32];
   std::vector<Record> records[32];
   std::vector<Event> events[32];
+  std::vector<Request> requests[32];
+  bool verify_load[32] = {};
+  bool rerun_flag[32] = {};
+  unsigned rerun_last = 31;
+  std::vector<unsigned> reruns;
 
-  void load(unsigned c, uint64_t apply, const Phase &ph) {
+  // A reacquisition load goes on with the open loss episode; any other load or command ends it.
+  void load(unsigned c, uint64_t apply, const Phase &ph, bool reacq = false, bool from_verify = false) {
     Channel &ch = chan[c];
+    const bool keep = reacq && ch.episode;
+    const unsigned attempts = ch.attempts;
     ch = Channel();
+    ch.episode = keep;
+    ch.attempts = keep ? attempts : 0;
+    verify_load[c] = from_verify;
     ch.state = PULL_IN;
     ch.load_pending = true;
     ch.load_sample = apply;
@@ -194,6 +229,9 @@ struct Model {
 
   void stop(unsigned c, uint64_t stamp) {
     chan[c].state = IDLE;
+    chan[c].episode = false;
+    chan[c].attempts = 0;
+    verify_load[c] = false;
     Update u;
     u.channel = c;
     u.apply = stamp + update_delay;
@@ -209,6 +247,23 @@ struct Model {
     e.args[0] = lane;
     e.args[1] = slot;
     events[e.channel].push_back(e);
+  }
+
+  // One cycle of the rerun flags: serve one, then take this cycle's refusals.
+  void rerun_cycle(const std::vector<unsigned> &refused, unsigned channels) {
+    int pick = -1;
+    for (unsigned k = 1; k <= channels && pick < 0; k++) {
+      const unsigned c = (rerun_last + k) % channels;
+      if (rerun_flag[c]) pick = int(c);
+    }
+    if (pick >= 0) {
+      rerun_flag[pick] = false;
+      rerun_last = unsigned(pick);
+      reruns.push_back(unsigned(pick));
+    }
+    for (unsigned c : refused) {
+      if (verify_load[c]) rerun_flag[c] = true;
+    }
   }
 
   // Returns false when the dump is dropped without a record.
@@ -228,6 +283,10 @@ struct Model {
     vectoring(d.acc[1], d.acc[7], false, re, ang_e);
     vectoring(d.acc[3], d.acc[9], false, rl, ang_l);
     vectoring(d.acc[2], d.acc[8], !sync, rp, theta);
+    int64_t rve, rvl;
+    int32_t ang_ve, ang_vl;
+    vectoring(d.acc[0], d.acc[6], false, rve, ang_ve);
+    vectoring(d.acc[4], d.acc[10], false, rvl, ang_vl);
     const int32_t pll = theta;
     int32_t fll = 0;
     if (ch.prev_valid) {
@@ -284,22 +343,39 @@ struct Model {
     const unsigned cur = ch.state;
     unsigned next = cur;
     unsigned count = ch.count;
+    unsigned dumps = ch.state_dumps;
+    bool episode = ch.episode;
+    unsigned attempts = ch.attempts;
     bool post = false, rates = false, slip = false, ev_track = false, ev_loss = false;
+    bool ev_lost = false, request = false, to_reacq = false;
     const unsigned inc = (ch.count == 255) ? 255 : ch.count + 1;
+    const unsigned dumps_inc = (ch.state_dumps == 65535) ? 65535 : ch.state_dumps + 1;
     const unsigned lock_target = lock.lock_dumps ? lock.lock_dumps : 1;
     const unsigned loss_target = lock.loss_dumps ? lock.loss_dumps : 1;
+    const unsigned return_target = recover.return_dumps ? recover.return_dumps : 1;
+    const unsigned window = recover.coast_window ? recover.coast_window : 1;
+    const unsigned pullin_limit = recover.pullin_limit ? recover.pullin_limit : 1;
+    const unsigned timeout = recover.reacq_timeout ? recover.reacq_timeout : 1;
     const bool pass = pli >= lock.lock_pli && uint32_t(m) >= lock.prompt_min;
     const bool fail = pli < lock.loss_pli || uint32_t(m) < lock.prompt_min;
-    if (good && cur == PULL_IN) {
-      post = rates = true;
-      if (!pass) {
-        count = 0;
-      } else if (inc >= lock_target) {
-        next = TRACK;
-        count = 0;
-        ev_track = true;
-      } else {
-        count = inc;
+    const bool strong = uint32_t(m) >= lock.prompt_min;
+    if (cur == PULL_IN) {
+      if (good) {
+        post = rates = true;
+        if (!pass) {
+          count = 0;
+        } else if (inc >= lock_target) {
+          next = TRACK;
+          count = 0;
+          ev_track = true;
+          episode = false;
+        } else {
+          count = inc;
+        }
+      }
+      if (ch.episode && next == PULL_IN) {
+        dumps = dumps_inc;
+        to_reacq = dumps_inc >= pullin_limit;
       }
     } else if (good && cur == TRACK) {
       post = true;
@@ -312,9 +388,58 @@ struct Model {
         next = COAST;
         count = 0;
         ev_loss = true;
+        episode = true;
+        attempts = 0;
       } else {
         count = inc;
         rates = true;
+      }
+    } else if (cur == COAST) {
+      dumps = dumps_inc;
+      if (good) count = strong ? inc : 0;
+      if (good && strong && inc >= return_target) {
+        next = PULL_IN;
+        count = 0;
+        post = true;
+      } else {
+        to_reacq = dumps_inc >= window;
+      }
+    } else if (cur == REACQ) {
+      dumps = dumps_inc;
+      to_reacq = dumps_inc >= timeout;
+    }
+    if (to_reacq) {
+      count = 0;
+      post = true;
+      rates = false;
+      if (attempts < recover.reacq_attempts) {
+        next = REACQ;
+        request = true;
+        attempts++;
+      } else {
+        next = LOST;
+        ev_lost = true;
+        episode = false;
+      }
+    }
+    if (to_reacq || next != cur) dumps = 0;
+
+    // BUMP-JUMP
+    unsigned bump_early = ch.bump_early, bump_late = ch.bump_late;
+    bool step = false;
+    int step16 = 0;
+    if (next != cur) {
+      bump_early = bump_late = 0;
+    } else if (good && cur == TRACK && recover.bump_limit != 0) {
+      const unsigned e2 = (rve > rp) ? std::min(bump_early + 1, 255u) : (bump_early ? bump_early - 1 : 0);
+      const unsigned l2 = (rvl > rp) ? std::min(bump_late + 1, 255u) : (bump_late ? bump_late - 1 : 0);
+      if (e2 >= recover.bump_limit || l2 >= recover.bump_limit) {
+        step = true;
+        step16 = (e2 >= l2) ? 8 : -8;
+        bump_early = bump_late = 0;
+      } else {
+        bump_early = e2;
+        bump_late = l2;
       }
     }
 
@@ -329,6 +454,8 @@ struct Model {
       u.code_rate = rates ? uint32_t(code) : 0;
       u.state = next;
       u.slip = slip;
+      u.step = step;
+      u.step16 = step16;
       updates[d.channel].push_back(u);
     }
     Record r;
@@ -343,14 +470,23 @@ struct Model {
     if (post && rates) r.beat[10] = uint64_t(uint32_t(carr)) | (uint64_t(uint32_t(code)) << 32);
     if (post) r.beat[11] = apply;
     records[d.channel].push_back(r);
-    if (ev_track || ev_loss) {
+    if (ev_track || ev_loss || ev_lost) {
       Event e;
-      e.code = ev_track ? EV_TRACK : EV_LOSS_OF_LOCK;
+      e.code = ev_track ? EV_TRACK : ev_lost ? EV_LOST : EV_LOSS_OF_LOCK;
       e.channel = d.channel;
       e.sample = d.sample;
-      e.args[0] = ev_track ? cn0_now : uint32_t(int32_t(pli));
+      e.args[0] = ev_track ? cn0_now : ev_lost ? ch.attempts : uint32_t(int32_t(pli));
       e.args[1] = ev_track ? uint32_t(int32_t(pli)) : uint32_t(m);
       events[d.channel].push_back(e);
+    }
+    if (request) {
+      Request q;
+      q.sample = d.sample;
+      q.ph_carr = d.ph_carr;
+      q.ph_code = d.ph_code;
+      q.ph_chip = d.ph_chip;
+      q.ph_frac = d.ph_frac;
+      requests[d.channel].push_back(q);
     }
     if (slip) {
       Event e;
@@ -367,6 +503,11 @@ struct Model {
     ch.prev_valid = good;
     ch.state = next;
     ch.count = count;
+    ch.state_dumps = dumps;
+    ch.episode = episode;
+    ch.attempts = attempts;
+    ch.bump_early = bump_early;
+    ch.bump_late = bump_late;
     if (good) {
       ch.prev_angle = theta;
       if (window_end) {

@@ -56,6 +56,8 @@ struct Harness {
   std::vector<Record> got_records[32];
   std::vector<Event> got_events[32];
   std::vector<unsigned> record_order;
+  std::vector<Request> got_requests[32];
+  std::vector<unsigned> got_reruns;
   bool side_seen = false;
 
   explicit Harness(Vtb_loop *t) : top(t) {}
@@ -81,6 +83,10 @@ struct Harness {
         top->i_dump_bad[lane] = d.bad;
         top->i_dump_parity[lane] = d.parity;
         top->i_dump_saturated[lane] = d.saturated;
+        top->i_dump_ph_carr[lane] = d.ph_carr;
+        top->i_dump_ph_code[lane] = d.ph_code;
+        top->i_dump_ph_chip[lane] = d.ph_chip;
+        top->i_dump_ph_frac[lane] = d.ph_frac;
         if (!head_seen[lane]) {
           head_seen[lane] = true;
           head_cycle[lane] = cycle;
@@ -97,6 +103,11 @@ struct Harness {
     bool pop[2] = {bool(top->o_dump_pop[0]), bool(top->o_dump_pop[1])};
     top->i_clk = 1;
     top->eval();
+    std::vector<unsigned> refused;
+    for (unsigned lane = 0; lane < 2; lane++) {
+      if (top->i_load_refused[lane]) refused.push_back(lane * kLaneChannels + top->i_late_slot[lane]);
+    }
+    model.rerun_cycle(refused, kChannels);
     cycle++;
     if (cycle % kFrameCycles == 0) time++;
     for (int lane = 0; lane < 2; lane++) {
@@ -141,7 +152,8 @@ struct Harness {
       u.state = top->o_upd_state[lane];
       u.slip = top->o_upd_slip[lane];
       u.sync = top->o_upd_sync[lane];
-      check(!top->o_upd_step[lane], "no code step is posted");
+      u.step = top->o_upd_step[lane];
+      u.step16 = int8_t(top->o_upd_step16[lane]);
       got_updates[u.channel].push_back(u);
       if (!u.load && (u.state != IDLE || u.set_rates) && !pending_head[u.channel].empty()) {
         const uint64_t head = pending_head[u.channel].front();
@@ -175,6 +187,18 @@ struct Harness {
       if (e.channel < kChannels) got_events[e.channel].push_back(e);
       else check(false, "event channel in range");
     }
+    if (top->o_vreq_valid) {
+      Request q;
+      q.sample = top->o_vreq_sample;
+      q.ph_carr = top->o_vreq_carr;
+      q.ph_code = top->o_vreq_code;
+      q.ph_chip = top->o_vreq_chip;
+      q.ph_frac = top->o_vreq_frac;
+      check(top->o_vreq_kind == 2, "a request is a reacquisition");
+      if (top->o_vreq_channel < kChannels) got_requests[top->o_vreq_channel].push_back(q);
+      else check(false, "request channel in range");
+    }
+    if (top->o_vrerun_valid) got_reruns.push_back(top->o_vrerun_channel);
     if (top->o_side_valid) side_seen = true;
   }
 
@@ -204,6 +228,7 @@ struct Harness {
     top->eval();
     top->i_clk = 1;
     top->eval();
+    model.rerun_cycle({}, kChannels);
     cycle++;
     collect();
     top->i_reg_valid = 0;
@@ -250,17 +275,22 @@ struct Harness {
     step();
   }
 
-  void vload(unsigned channel, uint64_t apply, const Phase &ph) {
+  void vload(unsigned channel, uint64_t apply, const Phase &ph, bool reacq = false) {
     top->i_vload_valid = 1;
     top->i_vload_channel = channel;
     top->i_vload_apply = apply;
+    top->i_vload_kind = reacq ? 2 : 0;
     set_phase(ph);
-    model.load(channel, apply, ph);
+    model.load(channel, apply, ph, reacq, true);
     step();
   }
 
-  void push(const Dump &d) {
+  void push(Dump d) {
     const unsigned lane = d.channel / kLaneChannels;
+    d.ph_carr = uint32_t(d.sample * 2654435761u) ^ d.channel;
+    d.ph_code = 0x40000000u + uint32_t(d.sample);
+    d.ph_chip = uint32_t(d.sample % 20460);
+    d.ph_frac = uint32_t(d.sample * 40503u) << 8;
     fifo[lane].push_back(d);
     fifo_push[lane].push_back(cycle);
     fifo_kept[lane].push_back(model.dump(d));
@@ -309,7 +339,7 @@ bool same_update(const T &a, const T &b) {
          a.code_rate == b.code_rate && a.load == b.load && a.ph_carr == b.ph_carr &&
          a.ph_code == b.ph_code && a.ph_chip == b.ph_chip && a.ph_frac == b.ph_frac &&
          a.ph_epoch == b.ph_epoch && a.ph_cfrac == b.ph_cfrac && a.state == b.state &&
-         a.slip == b.slip && a.sync == b.sync;
+         a.slip == b.slip && a.sync == b.sync && a.step == b.step && a.step16 == b.step16;
 }
 
 bool same_record(const Record &a, const Record &b) {
@@ -328,7 +358,7 @@ bool same_event(const Event &a, const Event &b) {
 }
 
 void compare_all(Harness &h, const char *phase_name) {
-  unsigned records = 0, updates = 0, events = 0;
+  unsigned records = 0, updates = 0, events = 0, requests = 0;
   for (unsigned c = 0; c < kChannels; c++) {
     auto &mu = h.model.updates[c];
     auto &gu = h.got_updates[c];
@@ -380,10 +410,23 @@ void compare_all(Harness &h, const char *phase_name) {
     h.check(ok, std::string(phase_name) + ": events of channel " + std::to_string(c));
     events += me.size();
 
+    auto &mq = h.model.requests[c];
+    auto &gq = h.got_requests[c];
+    ok = mq.size() == gq.size();
+    for (size_t i = 0; ok && i < mq.size(); i++) {
+      ok = mq[i].sample == gq[i].sample && mq[i].ph_carr == gq[i].ph_carr && mq[i].ph_code == gq[i].ph_code &&
+           mq[i].ph_chip == gq[i].ph_chip && mq[i].ph_frac == gq[i].ph_frac;
+    }
+    if (!ok) std::printf("  channel %u: %zu requests expected, %zu raised\n", c, mq.size(), gq.size());
+    h.check(ok, std::string(phase_name) + ": requests of channel " + std::to_string(c));
+    requests += mq.size();
+
     h.check(h.top->o_chan_state[c] == h.model.chan[c].state,
             std::string(phase_name) + ": state of channel " + std::to_string(c));
   }
-  std::printf("%s: %u updates, %u records, %u events compared\n", phase_name, updates, records, events);
+  h.check(h.model.reruns == h.got_reruns, std::string(phase_name) + ": rerun pulses");
+  std::printf("%s: %u updates, %u records, %u events, %u requests, %zu reruns compared\n", phase_name, updates,
+              records, events, requests, h.got_reruns.size());
 }
 
 void reset(Harness &h) {
@@ -410,12 +453,29 @@ void test_registers(Harness &h) {
   h.reg_access(true, 0x44, 0xAABBCCDD, 0x5, error);
   h.check(!error && h.read(0x44) == 0x12BB56DD, "byte strobes on a profile word");
   h.write(0x44, 0);
-  h.reg_access(true, 0xA0, 1, 0xF, error);
-  h.check(error, "unmapped offset 0xA0 returns an error");
   h.reg_access(false, 0x100, 0, 0, error);
   h.check(error, "offset outside the window returns an error");
   h.reg_access(true, 0x98, 7, 0xF, error);
   h.check(!error && h.read(0x98) == 0, "read-only EVENT_DROPS ignores writes");
+  h.check(h.read(0xA0) == 0x00050032, "COAST_CTRL reset");
+  h.check(h.read(0xA4) == 100, "PULLIN_LIMIT reset");
+  h.check(h.read(0xA8) == 0x000301F4, "REACQ_CTRL reset");
+  h.check(h.read(0xAC) == 0, "RERUNS reset");
+  h.write(0xA0, 0xFFFFFFFF);
+  h.check(h.read(0xA0) == 0x00FFFFFF, "COAST_CTRL keeps bits 23:0");
+  h.write(0xA4, 0xFFFFFFFF);
+  h.check(h.read(0xA4) == 0x0000FFFF, "PULLIN_LIMIT keeps bits 15:0");
+  h.write(0xA8, 0xFFFFFFFF);
+  h.check(h.read(0xA8) == 0x00FFFFFF, "REACQ_CTRL keeps bits 23:0");
+  h.write(0xA0, 0x00050032);
+  h.write(0xA4, 100);
+  h.write(0xA8, 0x000301F4);
+  h.check(h.read(0xB0) == 0, "BUMP_CTRL reset");
+  h.write(0xB0, 0xFFFFFFFF);
+  h.check(h.read(0xB0) == 0xFF, "BUMP_CTRL keeps bits 7:0");
+  h.write(0xB0, 0);
+  h.reg_access(true, 0xB4, 1, 0xF, error);
+  h.check(error, "unmapped offset 0xB4 returns an error");
 }
 
 void configure(Harness &h) {
@@ -488,7 +548,8 @@ void test_tracking(Harness &h, std::mt19937_64 &rng) {
   h.run(30);
   const uint64_t base = h.time;
   const uint64_t period = 40;
-  // The first dump of every channel straddles its load sample and is dropped.
+  // The first dump of every channel ends before its load sample and is still kept, because the
+  // first dump after a load is taken to begin at the load sample.
   for (unsigned k = 0; k < 60; k++) {
     for (unsigned c : chans) {
       Signal &s = sig[c];
@@ -612,6 +673,147 @@ void test_latency(Harness &h, std::mt19937_64 &rng) {
   compare_all(h, "latency");
 }
 
+// Loss episodes: a return from COAST, an answered REACQ that locks, an answered REACQ whose
+// pull-in fails and runs out of attempts, and a REACQ that is never answered.
+void test_recovery(Harness &h, std::mt19937_64 &rng) {
+  const unsigned chans[4] = {0, 1, kLaneChannels, kLaneChannels + 1};
+  enum { kReturn = 0, kAnswered = 1, kFailed = 2, kSilent = 3 };
+  h.write(0xA0, (2u << 16) | 6u);
+  h.write(0xA4, 8);
+  h.write(0xA8, (2u << 16) | 4u);
+  h.model.recover.return_dumps = 2;
+  h.model.recover.coast_window = 6;
+  h.model.recover.pullin_limit = 8;
+  h.model.recover.reacq_timeout = 4;
+  h.model.recover.reacq_attempts = 2;
+  Signal sig[4];
+  size_t events_before[4];
+  for (unsigned i = 0; i < 4; i++) {
+    events_before[i] = h.model.events[chans[i]].size();
+    h.command(chans[i], 2, start_phase(chans[i]));
+    sig[i].freq = 0.0005;
+    sig[i].code = 0.02;
+  }
+  h.run(30);
+  const uint64_t base = h.time + kUpdateDelay + 10;
+  const uint64_t period = 40;
+  unsigned answered[4] = {};
+  for (unsigned r = 0; r < 34; r++) {
+    for (unsigned i = 0; i < 4; i++) {
+      bool strong = r < 10;
+      if (i == kReturn) strong = r < 10 || r >= 14;
+      if (i == kAnswered) strong = r < 10 || r >= 19;
+      sig[i].amp = strong ? 3000.0 : 40.0;
+      Dump d = make_dump(chans[i], base + r * period + i, sig[i], rng);
+      if (i == kSilent && r == 15) d.bad = true;  // a bad dump still counts toward the window
+      h.push(d);
+    }
+    h.drain();
+    for (unsigned i : {unsigned(kAnswered), unsigned(kFailed)}) {
+      if (answered[i] == 0 && !h.model.requests[chans[i]].empty()) {
+        h.vload(chans[i], h.time + 20, start_phase(chans[i]), true);
+        answered[i]++;
+      }
+    }
+  }
+  h.drain();
+  compare_all(h, "recovery");
+  h.check(h.model.chan[chans[kReturn]].state == TRACK, "a return from COAST locks again");
+  h.check(h.model.requests[chans[kReturn]].empty(), "a return raises no request");
+  h.check(h.model.chan[chans[kAnswered]].state == TRACK, "an answered REACQ locks again");
+  h.check(h.model.requests[chans[kAnswered]].size() == 1, "one request before the answer");
+  h.check(h.model.chan[chans[kFailed]].state == LOST, "a failed pull-in ends in LOST");
+  h.check(h.model.requests[chans[kFailed]].size() == 2, "the failed pull-in raised a second request");
+  h.check(h.model.chan[chans[kSilent]].state == LOST, "an unanswered REACQ ends in LOST");
+  h.check(h.model.requests[chans[kSilent]].size() == 2, "a time-out raised a second request");
+  for (unsigned i = 0; i < 4; i++) {
+    unsigned loss = 0, lost = 0;
+    const auto &ev = h.model.events[chans[i]];
+    for (size_t k = events_before[i]; k < ev.size(); k++) {
+      loss += ev[k].code == EV_LOSS_OF_LOCK;
+      lost += ev[k].code == EV_LOST;
+    }
+    h.check(loss == 1, "one EV_LOSS_OF_LOCK per episode");
+    uint64_t opened = 0, closed = 0;
+    for (size_t k = events_before[i]; k < ev.size(); k++) {
+      if (ev[k].code == EV_LOSS_OF_LOCK) opened = ev[k].sample;
+      if (ev[k].code == EV_LOST || (opened && ev[k].code == EV_TRACK)) closed = ev[k].sample;
+    }
+    unsigned dumps = 0;
+    for (auto &rec : h.model.records[chans[i]]) dumps += rec.beat[1] > opened && rec.beat[1] <= closed;
+    h.check(opened && closed && dumps <= 6 + 8 + 2 * (4 + 8), "an episode ends within its bound");
+    h.check(lost == ((i == kFailed || i == kSilent) ? 1u : 0u), "one EV_LOST when attempts run out");
+  }
+}
+
+// Refused state loads: those from the verification unit come back as reruns, round robin.
+void test_rerun(Harness &h) {
+  const unsigned lc = kLaneChannels;
+  for (unsigned c : {1u, 2u, lc, lc + 1}) h.vload(c, h.time + 600, start_phase(c));
+  h.command(3, 2, start_phase(3));
+  h.run(5);
+  auto refuse = [&](int slot0, int slot1) {
+    const int slots[2] = {slot0, slot1};
+    for (unsigned lane = 0; lane < 2; lane++) {
+      if (slots[lane] < 0) continue;
+      h.top->i_load_refused[lane] = 1;
+      h.top->i_late_slot[lane] = unsigned(slots[lane]);
+      h.model.late(lane, unsigned(slots[lane]), true, h.time, lc);
+    }
+    h.step();
+  };
+  const size_t before = h.got_reruns.size();
+  refuse(1, 0);  // both lanes in one cycle
+  refuse(2, -1);  // and the next cycle
+  h.run(4);
+  refuse(3, 1);  // a host start is not rerun
+  refuse(1, -1);
+  h.run(8);
+  std::vector<unsigned> expected(h.model.reruns.begin() + before, h.model.reruns.end());
+  const std::vector<unsigned> wanted = {1, 2, lc, lc + 1, 1};
+  h.check(expected == wanted, "the model serves the reruns round robin");
+  h.check(h.read(0xAC) == h.got_reruns.size(), "RERUNS counts the pulses");
+  compare_all(h, "rerun");
+}
+
+// Bump-jump: a replica half a chip late or early steps toward the stronger very early or very
+// late arm; a centred one never steps.
+void test_bump(Harness &h, std::mt19937_64 &rng) {
+  const unsigned chans[3] = {2, 3, kLaneChannels + 2};
+  const double offsets[3] = {0.4, -0.4, 0.0};
+  h.write(0xB0, 3);
+  h.model.recover.bump_limit = 3;
+  Signal sig[3];
+  for (unsigned i = 0; i < 3; i++) {
+    h.command(chans[i], 2, start_phase(chans[i]));
+    sig[i].freq = 0.0005;
+    sig[i].code = offsets[i];
+  }
+  h.run(30);
+  const uint64_t base = h.time + kUpdateDelay + 10;
+  const uint64_t period = 40;
+  for (unsigned r = 0; r < 24; r++) {
+    for (unsigned i = 0; i < 3; i++) h.push(make_dump(chans[i], base + r * period + i, sig[i], rng));
+    h.run(unsigned(period * kFrameCycles / 4));
+  }
+  h.drain();
+  compare_all(h, "bump-jump");
+  int steps[3] = {};
+  bool mixed[3] = {};
+  for (unsigned i = 0; i < 3; i++) {
+    for (auto &u : h.model.updates[chans[i]]) {
+      if (!u.step) continue;
+      mixed[i] |= steps[i] != 0 && (steps[i] > 0) != (u.step16 > 0);
+      steps[i] += u.step16;
+    }
+  }
+  h.check(steps[0] > 0 && !mixed[0], "a late replica steps toward the very early arm");
+  h.check(steps[1] < 0 && !mixed[1], "an early replica steps toward the very late arm");
+  h.check(steps[2] == 0, "a centred replica does not step");
+  h.write(0xB0, 0);
+  h.model.recover.bump_limit = 0;
+}
+
 void test_checker(Harness &h) {
   // The comparison must catch a one-bit difference.
   for (unsigned c = 0; c < kChannels; c++) {
@@ -635,6 +837,7 @@ int main(int argc, char **argv) {
   Harness h(top);
   std::mt19937_64 rng(20261220);
   h.model.update_delay = kUpdateDelay;
+  h.model.rerun_last = kChannels - 1;
   reset(h);
   test_registers(h);
   configure(h);
@@ -643,8 +846,11 @@ int main(int argc, char **argv) {
   h.check(top->o_update_latency == h.worst_head_all, "UPDATE_LATENCY matches the worst head-to-update time");
   test_latency(h, rng);
   h.check(top->o_update_latency == h.worst_head_all, "UPDATE_LATENCY matches after the burst");
-  h.check(!h.side_seen, "secondary reads, requests and aborts stay tied off");
-  for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE}) {
+  test_recovery(h, rng);
+  test_rerun(h);
+  test_bump(h, rng);
+  h.check(!h.side_seen, "secondary reads and aborts stay tied off");
+  for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_LOST, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE}) {
     bool seen = false;
     for (unsigned c = 0; c < kChannels; c++) {
       for (auto &e : h.got_events[c]) seen |= e.code == code;

@@ -29,6 +29,10 @@ module tb_loop
     input  logic        i_dump_bad      [LANES],
     input  logic        i_dump_parity   [LANES],
     input  logic        i_dump_saturated[LANES],
+    input  logic [31:0] i_dump_ph_carr  [LANES],
+    input  logic [31:0] i_dump_ph_code  [LANES],
+    input  logic [14:0] i_dump_ph_chip  [LANES],
+    input  logic [31:0] i_dump_ph_frac  [LANES],
 
     // UPDATES
     output logic        o_upd_valid    [LANES],
@@ -38,6 +42,7 @@ module tb_loop
     output logic [31:0] o_upd_carr_rate[LANES],
     output logic [31:0] o_upd_code_rate[LANES],
     output logic        o_upd_step     [LANES],
+    output logic [ 7:0] o_upd_step16   [LANES],
     output logic        o_upd_load     [LANES],
     output logic [31:0] o_upd_ph_carr  [LANES],
     output logic [31:0] o_upd_ph_code  [LANES],
@@ -60,6 +65,7 @@ module tb_loop
     input logic        i_vload_valid,
     input logic [ 4:0] i_vload_channel,
     input logic [63:0] i_vload_apply,
+    input logic [ 1:0] i_vload_kind,
     input logic [31:0] i_ph_carr,
     input logic [31:0] i_ph_code,
     input logic [13:0] i_ph_chip,
@@ -77,6 +83,18 @@ module tb_loop
     output logic [ 7:0] o_event_channel,
     output logic [63:0] o_event_sample,
     output logic [31:0] o_event_args   [         4],
+
+    // VERIFICATION REQUESTS
+    output logic        o_vreq_valid,
+    output logic [ 1:0] o_vreq_kind,
+    output logic [ 4:0] o_vreq_channel,
+    output logic [63:0] o_vreq_sample,
+    output logic [31:0] o_vreq_carr,
+    output logic [31:0] o_vreq_code,
+    output logic [14:0] o_vreq_chip,
+    output logic [31:0] o_vreq_frac,
+    output logic        o_vrerun_valid,
+    output logic [ 4:0] o_vrerun_channel,
 
     // STATUS
     output logic [ 2:0] o_chan_state    [CHANNELS],
@@ -127,7 +145,7 @@ module tb_loop
     cmd.stamp            = i_cmd_stamp;
     cmd.phase            = phase;
     vload.channel        = i_vload_channel;
-    vload.kind           = TASK_CONFIRM;
+    vload.kind           = task_e'(i_vload_kind);
     vload.apply          = i_vload_apply;
     vload.phase          = phase;
   end
@@ -142,12 +160,16 @@ module tb_loop
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     always_comb begin
-      dump[lane]           = '0;
-      dump[lane].channel   = i_dump_channel[lane];
-      dump[lane].sample    = i_dump_sample[lane];
-      dump[lane].bad       = i_dump_bad[lane];
-      dump[lane].parity    = i_dump_parity[lane];
-      dump[lane].saturated = i_dump_saturated[lane];
+      dump[lane]                 = '0;
+      dump[lane].channel         = i_dump_channel[lane];
+      dump[lane].sample          = i_dump_sample[lane];
+      dump[lane].bad             = i_dump_bad[lane];
+      dump[lane].parity          = i_dump_parity[lane];
+      dump[lane].saturated       = i_dump_saturated[lane];
+      dump[lane].phase.carr_rate = i_dump_ph_carr[lane];
+      dump[lane].phase.code_rate = i_dump_ph_code[lane];
+      dump[lane].phase.chip      = i_dump_ph_chip[lane];
+      dump[lane].phase.code_frac = i_dump_ph_frac[lane];
       for (int k = 0; k < ACCS; k++) begin
         dump[lane].acc[k] = i_dump_acc[lane][k];
       end
@@ -159,7 +181,8 @@ module tb_loop
     assign o_upd_set_rates[lane] = upd[lane].set_rates;
     assign o_upd_carr_rate[lane] = upd[lane].carr_rate;
     assign o_upd_code_rate[lane] = upd[lane].code_rate;
-    assign o_upd_step[lane]      = upd[lane].step || (upd[lane].step_sixteenths != '0);
+    assign o_upd_step[lane]      = upd[lane].step;
+    assign o_upd_step16[lane]    = upd[lane].step_sixteenths;
     assign o_upd_load[lane]      = upd[lane].load;
     assign o_upd_ph_carr[lane]   = upd[lane].phase.carr_rate;
     assign o_upd_ph_code[lane]   = upd[lane].phase.code_rate;
@@ -203,6 +226,8 @@ module tb_loop
       .o_vreq          (vreq),
       .o_vabort_valid  (vabort_valid),
       .o_vabort_channel(vabort_channel),
+      .o_vrerun_valid  (o_vrerun_valid),
+      .o_vrerun_channel(o_vrerun_channel),
       .i_vload_valid   (i_vload_valid),
       .i_vload         (vload),
       .o_corr_valid    (o_corr_valid),
@@ -221,9 +246,16 @@ module tb_loop
   assign o_event_code = event_out.code;
   assign o_event_channel = event_out.channel;
   assign o_event_sample = event_out.sample;
-  assign o_side_valid    = cr_valid[0] || cr_valid[1] || vreq_valid || vabort_valid
-                        || (cr_addr[0] != '0) || (cr_addr[1] != '0) || (vreq != '0)
-                        || (vabort_channel != '0) || (vreq_kind != TASK_REACQ);
+  assign o_side_valid    = cr_valid[0] || cr_valid[1] || vabort_valid
+                        || (cr_addr[0] != '0) || (cr_addr[1] != '0) || (vabort_channel != '0);
+  assign o_vreq_valid = vreq_valid;
+  assign o_vreq_kind = vreq_kind;
+  assign o_vreq_channel = vreq.channel;
+  assign o_vreq_sample = vreq.sample;
+  assign o_vreq_carr = vreq.phase.carr_rate;
+  assign o_vreq_code = vreq.phase.code_rate;
+  assign o_vreq_chip = vreq.phase.chip;
+  assign o_vreq_frac = vreq.phase.code_frac;
 
   for (genvar k = 0; k < CORR_BEATS; k++) begin : g_beat
     assign o_corr_beat[k] = corr[k];
