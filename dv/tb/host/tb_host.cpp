@@ -83,6 +83,15 @@ constexpr int kCodeWords = (1023 + 31) / 32;
 constexpr int kSecWords = 32;
 constexpr int kRingBase = 0x300;
 constexpr int kRecEvent = 3;
+constexpr int kIrqStatus = 0x020;
+constexpr int kErrStatus = 0x028;
+constexpr uint32_t kIrqEventWritten = 1u << 0;
+constexpr uint32_t kErrParity = 1u << 3;
+constexpr uint32_t kErrLoadLate = 1u << 5;
+constexpr int kEvConfirm = 0x02;
+constexpr int kEvLoadLate = 0x05;
+constexpr int kEvReacqDone = 0x09;
+constexpr int kEvParity = 0x0A;
 
 // register offsets of the DMA window, as documented
 constexpr int kRingCtrl = 0x08;
@@ -106,6 +115,11 @@ static_assert(MLS_REG_LOAD_ADDR_LO == kLoadAddrLo && MLS_REG_LOAD_ADDR_HI == kLo
 static_assert(MLS_REG_LOAD_WORDS == kLoadWords && MLS_REG_LOAD_CMD == kLoadCmd, "load command");
 static_assert(MLS_REG_LOAD_STATUS == kLoadStatus, "load status");
 static_assert(MLS_REC_EVENT == kRecEvent, "event record type");
+static_assert(MLS_REG_IRQ_STATUS == kIrqStatus && MLS_REG_ERR_STATUS == kErrStatus, "status");
+static_assert(MLS_IRQ_EVENT_WRITTEN == kIrqEventWritten, "event written bit");
+static_assert(MLS_ERR_PARITY == kErrParity && MLS_ERR_LOAD_LATE == kErrLoadLate, "error bits");
+static_assert(MLS_EV_CONFIRM == kEvConfirm && MLS_EV_PARITY == kEvParity, "event codes");
+static_assert(MLS_EV_LOAD_LATE == kEvLoadLate && MLS_EV_REACQ_DONE == kEvReacqDone, "more codes");
 
 struct WriteBurst {
   uint64_t addr;
@@ -136,6 +150,15 @@ struct CodeWrite {
 };
 
 struct Pending {
+  std::vector<uint32_t> bits;
+};
+
+// EVENT SOURCES
+enum EventSource { kFromLoop, kFromVerify, kFromTimeBase };
+
+struct OfferedEvent {
+  EventSource source;
+  bool taken;  // a loop-engine push seen with ready low is a drop
   std::vector<uint32_t> bits;
 };
 
@@ -217,6 +240,7 @@ class Bench {
 
   // RECORD SOURCES
   std::deque<std::vector<uint32_t>> tb_events_;
+  std::deque<std::vector<uint32_t>> ver_events_;
   std::deque<std::vector<uint32_t>> meas_recs_;
   std::deque<std::vector<uint32_t>> acq_recs_;
 
@@ -231,6 +255,13 @@ class Bench {
   std::vector<Reload> reloads_;
   uint32_t reload_req_ = 0;
   bool load_busy_seen_[kChannels] = {};
+
+  // EVENT ARBITRATION SEEN
+  bool log_events_ = false;
+  std::vector<OfferedEvent> event_log_;
+  int ver_tb_contests_ = 0;  // cycles with both waiting sources valid
+  int loop_contests_ = 0;    // cycles with a push and a waiting source valid
+  int waiting_stalls_ = 0;   // cycles a waiting source was valid and nothing was taken
 
   // CLOCK
   void tick() {
@@ -266,7 +297,7 @@ class Bench {
   // Handshakes are judged on the values just before the rising edge.
   bool aw_fire_ = false, w_fire_ = false, b_fire_ = false, ar_fire_ = false, r_fire_ = false;
   bool cw_fire_[2] = {};
-  bool tb_fire_ = false, meas_fire_ = false, acq_fire_ = false;
+  bool tb_fire_ = false, ver_fire_ = false, meas_fire_ = false, acq_fire_ = false;
   bool in_reset_violation_ = false;
 
   void sample_edge() {
@@ -287,10 +318,13 @@ class Bench {
     tb_fire_ = dut_->i_tb_ev_valid && dut_->o_tb_ev_ready;
     meas_fire_ = dut_->i_meas_valid && dut_->o_meas_ready;
     acq_fire_ = dut_->i_acq_valid && dut_->o_acq_ready;
+    ver_fire_ = dut_->i_ver_ev_valid && dut_->o_ver_ev_ready;
+    sample_events();
 
     if (aw_fire_) {
       WriteBurst burst{dut_->o_m_awaddr, dut_->o_m_awlen, dut_->o_m_awid};
       check_burst(burst.addr, burst.len, dut_->o_m_awsize, dut_->o_m_awburst, "write");
+      check_attributes(dut_->o_m_awcache, dut_->o_m_awprot, "write");
       aw_queue_.push_back(burst);
       aw_count_by_id_[burst.id & 15]++;
       writes_out_++;
@@ -323,6 +357,7 @@ class Bench {
     if (ar_fire_) {
       ReadBurst burst{dut_->o_m_araddr, dut_->o_m_arlen};
       check_burst(burst.addr, burst.len, dut_->o_m_arsize, dut_->o_m_arburst, "read");
+      check_attributes(dut_->o_m_arcache, dut_->o_m_arprot, "read");
       ar_queue_.push_back(burst);
       reads_out_++;
       if (reads_out_ > 2) protocol_errors_.push_back("more than two reads outstanding");
@@ -358,6 +393,44 @@ class Bench {
         reload_req_ &= ~(1u << (16 * lane + slot));
       }
     }
+  }
+
+  // One event is taken per cycle, in the order loop engine, verification, time base, peak search.
+  void sample_events() {
+    bool loop_valid = dut_->i_loop_ev_valid;
+    bool ver_valid = dut_->i_ver_ev_valid;
+    bool tb_valid = dut_->i_tb_ev_valid;
+    bool loop_taken = loop_valid && dut_->o_loop_ev_ready;
+    int taken = int(loop_taken) + int(ver_fire_) + int(tb_fire_) + int(acq_fire_);
+    if (taken > 1) protocol_errors_.push_back("more than one event taken in a cycle");
+    if (ver_fire_ && loop_valid) {
+      protocol_errors_.push_back("verification event taken ahead of a loop-engine push");
+    }
+    if (tb_fire_ && (loop_valid || ver_valid)) {
+      protocol_errors_.push_back("time-base event taken ahead of a higher source");
+    }
+    if (acq_fire_ && (loop_valid || ver_valid || tb_valid)) {
+      protocol_errors_.push_back("acquisition result taken ahead of a higher source");
+    }
+    if (!log_events_) return;
+
+    if (ver_valid && tb_valid) ver_tb_contests_++;
+    if (loop_valid && (ver_valid || tb_valid)) loop_contests_++;
+    if ((ver_valid || tb_valid) && taken == 0) waiting_stalls_++;
+    if (loop_valid) {
+      event_log_.push_back({kFromLoop, loop_taken, wide(&dut_->i_loop_ev[0], 7)});
+    }
+    if (ver_fire_) event_log_.push_back({kFromVerify, true, wide(&dut_->i_ver_ev[0], 7)});
+    if (tb_fire_) event_log_.push_back({kFromTimeBase, true, wide(&dut_->i_tb_ev[0], 7)});
+  }
+
+  static std::vector<uint32_t> wide(const uint32_t* src, int words) {
+    return std::vector<uint32_t>(src, src + words);
+  }
+
+  void check_attributes(int cache, int prot, const char* kind) {
+    if (cache != 0x3) protocol_errors_.push_back(std::string(kind) + " AxCACHE not 0011");
+    if (prot != 0) protocol_errors_.push_back(std::string(kind) + " AxPROT not 000");
   }
 
   void check_burst(uint64_t addr, int len, int size, int burst, const char* kind) {
@@ -414,10 +487,13 @@ class Bench {
 
     // waiting sources hold until taken
     if (tb_fire_) tb_events_.pop_front();
+    if (ver_fire_) ver_events_.pop_front();
     if (meas_fire_) meas_recs_.pop_front();
     if (acq_fire_) acq_recs_.pop_front();
     dut_->i_tb_ev_valid = !tb_events_.empty();
     if (!tb_events_.empty()) copy_wide(&dut_->i_tb_ev[0], tb_events_.front(), 7);
+    dut_->i_ver_ev_valid = !ver_events_.empty();
+    if (!ver_events_.empty()) copy_wide(&dut_->i_ver_ev[0], ver_events_.front(), 7);
     dut_->i_meas_valid = !meas_recs_.empty();
     if (!meas_recs_.empty()) copy_wide(&dut_->i_meas[0], meas_recs_.front(), 16);
     dut_->i_acq_valid = !acq_recs_.empty();
@@ -1376,6 +1452,271 @@ bool test_code_busy_from_push(Bench& bench) {
   return check.fails == 0;
 }
 
+// VERIFICATION EVENTS
+struct EventFields {
+  uint32_t code;
+  uint32_t channel;
+  uint32_t id;
+  uint32_t flags;
+  uint64_t sample;
+  uint32_t args[4];
+};
+
+std::vector<uint32_t> pack_event(const EventFields& fields) {
+  std::vector<uint32_t> ev((kEvent.total + 31) / 32, 0);
+  set_bits(ev.data(), kEvent.lsb("code"), 8, fields.code);
+  set_bits(ev.data(), kEvent.lsb("channel"), 8, fields.channel);
+  set_bits(ev.data(), kEvent.lsb("id"), 8, fields.id);
+  set_bits(ev.data(), kEvent.lsb("flags"), 8, fields.flags);
+  set_bits(ev.data(), kEvent.lsb("sample"), 64, fields.sample);
+  for (int a = 0; a < 4; a++) set_bits(ev.data(), kEvent.lsb("args") + 32 * a, 32, fields.args[a]);
+  return ev;
+}
+
+// Event record beats written out field by field from the Event record table.
+std::vector<uint64_t> expected_record(const EventFields& fields) {
+  std::vector<uint64_t> beats(16, 0);
+  beats[0] = uint64_t(kRecEvent) | uint64_t(fields.channel) << 8 | uint64_t(fields.code) << 16 |
+             uint64_t(fields.id) << 24 | uint64_t(fields.flags) << 32;
+  beats[1] = fields.sample;
+  beats[2] = uint64_t(fields.args[0]) | uint64_t(fields.args[1]) << 32;
+  beats[3] = uint64_t(fields.args[2]) | uint64_t(fields.args[3]) << 32;
+  return beats;
+}
+
+// Fills the ring slots with a pattern, so zero beats must really be written.
+void mark_slots(Bench& bench, uint64_t base, int records) {
+  for (int i = 0; i < 16 * records; i++) bench.mem_[base + 8 * i] = 0x5A5A5A5A5A5A5A5Aull;
+}
+
+bool offer_verify_event(Bench& bench, const std::vector<uint32_t>& ev) {
+  bench.ver_events_.push_back(ev);
+  bool taken = bench.wait_for([&] { return bench.ver_events_.empty(); }, 2000);
+  bench.wait_for([&] { return bench.writes_out_ == 0; }, 2000);
+  bench.run(50);
+  return taken;
+}
+
+bool test_verify_event_record(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const uint64_t base = 0x1800000;
+  bench.wait_for([&] { return bench.writes_out_ == 0; }, 2000);
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), 0), 0, "disable the event ring");
+  check.eq(bench.write(ring_reg(ring, 0x00), uint32_t(base)), 0, "BASE_LO");
+  check.eq(bench.write(ring_reg(ring, 0x04), 0), 0, "BASE_HI");
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), (4 << 8) | 1), 0, "enable sixteen records");
+  mark_slots(bench, base, 2);
+  check.eq(bench.write(kErrStatus, 0xFFFFFFFF), 0, "clear ERR_STATUS");
+  check.eq(bench.write(kIrqStatus, 0xFFFFFFFF), 0, "clear IRQ_STATUS");
+  check.eq<uint32_t>(bench.rd(kErrStatus) & (kErrParity | kErrLoadLate), 0, "error bits clear");
+
+  const EventFields fields = {kEvConfirm, 0x07, 0x5A, 0xC3, 0x0123456789ABCDEFull,
+                              {0x11112222, 0x33334444, 0x55556666, 0x77778888}};
+  uint32_t drops = bench.rd(ring_reg(ring, kRingDrops));
+  int aw_before = bench.aw_count_by_id_[ring];
+  size_t log_before = bench.write_log_.size();
+  check(offer_verify_event(bench, pack_event(fields)), "EV_CONFIRM taken");
+  check.eq(bench.aw_count_by_id_[ring] - aw_before, 1, "one burst with the event ring ID");
+  check.eq<size_t>(bench.write_log_.size() - log_before, 1, "one burst written");
+  if (bench.write_log_.size() == log_before + 1) {
+    check.eq<uint64_t>(bench.write_log_.back().first, base, "burst at record 0 of the ring");
+    check.eq(bench.write_log_.back().second, 16, "record is 16 beats");
+  }
+  check(record_matches(bench, base, expected_record(fields)), "EV_CONFIRM record fields");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 1, "WR_INDEX");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), drops, "nothing dropped");
+  check(bench.rd(kIrqStatus) & kIrqEventWritten, "IRQ event record written");
+  uint32_t err = bench.rd(kErrStatus);
+  check.eq<uint32_t>(err & kErrParity, 0, "EV_CONFIRM leaves the parity bit clear");
+  check.eq<uint32_t>(err & kErrLoadLate, 0, "EV_CONFIRM leaves the load-late bit clear");
+  return check.fails == 0;
+}
+
+bool test_verify_parity(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const uint64_t base = 0x1900000;
+  bench.wait_for([&] { return bench.writes_out_ == 0; }, 2000);
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), 0), 0, "disable the event ring");
+  check.eq(bench.write(ring_reg(ring, 0x00), uint32_t(base)), 0, "BASE_LO");
+  check.eq(bench.write(ring_reg(ring, 0x04), 0), 0, "BASE_HI");
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), (4 << 8) | 1), 0, "enable sixteen records");
+  mark_slots(bench, base, 2);
+  check.eq(bench.write(kErrStatus, 0xFFFFFFFF), 0, "clear ERR_STATUS");
+  check.eq<uint32_t>(bench.rd(kErrStatus) & kErrParity, 0, "parity bit clear");
+
+  EventFields fields = {kEvParity, 0x02, 0x00, 0x01, 0x00000000FEDCBA98ull,
+                        {0x0000001F, 0, 0xA5A5A5A5, 0x80000000}};
+  check(offer_verify_event(bench, pack_event(fields)), "EV_PARITY taken");
+  check(record_matches(bench, base, expected_record(fields)), "EV_PARITY record fields");
+  uint32_t err = bench.rd(kErrStatus);
+  check.eq<uint32_t>(err & kErrParity, kErrParity, "EV_PARITY sets the parity bit");
+  check.eq<uint32_t>(err & kErrLoadLate, 0, "EV_PARITY leaves the load-late bit clear");
+
+  // The bit is set even when the ring drops the record.
+  check.eq(bench.write(kErrStatus, kErrParity), 0, "clear the parity bit");
+  check.eq<uint32_t>(bench.rd(kErrStatus) & kErrParity, 0, "parity bit cleared");
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), 4 << 8), 0, "disable the event ring");
+  uint32_t drops = bench.rd(ring_reg(ring, kRingDrops));
+  int aw_before = bench.aw_count_by_id_[ring];
+  fields.sample += 1000;
+  fields.channel = 0xFF;
+  check(offer_verify_event(bench, pack_event(fields)), "EV_PARITY taken by a disabled ring");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), drops + 1, "record dropped");
+  check.eq(bench.aw_count_by_id_[ring], aw_before, "nothing written");
+  check.eq<uint32_t>(bench.rd(kErrStatus) & kErrParity, kErrParity,
+                     "parity bit set although the record was dropped");
+
+  // Any other code from verification leaves it clear.
+  check.eq(bench.write(kErrStatus, kErrParity), 0, "clear the parity bit again");
+  fields.code = kEvReacqDone;
+  check(offer_verify_event(bench, pack_event(fields)), "EV_REACQ_DONE taken");
+  check.eq<uint32_t>(bench.rd(kErrStatus) & kErrParity, 0, "EV_REACQ_DONE leaves it clear");
+  return check.fails == 0;
+}
+
+// Codes other than the two that raise error bits.
+int plain_code(std::mt19937_64& rng) {
+  while (true) {
+    int code = 0x02 + int(rng() % 0x14);
+    if (code != kEvParity && code != kEvLoadLate) return code;
+  }
+}
+
+std::vector<uint32_t> mixed_event(std::mt19937_64& rng) {
+  int code = plain_code(rng);
+  return make_event(rng, code, int(rng() % 256));
+}
+
+bool test_event_sources_mixed(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const int kVerEvents = 20, kTbEvents = 20, kLoopEvents = 30;
+  int ver_tb_before = bench.ver_tb_contests_;
+  int loop_before = bench.loop_contests_;
+  int stalls_before = bench.waiting_stalls_;
+  int loop_drops = 0;
+  int loop_taken = 0;
+
+  // Round 0 has no error codes, round 1 and 2 put them on the two sources that count,
+  // and round 3 puts them on the time base, which must not count.
+  for (int round = 0; round < 4; round++) {
+    const uint64_t base = 0x1A00000 + 0x100000 * uint64_t(round);
+    bench.wait_for([&] { return bench.writes_out_ == 0; }, 2000);
+    check.eq(bench.write(ring_reg(ring, kRingCtrl), 0), 0, "disable the event ring");
+    check.eq(bench.write(ring_reg(ring, 0x00), uint32_t(base)), 0, "BASE_LO");
+    check.eq(bench.write(ring_reg(ring, 0x04), 0), 0, "BASE_HI");
+    check.eq(bench.write(ring_reg(ring, kRingCtrl), (7 << 8) | 1), 0, "enable 128 records");
+    check.eq(bench.write(kErrStatus, 0xFFFFFFFF), 0, "clear ERR_STATUS");
+    check.eq<uint32_t>(bench.rd(kErrStatus) & (kErrParity | kErrLoadLate), 0, "error bits clear");
+    uint32_t drops_before = bench.rd(ring_reg(ring, kRingDrops));
+    int aw_before = bench.aw_count_by_id_[ring];
+
+    std::vector<std::vector<uint32_t>> ver, tb, loop;
+    for (int i = 0; i < kVerEvents; i++) ver.push_back(mixed_event(bench.rng_));
+    for (int i = 0; i < kTbEvents; i++) tb.push_back(mixed_event(bench.rng_));
+    for (int i = 0; i < kLoopEvents; i++) loop.push_back(mixed_event(bench.rng_));
+    // Parity goes in the first half of a list and load-late in the second, so both survive.
+    auto plant = [&](std::vector<std::vector<uint32_t>>& list, int code) {
+      size_t half = list.size() / 2;
+      size_t index = (code == kEvParity ? 0 : half) + bench.rng_() % half;
+      set_bits(list[index].data(), kEvent.lsb("code"), 8, code);
+    };
+    if (round == 1) {
+      plant(ver, kEvParity);
+      plant(loop, kEvLoadLate);
+    } else if (round == 2) {
+      plant(loop, kEvParity);
+      plant(ver, kEvLoadLate);
+    } else if (round == 3) {
+      plant(tb, kEvParity);
+      plant(tb, kEvLoadLate);
+    }
+
+    // Arrivals and write-channel stalls change every 64 cycles, so the stage fills and drains.
+    const int kReadyChoices[] = {10, 60, 100};
+    const int kArrivalChoices[] = {0, 3, 40};
+    int arrival = 0;
+    bench.event_log_.clear();
+    bench.log_events_ = true;
+    size_t next_ver = 0, next_tb = 0, next_loop = 0;
+    int guard = 0;
+    while (next_ver < ver.size() || next_tb < tb.size() || next_loop < loop.size() ||
+           !bench.ver_events_.empty() || !bench.tb_events_.empty()) {
+      if (guard % 64 == 0) {
+        bench.ready_percent_ = kReadyChoices[bench.rng_() % 3];
+        bench.b_delay_max_ = int(bench.rng_() % 40);
+        arrival = kArrivalChoices[bench.rng_() % 3];
+      }
+      if (next_ver < ver.size() && bench.ver_events_.size() < 2 && bench.chance(arrival)) {
+        bench.ver_events_.push_back(ver[next_ver++]);
+      }
+      if (next_tb < tb.size() && bench.tb_events_.size() < 2 && bench.chance(arrival)) {
+        bench.tb_events_.push_back(tb[next_tb++]);
+      }
+      if (next_loop < loop.size() && bench.chance(4)) {
+        bench.dut_->i_loop_ev_valid = 1;
+        Bench::copy_wide(&bench.dut_->i_loop_ev[0], loop[next_loop++], 7);
+      }
+      bench.tick();
+      if (++guard > 40000) break;
+    }
+    bench.log_events_ = false;
+    check(guard <= 40000, "every source drained");
+    bench.ready_percent_ = 70;
+    bench.b_delay_max_ = 8;
+    bench.wait_for([&] { return bench.writes_out_ == 0; }, 4000);
+    bench.run(100);
+
+    // Reference: accepted events in acceptance order, and the error bits of the rule.
+    std::vector<std::vector<uint32_t>> accepted;
+    std::vector<std::vector<uint32_t>> seen[3];
+    uint32_t want_err = 0;
+    int dropped = 0;
+    for (const OfferedEvent& offered : bench.event_log_) {
+      seen[offered.source].push_back(offered.bits);
+      if (offered.taken) {
+        accepted.push_back(offered.bits);
+      } else {
+        dropped++;
+      }
+      uint64_t code = get_bits(offered.bits.data(), kEvent.lsb("code"), 8);
+      if (offered.source != kFromTimeBase && code == uint64_t(kEvParity)) want_err |= kErrParity;
+      if (offered.source != kFromTimeBase && code == uint64_t(kEvLoadLate)) {
+        want_err |= kErrLoadLate;
+      }
+    }
+    loop_drops += dropped;
+    loop_taken += int(seen[kFromLoop].size()) - dropped;
+    check(seen[kFromVerify] == ver, "verification events taken once each, in order");
+    check(seen[kFromTimeBase] == tb, "time-base events taken once each, in order");
+    check(seen[kFromLoop] == loop, "every loop-engine push seen");
+
+    uint32_t written = bench.rd(ring_reg(ring, kRingWr));
+    check.eq<uint32_t>(written, accepted.size(), "WR_INDEX counts the accepted events");
+    check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)), accepted.size(), "ISSUE_INDEX");
+    check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)) - drops_before, dropped,
+                       "refused pushes counted as drops");
+    check.eq<int>(bench.aw_count_by_id_[ring] - aw_before, accepted.size(), "one burst each");
+    int mismatches = 0;
+    for (size_t i = 0; i < accepted.size() && mismatches == 0; i++) {
+      if (!record_matches(bench, base + 128 * i, event_beats(accepted[i]))) mismatches++;
+    }
+    check.eq(mismatches, 0, "records in acceptance order");
+    check.eq<uint32_t>(bench.rd(kErrStatus) & (kErrParity | kErrLoadLate), want_err,
+                       "parity and load-late bits from the loop engine and verification only");
+  }
+
+  // The arbitration must have been contested, or the order checks prove nothing.
+  check(bench.ver_tb_contests_ > ver_tb_before, "verification and time base valid together");
+  check(bench.loop_contests_ > loop_before, "loop-engine push against a waiting source");
+  check(bench.waiting_stalls_ > stalls_before, "waiting sources stalled by a full stage");
+  check(loop_drops > 0, "loop-engine pushes refused by a full stage");
+  check(loop_taken > 0, "loop-engine pushes taken");
+  return check.fails == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1405,6 +1746,9 @@ int main(int argc, char** argv) {
       {"code_load_and_reload", test_code_load},
       {"load_refused_and_error", test_load_refused_and_error},
       {"code_busy_from_push", test_code_busy_from_push},
+      {"verify_event_record", test_verify_event_record},
+      {"verify_parity", test_verify_parity},
+      {"event_sources_mixed", test_event_sources_mixed},
   };
   // Each seed reruns the list from reset with its own backpressure and response delays.
   std::vector<uint64_t> seeds = {12345, 2, 3};

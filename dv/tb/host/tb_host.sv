@@ -39,6 +39,8 @@ module tb_host
     output logic [ 7:0] o_m_awlen,
     output logic [ 2:0] o_m_awsize,
     output logic [ 1:0] o_m_awburst,
+    output logic [ 3:0] o_m_awcache,
+    output logic [ 2:0] o_m_awprot,
     output logic        o_m_wvalid,
     input  logic        i_m_wready,
     output logic [63:0] o_m_wdata,
@@ -55,6 +57,8 @@ module tb_host
     output logic [ 7:0] o_m_arlen,
     output logic [ 2:0] o_m_arsize,
     output logic [ 1:0] o_m_arburst,
+    output logic [ 3:0] o_m_arcache,
+    output logic [ 2:0] o_m_arprot,
     input  logic        i_m_rvalid,
     output logic        o_m_rready,
     input  logic [ 3:0] i_m_rid,
@@ -327,8 +331,8 @@ module tb_host
       .o_m_awlen      (o_m_awlen),
       .o_m_awsize     (o_m_awsize),
       .o_m_awburst    (o_m_awburst),
-      .o_m_awcache    (),
-      .o_m_awprot     (),
+      .o_m_awcache    (o_m_awcache),
+      .o_m_awprot     (o_m_awprot),
       .o_m_wvalid     (o_m_wvalid),
       .i_m_wready     (i_m_wready),
       .o_m_wdata      (o_m_wdata),
@@ -345,8 +349,8 @@ module tb_host
       .o_m_arlen      (o_m_arlen),
       .o_m_arsize     (o_m_arsize),
       .o_m_arburst    (o_m_arburst),
-      .o_m_arcache    (),
-      .o_m_arprot     (),
+      .o_m_arcache    (o_m_arcache),
+      .o_m_arprot     (o_m_arprot),
       .i_m_rvalid     (i_m_rvalid),
       .o_m_rready     (o_m_rready),
       .i_m_rid        (i_m_rid),
@@ -356,6 +360,6 @@ module tb_host
   );
 
   logic unused;
-  assign unused = ^{glb_cfg, loop_req, LANE_CHANNELS};
+  assign unused = ^{glb_cfg, loop_req, LANE_CHANNELS, ver_held_r.valid, ver_held_r.wstrb};
 
 endmodule
