@@ -83,7 +83,8 @@ peak search       event        valid/ready  waits
 A push source offers a record for one cycle and never waits. A push seen
 with ``ready`` low is a drop that counts in ``DROPS`` of its ring. The event
 ring takes one event per cycle. When several event sources are valid in the
-same cycle they are taken in the order of the table. The measurement record
+same cycle they are taken in this order: loop engine, code loads,
+verification, time base, peak search. The measurement record
 and the correlator record are written as delivered. The event record is
 built from the event as the Event record section states, and a peak-search result
 becomes an ``EV_ACQ_RESULT`` record.
@@ -183,6 +184,6 @@ Status bit             Set by
 ``ERR_STATUS`` 5       an ``EV_LOAD_LATE`` event offered by the loop engine or verification
 =====================  ================================================
 
-Error bits 3 and 5 are set when the event is offered, whether or not its
-record is written. The register block sets ``ERR_STATUS`` bits 6 and 7 and
+Error bits 3 and 5 are set when the loop engine pushes the event, or when a
+waiting source's event is taken, whether or not its record is written. The register block sets ``ERR_STATUS`` bits 6 and 7 and
 ``IRQ_STATUS`` bits 8 and 9 itself.
