@@ -1,0 +1,275 @@
+#!/usr/bin/env python3
+
+import argparse
+import math
+import subprocess
+import sys
+from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "capture"))
+sys.path.insert(0, str(HERE.parent / "replica"))
+sys.path.insert(0, str(HERE.parent / "fft"))
+
+import capture_model  # noqa: E402
+import check_replica  # noqa: E402
+import fft_ref  # noqa: E402
+
+# SCENARIO
+POINTS = 16384
+CODE_CHIPS = 1023
+SAMPLES_PER_CHIP = 4
+DWELL = CODE_CHIPS * SAMPLES_PER_CHIP  # one code period
+SAMPLE_RATE = 16.368e6
+CODE_RATE = 1 << 30  # a quarter chip per sample
+TMBOC_MASK = (1 << 0) | (1 << 4) | (1 << 6) | (1 << 29)
+CN0_DBHZ = 52.0
+NOISE_LEVEL = 5.0  # rms of I and Q ahead of the 4-bit quantizer, in level units
+CAP_SHIFT = 1
+BIN_FIRST = -4
+BIN_COUNT = 9
+TRUE_BINS = (-2, 2)
+BIN_OFFSET = 0.25  # largest Doppler offset from the true bin centre, in bins
+WINDOW = 8
+CAPTURES = 50
+REQUIRED = 48
+TOLERANCE_DB = 0.5
+
+
+def grid_step(points, dwell):
+    return ((points << 32) + dwell - 1) // dwell
+
+
+def quantize(values):
+    """Odd levels of a 4-bit offset-binary converter, -15..+15."""
+    return np.clip(2 * np.floor(values / 2) + 1, -15, 15).astype(np.int64)
+
+
+def make_capture(seed, cn0_dbhz=CN0_DBHZ, cap_shift=CAP_SHIFT):
+    """One seeded capture: point words of the capture and the replica, and the truth."""
+    rng = np.random.default_rng(1000 + seed)
+    step = grid_step(POINTS, DWELL)
+
+    # Code and replica
+    words = [int(w) for w in rng.integers(0, 1 << 32, size=(CODE_CHIPS + 31) // 32, dtype=np.uint64)]
+    code_bits = np.array([(words[c // 32] >> (c % 32)) & 1 for c in range(CODE_CHIPS)])
+    chips = check_replica.replica_values(check_replica.PILOT, CODE_RATE, DWELL, CODE_CHIPS, code_bits, TMBOC_MASK,
+                                         0, 0, 0)
+    replica_points = check_replica.grid(chips, POINTS, step)
+    replica_words = [check_replica.word(v) for v in replica_points]
+
+    # Received signal at a random code phase and Doppler
+    code_phase = int(rng.integers(0, DWELL))
+    true_bin = int(rng.integers(TRUE_BINS[0], TRUE_BINS[1] + 1))
+    offset = float(rng.uniform(-BIN_OFFSET, BIN_OFFSET))
+    centre = float(rng.uniform(0.2, 0.3))
+    carr_word = int(round(centre * 2**32)) & 0xFFFFFFFF
+    frequency = carr_word / 2**32 + (true_bin + offset) / DWELL
+    n = np.arange(DWELL)
+    amplitude = NOISE_LEVEL * math.sqrt(2 * 10 ** (cn0_dbhz / 10) / SAMPLE_RATE)
+    carrier_phase = float(rng.uniform(0, 2 * math.pi))
+    signal = amplitude * np.roll(chips, -code_phase) * np.exp(1j * (2 * math.pi * frequency * n + carrier_phase))
+    noise = rng.normal(0, NOISE_LEVEL, DWELL) + 1j * rng.normal(0, NOISE_LEVEL, DWELL)
+    received = signal + noise
+    samples = list(zip(quantize(received.real).tolist(), quantize(received.imag).tolist()))
+    capture_words = capture_model.capture(samples, POINTS, DWELL, step, carr_word, cap_shift)
+
+    truth = dict(code_phase=code_phase, code_point=-(-code_phase * step // 2**32), bin=true_bin, offset=offset)
+    return capture_words, replica_words, truth
+
+
+def complex_words(words):
+    values = np.array(words, dtype=np.int64)
+    i_part = ((values >> 8) & 0xFF).astype(np.int64)
+    q_part = (values & 0xFF).astype(np.int64)
+    i_part -= np.where(i_part >= 128, 256, 0)
+    q_part -= np.where(q_part >= 128, 256, 0)
+    return i_part + 1j * q_part
+
+
+def reference(capture_words, replica_words):
+    """Double-precision correlation of every bin, with the engine's bin rotation and lag order."""
+    x = np.fft.fft(complex_words(capture_words))
+    r = np.fft.fft(complex_words(replica_words))
+    k = np.arange(POINTS)
+    power = np.empty((BIN_COUNT, POINTS))
+    for index in range(BIN_COUNT):
+        m = BIN_FIRST + index
+        power[index] = np.abs(np.fft.fft(np.conj(x[(k + m) % POINTS]) * r)) ** 2
+    index, lag = np.unravel_index(int(np.argmax(power)), power.shape)
+    floor = float(np.mean(power))
+    neighbour = max(power[index, (lag - 1) % POINTS], power[index, (lag + 1) % POINTS])
+    return dict(code_point=(POINTS - int(lag)) % POINTS, bin=BIN_FIRST + int(index),
+                ratio=float(power[index, lag]) / floor, margin=to_db(float(power[index, lag] / neighbour)))
+
+
+def specified(capture_words, replica_words):
+    """Peak and floor of the specified arithmetic, from the bit-exact model of the FFT unit test."""
+    bins = list(range(BIN_FIRST, BIN_FIRST + BIN_COUNT))
+    words = fft_ref.model_bins(complex_words(capture_words), complex_words(replica_words), bins)
+    reference_exponent = 2 * words[bins[0]][0]
+    floor_sum = 0
+    best = None
+    for m in bins:
+        exponent, by_lag = words[m]
+        power = (np.real(by_lag).astype(np.int64) ** 2 + np.imag(by_lag).astype(np.int64) ** 2)
+        total = int(power.sum())
+        if 2 * exponent >= reference_exponent:
+            total <<= 2 * exponent - reference_exponent
+        else:
+            total >>= reference_exponent - 2 * exponent
+        floor_sum = min(floor_sum + total, (1 << 64) - 1)
+        lag = int(np.argmax(power))
+        value = int(power[lag]) << (2 * exponent)
+        if best is None or value > best[0]:
+            best = (value, m, (POINTS - lag) % POINTS)
+    return dict(value=best[0], bin=best[1], code_point=best[2], floor_sum=floor_sum,
+                floor_exponent=reference_exponent)
+
+
+def evaluate(case):
+    return reference(case["capture"], case["replica"]), specified(case["capture"], case["replica"])
+
+
+def sample_of_point(point):
+    return (point << 32) // grid_step(POINTS, DWELL)
+
+
+def to_db(ratio):
+    return 10 * math.log10(ratio) if ratio > 0 else -math.inf
+
+
+def write_words(path, words):
+    path.write_text("".join(f"{w:04x}\n" for w in words))
+
+
+def parse_results(path):
+    results = {}
+    if not path.exists():
+        return results
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0] != "result":
+            continue
+        values = [int(v) for v in fields[1:]]
+        results[values[0]] = dict(aborted=values[1], count=values[2], floor_sum=values[3], floor_exponent=values[4],
+                                  code_point=values[5], bin=values[6], exponent=values[7], power=values[8],
+                                  cycles=values[13])
+    return results
+
+
+def block_ratio(result):
+    """P_peak 2^e_peak over Fsum 2^e_ref / (N B), with power exponents."""
+    if result["floor_sum"] == 0:
+        return math.inf
+    peak = result["power"] * 2.0 ** result["exponent"]
+    floor = result["floor_sum"] * 2.0 ** result["floor_exponent"] / (POINTS * BIN_COUNT)
+    return peak / floor
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--shards", type=int, default=8)
+    parser.add_argument("--captures", type=int, default=CAPTURES)
+    args = parser.parse_args()
+    work = Path(args.dir)
+    work.mkdir(parents=True, exist_ok=True)
+
+    # CAPTURES
+    cases = []
+    with ProcessPoolExecutor(max_workers=args.shards) as pool:
+        made = list(pool.map(make_capture, range(args.captures)))
+    for seed, (capture_words, replica_words, truth) in enumerate(made):
+        capture_file = work / f"capture_{seed}.hex"
+        replica_file = work / f"replica_{seed}.hex"
+        write_words(capture_file, capture_words)
+        write_words(replica_file, replica_words)
+        cases.append(dict(seed=seed, capture=capture_words, replica=replica_words, truth=truth,
+                          capture_file=capture_file, replica_file=replica_file))
+
+    # SIMULATION, SEEDS SPREAD OVER SHARDS
+    shards = max(1, min(args.shards, len(cases)))
+    runs = []
+    for shard in range(shards):
+        plan = work / f"plan_{shard}.txt"
+        log = work / f"results_{shard}.txt"
+        lines = [f"{c['seed']} {BIN_FIRST} {BIN_COUNT} {WINDOW} {c['capture_file']} {c['replica_file']}"
+                 for c in cases[shard::shards]]
+        plan.write_text("\n".join(lines) + "\n")
+        if log.exists():
+            log.unlink()
+        runs.append((plan, log, work / f"sim_{shard}.log"))
+
+    def simulate(run):
+        plan, log, sim_log = run
+        with open(sim_log, "w") as out:
+            status = subprocess.run([args.sim, "--points", str(POINTS), "--plan", str(plan), "--log", str(log)],
+                                    stdout=out, stderr=subprocess.STDOUT, timeout=1200)
+        return status.returncode
+
+    with ThreadPoolExecutor(max_workers=shards) as pool:
+        statuses = list(pool.map(simulate, runs))
+    results = {}
+    for (plan, log, sim_log), status in zip(runs, statuses):
+        if status != 0:
+            print(f"simulation of {plan.name} exited {status}, see {sim_log}")
+        results.update(parse_results(log))
+
+    # COMPARISON
+    with ProcessPoolExecutor(max_workers=args.shards) as pool:
+        expected = list(pool.map(evaluate, cases))
+    print(f"{POINTS} points, dwell {DWELL} samples, {BIN_COUNT} bins from {BIN_FIRST}, C/N0 {CN0_DBHZ:.1f} dB-Hz, "
+          f"cap_shift {CAP_SHIFT}")
+    print("seed  truth pt bin  offs |  numpy pt bin   dB  |  block pt bin   dB  | diff dB  result")
+    good = 0
+    same_sample = 0
+    conforming = 0
+    differences = []
+    for case, (ref, model) in zip(cases, expected):
+        seed = case["seed"]
+        truth = case["truth"]
+        ref_db = to_db(ref["ratio"])
+        got = results.get(seed)
+        if got is None or got["aborted"] or got["count"] == 0:
+            print(f"{seed:4d}  no usable result from the block")
+            continue
+        conforming += (got["power"] << got["exponent"]) == model["value"] and got["bin"] == model["bin"] and \
+            got["code_point"] == model["code_point"] and got["floor_sum"] == model["floor_sum"] and \
+            got["floor_exponent"] == model["floor_exponent"]
+        got_db = to_db(block_ratio(got))
+        difference = got_db - ref_db
+        differences.append(difference)
+        same_point = got["code_point"] == ref["code_point"] and got["bin"] == ref["bin"]
+        if sample_of_point(got["code_point"]) == sample_of_point(ref["code_point"]) and got["bin"] == ref["bin"]:
+            same_sample += 1
+        within = abs(difference) <= TOLERANCE_DB
+        ok = same_point and within
+        good += ok
+        notes = [] if ok else (["position"] if not same_point else []) + (["ratio"] if not within else [])
+        print(f"{seed:4d}  {truth['code_point']:8d} {truth['bin']:3d} {truth['offset']:+.2f} | "
+              f"{ref['code_point']:8d} {ref['bin']:3d} {ref_db:6.2f} | "
+              f"{got['code_point']:8d} {got['bin']:3d} {got_db:6.2f} | {difference:+6.2f}  "
+              f"{'ok' if ok else 'MISS ' + ','.join(notes)}")
+
+    if differences:
+        spread = np.array(differences)
+        print(f"ratio difference block - numpy: mean {spread.mean():+.2f} dB, min {spread.min():+.2f} dB, "
+              f"max {spread.max():+.2f} dB")
+    close = sum(ref["margin"] < TOLERANCE_DB for ref, _ in expected)
+    print(f"peak and floor equal to the specified arithmetic: {conforming} of {len(cases)}")
+    print(f"reference peaks with a neighbouring lag within {TOLERANCE_DB} dB: {close} of {len(cases)}")
+    print(f"same code-phase sample and bin: {same_sample} of {len(cases)}")
+    print(f"within {TOLERANCE_DB} dB with the same code point and bin: {good} of {len(cases)}, "
+          f"target {REQUIRED} of {CAPTURES}")
+    passed = good >= REQUIRED and len(cases) == CAPTURES
+    print(f"{int(passed)} passed, {int(not passed)} failed")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
