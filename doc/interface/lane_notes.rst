@@ -1,0 +1,101 @@
+Correlator lane notes
+---------------------
+
+These notes add what the lane does where the tracking rules leave a choice.
+We expect them to move into Correlator lanes and Snapshots once they are
+agreed.
+
+Frame schedule
+~~~~~~~~~~~~~~
+
+Slot ``s`` is read from the state RAM in frame cycle ``s`` and written back
+in cycle ``s+4``, so a slot is always written long before its next read.
+
+=======================  ===========================  ==============================
+Event                    Frame cycle                  Notes
+=======================  ===========================  ==============================
+state read, slot ``s``   ``s``                        populated slots only
+update applied           ``s+1``                      compared with ``T`` in ``s``
+snapshot record          ``s+2``                      ``o_snap_valid``, slot order
+lane code read           ``s+2``                      at most one per slot and sample
+boundary pulse           ``s+5``                      dump at the FIFO head in ``s+6``
+=======================  ===========================  ==============================
+
+The other cycles of the code memory are spare. The DMA write port and the
+three readers share them round robin, one grant per cycle. A reader sees
+``o_cr_rvalid`` exactly one cycle after ``o_cr_ready``, with the word on
+``o_cr_rdata``.
+
+Code words
+~~~~~~~~~~
+
+Each L1C slot keeps three primary words (the word of the prompt chip and
+its two neighbours) and three secondary bits (the current epoch and its two
+neighbours). A missing entry is fetched in the slot's next pass. Because
+every arm lies within one chip of the prompt, this window serves any code
+step of up to 30 chips in either direction, so the full range of
+``step_sixteenths`` needs no prefetch of its own.
+
+A state load needs a new window. The lane fetches it, and computes the
+loaded chip modulo ``DUMP_CHIPS``, while the load is pending. A state load
+must therefore reach the lane at least 10 samples before its apply sample.
+One that is not ready at its apply sample is refused like a late one.
+
+L2C channels read no code memory, and their arm offsets are in composite
+chips. Their CL history bit is unknown after a
+state load, so a lagging pilot arm that needs the CL chip before the loaded
+one reads zero until the first CL chip boundary.
+
+Pending updates
+~~~~~~~~~~~~~~~
+
+* A refused state load discards the whole update, including its rates and
+  status bits.
+* A code step is applied to L1C channels only. L2C channels ignore it,
+  because the LFSRs cannot be stepped back.
+* A step that crosses the code boundary moves the epoch count and the
+  secondary index with it. The chip index modulo 33 follows the chip, so
+  the code length must be a multiple of 33 (1,023 and 10,230 are).
+* A dump is detected only when the NCO advance carries the chip into a new
+  interval. A step across a dump boundary does not dump, and a backward step
+  across one gives a second, short integration. ``DUMP_CHIPS`` must be at
+  least 8 on channels that take steps.
+* A state load clears the accumulators and the integration flags.
+
+Flags
+~~~~~
+
+* A parity error on any word read for tracking, including the words fetched
+  for a pending load, raises the slot's reload request. A chip from a bad
+  half reads zero, and a bad secondary bit zeroes the pilot arms while the
+  channel is synchronized. The word is read again after ``i_reload_done``.
+* A dump is bad when its integration holds a bad sample or a zeroed chip, or
+  when the slot's reload request is raised at the dump.
+* ``discontinuous`` is set by a bad sample while the channel is not IDLE, a
+  state load, an applied ``slip`` bit and the rise of ``sync``. The snapshot
+  reports and clears it, and the events of the snapshot sample's own update
+  are included.
+* ``band_slip`` is set on every sample at which ``i_band_slip`` of the
+  channel's band is high.
+* An IDLE channel neither accumulates, dumps nor raises a boundary pulse.
+* A channel in ERROR fetches no code words, so a failed reload does not
+  raise a new request.
+
+Bounds
+~~~~~~
+
+Every populated slot is served exactly once per frame, which an assertion
+checks. All 16 slots of a lane can dump in one frame, so the 16-entry dump
+FIFO is full only when the loop engine falls behind. At 200 cycles per
+dump and 32 channels, a channel must not dump more often than every 291
+samples.
+
+Open points
+~~~~~~~~~~~
+
+* ``CHIP_W`` is 14 bits, but the L2C composite chip index reaches 20,459 at
+  10,230 chips, and one CM period of ``DUMP_CHIPS`` does not fit either.
+  Both need 15 bits for the full build. The reduced builds are not affected.
+* The register block states that an L2C start steps the LFSR states to the
+  start chip. The lane takes the LFSR states from the state load as they
+  are, so the unit that forms the load must step them.

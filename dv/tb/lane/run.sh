@@ -1,0 +1,57 @@
+#!/bin/bash
+# Builds the lane unit test for two lane shapes and runs both. The last line counts the checks.
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${BUILD_DIR:-/tmp/lane/tb}
+seed=${SEED:-1}
+samples=${SAMPLES:-70000}
+sources=(
+  "$root/rtl/pkg/mls_pkg.sv"
+  "$root/rtl/track/mls_lane_pkg.sv"
+  "$root/rtl/common/mls_code_gen.sv"
+  "$root/rtl/common/mls_ram_1p.sv"
+  "$root/rtl/common/mls_ram_1r1w.sv"
+  "$root"/rtl/macros/fakeram*.sv
+  "$root"/rtl/macros/fakeregfile*.sv
+  "$root/rtl/track/mls_lane_codemem.sv"
+  "$root/rtl/track/mls_lane_pending.sv"
+  "$root/rtl/track/mls_lane_apply.sv"
+  "$root/rtl/track/mls_lane_nco.sv"
+  "$root/rtl/track/mls_lane_arms.sv"
+  "$root/rtl/track/mls_lane_acc.sv"
+  "$root/rtl/track/mls_lane_fifo.sv"
+  "$root/rtl/track/mls_lane.sv"
+)
+
+passed=0
+failed=0
+for config in "1 8" "0 16"; do
+  set -- $config
+  lane=$1
+  slots=$2
+  dir="$build/lane${lane}_s${slots}"
+  # The generated makefile also searches the parent of its folder for objects, so that parent holds none.
+  mkdir -p "$dir/obj"
+  if ! verilator --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
+      -Wno-fatal -Wno-lint -Wno-style --top-module mls_lane \
+      -GLANE="$lane" -GSLOTS_USED="$slots" -GCODE_CHIPS=1023 -GACC_WIDTH=24 -GCODE_READERS=3 \
+      -CFLAGS "-O2 -std=c++17 -I$here -DLANE=$lane -DSLOTS_USED=$slots -DCODE_CHIPS=1023 -DACC_WIDTH=24" \
+      --Mdir "$dir/obj" -o tb_lane "${sources[@]}" "$here/tb_lane.cpp" > "$dir/build.log" 2>&1; then
+    tail -n 30 "$dir/build.log"
+    echo "build lane $lane, $slots slots failed"
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "lane $lane, $slots slots"
+  "$dir/obj/tb_lane" "$seed" "$samples" +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$dir/run.log"
+  passed=$((passed + $(grep -c '^PASS' "$dir/run.log")))
+  failed=$((failed + $(grep -c '^FAIL' "$dir/run.log")))
+  if ! grep -q 'passed, .* failed' "$dir/run.log"; then
+    echo "lane $lane, $slots slots stopped early"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,198 @@
+// Code memory of one lane with per-half parity and the spare-cycle arbiter.
+module mls_lane_codemem
+  import mls_pkg::*;
+#(
+    parameter int unsigned CODE_WORDS   = 32,
+    parameter int unsigned CODE_READERS = 3
+) (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_lane_valid,
+    input  code_addr_t i_lane_addr,
+    output code_word_t o_lane_word,
+    output logic       o_lane_pilot_ok,
+    output logic       o_lane_data_ok,
+    input  logic       i_cw_valid,
+    output logic       o_cw_ready,
+    input  code_addr_t i_cw_addr,
+    input  code_word_t i_cw_data,
+    input  logic       i_cw_corrupt,
+    input  logic       i_cr_valid     [CODE_READERS],
+    output logic       o_cr_ready     [CODE_READERS],
+    input  code_addr_t i_cr_addr      [CODE_READERS],
+    output logic       o_cr_rvalid    [CODE_READERS],
+    output code_word_t o_cr_rdata
+);
+
+  localparam int unsigned AREA_WORDS = 1 << $clog2(CODE_WORDS + SEC_WORDS);
+  localparam int unsigned AREA_W = $clog2(AREA_WORDS);
+  localparam int unsigned MEM_WORDS = SLOTS * AREA_WORDS;
+  localparam int unsigned MEM_ADDR_W = SLOT_W + AREA_W;
+  localparam int unsigned PARITY_W = 2;
+  localparam int unsigned MEM_WIDTH = $bits(code_word_t) + PARITY_W;
+  localparam int unsigned REQUESTERS = CODE_READERS + 1;  // the DMA write port is requester 0
+  localparam int unsigned REQ_W = $clog2(REQUESTERS);
+
+  // REQUEST VECTOR
+  logic [REQUESTERS-1:0] request;
+  logic [REQUESTERS-1:0] grant;
+  logic [     REQ_W-1:0] first_r;
+  logic [     REQ_W-1:0] first_nxt;
+  logic                  spare;
+
+  always_comb begin
+    request[0] = i_cw_valid;
+    for (int r = 0; r < int'(CODE_READERS); r++) begin
+      request[r+1] = i_cr_valid[r];
+    end
+  end
+
+  // nothing is granted in reset
+  assign spare = i_rst_n && !i_lane_valid;
+
+  // ROUND ROBIN FROM first_r
+  always_comb begin
+    logic             found;
+    logic [  REQ_W:0] position;
+    logic [REQ_W-1:0] candidate;
+    grant = '0;
+    found = 1'b0;
+    first_nxt = first_r;
+    for (int k = 0; k < int'(REQUESTERS); k++) begin
+      position = {1'b0, first_r} + (REQ_W + 1)'(k);
+      if (32'(position) >= REQUESTERS) begin
+        position = position - (REQ_W + 1)'(REQUESTERS);
+      end
+      candidate = position[REQ_W-1:0];
+      if (spare && !found && request[candidate]) begin
+        found = 1'b1;
+        grant[candidate] = 1'b1;
+        first_nxt = (32'(candidate) == REQUESTERS - 1) ? '0 : candidate + REQ_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= '0;
+    end else begin
+      first_r <= first_nxt;
+    end
+  end
+
+  // PORT SELECT
+  logic                        mem_en;
+  logic                        mem_we;
+  logic       [MEM_ADDR_W-1:0] mem_addr;
+  logic       [ MEM_WIDTH-1:0] mem_wdata;
+  logic       [ MEM_WIDTH-1:0] mem_rdata;
+  logic       [  PARITY_W-1:0] write_parity;
+  code_addr_t                  reader_addr;
+
+  function automatic logic [MEM_ADDR_W-1:0] flat_addr(input code_addr_t addr);
+    return {addr.slot, addr.word[AREA_W-1:0]};
+  endfunction
+
+  always_comb begin
+    reader_addr = i_cw_addr;
+    for (int r = 0; r < int'(CODE_READERS); r++) begin
+      if (grant[r+1]) begin
+        reader_addr = i_cr_addr[r];
+      end
+    end
+  end
+
+  assign write_parity = {^i_cw_data.pilot, ^i_cw_data.data} ^ {PARITY_W{i_cw_corrupt}};
+  assign mem_en       = i_lane_valid || (grant != '0);
+  assign mem_we       = grant[0];
+  assign mem_addr     = i_lane_valid ? flat_addr(i_lane_addr) : flat_addr(reader_addr);
+  assign mem_wdata    = {write_parity, i_cw_data};
+
+  mls_ram_1p #(
+      .WORDS(MEM_WORDS),
+      .WIDTH(MEM_WIDTH)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (mem_en),
+      .i_we   (mem_we),
+      .i_addr (mem_addr),
+      .i_wdata(mem_wdata),
+      .o_rdata(mem_rdata)
+  );
+
+  // READ DATA AND PARITY CHECK
+  logic [CODE_READERS-1:0] rvalid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= '0;
+    end else begin
+      rvalid_r <= grant[REQUESTERS-1:1];
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < int'(CODE_READERS); r++) begin
+      o_cr_ready[r]  = grant[r+1];
+      o_cr_rvalid[r] = rvalid_r[r];
+    end
+  end
+
+  assign o_cw_ready      = grant[0];
+  assign o_cr_rdata      = mem_rdata[$bits(code_word_t)-1:0];
+  assign o_lane_word     = mem_rdata[$bits(code_word_t)-1:0];
+  assign o_lane_pilot_ok = ~^{mem_rdata[MEM_WIDTH-1], o_lane_word.pilot};
+  assign o_lane_data_ok  = ~^{mem_rdata[MEM_WIDTH-2], o_lane_word.data};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_one_grant;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        grant
+    );
+  endproperty
+  a_one_grant :
+  assert property (p_one_grant);
+
+  property p_no_grant_in_lane_cycle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_lane_valid |-> (grant == '0);
+  endproperty
+  a_no_grant_in_lane_cycle :
+  assert property (p_no_grant_in_lane_cycle);
+
+  property p_grant_needs_request;
+    @(posedge i_clk) disable iff (!i_rst_n) (grant & ~request) == '0;
+  endproperty
+  a_grant_needs_request :
+  assert property (p_grant_needs_request);
+
+  property p_spare_cycle_used;
+    @(posedge i_clk) disable iff (!i_rst_n) (spare && (request != '0)) |-> (grant != '0);
+  endproperty
+  a_spare_cycle_used :
+  assert property (p_spare_cycle_used);
+
+  property p_read_data_follows;
+    @(posedge i_clk) disable iff (!i_rst_n) rvalid_r == $past(
+        grant[REQUESTERS-1:1]
+    );
+  endproperty
+  a_read_data_follows :
+  assert property (p_read_data_follows);
+
+  property p_write_addr_in_area;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_cw_valid |-> (32'(i_cw_addr.word) < CODE_WORDS + SEC_WORDS);
+  endproperty
+  a_write_addr_in_area :
+  assert property (p_write_addr_in_area);
+
+  property p_lane_addr_in_area;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_lane_valid |-> (32'(i_lane_addr.word) < CODE_WORDS + SEC_WORDS);
+  endproperty
+  a_lane_addr_in_area :
+  assert property (p_lane_addr_in_area);
+`endif
+
+endmodule
