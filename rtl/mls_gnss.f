@@ -1,5 +1,7 @@
 pkg/mls_pkg.sv
 pkg/mls_axi_pkg.sv
+acq/mls_acq_pkg.sv
+host/mls_host_pkg.sv
 track/mls_lane_pkg.sv
 track/mls_loop_pkg.sv
 track/mls_verify_pkg.sv

@@ -98,15 +98,19 @@ def run_test(tree, command, folder, timeout):
 
 
 def locate(row, tree):
-    """Line number of the row's old text in the copy, nearest the drawn one, or None when it is gone."""
+    """Line number of the row's old text in the copy, nearest the drawn one, or None when it is gone.
+
+    Runs of white space do not count, so reformatting a line does not lose its row.
+    """
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
         return None
-    lines = open(path).read().split("\n")
+    lines = [" ".join(line.split()) for line in open(path).read().split("\n")]
+    old = " ".join(row["old"].split())
     number = int(row["line"])
-    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+    if number <= len(lines) and lines[number - 1] == old:
         return number
-    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    matches = [index + 1 for index, line in enumerate(lines) if line == old]
     if not matches:
         return None
     return min(matches, key=lambda match: abs(match - number))

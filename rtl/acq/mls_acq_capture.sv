@@ -1,6 +1,7 @@
-// Dwell capture: band select, carrier mixing and the point grid of the FFT buffer.
+// Dwell capture with band select, carrier mixing and the point grid of the FFT buffer.
 module mls_acq_capture
   import mls_pkg::*;
+  import mls_acq_pkg::*;
 #(
     parameter int unsigned FFT_POINTS = 65536
 ) (
@@ -26,13 +27,6 @@ module mls_acq_capture
   localparam int unsigned POS_W = INDEX_W + 32;  // grid position, 2^-32 points
   localparam int unsigned MIX_W = 10;
   localparam int unsigned SUM_W = 24;
-
-  typedef enum logic [1:0] {
-    CAP_IDLE  = 2'd0,
-    CAP_ARMED = 2'd1,
-    CAP_RUN   = 2'd2,
-    CAP_DRAIN = 2'd3
-  } cap_state_e;
 
   function automatic logic [7:0] point_word(input logic signed [SUM_W-1:0] sum,
                                             input logic [2:0] shift);

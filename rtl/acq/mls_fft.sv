@@ -1,6 +1,7 @@
 // FFT engine of the code-phase search, with the job sequencer, buffer roles and pass pipeline.
 module mls_fft
   import mls_pkg::*;
+  import mls_acq_pkg::*;
 #(
     parameter int unsigned FFT_POINTS = 65536,
     parameter int unsigned CHANNELS   = MAX_CHANNELS
@@ -59,6 +60,10 @@ module mls_fft
   localparam int unsigned BITS_W = 5;
   localparam int unsigned PASS_W = 4;
   localparam int unsigned BIN_W = 10;
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned HEADROOM_RADIX2 = 2;
+  localparam int unsigned HEADROOM_RADIX4 = 3;
+  localparam int unsigned MAGNITUDE_BITS = 7;  // of a signed 8-bit half word
   localparam bit ODD = (LOG2N % 2) == 1;
   localparam int unsigned PASSES = (LOG2N + 1) / 2;
   localparam int unsigned READ_LATENCY = 2;  // bank register, lane register
@@ -71,28 +76,11 @@ module mls_fft
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam logic signed [TW_W-1:0] UNITY = TW_W'(16384);
 
-  // Role table slots
+  // ROLE TABLE SLOTS
   localparam int unsigned ROLE_X = 0;
   localparam int unsigned ROLE_R = 1;
   localparam int unsigned ROLE_W0 = 2;
   localparam int unsigned ROLE_W1 = 3;
-
-  typedef logic [1:0] buf_t;
-
-  typedef enum logic [2:0] {
-    SEQ_IDLE  = 3'd0,
-    SEQ_LOAD  = 3'd1,
-    SEQ_SETUP = 3'd2,
-    SEQ_START = 3'd3,
-    SEQ_RUN   = 3'd4,
-    SEQ_DRAIN = 3'd5
-  } state_e;
-
-  typedef enum logic [1:0] {
-    PH_REPLICA = 2'd0,
-    PH_CAPTURE = 2'd1,
-    PH_BIN     = 2'd2
-  } phase_e;
 
   function automatic logic [BITS_W-1:0] bit_length(input logic [7:0] value);
     logic [BITS_W-1:0] length;
@@ -124,95 +112,95 @@ module mls_fft
   endfunction
 
   // SEQUENCER STATE
-  state_e                          state_r;
-  state_e                          state_nxt;
-  phase_e                          phase_r;
-  phase_e                          phase_nxt;
-  acq_job_t                        job_r;
-  acq_job_t                        job_nxt;
-  logic                            rep_pending_r;
-  logic                            rep_pending_nxt;
-  logic                            cap_pending_r;
-  logic                            cap_pending_nxt;
-  logic                            replica_ready_r;
-  logic                            replica_ready_nxt;
-  logic                            capture_ready_r;
-  logic                            capture_ready_nxt;
-  logic        [  PASS_W-1:0]      pass_index_r;
-  logic        [  PASS_W-1:0]      pass_index_nxt;
-  logic        [   BIN_W-1:0]      bin_index_r;
-  logic        [   BIN_W-1:0]      bin_index_nxt;
-  logic        [ DRAIN_W-1:0]      drain_r;
-  logic        [ DRAIN_W-1:0]      drain_nxt;
-  buf_t        [ BUFFERS-1:0]      role_r;  // physical buffer of each role
-  buf_t        [ BUFFERS-1:0]      role_nxt;
-  buf_t                            cap_buf_r;
-  buf_t                            cap_buf_nxt;
-  buf_t                            rep_buf_r;
-  buf_t                            rep_buf_nxt;
-  logic        [ BUFFERS-1:0][7:0] exp_r;  // block exponent of each physical buffer
-  logic        [ BUFFERS-1:0][7:0] exp_nxt;
-  logic        [ BUFFERS-1:0]      max_clear;
-  logic        [ BUFFERS-1:0][7:0] buf_max;
-  logic        [CHANNELS-1:0]      code_busy_r;
-  logic        [CHANNELS-1:0]      code_busy_nxt;
-  logic        [CHANNELS-1:0]      job_channel_onehot;
-  stime_t                          start_time_r;
-  stime_t                          start_time_nxt;
-  logic                            capture_bad_r;
-  logic                            capture_bad_nxt;
-  logic                            aborted_nxt;
-  logic                            cap_start_r;
-  logic                            cap_start_nxt;
-  logic                            rep_start_r;
-  logic                            rep_start_nxt;
-  logic                            abort_job;
+  fft_state_e                            state_r;
+  fft_state_e                            state_nxt;
+  fft_phase_e                            phase_r;
+  fft_phase_e                            phase_nxt;
+  acq_job_t                              job_r;
+  acq_job_t                              job_nxt;
+  logic                                  rep_pending_r;
+  logic                                  rep_pending_nxt;
+  logic                                  cap_pending_r;
+  logic                                  cap_pending_nxt;
+  logic                                  replica_ready_r;
+  logic                                  replica_ready_nxt;
+  logic                                  capture_ready_r;
+  logic                                  capture_ready_nxt;
+  logic        [  PASS_W-1:0]            pass_index_r;
+  logic        [  PASS_W-1:0]            pass_index_nxt;
+  logic        [   BIN_W-1:0]            bin_index_r;
+  logic        [   BIN_W-1:0]            bin_index_nxt;
+  logic        [ DRAIN_W-1:0]            drain_r;
+  logic        [ DRAIN_W-1:0]            drain_nxt;
+  fft_buf_t    [ BUFFERS-1:0]            role_r;  // physical buffer of each role
+  fft_buf_t    [ BUFFERS-1:0]            role_nxt;
+  fft_buf_t                              cap_buf_r;
+  fft_buf_t                              cap_buf_nxt;
+  fft_buf_t                              rep_buf_r;
+  fft_buf_t                              rep_buf_nxt;
+  logic        [ BUFFERS-1:0][EXP_W-1:0] exp_r;  // block exponent of each physical buffer
+  logic        [ BUFFERS-1:0][EXP_W-1:0] exp_nxt;
+  logic        [ BUFFERS-1:0]            max_clear;
+  logic        [ BUFFERS-1:0][      7:0] buf_max;
+  logic        [CHANNELS-1:0]            code_busy_r;
+  logic        [CHANNELS-1:0]            code_busy_nxt;
+  logic        [CHANNELS-1:0]            job_channel_onehot;
+  stime_t                                start_time_r;
+  stime_t                                start_time_nxt;
+  logic                                  capture_bad_r;
+  logic                                  capture_bad_nxt;
+  logic                                  aborted_nxt;
+  logic                                  cap_start_r;
+  logic                                  cap_start_nxt;
+  logic                                  rep_start_r;
+  logic                                  rep_start_nxt;
+  logic                                  abort_job;
 
   // PASS SETTINGS
-  logic                            cfg_radix2_r;
-  logic                            cfg_radix2_nxt;
-  logic                            cfg_fused_r;
-  logic                            cfg_fused_nxt;
-  logic                            cfg_stream_r;
-  logic                            cfg_stream_nxt;
-  logic                            cfg_first_bin_r;
-  logic                            cfg_first_bin_nxt;
-  logic                            cfg_last_bin_r;
-  logic                            cfg_last_bin_nxt;
-  logic        [    LQ_W-1:0]      cfg_quarter_r;
-  logic        [    LQ_W-1:0]      cfg_quarter_nxt;
-  logic        [ SHIFT_W-1:0]      cfg_shift_r;
-  logic        [ SHIFT_W-1:0]      cfg_shift_nxt;
-  logic        [   LOG2N-1:0]      cfg_rotation_r;
-  logic        [   LOG2N-1:0]      cfg_rotation_nxt;
-  buf_t                            cfg_src_a_r;
-  buf_t                            cfg_src_a_nxt;
-  buf_t                            cfg_src_b_r;
-  buf_t                            cfg_src_b_nxt;
-  buf_t                            cfg_dst_r;
-  buf_t                            cfg_dst_nxt;
-  logic signed [         7:0]      cfg_bin_r;
-  logic signed [         7:0]      cfg_bin_nxt;
-  logic        [         7:0]      cfg_exponent_r;
-  logic        [         7:0]      cfg_exponent_nxt;
+  logic                                  cfg_radix2_r;
+  logic                                  cfg_radix2_nxt;
+  logic                                  cfg_fused_r;
+  logic                                  cfg_fused_nxt;
+  logic                                  cfg_stream_r;
+  logic                                  cfg_stream_nxt;
+  logic                                  cfg_first_bin_r;
+  logic                                  cfg_first_bin_nxt;
+  logic                                  cfg_last_bin_r;
+  logic                                  cfg_last_bin_nxt;
+  logic        [    LQ_W-1:0]            cfg_quarter_r;
+  logic        [    LQ_W-1:0]            cfg_quarter_nxt;
+  logic        [ SHIFT_W-1:0]            cfg_shift_r;
+  logic        [ SHIFT_W-1:0]            cfg_shift_nxt;
+  logic        [   LOG2N-1:0]            cfg_rotation_r;
+  logic        [   LOG2N-1:0]            cfg_rotation_nxt;
+  fft_buf_t                              cfg_src_a_r;
+  fft_buf_t                              cfg_src_a_nxt;
+  fft_buf_t                              cfg_src_b_r;
+  fft_buf_t                              cfg_src_b_nxt;
+  fft_buf_t                              cfg_dst_r;
+  fft_buf_t                              cfg_dst_nxt;
+  logic signed [         7:0]            cfg_bin_r;
+  logic signed [         7:0]            cfg_bin_nxt;
+  logic        [   EXP_W-1:0]            cfg_exponent_r;
+  logic        [   EXP_W-1:0]            cfg_exponent_nxt;
 
   // SHIFT RULE
-  logic                            setup_first;
-  logic                            setup_last;
-  logic                            setup_fused;
-  logic                            setup_radix2;
-  buf_t                            setup_src_a;
-  buf_t                            setup_src_b;
-  buf_t                            setup_dst;
-  logic        [  BITS_W-1:0]      setup_bits;
-  logic        [  BITS_W-1:0]      setup_headroom;
-  logic        [  BITS_W-1:0]      setup_shift;
-  logic        [         7:0]      setup_exp_in;
-  logic signed [   BIN_W-1:0]      setup_bin;
-  logic                            pass_done;
-  logic                            pass_busy;
-  logic                            pass_start;
-  logic                            stream_job_end;
+  logic                                  setup_first;
+  logic                                  setup_last;
+  logic                                  setup_fused;
+  logic                                  setup_radix2;
+  fft_buf_t                              setup_src_a;
+  fft_buf_t                              setup_src_b;
+  fft_buf_t                              setup_dst;
+  logic        [  BITS_W-1:0]            setup_bits;
+  logic        [  BITS_W-1:0]            setup_headroom;
+  logic        [  BITS_W-1:0]            setup_shift;
+  logic        [   EXP_W-1:0]            setup_exp_in;
+  logic signed [   BIN_W-1:0]            setup_bin;
+  logic                                  pass_done;
+  logic                                  pass_busy;
+  logic                                  pass_start;
+  logic                                  stream_job_end;
 
   always_comb begin
     setup_first  = (pass_index_r == '0);
@@ -241,17 +229,16 @@ module mls_fft
       setup_bits   = bit_length(buf_max[setup_src_a]);
       setup_exp_in = exp_r[setup_src_a];
     end
-    setup_headroom = setup_radix2 ? BITS_W'(2) : BITS_W'(3);
+    setup_headroom = setup_radix2 ? BITS_W'(HEADROOM_RADIX2) : BITS_W'(HEADROOM_RADIX4);
     setup_shift    = '0;
-    if (setup_bits + setup_headroom > BITS_W'(7)) begin
-      setup_shift = setup_bits + setup_headroom - BITS_W'(7);
+    if (setup_bits + setup_headroom > BITS_W'(MAGNITUDE_BITS)) begin
+      setup_shift = setup_bits + setup_headroom - BITS_W'(MAGNITUDE_BITS);
     end
     setup_bin = BIN_W'(job_r.bin_first) + signed'(bin_index_r);
   end
 
   assign abort_job = i_abort && (state_r != SEQ_IDLE);
 
-  // SEQUENCER
   // JOB CHANNEL
   always_comb begin
     job_channel_onehot = '0;
@@ -260,6 +247,7 @@ module mls_fft
     end
   end
 
+  // SEQUENCER
   always_comb begin
     state_nxt         = state_r;
     phase_nxt         = phase_r;
@@ -309,15 +297,15 @@ module mls_fft
     unique case (state_r)
       SEQ_IDLE: begin
         if (i_job_valid) begin
-          job_nxt                      = i_job;
-          code_busy_nxt                = job_channel_onehot;
-          rep_pending_nxt              = 1'b1;
-          rep_start_nxt                = 1'b1;
-          rep_buf_nxt                  = role_r[ROLE_R];
-          exp_nxt[role_r[ROLE_R]]      = '0;
-          max_clear[role_r[ROLE_R]]    = 1'b1;
-          replica_ready_nxt            = 1'b0;
-          capture_ready_nxt            = i_job.reuse_capture;
+          job_nxt                   = i_job;
+          code_busy_nxt             = job_channel_onehot;
+          rep_pending_nxt           = 1'b1;
+          rep_start_nxt             = 1'b1;
+          rep_buf_nxt               = role_r[ROLE_R];
+          exp_nxt[role_r[ROLE_R]]   = '0;
+          max_clear[role_r[ROLE_R]] = 1'b1;
+          replica_ready_nxt         = 1'b0;
+          capture_ready_nxt         = i_job.reuse_capture;
           if (!i_job.reuse_capture) begin
             cap_pending_nxt           = 1'b1;
             cap_start_nxt             = 1'b1;
@@ -361,9 +349,9 @@ module mls_fft
         cfg_src_b_nxt     = setup_src_b;
         cfg_dst_nxt       = setup_dst;
         cfg_bin_nxt       = setup_bin[7:0];
-        cfg_exponent_nxt  = setup_exp_in + 8'(setup_shift);
+        cfg_exponent_nxt  = setup_exp_in + EXP_W'(setup_shift);
         if (!((phase_r == PH_BIN) && setup_last)) begin
-          exp_nxt[setup_dst]   = setup_exp_in + 8'(setup_shift);
+          exp_nxt[setup_dst]   = setup_exp_in + EXP_W'(setup_shift);
           max_clear[setup_dst] = 1'b1;
         end
         state_nxt = SEQ_START;
@@ -452,10 +440,10 @@ module mls_fft
       bin_index_r     <= '0;
       drain_r         <= '0;
       for (int role = 0; role < BUFFERS; role++) begin
-        role_r[role] <= buf_t'(role);
+        role_r[role] <= fft_buf_t'(role);
       end
-      cap_buf_r       <= buf_t'(ROLE_X);
-      rep_buf_r       <= buf_t'(ROLE_R);
+      cap_buf_r       <= fft_buf_t'(ROLE_X);
+      rep_buf_r       <= fft_buf_t'(ROLE_R);
       exp_r           <= '0;
       code_busy_r     <= '0;
       cap_start_r     <= 1'b0;
@@ -563,24 +551,24 @@ module mls_fft
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      rd_valid[b] = gen_valid && ((buf_t'(b) == cfg_src_a_r) || (cfg_fused_r && (buf_t'(b) == cfg_src_b_r)));
+      rd_valid[b] = gen_valid && ((fft_buf_t'(b) == cfg_src_a_r) || (cfg_fused_r && (fft_buf_t'(b) == cfg_src_b_r)));
       if (!cfg_fused_r) begin
         rd_point[b] = gen_point;
-      end else if (buf_t'(b) == cfg_src_a_r) begin
+      end else if (fft_buf_t'(b) == cfg_src_a_r) begin
         rd_point[b] = x_position;
       end else begin
         rd_point[b] = r_position;
       end
-      wr_valid[b] = out_write && (buf_t'(b) == cfg_dst_r);
+      wr_valid[b] = out_write && (fft_buf_t'(b) == cfg_dst_r);
       ld_valid[b] = 1'b0;
       ld_point[b] = '0;
       ld_data[b]  = '0;
-      if (i_cap_wr_valid && (buf_t'(b) == cap_buf_r)) begin
+      if (i_cap_wr_valid && (fft_buf_t'(b) == cap_buf_r)) begin
         ld_valid[b] = 1'b1;
         ld_point[b] = i_cap_wr_addr[LOG2N-1:0];
         ld_data[b]  = i_cap_wr_data;
       end
-      if (i_rep_wr_valid && (buf_t'(b) == rep_buf_r)) begin
+      if (i_rep_wr_valid && (fft_buf_t'(b) == rep_buf_r)) begin
         ld_valid[b] = 1'b1;
         ld_point[b] = i_rep_wr_addr[LOG2N-1:0];
         ld_data[b]  = i_rep_wr_data;

@@ -1,5 +1,7 @@
 // One FFT buffer of four one-port banks with lane routing and a running maximum.
-module mls_fft_buffer #(
+module mls_fft_buffer
+  import mls_acq_pkg::*;
+#(
     parameter  int unsigned FFT_POINTS = 65536,
     localparam int unsigned LOG2N      = $clog2(FFT_POINTS),
     localparam int unsigned BANKS      = 4,
@@ -30,12 +32,10 @@ module mls_fft_buffer #(
   localparam int unsigned SOURCES = 2 * BANKS + 1;  // writes, reads, load
   localparam int unsigned HALF_W = WORD_W / 2;
 
-  typedef logic [1:0] bank_t;
-
   // Bank of a point, the sum of its base-4 digits modulo 4
-  function automatic bank_t bank_of(input logic [LOG2N-1:0] point);
-    logic  [2*DIGITS-1:0] padded;
-    bank_t                sum;
+  function automatic fft_bank_t bank_of(input logic [LOG2N-1:0] point);
+    logic      [2*DIGITS-1:0] padded;
+    fft_bank_t                sum;
     padded = (2 * DIGITS)'(point);
     sum    = '0;
     for (int d = 0; d < DIGITS; d++) begin
@@ -55,9 +55,9 @@ module mls_fft_buffer #(
   endfunction
 
   // LANE BANKS
-  bank_t [BANKS-1:0] rd_bank;
-  bank_t [BANKS-1:0] wr_bank;
-  bank_t             ld_bank;
+  fft_bank_t [BANKS-1:0] rd_bank;
+  fft_bank_t [BANKS-1:0] wr_bank;
+  fft_bank_t             ld_bank;
 
   always_comb begin
     for (int lane = 0; lane < BANKS; lane++) begin
@@ -83,7 +83,7 @@ module mls_fft_buffer #(
       bank_addr[bank]  = '0;
       bank_wdata[bank] = '0;
       bank_hits[bank]  = '0;
-      if (i_ld_valid && (ld_bank == bank_t'(bank))) begin
+      if (i_ld_valid && (ld_bank == fft_bank_t'(bank))) begin
         bank_en[bank]              = 1'b1;
         bank_we[bank]              = 1'b1;
         bank_addr[bank]            = i_ld_point[LOG2N-1:2];
@@ -91,14 +91,14 @@ module mls_fft_buffer #(
         bank_hits[bank][SOURCES-1] = 1'b1;
       end
       for (int lane = 0; lane < BANKS; lane++) begin
-        if (i_wr_valid && (wr_bank[lane] == bank_t'(bank))) begin
+        if (i_wr_valid && (wr_bank[lane] == fft_bank_t'(bank))) begin
           bank_en[bank]         = 1'b1;
           bank_we[bank]         = 1'b1;
           bank_addr[bank]       = i_wr_point[lane][LOG2N-1:2];
           bank_wdata[bank]      = i_wr_data[lane];
           bank_hits[bank][lane] = 1'b1;
         end
-        if (i_rd_valid && (rd_bank[lane] == bank_t'(bank))) begin
+        if (i_rd_valid && (rd_bank[lane] == fft_bank_t'(bank))) begin
           bank_en[bank]               = 1'b1;
           bank_we[bank]               = 1'b0;
           bank_addr[bank]             = i_rd_point[lane][LOG2N-1:2];
@@ -124,7 +124,7 @@ module mls_fft_buffer #(
   end
 
   // READ RETURN
-  bank_t [BANKS-1:0] rd_bank_r;
+  fft_bank_t [BANKS-1:0] rd_bank_r;
 
   always_ff @(posedge i_clk) begin
     rd_bank_r <= rd_bank;
@@ -158,7 +158,7 @@ module mls_fft_buffer #(
     end
   end
 
-  // Lane magnitudes
+  // LANE MAGNITUDES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lane_max_r <= '0;
@@ -173,7 +173,7 @@ module mls_fft_buffer #(
     end
   end
 
-  // Tree and update
+  // MAXIMUM TREE AND UPDATE
   assign pair_max[0] = larger(lane_max_r[0], lane_max_r[1]);
   assign pair_max[1] = larger(lane_max_r[2], lane_max_r[3]);
   assign cycle_max   = larger(pair_max[0], pair_max[1]);

@@ -26,13 +26,13 @@ module mls_fft_butterfly #(
   localparam logic signed [SUM_W-1:0] SAT_MAX = SUM_W'(127);
   localparam logic signed [SUM_W-1:0] SAT_MIN = -SUM_W'(128);
 
-  typedef logic signed [HALF_W-1:0] half_t;
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef logic signed [Z_W-1:0] z_t;
-  typedef logic signed [V_W-1:0] v_t;
-  typedef logic signed [TW_W-1:0] tw_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [HALF_W-1:0] half_t;  // width follows WORD_W
+  typedef logic signed [PART_W-1:0] part_t;  // width follows WORD_W
+  typedef logic signed [Z_W-1:0] z_t;  // width follows WORD_W
+  typedef logic signed [V_W-1:0] v_t;  // width follows WORD_W
+  typedef logic signed [TW_W-1:0] tw_t;  // width follows TW_W
+  typedef logic signed [PRODUCT_W-1:0] product_t;  // width follows WORD_W and TW_W
+  typedef logic signed [SUM_W-1:0] sum_t;  // width follows WORD_W and TW_W
 
   // CONJUGATE PRODUCT TERMS
   part_t [RADIX-1:0] xr_rr_r;

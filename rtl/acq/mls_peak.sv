@@ -1,6 +1,7 @@
 // Peak search over the streamed last pass of every bin of an acquisition job.
 module mls_peak
   import mls_pkg::*;
+  import mls_acq_pkg::*;
 #(
     parameter int unsigned FFT_POINTS = 65536
 ) (
@@ -355,14 +356,6 @@ module mls_peak
   // RATIO TESTS
   // Each test compares lhs 4^d against rhs with the shift put on one side and
   // clamped past the other side's width, which keeps the comparison exact.
-  typedef enum logic [2:0] {
-    RT_IDLE    = 3'd0,
-    RT_PRODUCT = 3'd1,
-    RT_SUM     = 3'd2,
-    RT_SHIFT   = 3'd3,
-    RT_COMPARE = 3'd4
-  } ratio_state_e;
-
   ratio_state_e                         ratio_state_r;
   logic         [           15:0]       peak_power_r;
   logic         [            7:0]       peak_exponent_r;

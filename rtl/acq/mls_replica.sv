@@ -1,6 +1,7 @@
-// Replica builder: L1C pilot or zero-filled CM and CL replica on the capture grid, written into an FFT buffer.
+// Replica builder that writes the L1C pilot or zero-filled CM and CL code on the capture grid.
 module mls_replica
   import mls_pkg::*;
+  import mls_acq_pkg::*;
 #(
     parameter int unsigned FFT_POINTS = 65536,
     parameter int unsigned CHANNELS   = 32,
@@ -37,13 +38,6 @@ module mls_replica
   localparam int unsigned LANE_CHANNELS = CHANNELS / 2;
   localparam int unsigned CHAN_INDEX_W = $clog2(CHANNELS);
   localparam logic [INDEX_W-1:0] POINTS = INDEX_W'(FFT_POINTS);
-
-  typedef enum logic [1:0] {
-    REP_IDLE  = 2'd0,
-    REP_WAIT  = 2'd1,
-    REP_SETUP = 2'd2,
-    REP_RUN   = 2'd3
-  } rep_state_e;
 
   function automatic logic [7:0] sat8(input logic signed [SUM_W-1:0] sum);
     if (sum > SUM_W'(127)) begin
@@ -189,7 +183,7 @@ module mls_replica
     assign ceil_idx[k]  = pos[k][POS_W-1:32] + INDEX_W'(pos[k][31:0] != '0);
   end
 
-  // Counts above GROUP never occur; the spare entries keep every index in range
+  // Counts above GROUP never occur. The spare entries keep every index in range.
   for (genvar k = GROUP + 1; k < 2 * GROUP; k++) begin : g_spare
     assign pos[k]       = '0;
     assign floor_idx[k] = '0;

@@ -1,4 +1,4 @@
-// Replica sample source: code NCO, code word prefetch, LFSR and subcarrier signs, up to four samples a cycle.
+// Replica code source of up to four samples a cycle, with code NCO, word prefetch and LFSR.
 module mls_replica_code
   import mls_pkg::*;
 (
@@ -183,7 +183,7 @@ module mls_replica_code
   assign sum[3] = RATE_W'(frac_r) + rate_three_r;
   assign sum[4] = RATE_W'(frac_r) + {i_code_rate, 2'b00};
 
-  // Counts above GROUP never occur; the spare entries keep every index in range
+  // Counts above GROUP never occur. The spare entries keep every index in range.
   for (genvar k = GROUP + 1; k < 2 * GROUP; k++) begin : g_spare
     assign sum[k] = '0;
   end

@@ -1,4 +1,4 @@
-// DMA unit: code loads and reloads over AXI4 reads, record rings over AXI4 writes.
+// DMA unit with code loads over AXI4 reads and record rings over AXI4 writes.
 module mls_dma
   import mls_pkg::*;
   import mls_axi_pkg::*;
@@ -97,7 +97,7 @@ module mls_dma
   localparam int unsigned STAGE_DEPTH = 8;
   localparam int unsigned STAGE_SLOT_W = $clog2(STAGE_DEPTH);
 
-  // IRQ_STATUS and ERR_STATUS bits driven from here
+  // IRQ_STATUS AND ERR_STATUS BITS
   localparam int unsigned IRQ_LOAD_DONE = 5;
   localparam int unsigned IRQ_LOAD_FAILED = 6;
   localparam int unsigned IRQ_RELOAD_FAILED = 7;

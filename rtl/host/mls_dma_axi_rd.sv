@@ -2,6 +2,7 @@
 module mls_dma_axi_rd
   import mls_pkg::*;
   import mls_axi_pkg::*;
+  import mls_host_pkg::*;
 #(
     parameter int unsigned CHANNELS   = 32,
     parameter int unsigned CODE_CHIPS = 10230
@@ -71,37 +72,23 @@ module mls_dma_axi_rd
   localparam int unsigned CODE_WORDS = (CODE_CHIPS + CODE_WORD_CHIPS - 1) / CODE_WORD_CHIPS;
   localparam int unsigned INDEX_W = $clog2(CHANNELS);
   localparam int unsigned CHANNEL_SLOTS = 1 << INDEX_W;
+  localparam int unsigned WORD_INDEX_W = 9;
   localparam int unsigned BEAT_W = 10;
   localparam int unsigned READ_W = $clog2(MAX_READS + 1);
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;
   localparam logic [ID_W-1:0] READ_ID = ID_W'(4);
   localparam int unsigned SETTLE_CYCLES = 2;
 
-  // refusal and failure reasons in argument 0
+  // REFUSAL AND FAILURE REASONS IN ARGUMENT 0
   localparam logic [31:0] WHY_NOT_IDLE = 32'd1;
   localparam logic [31:0] WHY_CODE_BUSY = 32'd2;
   localparam logic [31:0] WHY_BAD_COMMAND = 32'd3;
   localparam logic [31:0] WHY_AXI_ERROR = 32'd1;
   localparam logic [31:0] WHY_NEVER_LOADED = 32'd2;
 
-  typedef enum logic [2:0] {
-    LD_IDLE,
-    LD_CHECK,
-    LD_RUN,
-    LD_EVENT,
-    LD_SETTLE
-  } load_state_e;
-
-  typedef struct packed {
-    code_addr_t addr;
-    logic       lane;
-    code_word_t data;
-    logic       corrupt;
-  } cw_entry_t;
-
   // ADDRESS TABLE
   logic [ADDR_W-1:0] table_addr_r[CHANNELS];
-  logic [8:0] table_words_r[CHANNELS];
+  logic [WORD_INDEX_W-1:0] table_words_r[CHANNELS];
   logic [CHANNELS-1:0] table_valid_r;
 
   // READ VIEWS
@@ -109,15 +96,15 @@ module mls_dma_axi_rd
   logic [CHANNEL_SLOTS-1:0] code_busy_view;
   logic [CHANNEL_SLOTS-1:0] table_valid_view;
   logic [ADDR_W-1:0] table_addr_view[CHANNEL_SLOTS];
-  logic [8:0] table_words_view[CHANNEL_SLOTS];
+  logic [WORD_INDEX_W-1:0] table_words_view[CHANNEL_SLOTS];
 
   // HOST COMMAND
   logic host_pending_r;
   logic [ADDR_W-1:0] host_addr_r;
-  logic [8:0] host_words_r;
+  logic [WORD_INDEX_W-1:0] host_words_r;
   chan_t host_channel_r;
   logic host_inject_r;
-  logic [8:0] host_inject_word_r;
+  logic [WORD_INDEX_W-1:0] host_inject_word_r;
 
   logic bad_command;
   logic host_idle;
@@ -137,10 +124,10 @@ module mls_dma_axi_rd
   logic [ADDR_W-1:0] ar_addr_r;
   logic [BEAT_W-1:0] ar_left_r;  // beats still to request
   logic [BEAT_W-1:0] r_left_r;  // beats still to receive
-  logic [8:0] r_word_r;  // code memory word of the next beat
-  logic [8:0] r_primary_left_r;
+  logic [WORD_INDEX_W-1:0] r_word_r;  // code memory word of the next beat
+  logic [WORD_INDEX_W-1:0] r_primary_left_r;
   logic inject_r;
-  logic [8:0] inject_word_r;
+  logic [WORD_INDEX_W-1:0] inject_word_r;
   logic failed_r;
   logic [1:0] result_r;
   logic [31:0] why_r;
@@ -381,8 +368,8 @@ module mls_dma_axi_rd
       end
       if (r_take) begin
         r_left_r <= r_left_r - 1'b1;
-        if (r_primary_left_r == 9'd1) begin
-          r_word_r <= 9'(CODE_WORDS);
+        if (r_primary_left_r == WORD_INDEX_W'(1)) begin
+          r_word_r <= WORD_INDEX_W'(CODE_WORDS);
         end else begin
           r_word_r <= r_word_r + 1'b1;
         end

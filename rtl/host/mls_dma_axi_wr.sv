@@ -1,4 +1,4 @@
-// AXI4 write engine: one INCR burst per record, up to MAX_WRITES outstanding.
+// AXI4 write engine with one INCR burst per record and up to MAX_WRITES outstanding.
 module mls_dma_axi_wr
   import mls_axi_pkg::*;
 #(
@@ -60,7 +60,7 @@ module mls_dma_axi_wr
     logic [1:0]        ring;
     logic [SLOT_W-1:0] slot;
     logic [3:0]        len;
-  } burst_t;
+  } burst_t;  // width follows SLOT_W
 
   // ADDRESS CHANNEL
   logic                        aw_valid_r;

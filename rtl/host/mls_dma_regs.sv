@@ -1,7 +1,8 @@
-// Register window of the DMA: ring settings and status, and the code-load command.
+// Register window of the DMA with ring settings, ring status and the code-load command.
 module mls_dma_regs
   import mls_pkg::*;
   import mls_axi_pkg::*;
+  import mls_host_pkg::*;
 #(
     parameter int unsigned RINGS = 3
 ) (
@@ -40,19 +41,7 @@ module mls_dma_regs
   localparam int unsigned RING_W = 2;
   localparam int unsigned RING_SLOTS = 1 << RING_W;
 
-  typedef struct packed {
-    logic [ADDR_W-1:0] base;
-    logic [4:0]        log2_size;
-    logic              enable;
-    logic [31:0]       rd_index;
-    logic [31:0]       wr_index;
-    logic [31:0]       issue_index;
-    logic [31:0]       drops;
-    logic              stopped;
-    logic              busy;
-  } ring_view_t;
-
-  // ring register offsets
+  // RING REGISTER OFFSETS
   localparam logic [4:0] RING_BASE_LO = 5'h00;
   localparam logic [4:0] RING_BASE_HI = 5'h04;
   localparam logic [4:0] RING_CTRL = 5'h08;
@@ -62,7 +51,7 @@ module mls_dma_regs
   localparam logic [4:0] RING_ISSUE_INDEX = 5'h18;
   localparam logic [4:0] RING_DROPS = 5'h1C;
 
-  // load register offsets
+  // LOAD REGISTER OFFSETS
   localparam logic [7:0] LOAD_ADDR_LO = 8'h60;
   localparam logic [7:0] LOAD_ADDR_HI = 8'h64;
   localparam logic [7:0] LOAD_WORDS = 8'h68;

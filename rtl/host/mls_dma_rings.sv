@@ -320,7 +320,7 @@ module mls_dma_rings
           wr_r[r]      <= '0;
           stopped_r[r] <= 1'b0;
         end else if (b_error[r]) begin
-          // the failed record is the oldest in flight, so the write index names it
+          // The failed record is the oldest in flight, so the write index names it.
           issue_r[r]   <= wr_r[r];
           stopped_r[r] <= 1'b1;
         end else begin

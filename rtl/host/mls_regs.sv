@@ -1,7 +1,8 @@
-// Register block: global, front-end, acquisition and channel windows and the unit forwarding.
+// Register block with the global, front-end, acquisition and channel windows and the unit forwarding.
 module mls_regs
   import mls_pkg::*;
   import mls_axi_pkg::*;
+  import mls_host_pkg::*;
 #(
     parameter int unsigned FFT_POINTS = 65536,
     parameter int unsigned CHANNELS = 32,
@@ -98,7 +99,7 @@ module mls_regs
   localparam logic [31:0] TMBOC_LO_INIT = 32'h2000_0051;
   localparam logic [31:0] HALF_BIN_INIT = 32'd13120;
 
-  // front-end window offsets
+  // FRONT-END WINDOW OFFSETS
   localparam logic [5:0] FE_SAMPLES = 6'h00;
   localparam logic [5:0] FE_SATURATED = 6'h04;
   localparam logic [5:0] FE_GAPS = 6'h08;
@@ -107,17 +108,11 @@ module mls_regs
   localparam logic [5:0] FE_GAP_END_HI = 6'h14;
   localparam logic [5:0] FE_FAULT = 6'h18;
 
-  // IRQ and error bits held here
+  // LOCAL IRQ AND ERROR BITS
   localparam int unsigned IRQ_FE_FAULT = 8;
   localparam int unsigned IRQ_SNAP_DROP = 9;
   localparam int unsigned ERR_FE_SLIP = 6;
   localparam int unsigned ERR_FE_DOWN = 7;
-
-  typedef enum logic [1:0] {
-    TARGET_LOCAL,
-    TARGET_CHAN,
-    TARGET_UNIT
-  } target_e;
 
   // BUS ACCESS
   logic                       acc_valid;

@@ -1,6 +1,7 @@
 // Channel shadow sets, their commit and apply, start registers and channel commands.
 module mls_regs_chan
   import mls_pkg::*;
+  import mls_host_pkg::*;
 #(
     parameter int unsigned CHANNELS = 32
 ) (
@@ -47,22 +48,13 @@ module mls_regs_chan
   localparam logic [6:0] OFS_START_FIRST = 7'h40;
   localparam logic [6:0] OFS_START_LAST = 7'h54;
 
-  // start register words in RAM
+  // START REGISTER WORDS IN RAM
   localparam logic [2:0] START_CARR_RATE = 3'd0;
   localparam logic [2:0] START_CODE_RATE = 3'd1;
   localparam logic [2:0] START_CHIP = 3'd2;
   localparam logic [2:0] START_CODE_FRAC = 3'd3;
   localparam logic [2:0] START_EPOCH = 3'd4;
   localparam logic [2:0] START_CARR_FRAC = 3'd5;
-
-  typedef enum logic [2:0] {
-    SEQ_IDLE,
-    SEQ_START_READ,
-    SEQ_START_MERGE,
-    SEQ_CMD_READ,
-    SEQ_CMD_WAIT,
-    SEQ_CMD_ISSUE
-  } seq_e;
 
   // SHADOW AND APPLIED SETS
   chan_cfg_t shadow_r[CHANNELS];
@@ -97,8 +89,8 @@ module mls_regs_chan
   logic [1:0] cmd_op;
 
   // START REGISTER SEQUENCER
-  seq_e seq_r;
-  seq_e seq_nxt;
+  chan_seq_e seq_r;
+  chan_seq_e seq_nxt;
   logic [2:0] seq_word_r;
   logic [2:0] seq_word_nxt;
   logic [INDEX_W-1:0] seq_channel_r;
@@ -274,38 +266,38 @@ module mls_regs_chan
     ram_addr     = {seq_channel_r, seq_index_r};
     ram_wdata    = merge(ram_value, seq_wdata_r, seq_wstrb_r) & start_mask(seq_index_r);
     unique case (seq_r)
-      SEQ_IDLE: begin
+      CHAN_SEQ_IDLE: begin
         if (i_acc_valid && in_range && is_start) begin
-          seq_nxt = SEQ_START_READ;
+          seq_nxt = CHAN_SEQ_START_READ;
         end else if (cmd_write && (chan_cmd_e'(cmd_op) == CMD_START)) begin
-          seq_nxt      = SEQ_CMD_READ;
+          seq_nxt      = CHAN_SEQ_CMD_READ;
           seq_word_nxt = '0;
         end
       end
-      SEQ_START_READ: begin
+      CHAN_SEQ_START_READ: begin
         ram_en  = 1'b1;
-        seq_nxt = SEQ_START_MERGE;
+        seq_nxt = CHAN_SEQ_START_MERGE;
       end
-      SEQ_START_MERGE: begin
+      CHAN_SEQ_START_MERGE: begin
         ram_en  = seq_wstrb_r != '0;
         ram_we  = 1'b1;
-        seq_nxt = SEQ_IDLE;
+        seq_nxt = CHAN_SEQ_IDLE;
       end
-      SEQ_CMD_READ: begin
+      CHAN_SEQ_CMD_READ: begin
         ram_en       = 1'b1;
         ram_addr     = {seq_channel_r, seq_word_r};
         seq_word_nxt = seq_word_r + 1'b1;
         if (seq_word_r == 3'(START_USED - 1)) begin
-          seq_nxt = SEQ_CMD_WAIT;
+          seq_nxt = CHAN_SEQ_CMD_WAIT;
         end
       end
-      SEQ_CMD_WAIT: begin
-        seq_nxt = SEQ_CMD_ISSUE;
+      CHAN_SEQ_CMD_WAIT: begin
+        seq_nxt = CHAN_SEQ_CMD_ISSUE;
       end
-      SEQ_CMD_ISSUE: begin
-        seq_nxt = SEQ_IDLE;
+      CHAN_SEQ_CMD_ISSUE: begin
+        seq_nxt = CHAN_SEQ_IDLE;
       end
-      default: seq_nxt = SEQ_IDLE;
+      default: seq_nxt = CHAN_SEQ_IDLE;
     endcase
   end
 
@@ -340,18 +332,18 @@ module mls_regs_chan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seq_r      <= SEQ_IDLE;
+      seq_r      <= CHAN_SEQ_IDLE;
       seq_word_r <= '0;
       seq_cmd_r  <= 1'b0;
     end else begin
       seq_r      <= seq_nxt;
       seq_word_r <= seq_word_nxt;
-      seq_cmd_r  <= (seq_r == SEQ_CMD_READ);
+      seq_cmd_r  <= (seq_r == CHAN_SEQ_CMD_READ);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (seq_r == SEQ_IDLE && i_acc_valid) begin
+    if (seq_r == CHAN_SEQ_IDLE && i_acc_valid) begin
       seq_channel_r <= acc_index;
       seq_index_r   <= i_acc_offset[4:2] - OFS_START_FIRST[4:2];
       seq_wdata_r   <= i_acc_wdata;
@@ -398,7 +390,7 @@ module mls_regs_chan
       cmd_r       <= '0;
     end else begin
       cmd_valid_r <= 1'b0;
-      if (seq_r == SEQ_CMD_ISSUE) begin
+      if (seq_r == CHAN_SEQ_CMD_ISSUE) begin
         cmd_valid_r <= 1'b1;
         cmd_r       <= cmd_nxt;
       end else if (cmd_write && (chan_cmd_e'(cmd_op) == CMD_STOP)) begin
@@ -421,9 +413,9 @@ module mls_regs_chan
       error_r <= 1'b0;
       rdata_r <= '0;
     end else begin
-      done_r  <= done_nxt || (seq_r == SEQ_START_MERGE) || (seq_r == SEQ_CMD_ISSUE);
+      done_r  <= done_nxt || (seq_r == CHAN_SEQ_START_MERGE) || (seq_r == CHAN_SEQ_CMD_ISSUE);
       error_r <= error_nxt;
-      rdata_r <= (seq_r == SEQ_START_MERGE) ? ram_value : rdata_nxt;
+      rdata_r <= (seq_r == CHAN_SEQ_START_MERGE) ? ram_value : rdata_nxt;
     end
   end
 
@@ -496,7 +488,7 @@ module mls_regs_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     commit_write |-> !(|(apply & frozen_r & (CHANNELS'(1) << acc_index))));
   a_seq_idle_on_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid |-> seq_r == SEQ_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid |-> seq_r == CHAN_SEQ_IDLE);
 `endif
 
 endmodule

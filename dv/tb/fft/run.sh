@@ -5,7 +5,7 @@ BUILD_DIR=${BUILD_DIR:-${TMPDIR:-/tmp}/mls_fft_tb}
 SIZES=${SIZES:-"1024 2048 4096 16384"}
 JOBS=${JOBS:-4}
 TB="$REPO/dv/tb/fft"
-RTL="$REPO/rtl/pkg/mls_pkg.sv $REPO/rtl/pkg/mls_axi_pkg.sv $REPO/rtl/macros/fakeram*.sv $REPO/rtl/common/mls_ram_1p.sv $REPO/rtl/acq/mls_fft*.sv"
+RTL="$REPO/rtl/pkg/mls_pkg.sv $REPO/rtl/pkg/mls_axi_pkg.sv $REPO/rtl/acq/mls_acq_pkg.sv $REPO/rtl/macros/fakeram*.sv $REPO/rtl/common/mls_ram_1p.sv $REPO/rtl/acq/mls_fft*.sv"
 
 passed=0
 failed=0

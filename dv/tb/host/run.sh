@@ -14,7 +14,7 @@ for channels in 4 6; do
   if ! verilator --cc --exe --build --assert --x-assign unique --x-initial unique -j 0 \
     -Wno-fatal -Wno-lint -Wno-style -GCHANNELS="$channels" \
     -CFLAGS "-O1 -std=c++17 -I$root/sw -DTB_CHANNELS=$channels" --top-module tb_host -Mdir "$out" \
-    "$rtl/pkg/mls_pkg.sv" "$rtl/pkg/mls_axi_pkg.sv" \
+    "$rtl/pkg/mls_pkg.sv" "$rtl/pkg/mls_axi_pkg.sv" "$rtl/host/mls_host_pkg.sv" \
     "$rtl"/macros/fakeram7_*.sv "$rtl"/macros/fakeregfile_*.sv \
     "$rtl/common/mls_ram_1p.sv" "$rtl/common/mls_ram_1r1w.sv" \
     "$rtl"/host/mls_regs*.sv "$rtl"/host/mls_dma*.sv \

@@ -13,7 +13,7 @@ for points in 1024 2048; do
   mkdir -p "$dir"
   if ! verilator --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --assert \
       -GFFT_POINTS=$points --top-module tb_peak -Mdir "$dir/obj" -o sim \
-      "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_peak_list.sv" \
+      "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_acq_pkg.sv" "$root/rtl/acq/mls_peak_list.sv" \
       "$root/rtl/acq/mls_peak_merge.sv" "$root/rtl/acq/mls_peak.sv" \
       "$here/tb_peak.sv" > "$dir/build.log" 2>&1; then
     tail -20 "$dir/build.log"

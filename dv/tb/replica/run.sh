@@ -14,7 +14,7 @@ build_sim() {
     mkdir -p "$dir"
     if ! verilator --binary --timing -j 4 -Wall -Wno-fatal --assert \
         -GFFT_POINTS="$points" --top-module tb_replica -Mdir "$dir/obj" -o sim \
-        "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" \
+        "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_acq_pkg.sv" \
         "$root/rtl/common/mls_code_gen.sv" "$root/rtl/acq/mls_replica_code.sv" \
         "$root/rtl/acq/mls_replica.sv" "$here/tb_replica.sv" > "$dir/build.log" 2>&1; then
       tail -20 "$dir/build.log"
