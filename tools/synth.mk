@@ -1,0 +1,31 @@
+# SYNTHESIS
+# Included by the top-level Makefile after tools.mk. Each build is synthesized
+# flat at the ASAP7 slow corner against syn/mls_gnss.sdc, into $(BUILD)/synth.
+
+SYNTH_THREADS ?= $(JOBS)
+
+# The channel shadow bank in the register block is 32 x 208 reset bits with an
+# all-channel copy, so it is a register bank and no RAM. The limit is raised to
+# let it pass. Any other array over 4,096 bits must go through a RAM wrapper.
+SYNTH_MEMORY_BITS ?= 8192
+
+SYNTH_DIR = $(abspath $(BUILD))/synth
+
+.PHONY: synth synth-reduced
+
+# $(1) is the build name under rtl/builds
+define SYNTH_RUN
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/$(1)
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synth: $(1) into $(SYNTH_DIR)/$(1)"
+	@$(GATESYN) tools/synth.tcl $(CURDIR) $(1) $(SYNTH_DIR)/$(1) $(SYNTH_THREADS) $(SYNTH_MEMORY_BITS) \
+	  > $(SYNTH_DIR)/$(1)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/$(1)/synth.log; echo "synth: $(1) failed"; exit 1; }
+	@bash tools/synth_check.sh $(SYNTH_DIR)/$(1)
+endef
+
+synth:
+	$(call SYNTH_RUN,default)
+
+synth-reduced:
+	$(call SYNTH_RUN,r16k)
