@@ -7,6 +7,7 @@ PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/synth.mk
 include formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab mutants fft-full clean
