@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <memory>
 #include <optional>
 #include <string>
 #include <vector>
@@ -88,7 +89,7 @@ struct AcqJob {
   uint32_t carr_word = 0;
   uint32_t code_rate = 0;
   uint32_t dwell = 0;
-  uint32_t step = 0;
+  uint64_t step = 0;  // 40 bits, points per sample x 2^32
   unsigned bin_count = 1;
   int bin_first = 0;
   unsigned thr_floor = 0;
@@ -102,7 +103,7 @@ struct AcqJob {
   static AcqJob from_words(const std::array<uint32_t, 8>& words);
 };
 
-uint32_t grid_step(unsigned points, uint32_t dwell);
+uint64_t grid_step(unsigned points, uint32_t dwell);
 
 // FFT BUFFERS
 struct Word {
@@ -279,6 +280,115 @@ class LaneChannel {
   unsigned acc_width_;
   ChannelState state_;
   Dump dump_;
+};
+
+// LOOP ENGINE SETTINGS
+struct LoopProfile {
+  int32_t pll_k0 = 0;
+  int32_t pll_k1 = 0;
+  int32_t pll_k2 = 0;
+  int32_t fll_k = 0;
+  int32_t dll_k0 = 0;
+  int32_t dll_k1 = 0;
+  int32_t aid_ratio = 0;
+  bool third_order = false;
+};
+
+struct LoopSettings {
+  std::array<LoopProfile, 4> profiles{};
+  int32_t lock_pli = 26214;
+  int32_t loss_pli = 16384;
+  uint32_t prompt_min = 0;
+  unsigned lock_dumps = 20;
+  unsigned loss_dumps = 20;
+  unsigned cn0_window = 5;
+  int32_t cn0_offset = 0;
+  uint32_t slip_thr = 0;
+  unsigned coast_window = 50;
+  unsigned return_dumps = 5;
+  unsigned pullin_limit = 100;
+  unsigned reacq_timeout = 500;
+  unsigned reacq_attempts = 3;
+  uint32_t update_delay = 400;
+};
+
+// LOOP ARITHMETIC
+int32_t sat32(int64_t value);
+int32_t wrap32(int64_t value);
+int64_t multiply_round(int64_t a, int64_t b, unsigned shift);
+int32_t multiply_word(int64_t a, int64_t b, unsigned shift);
+int64_t multiply_wide(int64_t a, int64_t b, unsigned shift);
+
+struct Vectoring {
+  int64_t magnitude = 0;  // raw, with the CORDIC gain
+  int32_t angle = 0;
+};
+
+Vectoring cordic_vector(int32_t x, int32_t y, bool full_angle);
+int32_t cordic_divide(int64_t numerator, int64_t divisor);
+int64_t mitchell_log2(uint64_t value);
+
+struct Discriminators {
+  int32_t pll = 0;
+  int32_t fll = 0;
+  int32_t dll = 0;
+  int32_t prompt = 0;  // m
+  int32_t pli = 0;
+};
+
+// TRACKING CHAIN
+struct TrackStart {
+  uint32_t carr_rate = 0;
+  uint32_t code_rate = 0;
+  uint32_t chip = 0;
+  uint32_t code_frac = 0;
+  uint32_t epoch = 0;
+  uint32_t carr_frac = 0;
+};
+
+using CorrRecord = std::array<uint64_t, 16>;
+using MeasRecord = std::array<uint64_t, 8>;
+using EventRecord = std::array<uint64_t, 16>;
+
+class TrackModel {
+ public:
+  TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings);
+  ~TrackModel();
+  void add_channel(unsigned channel, const ChannelConfig& config, const ChannelCode& code, unsigned profile);
+  // A start command served with the given stamp.
+  void start(unsigned channel, uint64_t stamp, const TrackStart& start);
+  // A state load from the verification unit, posted with its own apply sample.
+  void load(unsigned channel, uint64_t apply, const ChannelState& phase);
+  // A shadow set committed with the given stamp.
+  void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config);
+  void set_snapshots(uint64_t epoch, uint32_t period);
+  // Sample T of both bands.
+  void step(const Sample& l1, const Sample& l2, uint64_t time);
+
+  std::vector<CorrRecord> corr_records;
+  std::vector<MeasRecord> meas_records;
+  std::vector<EventRecord> events;
+  unsigned requests = 0;  // reacquisition requests raised
+
+ private:
+  struct Channel;
+  void snapshot(uint64_t time);
+  void serve_dump(unsigned index, const Dump& dump);
+
+  Build build_;
+  uint64_t tmboc_mask_;
+  LoopSettings settings_;
+  std::vector<std::unique_ptr<Channel>> channels_;
+  struct Commit {
+    unsigned channel;
+    uint64_t stamp;
+    ChannelConfig config;
+  };
+  std::vector<Commit> commits_;
+  bool snap_enable_ = false;
+  uint64_t snap_next_ = 0;
+  uint32_t snap_period_ = 0;
+  uint32_t snap_number_ = 0;
 };
 
 }  // namespace mls

@@ -227,8 +227,9 @@ std::array<uint32_t, 8> AcqJob::words() const {
   w[1] = carr_word;
   w[2] = code_rate;
   w[3] = dwell;
-  w[4] = step;
-  w[5] = (bin_count & 0x1FFu) | (static_cast<uint32_t>(bin_first) & 0xFFu) << 16;
+  w[4] = static_cast<uint32_t>(step);
+  w[5] = (bin_count & 0x1FFu) | (static_cast<uint32_t>(bin_first) & 0xFFu) << 16 |
+         static_cast<uint32_t>((step >> 32) & 0xFFu) << 24;
   w[6] = (thr_floor & 0xFFFFu) | (thr_second & 0xFFFFu) << 16;
   w[7] = (window & 0xFFFFu) | (confirm_m & 0xFu) << 16 | (confirm_n & 0xFu) << 20 |
          (confirm_thr & 0xFFu) << 24;
@@ -248,7 +249,7 @@ AcqJob AcqJob::from_words(const std::array<uint32_t, 8>& w) {
   job.carr_word = w[1];
   job.code_rate = w[2];
   job.dwell = w[3];
-  job.step = w[4];
+  job.step = uint64_t{w[5] >> 24} << 32 | w[4];
   job.bin_count = w[5] & 0x1FFu;
   job.bin_first = static_cast<int8_t>((w[5] >> 16) & 0xFFu);
   job.thr_floor = w[6] & 0xFFFFu;
@@ -260,9 +261,7 @@ AcqJob AcqJob::from_words(const std::array<uint32_t, 8>& w) {
   return job;
 }
 
-uint32_t grid_step(unsigned points, uint32_t dwell) {
-  return static_cast<uint32_t>(grid_step64(points, dwell));
-}
+uint64_t grid_step(unsigned points, uint32_t dwell) { return grid_step64(points, dwell); }
 
 // ARITHMETIC HELPERS
 int bit_length(uint64_t value) {

@@ -185,7 +185,7 @@ int acquire(const std::string& folder, unsigned points) {
 
   AcqJob job;
   job.signal = composite ? 1 : 0;
-  job.dwell = std::max(4 * scenario.config.code_len, points + 1);
+  job.dwell = 4 * scenario.config.code_len;
   job.step = grid_step(points, job.dwell);
   job.code_rate = composite ? 0x80000000u : 0x40000000u;
   job.bin_first = -3;
@@ -253,6 +253,100 @@ int track(const std::string& folder) {
   return ok ? 0 : 1;
 }
 
+// LOOP ARITHMETIC AGAINST FLOATING POINT
+void test_loop_arithmetic() {
+  const double gain = 1.6467602581;
+  const double pi = 3.14159265358979323846;
+  std::mt19937 random(5);
+  std::uniform_int_distribution<int32_t> value(-(1 << 27), (1 << 27) - 1);
+  bool vector_ok = true;
+  bool costas_ok = true;
+  bool divide_ok = true;
+  for (int k = 0; k < 2000; k++) {
+    const int32_t x = value(random);
+    const int32_t y = value(random);
+    const Vectoring full = cordic_vector(x, y, true);
+    const double angle = std::atan2(y, x) / (2 * pi) * 4294967296.0;
+    const double error = std::remainder(full.angle - angle, 4294967296.0);
+    vector_ok = vector_ok && std::fabs(error) < 8192 && std::fabs(full.magnitude - gain * std::hypot(x, y)) < 4;
+    const Vectoring costas = cordic_vector(x, y, false);
+    const double half = std::atan(static_cast<double>(y) / x) / (2 * pi) * 4294967296.0;
+    costas_ok = costas_ok && std::fabs(costas.angle - half) < 8192;
+    const int64_t divisor = std::abs(int64_t{x}) + std::abs(int64_t{y}) + 1;
+    const double quotient = static_cast<double>(y) / divisor * 1073741824.0;
+    divide_ok = divide_ok && std::fabs(cordic_divide(y, divisor) - quotient) < 4096;
+  }
+  check(vector_ok, "CORDIC vectoring against atan2 and hypot");
+  check(costas_ok, "CORDIC Costas mode against atan");
+  check(divide_ok, "CORDIC division against the quotient");
+  check(std::abs(cordic_vector(1 << 24, 0, true).angle) < 4096, "angle of +x");
+  check(std::abs(wrap32(int64_t{cordic_vector(-(1 << 24), 0, true).angle} - (int64_t{1} << 31))) < 4096, "angle of -x");
+  check(std::abs(cordic_vector(-(1 << 24), 0, false).angle) < 4096, "Costas angle of -x");
+  check(mitchell_log2(1) == 0 && mitchell_log2(256) == 2048 && mitchell_log2(3) == 384 && mitchell_log2(0) == 0,
+        "Mitchell log2");
+  check(multiply_word(3, 1, 1) == 2 && multiply_word(-3, 1, 1) == -1, "multiplier rounds half up");
+  check(multiply_word(int64_t{1} << 40, int64_t{1} << 40, 8) == 2147483647, "multiplier word saturates");
+}
+
+// TRACKING MODEL STARTED AT THE SCENARIO TRUTH
+int track_chain(const std::string& folder) {
+  const Scenario scenario = load_scenario(folder);
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  Build build;
+  build.channels = 4;
+  build.acc_width = 28;
+  LoopSettings settings;
+  settings.profiles[0] = LoopProfile{283400, 37800, 0, 100000, 200000, 200, 2788867, false};
+  settings.lock_dumps = 4;
+  settings.cn0_window = 2;
+  settings.cn0_offset = 8451;
+  TrackModel model(build, 0x20000051u, settings);
+  model.add_channel(0, scenario.config, scenario.code, 0);
+
+  const uint64_t stamp = 100;
+  const uint64_t apply = stamp + settings.update_delay;
+  const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * apply;
+  const double cycles = scenario.value("doppler_cycles_per_sample") * apply;
+  TrackStart start;
+  start.chip = static_cast<uint32_t>(std::floor(chips)) % scenario.config.code_len;
+  start.epoch = static_cast<uint32_t>(std::floor(chips / scenario.config.code_len));
+  start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+  start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  // The carrier starts 60 Hz off, so the loops must pull in.
+  start.carr_rate = static_cast<uint32_t>(std::llround((scenario.value("doppler_cycles_per_sample") + 60.0 / 16.368e6) * 4294967296.0));
+  model.start(0, stamp, start);
+  for (size_t n = 0; n < scenario.samples.size(); n++) {
+    const Sample sample = to_level(scenario.samples[n], width, format);
+    model.step(sample, Sample{}, n);
+  }
+
+  bool tracked = false;
+  for (const auto& event : model.events) tracked = tracked || ((event[0] >> 16) & 0xFF) == 0x13;
+  const CorrRecord& last = model.corr_records.back();
+  const int pli = static_cast<int16_t>(last[9] >> 48);
+  const double cn0 = ((last[9] >> 32) & 0xFFFF) / 256.0;
+  // The posted rate carries the proportional term, so the last eight are averaged.
+  double rate = 0;
+  const size_t records = model.corr_records.size();
+  for (size_t k = records - std::min<size_t>(8, records); k < records; k++) {
+    rate += static_cast<int32_t>(model.corr_records[k][10]) / 4294967296.0 / std::min<size_t>(8, records);
+  }
+  const double rate_error = std::fabs(rate - scenario.value("doppler_cycles_per_sample")) * 16.368e6;
+  for (const auto& record : model.corr_records) {
+    std::printf("dump %llu state %u PLI %d DLL %d C/N0 %.1f carrier %.2f Hz\n", static_cast<unsigned long long>(record[1]),
+                static_cast<unsigned>((record[0] >> 16) & 7), static_cast<int16_t>(record[9] >> 48),
+                static_cast<int32_t>(record[9]), ((record[9] >> 32) & 0xFFFF) / 256.0,
+                static_cast<int32_t>(record[10]) / 4294967296.0 * 16.368e6);
+  }
+  const bool ok = tracked && ((last[0] >> 16) & 7) == 2 && pli > 26214 && std::fabs(cn0 - scenario.value("cn0_dbhz")) < 3 &&
+                  rate_error < 20;
+  std::printf("tracking model: %s (%zu records, PLI %d, carrier error %.2f Hz)\n", ok ? "PASS" : "FAIL",
+              model.corr_records.size(), pli, rate_error);
+  return ok ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -263,6 +357,7 @@ int main(int argc, char** argv) {
     return acquire(argv[2], static_cast<unsigned>(std::atoi(argv[3])));
   }
   if (argc == 3 && std::string(argv[1]) == "lane") return track(argv[2]);
+  if (argc == 3 && std::string(argv[1]) == "track") return track_chain(argv[2]);
   test_levels();
   test_tables();
   test_lfsr();
@@ -270,6 +365,7 @@ int main(int argc, char** argv) {
   test_peak();
   test_order(1024);
   test_order(2048);
+  test_loop_arithmetic();
   std::printf("model self-test: %s (%d failures)\n", failures == 0 ? "PASS" : "FAIL", failures);
   return failures == 0 ? 0 : 1;
 }

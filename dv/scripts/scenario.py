@@ -172,6 +172,7 @@ def generate(scenario, seed):
         "doppler_cycles_per_sample": doppler,
         "amplitude": float(amplitude),
         "noise_sigma": sigma,
+        "cn0_dbhz": scenario.get("cn0_dbhz", 50.0),
     }
     truth.update(lfsr)
     return packed, codes, truth

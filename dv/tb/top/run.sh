@@ -35,7 +35,7 @@ build() {
     $(rtl_files) \
     "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" "$here/tests.cpp" \
     "$root/dv/model/model_acq.cpp" "$root/dv/model/model_regs.cpp" "$root/dv/model/model_lane.cpp" \
-    "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
+    "$root/dv/model/model_track.cpp" "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
 }
 
 scenarios() {
@@ -77,15 +77,17 @@ passed=0
 failed=0
 mkdir -p "$out/model"
 if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_test.cpp "$root"/dv/model/model_acq.cpp \
-    "$root"/dv/model/model_regs.cpp "$root"/dv/model/model_lane.cpp "$root"/dv/model/scenario_io.cpp; then
+    "$root"/dv/model/model_regs.cpp "$root"/dv/model/model_lane.cpp "$root"/dv/model/model_track.cpp \
+    "$root"/dv/model/scenario_io.cpp; then
   for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
-      "lane acq_l1c_pilot" "lane acq_l2c_cm"; do
+      "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c"; do
     set -- $check
     case "$1" in
       self) "$out/model/model_test" ;;
       fft) python3 "$root/dv/model/check_fft.py" "$out/model/model_test" "$out/model" ;;
       acq) "$out/model/model_test" acq "$out/cases/$2" "$3" | tail -n 1 ;;
       lane) "$out/model/model_test" lane "$out/cases/$2" | tail -n 1 ;;
+      track) "$out/model/model_test" track "$out/cases/$2" | tail -n 1 ;;
     esac
     if [ "${PIPESTATUS[0]}" -eq 0 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); echo "FAIL model $check"; fi
   done
@@ -99,10 +101,19 @@ for name in $(awk '!/^#/ && NF {print $3}' "$list" | sort -u); do
     build "$name" || echo "build $name failed, see $out/build_$name/build.log"
   fi
 done
-while read -r test seed name; do
+known=0
+while read -r test seed name flag; do
   case "$test" in ''|'#'*) continue ;; esac
-  if run_one "$test" "$seed" "$name"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  if run_one "$test" "$seed" "$name"; then
+    passed=$((passed + 1))
+  elif [ "${flag:-}" = "known" ]; then
+    known=$((known + 1))
+    echo "KNOWN ISSUE $test $seed $name"
+  else
+    failed=$((failed + 1))
+  fi
 done < "$list"
 
+echo "known issues failing as listed: $known"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -1,8 +1,11 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdio>
 #include <functional>
+#include <limits>
 #include <map>
+#include <memory>
 
 #include "harness.h"
 #include "rings.h"
@@ -298,8 +301,7 @@ void run_acquisition(Harness& h, const AcqSettings& settings) {
   job.signal = config.signal == 1 ? 1 : 0;
   job.cap_shift = settings.cap_shift;
   job.code_rate = config.signal == 1 ? 0x80000000u : 0x40000000u;
-  // The step word holds S below 2^32 only when the dwell exceeds N (see the open questions).
-  job.dwell = std::max(4 * config.code_len, points + 1);
+  job.dwell = 4 * config.code_len;
   job.step = mls::grid_step(points, job.dwell);
   job.bin_first = settings.bin_first;
   job.bin_count = settings.bin_count;
@@ -434,6 +436,537 @@ void test_fe_stopped_clock(Harness& h) {
   h.expect_eq(record[1], gap_end + first_stopped, "EV_FE_SLIP at the tick of the first missing sample");
 }
 
+// TRACKING CHAIN
+constexpr uint16_t kTimeLo = 0x018;
+constexpr uint16_t kSnapEpochLo = 0x040;
+constexpr uint16_t kSnapEpochHi = 0x044;
+constexpr uint16_t kSnapPeriod = 0x048;
+constexpr uint16_t kSnapCtrl = 0x04C;
+constexpr uint16_t kUpdateLatency = 0x054;
+constexpr uint16_t kLoopProfile = 0x400;
+constexpr uint16_t kLockPli = 0x480;
+constexpr uint16_t kPromptMin = 0x488;
+constexpr uint16_t kLockCounts = 0x48C;
+constexpr uint16_t kCn0Ctrl = 0x490;
+constexpr uint16_t kChannelCmd = 0x34;
+constexpr uint16_t kChannelState = 0x38;
+constexpr uint16_t kStartCarrRate = 0x40;
+constexpr uint32_t kLatencyTarget = 9000;
+constexpr uint64_t kCorrRingBase = 0x0000'0012'3800'0000ull;
+constexpr uint64_t kMeasRingBase = 0x0000'0012'3C00'0000ull;
+constexpr unsigned kEventTrack = 0x13;
+
+// Loop settings shared by the block and the model: a second-order carrier loop near 18 Hz
+// with a strong FLL and a slow code loop, for 4,092-sample dumps.
+mls::LoopSettings track_settings() {
+  mls::LoopSettings settings;
+  settings.profiles[0] = mls::LoopProfile{283400, 37800, 0, 100000, 200000, 200, 2788867, false};
+  settings.lock_dumps = 4;
+  settings.loss_dumps = 20;
+  settings.cn0_window = 2;
+  settings.cn0_offset = 8451;
+  return settings;
+}
+
+void program_loop(Harness& h, const mls::LoopSettings& settings) {
+  for (unsigned p = 0; p < 4; p++) {
+    const mls::LoopProfile& profile = settings.profiles[p];
+    const uint32_t words[] = {static_cast<uint32_t>(profile.pll_k0), static_cast<uint32_t>(profile.pll_k1),
+                              static_cast<uint32_t>(profile.pll_k2), static_cast<uint32_t>(profile.fll_k),
+                              static_cast<uint32_t>(profile.dll_k0), static_cast<uint32_t>(profile.dll_k1),
+                              static_cast<uint32_t>(profile.aid_ratio), profile.third_order ? 1u : 0u};
+    for (unsigned k = 0; k < 8; k++) h.lite_write_ok(static_cast<uint16_t>(kLoopProfile + 0x20 * p + 4 * k), words[k]);
+  }
+  h.lite_write_ok(kLockPli, static_cast<uint32_t>(settings.lock_pli) & 0xFFFFu);
+  h.lite_write_ok(kLockCounts, settings.lock_dumps | settings.loss_dumps << 8);
+  h.lite_write_ok(kPromptMin, settings.prompt_min);
+  h.lite_write_ok(kCn0Ctrl, settings.cn0_window | static_cast<uint32_t>(settings.cn0_offset) << 16);
+  h.expect_eq(h.lite_read_ok(kLockCounts), settings.lock_dumps | settings.loss_dumps << 8, "LOCK_COUNTS read back");
+  h.expect_eq(h.lite_read_ok(kUpdateLatency), 0, "UPDATE_LATENCY is 0 before any dump");
+}
+
+// Cycle of the start of frame 0, bounded from TIME_LO reads. A read that returns T was sampled
+// in some cycle between its request and its response, which bounds the offset on both sides.
+struct FrameClock {
+  int64_t low = std::numeric_limits<int64_t>::min();
+  int64_t high = std::numeric_limits<int64_t>::max();
+};
+
+void calibrate(Harness& h, FrameClock& clock) {
+  for (unsigned k = 0; k < 48; k++) {
+    const int64_t before = static_cast<int64_t>(h.now());
+    const int64_t time = h.lite_read_ok(kTimeLo);
+    const int64_t after = static_cast<int64_t>(h.now());
+    clock.low = std::max(clock.low, before - 22 * time - 21);
+    clock.high = std::min(clock.high, after - 22 * time);
+    h.cycles(h.random() % 22);
+  }
+  h.expect(clock.low <= clock.high, "TIME_LO advances once every 22 cycles");
+  std::printf("frame clock: frame 0 starts between cycles %lld and %lld\n", static_cast<long long>(clock.low),
+              static_cast<long long>(clock.high));
+}
+
+// Writes a register in sample T = time. False when the write may have landed in the next sample.
+bool write_in_sample(Harness& h, const FrameClock& clock, uint64_t time, uint16_t address, uint32_t data) {
+  const int64_t first = clock.high + 22 * static_cast<int64_t>(time);
+  const int64_t last = clock.low + 22 * static_cast<int64_t>(time) + 21;
+  h.expect(static_cast<int64_t>(h.now()) <= first, "write target still ahead");
+  h.cycles(static_cast<uint64_t>(first - static_cast<int64_t>(h.now())));
+  h.lite_write_ok(address, data);
+  return static_cast<int64_t>(h.now()) <= last;
+}
+
+// Start state of the scenario signal at sample A of the block.
+mls::TrackStart truth_at(const mls::Scenario& scenario, uint64_t gap_end, uint64_t apply) {
+  const double elapsed = static_cast<double>(apply) - static_cast<double>(gap_end);
+  const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed;
+  const double cycles = scenario.value("doppler_cycles_per_sample") * elapsed;
+  mls::TrackStart start;
+  start.chip = static_cast<uint32_t>(std::floor(chips)) % scenario.config.code_len;
+  start.epoch = static_cast<uint32_t>(std::floor(chips / scenario.config.code_len)) & 0xFFFFu;
+  start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+  start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  return start;
+}
+
+// Writes the start registers for a stamp a few samples ahead and sends CMD start in that sample.
+uint64_t start_channel(Harness& h, const FrameClock& clock, const mls::Scenario& scenario, uint64_t gap_end,
+                       unsigned channel, mls::TrackStart& start) {
+  // A start that may have missed its sample is sent again, and the later post replaces it.
+  const uint32_t delay = h.lite_read_ok(0x030);
+  uint64_t stamp = 0;
+  for (unsigned attempt = 0;; attempt++) {
+    h.expect(attempt < 8, "start command placed inside its sample");
+    stamp = h.read_time() + 12;
+    start = truth_at(scenario, gap_end, stamp + delay);
+    const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+    for (unsigned k = 0; k < 6; k++) {
+      h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+    }
+    if (write_in_sample(h, clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
+  }
+  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 1, "STATE reads PULL_IN after the start");
+  return stamp;
+}
+
+std::string beats_text(const std::vector<uint64_t>& seen, const uint64_t* expected, unsigned beats) {
+  std::string text;
+  char line[64];
+  for (unsigned b = 0; b < beats; b++) {
+    std::snprintf(line, sizeof(line), "\n  beat %2u %016llx %016llx%s", b, static_cast<unsigned long long>(seen[b]),
+                  static_cast<unsigned long long>(expected[b]), seen[b] == expected[b] ? "" : " <");
+    text += line;
+  }
+  return text;
+}
+
+template <typename Record>
+void compare_records(Harness& h, const std::vector<std::vector<uint64_t>>& seen, const std::vector<Record>& expected,
+                     const std::string& what) {
+  for (size_t k = 0; k < seen.size(); k++) {
+    h.expect(k < expected.size(), what + " " + std::to_string(k) + " beyond the model's records");
+    const bool same = std::equal(expected[k].begin(), expected[k].end(), seen[k].begin());
+    h.expect(same, what + " " + std::to_string(k) + " differs (seen, expected):" +
+                       beats_text(seen[k], expected[k].data(), static_cast<unsigned>(expected[k].size())));
+  }
+}
+
+struct TrackRun {
+  std::vector<std::vector<uint64_t>> corr;
+  std::vector<std::vector<uint64_t>> meas;
+  std::vector<std::vector<uint64_t>> events;
+};
+
+// Optional shadow-set commit in the sample of a chosen dump.
+struct CommitPlan {
+  bool enabled = false;
+  unsigned channel = 0;
+  unsigned dump_index = 0;  // dump of the channel whose sample is the stamp
+  mls::ChannelConfig config;
+};
+
+struct TrackPlan {
+  std::string scenario = "track_l1c";
+  uint64_t length = 60000;  // samples after the first start
+  uint32_t prompt_min = 0;
+  unsigned loss_dumps = 20;
+  bool same_sample = true;  // every channel dumps on the same sample
+};
+
+void run_tracking(Harness& h, unsigned channels, const CommitPlan& plan, const TrackPlan& track = TrackPlan{}) {
+  const mls::Scenario scenario = mls::load_scenario(case_folder(track.scenario));
+  const unsigned band = scenario.config.band;
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  h.expect_eq(width, h.build.sample_width, "scenario sample width matches the build");
+
+  // FRONT END
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(track.scenario) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  h.expect(gap_end != 0, "GAP_END reports the first stream sample");
+
+  // RINGS, LOOP, CHANNELS AND CODES
+  Ring events;
+  Ring corr;
+  Ring meas;
+  ring_program(h, events, 2, kEventRingBase, 6);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  ring_program(h, meas, 0, kMeasRingBase, 8);
+  mls::LoopSettings settings = track_settings();
+  settings.prompt_min = track.prompt_min;
+  settings.loss_dumps = track.loss_dumps;
+  program_loop(h, settings);
+  for (unsigned c = 0; c < channels; c++) {
+    program_channel(h, c, scenario.config);
+    load_code(h, events, c, scenario.code);
+  }
+
+  // STARTS
+  FrameClock clock;
+  calibrate(h, clock);
+  std::vector<uint64_t> stamps(channels);
+  std::vector<mls::TrackStart> starts(channels);
+  for (unsigned c = 0; c < channels; c++) {
+    mls::TrackStart& start = starts[c];
+    stamps[c] = start_channel(h, clock, scenario, gap_end, c, start);
+    std::printf("channel %u started at stamp %llu: chip %u epoch %u\n", c, static_cast<unsigned long long>(stamps[c]),
+                start.chip, start.epoch);
+  }
+  const uint64_t first_stamp = stamps.front();
+
+  // SNAPSHOTS
+  const uint64_t snap_epoch = h.read_time() + 1500;
+  const uint32_t snap_period = 2046;
+  h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(snap_epoch));
+  h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(snap_epoch >> 32));
+  h.lite_write_ok(kSnapPeriod, snap_period);
+  h.lite_write_ok(kSnapCtrl, 1);
+  auto make_model = [&]() {
+    auto built = std::make_unique<mls::TrackModel>(h.build, 0x20000051u, settings);
+    for (unsigned c = 0; c < channels; c++) {
+      built->add_channel(c, scenario.config, scenario.code, 0);
+      built->start(c, stamps[c], starts[c]);
+    }
+    built->set_snapshots(snap_epoch, snap_period);
+    return built;
+  };
+  std::unique_ptr<mls::TrackModel> model_owner = make_model();
+  mls::TrackModel& model = *model_owner;
+
+  // MODEL OVER THE WHOLE STREAM
+  const uint64_t stream_end = gap_end + scenario.samples.size();
+  auto sample_at = [&](uint64_t time) {
+    if (time < gap_end || time >= stream_end) return mls::Sample{0, 0, true};
+    return mls::to_level(scenario.samples[time - gap_end], width, format);
+  };
+  auto run_model = [&](mls::TrackModel& target, uint64_t end) {
+    for (uint64_t time = first_stamp; time < end; time++) {
+      const mls::Sample sample = sample_at(time);
+      target.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+    }
+  };
+
+  // COMMIT IN THE SAMPLE OF A DUMP
+  uint64_t commit_stamp = 0;
+  if (plan.enabled) {
+    std::unique_ptr<mls::TrackModel> preview = make_model();
+    run_model(*preview, stream_end);
+    std::vector<uint64_t> samples;
+    for (const auto& record : preview->corr_records) {
+      if (((record[0] >> 8) & 0xFF) == plan.channel) samples.push_back(record[1]);
+    }
+    h.expect(samples.size() > plan.dump_index + 2, "enough dumps for the commit");
+    commit_stamp = samples[plan.dump_index];
+    std::printf("commit stamped at the dump of sample %llu\n", static_cast<unsigned long long>(commit_stamp));
+    const mls::ChannelConfig& config = plan.config;
+    h.cycles(22 * (commit_stamp - 40 - h.read_time()));
+    const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+    h.lite_write_ok(channel_register(plan.channel, 0x00), cfg);
+    h.expect(write_in_sample(h, clock, commit_stamp, channel_register(plan.channel, kCommit), 1),
+             "COMMIT placed inside the dump sample");
+    h.expect_eq(h.lite_read_ok(channel_register(plan.channel, kCommit)), 1, "COMMIT reads 1 until the set applies");
+    h.expect_eq(h.lite_write(channel_register(plan.channel, 0x00), cfg), 2, "a frozen set refuses writes");
+    model.commit(plan.channel, commit_stamp, config);
+  }
+
+  // RUN AND COLLECT
+  TrackRun seen;
+  const uint64_t end_time = std::min<uint64_t>(stream_end - 100, first_stamp + track.length);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 1000);
+    for (auto& record : ring_drain(h, corr)) seen.corr.push_back(record);
+    for (auto& record : ring_drain(h, meas)) seen.meas.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen.events.push_back(record);
+    if (plan.enabled && h.read_time() > commit_stamp + 4092 + 500) {
+      h.expect_eq(h.lite_read_ok(channel_register(plan.channel, kCommit)), 0, "COMMIT reads 0 after the set applied");
+    }
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) seen.corr.push_back(record);
+  for (auto& record : ring_drain(h, meas)) seen.meas.push_back(record);
+  for (auto& record : ring_drain(h, events)) seen.events.push_back(record);
+  const uint64_t last_time = h.read_time();
+  run_model(model, last_time + 1);
+
+  // CORRELATOR RECORDS
+  std::vector<mls::CorrRecord> expected_corr;
+  for (const auto& record : model.corr_records) {
+    if (record[1] + 50 < last_time) expected_corr.push_back(record);
+  }
+  std::printf("correlator records: %zu seen, %zu expected\n", seen.corr.size(), expected_corr.size());
+  h.expect(seen.corr.size() >= expected_corr.size(), "every dump of the model has a correlator record");
+  for (unsigned c = 0; c < channels; c++) {
+    std::string seen_states;
+    std::string expected_states;
+    for (const auto& record : seen.corr) {
+      if (((record[0] >> 8) & 0xFF) == c) seen_states += static_cast<char>('0' + ((record[0] >> 16) & 7));
+    }
+    for (const auto& record : expected_corr) {
+      if (((record[0] >> 8) & 0xFF) == c) expected_states += static_cast<char>('0' + ((record[0] >> 16) & 7));
+    }
+    std::printf("channel %u states after each dump: seen %s, expected %s\n", c, seen_states.c_str(),
+                expected_states.c_str());
+  }
+  compare_records(h, seen.corr, model.corr_records, "correlator record");
+
+  // EVENTS OF THE LOOP ENGINE
+  std::vector<std::vector<uint64_t>> loop_events;
+  for (const auto& record : seen.events) {
+    const unsigned code = (record[0] >> 16) & 0xFF;
+    if (code == kEventTrack || code == 0x03 || code == 0x04 || code == 0x05 || code == 0x06 || code == 0x11) {
+      loop_events.push_back(record);
+    }
+  }
+  std::vector<mls::EventRecord> expected_events;
+  for (const auto& record : model.events) {
+    if (record[1] + 50 < last_time) expected_events.push_back(record);
+  }
+  unsigned tracked = 0;
+  for (const auto& record : expected_events) tracked += ((record[0] >> 16) & 0xFF) == kEventTrack;
+  std::printf("loop-engine events: %zu seen, %zu expected, %u EV_TRACK\n", loop_events.size(), expected_events.size(),
+              tracked);
+  h.expect(tracked >= channels, "the model takes every channel to TRACK");
+  h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
+  compare_records(h, loop_events, expected_events, "loop-engine event");
+  for (unsigned c = 0; c < channels; c++) {
+    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), 2, "channel " + std::to_string(c) + " in TRACK");
+  }
+
+  // MEASUREMENT RECORDS
+  std::printf("measurement records: %zu seen, %zu expected\n", seen.meas.size(), model.meas_records.size());
+  h.expect(seen.meas.size() + channels >= model.meas_records.size() && !seen.meas.empty(), "measurement records written");
+  compare_records(h, seen.meas, model.meas_records, "measurement record");
+  unsigned valid = 0;
+  for (const auto& record : seen.meas) valid += (record[0] >> 24) & 1u;
+  h.expect(valid > 0, "some measurements are valid");
+
+  // WORST UPDATE LATENCY
+  bool together = true;
+  for (size_t k = 0; k + channels <= expected_corr.size(); k += channels) {
+    for (unsigned c = 1; c < channels; c++) together = together && expected_corr[k + c][1] == expected_corr[k][1];
+  }
+  const uint32_t latency = h.lite_read_ok(kUpdateLatency);
+  std::printf("UPDATE_LATENCY %u cycles with %u channels dumping %s, target %u cycles\n", latency, channels,
+              together ? "on the same sample" : "on different samples", kLatencyTarget);
+  h.expect(latency > 0 && latency <= kLatencyTarget, "worst update latency within the target");
+  if (plan.enabled) {
+    // The check must tell the two readings apart: a set applied at the dump of the stamp's
+    // own sample gives different accumulators.
+    std::unique_ptr<mls::TrackModel> early = make_model();
+    early->commit(plan.channel, commit_stamp - 1, plan.config);
+    run_model(*early, last_time + 1);
+    bool differs = false;
+    for (size_t k = 0; k < seen.corr.size() && k < early->corr_records.size(); k++) {
+      differs = differs || !std::equal(early->corr_records[k].begin(), early->corr_records[k].end(), seen.corr[k].begin());
+    }
+    h.expect(differs, "records tell a set applied at the stamp's own dump from one applied at the next");
+    std::printf("commit: %zu records of channel %u checked across the stamp\n", seen.corr.size(), plan.channel);
+  } else if (track.same_sample) {
+    h.expect(together, "every channel dumps on the same sample");
+  }
+}
+
+void test_track_l1c(Harness& h) { run_tracking(h, h.build.channels, CommitPlan{}); }
+
+// A blockage drops every channel from TRACK into COAST. The signal returns, the channels
+// go back to PULL_IN and reach TRACK again.
+void test_track_blockage(Harness& h) {
+  TrackPlan track;
+  track.scenario = "track_block";
+  track.length = 110000;
+  track.prompt_min = 20000;
+  track.loss_dumps = 2;
+  track.same_sample = false;
+  run_tracking(h, h.build.channels, CommitPlan{}, track);
+}
+
+void test_commit_on_dump(Harness& h) {
+  const mls::Scenario scenario = mls::load_scenario(case_folder("track_l1c"));
+  CommitPlan plan;
+  plan.enabled = true;
+  plan.channel = 0;
+  plan.dump_index = 6;
+  plan.config = scenario.config;
+  plan.config.arm_s1 = 2;
+  plan.config.arm_s2 = 6;
+  run_tracking(h, 1, plan);
+}
+
+// ACQUISITION, CONFIRMATION, STATE LOAD AND TRACK
+constexpr unsigned kEventConfirm = 0x02;
+
+// State load of a confirmed candidate, formed from the job and the two events.
+mls::ChannelState confirmed_load(const mls::AcqJob& job, const mls::ChannelConfig& config, unsigned points,
+                                 const std::vector<uint64_t>& result, const std::vector<uint64_t>& confirm,
+                                 uint64_t apply) {
+  const uint64_t capture_start = result.at(1);
+  const unsigned flags = (confirm[0] >> 32) & 0xFFu;
+  const unsigned rank = (flags >> 4) & 7u;
+  const int bin_step = (flags >> 3) & 1u ? -1 : ((flags >> 7) & 1u ? 1 : 0);
+  const unsigned cell = (confirm[2] >> 12) & 7u;
+  const uint64_t point = (confirm[2] >> 16) & 0xFFFFu;
+  const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
+  const uint64_t chips = config.code_len;
+
+  // Carrier rate of the bin step and the code phase at the capture start
+  const __int128 product = static_cast<__int128>(bin + bin_step) * static_cast<__int128>(job.step);
+  const __int128 shift = product >> __builtin_ctz(points);
+  const uint32_t rate = static_cast<uint32_t>(job.carr_word + (job.half_bin ? 13120u : 0u) + static_cast<uint32_t>(shift));
+  const unsigned __int128 phase_start = (static_cast<unsigned __int128>(point) * chips << 32) / points;
+
+  // Phase at the apply sample with the offset of the strongest cell
+  const int64_t offset = static_cast<int64_t>(cell) - 4;
+  const uint64_t elapsed = apply - capture_start;
+  const __int128 q = static_cast<__int128>(phase_start) + static_cast<__int128>(job.code_rate) * elapsed +
+                     static_cast<__int128>(offset) * (int64_t{1} << 28);
+  const unsigned __int128 total = static_cast<unsigned __int128>(q) >> 32;
+  mls::ChannelState phase;
+  phase.code_frac = static_cast<uint32_t>(q);
+  phase.chip = static_cast<uint32_t>(total % chips);
+  phase.epoch = static_cast<uint32_t>((total / chips) & 0xFFFFu);
+  const int64_t carrier = static_cast<int64_t>(static_cast<int32_t>(rate)) * static_cast<int64_t>(elapsed);
+  phase.carr_cycles = static_cast<int32_t>(static_cast<uint64_t>(carrier) >> 32);
+  phase.carr_frac = static_cast<uint32_t>(carrier);
+  phase.carr_rate = rate;
+  phase.code_rate = job.code_rate;
+  std::printf("confirmed rank %u point %llu bin %d step %d cell %u: load at %llu chip %u epoch %u rate %d\n", rank,
+              static_cast<unsigned long long>(point), bin, bin_step, cell, static_cast<unsigned long long>(apply),
+              phase.chip, phase.epoch, static_cast<int32_t>(rate));
+  return phase;
+}
+
+void test_acq_confirm_track(Harness& h) {
+  const mls::Scenario scenario = mls::load_scenario(case_folder("track_l1c"));
+  const unsigned band = scenario.config.band;
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  const unsigned points = h.build.fft_points;
+  h.expect(points >= 4096, "the pilot search needs at least 4,096 points");
+
+  // FRONT END, RINGS, LOOP AND CHANNEL
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder("track_l1c") + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  ring_program(h, events, 2, kEventRingBase, 6);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  const mls::LoopSettings settings = track_settings();
+  program_loop(h, settings);
+  program_channel(h, 0, scenario.config);
+  load_code(h, events, 0, scenario.code);
+
+  // JOB WITH CONFIRMATION
+  // The centre frequency is offset from the truth by 60 Hz, as an aided search would set it.
+  mls::AcqJob job;
+  job.id = 0x3C;
+  job.channel = 0;
+  job.band = band;
+  job.signal = 0;
+  job.confirm = true;
+  job.cap_shift = 2;
+  job.carr_word = static_cast<uint32_t>(std::llround((scenario.value("doppler_cycles_per_sample") + 60.0 / 16.368e6) * 4294967296.0));
+  job.code_rate = 0x40000000u;
+  job.dwell = 4 * scenario.config.code_len;
+  job.step = mls::grid_step(points, job.dwell);
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 2 * points / scenario.config.code_len + 1;
+  job.confirm_m = 1;
+  job.confirm_n = 2;
+  job.confirm_thr = 0x60;
+  h.expect_eq(push_job(h, job), 0, "job push");
+  const std::vector<uint64_t> result = ring_wait_event(h, events, kEventAcqResult, h.now() + 40'000'000);
+  h.expect((result[3] >> 10) & 1u, "acquisition passes the floor test");
+  std::vector<uint64_t> confirm;
+  for (;;) {
+    confirm = ring_wait_event(h, events, kEventConfirm, h.now() + 22 * 40000);
+    std::printf("EV_CONFIRM flags 0x%02x arg0 0x%08x\n", static_cast<unsigned>((confirm[0] >> 32) & 0xFF),
+                static_cast<unsigned>(confirm[2]));
+    if ((confirm[0] >> 32) & 1u) break;
+    h.expect(((confirm[0] >> 36) & 7u) + 1 < ((result[3] >> 12) & 0xFu), "a candidate is confirmed");
+  }
+
+  // MODEL FROM THE STATE LOAD
+  const uint64_t rounds = confirm[2] & 0xFu;
+  const uint64_t apply = confirm[1] + 3 * rounds * job.dwell - 1 + settings.update_delay;
+  const mls::ChannelState phase = confirmed_load(job, scenario.config, points, result, confirm, apply);
+  mls::TrackModel model(h.build, 0x20000051u, settings);
+  model.add_channel(0, scenario.config, scenario.code, 0);
+  model.load(0, apply, phase);
+
+  // RUN AND COLLECT
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  const uint64_t stream_end = gap_end + scenario.samples.size();
+  const uint64_t end_time = std::min<uint64_t>(stream_end - 100, apply + 60000);
+  h.expect(apply + 20000 < stream_end, "the stream outlasts the load by 20,000 samples");
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 1000);
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+  for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  const uint64_t last_time = h.read_time();
+  for (uint64_t time = apply - 1; time <= last_time; time++) {
+    const mls::Sample sample = time >= gap_end && time < stream_end
+                                   ? mls::to_level(scenario.samples[time - gap_end], width, format)
+                                   : mls::Sample{0, 0, true};
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+
+  // RECORDS AND EVENTS
+  size_t expected = 0;
+  for (const auto& record : model.corr_records) expected += record[1] + 50 < last_time;
+  std::printf("correlator records: %zu seen, %zu expected\n", seen_corr.size(), expected);
+  h.expect(seen_corr.size() >= expected && expected >= 4, "every dump of the model has a correlator record");
+  compare_records(h, seen_corr, model.corr_records, "correlator record");
+  std::vector<std::vector<uint64_t>> loop_events;
+  for (const auto& record : seen_events) {
+    const unsigned code = (record[0] >> 16) & 0xFF;
+    if (code == kEventTrack || code == 0x03 || code == 0x04 || code == 0x05 || code == 0x06 || code == 0x11) {
+      loop_events.push_back(record);
+    }
+  }
+  h.expect(!model.events.empty() && ((model.events[0][0] >> 16) & 0xFF) == kEventTrack, "the model reaches TRACK");
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "channel in TRACK");
+}
+
 }  // namespace
 
 const std::map<std::string, std::function<void(Harness&)>>& test_table() {
@@ -449,6 +982,10 @@ const std::map<std::string, std::function<void(Harness&)>>& test_table() {
       {"core_reset_midstream", test_core_reset_midstream},
       {"fe_reset_alone", test_fe_reset_alone},
       {"fe_stopped_clock", test_fe_stopped_clock},
+      {"track_l1c", test_track_l1c},
+      {"commit_on_dump", test_commit_on_dump},
+      {"track_blockage", test_track_blockage},
+      {"acq_confirm_track", test_acq_confirm_track},
   };
   return table;
 }

@@ -1,0 +1,574 @@
+#include <algorithm>
+#include <cmath>
+#include <limits>
+
+#include "mls_model.h"
+
+namespace mls {
+
+namespace {
+
+// CHANNEL STATES AND EVENTS
+constexpr unsigned kIdle = 0;
+constexpr unsigned kPullIn = 1;
+constexpr unsigned kTrack = 2;
+constexpr unsigned kCoast = 3;
+constexpr unsigned kReacq = 4;
+constexpr unsigned kLost = 5;
+constexpr unsigned kEventLost = 0x04;
+constexpr unsigned kEventLossOfLock = 0x03;
+constexpr unsigned kEventCycleSlip = 0x11;
+constexpr unsigned kEventTrack = 0x13;
+constexpr unsigned kArms = 6;
+constexpr unsigned kCordicSteps = 20;
+
+int32_t cordic_angle(unsigned step) {
+  const double pi = 3.14159265358979323846;
+  return static_cast<int32_t>(std::llround(std::atan(std::ldexp(1.0, -static_cast<int>(step))) * 4294967296.0 / (2 * pi)));
+}
+
+uint64_t low32(int64_t value) { return static_cast<uint64_t>(value) & 0xFFFFFFFFull; }
+
+}  // namespace
+
+// LOOP ARITHMETIC
+int32_t sat32(int64_t value) {
+  return static_cast<int32_t>(std::clamp<int64_t>(value, std::numeric_limits<int32_t>::min(),
+                                                  std::numeric_limits<int32_t>::max()));
+}
+
+int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
+
+int64_t multiply_round(int64_t a, int64_t b, unsigned shift) {
+  const __int128 product = static_cast<__int128>(a) * b + (static_cast<__int128>(1) << (shift - 1));
+  const __int128 result = product >> shift;
+  const __int128 top = std::numeric_limits<int64_t>::max();
+  const __int128 bottom = std::numeric_limits<int64_t>::min();
+  return static_cast<int64_t>(std::clamp(result, bottom, top));
+}
+
+int32_t multiply_word(int64_t a, int64_t b, unsigned shift) { return sat32(multiply_round(a, b, shift)); }
+
+int64_t multiply_wide(int64_t a, int64_t b, unsigned shift) { return multiply_round(a, b, shift); }
+
+Vectoring cordic_vector(int32_t x_in, int32_t y_in, bool full_angle) {
+  int64_t x = 4 * int64_t{x_in};
+  int64_t y = 4 * int64_t{y_in};
+  int64_t z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = full_angle ? (int64_t{1} << 31) : 0;
+  }
+  for (unsigned i = 0; i < kCordicSteps; i++) {
+    const int64_t x_shift = x >> i;
+    const int64_t y_shift = y >> i;
+    if (y >= 0) {
+      x += y_shift;
+      y -= x_shift;
+      z += cordic_angle(i);
+    } else {
+      x -= y_shift;
+      y += x_shift;
+      z -= cordic_angle(i);
+    }
+  }
+  return Vectoring{x >> 2, wrap32(z)};
+}
+
+int32_t cordic_divide(int64_t numerator, int64_t divisor) {
+  int64_t y = numerator;
+  int64_t z = 0;
+  for (unsigned i = 0; i < kCordicSteps; i++) {
+    if (y >= 0) {
+      y -= divisor >> i;
+      z += int64_t{1} << (30 - i);
+    } else {
+      y += divisor >> i;
+      z -= int64_t{1} << (30 - i);
+    }
+  }
+  return static_cast<int32_t>(z);
+}
+
+int64_t mitchell_log2(uint64_t value) {
+  if (value == 0) return 0;
+  const int lead = 63 - __builtin_clzll(value);
+  const uint64_t below = value & ((uint64_t{1} << lead) - 1);
+  const uint64_t fraction = lead >= 8 ? below >> (lead - 8) : below << (8 - lead);
+  return 256 * int64_t{lead} + static_cast<int64_t>(fraction);
+}
+
+// CHANNEL OF THE TRACKING CHAIN
+struct TrackModel::Channel {
+  unsigned index = 0;
+  ChannelConfig config;
+  ChannelCode code;
+  unsigned profile = 0;
+  std::unique_ptr<LaneChannel> replica;
+
+  // Lane
+  ChannelState phase;
+  unsigned applied_state = kIdle;
+  bool applied_slip = false;
+  std::array<int64_t, 12> acc{};
+  bool integration_bad = false;
+  bool integration_saturated = false;
+  bool last_dump_good = false;
+  bool discontinuous = false;
+  bool slip_since_measurement = false;
+  bool band_slip = false;
+
+  struct Update {
+    uint64_t apply = 0;
+    bool set_rates = false;
+    uint32_t carr_rate = 0;
+    uint32_t code_rate = 0;
+    bool load = false;
+    ChannelState phase;
+    unsigned state = kIdle;
+    bool slip = false;
+  };
+  std::optional<Update> pending;
+
+  // Shadow set waiting for a dump boundary after its stamp
+  std::optional<std::pair<uint64_t, ChannelConfig>> shadow;
+
+  // Loop engine
+  unsigned state = kIdle;
+  unsigned counter = 0;
+  int32_t w = 0;
+  int32_t a = 0;
+  int32_t k = 0;
+  int32_t c0 = 0;
+  int32_t k0 = 0;
+  bool have_prompt = false;
+  int32_t theta_prev = 0;
+  int64_t sum_m = 0;
+  int64_t sum_p = 0;
+  unsigned count = 0;
+  int32_t cn0 = 0;
+  bool episode = false;
+  unsigned attempts = 0;
+  unsigned steps = 0;  // kept dumps of the current recovery step
+  bool load_pending = false;
+  uint64_t load_sample = 0;
+  bool dump_since_load = false;
+  uint64_t previous_dump = 0;
+};
+
+TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
+    : build_(build), tmboc_mask_(tmboc_mask), settings_(settings) {
+  for (unsigned c = 0; c < build_.channels; c++) channels_.emplace_back();
+}
+
+TrackModel::~TrackModel() = default;
+
+void TrackModel::add_channel(unsigned channel, const ChannelConfig& config, const ChannelCode& code,
+                             unsigned profile) {
+  auto entry = std::make_unique<Channel>();
+  entry->index = channel;
+  entry->config = config;
+  entry->code = code;
+  entry->profile = profile;
+  entry->replica = std::make_unique<LaneChannel>(config, code, tmboc_mask_, build_.acc_width);
+  channels_.at(channel) = std::move(entry);
+}
+
+void TrackModel::start(unsigned channel, uint64_t stamp, const TrackStart& start) {
+  ChannelState phase;
+  phase.carr_frac = start.carr_frac;
+  phase.carr_rate = start.carr_rate;
+  phase.epoch = start.epoch & 0xFFFFu;
+  phase.chip = start.chip & 0x7FFFu;
+  phase.code_frac = start.code_frac;
+  phase.code_rate = start.code_rate;
+  load(channel, stamp + settings_.update_delay, phase);
+}
+
+void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase) {
+  Channel& c = *channels_.at(channel);
+
+  // LOOP ENGINE
+  c.state = kPullIn;
+  c.counter = 0;
+  c.w = static_cast<int32_t>(phase.carr_rate);
+  c.a = 0;
+  c.k = 0;
+  c.c0 = static_cast<int32_t>(phase.carr_rate);
+  c.k0 = static_cast<int32_t>(phase.code_rate);
+  c.have_prompt = false;
+  c.sum_m = 0;
+  c.sum_p = 0;
+  c.count = 0;
+  c.cn0 = 0;
+  c.steps = 0;
+  c.episode = false;
+  c.load_pending = true;
+  c.load_sample = apply;
+  c.dump_since_load = false;
+
+  // POSTED LOAD
+  Channel::Update update;
+  update.apply = apply;
+  update.set_rates = true;
+  update.carr_rate = phase.carr_rate;
+  update.code_rate = phase.code_rate;
+  update.load = true;
+  update.phase = phase;
+  update.state = kPullIn;
+  c.pending = update;
+}
+
+void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& config) {
+  commits_.push_back(Commit{channel, stamp, config});
+}
+
+void TrackModel::set_snapshots(uint64_t epoch, uint32_t period) {
+  snap_enable_ = true;
+  snap_next_ = epoch;
+  snap_period_ = period;
+}
+
+// SNAPSHOT AND MEASUREMENT RECORDS
+void TrackModel::snapshot(uint64_t time) {
+  for (unsigned index = 0; index < build_.channels; index++) {
+    MeasRecord record{};
+    record[0] = 0x01 | uint64_t{index} << 8 | uint64_t{snap_number_} << 32;
+    record[1] = time;
+    Channel* c = channels_[index].get();
+    if (c != nullptr && c->applied_state != kIdle) {
+      const bool valid = c->applied_state == kTrack && c->last_dump_good && !c->band_slip;
+      record[0] |= uint64_t{c->applied_state} << 16 | uint64_t{valid} << 24 | uint64_t{c->discontinuous} << 25 |
+                   uint64_t{c->phase.sync} << 26 | uint64_t{c->slip_since_measurement} << 27;
+      record[2] = (c->phase.code_frac >> 16) | uint64_t{c->phase.chip & 0x7FFFu} << 16 | uint64_t{c->phase.epoch} << 32;
+      record[3] = (c->phase.carr_frac >> 16) | low32(c->phase.carr_cycles) << 16;
+      record[4] = c->phase.carr_rate | uint64_t{c->phase.code_rate} << 32;
+      c->discontinuous = false;
+      c->slip_since_measurement = false;
+    }
+    meas_records.push_back(record);
+  }
+  snap_number_++;
+}
+
+// ONE SAMPLE OF EVERY CHANNEL
+void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
+  std::vector<std::pair<unsigned, Dump>> dumps;
+
+  // SHADOW SETS STAMPED IN THIS SAMPLE
+  for (const Commit& commit : commits_) {
+    if (commit.stamp != time) continue;
+    Channel& c = *channels_.at(commit.channel);
+    if (c.applied_state == kIdle) {
+      c.config = commit.config;
+      c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
+    } else {
+      c.shadow = std::make_pair(commit.stamp, commit.config);
+    }
+  }
+
+  // PENDING UPDATES
+  for (auto& entry : channels_) {
+    if (!entry || !entry->pending || entry->pending->apply > time) continue;
+    Channel& c = *entry;
+    const Channel::Update update = *c.pending;
+    c.pending.reset();
+    if (update.load) {
+      c.phase = update.phase;
+      c.acc.fill(0);
+      c.integration_bad = false;
+      c.integration_saturated = false;
+      c.discontinuous = true;
+      c.band_slip = false;
+    }
+    if (update.set_rates) {
+      c.phase.carr_rate = update.carr_rate;
+      c.phase.code_rate = update.code_rate;
+    }
+    if (update.slip) {
+      c.discontinuous = true;
+      c.slip_since_measurement = true;
+    }
+    if (update.state == kPullIn && c.applied_state != kPullIn) c.band_slip = false;
+    c.applied_state = update.state;
+    c.applied_slip = update.slip;
+  }
+
+  if (snap_enable_ && time == snap_next_) {
+    snapshot(time);
+    snap_next_ += snap_period_;
+    if (snap_period_ == 0) snap_enable_ = false;
+  }
+
+  for (auto& entry : channels_) {
+    if (!entry || entry->applied_state == kIdle) continue;
+    Channel& c = *entry;
+    const Sample& sample = c.config.band == 0 ? l1 : l2;
+
+    // WIPE AND ACCUMULATE
+    if (sample.bad) {
+      c.integration_bad = true;
+      c.discontinuous = true;
+    } else {
+      int64_t wiped_i = 0;
+      int64_t wiped_q = 0;
+      wipe(sample, c.phase.carr_frac, wiped_i, wiped_q);
+      const int64_t largest = (int64_t{1} << (build_.acc_width - 1)) - 1;
+      const int64_t smallest = -(int64_t{1} << (build_.acc_width - 1));
+      for (unsigned arm = 0; arm < kArms; arm++) {
+        const int value = c.replica->arm_value(arm, c.phase);
+        for (unsigned part = 0; part < 2; part++) {
+          int64_t& sum = c.acc[arm + part * kArms];
+          sum += (part == 0 ? wiped_i : wiped_q) * value;
+          if (sum > largest || sum < smallest) c.integration_saturated = true;
+          sum = std::clamp(sum, smallest, largest);
+        }
+      }
+    }
+
+    // NCO ADVANCE
+    const uint64_t carrier = (uint64_t{static_cast<uint32_t>(c.phase.carr_cycles)} << 32 | c.phase.carr_frac) +
+                             static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(c.phase.carr_rate)));
+    c.phase.carr_cycles = static_cast<int32_t>(carrier >> 32);
+    c.phase.carr_frac = static_cast<uint32_t>(carrier);
+    const uint64_t code = uint64_t{c.phase.code_frac} + c.phase.code_rate;
+    c.phase.code_frac = static_cast<uint32_t>(code);
+    const bool carried = (code >> 32) != 0;
+    if (carried) {
+      c.phase.chip++;
+      const uint32_t period = c.config.signal == 1 ? 2 * c.config.code_len : c.config.code_len;
+      if (c.phase.chip == period) {
+        c.phase.chip = 0;
+        c.phase.epoch = (c.phase.epoch + 1) & 0xFFFFu;
+        if (c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + 1) % c.config.sec_len;
+      }
+    }
+
+    // DUMP BOUNDARY
+    if (!carried || c.config.dump_chips == 0 || c.phase.chip % c.config.dump_chips != 0) continue;
+    Dump dump;
+    dump.sample = time;
+    dump.acc = c.acc;
+    dump.bad = c.integration_bad;
+    dump.saturated = c.integration_saturated;
+    dump.chip = c.phase.chip;
+    dump.epoch = c.phase.epoch;
+    c.acc.fill(0);
+    c.integration_bad = false;
+    c.integration_saturated = false;
+    c.last_dump_good = !dump.bad;
+    dumps.emplace_back(c.index, dump);
+
+    // Shadow set at the first boundary after its stamp
+    if (c.shadow && time > c.shadow->first) {
+      c.config = c.shadow->second;
+      c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
+      c.shadow.reset();
+    }
+  }
+
+  for (const auto& [index, dump] : dumps) serve_dump(index, dump);
+}
+
+// LOOP ENGINE PROGRAM OF ONE DUMP
+void TrackModel::serve_dump(unsigned index, const Dump& dump) {
+  Channel& c = *channels_.at(index);
+  if (c.state == kIdle) return;
+  const uint64_t begin = c.dump_since_load ? c.previous_dump + 1 : c.load_sample;
+  c.dump_since_load = true;
+  c.previous_dump = dump.sample;
+  if (c.load_pending && begin < c.load_sample) return;
+  c.load_pending = false;
+
+  std::array<int32_t, 12> acc{};
+  for (unsigned k = 0; k < 12; k++) acc[k] = static_cast<int32_t>(dump.acc[k]);
+  const int32_t ie = acc[1], qe = acc[7], ip = acc[2], qp = acc[8], il = acc[3], ql = acc[9];
+  const bool sync = c.phase.sync;
+
+  // DISCRIMINATORS
+  Discriminators d;
+  const int64_t re = cordic_vector(ie, qe, true).magnitude;
+  const int64_t rl = cordic_vector(il, ql, true).magnitude;
+  const Vectoring prompt = cordic_vector(ip, qp, sync);
+  d.pll = prompt.angle;
+  if (c.have_prompt) {
+    int32_t delta = wrap32(int64_t{prompt.angle} - c.theta_prev);
+    if (!sync && (delta > (1 << 30) || delta < -(1 << 30))) delta = wrap32(int64_t{delta} ^ (int64_t{1} << 31));
+    d.fll = delta;
+  }
+  d.dll = re + rl == 0 ? 0 : cordic_divide(re - rl, re + rl);
+  d.prompt = multiply_word(prompt.magnitude, 1304065748, 31);
+  const int32_t cosine = d.prompt == 0 ? 0 : cordic_divide(ip, d.prompt);
+  const int32_t q = sat32(multiply_wide(cosine, cosine, 29) - (int64_t{1} << 30));
+  d.pli = static_cast<int32_t>(std::min<int64_t>((int64_t{q} + (1 << 14)) >> 15, 32767));
+
+  const bool good = !dump.bad;
+  const unsigned before = c.state;
+  bool post = false;
+  bool set_rates = false;
+  bool slip = false;
+  unsigned lock_event = 0;
+  int32_t carr_rate = 0;
+  int32_t code_rate = 0;
+
+  if (good) {
+    c.have_prompt = true;
+    c.theta_prev = prompt.angle;
+
+    // C/N0 WINDOW
+    c.sum_m += d.prompt;
+    c.sum_p += multiply_wide(d.prompt, d.prompt, 8);
+    c.count++;
+    if (c.count == (1u << settings_.cn0_window)) {
+      const int64_t u = std::min<int64_t>(c.sum_m >> settings_.cn0_window, (int64_t{1} << 31) - 1);
+      const int64_t u2 = multiply_wide(u, u, 8);
+      int64_t v = (c.sum_p >> settings_.cn0_window) - u2;
+      if (v <= 0) v = 1;
+      const int32_t b = multiply_word(mitchell_log2(static_cast<uint64_t>(u2)) - mitchell_log2(static_cast<uint64_t>(v)),
+                                      771, 8);
+      c.cn0 = std::clamp<int32_t>(sat32(int64_t{b} + settings_.cn0_offset), 0, 65535);
+      c.sum_m = 0;
+      c.sum_p = 0;
+      c.count = 0;
+    }
+  } else {
+    c.have_prompt = false;
+  }
+
+  // STATE MACHINE
+  const bool passes = d.pli >= settings_.lock_pli && static_cast<uint32_t>(d.prompt) >= settings_.prompt_min;
+  const bool fails = d.pli < settings_.loss_pli || static_cast<uint32_t>(d.prompt) < settings_.prompt_min;
+  const bool returns = static_cast<uint32_t>(d.prompt) >= settings_.prompt_min;
+  const unsigned lock_target = std::max(1u, settings_.lock_dumps);
+  const unsigned loss_target = std::max(1u, settings_.loss_dumps);
+  const bool recovering = before == kCoast || before == kReacq || (before == kPullIn && c.episode);
+  if (recovering) c.steps = std::min(c.steps + 1, 65535u);
+  auto change = [&](unsigned next) {
+    c.state = next;
+    c.counter = 0;
+    c.steps = 0;
+    post = true;
+    set_rates = false;
+  };
+  auto give_up_or_ask = [&]() {
+    if (c.attempts < settings_.reacq_attempts) {
+      change(kReacq);
+      c.attempts++;
+      requests++;
+    } else {
+      change(kLost);
+      c.episode = false;
+      lock_event = kEventLost;
+    }
+  };
+
+  if (before == kPullIn) {
+    bool locked = false;
+    if (good) {
+      post = set_rates = true;
+      if (!passes) {
+        c.counter = 0;
+      } else if (c.counter + 1 >= lock_target) {
+        c.state = kTrack;
+        c.counter = 0;
+        c.steps = 0;
+        c.episode = false;
+        lock_event = kEventTrack;
+        locked = true;
+      } else {
+        c.counter = std::min(c.counter + 1, 255u);
+      }
+    }
+    if (recovering && !locked && c.steps >= std::max(1u, settings_.pullin_limit)) give_up_or_ask();
+  } else if (before == kTrack && good) {
+    post = set_rates = true;
+    if (!fails) {
+      c.counter = 0;
+    } else if (c.counter + 1 >= loss_target) {
+      change(kCoast);
+      c.episode = true;
+      c.attempts = 0;
+      lock_event = kEventLossOfLock;
+    } else {
+      c.counter = std::min(c.counter + 1, 255u);
+    }
+    slip = settings_.slip_thr != 0 && static_cast<uint32_t>(std::abs(int64_t{d.pll})) > settings_.slip_thr;
+  } else if (before == kCoast) {
+    bool back = false;
+    if (good && returns) {
+      if (c.counter + 1 >= std::max(1u, settings_.return_dumps)) {
+        change(kPullIn);
+        back = true;
+      } else {
+        c.counter = std::min(c.counter + 1, 255u);
+      }
+    } else if (good) {
+      c.counter = 0;
+    }
+    if (!back && c.steps >= std::max(1u, settings_.coast_window)) give_up_or_ask();
+  } else if (before == kReacq) {
+    if (c.steps >= std::max(1u, settings_.reacq_timeout)) give_up_or_ask();
+  }
+
+  // LOOP FILTERS
+  if (set_rates) {
+    const LoopProfile& p = settings_.profiles[c.profile];
+    const int32_t t0 = multiply_word(d.pll, p.pll_k0, 32);
+    const int32_t t1 = multiply_word(d.pll, p.pll_k1, 32);
+    const int32_t t2 = multiply_word(d.pll, p.pll_k2, 32);
+    const int32_t tf = multiply_word(d.fll, p.fll_k, 32);
+    const int32_t a_next = sat32(int64_t{c.a} + t2);
+    const int32_t w1 = p.third_order ? sat32(int64_t{c.w} + a_next) : c.w;
+    const int32_t w_next = sat32(int64_t{sat32(int64_t{w1} + t1)} + tf);
+    carr_rate = sat32(int64_t{w_next} + t0);
+    const int32_t aiding = multiply_word(sat32(int64_t{carr_rate} - c.c0), p.aid_ratio, 32);
+    const int32_t k_next = sat32(int64_t{c.k} + multiply_word(d.dll, p.dll_k1, 32));
+    code_rate = sat32(int64_t{sat32(int64_t{sat32(int64_t{c.k0} + aiding)} + k_next)} +
+                      multiply_word(d.dll, p.dll_k0, 32));
+    c.w = w_next;
+    c.k = k_next;
+    if (p.third_order) c.a = a_next;
+  }
+
+  // POSTED UPDATE
+  const uint64_t apply = dump.sample + settings_.update_delay;
+  if (post) {
+    Channel::Update update;
+    update.apply = apply;
+    update.set_rates = set_rates;
+    update.carr_rate = static_cast<uint32_t>(carr_rate);
+    update.code_rate = static_cast<uint32_t>(code_rate);
+    update.state = c.state;
+    update.slip = slip;
+    c.pending = update;
+  }
+
+  // CORRELATOR RECORD
+  CorrRecord record{};
+  record[0] = 0x02 | uint64_t{index} << 8 | uint64_t{c.state} << 16 | uint64_t{dump.bad} << 24 |
+              uint64_t{dump.saturated} << 26 | uint64_t{sync} << 27;
+  record[1] = dump.sample;
+  for (unsigned arm = 0; arm < kArms; arm++) record[2 + arm] = low32(acc[arm]) | low32(acc[arm + kArms]) << 32;
+  record[8] = low32(d.pll) | low32(d.fll) << 32;
+  record[9] = low32(d.dll) | uint64_t(c.cn0 & 0xFFFF) << 32 | (uint64_t(d.pli) & 0xFFFF) << 48;
+  if (set_rates) record[10] = low32(carr_rate) | low32(code_rate) << 32;
+  if (post) record[11] = apply;
+  corr_records.push_back(record);
+
+  // EVENTS
+  auto event = [&](unsigned code, uint64_t arg0, uint64_t arg1) {
+    EventRecord e{};
+    e[0] = 0x03 | uint64_t{index} << 8 | uint64_t{code} << 16;
+    e[1] = dump.sample;
+    e[2] = low32(static_cast<int64_t>(arg0)) | low32(static_cast<int64_t>(arg1)) << 32;
+    events.push_back(e);
+  };
+  const uint64_t pli = static_cast<uint64_t>(static_cast<int64_t>(d.pli));
+  if (lock_event == kEventTrack) event(kEventTrack, static_cast<uint64_t>(c.cn0), pli);
+  if (lock_event == kEventLossOfLock) event(kEventLossOfLock, pli, static_cast<uint64_t>(d.prompt));
+  if (lock_event == kEventLost) event(kEventLost, c.attempts, static_cast<uint64_t>(d.prompt));
+  if (slip) event(kEventCycleSlip, static_cast<uint64_t>(static_cast<int64_t>(d.pll)), 0);
+}
+
+}  // namespace mls

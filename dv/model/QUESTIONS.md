@@ -6,16 +6,6 @@ specification says otherwise.
 
 ## Acquisition
 
-1. **Grid step wider than 32 bits.** `S = ceil(N * 2^32 / L)` does not fit the
-   32-bit `step` word when `N >= L` (for example `N` = 4,096 and `L` = 4,092).
-   The model takes the exact `S` from `N` and `L`. With the low 32 bits in the
-   word the block finds nothing on the 4,096-point build, so the top-level
-   tests use a dwell of `N + 1` samples there. The job word needs an integer
-   part, or the rule needs the bound `L > N`.
-2. **Spectrum order in the inverse pass.** `Z[k] = conj(X[(k + m) mod N]) R[k]`
-   is read with `k` and `k + m` as frequencies, so both spectra are taken from
-   their digit-reversed positions. Reading them as buffer positions does not
-   give a correlation. The text should say "frequency `k`".
 3. **Window removal when the new point is not larger.** "It removes all of
    them and is inserted when it is strictly greater" is read as: the entries
    are removed only when the new point is inserted. Otherwise the new point is
@@ -25,8 +15,6 @@ specification says otherwise.
 5. **Short cycles of the acquisition LFSRs.** CM uses `CODE_LEN` as its short
    cycle and CL uses `CL_LEN`, and both start from their initial states at
    replica chip 0.
-6. **Job code rate for CM and CL.** `code_rate` is read as composite chips per
-   sample, so a CM search at 4 samples per CM chip uses `2^31`.
 7. **Flags byte of `EV_ACQ_RESULT`.** Beat 0 bits 39:32 are taken as zero.
 8. **Pilot search at 4 samples per point.** With `FFT_POINTS` = 1,024 and a
    4,092-sample dwell, every point sums one whole BOC(1,1) chip, which is zero.
@@ -61,7 +49,56 @@ specification says otherwise.
     secondary bit `64 v + b` in bit `b`, so "pilot half high" holds bits
     `64 v + 32 .. 64 v + 63`.
 
-## Lanes
+## Tracking
 
 17. **CL chip index in a lane.** The CL chip of composite chip `c` in epoch
     `e` is taken as CL chip `(e * CODE_LEN + (c - 1) / 2) mod CL_LEN`.
+18. **Phase fields a start command leaves open.** The start registers give no
+    carrier cycle count, secondary index or status bits. The model starts the
+    carrier cycles and the secondary index at 0 with sync and polarity clear.
+19. **Snapshot on the sample of an update.** The snapshot is taken after the
+    update for that sample is applied, as the frame schedule orders them
+    (update in cycle `s+1`, snapshot record in `s+2`).
+20. **Loop state at a start command.** Besides what Loop filters states, the
+    model clears the C/N0 sums and count, the lock counter and the previous
+    prompt (so the first FLL value is 0).
+21. **`last dump good` before the first dump after a load.** Taken as not
+    good. It only matters for a channel in TRACK, which has always dumped.
+22. **Word or wide result of `M_29(c, c)`.** Either reading gives the same PLI
+    because of the clamp at 32,767, so the model uses the wide result.
+23. **C/N0 outside PULL_IN and TRACK.** Whether good dumps in COAST, REACQ
+    and LOST add to the C/N0 window is not stated. The model adds them in
+    every state.
+24. **Dumps dropped while a load is pending.** A dropped dump is taken as the
+    channel's previous dump for the rule that finds where the next
+    integration began. Read literally, the first dump after a restart of a
+    running channel is then dropped too when an older dump was dropped after
+    the command. The top-level tests start only idle channels.
+25. **Which integration a committed set first governs.** "The set applies at
+    the channel's first dump boundary after the stamp" is read as: the dump
+    at that boundary still uses the old set, and the integration that starts
+    after it uses the new one.
+26. **Carrier cycles of a confirmation load.** The carrier phase `F_s e` is a
+    signed 64-bit product of the signed rate and `e`, so the cycle count is
+    its bits 63:32 taken as signed. The model takes `F_s` as signed.
+27. **Lock counter on the return from COAST.** The counter that counted
+    returns in COAST restarts at 0 with the change to PULL_IN, so a returning
+    channel needs `RETURN_DUMPS` returns and then `LOCK_DUMPS` passing dumps
+    before `EV_TRACK`.
+28. **Filter state across a loss episode.** The integrators keep the values
+    of the last dump that posted rates, and PULL_IN after a return continues
+    from them. The C/N0 window also runs on through COAST.
+29. **Dump order when the sequencer is free.** The model orders the dumps of
+    one sample by lane, then slot, as Dump order sums it up. The block starts
+    a lane-1 slot-0 dump that reaches its FIFO head before the lane-0 dumps
+    of the same sample that sit in higher slots. Which of the two the
+    specification means decides the order of correlator records.
+
+## Closed
+
+* Grid step wider than 32 bits: the job descriptor now carries `step[39:32]`
+  in word 5, so the 4,096-point tests use the 4,092-sample dwell.
+* Spectrum order in the inverse pass: the specification now states the
+  spectra by frequency and their digit-reversed positions.
+* Job code rate for CM and CL: the replica text states that the composite
+  chip index advances at `code_rate`.
