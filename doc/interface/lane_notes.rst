@@ -93,9 +93,5 @@ samples.
 Open points
 ~~~~~~~~~~~
 
-* ``CHIP_W`` is 14 bits, but the L2C composite chip index reaches 20,459 at
-  10,230 chips, and one CM period of ``DUMP_CHIPS`` does not fit either.
-  Both need 15 bits for the full build. The reduced builds are not affected.
-* The register block states that an L2C start steps the LFSR states to the
-  start chip. The lane takes the LFSR states from the state load as they
-  are, so the unit that forms the load must step them.
+* The lane takes the LFSR states of a state load as they are, so the unit
+  that forms the load must step them to the load's chip.

@@ -139,6 +139,6 @@ Offset   Name                  Access  Reset   Fields
 A start command is stamped with the current ``T`` and puts the channel into
 PULL_IN with the start registers as its state at sample
 ``stamp + UPDATE_DELAY``. For an L1C start the chip index modulo 33 is derived
-from ``START_CHIP`` by the register block. For an L2C start the LFSR states
-are stepped from their initial states to the start chip by the lane before
-the apply sample.
+from ``START_CHIP`` by the register block. A start command carries zero
+LFSR states and a zero secondary index, so it serves L1C channels only; an
+L2C channel is started by a state load from the verification unit.
