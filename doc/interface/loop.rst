@@ -23,6 +23,13 @@ of the lane FIFOs. Between the two FIFO heads it takes the smaller dump
 sample, and lane 0 on a tie. Each lane FIFO is already in slot order within a
 sample, so dumps are served by sample, then lane, then slot.
 
+A lane 1 dump can reach its FIFO head before a lane 0 dump of the same
+sample, because the lanes run their slots side by side. While the lane 0 FIFO
+is empty, a lane 1 dump of the current sample is therefore held until the
+frame cycle in which the dump of the last populated lane 0 slot would reach
+the head (frame cycle ``CHANNELS/2 + 5``). A lane 1 dump of an earlier sample
+is not held.
+
 Accumulator ``a`` of a dump is the I and accumulator ``a+6`` the Q of arm
 ``a``, in the arm order VE, E, P, L, VL, D. We write ``IE``, ``QE`` and so on
 for the accumulators, as signed 32-bit values.

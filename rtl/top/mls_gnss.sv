@@ -534,6 +534,7 @@ module mls_gnss
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_time            (sample_time),
+    .i_frame_cycle     (frame_cycle),
     .i_glb_cfg         (glb_cfg),
     .i_chan_cfg        (chan_cfg),
     .i_reg_req         (loop_reg_req),

@@ -5,11 +5,12 @@ module mls_loop
 #(
     parameter int unsigned CHANNELS = 32
 ) (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input stime_t    i_time,
-    input glb_cfg_t  i_glb_cfg,
-    input chan_cfg_t i_chan_cfg[CHANNELS],
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input stime_t                  i_time,
+    input logic      [FRAME_W-1:0] i_frame_cycle,
+    input glb_cfg_t                i_glb_cfg,
+    input chan_cfg_t               i_chan_cfg   [CHANNELS],
 
     // REGISTER WINDOW
     input  reg_req_t i_reg_req,
@@ -64,6 +65,8 @@ module mls_loop
 );
 
   localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
+  localparam int unsigned DUMP_HEAD_DELAY = 6;  // slot cycle to FIFO head
+  localparam int unsigned LANE0_LAST_HEAD = LANE_CHANNELS - 1 + DUMP_HEAD_DELAY;
   localparam int unsigned WORD_W = $bits(loop_word_t);
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int unsigned CMD_DEPTH = 4;
@@ -142,8 +145,15 @@ module mls_loop
   logic          [      31:0] head_time_r    [LANES];
   logic                       take_dump;
   logic                       take_lane;
+  logic                       hold_lane1;
+  logic                       lane1_ready;
   logic                       start_cmd;
   logic                       start_vload;
+
+  // Lane 0 can still deliver a dump of the current sample until its last populated slot has
+  // reached the FIFO head, so a lane 1 dump of that sample waits for that cycle.
+  assign hold_lane1 = !i_dump_valid[0] && (i_dump[1].sample == i_time)
+                   && (32'(i_frame_cycle) < LANE0_LAST_HEAD);
 
   always_comb begin
     if (i_dump_valid[0] && i_dump_valid[1]) begin
@@ -151,9 +161,10 @@ module mls_loop
     end else begin
       take_lane = !i_dump_valid[0];
     end
+    lane1_ready = i_dump_valid[1] && !hold_lane1;
     start_cmd   = !busy_r && cmd_valid;
     start_vload = !busy_r && !cmd_valid && vload_valid;
-    take_dump   = !busy_r && !cmd_valid && !vload_valid && (i_dump_valid[0] || i_dump_valid[1]);
+    take_dump   = !busy_r && !cmd_valid && !vload_valid && (i_dump_valid[0] || lane1_ready);
     cmd_pop     = start_cmd;
     vload_pop   = start_vload;
   end
@@ -655,6 +666,14 @@ module mls_loop
   a_lane_order :
   assert property (p_lane_order);
 
+  property p_lane0_first_in_sample;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_dump_pop[1] && !i_dump_valid[0])
+        |-> ((i_dump[1].sample != i_time) || (32'(i_frame_cycle) >= LANE0_LAST_HEAD));
+  endproperty
+  a_lane0_first_in_sample :
+  assert property (p_lane0_first_in_sample);
+
   property p_one_pop;
     @(posedge i_clk) disable iff (!i_rst_n) !(o_dump_pop[0] && o_dump_pop[1]);
   endproperty
@@ -697,6 +716,8 @@ module mls_loop
     else $error("program longer than the dump budget");
     assert ((CHANNELS % LANES) == 0)
     else $error("channel count must be even");
+    assert (LANE0_LAST_HEAD < FRAME_CYCLES)
+    else $error("lane 0 dumps must reach the FIFO within their frame");
   end
 `endif
 

@@ -97,6 +97,7 @@ struct Harness {
 
   void step() {
     top->i_time = time;
+    top->i_frame_cycle = cycle % kFrameCycles;
     drive_dumps();
     top->i_clk = 0;
     top->eval();
@@ -223,6 +224,7 @@ struct Harness {
     top->i_reg_wdata = data;
     top->i_reg_wstrb = strb;
     top->i_time = time;
+    top->i_frame_cycle = cycle % kFrameCycles;
     drive_dumps();
     top->i_clk = 0;
     top->eval();
@@ -673,6 +675,49 @@ void test_latency(Harness &h, std::mt19937_64 &rng) {
   compare_all(h, "latency");
 }
 
+// A lane 1 dump that reaches its FIFO head before lane 0's dump of the same sample waits for it.
+void test_same_sample(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lane0 = 1;
+  const unsigned lane1 = kLaneChannels;
+  const unsigned last_head = kLaneChannels - 1 + 6;
+  Signal s;
+  h.run(unsigned(kUpdateDelay + 200) * kFrameCycles);
+  auto run_to = [&h](unsigned frame_cycle) {
+    while (h.cycle % kFrameCycles != frame_cycle) h.step();
+  };
+
+  // Lane 1 slot 0 reaches the head in frame cycle 6, lane 0 slot 1 in cycle 7.
+  h.record_order.clear();
+  run_to(6);
+  h.push(make_dump(lane1, h.time, s, rng));
+  h.step();
+  h.push(make_dump(lane0, h.time, s, rng));
+  h.drain();
+  bool order = h.record_order.size() == 2 && h.record_order[0] == lane0 && h.record_order[1] == lane1;
+  h.check(order, "lane 0 dump of a sample is served before lane 1 dump that reached its head first");
+
+  // Alone, the lane 1 dump leaves once lane 0's last slot has passed its head cycle.
+  h.record_order.clear();
+  run_to(6);
+  h.push(make_dump(lane1, h.time, s, rng));
+  run_to(last_head);
+  const bool held = !h.fifo[1].empty();
+  h.step();
+  const bool taken = h.fifo[1].empty();
+  h.check(held && taken, "a lone lane 1 dump waits exactly until lane 0's last head cycle");
+  h.drain();
+
+  // A lane 1 dump of an earlier sample is not held.
+  h.record_order.clear();
+  run_to(2);
+  h.push(make_dump(lane1, h.time - 1, s, rng));
+  h.step();
+  h.check(h.fifo[1].empty(), "a lane 1 dump of an earlier sample is taken at once");
+  h.drain();
+  h.check(h.record_order.size() == 1 && h.record_order[0] == lane1, "the earlier-sample dump pushed its record");
+  compare_all(h, "same sample");
+}
+
 // Loss episodes: a return from COAST, an answered REACQ that locks, an answered REACQ whose
 // pull-in fails and runs out of attempts, and a REACQ that is never answered.
 void test_recovery(Harness &h, std::mt19937_64 &rng) {
@@ -846,6 +891,7 @@ int main(int argc, char **argv) {
   h.check(top->o_update_latency == h.worst_head_all, "UPDATE_LATENCY matches the worst head-to-update time");
   test_latency(h, rng);
   h.check(top->o_update_latency == h.worst_head_all, "UPDATE_LATENCY matches after the burst");
+  test_same_sample(h, rng);
   test_recovery(h, rng);
   test_rerun(h);
   test_bump(h, rng);

@@ -7,6 +7,7 @@ module tb_loop
     input logic        i_clk,
     input logic        i_rst_n,
     input logic [63:0] i_time,
+    input logic [ 4:0] i_frame_cycle,
     input logic [31:0] i_update_delay,
     input logic [ 1:0] i_profile     [CHANNELS],
 
@@ -201,6 +202,7 @@ module tb_loop
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_time          (i_time),
+      .i_frame_cycle   (i_frame_cycle),
       .i_glb_cfg       (glb_cfg),
       .i_chan_cfg      (chan_cfg),
       .i_reg_req       (reg_req),
