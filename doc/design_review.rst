@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. Each row is a case that broke the
+plan as first written, with the fix that is now in the specification and the
+test that covers it. A second reading of the plan added rows S1 to S6.
+Where no test covers a row yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Eight-record ring with one free slot and four writes outstanding. The
+       write index moves only on OKAY, so three records in flight each see
+       the same free slot and overwrite unread records.
+     - data corruption
+     - Room is judged against an issue index that advances when a record is
+       accepted. The published write index trails it on OKAY, and an error
+       rolls the issue index back.
+     - ``host_unit``: a small ring with records in flight writes exactly the free slots and counts the rest. Proof ``dma_rings`` (``make formal``).
+   * - R2
+     - A confirmation ends while 32 channels have just dumped. Its state load
+       lands hundreds of samples late and is applied with phases of an
+       earlier sample.
+     - wrong result
+     - A task states its load for its last dwell end plus ``UPDATE_DELAY``
+       and propagates every field to that sample. A late state load is
+       refused with an event and the task runs again.
+     - ``lane_unit``: a late state load is refused. ``verify_unit``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. A load made late by a dump burst is not driven at the top level yet.
+   * - R3
+     - Measurement validity ignored the lock state, and reading the loop
+       engine's state at record time depended on its queue position.
+     - wrong result
+     - Status bits travel in the pending update and are applied at the
+       update's sample. The snapshot copies them with the phases.
+     - ``lane_unit``: snapshots carry the applied status bits. ``top`` test ``track_l1c``: measurement records of every channel equal the model's.
+   * - R4
+     - Secondary-code sync had no path to the table, and reading it inside
+       the per-dump program pushed 32 simultaneous syncs past 9,000 cycles.
+     - missed target
+     - The loop engine reads the table in code-memory spare cycles in a
+       background task outside the per-dump program.
+     - Not built yet: secondary-code sync is listed as a known issue.
+   * - R5
+     - Half-chip confirmation cells leave the BOC main lobe up to a quarter
+       chip from the nearest cell, so M-of-N fails at 40 dB-Hz.
+     - missed target
+     - L1C pilot confirmation uses 1/16-chip cells from -4/16 to +3/16. CM
+       and CL keep half-chip cells.
+     - ``verify_unit``: L1C pilot confirmation with 1/16-chip cells.
+   * - R6
+     - Reduced builds needed dwells of several code periods, giving several
+       equal peaks. The second peak was a copy and every job was rejected.
+     - wrong result
+     - The dwell is exactly one code period. With fewer samples than points
+       a sample fills every point that starts inside it.
+     - ``top`` tests ``acq_l1c_pilot`` and ``acq_l2c_cm``: one-period dwells at 1,024 and 4,096 points, result records equal to the model's. ``capture_unit``: fill and accumulate cases.
+   * - R7
+     - PULL_IN had no limit, so a false return from COAST could hold a
+       channel for ever or loop through new events and attempt counts.
+     - hang
+     - PULL_IN has a dump limit, and a loss episode has one event, one coast
+       window and one attempt count until TRACK or LOST.
+     - ``loop_unit``: recovery paths with the pull-in limit and one event per episode. ``top`` test ``track_blockage``: one loss event and a return to TRACK. A satellite setting during the blockage is not driven yet.
+   * - R8
+     - A recovered L1C channel starts a handover into an L2C channel that is
+       still tracking, or into one whose reacquisition load is pending.
+     - wrong result
+     - A handover starts only for an IDLE or LOST L2C channel, replaces a
+       pending reacquisition, and the unit holds one task per channel.
+     - Not built yet: L2C handover is listed as a known issue.
+   * - R9
+     - A core reset in mid-burst leaves the fabric owed W beats and holding
+       stale R and B beats that corrupt the next burst.
+     - data corruption
+     - ``i_rst_n`` is ARESETn of both AXI ports, and the interconnect is reset
+       with the core.
+     - ``top`` test ``core_reset_midstream``: an access in the first cycle after a core reset. A reset in mid-burst is not yet driven.
+   * - R10
+     - All 32 channels lose lock together and their requests, events and
+       records meet full queues with no rule, so the engine waits or drops a
+       request.
+     - deadlock
+     - Requests are per-channel flags served round robin. The loop engine
+       never waits, and a record that finds no room is dropped and counted.
+     - ``loop_unit``: 32 simultaneous dumps with both record rings stalled. ``host_unit``: dropped pushes are counted.
+   * - R11
+     - The last pass streams each quarter in digit-reversed order, so a
+       peak's flanks are listed before the peak, which replaces only one of
+       them and leaves the second peak inside the window.
+     - wrong result
+     - A point within the window of several entries removes all of them when
+       it is larger than each, and is dropped otherwise.
+     - ``peak_unit``: digit-reversed streams with random peak shapes and wrapped peaks, compared with an independent model.
+   * - R12
+     - Four correlator pipelines need 64 state updates per frame from one
+       RAM that gives 22.
+     - missed throughput
+     - One 16-word RAM per pipeline.
+     - Assertion in the verification pipelines that every active correlator is served once per sample, on in ``verify_unit``.
+   * - R13
+     - A rounded capture step gives one point too few.
+     - wrong result
+     - The point count is exact: the step is rounded up and the last point is
+       closed on the dwell's last sample.
+     - ``capture_unit`` and ``replica_unit``: exact point count at every tested size.
+   * - R14
+     - With the radix-2 pass last, the rotated first-pass reads conflict in
+       the banks at odd sizes.
+     - missed target
+     - The radix-2 pass is first.
+     - ``fft_unit`` at 2,048 points, with the bank-conflict assertion on, and a negative test that the assertion fires.
+   * - R15
+     - A backward code step or a state load across a word boundary finds only
+       the current and next code words cached.
+     - wrong result
+     - The lane prefetches the words a pending step or load needs before its
+       apply sample.
+     - ``lane_unit``: backward and forward code steps across word boundaries.
+   * - R16
+     - A code load races a job or a tracking channel that reads the same
+       code memory.
+     - data corruption
+     - A load into a channel that is not IDLE is refused, and a job or task
+       waits for a load in progress.
+     - ``host_unit``: loads into a channel that is not IDLE, or whose code a job needs, are refused. ``replica_unit``: the replica waits while a load is in progress.
+   * - S1
+     - A secondary-code flip inside the dwell splits the peak into the two
+       neighbouring bins, and confirmation, which varies only code offset,
+       rejects the satellite.
+     - missed detection
+     - Confirmation tests every candidate at bins m-1, m and m+1 and loads the carrier of the strongest.
+     - ``verify_unit``: a signal one bin away from the candidate, with secondary flips.
+   * - S2
+     - A FIFO slip shifts the stream by one sample while a channel tracks,
+       and measurements before the next dump are still reported valid.
+     - wrong result
+     - A slip sets a sticky per-channel flag that makes measurements invalid
+       until the channel has passed pull-in again.
+     - ``lane_unit`` (sticky band-slip flag) and ``fe_unit``. No top-level test yet.
+   * - S3
+     - A dump's update overwrites a pending state load in the single pending
+       register before its sample.
+     - wrong result
+     - While a state load is pending the loop engine posts no other update
+       for the channel and discards dumps that began before the load sample.
+     - ``loop_unit``: dumps that began before a pending load are dropped and no other update is posted.
+   * - S4
+     - A code load into an IDLE channel is accepted while a queued or running
+       job still needs the old code.
+     - wrong result
+     - A channel's code is in use from the job's push until its search and
+       confirmation end, and loads to it are refused.
+     - ``host_unit``: a load is refused from the push of a job naming the channel until its search ends. Confirmation tasks do not yet hold the code busy.
+   * - S5
+     - A short core reset is missed by the sample domain, leaving write and
+       read pointers inconsistent.
+     - data corruption
+     - The write side clears its pointers until it has seen the core's request low, and the read side waits for that acknowledgement before it raises its request. The power-up reset order is stated.
+     - ``fe_unit``: core resets of one to five cycles. Proof ``cdc_fifo`` (``make formal``). Assertion that each reset clears its pointers.
+   * - S6
+     - A CM job with confirmation cannot lead to tracking, because the CL
+       phase is never resolved, and a CL job averages 12 chips per point.
+     - feature gap
+     - Open. CM and CL confirmation are built, but the 75-candidate CL stage after a CM job is not.
+     - Not covered. Listed as a known issue.
