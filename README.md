@@ -146,8 +146,10 @@ Every item is a line and a reason. Tests marked as known issues in
   gate-level reset test are not built.
 - The 161-bin full-size search time is computed from the per-bin figure, not
   simulated.
-- The recovery target (side-peak correction and 50 ms blockage) is not
-  measured: there is no top-level recovery scenario yet.
+- The recovery target (side-peak correction and 50 ms blockage in 9 of 10
+  scenarios at 40 dB-Hz) is not measured: one blockage scenario runs at the
+  top level (`track_blockage`), but not the ten seeded scenarios, and there
+  is no side-peak scenario. Bump-jump is off in every top-level test.
 - Secondary-code synchronization is not built, so the sync and polarity
   status bits stay 0 and the pilot is tracked with the Costas discriminator.
 - L2C handover is not built, and the 75-candidate CL stage after a confirmed
