@@ -2,7 +2,8 @@ Verification
 ------------
 
 The verification unit confirms acquisition candidates with time-domain
-correlators before a channel is loaded. It holds 64 complex correlators,
+correlators before a channel is loaded, and it searches around a channel's
+own estimate when the loop engine asks for a reacquisition. It holds 64 complex correlators,
 built as four pipelines of 16 slots that each serve one slot per core cycle
 inside the frame. The correlators form eight groups of eight (group ``g`` is
 pipeline ``g / 2``, slots ``8 (g mod 2)`` to ``8 (g mod 2) + 7``), and one
@@ -25,12 +26,12 @@ state load, or after the last candidate. Every candidate tested produces one
 any other signal value ends at once with one event that has the
 ``unsupported`` flag set and no dwells.
 
-The unit holds at most one task per channel. The queue head, the
-per-channel request flags and the per-channel rerun flags (below) are served
-round robin, one per cycle, and a requester whose channel already has a task
-waits. The queue head and a rerun also wait for a free group. A granted rerun
-starts its group one cycle after the grant, and nothing is granted in that
-cycle.
+The unit holds at most one task per channel, whatever its kind. The queue
+head, the per-channel request flags and the per-channel rerun flags (below)
+are served round robin, one per cycle, and a requester whose channel already
+has a task waits. Every requester also waits for a free group, except a queue
+head that starts no task. A granted rerun or request starts its group one
+cycle after the grant, and nothing is granted in that cycle.
 
 Candidate
 ~~~~~~~~~
@@ -270,8 +271,111 @@ cycle:
   channel, which it leaves in place;
 * an abort clears a pending handover of its channel.
 
-In this release a served request starts no correlation and produces no load
-or event. It is counted in ``SERVED``.
+A request that sets the flag also stores its estimate for the channel,
+replacing the one stored before. A reacquisition request that leaves a
+pending handover in place stores nothing. A served request starts a task
+with the estimate stored last for its channel and is counted in ``SERVED``.
+When a new request of the same channel arrives in the cycle its flag is
+served, the task runs the earlier estimate and the new request stays
+pending.
+
+A served handover request ends at once with one ``EV_HANDOVER_DONE`` event
+that has the ``unsupported`` flag (bit 1) set. Its sample is the estimate's
+sample, its channel the request's channel, and every other field is 0. It
+runs no dwell and hands over no load, so the handover search is not built in
+this release.
+
+Reacquisition tasks
+~~~~~~~~~~~~~~~~~~~
+
+A served reacquisition request runs one search around the stored estimate,
+on the channel's band (``CFG`` band). The search covers eight code offsets
+and three carrier rates with the dwells, correlators and M-of-N rounds of a
+confirmation. A channel set to L1C is searched on the pilot and a channel
+set to L2C on CL.
+
+The estimate gives the sample ``T_e``, the carrier phase (``carr_cycles``,
+``carr_frac``), the carrier rate ``F_e``, the ``epoch``, ``chip`` and
+``code_frac``, the code rate ``R`` and, for CL, ``cl_state`` and
+``cl_count``. The other estimate fields are not used. The task takes its
+settings from the registers when it starts:
+
+* the dwell ``L`` from ``REACQ_DWELL`` for the pilot and from
+  ``REACQ_DWELL_L2`` for CL;
+* the frequency step ``W`` from ``REACQ_STEP``;
+* ``M``, ``N_d`` and the threshold ``t`` from ``REACQ_CTRL``.
+
+A task with ``M = 0``, ``M > N_d``, ``L < 16`` or ``R = 0`` ends with one
+event that has the ``bad setting`` flag set and no dwells.
+
+Phases. We write ``C`` for the code period in chips as in Candidate
+(``CODE_LEN`` for the pilot, twice ``CODE_LEN`` composite chips for CL) and
+``e = T - T_e``, which must be less than 2^32. The code phase at a sample
+``T`` and cell offset ``d`` is stated from
+
+``Q = (epoch C + chip) 2^32 + code_frac + R e + d 2^28``
+
+exactly as in Phase at a sample (code fraction, chip, epoch modulo 2^16 and
+chip modulo 33). The estimate's ``chip`` must be below ``C``. The carrier
+rate of bin step ``s`` is ``F_s = F_e + s W``, modulo 2^32. The carrier
+phase at ``T`` is ``carr_cycles 2^32 + carr_frac + F_s e`` modulo 2^64, with
+``F_s e`` the signed 64-bit product, the cycles in bits 63:32 and the
+fraction in bits 31:0.
+
+Cells. For the pilot, cell ``k`` sits at ``d = 4 (k - 4)`` sixteenths of a
+chip, so the cells are a quarter chip apart and cover ``-1`` to ``+3/4``
+chip around the estimate. For CL the cells keep the confirmation's
+``d = 8 (k - 4)``, half a composite chip apart, which covers the same window
+of ``-1`` to ``+3/4`` CM chip.
+
+CL generator. The estimate's ``cl_state`` and ``cl_count`` belong to CM chip
+``floor(K_e / 2)``, where ``K_e = epoch C + chip``. The generator at a later
+CM chip ``n`` is that state stepped ``n - floor(K_e / 2)`` times, with a
+reload of ``CL_INIT`` and a count of 0 whenever the count would reach
+``CL_LEN``. Every cell starts at ``T_0`` with the generator at
+``n_0 = floor(Q / 2^33)`` (``Q`` at ``T_0`` and ``d = 0``), and the load's
+``cl_state`` and ``cl_count`` are the generator at ``floor(Q_A / 2^33)``. As
+for a confirmation, the state is found by stepping once per cycle.
+
+Dwells and decision. From here the task follows the Dwells, Correlator
+arithmetic and Decision sections with these phases, cells and rates:
+``T_m`` and ``T_0`` are found in the same way after ``load_busy`` is clear,
+dwell ``j`` uses ``F_s`` with ``s = (j mod 3) - 1``, and the rounds end on the
+same M-of-N rule. A found estimate hands one state load to the loop engine
+before its event, stated as in State load with these phases:
+
+* ``kind`` is ``TASK_REACQ`` and ``channel`` is the request's channel;
+* ``apply`` is ``A = T_0 + 3 D L - 1 + UPDATE_DELAY``;
+* the code and carrier phases are stated at ``A`` with the offset ``d`` of
+  cell ``b`` and the rate ``F_s`` of the strongest dwell of the last round;
+* ``carr_rate`` is ``F_s`` and ``code_rate`` is ``R``;
+* ``sec_index`` is 0;
+* for CL, ``cm_state`` is formed as in State load and ``cl_state`` and
+  ``cl_count`` as above. For the pilot they are 0.
+
+The bound on ``UPDATE_DELAY`` given in State load for CM and CL applies to a
+CL search as well.
+
+A task that fails produces its event and no load. The loop engine counts its
+own attempts and time-outs, so the unit does not repeat a failed search. A
+rerun pulse still repeats the channel's last confirmation task (see Reruns),
+never a reacquisition.
+
+``EV_REACQ_DONE``
+~~~~~~~~~~~~~~~~~
+
+The event has the fields of ``EV_CONFIRM`` with these changes:
+
+=========  =======  ===============================================
+Field      Bits     Content
+=========  =======  ===============================================
+channel    7:0      request channel
+id         7:0      0
+flags      0        estimate found, with a state load
+flags      6:4      0
+sample     63:0     ``T_0``, or ``T_e`` when no dwell ran
+arg 0      31:16    0
+=========  =======  ===============================================
 
 Reruns
 ~~~~~~
@@ -309,6 +413,15 @@ Offset   Name                Access  Reset   Fields
 0x20     ``SERVED``          RO      0       loop-engine requests served
 0x24     ``RERUN_PENDING``   RO      0       bit ``c`` set while channel ``c`` has a rerun flag
 0x28     ``RERUNS``          RO      0       reruns started
+0x2C     ``REACQ_DWELL``     RW      163680  31:0 samples in a reacquisition dwell
+0x30     ``REACQ_STEP``      RW      13120   31:0 carrier rate step between bins, 2^-32 cycle per sample
+0x34     ``REACQ_CTRL``      RW      0x8032  3:0 ``M``, 7:4 ``N_d``, 15:8 threshold ``t`` (Q4.4)
+0x38     ``REACQ_FOUND``     RO      0       reacquisition tasks that handed over a load
+0x3C     ``REACQ_FAILED``    RO      0       reacquisition tasks that ended without a load
+0x40     ``REACQ_DWELL_L2``  RW      327360  31:0 samples in a CL reacquisition dwell
 =======  ==================  ======  ======  =============================================
 
-Counters are 32 bits and wrap.
+Counters are 32 bits and wrap. ``CONFIRMED`` and ``REJECTED`` count
+confirmation tasks only, and ``BAD_DWELLS`` counts the rounds of both kinds.
+At 16.368 MHz the reset of ``REACQ_DWELL`` is one L1C code period, that of
+``REACQ_DWELL_L2`` one CM period and that of ``REACQ_STEP`` 50 Hz.

@@ -187,9 +187,9 @@ module mls_verify
   logic          [  CHANNELS-1:0] stored_r;  // channel has a task to repeat
 
   // DISPATCH
-  // A rerun reads its task from the store in the cycle it is granted and
-  // starts its group one cycle later. Dispatch pauses for that cycle so the
-  // group and the channel stay free.
+  // A rerun or a request reads its task from a store in the cycle it is
+  // granted and starts its group one cycle later. Dispatch pauses for that
+  // cycle so the group and the channel stay free.
   logic          [REQUESTERS-1:0] requests;
   logic                           head_ready;
   logic          [  CHANNELS-1:0] rerun_ready;
@@ -199,16 +199,28 @@ module mls_verify
   logic                           serve_request;
   logic                           serve_rerun;
   logic          [   INDEX_W-1:0] rerun_index;
+  logic          [   INDEX_W-1:0] request_index;
+  task_e                          request_kind;
+
   logic                           launch_r;
+  logic                           launch_request_r;  // a served request, not a rerun
+  task_e                          launch_kind_r;
+  logic          [   INDEX_W-1:0] launch_index_r;
   logic          [   GROUP_W-1:0] launch_group_r;
   logic          [    GROUPS-1:0] group_start;
   confirm_task_t                  stored_task;
+  confirm_task_t                  request_task;
   confirm_task_t                  start_task;
+  task_e                          start_kind;
+  estimate_t                      stored_estimate;
+  reacq_cfg_t                     reacq_cfg;
 
   assign head_ready  = !launch_r && (queue_level_r != '0) &&
                        (head_skip || (group_free && !channel_busy[INDEX_W'(head.channel)]));
   assign rerun_ready = launch_r ? '0 : (group_free ? rerun_pending_r & ~channel_busy : '0);
-  assign requests = {head_ready, rerun_ready, launch_r ? '0 : req_pending_r & ~channel_busy};
+  assign requests = {
+    head_ready, rerun_ready, launch_r ? '0 : (group_free ? req_pending_r & ~channel_busy : '0)
+  };
   assign grant = pick_requester(requests, rr_pointer_r);
   assign dispatch = |requests;
 
@@ -216,13 +228,21 @@ module mls_verify
   assign serve_rerun = dispatch && (grant >= REQ_W'(CHANNELS)) && (grant < REQ_W'(2 * CHANNELS));
   assign serve_request = dispatch && (grant < REQ_W'(CHANNELS));
   assign rerun_index = INDEX_W'(grant - REQ_W'(CHANNELS));
+  assign request_index = INDEX_W'(grant);
+  assign request_kind = req_handover_r[request_index] ? TASK_HANDOVER : TASK_REACQ;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      launch_r       <= 1'b0;
-      launch_group_r <= '0;
+      launch_r         <= 1'b0;
+      launch_request_r <= 1'b0;
+      launch_kind_r    <= TASK_CONFIRM;
+      launch_index_r   <= '0;
+      launch_group_r   <= '0;
     end else begin
-      launch_r       <= serve_rerun;
+      launch_r <= serve_rerun || serve_request;
+      launch_request_r <= serve_request;
+      launch_kind_r <= serve_request ? request_kind : TASK_CONFIRM;
+      launch_index_r <= serve_request ? request_index : rerun_index;
       launch_group_r <= free_group;
     end
   end
@@ -237,7 +257,33 @@ module mls_verify
     end
   end
 
-  assign start_task = launch_r ? stored_task : head;
+  assign start_task = !launch_r ? head : launch_request_r ? request_task : stored_task;
+  assign start_kind = launch_r ? launch_kind_r : TASK_CONFIRM;
+
+  // REQUESTED TASK
+  // A request takes its search settings from the registers and its signal and
+  // band from the channel. An L2C channel is searched on CL.
+  band_e   launch_band;
+  signal_e launch_signal;
+
+  assign launch_band   = i_chan_cfg[launch_index_r].band;
+  assign launch_signal = i_chan_cfg[launch_index_r].signal_type;
+
+  always_comb begin
+    request_task             = '0;
+    request_task.channel     = chan_t'(launch_index_r);
+    request_task.band        = launch_band;
+    request_task.signal_type = (launch_signal == SIG_L1C) ? ACQ_PILOT : ACQ_CL;
+    request_task.carr_word   = stored_estimate.phase.carr_rate;
+    request_task.code_rate   = stored_estimate.phase.code_rate;
+    request_task.dwell       = (launch_signal == SIG_L1C) ? reacq_cfg.dwell : reacq_cfg.dwell_l2;
+    request_task.step        = 40'(reacq_cfg.step);
+    request_task.confirm_m   = reacq_cfg.m;
+    request_task.confirm_n   = reacq_cfg.n;
+    request_task.confirm_thr = reacq_cfg.threshold;
+    request_task.start       = stored_estimate.sample;
+    request_task.count       = 4'd1;
+  end
 
   // TASK STORE
   mls_ram_1r1w #(
@@ -251,6 +297,22 @@ module mls_verify
       .i_re   (serve_rerun),
       .i_raddr(rerun_index),
       .o_rdata(stored_task)
+  );
+
+  // ESTIMATE STORE
+  logic req_store;
+
+  mls_ram_1r1w #(
+      .WORDS(CHANNELS),
+      .WIDTH($bits(estimate_t))
+  ) u_estimate_store (
+      .i_clk  (i_clk),
+      .i_we   (req_store),
+      .i_waddr(INDEX_W'(i_req.channel)),
+      .i_wdata(i_req),
+      .i_re   (serve_request),
+      .i_raddr(request_index),
+      .o_rdata(stored_estimate)
   );
 
   logic [INDEX_W-1:0] rerun_channel_index;
@@ -297,17 +359,20 @@ module mls_verify
   always_comb begin
     req_pending_nxt  = req_pending_r;
     req_handover_nxt = req_handover_r;
+    req_store        = 1'b0;
     if (serve_request) begin
-      req_pending_nxt[INDEX_W'(grant)] = 1'b0;
+      req_pending_nxt[request_index] = 1'b0;
     end
     if (i_req_valid && (32'(i_req.channel) < CHANNELS)) begin
       if (i_req_kind == TASK_HANDOVER) begin
         req_pending_nxt[req_index]  = 1'b1;
         req_handover_nxt[req_index] = 1'b1;
+        req_store                   = 1'b1;
       end else if ((i_req_kind == TASK_REACQ) &&
                    !(req_pending_nxt[req_index] && req_handover_nxt[req_index])) begin
         req_pending_nxt[req_index]  = 1'b1;
         req_handover_nxt[req_index] = 1'b0;
+        req_store                   = 1'b1;
       end
     end
     if (i_abort_valid && (32'(i_abort_channel) < CHANNELS) && req_handover_nxt[abort_index]) begin
@@ -366,6 +431,8 @@ module mls_verify
         .i_start_lead  (start_lead),
         .i_start       (group_start[group]),
         .i_task        (start_task),
+        .i_kind        (start_kind),
+        .i_estimate    (stored_estimate),
         .o_busy        (group_busy[group]),
         .o_channel     (group_channel[group]),
         .o_ctl         (group_ctl[group]),
@@ -592,11 +659,19 @@ module mls_verify
   // REGISTERS
   logic count_confirmed;
   logic count_rejected;
+  logic count_found;
+  logic count_failed;
   logic no_dwells;
+  logic confirm_event;
+  logic reacq_event;
 
   assign no_dwells = picked_event.flags[FLAG_UNSUPPORTED] || picked_event.flags[FLAG_BAD_SETTING];
-  assign count_confirmed = event_take && picked_event.flags[FLAG_CONFIRMED];
-  assign count_rejected = event_take && !picked_event.flags[FLAG_CONFIRMED] && !no_dwells;
+  assign confirm_event = event_take && (picked_event.code == EV_CONFIRM);
+  assign reacq_event = event_take && (picked_event.code == EV_REACQ_DONE);
+  assign count_confirmed = confirm_event && picked_event.flags[FLAG_CONFIRMED];
+  assign count_rejected = confirm_event && !picked_event.flags[FLAG_CONFIRMED] && !no_dwells;
+  assign count_found = reacq_event && picked_event.flags[FLAG_CONFIRMED];
+  assign count_failed = reacq_event && !picked_event.flags[FLAG_CONFIRMED];
 
   mls_verify_regs #(
       .CHANNELS(CHANNELS)
@@ -606,6 +681,7 @@ module mls_verify
       .i_reg_req         (i_reg_req),
       .o_reg_rsp         (o_reg_rsp),
       .o_start_lead      (start_lead),
+      .o_reacq           (reacq_cfg),
       .i_groups_busy     (group_busy),
       .i_queue_level     (2'(queue_level_r)),
       .i_req_pending     (req_pending_r),
@@ -616,11 +692,13 @@ module mls_verify
       .i_count_skipped   (queue_pop && head_skip),
       .i_count_served    (serve_request),
       .i_rerun_pending   (rerun_pending_r),
-      .i_count_rerun     (launch_r)
+      .i_count_rerun     (launch_r && !launch_request_r),
+      .i_count_found     (count_found),
+      .i_count_failed    (count_failed)
   );
 
   logic unused_bits;
-  assign unused_bits = ^{i_req.sample, i_req.phase, i_cand, i_cand_job};
+  assign unused_bits = ^{i_cand, i_cand_job, stored_estimate.channel, stored_estimate.phase};
 
   logic unused_state;
   always_comb begin
@@ -653,12 +731,25 @@ module mls_verify
   a_one_task_per_channel :
   assert property (p_one_task_per_channel);
 
-  property p_rerun_channel_idle;
+  property p_launch_channel_idle;
     @(posedge i_clk) disable iff (!i_rst_n)
-      launch_r |-> !channel_busy[INDEX_W'(stored_task.channel)] && !group_busy[launch_group_r];
+      launch_r |-> !channel_busy[INDEX_W'(start_task.channel)] && !group_busy[launch_group_r];
   endproperty
-  a_rerun_channel_idle :
-  assert property (p_rerun_channel_idle);
+  a_launch_channel_idle :
+  assert property (p_launch_channel_idle);
+
+  property p_estimate_of_channel;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      launch_r && launch_request_r |-> (INDEX_W'(stored_estimate.channel) == launch_index_r);
+  endproperty
+  a_estimate_of_channel :
+  assert property (p_estimate_of_channel);
+
+  property p_request_has_group;
+    @(posedge i_clk) disable iff (!i_rst_n) serve_request |-> group_free && !launch_r;
+  endproperty
+  a_request_has_group :
+  assert property (p_request_has_group);
 
   property p_rerun_stored;
     @(posedge i_clk) disable iff (!i_rst_n) serve_rerun |-> stored_r[rerun_index];

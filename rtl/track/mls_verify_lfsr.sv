@@ -5,17 +5,20 @@ module mls_verify_lfsr
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  logic               i_setup,       // restart both generators
-    input  logic               i_cl,          // step the CL generator toward its goal
+    input  logic               i_setup,        // restart both generators
+    input  logic [       31:0] i_setup_state,  // CL state at the setup position
+    input  logic [       19:0] i_setup_count,
+    input  logic [ CHIP_W-1:0] i_setup_pair,
+    input  logic               i_cl,           // step the CL generator toward its goal
     input  logic [       31:0] i_cm_taps,
     input  logic [       31:0] i_cm_init,
     input  logic [       31:0] i_cl_taps,
     input  logic [       31:0] i_cl_init,
     input  logic [       19:0] i_cl_len,
-    input  logic [ CHIP_W-1:0] i_pairs,       // CM chips per code period
+    input  logic [ CHIP_W-1:0] i_pairs,        // CM chips per code period
     input  logic [EPOCH_W-1:0] i_goal_epoch,
     input  logic [ CHIP_W-1:0] i_goal_pair,
-    input  logic               i_cm_start,    // step the CM generator to i_goal_pair
+    input  logic               i_cm_start,     // step the CM generator to i_goal_pair
     output logic               o_cl_at_goal,
     output logic [       31:0] o_cl_state,
     output logic [       19:0] o_cl_count,
@@ -59,8 +62,8 @@ module mls_verify_lfsr
   );
 
   // CL POSITION
-  // The position counts CL chips from CL_INIT at the start of the capture's
-  // own code period, as period and CM chip within it.
+  // The position counts periods and CM chips from the start of the capture's
+  // own code period, or of the estimate's period for a reacquisition.
   logic [       31:0] cl_state_r;
   logic [       19:0] cl_count_r;
   logic [EPOCH_W-1:0] epoch_r;
@@ -77,10 +80,10 @@ module mls_verify_lfsr
       epoch_r    <= '0;
       pair_r     <= '0;
     end else if (i_setup) begin
-      cl_state_r <= i_cl_init;
-      cl_count_r <= '0;
+      cl_state_r <= i_setup_state;
+      cl_count_r <= i_setup_count;
       epoch_r    <= '0;
-      pair_r     <= '0;
+      pair_r     <= i_setup_pair;
     end else if (cl_step) begin
       if (cl_count_r + 20'd1 == i_cl_len) begin
         cl_state_r <= i_cl_init;

@@ -84,7 +84,7 @@ module mls_verify_pipe
   // from the centre and the carry is a signed chip count.
   assign s1_ctl       = i_ctl[s1_slot_r[SLOT_W-1]];
   assign s1_cell      = {~s1_slot_r[2], s1_slot_r[1:0]};
-  assign s1_offset    = s1_ctl.composite ? OFFSET_W'(s1_cell) <<< 3 : OFFSET_W'(s1_cell);
+  assign s1_offset    = OFFSET_W'(s1_cell) <<< s1_ctl.spacing;
   assign s1_frac_sum  = $signed({4'b0000, s1_ctl.base_code.frac}) + (36'(s1_offset) <<< 28);
   assign s1_carry     = s1_frac_sum[35:32];
   assign s1_chip_sum  = $signed({1'b0, s1_ctl.base_code.chip}) + (CHIP_W + 1)'(s1_carry);

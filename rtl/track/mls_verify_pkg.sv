@@ -17,6 +17,12 @@ package mls_verify_pkg;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned DWELL_MAX = 15;
   localparam int unsigned START_LEAD_RESET = 16;
+  localparam int unsigned REACQ_DWELL_RESET = 163680;  // one L1C code period at 16.368 MHz
+  localparam int unsigned REACQ_DWELL_L2_RESET = 327360;  // one CM period at 16.368 MHz
+  localparam int unsigned REACQ_STEP_RESET = 13120;  // 50 Hz at 16.368 MHz
+  localparam int unsigned REACQ_M_RESET = 2;
+  localparam int unsigned REACQ_N_RESET = 3;
+  localparam int unsigned REACQ_THR_RESET = 128;  // 8.0 in Q4.4
   localparam int unsigned FLOOR_GAIN = 225;  // mean of c^2 + s^2 over the carrier table
   localparam int unsigned BINS = 3;  // candidate bin and its two neighbours
   localparam int unsigned BIN_W = 2;
@@ -48,7 +54,8 @@ package mls_verify_pkg;
     logic              dwell_first;
     logic              dwell_last;
     band_e             band;
-    logic              composite;       // CM or CL on composite chips at half-chip cell spacing
+    logic              composite;       // CM or CL on composite chips
+    logic [1:0]        spacing;         // cell offset is (k - 4) << spacing sixteenths
     logic              cl;
     logic [31:0]       lfsr_taps;
     logic [31:0]       lfsr_init;       // state after a reload
@@ -76,6 +83,11 @@ package mls_verify_pkg;
     logic signed [ACC_W-1:0] acc_q;
   } cell_result_t;
 
+  // CELL SPACING SHIFTS
+  localparam logic [1:0] SPACING_CONFIRM = 2'd0;  // 1/16 chip
+  localparam logic [1:0] SPACING_REACQ = 2'd2;  // 1/4 chip
+  localparam logic [1:0] SPACING_COMPOSITE = 2'd3;  // 1/2 composite chip
+
   // CONFIRMATION TASK
   typedef struct packed {
     logic [7:0]                         id;
@@ -95,6 +107,16 @@ package mls_verify_pkg;
     logic [CANDIDATES-1:0][POINT_W-1:0] cand_points;
     logic [CANDIDATES-1:0][7:0]         cand_bins;
   } confirm_task_t;
+
+  // REACQUISITION SETTINGS
+  typedef struct packed {
+    logic [31:0] dwell;      // L1C pilot
+    logic [31:0] dwell_l2;   // CL
+    logic [31:0] step;       // carrier word between Doppler offsets
+    logic [3:0]  m;
+    logic [3:0]  n;
+    logic [7:0]  threshold;  // Q4.4
+  } reacq_cfg_t;
 
   // SEQUENCER STATES
   typedef enum logic [2:0] {

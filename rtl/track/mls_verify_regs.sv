@@ -5,22 +5,25 @@ module mls_verify_regs
 #(
     parameter int unsigned CHANNELS = 32
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  reg_req_t                i_reg_req,
-    output reg_rsp_t                o_reg_rsp,
-    output logic     [        15:0] o_start_lead,
-    input  logic     [  GROUPS-1:0] i_groups_busy,
-    input  logic     [         1:0] i_queue_level,
-    input  logic     [CHANNELS-1:0] i_req_pending,
-    input  logic     [CHANNELS-1:0] i_req_handover,
-    input  logic                    i_count_confirmed,
-    input  logic                    i_count_rejected,
-    input  logic     [         3:0] i_count_bad_dwells,
-    input  logic                    i_count_skipped,
-    input  logic                    i_count_served,
-    input  logic     [CHANNELS-1:0] i_rerun_pending,
-    input  logic                    i_count_rerun
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  reg_req_t                  i_reg_req,
+    output reg_rsp_t                  o_reg_rsp,
+    output logic       [        15:0] o_start_lead,
+    output reacq_cfg_t                o_reacq,
+    input  logic       [  GROUPS-1:0] i_groups_busy,
+    input  logic       [         1:0] i_queue_level,
+    input  logic       [CHANNELS-1:0] i_req_pending,
+    input  logic       [CHANNELS-1:0] i_req_handover,
+    input  logic                      i_count_confirmed,
+    input  logic                      i_count_rejected,
+    input  logic       [         3:0] i_count_bad_dwells,
+    input  logic                      i_count_skipped,
+    input  logic                      i_count_served,
+    input  logic       [CHANNELS-1:0] i_rerun_pending,
+    input  logic                      i_count_rerun,
+    input  logic                      i_count_found,
+    input  logic                      i_count_failed
 );
 
   // OFFSETS
@@ -35,6 +38,12 @@ module mls_verify_regs
   localparam logic [11:0] OFS_SERVED = 12'h020;
   localparam logic [11:0] OFS_RERUN_PENDING = 12'h024;
   localparam logic [11:0] OFS_RERUNS = 12'h028;
+  localparam logic [11:0] OFS_REACQ_DWELL = 12'h02C;
+  localparam logic [11:0] OFS_REACQ_STEP = 12'h030;
+  localparam logic [11:0] OFS_REACQ_CTRL = 12'h034;
+  localparam logic [11:0] OFS_REACQ_FOUND = 12'h038;
+  localparam logic [11:0] OFS_REACQ_FAILED = 12'h03C;
+  localparam logic [11:0] OFS_REACQ_DWELL_L2 = 12'h040;
 
   // SETTINGS
   logic [15:0] start_lead_r;
@@ -54,6 +63,48 @@ module mls_verify_regs
 
   assign o_start_lead = start_lead_r;
 
+  // REACQUISITION SETTINGS
+  logic [31:0] reacq_dwell_r;
+  logic [31:0] reacq_dwell_l2_r;
+  logic [31:0] reacq_step_r;
+  logic [15:0] reacq_ctrl_r;
+  logic        write;
+
+  assign write = i_reg_req.valid && i_reg_req.write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reacq_dwell_r <= 32'(REACQ_DWELL_RESET);
+      reacq_dwell_l2_r <= 32'(REACQ_DWELL_L2_RESET);
+      reacq_step_r <= 32'(REACQ_STEP_RESET);
+      reacq_ctrl_r <= {8'(REACQ_THR_RESET), 4'(REACQ_N_RESET), 4'(REACQ_M_RESET)};
+    end else begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_DWELL)) begin
+          reacq_dwell_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
+        end
+        if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_DWELL_L2)) begin
+          reacq_dwell_l2_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
+        end
+        if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_STEP)) begin
+          reacq_step_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_CTRL)) begin
+          reacq_ctrl_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
+        end
+      end
+    end
+  end
+
+  assign o_reacq.dwell     = reacq_dwell_r;
+  assign o_reacq.dwell_l2  = reacq_dwell_l2_r;
+  assign o_reacq.step      = reacq_step_r;
+  assign o_reacq.m         = reacq_ctrl_r[3:0];
+  assign o_reacq.n         = reacq_ctrl_r[7:4];
+  assign o_reacq.threshold = reacq_ctrl_r[15:8];
+
   // COUNTERS
   logic [31:0] confirmed_r;
   logic [31:0] rejected_r;
@@ -61,6 +112,8 @@ module mls_verify_regs
   logic [31:0] skipped_r;
   logic [31:0] served_r;
   logic [31:0] reruns_r;
+  logic [31:0] found_r;
+  logic [31:0] failed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -70,6 +123,8 @@ module mls_verify_regs
       skipped_r    <= '0;
       served_r     <= '0;
       reruns_r     <= '0;
+      found_r      <= '0;
+      failed_r     <= '0;
     end else begin
       confirmed_r  <= confirmed_r + 32'(i_count_confirmed);
       rejected_r   <= rejected_r + 32'(i_count_rejected);
@@ -77,6 +132,8 @@ module mls_verify_regs
       skipped_r    <= skipped_r + 32'(i_count_skipped);
       served_r     <= served_r + 32'(i_count_served);
       reruns_r     <= reruns_r + 32'(i_count_rerun);
+      found_r      <= found_r + 32'(i_count_found);
+      failed_r     <= failed_r + 32'(i_count_failed);
     end
   end
 
@@ -88,18 +145,25 @@ module mls_verify_regs
     rdata  = '0;
     mapped = 1'b1;
     case (i_reg_req.addr)
-      OFS_START_LEAD:    rdata = 32'(start_lead_r);
-      OFS_STATUS:        rdata = {22'd0, i_queue_level, i_groups_busy};
-      OFS_REQ_PENDING:   rdata = 32'(i_req_pending);
-      OFS_REQ_HANDOVER:  rdata = 32'(i_req_handover);
-      OFS_CONFIRMED:     rdata = confirmed_r;
-      OFS_REJECTED:      rdata = rejected_r;
-      OFS_BAD_DWELLS:    rdata = bad_dwells_r;
-      OFS_SKIPPED:       rdata = skipped_r;
-      OFS_SERVED:        rdata = served_r;
-      OFS_RERUN_PENDING: rdata = 32'(i_rerun_pending);
-      OFS_RERUNS:        rdata = reruns_r;
-      default:           mapped = 1'b0;
+      OFS_START_LEAD:     rdata = 32'(start_lead_r);
+      OFS_STATUS:         rdata = {22'd0, i_queue_level, i_groups_busy};
+      OFS_REQ_PENDING:    rdata = 32'(i_req_pending);
+      OFS_REQ_HANDOVER:   rdata = 32'(i_req_handover);
+      OFS_CONFIRMED:      rdata = confirmed_r;
+      OFS_REJECTED:       rdata = rejected_r;
+      OFS_BAD_DWELLS:     rdata = bad_dwells_r;
+      OFS_SKIPPED:        rdata = skipped_r;
+      OFS_SERVED:         rdata = served_r;
+      OFS_RERUN_PENDING:  rdata = 32'(i_rerun_pending);
+      OFS_RERUNS:         rdata = reruns_r;
+      OFS_REACQ_DWELL:    rdata = reacq_dwell_r;
+      OFS_REACQ_STEP:     rdata = reacq_step_r;
+      OFS_REACQ_CTRL:     rdata = 32'(reacq_ctrl_r);
+      OFS_REACQ_FOUND:    rdata = found_r;
+      OFS_REACQ_FAILED:   rdata = failed_r;
+      OFS_REACQ_DWELL_L2: rdata = reacq_dwell_l2_r;
+
+      default: mapped = 1'b0;
     endcase
   end
 

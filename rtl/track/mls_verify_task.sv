@@ -24,6 +24,8 @@ module mls_verify_task
     // TASK
     input  logic          i_start,
     input  confirm_task_t i_task,
+    input  task_e         i_kind,
+    input  estimate_t     i_estimate,  // reacquisition only
     output logic          o_busy,
     output chan_t         o_channel,
 
@@ -75,6 +77,46 @@ module mls_verify_task
   logic        [CANDIDATES-1:0][        7:0] bin_r;
   logic        [    RANK_W-1:0]              rank_r;
 
+  // ESTIMATE
+  // A confirmation starts from zero carrier phase and epoch, so the estimate
+  // terms are cleared for it and the sums below serve both kinds.
+  task_e                                     kind_r;
+  logic        [   EPOCH_W-1:0]              est_epoch_r;
+  logic        [    CHIP_W-1:0]              est_chip_r;
+  logic        [          31:0]              est_frac_r;
+  logic        [          63:0]              est_carr_r;
+  logic        [          31:0]              est_cl_state_r;
+  logic        [          19:0]              est_cl_count_r;
+  logic                                      reacq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kind_r <= TASK_CONFIRM;
+    end else if (i_start) begin
+      kind_r <= i_kind;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      if (i_kind == TASK_REACQ) begin
+        est_epoch_r <= i_estimate.phase.epoch;
+        est_chip_r  <= i_estimate.phase.chip;
+        est_frac_r  <= i_estimate.phase.code_frac;
+        est_carr_r  <= {i_estimate.phase.carr_cycles, i_estimate.phase.carr_frac};
+      end else begin
+        est_epoch_r <= '0;
+        est_chip_r  <= '0;
+        est_frac_r  <= '0;
+        est_carr_r  <= '0;
+      end
+      est_cl_state_r <= i_estimate.phase.cl_state;
+      est_cl_count_r <= i_estimate.phase.cl_count;
+    end
+  end
+
+  assign reacq = (kind_r == TASK_REACQ);
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       id_r            <= i_task.id;
@@ -108,6 +150,7 @@ module mls_verify_task
   logic                                   setting_bad;
   logic                                   unsupported;
   logic                                   composite;
+  logic        [               1:0]       spacing;
   logic                                   cl;
   logic        [        CHIP_W-1:0]       nco_len;  // composite chips for CM and CL
   logic        [              31:0]       cm_taps_r;
@@ -128,12 +171,15 @@ module mls_verify_task
   assign point_chips = (POINT_W + CHIP_W)'(cand_point) * (POINT_W + CHIP_W)'(nco_len);
   assign bin_product = 49'(cand_bin) * $signed({9'd0, step_r});
   assign carr_base = carr_word_r + (half_bin_r ? i_glb_cfg.half_bin_word : 32'd0);
-  assign unsupported = (signal_r != ACQ_PILOT) && (signal_r != ACQ_CM) && (signal_r != ACQ_CL);
+  assign unsupported = (kind_r == TASK_HANDOVER) ||
+                       ((signal_r != ACQ_PILOT) && (signal_r != ACQ_CM) && (signal_r != ACQ_CL));
   assign composite = (signal_r == ACQ_CM) || (signal_r == ACQ_CL);
+  assign spacing = composite ? SPACING_COMPOSITE : reacq ? SPACING_REACQ : SPACING_CONFIRM;
   assign cl = (signal_r == ACQ_CL);
   assign nco_len = composite ? i_code_len << 1 : i_code_len;
-  assign setting_bad = (confirm_m_r == '0) || (confirm_m_r > confirm_n_r) ||
-                       (dwell_r < 32'(DWELL_MIN));
+  assign setting_bad = (kind_r != TASK_HANDOVER) &&
+                       ((confirm_m_r == '0) || (confirm_m_r > confirm_n_r) ||
+                        (dwell_r < 32'(DWELL_MIN)) || (reacq && (code_rate_r == '0)));
 
   // Bins m-1, m and m+1 take the products (m-1) S, m S and (m+1) S. The
   // products are registered first and the rates formed over the next two states.
@@ -149,7 +195,12 @@ module mls_verify_task
       cl_len_r      <= i_cl_len;
       word_count_r  <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
     end
-    if (state_r == TASK_RATES) begin
+    if ((state_r == TASK_RATES) && reacq) begin
+      code_start_r  <= {1'b0, est_chip_r, est_frac_r};
+      bin_word_r[0] <= -step_r[31:0];
+      bin_word_r[1] <= '0;
+      bin_word_r[2] <= step_r[31:0];
+    end else if (state_r == TASK_RATES) begin
       code_start_r  <= 48'(point_chips_r) << (32 - LOG2_POINTS);
       bin_word_r[0] <= 32'((bin_product_r - $signed({10'd0, step_r})) >>> LOG2_POINTS);
       bin_word_r[1] <= 32'(bin_product_r >>> LOG2_POINTS);
@@ -207,7 +258,7 @@ module mls_verify_task
   assign prop_align_mode = (state_r == TASK_WAIT_CODE);
   assign prop_carr_rate = (state_r == TASK_DWELL) ? carr_rate_r[final_bin] : carr_rate_r[0];
   assign final_offset = OFFSET_W'($signed({~final_index[2], final_index[1:0]}));
-  assign prop_offset = (state_r != TASK_DWELL) ? '0 : composite ? final_offset <<< 3 : final_offset;
+  assign prop_offset = (state_r != TASK_DWELL) ? '0 : final_offset <<< spacing;
 
   mls_verify_prop u_prop (
       .i_clk        (i_clk),
@@ -285,6 +336,7 @@ module mls_verify_task
     o_ctl.dwell_last     = last_r;
     o_ctl.band           = band_r;
     o_ctl.composite      = composite;
+    o_ctl.spacing        = spacing;
     o_ctl.cl             = cl;
     o_ctl.lfsr_taps      = cl ? cl_taps_r : cm_taps_r;
     o_ctl.lfsr_init      = cl ? cl_init_r : cm_init_r;
@@ -504,15 +556,21 @@ module mls_verify_task
   always_ff @(posedge i_clk) begin
     if ((state_r == TASK_PROP_BASE) && prop_done) begin
       base_code_r <= prop_code;
-      base_carr_r <= prop_carr_frac;
+      base_carr_r <= prop_carr_frac + est_carr_r[31:0];
     end
   end
 
   // GENERATOR STATES
   // The CL position follows the period starts of the dwells and steps on to the
   // load chip once the load phase is known. It stops after the load, because
-  // the goal then falls back behind it.
+  // the goal then falls back behind it. A reacquisition starts the position at
+  // the estimate's chip, which lies ahead of the first goal, so the position
+  // holds until the first dwell's period is known.
   logic [EPOCH_W-1:0] target_r;
+  logic               target_known_r;
+  logic [       31:0] setup_state;
+  logic [       19:0] setup_count;
+  logic [ CHIP_W-1:0] setup_pair;
   logic [EPOCH_W-1:0] goal_epoch;
   logic [ CHIP_W-1:0] goal_pair;
   logic               stepping;
@@ -523,12 +581,25 @@ module mls_verify_task
   logic               step_done;
 
   assign stepping = (state_r == TASK_STEP) || ((state_r == TASK_PROP_LOAD) && prop_done);
-  assign cl_run     = cl && (state_r != TASK_IDLE) && (state_r != TASK_SETUP) &&
-                      (state_r != TASK_LOAD) && (state_r != TASK_EVENT);
+  assign cl_run = cl && target_known_r && (state_r != TASK_IDLE) && (state_r != TASK_SETUP) &&
+                  (state_r != TASK_LOAD) && (state_r != TASK_EVENT);
+  assign setup_state = reacq ? est_cl_state_r : i_cl_init;
+  assign setup_count = reacq ? est_cl_count_r : '0;
+  assign setup_pair = reacq ? est_chip_r >> 1 : '0;
   assign goal_epoch = stepping ? prop_epoch : target_r;
   assign goal_pair = stepping ? prop_code.chip >> 1 : '0;
   assign lfsr_ready = !cl || cl_at_goal;
   assign step_done = cm_done && (!cl || cl_at_goal);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_known_r <= 1'b0;
+    end else if (state_r == TASK_SETUP) begin
+      target_known_r <= 1'b0;
+    end else if ((state_r == TASK_PROP_BASE) && prop_done) begin
+      target_known_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -543,24 +614,27 @@ module mls_verify_task
   end
 
   mls_verify_lfsr u_lfsr (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_setup     (state_r == TASK_SETUP),
-      .i_cl        (cl_run),
-      .i_cm_taps   (cm_taps_r),
-      .i_cm_init   (cm_init_r),
-      .i_cl_taps   (cl_taps_r),
-      .i_cl_init   (cl_init_r),
-      .i_cl_len    (cl_len_r),
-      .i_pairs     (code_len_r >> 1),
-      .i_goal_epoch(goal_epoch),
-      .i_goal_pair (goal_pair),
-      .i_cm_start  ((state_r == TASK_PROP_LOAD) && prop_done && composite),
-      .o_cl_at_goal(cl_at_goal),
-      .o_cl_state  (cl_state),
-      .o_cl_count  (cl_count),
-      .o_cm_done   (cm_done),
-      .o_cm_state  (cm_state)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_setup      (state_r == TASK_SETUP),
+      .i_setup_state(setup_state),
+      .i_setup_count(setup_count),
+      .i_setup_pair (setup_pair),
+      .i_cl         (cl_run),
+      .i_cm_taps    (cm_taps_r),
+      .i_cm_init    (cm_init_r),
+      .i_cl_taps    (cl_taps_r),
+      .i_cl_init    (cl_init_r),
+      .i_cl_len     (cl_len_r),
+      .i_pairs      (code_len_r >> 1),
+      .i_goal_epoch (goal_epoch),
+      .i_goal_pair  (goal_pair),
+      .i_cm_start   ((state_r == TASK_PROP_LOAD) && prop_done && composite),
+      .o_cl_at_goal (cl_at_goal),
+      .o_cl_state   (cl_state),
+      .o_cl_count   (cl_count),
+      .o_cm_done    (cm_done),
+      .o_cm_state   (cm_state)
   );
 
   // SEQUENCE
@@ -670,17 +744,20 @@ module mls_verify_task
   end
 
   // STATE LOAD
-  state_load_t load_r;
+  state_load_t        load_r;
+  logic        [63:0] load_carr;
+
+  assign load_carr = {prop_carr_cycles, prop_carr_frac} + est_carr_r;
 
   always_ff @(posedge i_clk) begin
     if ((state_r == TASK_PROP_LOAD) && prop_done) begin
       load_r.channel           <= channel_r;
-      load_r.kind              <= TASK_CONFIRM;
+      load_r.kind              <= kind_r;
       load_r.apply             <= load_sample_r;
-      load_r.phase.carr_cycles <= prop_carr_cycles;
-      load_r.phase.carr_frac   <= prop_carr_frac;
+      load_r.phase.carr_cycles <= load_carr[63:32];
+      load_r.phase.carr_frac   <= load_carr[31:0];
       load_r.phase.carr_rate   <= carr_rate_r[best_bin_r];
-      load_r.phase.epoch       <= prop_epoch;
+      load_r.phase.epoch       <= prop_epoch + est_epoch_r;
       load_r.phase.chip        <= prop_code.chip;
       load_r.phase.code_frac   <= prop_code.frac;
       load_r.phase.code_rate   <= code_rate_r;
@@ -698,9 +775,19 @@ module mls_verify_task
   assign o_load       = load_r;
 
   // EVENT
+  event_code_e event_code;
+
+  always_comb begin
+    case (kind_r)
+      TASK_REACQ:    event_code = EV_REACQ_DONE;
+      TASK_HANDOVER: event_code = EV_HANDOVER_DONE;
+      default:       event_code = EV_CONFIRM;
+    endcase
+  end
+
   always_comb begin
     o_event = '0;
-    o_event.code = EV_CONFIRM;
+    o_event.code = event_code;
     o_event.channel = 8'(channel_r);
     o_event.id = id_r;
     o_event.flags[FLAG_CONFIRMED] = confirmed_r;
@@ -726,7 +813,7 @@ module mls_verify_task
   assign o_channel     = channel_r;
 
   logic unused_bits;
-  assign unused_bits = ^{i_task, i_glb_cfg, prop_busy, prop_span[63:32]};
+  assign unused_bits = ^{i_task, i_estimate, i_glb_cfg, prop_busy, prop_span[63:32]};
 
 `ifndef SYNTHESIS
   property p_start_when_idle;
@@ -766,6 +853,13 @@ module mls_verify_task
   endproperty
   a_load_not_behind :
   assert property (p_load_not_behind);
+
+  property p_estimate_chip_in_period;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == TASK_RATES) && reacq |-> (est_chip_r < code_len_r);
+  endproperty
+  a_estimate_chip_in_period :
+  assert property (p_estimate_chip_in_period);
 
   property p_results_only_while_running;
     @(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> (state_r == TASK_DWELL);

@@ -124,21 +124,75 @@ inline s128 code_total(const Settings& s, const Job& job, const Candidate& cand,
   return start + s128(job.code_rate) * elapsed + s128(sixteenths) * (s128(1) << 28);
 }
 
-inline Phase phase_at(const Settings& s, const Job& job, const Candidate& cand, uint64_t sample,
-                      int sixteenths, int bin_step = 0) {
+// SEARCH
+// A confirmation and a reacquisition run the same dwells. They differ in the
+// reference the phases are stated from, the cell spacing and the three rates.
+struct Search {
+  s128 code_start;      // 2^-32 chip at the reference sample
+  uint64_t reference;
+  uint64_t carr_start;  // carrier phase at the reference, cycles in bits 63:32
+  uint32_t rates[3];    // rates of bin steps -1, 0 and +1
+  int spacing;          // sixteenths of a chip between cells
+  Job job;
+  // The CL generator holds this state and count at this CM chip, counted
+  // like the code phase from zero.
+  u128 cl_pair = 0;
+  uint32_t cl_state = 0;
+  uint32_t cl_count = 0;
+};
+
+// CL generator at a CM chip at or after the search's own.
+inline void cl_at(const Settings& s, const Search& sr, u128 pair, uint32_t* state,
+                  uint32_t* count) {
+  u128 steps = pair - sr.cl_pair;
+  if (u128(sr.cl_count) + steps < s.cl_len) {
+    uint32_t st = sr.cl_state;
+    for (u128 k = 0; k < steps; k++) st = lfsr_next(st, s.cl_taps);
+    *state = st;
+    *count = static_cast<uint32_t>(sr.cl_count + steps);
+  } else {
+    cl_after(s, static_cast<uint64_t>((u128(sr.cl_count) + steps) % s.cl_len), state, count);
+  }
+}
+
+inline Search confirm_search(const Settings& s, const Job& job, const Candidate& cand) {
+  Search sr;
+  sr.code_start = (s128(cand.point) * nco_settings(s, job).code_len) << (32 - s.log2_points);
+  sr.reference = cand.capture_start;
+  sr.carr_start = 0;
+  for (int b = 0; b < 3; b++) sr.rates[b] = carrier_rate(s, job, cand, b - 1);
+  sr.spacing = job.signal != 0 ? 8 : 1;
+  sr.job = job;
+  sr.cl_state = s.cl_init;
+  return sr;
+}
+
+inline s128 search_total(const Search& sr, uint64_t sample, int sixteenths) {
+  return sr.code_start + s128(sr.job.code_rate) * s128(sample - sr.reference) +
+         s128(sixteenths) * (s128(1) << 28);
+}
+
+inline Phase search_phase(const Settings& n_s, const Search& sr, uint64_t sample, int sixteenths,
+                          int bin_step) {
   Phase p{};
-  s128 total = code_total(s, job, cand, sample, sixteenths);
+  s128 total = search_total(sr, sample, sixteenths);
   u128 chips = u128(total) >> 32;
   p.code_frac = static_cast<uint32_t>(u128(total));
-  p.epoch = static_cast<unsigned>((chips / s.code_len) & 0xFFFF);
-  p.chip = static_cast<unsigned>(chips % s.code_len);
+  p.epoch = static_cast<unsigned>((chips / n_s.code_len) & 0xFFFF);
+  p.chip = static_cast<unsigned>(chips % n_s.code_len);
   p.chip_mod33 = p.chip % 33;
-  p.code_rate = job.code_rate;
-  p.carr_rate = carrier_rate(s, job, cand, bin_step);
-  s128 carrier = s128(static_cast<int32_t>(p.carr_rate)) * s128(sample - cand.capture_start);
-  p.carr_frac = static_cast<uint32_t>(u128(carrier));
-  p.carr_cycles = static_cast<int32_t>(static_cast<uint32_t>(u128(carrier) >> 32));
+  p.code_rate = sr.job.code_rate;
+  p.carr_rate = sr.rates[bin_step + 1];
+  s128 carrier = s128(static_cast<int32_t>(p.carr_rate)) * s128(sample - sr.reference);
+  uint64_t phase = static_cast<uint64_t>(u128(carrier)) + sr.carr_start;
+  p.carr_frac = static_cast<uint32_t>(phase);
+  p.carr_cycles = static_cast<int32_t>(static_cast<uint32_t>(phase >> 32));
   return p;
+}
+
+inline bool search_aligned(const Settings& n_s, const Search& sr, uint64_t sample) {
+  u128 period = u128(n_s.code_len) << 32;
+  return u128(search_total(sr, sample, 0)) % period < u128(sr.job.code_rate);
 }
 
 // A dwell start is aligned when the centre cell's code phase lies in the first code step of a
@@ -163,18 +217,18 @@ inline int pilot_replica(const Settings& s, const std::vector<uint8_t>& code, un
   return chip_sign * sub;
 }
 
-inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate& cand,
-                             const std::vector<uint8_t>& code, uint64_t first_start,
-                             const std::function<Sample(uint64_t)>& sample_at) {
+inline Outcome run_search(const Settings& s, const Search& sr, const std::vector<uint8_t>& code,
+                          uint64_t first_start,
+                          const std::function<Sample(uint64_t)>& sample_at) {
   const int cells = 8;
   const int bins = 3;
+  const Job& job = sr.job;
   const bool composite = job.signal != 0;
   const bool cl = job.signal == 2;
-  const int spacing = composite ? 8 : 1;
+  const int spacing = sr.spacing;
   const Settings n_s = nco_settings(s, job);
   Outcome out;
-  uint32_t rates[bins];
-  for (int b = 0; b < bins; b++) rates[b] = carrier_rate(s, job, cand, b - 1);
+  const uint32_t* rates = sr.rates;
   struct Cell {
     uint32_t carr;
     unsigned chip;
@@ -184,16 +238,16 @@ inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate&
     uint32_t lfsr;
     uint32_t count;
   } cell[cells];
-  Phase centre = phase_at(n_s, job, cand, first_start, 0, -1);
+  Phase centre = search_phase(n_s, sr, first_start, 0, -1);
   // The CL chip count at a period start is the number of CM chips since the capture's period.
   uint32_t start_state = s.cm_init, start_count = 0;
   if (cl) {
-    u128 chips = u128(code_total(n_s, job, cand, first_start, 0)) >> 32;
-    cl_after(s, static_cast<uint64_t>(chips / 2), &start_state, &start_count);
+    u128 chips = u128(search_total(sr, first_start, 0)) >> 32;
+    cl_at(s, sr, chips / 2, &start_state, &start_count);
   }
   for (int k = 0; k < cells; k++) {
     int d = (k - 4) * spacing;
-    Phase p = phase_at(n_s, job, cand, first_start, d, -1);
+    Phase p = search_phase(n_s, sr, first_start, d, -1);
     s128 unwrapped = (s128(centre.chip) << 32) + centre.code_frac + s128(d) * (s128(1) << 28);
     cell[k] = {p.carr_frac,    p.chip,      p.code_frac, p.chip_mod33,
                unwrapped >= 0, start_state, start_count};
@@ -302,8 +356,8 @@ inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate&
   if (out.confirmed) {
     uint64_t last_end = first_start + uint64_t(out.dwells) * bins * job.dwell - 1;
     out.load_sample = last_end + s.update_delay;
-    out.load = phase_at(n_s, job, cand, out.load_sample, (int(out.best) - 4) * spacing,
-                        out.best_step);
+    out.load = search_phase(n_s, sr, out.load_sample, (int(out.best) - 4) * spacing,
+                            out.best_step);
     out.load.cm_state = 0;
     out.load.cl_state = 0;
     out.load.cl_count = 0;
@@ -314,11 +368,69 @@ inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate&
       }
     }
     if (cl) {
-      u128 chips = u128(code_total(n_s, job, cand, out.load_sample, (int(out.best) - 4) * spacing)) >> 32;
-      cl_after(s, static_cast<uint64_t>(chips / 2), &out.load.cl_state, &out.load.cl_count);
+      u128 chips = u128(search_total(sr, out.load_sample, (int(out.best) - 4) * spacing)) >> 32;
+      cl_at(s, sr, chips / 2, &out.load.cl_state, &out.load.cl_count);
     }
   }
   return out;
+}
+
+inline Outcome run_candidate(const Settings& s, const Job& job, const Candidate& cand,
+                             const std::vector<uint8_t>& code, uint64_t first_start,
+                             const std::function<Sample(uint64_t)>& sample_at) {
+  return run_search(s, confirm_search(s, job, cand), code, first_start, sample_at);
+}
+
+// REACQUISITION
+struct Estimate {
+  uint64_t sample;
+  int32_t carr_cycles;
+  uint32_t carr_frac;
+  uint32_t carr_rate;
+  unsigned epoch;
+  unsigned chip;
+  uint32_t code_frac;
+  uint32_t code_rate;
+  uint32_t cl_state;
+  uint32_t cl_count;
+};
+
+struct ReacqSettings {
+  uint32_t dwell;  // L1C pilot
+  uint32_t dwell_l2;  // CL
+  uint32_t step;
+  unsigned m;
+  unsigned n;
+  unsigned threshold;
+};
+
+// The estimate's code phase counts epoch and chip from zero; its carrier
+// phase is taken as is. Pilot cells sit a quarter chip apart and CL cells a
+// half composite chip apart. The bins are the estimate's rate and one step
+// either side. An L2C channel is searched on CL from the estimate's CL state.
+inline Search reacq_search(const Settings& s, const Estimate& e, const ReacqSettings& r,
+                           bool l2c = false) {
+  Search sr;
+  Job job{};
+  job.signal = l2c ? 2 : 0;
+  const Settings n_s = nco_settings(s, job);
+  sr.code_start = ((s128(e.epoch) * n_s.code_len + e.chip) << 32) + e.code_frac;
+  sr.reference = e.sample;
+  sr.carr_start = (uint64_t(uint32_t(e.carr_cycles)) << 32) | e.carr_frac;
+  sr.rates[0] = e.carr_rate - r.step;
+  sr.rates[1] = e.carr_rate;
+  sr.rates[2] = e.carr_rate + r.step;
+  sr.spacing = l2c ? 8 : 4;
+  sr.job = job;
+  sr.job.code_rate = e.code_rate;
+  sr.job.dwell = l2c ? r.dwell_l2 : r.dwell;
+  sr.job.m = r.m;
+  sr.job.n = r.n;
+  sr.job.threshold = r.threshold;
+  sr.cl_pair = (u128(e.epoch) * n_s.code_len + e.chip) / 2;
+  sr.cl_state = e.cl_state;
+  sr.cl_count = e.cl_count;
+  return sr;
 }
 
 }  // namespace verify_model

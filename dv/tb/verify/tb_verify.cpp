@@ -121,6 +121,7 @@ class Bench {
     top_->i_cl_taps = CL_TAPS;
     top_->i_cl_init = CL_INIT;
     top_->i_cl_len = CL_LEN;
+    top_->i_l2c = 0;
     top_->i_event_ready = 1;
     for (int k = 0; k < 2 * int(FRAME); k++) clock();
     top_->i_rst_n = 1;
@@ -302,12 +303,24 @@ class Bench {
     check(!top_->i_cand_valid, "candidate list accepted");
   }
 
-  void request(unsigned kind, unsigned channel) {
+  void request(unsigned kind, unsigned channel, const Estimate& e = Estimate{}) {
     top_->i_req_valid = 1;
     top_->i_req_kind = kind;
     top_->i_req_channel = channel;
+    top_->i_req_sample = e.sample;
+    top_->i_req_carr_cycles = static_cast<uint32_t>(e.carr_cycles);
+    top_->i_req_carr_frac = e.carr_frac;
+    top_->i_req_carr_rate = e.carr_rate;
+    top_->i_req_epoch = e.epoch;
+    top_->i_req_chip = e.chip;
+    top_->i_req_code_frac = e.code_frac;
+    top_->i_req_code_rate = e.code_rate;
+    top_->i_req_cl_state = e.cl_state;
+    top_->i_req_cl_count = e.cl_count;
     clock();
   }
+
+  void set_l2c(unsigned mask) { top_->i_l2c = mask; }
 
   void rerun(unsigned channel) {
     top_->i_rerun_valid = 1;
@@ -344,6 +357,22 @@ class Bench {
     return events_.size() >= count;
   }
 
+  // Events of one code from a position in the log on.
+  std::vector<Event> events_of(unsigned code, size_t from) const {
+    std::vector<Event> found;
+    for (size_t k = from; k < events_.size(); k++) {
+      if (events_[k].code == code) found.push_back(events_[k]);
+    }
+    return found;
+  }
+
+  bool wait_code(unsigned code, size_t from, size_t count, uint64_t max_samples) {
+    for (uint64_t k = 0; k < max_samples * FRAME && events_of(code, from).size() < count; k++) {
+      clock();
+    }
+    return events_of(code, from).size() >= count;
+  }
+
   // CHECKS AGAINST THE MODEL
   Outcome check_event(const std::string& name, const Event& e, unsigned channel, unsigned id,
                       unsigned rank, const Job& job, const Candidate& cand) {
@@ -373,9 +402,37 @@ class Bench {
     return m;
   }
 
-  void check_load(const std::string& name, const Load& l, unsigned channel, const Outcome& m) {
+  Outcome check_reacq(const std::string& name, const Event& e, unsigned channel,
+                      const Estimate& est, const ReacqSettings& r, bool l2c = false) {
+    Search sr = reacq_search(settings_, est, r, l2c);
+    Outcome m = run_search(settings_, sr, code_[channel], e.sample,
+                           [this](uint64_t t) { return sample_at(t); });
+    check(e.code == 0x09, name + ": event code EV_REACQ_DONE");
+    check(e.channel == channel, name + ": event channel");
+    check(e.id == 0, name + ": event id");
+    check((e.flags & 1) == unsigned(m.confirmed), name + ": found flag");
+    check((e.flags & 0x76) == 0, name + ": no setting flags, rank 0");
+    unsigned bin_flags = (m.best_step < 0 ? 0x08u : 0u) | (m.best_step > 0 ? 0x80u : 0u);
+    check((e.flags & 0x88) == bin_flags, name + ": strongest bin flags");
+    check(search_aligned(nco_settings(settings_, sr.job), sr, e.sample),
+          name + ": first dwell starts a code period");
+    uint32_t arg0 = m.dwells | (m.detections << 4) | (m.bad_dwells << 8) | (m.best << 12);
+    check(e.args[0] == arg0, name + ": argument 0 (dwells, detections, best cell)");
+    check(e.args[1] == (m.detect_bits | (m.bad_bits << 16)), name + ": argument 1 (dwell bits)");
+    check(e.args[2] == static_cast<uint32_t>(static_cast<int32_t>(m.best_i)), name + ": argument 2 (best I)");
+    check(e.args[3] == static_cast<uint32_t>(static_cast<int32_t>(m.best_q)), name + ": argument 3 (best Q)");
+    if (std::getenv("VERIFY_TB_VERBOSE")) {
+      std::printf("%s: start %llu dwells %u detections %u best %u step %d found %d | hw flags %x args %08x %08x %08x %08x\n",
+                  name.c_str(), (unsigned long long)e.sample, m.dwells, m.detections, m.best,
+                  m.best_step, m.confirmed, e.flags, e.args[0], e.args[1], e.args[2], e.args[3]);
+    }
+    return m;
+  }
+
+  void check_load(const std::string& name, const Load& l, unsigned channel, const Outcome& m,
+                  unsigned kind = 0) {
     check(l.channel == channel, name + ": load channel");
-    check(l.kind == 0, name + ": load kind TASK_CONFIRM");
+    check(l.kind == kind, name + ": load kind");
     check(l.apply == m.load_sample, name + ": load apply sample");
     check(l.phase.carr_cycles == m.load.carr_cycles, name + ": carrier cycles");
     check(l.phase.carr_frac == m.load.carr_frac, name + ": carrier fraction");
@@ -424,6 +481,36 @@ class Bench {
   void set_pilot(unsigned lane, uint32_t pilot) { top_->i_cr_pilot = (lane == 0) ? ((top_->i_cr_pilot & ~0xFFFFFFFFull) | pilot) : ((top_->i_cr_pilot & 0xFFFFFFFFull) | (uint64_t(pilot) << 32)); }
 };
 
+// An estimate of a component's phase at a sample, displaced in code by some sixteenths of a chip.
+Estimate estimate_for(const Component& c, uint64_t sample, int sixteenths, uint32_t carr_rate) {
+  s128 total = c.start_phase + s128(CODE_RATE) * s128(sample - c.reference) +
+               s128(sixteenths) * (s128(1) << 28);
+  u128 chips = u128(total) >> 32;
+  Estimate e{};
+  e.sample = sample;
+  e.carr_cycles = -77;
+  e.carr_frac = 0x9ABCDEF0u;
+  e.carr_rate = carr_rate;
+  e.epoch = static_cast<unsigned>((chips / CODE_LEN) & 0xFFFF);
+  e.chip = static_cast<unsigned>(chips % CODE_LEN);
+  e.code_frac = static_cast<uint32_t>(u128(total));
+  e.code_rate = CODE_RATE;
+  return e;
+}
+
+// The same for a CM and CL component, in composite chips, with the CL generator at the estimate.
+Estimate estimate_for_cl(const Settings& s, const Component& c, uint64_t sample, int sixteenths,
+                         uint32_t carr_rate) {
+  Estimate e = estimate_for(c, sample, sixteenths, carr_rate);
+  s128 total = c.start_phase + s128(CODE_RATE) * s128(sample - c.reference) +
+               s128(sixteenths) * (s128(1) << 28);
+  u128 chips = u128(total) >> 32;
+  e.epoch = static_cast<unsigned>((chips / (2 * CODE_LEN)) & 0xFFFF);
+  e.chip = static_cast<unsigned>(chips % (2 * CODE_LEN));
+  cl_after(s, static_cast<uint64_t>(chips / 2), &e.cl_state, &e.cl_count);
+  return e;
+}
+
 Job make_job(unsigned m, unsigned n, unsigned threshold, bool half_bin = false) {
   Job job;
   job.carr_word = 0x01000000;  // about 0.0039 cycles per sample
@@ -466,10 +553,20 @@ int main(int argc, char** argv) {
     bench.check(bench.reg_access(true, 0x000, 24, nullptr), "START_LEAD write");
     bench.check(bench.reg_read(0x000) == 24, "START_LEAD read back");
     bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
-    bench.check(!bench.reg_access(false, 0x040, 0, nullptr), "unmapped read errors");
+    bench.check(!bench.reg_access(false, 0x044, 0, nullptr), "unmapped read errors");
     bench.check(!bench.reg_access(true, 0x0FC, 1, nullptr), "unmapped write errors");
     bench.check(bench.reg_access(true, 0x010, 7, nullptr), "read-only write accepted");
     bench.check(bench.reg_read(0x010) == 0, "read-only write ignored");
+    bench.check(bench.reg_read(0x02C) == 163680, "REACQ_DWELL reset value");
+    bench.check(bench.reg_read(0x030) == 13120, "REACQ_STEP reset value");
+    bench.check(bench.reg_read(0x040) == 327360, "REACQ_DWELL_L2 reset value");
+    bench.check(bench.reg_read(0x034) == 0x8032, "REACQ_CTRL reset value");
+    bench.check(bench.reg_read(0x038) == 0 && bench.reg_read(0x03C) == 0,
+                "REACQ_FOUND and REACQ_FAILED reset values");
+    bench.check(bench.reg_access(true, 0x034, 0xFFFF1234u, nullptr), "REACQ_CTRL write");
+    bench.check(bench.reg_read(0x034) == 0x1234, "REACQ_CTRL keeps bits 15:0");
+    bench.check(bench.reg_access(true, 0x038, 5, nullptr), "REACQ_FOUND write accepted");
+    bench.check(bench.reg_read(0x038) == 0, "REACQ_FOUND write ignored");
   }
 
   // STRONG SIGNAL AND NOISE, TWO TASKS AT ONCE
@@ -578,17 +675,27 @@ int main(int argc, char** argv) {
     bench.check(bench.reg_read(0x020) == served_before + 1, "served count");
     bench.check((bench.reg_read(0x008) & 1) == 1, "busy channel request held");
 
-    bool done = bench.wait_events(events_before + 2, 60000);
+    // The zero estimate has no code rate, so its reacquisition ends at once.
+    std::vector<Event> reacq = bench.events_of(0x09, events_before);
+    bench.check(reacq.size() == 1 && reacq[0].channel == 3 && reacq[0].flags == 0x04 &&
+                    reacq[0].sample == 0 && reacq[0].args[0] == 0,
+                "idle channel request ends with a bad setting");
+    bool done = bench.wait_code(0x02, events_before, 2, 60000);
     bench.check(done, "two events for two ranks");
     if (done) {
-      Outcome m0 = bench.check_event("rank 0 wrong", bench.events()[events_before], 0, 9, 0, job, wrong);
-      Outcome m1 = bench.check_event("rank 1 right", bench.events()[events_before + 1], 0, 9, 1, job, right);
+      std::vector<Event> ranks = bench.events_of(0x02, events_before);
+      Outcome m0 = bench.check_event("rank 0 wrong", ranks[0], 0, 9, 0, job, wrong);
+      Outcome m1 = bench.check_event("rank 1 right", ranks[1], 0, 9, 1, job, right);
       bench.check(!m0.confirmed && m1.confirmed && std::abs(int(m1.best) - 2) <= 3, "model: rank 0 rejected, rank 1 near -2/16");
       bench.check(bench.loads().size() == loads_before + 1, "one load for rank 1");
       if (bench.loads().size() == loads_before + 1) bench.check_load("rank 1", bench.loads().back(), 0, m1);
     }
     bench.run_samples(2);
     bench.check((bench.reg_read(0x008) & 1) == 0, "held request served after the task");
+    reacq = bench.events_of(0x09, events_before);
+    bench.check(reacq.size() == 2 && reacq.back().channel == 0 && reacq.back().flags == 0x04,
+                "held request ran after the task");
+    bench.check(bench.reg_read(0x03C) == 2, "REACQ_FAILED counts tasks without a load");
   }
 
   // BAD SAMPLES AND A CODE LOAD IN PROGRESS
@@ -710,6 +817,117 @@ int main(int argc, char** argv) {
     }
   }
 
+  // REACQUISITION AROUND AN ESTIMATE, NOISE, L2C AND HANDOVER REQUESTS
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    uint32_t found_before = bench.reg_read(0x038);
+    uint32_t failed_before = bench.reg_read(0x03C);
+    ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 2, 3, 0x80};
+
+    // Channel 2 still carries the signal of the first test. The estimate lies
+    // 10/16 chip behind it and one step above its carrier.
+    Job job_a = make_job(3, 4, 0x80);
+    Candidate cand_a{613, 3, 40};
+    Component signal = signal_for(s, 2, job_a, cand_a, 1, 2.5);
+    uint32_t true_rate = carrier_rate(s, job_a, cand_a, 0);
+    Estimate near = estimate_for(signal, bench.now() - 700, -10, true_rate + r.step);
+    // Channel 3 has no L1C signal 300 chips away from its own.
+    Job job_3 = make_job(2, 4, 0x80);
+    Component other = signal_for(s, 3, job_3, Candidate{55, 0, 0}, 0, 2.5);
+    Estimate far = estimate_for(other, bench.now() - 50, 300 * 16, job_3.carr_word);
+
+    // REACQ_CTRL still holds M > N_d, which a handover does not report.
+    bench.request(1, 0, near);
+    bench.run_samples(1);
+    std::vector<Event> handover = bench.events_of(0x08, events_before);
+    bench.check(handover.size() == 1 && handover[0].channel == 0 && handover[0].flags == 0x02 &&
+                    handover[0].sample == near.sample && handover[0].args[0] == 0,
+                "handover ends at once as unsupported");
+
+    bench.check(bench.reg_access(true, 0x02C, r.dwell, nullptr), "REACQ_DWELL write");
+    bench.check(bench.reg_access(true, 0x030, r.step, nullptr), "REACQ_STEP write");
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    bench.check(bench.reg_read(0x030) == r.step, "REACQ_STEP read back");
+    uint64_t asked = bench.now();
+    bench.request(2, 2, near);
+    bench.request(2, 3, far);
+    bool done = bench.wait_code(0x09, events_before, 2, 60000);
+    bench.check(done, "two reacquisition events");
+    if (done) {
+      std::vector<Event> ev = bench.events_of(0x09, events_before);
+      const Event* hit = nullptr;
+      const Event* miss = nullptr;
+      for (const Event& e : ev) {
+        if (e.channel == 2) hit = &e;
+        if (e.channel == 3) miss = &e;
+      }
+      bench.check(hit && miss, "one event per channel");
+      if (hit) {
+        Outcome m = bench.check_reacq("reacq hit", *hit, 2, near, r);
+        bench.check(m.confirmed && m.best_step == -1 && m.best >= 6,
+                    "reacq hit: model finds it one step below, about +10/16 chip");
+        bench.check(hit->sample >= asked + START_LEAD, "reacq hit: dwells after the request");
+        bool one = bench.loads().size() == loads_before + 1;
+        bench.check(one, "reacq: one load");
+        if (one) bench.check_load("reacq hit", bench.loads().back(), 2, m, 2);
+      }
+      if (miss) {
+        Outcome m = bench.check_reacq("reacq miss", *miss, 3, far, r);
+        bench.check(!m.confirmed && m.dwells >= 2, "reacq miss: model fails after its rounds");
+      }
+    }
+    bench.check(bench.reg_read(0x038) == found_before + 1, "REACQ_FOUND count");
+    bench.check(bench.reg_read(0x03C) == failed_before + 1, "REACQ_FAILED count");
+  }
+
+  // CL REACQUISITION OF AN L2C CHANNEL
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    // One round of three dwells. A second CL signal starts with the CL count
+    // at 50, so the generator runs from the estimate's own state through the
+    // first dwell, which holds the signal. The estimate lies 6/16 composite
+    // chip ahead of it and one step above its carrier.
+    ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    const uint32_t true_rate = 0x00F00000;
+    Component fresh;
+    fresh.channel = 3;
+    fresh.cl = true;
+    fresh.reference = bench.now();
+    fresh.start_phase = (s128(2 * (5 * CL_LEN + 50) + 1) << 32) + 0x40000000;
+    fresh.freq = double(true_rate) / 4294967296.0;
+    fresh.carrier_phase = 2.1;
+    fresh.amplitude = 2.5;
+    bench.add_component(fresh);
+    Estimate est = estimate_for_cl(s, fresh, fresh.reference, 6, true_rate + r.step);
+    bench.check(est.cl_count == 50, "reacq CL: estimate CL count");
+    bench.check(bench.reg_access(true, 0x040, r.dwell_l2, nullptr), "REACQ_DWELL_L2 write");
+    bench.check(bench.reg_read(0x040) == r.dwell_l2, "REACQ_DWELL_L2 read back");
+    bench.set_l2c(0x8);
+    uint64_t asked = bench.now();
+    bench.request(2, 3, est);
+    bool done = bench.wait_code(0x09, events_before, 1, 80000);
+    bench.set_l2c(0);
+    bench.check(done, "CL reacquisition finished");
+    if (done) {
+      Event e = bench.events_of(0x09, events_before)[0];
+      Outcome m = bench.check_reacq("reacq CL", e, 3, est, r, true);
+      bench.check(m.confirmed && m.best_step == -1 && (m.best == 3 || m.best == 4),
+                  "reacq CL: model finds it one step below, about -6/16 chip");
+      bench.check(e.sample >= asked + START_LEAD, "reacq CL: dwells after the request");
+      bool one = bench.loads().size() == loads_before + 1;
+      bench.check(one, "reacq CL: one load");
+      if (one) {
+        bench.check_load("reacq CL", bench.loads().back(), 3, m, 2);
+        bench.check(bench.loads().back().cl_count != 0, "reacq CL: CL count past zero");
+      }
+    }
+  }
+
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
   {
     size_t events_before = bench.events().size();
@@ -734,7 +952,7 @@ int main(int argc, char** argv) {
   {
     unsigned confirmed = 0, rejected = 0, bad = 0;
     for (const Event& e : bench.events()) {
-      if (e.flags & 6) continue;
+      if (e.code != 0x02 || (e.flags & 6)) continue;
       if (e.flags & 1) confirmed++; else rejected++;
       bad += (e.args[0] >> 8) & 0xF;
     }

@@ -24,6 +24,7 @@ module tb_verify
     input logic [        31:0] i_cl_taps,
     input logic [        31:0] i_cl_init,
     input logic [        19:0] i_cl_len,
+    input logic [CHANNELS-1:0] i_l2c,            // channels set to L2C
 
     // REGISTERS
     input  logic        i_reg_valid,
@@ -60,6 +61,16 @@ module tb_verify
     input logic              i_req_valid,
     input logic [       1:0] i_req_kind,
     input logic [CHAN_W-1:0] i_req_channel,
+    input logic [      63:0] i_req_sample,
+    input logic [      31:0] i_req_carr_cycles,
+    input logic [      31:0] i_req_carr_frac,
+    input logic [      31:0] i_req_carr_rate,
+    input logic [      15:0] i_req_epoch,
+    input logic [CHIP_W-1:0] i_req_chip,
+    input logic [      31:0] i_req_code_frac,
+    input logic [      31:0] i_req_code_rate,
+    input logic [      31:0] i_req_cl_state,
+    input logic [      19:0] i_req_cl_count,
     input logic              i_abort_valid,
     input logic [CHAN_W-1:0] i_abort_channel,
     input logic              i_rerun_valid,
@@ -135,14 +146,15 @@ module tb_verify
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     always_comb begin
-      chan_cfg[channel]          = '0;
-      chan_cfg[channel].code_len = i_code_len;
-      chan_cfg[channel].cm_taps  = i_cm_taps;
-      chan_cfg[channel].cm_init  = i_cm_init;
-      chan_cfg[channel].cl_taps  = i_cl_taps;
-      chan_cfg[channel].cl_init  = i_cl_init;
-      chan_cfg[channel].cl_len   = i_cl_len;
-      chan_state[channel]        = ST_IDLE;
+      chan_cfg[channel]             = '0;
+      chan_cfg[channel].signal_type = signal_e'(i_l2c[channel]);
+      chan_cfg[channel].code_len    = i_code_len;
+      chan_cfg[channel].cm_taps     = i_cm_taps;
+      chan_cfg[channel].cm_init     = i_cm_init;
+      chan_cfg[channel].cl_taps     = i_cl_taps;
+      chan_cfg[channel].cl_init     = i_cl_init;
+      chan_cfg[channel].cl_len      = i_cl_len;
+      chan_state[channel]           = ST_IDLE;
     end
   end
 
@@ -188,8 +200,18 @@ module tb_verify
   end
 
   always_comb begin
-    req         = '0;
-    req.channel = i_req_channel;
+    req                   = '0;
+    req.channel           = i_req_channel;
+    req.sample            = i_req_sample;
+    req.phase.carr_cycles = i_req_carr_cycles;
+    req.phase.carr_frac   = i_req_carr_frac;
+    req.phase.carr_rate   = i_req_carr_rate;
+    req.phase.epoch       = i_req_epoch;
+    req.phase.chip        = i_req_chip;
+    req.phase.code_frac   = i_req_code_frac;
+    req.phase.code_rate   = i_req_code_rate;
+    req.phase.cl_state    = i_req_cl_state;
+    req.phase.cl_count    = i_req_cl_count;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
