@@ -84,7 +84,8 @@ the top level. What works, by unit:
   four candidate lists, exclusion window, exact floor and ratio tests.
 - Verification: 64 correlators in four pipelines, M-of-N confirmation at the
   candidate's bin and both neighbours, 1/16-chip cells for the pilot and
-  half-chip cells for CM and CL, exact state loads, re-runs of refused loads.
+  half-chip cells for CM and CL, reacquisition around a channel's propagated
+  estimate, exact state loads, re-runs of refused loads.
 - Correlator lanes: 16 slots per lane, carrier and code NCOs, five pilot arms
   and a data arm, L1C TMBOC and BOC(1,1), L2C CL and CM with zero fill,
   secondary wipe once synchronized, saturating accumulators, dump FIFO, code
@@ -158,9 +159,11 @@ Every item is a line and a reason. Tests marked as known issues in
   reload, and no handover aborts.
 - A host start command carries zero LFSR states, so it starts L1C channels
   only.
-- The verification unit accepts reacquisition requests but runs no
-  reacquisition task yet, so REACQ ends by its time-out and the episode ends
-  in LOST unless the signal returns during COAST.
+- Reacquisition tasks run in the verification unit and its unit test, but
+  no top-level test drives an episode through REACQ yet. A re-run after a
+  refused reacquisition load repeats the channel's last confirmation, not
+  the reacquisition. A handover request ends at once with an event marked
+  unsupported.
 - Confirmation tasks do not hold their channel's code busy, so a host code
   load can be accepted while a confirmation reads that channel's code.
 - Front-end level histograms and pulse blanking are not built.
