@@ -344,6 +344,10 @@ void test_acq_l2c_cm(Harness& h) {
   run_acquisition(h, AcqSettings{case_folder("acq_l2c_cm"), shift, -3, 7, false});
 }
 
+void test_acq_l2c_cm_2bit(Harness& h) {
+  run_acquisition(h, AcqSettings{case_folder("acq_l2c_cm_2bit"), 3, -3, 7, false});
+}
+
 void test_gap_in_dwell(Harness& h) { run_acquisition(h, AcqSettings{case_folder("gap_in_dwell"), 2, -1, 3, true}); }
 
 // RESETS IN MID-STREAM
@@ -978,6 +982,7 @@ const std::map<std::string, std::function<void(Harness&)>>& test_table() {
       {"code_load", test_code_load},
       {"acq_l1c_pilot", test_acq_l1c_pilot},
       {"acq_l2c_cm", test_acq_l2c_cm},
+      {"acq_l2c_cm_2bit", test_acq_l2c_cm_2bit},
       {"gap_in_dwell", test_gap_in_dwell},
       {"core_reset_midstream", test_core_reset_midstream},
       {"fe_reset_alone", test_fe_reset_alone},
