@@ -61,7 +61,7 @@ Where no test covers a row yet, the row says so.
      - wrong result
      - The dwell is exactly one code period. With fewer samples than points
        a sample fills every point that starts inside it.
-     - ``top`` tests ``acq_l1c_pilot`` and ``acq_l2c_cm``: one-period dwells at 1,024 and 4,096 points, result records equal to the model's. ``capture_unit``: fill and accumulate cases.
+     - ``top`` tests ``acq_l1c_pilot`` and ``acq_l2c_cm``: one-period dwells at 1,024, 2,048 and 4,096 points, result records equal to the model's. ``capture_unit``: fill and accumulate cases.
    * - R7
      - PULL_IN had no limit, so a false return from COAST could hold a
        channel for ever or loop through new events and attempt counts.

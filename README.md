@@ -114,8 +114,8 @@ Each figure names the make target that measured it.
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured | none yet |
 
 The top-level tests (`make test`, `top`) compare the block's records with
-the reference model exactly: acquisition results at 1,024 and 4,096 points
-for the L1C pilot and CM, a gap inside a dwell, correlator, event and
+the reference model exactly: acquisition results at 1,024, 2,048 (2-bit
+samples) and 4,096 points for the L1C pilot and CM, a gap inside a dwell, correlator, event and
 measurement records of every channel tracking at once on the r1k and r16k
 builds, a host commit on a dump sample, an acquisition confirmed into TRACK,
 and a blockage with loss of lock, coast and return to TRACK.
