@@ -33,9 +33,9 @@ build() {
     -CFLAGS "-std=c++17 -O2 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
     --Mdir "$folder" -o Vtb \
     $(rtl_files) \
-    "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" "$here/tests.cpp" \
-    "$root/dv/model/model_acq.cpp" "$root/dv/model/model_regs.cpp" "$root/dv/model/model_lane.cpp" \
-    "$root/dv/model/model_track.cpp" "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
+    "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" $(ls "$here"/tests*.cpp) \
+    $(ls "$root"/dv/model/model_*.cpp | grep -v model_test.cpp) \
+    "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
 }
 
 scenarios() {

@@ -10,25 +10,13 @@
 #include "harness.h"
 #include "rings.h"
 #include "scenario_io.h"
+#include "tests_common.h"
 
 namespace tb {
 
-namespace {
 
 // REGISTER OFFSETS
-constexpr uint16_t kId = 0x000;
-constexpr uint16_t kCtrl = 0x010;
-constexpr uint16_t kStatus = 0x014;
-constexpr uint16_t kJobWord = 0x200;
-constexpr uint16_t kJobPush = 0x220;
-constexpr uint16_t kJobStatus = 0x224;
-constexpr uint16_t kJobCtrl = 0x228;
-constexpr uint16_t kChannel = 0x1000;
-constexpr uint16_t kCommit = 0x30;
-constexpr unsigned kEventAcqResult = 0x01;
-constexpr uint64_t kEventRingBase = 0x0000'0012'3400'0000ull;
 
-uint16_t fe_register(unsigned band, uint16_t offset) { return static_cast<uint16_t>(0x100 + 0x40 * band + offset); }
 uint16_t channel_register(unsigned channel, uint16_t offset) {
   return static_cast<uint16_t>(kChannel + 0x80 * channel + offset);
 }
@@ -177,18 +165,7 @@ void test_job_queue_full(Harness& h) {
 }
 
 // CODE LOADS
-constexpr uint16_t kLoadAddrLo = 0x360;
-constexpr uint16_t kLoadAddrHi = 0x364;
-constexpr uint16_t kLoadWords = 0x368;
-constexpr uint16_t kLoadCmd = 0x36C;
-constexpr uint16_t kLoadStatus = 0x370;
-constexpr uint16_t kErrStatus = 0x028;
-constexpr unsigned kEventLoadDone = 0x0C;
-constexpr unsigned kEventLoadError = 0x0D;
-constexpr unsigned kEventLoadRefused = 0x15;
-constexpr uint64_t kImageBase = 0x0000'0000'8000'0000ull;
 
-unsigned primary_words(const Harness& h) { return (h.build.code_chips + 31) / 32; }
 
 // Code image: primary words (pilot high, data low), then 32 secondary words.
 void write_image(Harness& h, uint64_t base, const mls::ChannelCode& code) {
@@ -259,14 +236,6 @@ void test_code_load(Harness& h) {
   h.memory.error_beats.clear();
 }
 
-// ACQUISITION ON A GENERATED SCENARIO
-struct AcqSettings {
-  std::string scenario;
-  unsigned cap_shift = 2;
-  int bin_first = -3;
-  unsigned bin_count = 7;
-  bool expect_bad = false;
-};
 
 void run_acquisition(Harness& h, const AcqSettings& settings) {
   const mls::Scenario scenario = mls::load_scenario(settings.scenario);
@@ -335,7 +304,6 @@ void run_acquisition(Harness& h, const AcqSettings& settings) {
   }
 }
 
-std::string case_folder(const std::string& name) { return std::string(CASES_OUT) + "/" + name; }
 
 void test_acq_l1c_pilot(Harness& h) { run_acquisition(h, AcqSettings{case_folder("acq_l1c_pilot"), 2, -3, 7, false}); }
 
@@ -441,24 +409,6 @@ void test_fe_stopped_clock(Harness& h) {
 }
 
 // TRACKING CHAIN
-constexpr uint16_t kTimeLo = 0x018;
-constexpr uint16_t kSnapEpochLo = 0x040;
-constexpr uint16_t kSnapEpochHi = 0x044;
-constexpr uint16_t kSnapPeriod = 0x048;
-constexpr uint16_t kSnapCtrl = 0x04C;
-constexpr uint16_t kUpdateLatency = 0x054;
-constexpr uint16_t kLoopProfile = 0x400;
-constexpr uint16_t kLockPli = 0x480;
-constexpr uint16_t kPromptMin = 0x488;
-constexpr uint16_t kLockCounts = 0x48C;
-constexpr uint16_t kCn0Ctrl = 0x490;
-constexpr uint16_t kChannelCmd = 0x34;
-constexpr uint16_t kChannelState = 0x38;
-constexpr uint16_t kStartCarrRate = 0x40;
-constexpr uint32_t kLatencyTarget = 9000;
-constexpr uint64_t kCorrRingBase = 0x0000'0012'3800'0000ull;
-constexpr uint64_t kMeasRingBase = 0x0000'0012'3C00'0000ull;
-constexpr unsigned kEventTrack = 0x13;
 
 // Loop settings shared by the block and the model: a second-order carrier loop near 18 Hz
 // with a strong FLL and a slow code loop, for 4,092-sample dumps.
@@ -489,12 +439,6 @@ void program_loop(Harness& h, const mls::LoopSettings& settings) {
   h.expect_eq(h.lite_read_ok(kUpdateLatency), 0, "UPDATE_LATENCY is 0 before any dump");
 }
 
-// Cycle of the start of frame 0, bounded from TIME_LO reads. A read that returns T was sampled
-// in some cycle between its request and its response, which bounds the offset on both sides.
-struct FrameClock {
-  int64_t low = std::numeric_limits<int64_t>::min();
-  int64_t high = std::numeric_limits<int64_t>::max();
-};
 
 void calibrate(Harness& h, FrameClock& clock) {
   for (unsigned k = 0; k < 48; k++) {
@@ -566,40 +510,11 @@ std::string beats_text(const std::vector<uint64_t>& seen, const uint64_t* expect
   return text;
 }
 
-template <typename Record>
-void compare_records(Harness& h, const std::vector<std::vector<uint64_t>>& seen, const std::vector<Record>& expected,
-                     const std::string& what) {
-  for (size_t k = 0; k < seen.size(); k++) {
-    h.expect(k < expected.size(), what + " " + std::to_string(k) + " beyond the model's records");
-    const bool same = std::equal(expected[k].begin(), expected[k].end(), seen[k].begin());
-    h.expect(same, what + " " + std::to_string(k) + " differs (seen, expected):" +
-                       beats_text(seen[k], expected[k].data(), static_cast<unsigned>(expected[k].size())));
-  }
-}
 
-struct TrackRun {
-  std::vector<std::vector<uint64_t>> corr;
-  std::vector<std::vector<uint64_t>> meas;
-  std::vector<std::vector<uint64_t>> events;
-};
 
-// Optional shadow-set commit in the sample of a chosen dump.
-struct CommitPlan {
-  bool enabled = false;
-  unsigned channel = 0;
-  unsigned dump_index = 0;  // dump of the channel whose sample is the stamp
-  mls::ChannelConfig config;
-};
 
-struct TrackPlan {
-  std::string scenario = "track_l1c";
-  uint64_t length = 60000;  // samples after the first start
-  uint32_t prompt_min = 0;
-  unsigned loss_dumps = 20;
-  bool same_sample = true;  // every channel dumps on the same sample
-};
 
-void run_tracking(Harness& h, unsigned channels, const CommitPlan& plan, const TrackPlan& track = TrackPlan{}) {
+void run_tracking(Harness& h, unsigned channels, const CommitPlan& plan, const TrackPlan& track) {
   const mls::Scenario scenario = mls::load_scenario(case_folder(track.scenario));
   const unsigned band = scenario.config.band;
   const unsigned width = static_cast<unsigned>(scenario.value("width"));
@@ -823,7 +738,6 @@ void test_commit_on_dump(Harness& h) {
 }
 
 // ACQUISITION, CONFIRMATION, STATE LOAD AND TRACK
-constexpr unsigned kEventConfirm = 0x02;
 
 // State load of a confirmed candidate, formed from the job and the two events.
 mls::ChannelState confirmed_load(const mls::AcqJob& job, const mls::ChannelConfig& config, unsigned points,
@@ -971,10 +885,9 @@ void test_acq_confirm_track(Harness& h) {
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "channel in TRACK");
 }
 
-}  // namespace
 
-const std::map<std::string, std::function<void(Harness&)>>& test_table() {
-  static const std::map<std::string, std::function<void(Harness&)>> table = {
+std::map<std::string, std::function<void(Harness&)>>& test_table_mutable() {
+  static std::map<std::string, std::function<void(Harness&)>> table = {
       {"reset_values", test_reset_values},
       {"register_rw", test_register_rw},
       {"unmapped_slverr", test_unmapped_slverr},
@@ -993,6 +906,12 @@ const std::map<std::string, std::function<void(Harness&)>>& test_table() {
       {"acq_confirm_track", test_acq_confirm_track},
   };
   return table;
+}
+
+const std::map<std::string, std::function<void(Harness&)>>& test_table() { return test_table_mutable(); }
+
+TestRegistrar::TestRegistrar(const char* name, std::function<void(Harness&)> test) {
+  test_table_mutable().emplace(name, std::move(test));
 }
 
 }  // namespace tb
