@@ -34,7 +34,7 @@ Accumulator ``a`` of a dump is the I and accumulator ``a+6`` the Q of arm
 ``a``, in the arm order VE, E, P, L, VL, D. We write ``IE``, ``QE`` and so on
 for the accumulators, as signed 32-bit values.
 
-A dump is dropped without a record when its channel is IDLE. While a state
+A dump is dropped without a record when its channel is IDLE or ERROR. While a state
 load is pending for the channel, a dump whose integration began before the
 load sample is also dropped without a record. The integration of a dump is
 taken to begin one sample after the channel's previous dump, or at the load
@@ -83,8 +83,8 @@ be zero the result is defined as 0 below.
 Discriminators
 ~~~~~~~~~~~~~~
 
-Every kept dump, good or bad, computes the following. ``sync`` is the
-channel's secondary-code state, which stays 0 until synchronization is built.
+Every kept dump, good or bad, computes the following. ``sync`` is the sync
+bit of the dump's own status, that is the state the lane wiped the dump with.
 
 * Envelopes: ``Re = V(IE, QE).R``, ``Rl = V(IL, QL).R``, and
   ``(Rp, theta) = V(IP, QP)`` in the Costas mode before sync and the atan2 mode
@@ -179,14 +179,16 @@ COAST and REACQ, and PULL_IN during a loss episode, follow the rules of Loss
 recovery below.
 
 A start command or a state load puts the channel in PULL_IN and a stop
-command in IDLE, when the command is served. ``o_chan_state`` shows the state
+command in IDLE, when the command is served. A start command or a state load
+for a channel in ERROR is dropped and counted in ``CMD_DROPS``, so a channel
+leaves ERROR only through a stop command. ``o_chan_state`` shows the state
 at once. The lane sees it through the status bits of the posted update.
 
 Cycle slip. A good dump in TRACK flags a slip when ``SLIP_THR`` is not 0 and
 ``|PLL| > SLIP_THR`` (unsigned). The slip bit goes out in that dump's update
 and an ``EV_CYCLE_SLIP`` event is raised.
 
-ERROR is encoded but its transitions are not built yet.
+ERROR is entered on the memory faults listed under Errors.
 
 Updates
 ~~~~~~~
@@ -202,13 +204,14 @@ Field           Dump update                Start or state load      Stop
 ``set_rates``   1 with rates, 0 at loss    1                        0
 rates           filter outputs, or 0       loaded rates             0
 ``load``        0                          1                        0
-``phase``       0                          command or load phase    0
+``phase``       0, or the sync shift       command or load phase    0
 ``status``      state after the dump,      PULL_IN                  IDLE
                 slip, sync, polarity
 ``step``        bump-jump step, or 0       0                        0
 ==============  =========================  =======================  ====================
 
-The delay is ``UPDATE_DELAY``. A state load from the verification unit is
+The delay is ``UPDATE_DELAY``. The sync bits and the sync shift of a dump
+update follow Secondary-code synchronization. A state load from the verification unit is
 posted unchanged with its own apply sample. Because the lane keeps one pending
 update per channel, a later post replaces an earlier one that has not been
 applied.
@@ -225,8 +228,8 @@ Correlator record fields
 
 Every kept dump pushes one correlator record, one cycle after its commit. The
 flags, the dump sample and the accumulators follow the correlator record
-layout, and the sync bit of beat 0 is the channel's secondary-code state. The
-loop engine fills these fields:
+layout, and the sync bit of beat 0 is the sync bit of the dump's own status.
+The loop engine fills these fields:
 
 ====  =======  ================================================
 Beat  Bits     Value
@@ -246,7 +249,8 @@ Events
 
 The engine pushes at most one event per cycle. A dump's lock event
 (``EV_TRACK``, ``EV_LOSS_OF_LOCK`` or ``EV_LOST``) goes first, then its slip
-event, then the late reports of lane 0 and lane 1.
+event, its ``EV_SYNC``, an ``EV_CHAN_ERROR``, and then the late reports of
+lane 0 and lane 1.
 Unused fields are 0.
 
 =====================  ==========================  ===========================  ==============================
@@ -256,6 +260,8 @@ Event                  Channel                     Sample                       
 ``EV_LOSS_OF_LOCK``    the dump's                  dump sample                  0: PLI, 1: ``m``
 ``EV_LOST``            the dump's                  dump sample                  0: requests in the episode, 1: ``m``
 ``EV_CYCLE_SLIP``      the dump's                  dump sample                  0: PLL
+``EV_SYNC``            the dump's                  dump sample                  0: offset, 1: polarity, 2: shift, 3: mismatches
+``EV_CHAN_ERROR``      the channel                 dump sample or ``T``         0: cause
 ``EV_LOAD_LATE``       lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
 ``EV_UPDATE_LATE``     lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
 =====================  ==========================  ===========================  ==============================
@@ -317,6 +323,7 @@ Offset  Name              Access  Reset        Fields
 0x4A8   ``REACQ_CTRL``    RW      0x000301F4   15:0 ``REACQ_TIMEOUT``, 23:16 ``REACQ_ATTEMPTS``
 0x4AC   ``RERUNS``        RO      0            rerun pulses sent to the verification unit
 0x4B0   ``BUMP_CTRL``     RW      0            7:0 ``BUMP_LIMIT``, 0 for bump-jump off
+0x4B4   ``SYNC_CTRL``     RW      2            5:0 ``SYNC_MISMATCH``, largest mismatch count of a match
 ======  ================  ======  ===========  ==============================================
 
 The window, the limit and the time-out count kept dumps. Each of them and
@@ -385,10 +392,22 @@ attempt at most ``REACQ_TIMEOUT`` dumps waiting for its task's load plus
 ``PULLIN_LIMIT`` dumps in PULL_IN. A return from COAST adds at most one
 pull-in of its own, because a failed pull-in never goes back to COAST.
 Counted in kept dumps after its ``EV_LOSS_OF_LOCK``, an episode therefore
-ends within ``COAST_WINDOW + PULLIN_LIMIT + REACQ_ATTEMPTS (REACQ_TIMEOUT +
-PULLIN_LIMIT)`` dumps, with every field read as above. Dumps dropped while a
-state load is pending are not counted, so the lead of each answering load
-adds to this bound.
+ends within
+
+``B = COAST_WINDOW + PULLIN_LIMIT + REACQ_ATTEMPTS (REACQ_TIMEOUT + PULLIN_LIMIT)``
+
+kept dumps, with every field read as above, and a channel leaves REACQ after
+at most ``REACQ_TIMEOUT`` kept dumps. Dumps dropped while a state load is
+pending are not counted. A load is accepted at most ``UPDATE_DELAY`` samples
+before its apply sample, and the first dump after it may be short, so in
+samples an episode ends within
+
+``P (B + REACQ_ATTEMPTS) + REACQ_ATTEMPTS UPDATE_DELAY``
+
+samples after its loss dump, where ``P`` is the longest dump period of the
+channel in samples. With the reset values, a 1 ms dump (``P`` = 16,368) and an
+``UPDATE_DELAY`` of 400 this is 965 dumps and 15,795,120 samples (about
+0.97 s). The engine checks both counts with assertions.
 
 Reacquisition requests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -442,9 +461,149 @@ A step of +8 moves the prompt toward the very early arm. The step goes out
 with the dump's normal rate update and changes no filter state. The
 correlator record does not show it.
 
-Not built yet
-~~~~~~~~~~~~~
+Secondary-code synchronization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-ERROR transitions and secondary synchronization are not built.
-The engine makes no secondary-table reads or handover aborts, and it posts
-the sync and polarity status bits as 0.
+An L1C channel with ``SEC_LEN`` of at least 32 collects one prompt sign per
+code epoch. Once it holds 32 signs, a background task matches them against
+the channel's secondary table and, on a unique match, the engine sets the
+channel's sync state. The lane then wipes the secondary code from the pilot
+arms and the PLL changes to the atan2 discriminator. We write ``L`` for
+``SEC_LEN`` and ``K`` for ``SYNC_MISMATCH``.
+
+Signs. A kept dump ends an epoch when the ``chip`` of its phase is below
+``DUMP_CHIPS``. Its ``sec_index`` is then the index of the epoch that
+follows. The engine keeps per channel a window ``W`` of 32 sign bits, a count
+``n`` (0 to 32) and the index ``r`` of the last sign. While the channel's
+sync state is 0, an L1C channel with ``L >= 32`` treats every kept dump that
+ends an epoch as follows:
+
+* When the dump is good and the channel was in TRACK before the dump, the
+  dump gives the sign ``s = 1`` when ``IP < 0`` and ``s = 0`` otherwise.
+  When ``n > 0`` and the dump's ``sec_index`` is not ``(r + 1) mod L``, ``n``
+  first restarts at 0. Then ``W`` shifts by one toward bit 0 with ``s`` in
+  bit 31, ``n = min(n + 1, 32)`` and ``r`` takes the dump's ``sec_index``.
+* Otherwise ``n`` restarts at 0.
+
+Bit ``i`` of ``W`` is therefore the sign of the ``i``-th of the last 32
+epochs, oldest first. A start command, a stop command, a state load and an
+ERROR entry set ``n`` to 0 and clear the sync state.
+
+Match. Every sign that leaves ``n = 32`` queues the window ``(W, r)`` for a
+match. For each offset ``o`` from 0 to ``L - 1`` the task counts the
+mismatches ``M(o)``, the number of ``i`` in 0..31 for which bit ``i`` of ``W``
+differs from table bit ``(o + i) mod L``. Table bit ``b`` is bit ``b mod 64``
+of secondary word ``b / 64``, counting from bit 0 of the data half. The offset
+is a normal candidate when ``M(o) <= K`` and an inverted candidate when
+``32 - M(o) <= K``. The match succeeds only when there is exactly one
+candidate over all offsets and both polarities. It then gives:
+
+* the offset ``o`` and the polarity ``p`` (1 for inverted);
+* the shift ``h = (o + 32 - r) mod L``, which turns the lane's secondary
+  index into the table index;
+* the mismatch count, ``M(o)`` or ``32 - M(o)``.
+
+No candidate, or two or more, is not an error. The window keeps sliding, and
+the next sign queues a new match. A ``K`` of 16 or more never gives a unique
+match, because every offset is then a candidate of one polarity.
+
+Result. The match of a window that was queued by a dump takes effect at the
+channel's next kept dump that ends an epoch, whatever its flags and state.
+When the match succeeded, that dump sets the channel's sync state with ``p``
+and ``h``, adds no sign, and raises ``EV_SYNC``. Otherwise the dump follows
+the sign rules above. A start command, a stop command, a state load or an
+ERROR entry between the two dumps discards the match.
+
+Updates. From the dump that sets the sync state on, every dump update of the
+channel carries ``sync`` 1 and ``sec_invert`` ``p`` in its status. While the
+posting dump's own status still has ``sync`` 0, the update also carries ``h``
+in ``phase.sec_index``. Otherwise ``phase`` is 0. The shift is repeated
+because a later post replaces an update that has not been applied yet. The
+lane takes the shift only from the update that raises its ``sync`` bit. Before
+the sample of that update it sets its secondary index to ``(index + h) mod L``
+and fetches the secondary bits again. From then on the pilot replica carries
+the table bit of the current epoch, inverted when ``p`` is 1. The inversion is
+the half-cycle correction, because it turns the carrier phase that the pilot
+arms see by half a cycle. The carrier NCO is not stepped.
+
+Timing. The task serves one window at a time, in the order the windows were
+queued. It reads the table through the spare cycles of the lane's code memory
+(``o_cr_*``, ``ceil(L / 64)`` words) and compares 32 offsets per cycle, two
+cycles per word. The task runs outside the dump program and never delays it.
+Every match must end before the channel's next epoch ends, which an assertion
+checks. With one spare grant per frame, a match takes at most about 35
+samples, so 32 windows queued by the same dump sample end within about 1,100
+samples, against an epoch of 4,092 samples on the reduced builds.
+
+Handover requests
+~~~~~~~~~~~~~~~~~
+
+A channel is a handover target of L1C channel ``q`` when its ``CFG`` has the
+signal L2C, automatic handover set and the paired channel ``q``. The engine
+keeps a handover mark per target, which is set while a handover request of
+that target may still be pending or running in the verification unit.
+
+Request. The dump of ``q`` that raises ``EV_TRACK`` raises a handover request
+for every target of ``q`` that is IDLE or LOST at that commit. The requests
+leave on ``o_vreq_valid`` with ``o_vreq_kind`` set to ``TASK_HANDOVER``, one
+per cycle in channel order, from the cycle after the commit. The estimate
+``o_vreq`` holds the target as channel and the sample and phase fields of the
+dump of ``q``, as for a reacquisition request. Each request sets the target's
+mark. A target that is in any other state gets no request, so an L1C channel
+that comes back from a blockage never disturbs an L2C channel that still
+tracks.
+
+Abort. When ``q`` leaves TRACK, the engine raises ``o_vabort_valid`` with
+``o_vabort_channel`` set to every target of ``q`` whose mark is set, one per
+cycle in channel order, and clears those marks. ``q`` leaves TRACK at the
+dump that raises its ``EV_LOSS_OF_LOCK``, at a start command, stop command or
+state load of ``q`` that is served while ``q`` is in TRACK, and at an ERROR
+entry of ``q`` from TRACK. Requests of ``q`` that have not left yet are
+dropped instead. The verification unit must end a pending or running
+handover of the aborted channel without a state load, and it ignores an abort
+of a channel that has none.
+
+Marks and loads. A mark is also cleared by a start command, stop command,
+state load or ERROR entry of the target. A state load of kind
+``TASK_HANDOVER`` is served only while its channel's mark is set. Otherwise it
+is dropped and counted in ``CMD_DROPS``, so a load that crossed an abort never
+reaches the lane. A handover that ends without a load leaves the mark set
+until one of the events above, and the abort then sent is ignored.
+
+Retry. A target that was aborted, or whose handover failed, gets a new request
+at the next dump of ``q`` that raises ``EV_TRACK``, when it is still IDLE or
+LOST.
+
+Errors
+~~~~~~
+
+A channel enters ERROR on a code-memory fault that a reload does not cure:
+
+======  ==============================================================================
+Cause   Entry
+======  ==============================================================================
+1       the DMA reports a failed reload of the channel (``i_reload_ok`` 0)
+2       a kept dump has the parity flag, and its integration began after the sample of
+        the channel's last successful reload report
+======  ==============================================================================
+
+A reload report is taken in the cycle ``i_reload_done`` is high, with the
+channel of its lane and slot and the sample ``T`` of that cycle. A successful
+report stores ``T`` as the channel's reload sample and arms the parity check.
+The check compares the integration start of each kept dump, as defined under
+Dump order, with the reload sample, as ``wrap32(start - T) > 0``. The first
+kept dump that passes this comparison disarms the check after it is applied.
+A start command, stop command or state load also disarms it. A report for a
+channel that is IDLE or already in ERROR is ignored.
+
+A failed report is served as a one-cycle program after the queued commands
+and ahead of the state loads, and its sample is the ``T`` of the report. A
+cause 2 entry is made by the dump itself, in place of the dump's own
+transition, and its sample is the dump sample. In both cases the channel goes
+to ERROR, any loss episode closes without an event, and one ``EV_CHAN_ERROR``
+is raised with the cause as argument 0. The entry posts a status update with
+``set_rates`` 0, rates 0, state ERROR and the apply sample ``sample +
+UPDATE_DELAY``. The ``EV_RELOAD_FAIL`` of cause 1 comes from the DMA.
+
+A channel in ERROR drops its dumps, posts nothing and raises no request. Only
+a stop command takes it out, to IDLE.

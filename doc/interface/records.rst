@@ -131,4 +131,5 @@ Code   Name                    Meaning
 0x13   ``EV_TRACK``            a channel reached TRACK
 0x14   ``EV_JOB_ABORTED``      a job was aborted by the host
 0x15   ``EV_LOAD_REFUSED``     a code load was refused
+0x16   ``EV_CHAN_ERROR``       a channel entered ERROR (argument 0: cause)
 =====  ======================  ==============================================
