@@ -25,7 +25,7 @@ failed=0
 for channels in 32 8; do
   dir="$build/c$channels"
   mkdir -p "$dir"
-  if ! verilator --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
+  if ! verilator --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module tb_loop -GCHANNELS="$channels" \
       -CFLAGS "-O2 -std=c++17 -DCHANNELS=$channels -I$here" \
       --Mdir "$dir" -o tb_loop "${sources[@]}" "$here/tb_loop.cpp" > "$dir/build.log" 2>&1; then
