@@ -289,7 +289,8 @@ package mls_pkg;
     EV_SNAP_DROP      = 8'h12,
     EV_TRACK          = 8'h13,
     EV_JOB_ABORTED    = 8'h14,
-    EV_LOAD_REFUSED   = 8'h15
+    EV_LOAD_REFUSED   = 8'h15,
+    EV_CHAN_ERROR     = 8'h16
   } event_code_e;
 
   typedef struct packed {

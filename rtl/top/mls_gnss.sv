@@ -529,7 +529,8 @@ module mls_gnss
 
   // LOOP AND LOCK ENGINE
   mls_loop #(
-    .CHANNELS(CHANNELS)
+    .CHANNELS  (CHANNELS),
+    .CODE_CHIPS(CODE_CHIPS)
   ) u_loop (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -553,6 +554,9 @@ module mls_gnss
     .o_cr_addr         (loop_cr_addr),
     .i_cr_rvalid       (loop_cr_rvalid),
     .i_cr_rdata        (cr_rdata),
+    .i_reload_done     (reload_done),
+    .i_reload_slot     (reload_slot),
+    .i_reload_ok       (reload_ok),
     .i_cmd_valid       (cmd_valid),
     .i_cmd             (cmd),
     .o_vreq_valid      (vreq_valid),

@@ -3,7 +3,8 @@ module mls_loop
   import mls_pkg::*;
   import mls_loop_pkg::*;
 #(
-    parameter int unsigned CHANNELS = 32
+    parameter int unsigned CHANNELS   = 32,
+    parameter int unsigned CODE_CHIPS = 10230
 ) (
     input logic                    i_clk,
     input logic                    i_rst_n,
@@ -35,6 +36,11 @@ module mls_loop
     output code_addr_t o_cr_addr  [LANES],
     input  logic       i_cr_rvalid[LANES],
     input  code_word_t i_cr_rdata [LANES],
+
+    // CODE RELOADS
+    input logic              i_reload_done[LANES],
+    input logic [SLOT_W-1:0] i_reload_slot[LANES],
+    input logic              i_reload_ok  [LANES],
 
     // COMMANDS
     input logic      i_cmd_valid,
@@ -71,26 +77,30 @@ module mls_loop
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int unsigned CMD_DEPTH = 4;
   localparam int unsigned VLOAD_DEPTH = 2;
+  localparam int unsigned REPORT_DEPTH = 4;
+  localparam int unsigned CODE_WORDS = (CODE_CHIPS + CODE_WORD_CHIPS - 1) / CODE_WORD_CHIPS;
 
   // REGISTER WINDOW
-  loop_profile_t        profile     [PROFILES];
-  lock_cfg_t            lock_cfg;
-  recover_cfg_t         recover_cfg;
-  logic          [31:0] event_drops;
-  logic          [31:0] cmd_drops_r;
-  logic          [31:0] reruns;
+  loop_profile_t                  profile       [PROFILES];
+  lock_cfg_t                      lock_cfg;
+  recover_cfg_t                   recover_cfg;
+  logic          [          31:0] event_drops;
+  logic          [          31:0] cmd_drops_r;
+  logic          [          31:0] reruns;
+  logic          [MISMATCH_W-1:0] sync_mismatch;
 
   mls_loop_regs u_regs (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_reg_req    (i_reg_req),
-      .o_reg_rsp    (o_reg_rsp),
-      .i_event_drops(event_drops),
-      .i_cmd_drops  (cmd_drops_r),
-      .i_reruns     (reruns),
-      .o_profile    (profile),
-      .o_lock_cfg   (lock_cfg),
-      .o_recover_cfg(recover_cfg)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg_req      (i_reg_req),
+      .o_reg_rsp      (o_reg_rsp),
+      .i_event_drops  (event_drops),
+      .i_cmd_drops    (cmd_drops_r),
+      .i_reruns       (reruns),
+      .o_profile      (profile),
+      .o_lock_cfg     (lock_cfg),
+      .o_recover_cfg  (recover_cfg),
+      .o_sync_mismatch(sync_mismatch)
   );
 
   // COMMAND AND LOAD QUEUES
@@ -131,6 +141,35 @@ module mls_loop
       .o_drop (vload_drop)
   );
 
+  // RELOAD REPORTS
+  // The DMA runs one reload at a time, so at most one lane reports in a cycle.
+  logic           report_valid;
+  reload_report_t report;
+  logic           report_pop;
+  logic           report_drop;
+  reload_report_t report_in;
+
+  always_comb begin
+    report_in.channel = i_reload_done[1] ? chan_t'(LANE_CHANNELS + 32'(i_reload_slot[1]))
+                                         : chan_t'(i_reload_slot[0]);
+    report_in.ok = i_reload_done[1] ? i_reload_ok[1] : i_reload_ok[0];
+    report_in.sample = i_time;
+  end
+
+  mls_loop_queue #(
+      .DEPTH  (REPORT_DEPTH),
+      .ENTRY_T(reload_report_t)
+  ) u_report_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_reload_done[0] || i_reload_done[1]),
+      .i_entry(report_in),
+      .i_pop  (report_pop),
+      .o_valid(report_valid),
+      .o_entry(report),
+      .o_drop (report_drop)
+  );
+
   // SEQUENCER STATE
   logic                       busy_r;
   logic          [STEP_W-1:0] step_r;
@@ -148,7 +187,9 @@ module mls_loop
   logic                       hold_lane1;
   logic                       lane1_ready;
   logic                       start_cmd;
+  logic                       start_report;
   logic                       start_vload;
+  logic                       error_free;
 
   // Lane 0 can still deliver a dump of the current sample until its last populated slot has
   // reached the FIFO head, so a lane 1 dump of that sample waits for that cycle.
@@ -162,11 +203,14 @@ module mls_loop
       take_lane = !i_dump_valid[0];
     end
     lane1_ready = i_dump_valid[1] && !hold_lane1;
-    start_cmd   = !busy_r && cmd_valid;
-    start_vload = !busy_r && !cmd_valid && vload_valid;
-    take_dump   = !busy_r && !cmd_valid && !vload_valid && (i_dump_valid[0] || lane1_ready);
-    cmd_pop     = start_cmd;
-    vload_pop   = start_vload;
+    start_cmd = !busy_r && cmd_valid;
+    start_report = !busy_r && !cmd_valid && report_valid && error_free;
+    start_vload = !busy_r && !cmd_valid && !report_valid && vload_valid;
+    take_dump    = !busy_r && !cmd_valid && !report_valid && !vload_valid
+                && (i_dump_valid[0] || lane1_ready);
+    cmd_pop = start_cmd;
+    report_pop = start_report;
+    vload_pop = start_vload;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_intake
@@ -204,9 +248,28 @@ module mls_loop
       .o_rdata(word)
   );
 
+  sync_word_t   sync_wdata;
+  sync_word_t   sync_word;
+  sync_word_t   sync_commit_word;
+  sync_result_t sync_result;
+  logic         ev_sync;
+
+  mls_ram_1p #(
+      .WORDS(CHANNELS),
+      .WIDTH($bits(sync_word_t))
+  ) u_sync_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(sync_wdata),
+      .o_rdata(sync_word)
+  );
+
   // CHANNEL STATE MACHINE
   logic                        fsm_eval;
   logic                        fsm_good;
+  logic                        fsm_error;
   logic                        fsm_set;
   chan_t                       fsm_set_channel;
   chan_state_e                 fsm_set_state;
@@ -241,6 +304,7 @@ module mls_loop
       .i_eval            (fsm_eval),
       .i_channel         (dump_r.channel),
       .i_good            (fsm_good),
+      .i_error           (fsm_error),
       .i_pli             (pli),
       .i_envelope        (envelope),
       .i_pll             (pll),
@@ -327,7 +391,7 @@ module mls_loop
     decide_step       = busy_r && (step_r == STEP_W'(S_DECIDE));
     last_step         = busy_r && (step_r == STEP_W'(S_COMMIT));
     integration_start = word.prev_sample + 1'b1;
-    idle_drop         = (cur_state == ST_IDLE);
+    idle_drop         = (cur_state == ST_IDLE) || (cur_state == ST_ERROR);
     discard           = idle_drop || (word.load_pending && (integration_start < word.load_sample));
   end
 
@@ -406,27 +470,98 @@ module mls_loop
     load_word.code_base    = load_phase.code_rate;
   end
 
+  // ADMISSION
+  // A start or state load for a channel in ERROR, and a handover load whose handover was aborted
+  // or never requested, are popped and dropped.
+  logic cmd_run;
+  logic vload_run;
+  logic report_error;
+  logic report_arm;
+  logic cmd_refused;
+  logic vload_refused;
+  logic report_ignored;
+  logic handover_mark  [CHANNELS];
+
+  always_comb begin
+    cmd_refused = (cmd.op == CMD_START) && (o_chan_state[INDEX_W'(cmd.channel)] == ST_ERROR);
+    vload_refused  = (o_chan_state[INDEX_W'(vload.channel)] == ST_ERROR)
+                  || ((vload.kind == TASK_HANDOVER) && !handover_mark[INDEX_W'(vload.channel)]);
+    report_ignored = (o_chan_state[INDEX_W'(report.channel)] == ST_IDLE)
+                  || (o_chan_state[INDEX_W'(report.channel)] == ST_ERROR);
+    cmd_run = start_cmd && !cmd_refused;
+    vload_run = start_vload && !vload_refused;
+    report_error = start_report && !report_ignored && !report.ok;
+    report_arm = start_report && !report_ignored && report.ok;
+  end
+
   // RAM PORT
   logic start_load;
   logic skip_write;
 
   always_comb begin
-    start_load = (start_cmd && (cmd.op == CMD_START)) || start_vload;
+    start_load = (cmd_run && (cmd.op == CMD_START)) || vload_run;
     skip_write = decide_step && discard && !idle_drop;
     ram_en     = first_step || start_load || skip_write || commit;
     ram_we     = start_load || skip_write || commit;
     ram_addr   = INDEX_W'(start_load ? load_channel : dump_r.channel);
     if (start_load) begin
-      ram_wdata = load_word;
+      ram_wdata  = load_word;
+      sync_wdata = '0;
     end else if (skip_write) begin
-      ram_wdata = skip_word;
+      ram_wdata  = skip_word;
+      sync_wdata = sync_word;
     end else begin
-      ram_wdata = commit_word;
+      ram_wdata  = commit_word;
+      sync_wdata = sync_commit_word;
     end
-    fsm_set         = start_cmd || start_vload;
-    fsm_set_channel = load_channel;
-    fsm_set_state   = (start_cmd && (cmd.op == CMD_STOP)) ? ST_IDLE : ST_PULL_IN;
-    fsm_set_keep    = start_vload && (vload.kind == TASK_REACQ);
+    fsm_set = cmd_run || vload_run || report_error;
+    if (report_error) begin
+      fsm_set_channel = report.channel;
+      fsm_set_state   = ST_ERROR;
+    end else begin
+      fsm_set_channel = load_channel;
+      fsm_set_state   = (cmd_run && (cmd.op == CMD_STOP)) ? ST_IDLE : ST_PULL_IN;
+    end
+    fsm_set_keep = vload_run && (vload.kind == TASK_REACQ);
+  end
+
+  // PARITY AFTER A RELOAD
+  // The check compares the low 32 bits of the samples, which holds while a channel dumps at
+  // least once every 2^31 samples.
+  logic [CHANNELS-1:0] armed_r;
+  logic [        31:0] reload_sample;
+  logic                reload_after;
+  logic                parity_fault;
+
+  mls_ram_1r1w #(
+      .WORDS(CHANNELS),
+      .WIDTH(32)
+  ) u_reload_samples (
+      .i_clk  (i_clk),
+      .i_we   (report_arm),
+      .i_waddr(INDEX_W'(report.channel)),
+      .i_wdata(report.sample[31:0]),
+      .i_re   (first_step),
+      .i_raddr(INDEX_W'(dump_r.channel)),
+      .o_rdata(reload_sample)
+  );
+
+  always_comb begin
+    reload_after = $signed(integration_start[31:0] - reload_sample) > 0;
+    parity_fault = armed_r[INDEX_W'(dump_r.channel)] && reload_after && dump_r.parity;
+    fsm_error    = commit && parity_fault;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= '0;
+    end else if (report_arm) begin
+      armed_r[INDEX_W'(report.channel)] <= 1'b1;
+    end else if (fsm_set) begin
+      armed_r[INDEX_W'(fsm_set_channel)] <= 1'b0;
+    end else if (commit && reload_after) begin
+      armed_r[INDEX_W'(dump_r.channel)] <= 1'b0;
+    end
   end
 
   // SEQUENCER
@@ -464,7 +599,12 @@ module mls_loop
     post_valid   = 1'b0;
     post_channel = dump_r.channel;
     post         = '0;
-    if (start_cmd || start_vload) begin
+    if (report_error) begin
+      post_valid        = 1'b1;
+      post_channel      = report.channel;
+      post.apply        = report.sample + stime_t'(i_glb_cfg.update_delay);
+      post.status.state = ST_ERROR;
+    end else if (cmd_run || vload_run) begin
       post_valid   = 1'b1;
       post_channel = load_channel;
       post.apply   = load_apply;
@@ -488,8 +628,13 @@ module mls_loop
       post.step_sixteenths   = step_sixteenths;
       post.status.state      = next_state;
       post.status.slip       = slip;
-      post.status.sync       = word.sync;
-      post.status.sec_invert = word.sec_invert;
+      post.status.sync       = sync_commit_word.sync;
+      post.status.sec_invert = sync_commit_word.sec_invert;
+      // The lane takes the shift only from the update that raises its sync bit, and a later post
+      // replaces an unapplied one, so the shift goes out until the dumps show sync.
+      if (sync_commit_word.sync && !dump_r.status.sync) begin
+        post.phase.sec_index = sync_commit_word.sec_shift;
+      end
     end
   end
 
@@ -557,7 +702,7 @@ module mls_loop
       corr_r[0][24]    <= dump_r.bad;
       corr_r[0][25]    <= dump_r.parity;
       corr_r[0][26]    <= dump_r.saturated;
-      corr_r[0][27]    <= word.sync;
+      corr_r[0][27]    <= dump_r.status.sync;
       corr_r[1]        <= dump_r.sample;
       for (int arm = 0; arm < ARMS; arm++) begin
         corr_r[2+arm] <= {dump_r.acc[arm+ARMS], dump_r.acc[arm]};
@@ -595,12 +740,19 @@ module mls_loop
       .i_pli          (pli),
       .i_envelope     (envelope),
       .i_pll          (pll),
+      .i_ev_sync      (ev_sync),
+      .i_sync         (sync_result),
+      .i_error        (report_error || fsm_error),
+      .i_error_channel(report_error ? report.channel : dump_r.channel),
+      .i_error_sample (report_error ? report.sample : dump_r.sample),
+      .i_error_cause  (report_error ? CAUSE_RELOAD_FAIL : CAUSE_PARITY),
+      .o_error_free   (error_free),
       .i_upd_late     (i_upd_late),
       .i_load_refused (i_load_refused),
       .i_late_slot    (i_late_slot),
       .i_load         (fsm_set),
       .i_load_channel (fsm_set_channel),
-      .i_load_verify  (start_vload),
+      .i_load_verify  (vload_run),
       .o_event_valid  (o_event_valid),
       .o_event        (o_event),
       .o_drops        (event_drops),
@@ -614,7 +766,8 @@ module mls_loop
     if (!i_rst_n) begin
       cmd_drops_r <= '0;
     end else begin
-      cmd_drops_r <= cmd_drops_r + 32'(cmd_drop) + 32'(vload_drop);
+      cmd_drops_r <= cmd_drops_r + 32'(cmd_drop) + 32'(vload_drop)
+                   + 32'(start_cmd && cmd_refused) + 32'(start_vload && vload_refused);
     end
   end
 
@@ -638,25 +791,90 @@ module mls_loop
     end
   end
 
-  assign o_vreq_valid = vreq_valid_r;
-  assign o_vreq_kind  = TASK_REACQ;
-  assign o_vreq       = vreq_r;
+  // SECONDARY SYNC
+  logic sync_busy;
 
-  // NOT BUILT YET
-  // Secondary sync and handover aborts come with the secondary table reads.
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_table
-    assign o_cr_valid[lane] = 1'b0;
-    assign o_cr_addr[lane]  = '0;
+  mls_loop_sync #(
+      .CHANNELS  (CHANNELS),
+      .CODE_WORDS(CODE_WORDS)
+  ) u_sync (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_mismatch_limit(sync_mismatch),
+      .i_chan_cfg      (i_chan_cfg),
+      .i_first         (first_step),
+      .i_commit        (commit),
+      .i_error         (fsm_error),
+      .i_good          (fsm_good),
+      .i_state         (cur_state),
+      .i_dump          (dump_r),
+      .i_word          (sync_word),
+      .o_word          (sync_commit_word),
+      .o_ev_sync       (ev_sync),
+      .o_result        (sync_result),
+      .i_cancel        (fsm_set),
+      .i_cancel_channel(fsm_set_channel),
+      .o_cr_valid      (o_cr_valid),
+      .i_cr_ready      (i_cr_ready),
+      .o_cr_addr       (o_cr_addr),
+      .i_cr_rvalid     (i_cr_rvalid),
+      .i_cr_rdata      (i_cr_rdata),
+      .o_busy          (sync_busy)
+  );
+
+  // HANDOVER
+  logic      handover_track;
+  estimate_t handover_estimate;
+  logic      handover_leave;
+  chan_t     handover_leave_channel;
+  logic      handover_req_valid;
+  estimate_t handover_req;
+  logic      handover_pending;
+
+  always_comb begin
+    handover_track = commit && ev_track
+                  && (i_chan_cfg[INDEX_W'(dump_r.channel)].signal_type == SIG_L1C);
+    handover_estimate.channel = dump_r.channel;
+    handover_estimate.sample = dump_r.sample;
+    handover_estimate.phase = dump_r.phase;
+    if (fsm_set) begin
+      handover_leave         = (o_chan_state[INDEX_W'(fsm_set_channel)] == ST_TRACK);
+      handover_leave_channel = fsm_set_channel;
+    end else begin
+      handover_leave         = commit && (cur_state == ST_TRACK) && (next_state != ST_TRACK);
+      handover_leave_channel = dump_r.channel;
+    end
   end
 
-  assign o_vabort_valid   = 1'b0;
-  assign o_vabort_channel = '0;
+  mls_loop_handover #(
+      .CHANNELS(CHANNELS)
+  ) u_handover (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_chan_cfg      (i_chan_cfg),
+      .i_chan_state    (o_chan_state),
+      .i_track         (handover_track),
+      .i_track_estimate(handover_estimate),
+      .i_leave         (handover_leave),
+      .i_leave_channel (handover_leave_channel),
+      .i_clear         (fsm_set || fsm_error),
+      .i_clear_channel (fsm_set ? fsm_set_channel : dump_r.channel),
+      .o_req_valid     (handover_req_valid),
+      .o_req           (handover_req),
+      .o_abort_valid   (o_vabort_valid),
+      .o_abort_channel (o_vabort_channel),
+      .o_pending       (handover_pending),
+      .o_mark          (handover_mark)
+  );
 
-  // Ready is not looked at, because a push that meets a full ring is dropped by design. The table
-  // read port waits for secondary sync.
+  assign o_vreq_valid = vreq_valid_r || handover_req_valid;
+  assign o_vreq_kind  = handover_req_valid ? TASK_HANDOVER : TASK_REACQ;
+  assign o_vreq       = handover_req_valid ? handover_req : vreq_r;
+
+  // Ready is not looked at, because a push that meets a full ring is dropped by design.
   logic unused;
-  assign unused = ^{i_corr_ready, i_event_ready, i_cr_ready[0], i_cr_ready[1], i_cr_rvalid[0],
-                    i_cr_rvalid[1], i_cr_rdata[0], i_cr_rdata[1], i_glb_cfg, dump_r.status};
+  assign unused = ^{i_corr_ready, i_event_ready, i_glb_cfg, dump_r.status.state, dump_r.status.slip,
+                    dump_r.status.sec_invert, sync_busy, report_drop};
 
 `ifndef SYNTHESIS
   property p_lane_order;
@@ -706,10 +924,34 @@ module mls_loop
   assert property (p_program_bound);
 
   property p_no_cmd_while_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !(start_cmd || start_vload);
+    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !(start_cmd || start_report || start_vload);
   endproperty
   a_no_cmd_while_busy :
   assert property (p_no_cmd_while_busy);
+
+  property p_one_request;
+    @(posedge i_clk) disable iff (!i_rst_n) !(vreq_valid_r && handover_req_valid);
+  endproperty
+  a_one_request :
+  assert property (p_one_request);
+
+  property p_request_room;
+    @(posedge i_clk) disable iff (!i_rst_n) (commit && request) |-> !handover_pending;
+  endproperty
+  a_request_room :
+  assert property (p_request_room);
+
+  property p_report_room;
+    @(posedge i_clk) disable iff (!i_rst_n) !report_drop && !(i_reload_done[0] && i_reload_done[1]);
+  endproperty
+  a_report_room :
+  assert property (p_report_room);
+
+  property p_error_dump_dropped;
+    @(posedge i_clk) disable iff (!i_rst_n) commit |-> (cur_state != ST_ERROR) && (cur_state != ST_IDLE);
+  endproperty
+  a_error_dump_dropped :
+  assert property (p_error_dump_dropped);
 
   initial begin
     assert (S_COMMIT < 200)

@@ -1,6 +1,7 @@
 // Event sources of the loop engine, their one-per-cycle arbiter and the rerun requests.
 module mls_loop_events
   import mls_pkg::*;
+  import mls_loop_pkg::*;
 #(
     parameter int unsigned LANE_CHANNELS = 16
 ) (
@@ -9,18 +10,27 @@ module mls_loop_events
     input stime_t i_time,
 
     // DUMP PROGRAM
-    input logic               i_commit,
-    input logic               i_ev_track,
-    input logic               i_ev_loss,
-    input logic               i_ev_lost,
-    input logic        [ 7:0] i_attempts,
-    input logic               i_slip,
-    input chan_t              i_channel,
-    input stime_t             i_sample,
-    input logic        [15:0] i_cn0,
-    input logic signed [15:0] i_pli,
-    input logic        [31:0] i_envelope,
-    input logic signed [31:0] i_pll,
+    input logic                i_commit,
+    input logic                i_ev_track,
+    input logic                i_ev_loss,
+    input logic                i_ev_lost,
+    input logic         [ 7:0] i_attempts,
+    input logic                i_slip,
+    input chan_t               i_channel,
+    input stime_t              i_sample,
+    input logic         [15:0] i_cn0,
+    input logic signed  [15:0] i_pli,
+    input logic         [31:0] i_envelope,
+    input logic signed  [31:0] i_pll,
+    input logic                i_ev_sync,
+    input sync_result_t        i_sync,
+
+    // ERROR ENTRIES
+    input  logic          i_error,
+    input  chan_t         i_error_channel,
+    input  stime_t        i_error_sample,
+    input  logic   [31:0] i_error_cause,
+    output logic          o_error_free,
 
     // LATE REPORTS
     input logic              i_upd_late    [LANES],
@@ -45,13 +55,15 @@ module mls_loop_events
   localparam int unsigned CHANNELS = LANES * LANE_CHANNELS;
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
-  localparam int unsigned EVENT_SOURCES = 4;
+  localparam int unsigned EVENT_SOURCES = 6;
 
-  typedef enum logic [1:0] {
-    EV_SRC_LOCK  = 2'd0,
-    EV_SRC_SLIP  = 2'd1,
-    EV_SRC_LANE0 = 2'd2,
-    EV_SRC_LANE1 = 2'd3
+  typedef enum logic [2:0] {
+    EV_SRC_LOCK  = 3'd0,
+    EV_SRC_SLIP  = 3'd1,
+    EV_SRC_SYNC  = 3'd2,
+    EV_SRC_ERROR = 3'd3,
+    EV_SRC_LANE0 = 3'd4,
+    EV_SRC_LANE1 = 3'd5
   } event_source_e;
 
   logic                       src_valid_r   [EVENT_SOURCES];
@@ -61,6 +73,8 @@ module mls_loop_events
   event_t                     event_r;
   event_t                     lock_event;
   event_t                     slip_event;
+  event_t                     sync_event;
+  event_t                     error_event;
   logic   [              1:0] late_drop;
 
   always_comb begin
@@ -88,11 +102,26 @@ module mls_loop_events
       lock_event.args[1] = i_envelope;
     end
 
-    slip_event         = '0;
-    slip_event.code    = EV_CYCLE_SLIP;
-    slip_event.channel = 8'(i_channel);
-    slip_event.sample  = i_sample;
-    slip_event.args[0] = i_pll;
+    slip_event          = '0;
+    slip_event.code     = EV_CYCLE_SLIP;
+    slip_event.channel  = 8'(i_channel);
+    slip_event.sample   = i_sample;
+    slip_event.args[0]  = i_pll;
+
+    sync_event          = '0;
+    sync_event.code     = EV_SYNC;
+    sync_event.channel  = 8'(i_channel);
+    sync_event.sample   = i_sample;
+    sync_event.args[0]  = 32'(i_sync.offset);
+    sync_event.args[1]  = 32'(i_sync.invert);
+    sync_event.args[2]  = 32'(i_sync.shift);
+    sync_event.args[3]  = 32'(i_sync.mismatches);
+
+    error_event         = '0;
+    error_event.code    = EV_CHAN_ERROR;
+    error_event.channel = 8'(i_error_channel);
+    error_event.sample  = i_error_sample;
+    error_event.args[0] = i_error_cause;
   end
 
   always_ff @(posedge i_clk) begin
@@ -114,6 +143,12 @@ module mls_loop_events
       if (i_commit && i_slip) begin
         src_valid_r[EV_SRC_SLIP] <= 1'b1;
       end
+      if (i_commit && i_ev_sync) begin
+        src_valid_r[EV_SRC_SYNC] <= 1'b1;
+      end
+      if (i_error) begin
+        src_valid_r[EV_SRC_ERROR] <= 1'b1;
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         if ((i_upd_late[lane] || i_load_refused[lane]) && !late_drop[lane]) begin
           src_valid_r[32'(EV_SRC_LANE0)+lane] <= 1'b1;
@@ -126,6 +161,10 @@ module mls_loop_events
     if (i_commit) begin
       src_event_r[EV_SRC_LOCK] <= lock_event;
       src_event_r[EV_SRC_SLIP] <= slip_event;
+      src_event_r[EV_SRC_SYNC] <= sync_event;
+    end
+    if (i_error) begin
+      src_event_r[EV_SRC_ERROR] <= error_event;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if ((i_upd_late[lane] || i_load_refused[lane]) && !late_drop[lane]) begin
@@ -150,6 +189,7 @@ module mls_loop_events
 
   assign o_event_valid = event_valid_r;
   assign o_event       = event_r;
+  assign o_error_free  = !src_valid_r[EV_SRC_ERROR];
 
   // LOST REPORTS
   logic [31:0] lost_reports[LANES];
@@ -270,10 +310,35 @@ module mls_loop_events
 
   property p_program_events_drained;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_commit |-> !src_valid_r[EV_SRC_LOCK] && !src_valid_r[EV_SRC_SLIP];
+      i_commit |-> !src_valid_r[EV_SRC_LOCK] && !src_valid_r[EV_SRC_SLIP] && !src_valid_r[EV_SRC_SYNC];
   endproperty
   a_program_events_drained :
   assert property (p_program_events_drained);
+
+  property p_error_free;
+    @(posedge i_clk) disable iff (!i_rst_n) i_error |-> !src_valid_r[EV_SRC_ERROR];
+  endproperty
+  a_error_free :
+  assert property (p_error_free);
+
+  // A dump's lock event leaves in the second cycle after its commit, so none is lost or doubled.
+  logic lock_commit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_commit_r <= 1'b0;
+    end else begin
+      lock_commit_r <= i_commit && (i_ev_track || i_ev_loss || i_ev_lost);
+    end
+  end
+
+  property p_lock_event_out;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      lock_commit_r |=> o_event_valid && ((o_event.code == EV_TRACK) || (o_event.code == EV_LOSS_OF_LOCK)
+                                          || (o_event.code == EV_LOST));
+  endproperty
+  a_lock_event_out :
+  assert property (p_lock_event_out);
 
   property p_late_slot;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ module mls_loop_fsm
     input  logic                         i_eval,
     input  chan_t                        i_channel,
     input  logic                         i_good,
+    input  logic                         i_error,             // memory fault, the dump enters ERROR
     input  logic signed  [         15:0] i_pli,
     input  logic         [         31:0] i_envelope,
     input  logic signed  [         31:0] i_pll,
@@ -202,7 +203,23 @@ module mls_loop_fsm
     if (to_reacq || (o_next_state != o_state)) begin
       o_next_state_dumps = '0;
     end
-    o_attempts        = attempts;
+    o_attempts = attempts;
+
+    // MEMORY FAULT
+    if (i_error) begin
+      o_next_state       = ST_ERROR;
+      o_next_count       = '0;
+      o_next_state_dumps = '0;
+      o_post             = 1'b1;
+      o_set_rates        = 1'b0;
+      o_slip             = 1'b0;
+      o_ev_track         = 1'b0;
+      o_ev_loss          = 1'b0;
+      o_ev_lost          = 1'b0;
+      o_request          = 1'b0;
+      next_episode       = 1'b0;
+      next_attempts      = '0;
+    end
 
     // BUMP-JUMP
     o_next_bump_early = i_bump_early;
@@ -296,6 +313,71 @@ module mls_loop_fsm
   endproperty
   a_attempt_bound :
   assert property (p_attempt_bound);
+
+  // LOSS EPISODES
+  // Every entry into COAST is a loss of lock and opens exactly one episode, which ends in TRACK
+  // or, with its event, in LOST. The episode length is checked against its stated bound.
+  property p_loss_opens_episode;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_eval && o_ev_loss |-> !episode && (o_state == ST_TRACK) && (o_next_state == ST_COAST);
+  endproperty
+  a_loss_opens_episode :
+  assert property (p_loss_opens_episode);
+
+  property p_coast_by_loss;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_eval && (o_next_state == ST_COAST) && (o_state != ST_COAST) |-> o_ev_loss;
+  endproperty
+  a_coast_by_loss :
+  assert property (p_coast_by_loss);
+
+  property p_lost_by_event;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_eval && (o_next_state == ST_LOST) && (o_state != ST_LOST) |-> o_ev_lost && episode;
+  endproperty
+  a_lost_by_event :
+  assert property (p_lost_by_event);
+
+  property p_episode_closed;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_eval && episode && !next_episode |-> o_ev_track || o_ev_lost || i_error;
+  endproperty
+  a_episode_closed :
+  assert property (p_episode_closed);
+
+  property p_reacq_timeout;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_eval && (o_state == ST_REACQ) && (o_next_state == ST_REACQ) |-> (o_next_state_dumps < timeout_target);
+  endproperty
+  a_reacq_timeout :
+  assert property (p_reacq_timeout);
+
+  int unsigned episode_dumps_r[CHANNELS];
+  int unsigned episode_bound;
+
+  assign episode_bound = 32'(window_target) + 32'(pullin_target)
+                       + 32'(i_recover.reacq_attempts) * (32'(timeout_target) + 32'(pullin_target));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        episode_dumps_r[c] <= 0;
+      end
+    end else if (i_eval) begin
+      if (o_ev_loss) begin
+        episode_dumps_r[INDEX_W'(i_channel)] <= 0;
+      end else if (episode) begin
+        episode_dumps_r[INDEX_W'(i_channel)] <= episode_dumps_r[INDEX_W'(i_channel)] + 1;
+      end
+    end
+  end
+
+  property p_episode_bound;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_eval && episode |-> (episode_dumps_r[INDEX_W'(i_channel)] < episode_bound);
+  endproperty
+  a_episode_bound :
+  assert property (p_episode_bound);
 `endif
 
 endmodule

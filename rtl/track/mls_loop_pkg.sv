@@ -22,6 +22,12 @@ package mls_loop_pkg;
   localparam int unsigned ARM_L = 3;
   localparam int unsigned ARM_VL = 4;
 
+  // SECONDARY SYNC
+  localparam int unsigned SIGNS = 32;  // prompt signs in a sync window
+  localparam int unsigned SIGN_COUNT_W = 6;
+  localparam int unsigned SEC_W = 11;
+  localparam int unsigned MISMATCH_W = 6;
+
   // BUMP-JUMP
   localparam logic signed [7:0] HALF_CHIP = 8'sd8;  // code step in sixteenths of a chip
 
@@ -147,8 +153,6 @@ package mls_loop_pkg;
     stime_t               prev_sample;
     logic                 prev_valid;
     logic [31:0]          prev_angle;
-    logic                 sync;
-    logic                 sec_invert;
     logic signed [31:0]   carr_freq;
     logic signed [31:0]   carr_accel;
     logic signed [31:0]   code_int;
@@ -163,5 +167,33 @@ package mls_loop_pkg;
     logic [63:0]          sum_pow;
     logic [15:0]          cn0;
   } loop_word_t;
+
+  // SYNC WORD OF A CHANNEL
+  typedef struct packed {
+    logic                    sync;
+    logic                    sec_invert;
+    logic [SEC_W-1:0]        sec_shift;    // added to the lane's secondary index at sync
+    logic [SIGNS-1:0]        sign_window;  // bit 31 newest
+    logic [SIGN_COUNT_W-1:0] sign_count;
+    logic [SEC_W-1:0]        sign_index;   // secondary index of the dump of the newest sign
+  } sync_word_t;
+
+  typedef struct packed {
+    logic                  invert;
+    logic [SEC_W-1:0]      shift;
+    logic [SEC_W-1:0]      offset;
+    logic [MISMATCH_W-1:0] mismatches;
+  } sync_result_t;
+
+  // RELOAD REPORT OF THE DMA
+  typedef struct packed {
+    chan_t channel;
+    logic ok;
+    stime_t sample;
+  } reload_report_t;
+
+  // ERROR CAUSES
+  localparam logic [31:0] CAUSE_RELOAD_FAIL = 32'd1;
+  localparam logic [31:0] CAUSE_PARITY = 32'd2;
 
 endpackage

@@ -138,7 +138,7 @@ module mls_loop_program
     fll_raw   = add_out[31:0];
     // Before sync, inverting bit 31 moves the difference by half a cycle, so a sign flip between
     // the two prompts does not reach the FLL.
-    if (!i_word.sync && ((fll_raw > 32'sh4000_0000) || (fll_raw < -32'sh4000_0000))) begin
+    if (!i_dump.status.sync && ((fll_raw > 32'sh4000_0000) || (fll_raw < -32'sh4000_0000))) begin
       fll_fold = {~fll_raw[31], fll_raw[30:0]};
     end else begin
       fll_fold = fll_raw;
@@ -263,7 +263,7 @@ module mls_loop_program
       cordic_y     = CORDIC_W'($signed(i_dump.acc[ARM_L+ARMS])) <<< CORDIC_GUARD;
     end else if (at_step[S_VEC_P]) begin
       cordic_valid = 1'b1;
-      cordic_op    = i_word.sync ? CORDIC_ATAN2 : CORDIC_COSTAS;
+      cordic_op    = i_dump.status.sync ? CORDIC_ATAN2 : CORDIC_COSTAS;
       cordic_x     = CORDIC_W'($signed(i_dump.acc[ARM_P])) <<< CORDIC_GUARD;
       cordic_y     = CORDIC_W'($signed(i_dump.acc[ARM_P+ARMS])) <<< CORDIC_GUARD;
     end else if (at_step[S_VEC_VE]) begin
@@ -479,8 +479,9 @@ module mls_loop_program
   logic unused;
   assign unused = ^{i_dump.channel, i_dump.sample, i_dump.acc[5], i_dump.acc[11], i_dump.bad,
                     i_dump.parity, i_word.bump_early, i_word.bump_late,
-                    i_dump.saturated, i_dump.phase, i_dump.status, i_word.load_pending,
-                    i_word.load_sample, i_word.prev_sample, i_word.sec_invert, i_word.lock_count, i_word.state_dumps,
+                    i_dump.saturated, i_dump.phase, i_dump.status.state, i_dump.status.slip,
+                    i_dump.status.sec_invert, i_word.load_pending,
+                    i_word.load_sample, i_word.prev_sample, i_word.lock_count, i_word.state_dumps,
                     i_word.cn0_count, i_word.cn0};
 
 `ifndef SYNTHESIS

@@ -3,16 +3,17 @@ module mls_loop_regs
   import mls_pkg::*;
   import mls_loop_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  reg_req_t             i_reg_req,
-    output reg_rsp_t             o_reg_rsp,
-    input  logic          [31:0] i_event_drops,
-    input  logic          [31:0] i_cmd_drops,
-    input  logic          [31:0] i_reruns,
-    output loop_profile_t        o_profile    [PROFILES],
-    output lock_cfg_t            o_lock_cfg,
-    output recover_cfg_t         o_recover_cfg
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  reg_req_t                       i_reg_req,
+    output reg_rsp_t                       o_reg_rsp,
+    input  logic          [          31:0] i_event_drops,
+    input  logic          [          31:0] i_cmd_drops,
+    input  logic          [          31:0] i_reruns,
+    output loop_profile_t                  o_profile      [PROFILES],
+    output lock_cfg_t                      o_lock_cfg,
+    output recover_cfg_t                   o_recover_cfg,
+    output logic          [MISMATCH_W-1:0] o_sync_mismatch
 );
 
   // OFFSETS
@@ -30,6 +31,7 @@ module mls_loop_regs
   localparam logic [7:0] OFF_REACQ_CTRL = 8'hA8;
   localparam logic [7:0] OFF_RERUNS = 8'hAC;
   localparam logic [7:0] OFF_BUMP_CTRL = 8'hB0;
+  localparam logic [7:0] OFF_SYNC_CTRL = 8'hB4;
   localparam int unsigned PROFILE_WORDS = 8;
 
   // RESET VALUES
@@ -40,6 +42,7 @@ module mls_loop_regs
   localparam logic [31:0] COAST_CTRL_RESET = 32'h0005_0032;  // return 5, window 50
   localparam logic [31:0] PULLIN_LIMIT_RESET = 32'h0000_0064;  // 100
   localparam logic [31:0] REACQ_CTRL_RESET = 32'h0003_01F4;  // attempts 3, time-out 500
+  localparam logic [31:0] SYNC_CTRL_RESET = 32'h0000_0002;
 
   logic     [PROFILES-1:0][PROFILE_WORDS-1:0][31:0] profile_r;
   logic     [        31:0]                          lock_pli_r;
@@ -52,6 +55,7 @@ module mls_loop_regs
   logic     [        31:0]                          pullin_limit_r;
   logic     [        31:0]                          reacq_ctrl_r;
   logic     [        31:0]                          bump_ctrl_r;
+  logic     [        31:0]                          sync_ctrl_r;
   reg_rsp_t                                         rsp_r;
 
   logic     [         7:0]                          offset;
@@ -127,6 +131,10 @@ module mls_loop_regs
           read_word  = bump_ctrl_r;
           write_mask = byte_mask & 32'h0000_00FF;
         end
+        OFF_SYNC_CTRL: begin
+          read_word  = sync_ctrl_r;
+          write_mask = byte_mask & 32'h0000_003F;
+        end
         default:         mapped = 1'b0;
       endcase
     end
@@ -146,6 +154,7 @@ module mls_loop_regs
       pullin_limit_r <= PULLIN_LIMIT_RESET;
       reacq_ctrl_r   <= REACQ_CTRL_RESET;
       bump_ctrl_r    <= '0;
+      sync_ctrl_r    <= SYNC_CTRL_RESET;
     end else if (i_reg_req.valid && i_reg_req.write) begin
       if (hit_profile) begin
         profile_r[profile_index][profile_word] <=
@@ -170,6 +179,8 @@ module mls_loop_regs
           reacq_ctrl_r <= (reacq_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           OFF_BUMP_CTRL:
           bump_ctrl_r <= (bump_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
+          OFF_SYNC_CTRL:
+          sync_ctrl_r <= (sync_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           default: ;
         endcase
       end
@@ -216,6 +227,7 @@ module mls_loop_regs
   assign o_recover_cfg.reacq_timeout  = reacq_ctrl_r[15:0];
   assign o_recover_cfg.reacq_attempts = reacq_ctrl_r[23:16];
   assign o_recover_cfg.bump_limit     = bump_ctrl_r[7:0];
+  assign o_sync_mismatch              = sync_ctrl_r[MISMATCH_W-1:0];
 
 `ifndef SYNTHESIS
   property p_one_response;

@@ -9,6 +9,7 @@ sources=(
   "$root/rtl/track/mls_loop_pkg.sv"
   "$root/rtl/macros/fakeram7_64x256.sv"
   "$root/rtl/common/mls_ram_1p.sv"
+  "$root/rtl/common/mls_ram_1r1w.sv"
   "$root/rtl/common/mls_cordic.sv"
   "$root/rtl/track/mls_loop_datapath.sv"
   "$root/rtl/track/mls_loop_program.sv"
@@ -16,6 +17,8 @@ sources=(
   "$root/rtl/track/mls_loop_regs.sv"
   "$root/rtl/track/mls_loop_fsm.sv"
   "$root/rtl/track/mls_loop_queue.sv"
+  "$root/rtl/track/mls_loop_sync.sv"
+  "$root/rtl/track/mls_loop_handover.sv"
   "$root/rtl/track/mls_loop.sv"
   "$here/tb_loop.sv"
 )

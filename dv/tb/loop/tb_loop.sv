@@ -103,28 +103,31 @@ module tb_loop
     output logic        o_side_valid
 );
 
-  glb_cfg_t     glb_cfg;
-  chan_cfg_t    chan_cfg       [CHANNELS];
-  reg_req_t     reg_req;
-  reg_rsp_t     reg_rsp;
-  dump_t        dump           [   LANES];
-  pend_update_t upd            [   LANES];
-  code_addr_t   cr_addr        [   LANES];
-  logic         cr_valid       [   LANES];
-  logic         cr_ready       [   LANES];
-  logic         cr_rvalid      [   LANES];
-  code_word_t   cr_rdata       [   LANES];
-  chan_cmd_t    cmd;
-  state_load_t  vload;
-  chan_phase_t  phase;
-  corr_rec_t    corr;
-  event_t       event_out;
-  chan_state_e  chan_state     [CHANNELS];
-  logic         vreq_valid;
-  task_e        vreq_kind;
-  estimate_t    vreq;
-  logic         vabort_valid;
-  chan_t        vabort_channel;
+  glb_cfg_t                  glb_cfg;
+  chan_cfg_t                 chan_cfg       [CHANNELS];
+  reg_req_t                  reg_req;
+  reg_rsp_t                  reg_rsp;
+  dump_t                     dump           [   LANES];
+  pend_update_t              upd            [   LANES];
+  code_addr_t                cr_addr        [   LANES];
+  logic                      cr_valid       [   LANES];
+  logic                      cr_ready       [   LANES];
+  logic                      cr_rvalid      [   LANES];
+  code_word_t                cr_rdata       [   LANES];
+  chan_cmd_t                 cmd;
+  state_load_t               vload;
+  chan_phase_t               phase;
+  corr_rec_t                 corr;
+  event_t                    event_out;
+  chan_state_e               chan_state     [CHANNELS];
+  logic                      vreq_valid;
+  task_e                     vreq_kind;
+  estimate_t                 vreq;
+  logic                      vabort_valid;
+  chan_t                     vabort_channel;
+  logic                      reload_done    [   LANES];
+  logic         [SLOT_W-1:0] reload_slot    [   LANES];
+  logic                      reload_ok      [   LANES];
 
   always_comb begin
     glb_cfg              = '0;
@@ -175,6 +178,9 @@ module tb_loop
         dump[lane].acc[k] = i_dump_acc[lane][k];
       end
     end
+    assign reload_done[lane]     = 1'b0;
+    assign reload_slot[lane]     = '0;
+    assign reload_ok[lane]       = 1'b1;
     assign cr_ready[lane]        = 1'b1;
     assign cr_rvalid[lane]       = 1'b0;
     assign cr_rdata[lane]        = '0;
@@ -221,6 +227,9 @@ module tb_loop
       .o_cr_addr       (cr_addr),
       .i_cr_rvalid     (cr_rvalid),
       .i_cr_rdata      (cr_rdata),
+      .i_reload_done   (reload_done),
+      .i_reload_slot   (reload_slot),
+      .i_reload_ok     (reload_ok),
       .i_cmd_valid     (i_cmd_valid),
       .i_cmd           (cmd),
       .o_vreq_valid    (vreq_valid),

@@ -1,0 +1,174 @@
+// Handover requests and aborts of the loop engine for L2C channels paired with L1C channels.
+module mls_loop_handover
+  import mls_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 32
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input chan_cfg_t   i_chan_cfg  [CHANNELS],
+    input chan_state_e i_chan_state[CHANNELS],
+
+    // PAIRED L1C CHANNEL
+    input logic      i_track,
+    input estimate_t i_track_estimate,
+    input logic      i_leave,
+    input chan_t     i_leave_channel,
+
+    // TARGET RESETS
+    input logic  i_clear,
+    input chan_t i_clear_channel,
+
+    output logic      o_req_valid,
+    output estimate_t o_req,
+    output logic      o_abort_valid,
+    output chan_t     o_abort_channel,
+    output logic      o_pending,
+    output logic      o_mark         [CHANNELS]
+);
+
+  localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+
+  // TARGETS OF THE DUMP'S CHANNEL
+  logic  [CHANNELS-1:0] targets;
+  logic  [CHANNELS-1:0] paired_marks;
+  logic  [CHANNELS-1:0] mark_r;
+  chan_t                pair_r       [CHANNELS];
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      targets[c] = (i_chan_cfg[c].signal_type == SIG_L2C) && i_chan_cfg[c].auto_handover
+                && (i_chan_cfg[c].pair == i_track_estimate.channel)
+                && (32'(i_track_estimate.channel) != c)
+                && ((i_chan_state[c] == ST_IDLE) || (i_chan_state[c] == ST_LOST));
+      paired_marks[c] = mark_r[c] && (pair_r[c] == i_leave_channel);
+    end
+  end
+
+  // REQUEST AND ABORT VECTORS
+  logic      [CHANNELS-1:0] request_r;
+  logic      [CHANNELS-1:0] abort_r;
+  logic      [CHANNELS-1:0] request_now;
+  logic      [CHANNELS-1:0] abort_now;
+  logic      [CHANNELS-1:0] request_grant;
+  logic      [CHANNELS-1:0] abort_grant;
+  logic      [ INDEX_W-1:0] request_pick;
+  logic      [ INDEX_W-1:0] abort_pick;
+  estimate_t                estimate_r;
+  estimate_t                estimate_now;
+  logic                     leave_pair;
+
+  always_comb begin
+    estimate_now = i_track ? i_track_estimate : estimate_r;
+    leave_pair   = i_leave && (estimate_now.channel == i_leave_channel);
+    request_now  = request_r | (i_track ? targets : '0);
+    if (leave_pair) begin
+      request_now = '0;
+    end
+    if (i_clear) begin
+      request_now[INDEX_W'(i_clear_channel)] = 1'b0;
+    end
+    abort_now = abort_r | (i_leave ? paired_marks : '0);
+    request_pick = '0;
+    abort_pick = '0;
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (request_now[c]) begin
+        request_pick = INDEX_W'(c);
+      end
+      if (abort_now[c]) begin
+        abort_pick = INDEX_W'(c);
+      end
+    end
+    request_grant = '0;
+    abort_grant   = '0;
+    if (request_now != '0) begin
+      request_grant[request_pick] = 1'b1;
+    end
+    if (abort_now != '0) begin
+      abort_grant[abort_pick] = 1'b1;
+    end
+  end
+
+  // MARKS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_r <= '0;
+      abort_r   <= '0;
+      mark_r    <= '0;
+    end else begin
+      request_r <= request_now & ~request_grant;
+      abort_r   <= abort_now & ~abort_grant;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (request_grant[c]) begin
+          mark_r[c] <= 1'b1;
+        end
+        if ((i_leave && paired_marks[c]) || (i_clear && (32'(i_clear_channel) == c))) begin
+          mark_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_track) begin
+      estimate_r <= i_track_estimate;
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (request_grant[c]) begin
+        pair_r[c] <= estimate_now.channel;
+      end
+    end
+  end
+
+  // OUTPUTS
+  logic      req_valid_r;
+  estimate_t req_r;
+  logic      abort_valid_r;
+  chan_t     abort_channel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r   <= 1'b0;
+      abort_valid_r <= 1'b0;
+    end else begin
+      req_valid_r   <= (request_now != '0);
+      abort_valid_r <= (abort_now != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (request_now != '0) begin
+      req_r         <= estimate_now;
+      req_r.channel <= chan_t'(request_pick);
+    end
+    if (abort_now != '0) begin
+      abort_channel_r <= chan_t'(abort_pick);
+    end
+  end
+
+  assign o_req_valid     = req_valid_r;
+  assign o_req           = req_r;
+  assign o_abort_valid   = abort_valid_r;
+  assign o_abort_channel = abort_channel_r;
+  assign o_pending       = (request_r != '0);
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_mark
+    assign o_mark[c] = mark_r[c];
+  end
+
+`ifndef SYNTHESIS
+  property p_one_source;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_track && i_leave);
+  endproperty
+  a_one_source :
+  assert property (p_one_source);
+
+  property p_track_drained;
+    @(posedge i_clk) disable iff (!i_rst_n) i_track |-> (request_r == '0);
+  endproperty
+  a_track_drained :
+  assert property (p_track_drained);
+
+`endif
+
+endmodule
