@@ -183,8 +183,9 @@ module mls_loop_sync
   assign word_data  = i_cr_rdata[lane_r];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_read
-    assign o_cr_valid[lane] = (task_r == TASK_READ) && (lane_r == 1'(lane)) && !granted_r;
-    assign o_cr_addr[lane]  = '{slot: slot_r, word: 9'(CODE_WORDS) + 9'(word_r)};
+    assign o_cr_valid[lane] = (task_r == TASK_READ) && (word_r != words_r) && (lane_r == 1'(lane))
+                           && !granted_r;
+    assign o_cr_addr[lane] = '{slot: slot_r, word: 9'(CODE_WORDS) + 9'(word_r)};
   end
 
   // BLOCK OF 32 OFFSETS
@@ -370,7 +371,7 @@ module mls_loop_sync
       window_r  <= queue_entry.window;
       index_r   <= queue_entry.index;
       length_r  <= LEN_W'(start_cfg.sec_len);
-      words_r   <= TABLE_WORD_W'((start_cfg.sec_len + 11'd63) >> 6);
+      words_r   <= TABLE_WORD_W'((LEN_W'(start_cfg.sec_len) + LEN_W'(63)) >> 6);
       word_r    <= '0;
       lane_r    <= (32'(queue_entry.channel) >= LANE_CHANNELS);
       slot_r    <= SLOT_W'(32'(queue_entry.channel) % LANE_CHANNELS);
