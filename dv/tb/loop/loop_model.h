@@ -7,9 +7,11 @@
 
 namespace loop_model {
 
-enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3, REACQ = 4, LOST = 5 };
+enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3, REACQ = 4, LOST = 5, ERROR = 6 };
 enum EventCode { EV_LOSS_OF_LOCK = 0x03, EV_LOST = 0x04, EV_LOAD_LATE = 0x05, EV_UPDATE_LATE = 0x06,
-                 EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13 };
+                 EV_SYNC = 0x10, EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13, EV_CHAN_ERROR = 0x16 };
+enum TaskKind { TASK_CONFIRM = 0, TASK_HANDOVER = 1, TASK_REACQ = 2 };
+enum ErrorCause { CAUSE_RELOAD_FAIL = 1, CAUSE_PARITY = 2 };
 
 struct Profile {
   int32_t pll_k0 = 0, pll_k1 = 0, pll_k2 = 0, fll_k = 0, dll_k0 = 0, dll_k1 = 0, aid_ratio = 0;
@@ -36,16 +38,28 @@ struct RecoverCfg {
   uint8_t bump_limit = 0;
 };
 
+struct ChanCfg {
+  bool l2c = false;
+  unsigned sec_len = 0;
+  unsigned dump_chips = 0;
+  bool auto_handover = false;
+  unsigned pair = 0;
+};
+
 struct Dump {
   unsigned channel = 0;
   uint64_t sample = 0;
   int32_t acc[12] = {};
   bool bad = false, parity = false, saturated = false;
   uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0;
+  unsigned ph_sec = 0;
+  bool status_sync = false, status_invert = false;  // as the lane applied them
 };
 
-// Reacquisition request: the dump's sample and phase.
+// Request to the verification unit: the dump's sample and phase, for the request's channel.
 struct Request {
+  unsigned kind = TASK_REACQ;
+  unsigned channel = 0;
   uint64_t sample = 0;
   uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0;
 };
@@ -58,7 +72,8 @@ struct Update {
   bool load = false;
   uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0, ph_epoch = 0, ph_cfrac = 0;
   unsigned state = 0;
-  bool slip = false, sync = false;
+  bool slip = false, sync = false, invert = false;
+  unsigned ph_sec = 0;
   bool step = false;
   int step16 = 0;
 };
@@ -174,26 +189,153 @@ struct Channel {
   unsigned cn0_count = 0;
   uint64_t sum_mag = 0, sum_pow = 0;
   uint32_t cn0 = 0;
+  bool sync = false, invert = false;
+  unsigned shift = 0;
+  uint32_t window = 0;
+  unsigned sign_count = 0, sign_index = 0;
+  bool found = false, found_invert = false;
+  unsigned found_offset = 0, found_shift = 0, found_mismatches = 0;
+  bool armed = false;
+  uint32_t reload_sample = 0;
 };
+
+// Match of a sign window against a secondary table, as the sync task runs it.
+struct Match {
+  unsigned candidates = 0, offset = 0, mismatches = 0;
+  bool invert = false;
+};
+
+inline Match match_window(uint32_t window, const std::vector<uint8_t> &table, unsigned len, unsigned limit) {
+  Match m;
+  for (unsigned o = 0; o < len; o++) {
+    unsigned miss = 0;
+    for (unsigned i = 0; i < 32; i++) miss += ((window >> i) & 1u) != table[(o + i) % len];
+    const bool normal = miss <= limit;
+    const bool inverted = 32 - miss <= limit;
+    if ((normal || inverted) && m.candidates == 0) {
+      m.offset = o;
+      m.invert = !normal;
+      m.mismatches = normal ? miss : 32 - miss;
+    }
+    m.candidates += unsigned(normal) + unsigned(inverted);
+  }
+  return m;
+}
 
 struct Model {
   Profile profile[4];
   LockCfg lock;
   RecoverCfg recover;
   unsigned chan_profile[32] = {};
+  ChanCfg cfg[32];
+  std::vector<uint8_t> table[32];
+  unsigned sync_limit = 2;
+  unsigned channels = 32;
   uint32_t update_delay = 400;
   Channel chan[32];
   std::vector<Update> updates[32];
   std::vector<Record> records[32];
   std::vector<Event> events[32];
   std::vector<Request> requests[32];
+  std::vector<Request> request_order;
+  std::vector<unsigned> aborts;
+  bool mark[32] = {};
+  unsigned mark_pair[32] = {};
+  unsigned drops = 0;
   bool verify_load[32] = {};
   bool rerun_flag[32] = {};
   unsigned rerun_last = 31;
   std::vector<unsigned> reruns;
 
+  // HANDOVER
+  void leave(unsigned p) {
+    for (unsigned t = 0; t < channels; t++) {
+      if (mark[t] && mark_pair[t] == p) {
+        aborts.push_back(t);
+        mark[t] = false;
+      }
+    }
+  }
+
+  void reached_track(const Dump &d) {
+    if (cfg[d.channel].l2c) return;
+    for (unsigned t = 0; t < channels; t++) {
+      const ChanCfg &k = cfg[t];
+      const unsigned st = chan[t].state;
+      if (t == d.channel || !k.l2c || !k.auto_handover || k.pair != d.channel) continue;
+      if (st != IDLE && st != LOST) continue;
+      Request q;
+      q.kind = TASK_HANDOVER;
+      q.channel = t;
+      q.sample = d.sample;
+      q.ph_carr = d.ph_carr;
+      q.ph_code = d.ph_code;
+      q.ph_chip = d.ph_chip;
+      q.ph_frac = d.ph_frac;
+      requests[t].push_back(q);
+      request_order.push_back(q);
+      mark[t] = true;
+      mark_pair[t] = d.channel;
+    }
+  }
+
+  // A command, load or ERROR entry of a channel: it leaves TRACK and its own mark clears.
+  void reset_channel(unsigned c) {
+    if (chan[c].state == TRACK) leave(c);
+    mark[c] = false;
+  }
+
+  void clear_sync(Channel &ch) {
+    ch.sync = ch.invert = false;
+    ch.shift = 0;
+    ch.window = 0;
+    ch.sign_count = ch.sign_index = 0;
+    ch.found = false;
+  }
+
+  // ERRORS
+  void enter_error(unsigned c, unsigned cause, uint64_t sample) {
+    reset_channel(c);
+    Channel &ch = chan[c];
+    ch.state = ERROR;
+    ch.episode = false;
+    ch.attempts = 0;
+    ch.armed = false;
+    clear_sync(ch);
+    Event e;
+    e.code = EV_CHAN_ERROR;
+    e.channel = c;
+    e.sample = sample;
+    e.args[0] = cause;
+    events[c].push_back(e);
+    Update u;
+    u.channel = c;
+    u.apply = sample + update_delay;
+    u.state = ERROR;
+    updates[c].push_back(u);
+  }
+
+  void reload_report(unsigned c, bool ok, uint64_t t) {
+    Channel &ch = chan[c];
+    if (ch.state == IDLE || ch.state == ERROR) return;
+    if (ok) {
+      ch.armed = true;
+      ch.reload_sample = uint32_t(t);
+    } else {
+      enter_error(c, CAUSE_RELOAD_FAIL, t);
+    }
+  }
+
   // A reacquisition load goes on with the open loss episode; any other load or command ends it.
-  void load(unsigned c, uint64_t apply, const Phase &ph, bool reacq = false, bool from_verify = false) {
+  // Returns false when the load is dropped.
+  bool load(unsigned c, uint64_t apply, const Phase &ph, bool reacq = false, bool from_verify = false,
+            unsigned kind = TASK_CONFIRM) {
+    if (reacq) kind = TASK_REACQ;
+    if (chan[c].state == ERROR || (from_verify && kind == TASK_HANDOVER && !mark[c])) {
+      drops++;
+      return false;
+    }
+    reset_channel(c);
     Channel &ch = chan[c];
     const bool keep = reacq && ch.episode;
     const unsigned attempts = ch.attempts;
@@ -223,11 +365,15 @@ struct Model {
     u.ph_cfrac = ph.carr_frac;
     u.state = PULL_IN;
     updates[c].push_back(u);
+    return true;
   }
 
   void start(unsigned c, uint64_t stamp, const Phase &ph) { load(c, stamp + update_delay, ph); }
 
   void stop(unsigned c, uint64_t stamp) {
+    reset_channel(c);
+    clear_sync(chan[c]);
+    chan[c].armed = false;
     chan[c].state = IDLE;
     chan[c].episode = false;
     chan[c].attempts = 0;
@@ -269,13 +415,13 @@ struct Model {
   // Returns false when the dump is dropped without a record.
   bool dump(const Dump &d) {
     Channel &ch = chan[d.channel];
-    if (ch.state == IDLE) return false;
+    if (ch.state == IDLE || ch.state == ERROR) return false;
     if (ch.load_pending && ch.prev_sample + 1 < ch.load_sample) {
       ch.prev_sample = d.sample;
       return false;
     }
     const Profile &p = profile[chan_profile[d.channel]];
-    const bool sync = false;
+    const bool sync = d.status_sync;
 
     // DISCRIMINATORS
     int64_t re, rl, rp;
@@ -443,6 +589,61 @@ struct Model {
       }
     }
 
+    // MEMORY FAULT AFTER A RELOAD
+    const uint32_t start_sample = uint32_t(ch.prev_sample + 1);
+    const bool reload_after = int32_t(start_sample - ch.reload_sample) > 0;
+    const bool fault = ch.armed && reload_after && d.parity;
+    if (reload_after) ch.armed = false;
+    if (fault) {
+      next = ERROR;
+      count = 0;
+      dumps = 0;
+      post = true;
+      rates = slip = ev_track = ev_loss = ev_lost = request = false;
+      episode = false;
+      attempts = 0;
+      bump_early = bump_late = 0;
+      step = false;
+      step16 = 0;
+    }
+
+    // SECONDARY SYNC
+    const ChanCfg &cf = cfg[d.channel];
+    const bool eligible = !cf.l2c && cf.sec_len >= 32 && !ch.sync;
+    const bool ends_epoch = d.ph_chip < cf.dump_chips;
+    bool ev_sync = false;
+    if (fault) {
+      clear_sync(ch);
+    } else if (eligible && ends_epoch) {
+      const bool found = ch.found;
+      ch.found = false;
+      if (found) {
+        ch.sync = true;
+        ch.invert = ch.found_invert;
+        ch.shift = ch.found_shift;
+        ch.sign_count = 0;
+        ev_sync = true;
+      } else if (good && cur == TRACK) {
+        const unsigned index_next = (ch.sign_index + 1 == cf.sec_len) ? 0 : ch.sign_index + 1;
+        const bool restart = ch.sign_count != 0 && d.ph_sec != index_next;
+        const unsigned kept = restart ? 0 : ch.sign_count;
+        const uint32_t sign = uint32_t(d.acc[2]) >> 31;
+        ch.window = (sign << 31) | (ch.window >> 1);
+        ch.sign_count = std::min(kept + 1, 32u);
+        ch.sign_index = d.ph_sec;
+        if (ch.sign_count == 32) {
+          const Match mt = match_window(ch.window, table[d.channel], cf.sec_len, sync_limit);
+          ch.found = mt.candidates == 1;
+          ch.found_offset = mt.offset;
+          ch.found_invert = mt.invert;
+          ch.found_mismatches = mt.mismatches;
+          ch.found_shift = (mt.offset + 32 + cf.sec_len - ch.sign_index) % cf.sec_len;
+        }
+      } else {
+        ch.sign_count = 0;
+      }
+    }
+
     // OUTPUTS
     const uint64_t apply = d.sample + update_delay;
     if (post) {
@@ -454,13 +655,16 @@ struct Model {
       u.code_rate = rates ? uint32_t(code) : 0;
       u.state = next;
       u.slip = slip;
+      u.sync = ch.sync;
+      u.invert = ch.invert;
+      u.ph_sec = (ch.sync && !d.status_sync) ? ch.shift : 0;
       u.step = step;
       u.step16 = step16;
       updates[d.channel].push_back(u);
     }
     Record r;
     r.beat[0] = 0x02 | (uint64_t(d.channel) << 8) | (uint64_t(next) << 16) | (uint64_t(d.bad) << 24) |
-                (uint64_t(d.parity) << 25) | (uint64_t(d.saturated) << 26);
+                (uint64_t(d.parity) << 25) | (uint64_t(d.saturated) << 26) | (uint64_t(d.status_sync) << 27);
     r.beat[1] = d.sample;
     for (int arm = 0; arm < 6; arm++) {
       r.beat[2 + arm] = uint64_t(uint32_t(d.acc[arm])) | (uint64_t(uint32_t(d.acc[arm + 6])) << 32);
@@ -481,12 +685,14 @@ struct Model {
     }
     if (request) {
       Request q;
+      q.channel = d.channel;
       q.sample = d.sample;
       q.ph_carr = d.ph_carr;
       q.ph_code = d.ph_code;
       q.ph_chip = d.ph_chip;
       q.ph_frac = d.ph_frac;
       requests[d.channel].push_back(q);
+      request_order.push_back(q);
     }
     if (slip) {
       Event e;
@@ -496,6 +702,28 @@ struct Model {
       e.args[0] = uint32_t(pll);
       events[d.channel].push_back(e);
     }
+    if (ev_sync) {
+      Event e;
+      e.code = EV_SYNC;
+      e.channel = d.channel;
+      e.sample = d.sample;
+      e.args[0] = ch.found_offset;
+      e.args[1] = ch.found_invert;
+      e.args[2] = ch.found_shift;
+      e.args[3] = ch.found_mismatches;
+      events[d.channel].push_back(e);
+    }
+    if (fault) {
+      Event e;
+      e.code = EV_CHAN_ERROR;
+      e.channel = d.channel;
+      e.sample = d.sample;
+      e.args[0] = CAUSE_PARITY;
+      events[d.channel].push_back(e);
+    }
+    if (cur == TRACK && next != TRACK) leave(d.channel);
+    if (fault) mark[d.channel] = false;
+    if (ev_track) reached_track(d);
 
     // STATE UPDATE
     ch.load_pending = false;

@@ -35,6 +35,7 @@ constexpr unsigned kExtremeChannel = kChannels - 2;
 constexpr unsigned kFrameCycles = 22;
 constexpr uint32_t kUpdateDelay = 400;
 constexpr uint64_t kLatencyTarget = 9000;
+constexpr unsigned kCodeWords = 320;  // primary words of the default 10,230-chip build
 
 struct Harness {
   Vtb_loop *top;
@@ -58,7 +59,16 @@ struct Harness {
   std::vector<unsigned> record_order;
   std::vector<Request> got_requests[32];
   std::vector<unsigned> got_reruns;
-  bool side_seen = false;
+  std::vector<Request> got_request_order;
+  std::vector<unsigned> got_aborts;
+
+  // Code-memory reads of the sync task. The read port grants every cycle, or only in one cycle
+  // per frame as with 16 populated slots and busy neighbours.
+  bool read_slow = false;
+  bool read_due[2] = {false, false};
+  unsigned read_slot[2] = {0, 0}, read_word[2] = {0, 0};
+  uint64_t reads = 0, first_read = 0, last_read = 0;
+  bool reload_pulse = false;
 
   explicit Harness(Vtb_loop *t) : top(t) {}
 
@@ -87,6 +97,9 @@ struct Harness {
         top->i_dump_ph_code[lane] = d.ph_code;
         top->i_dump_ph_chip[lane] = d.ph_chip;
         top->i_dump_ph_frac[lane] = d.ph_frac;
+        top->i_dump_ph_sec[lane] = d.ph_sec;
+        top->i_dump_sync[lane] = d.status_sync;
+        top->i_dump_invert[lane] = d.status_invert;
         if (!head_seen[lane]) {
           head_seen[lane] = true;
           head_cycle[lane] = cycle;
@@ -95,15 +108,72 @@ struct Harness {
     }
   }
 
+  // Drives the read answers of this cycle and the grants, which depend on the requests.
+  void drive_reads() {
+    for (unsigned lane = 0; lane < 2; lane++) {
+      top->i_cr_rvalid[lane] = read_due[lane];
+      top->i_cr_pilot[lane] = 0;
+      top->i_cr_data[lane] = 0;
+      if (read_due[lane]) {
+        const unsigned c = lane * kLaneChannels + read_slot[lane];
+        const std::vector<uint8_t> &t = model.table[c];
+        const int word = int(read_word[lane]) - int(kCodeWords);
+        check(word >= 0 && word < 32, "a sync read stays in the secondary table");
+        uint64_t bits = 0;
+        for (unsigned b = 0; b < 64; b++) {
+          const size_t index = size_t(word) * 64 + b;
+          if (word >= 0 && index < t.size() && t[index]) bits |= uint64_t(1) << b;
+        }
+        top->i_cr_data[lane] = uint32_t(bits);
+        top->i_cr_pilot[lane] = uint32_t(bits >> 32);
+      }
+    }
+    top->eval();
+    for (unsigned lane = 0; lane < 2; lane++) {
+      top->i_cr_ready[lane] = top->o_cr_valid[lane] && (!read_slow || cycle % kFrameCycles == 3);
+    }
+    top->eval();
+  }
+
+  void after_edge_reads(const bool grant[2], const unsigned slot[2], const unsigned word[2]) {
+    for (unsigned lane = 0; lane < 2; lane++) {
+      read_due[lane] = grant[lane];
+      read_slot[lane] = slot[lane];
+      read_word[lane] = word[lane];
+      if (grant[lane]) {
+        if (reads == 0) first_read = cycle;
+        last_read = cycle;
+        reads++;
+      }
+    }
+  }
+
+  void clock() {
+    top->i_clk = 0;
+    top->eval();
+    drive_reads();
+    bool grant[2];
+    unsigned slot[2], word[2];
+    for (unsigned lane = 0; lane < 2; lane++) {
+      grant[lane] = top->o_cr_valid[lane] && top->i_cr_ready[lane];
+      slot[lane] = top->o_cr_slot[lane];
+      word[lane] = top->o_cr_word[lane];
+    }
+    pop_now[0] = top->o_dump_pop[0];
+    pop_now[1] = top->o_dump_pop[1];
+    top->i_clk = 1;
+    top->eval();
+    after_edge_reads(grant, slot, word);
+  }
+
+  bool pop_now[2] = {false, false};
+
   void step() {
     top->i_time = time;
     top->i_frame_cycle = cycle % kFrameCycles;
     drive_dumps();
-    top->i_clk = 0;
-    top->eval();
-    bool pop[2] = {bool(top->o_dump_pop[0]), bool(top->o_dump_pop[1])};
-    top->i_clk = 1;
-    top->eval();
+    clock();
+    bool pop[2] = {pop_now[0], pop_now[1]};
     std::vector<unsigned> refused;
     for (unsigned lane = 0; lane < 2; lane++) {
       if (top->i_load_refused[lane]) refused.push_back(lane * kLaneChannels + top->i_late_slot[lane]);
@@ -131,6 +201,7 @@ struct Harness {
     for (int lane = 0; lane < 2; lane++) {
       top->i_upd_late[lane] = 0;
       top->i_load_refused[lane] = 0;
+      top->i_reload_done[lane] = 0;
     }
   }
 
@@ -153,6 +224,8 @@ struct Harness {
       u.state = top->o_upd_state[lane];
       u.slip = top->o_upd_slip[lane];
       u.sync = top->o_upd_sync[lane];
+      u.invert = top->o_upd_invert[lane];
+      u.ph_sec = top->o_upd_ph_sec[lane];
       u.step = top->o_upd_step[lane];
       u.step16 = int8_t(top->o_upd_step16[lane]);
       got_updates[u.channel].push_back(u);
@@ -190,17 +263,20 @@ struct Harness {
     }
     if (top->o_vreq_valid) {
       Request q;
+      q.kind = top->o_vreq_kind;
+      q.channel = top->o_vreq_channel;
       q.sample = top->o_vreq_sample;
       q.ph_carr = top->o_vreq_carr;
       q.ph_code = top->o_vreq_code;
       q.ph_chip = top->o_vreq_chip;
       q.ph_frac = top->o_vreq_frac;
-      check(top->o_vreq_kind == 2, "a request is a reacquisition");
+      check(q.kind == TASK_REACQ || q.kind == TASK_HANDOVER, "a request is a reacquisition or a handover");
+      got_request_order.push_back(q);
       if (top->o_vreq_channel < kChannels) got_requests[top->o_vreq_channel].push_back(q);
       else check(false, "request channel in range");
     }
+    if (top->o_vabort_valid) got_aborts.push_back(top->o_vabort_channel);
     if (top->o_vrerun_valid) got_reruns.push_back(top->o_vrerun_channel);
-    if (top->o_side_valid) side_seen = true;
   }
 
   void run(unsigned cycles) {
@@ -226,10 +302,7 @@ struct Harness {
     top->i_time = time;
     top->i_frame_cycle = cycle % kFrameCycles;
     drive_dumps();
-    top->i_clk = 0;
-    top->eval();
-    top->i_clk = 1;
-    top->eval();
+    clock();
     model.rerun_cycle({}, kChannels);
     cycle++;
     collect();
@@ -277,14 +350,54 @@ struct Harness {
     step();
   }
 
-  void vload(unsigned channel, uint64_t apply, const Phase &ph, bool reacq = false) {
+  void vload(unsigned channel, uint64_t apply, const Phase &ph, bool reacq = false, unsigned kind = TASK_CONFIRM) {
     top->i_vload_valid = 1;
     top->i_vload_channel = channel;
     top->i_vload_apply = apply;
-    top->i_vload_kind = reacq ? 2 : 0;
+    top->i_vload_kind = reacq ? TASK_REACQ : kind;
     set_phase(ph);
-    model.load(channel, apply, ph, reacq, true);
+    model.load(channel, apply, ph, reacq, true, kind);
     step();
+  }
+
+  void reload(unsigned channel, bool ok) {
+    const unsigned lane = channel / kLaneChannels;
+    top->i_reload_done[lane] = 1;
+    top->i_reload_slot[lane] = channel % kLaneChannels;
+    top->i_reload_ok[lane] = ok;
+    model.reload_report(channel, ok, time);
+    step();
+  }
+
+  void set_config(unsigned c, const ChanCfg &k) {
+    model.cfg[c] = k;
+    top->i_signal[c] = k.l2c;
+    top->i_sec_len[c] = k.sec_len;
+    top->i_dump_chips[c] = k.dump_chips;
+    top->i_auto[c] = k.auto_handover;
+    top->i_pair[c] = k.pair;
+  }
+
+  // The sync bits the lane would have applied at a sample: those of the last update posted for
+  // an apply sample at or before it.
+  void lane_status(Dump &d) {
+    d.status_sync = false;
+    d.status_invert = false;
+    for (const Update &u : model.updates[d.channel]) {
+      if (u.apply <= d.sample) {
+        d.status_sync = u.sync;
+        d.status_invert = u.invert;
+      }
+    }
+  }
+
+  // Pushes a dump with its phase fields as given, for the sync tests.
+  void push_epoch(Dump d) {
+    const unsigned lane = d.channel / kLaneChannels;
+    lane_status(d);
+    fifo[lane].push_back(d);
+    fifo_push[lane].push_back(cycle);
+    fifo_kept[lane].push_back(model.dump(d));
   }
 
   void push(Dump d) {
@@ -341,7 +454,8 @@ bool same_update(const T &a, const T &b) {
          a.code_rate == b.code_rate && a.load == b.load && a.ph_carr == b.ph_carr &&
          a.ph_code == b.ph_code && a.ph_chip == b.ph_chip && a.ph_frac == b.ph_frac &&
          a.ph_epoch == b.ph_epoch && a.ph_cfrac == b.ph_cfrac && a.state == b.state &&
-         a.slip == b.slip && a.sync == b.sync && a.step == b.step && a.step16 == b.step16;
+         a.slip == b.slip && a.sync == b.sync && a.invert == b.invert && a.ph_sec == b.ph_sec &&
+         a.step == b.step && a.step16 == b.step16;
 }
 
 bool same_record(const Record &a, const Record &b) {
@@ -416,8 +530,8 @@ void compare_all(Harness &h, const char *phase_name) {
     auto &gq = h.got_requests[c];
     ok = mq.size() == gq.size();
     for (size_t i = 0; ok && i < mq.size(); i++) {
-      ok = mq[i].sample == gq[i].sample && mq[i].ph_carr == gq[i].ph_carr && mq[i].ph_code == gq[i].ph_code &&
-           mq[i].ph_chip == gq[i].ph_chip && mq[i].ph_frac == gq[i].ph_frac;
+      ok = mq[i].kind == gq[i].kind && mq[i].sample == gq[i].sample && mq[i].ph_carr == gq[i].ph_carr &&
+           mq[i].ph_code == gq[i].ph_code && mq[i].ph_chip == gq[i].ph_chip && mq[i].ph_frac == gq[i].ph_frac;
     }
     if (!ok) std::printf("  channel %u: %zu requests expected, %zu raised\n", c, mq.size(), gq.size());
     h.check(ok, std::string(phase_name) + ": requests of channel " + std::to_string(c));
@@ -427,6 +541,13 @@ void compare_all(Harness &h, const char *phase_name) {
             std::string(phase_name) + ": state of channel " + std::to_string(c));
   }
   h.check(h.model.reruns == h.got_reruns, std::string(phase_name) + ": rerun pulses");
+  h.check(h.model.aborts == h.got_aborts, std::string(phase_name) + ": handover aborts");
+  bool order = h.model.request_order.size() == h.got_request_order.size();
+  for (size_t i = 0; order && i < h.got_request_order.size(); i++) {
+    order = h.model.request_order[i].channel == h.got_request_order[i].channel &&
+            h.model.request_order[i].kind == h.got_request_order[i].kind;
+  }
+  h.check(order, std::string(phase_name) + ": order of the requests");
   std::printf("%s: %u updates, %u records, %u events, %u requests, %zu reruns compared\n", phase_name, updates,
               records, events, requests, h.got_reruns.size());
 }
@@ -436,6 +557,17 @@ void reset(Harness &h) {
   h.top->i_update_delay = kUpdateDelay;
   h.top->i_corr_ready = 1;
   h.top->i_event_ready = 1;
+  for (unsigned lane = 0; lane < 2; lane++) {
+    h.top->i_reload_done[lane] = 0;
+    h.top->i_reload_slot[lane] = 0;
+    h.top->i_reload_ok[lane] = 0;
+    h.top->i_cr_ready[lane] = 0;
+    h.top->i_cr_rvalid[lane] = 0;
+    h.top->i_dump_ph_sec[lane] = 0;
+    h.top->i_dump_sync[lane] = 0;
+    h.top->i_dump_invert[lane] = 0;
+  }
+  for (unsigned c = 0; c < kChannels; c++) h.set_config(c, ChanCfg());
   h.run(5);
   h.top->i_rst_n = 1;
   h.run(2);
@@ -476,8 +608,12 @@ void test_registers(Harness &h) {
   h.write(0xB0, 0xFFFFFFFF);
   h.check(h.read(0xB0) == 0xFF, "BUMP_CTRL keeps bits 7:0");
   h.write(0xB0, 0);
-  h.reg_access(true, 0xB4, 1, 0xF, error);
-  h.check(error, "unmapped offset 0xB4 returns an error");
+  h.check(h.read(0xB4) == 2, "SYNC_CTRL reset");
+  h.write(0xB4, 0xFFFFFFFF);
+  h.check(h.read(0xB4) == 0x3F, "SYNC_CTRL keeps bits 5:0");
+  h.write(0xB4, 2);
+  h.reg_access(true, 0xB8, 1, 0xF, error);
+  h.check(error, "unmapped offset 0xB8 returns an error");
 }
 
 void configure(Harness &h) {
@@ -859,6 +995,325 @@ void test_bump(Harness &h, std::mt19937_64 &rng) {
   h.model.recover.bump_limit = 0;
 }
 
+// SECONDARY SYNC
+// Epoch dumps of one channel: the lane's secondary index runs from lane_start, the true one from
+// true_start, and the prompt carries the true bit, inverted by the polarity and by injected errors.
+struct SyncChannel {
+  unsigned channel = 0;
+  unsigned len = 0;
+  unsigned lane_start = 0, true_start = 0;
+  bool invert = false;
+  std::vector<unsigned> errors;  // epochs whose sign is flipped
+};
+
+Dump epoch_dump(Harness &h, const SyncChannel &sc, unsigned k, uint64_t sample, std::mt19937_64 &rng) {
+  std::normal_distribution<double> noise(0.0, 60.0);
+  Dump d;
+  d.channel = sc.channel;
+  d.sample = sample;
+  d.ph_chip = 0;
+  d.ph_sec = (sc.lane_start + k + 1) % sc.len;
+  d.ph_carr = 0x1000u + k;
+  d.ph_code = 0x40000000u;
+  d.ph_frac = k << 12;
+  h.lane_status(d);
+  bool negative = h.model.table[sc.channel][(sc.true_start + k) % sc.len] ^ sc.invert;
+  for (unsigned e : sc.errors) negative ^= e == k;
+  if (d.status_sync) negative = false;  // the lane wipes the code once it is synchronized
+  const double offsets[6] = {0.5, 0.25, 0.0, -0.25, -0.5, 0.0};
+  for (int arm = 0; arm < 6; arm++) {
+    const double r = (negative ? -1.0 : 1.0) * 3000.0 * triangle(0.02 - offsets[arm]);
+    d.acc[arm] = clip(r * std::cos(0.01) + noise(rng));
+    d.acc[arm + 6] = clip(r * std::sin(0.01) + noise(rng));
+  }
+  return d;
+}
+
+std::vector<uint8_t> random_table(unsigned len, std::mt19937_64 &rng) {
+  std::vector<uint8_t> t(len);
+  for (auto &b : t) b = rng() & 1u;
+  return t;
+}
+
+const Event *find_event(const std::vector<Event> &events, unsigned code, size_t from = 0) {
+  for (size_t i = from; i < events.size(); i++) {
+    if (events[i].code == code) return &events[i];
+  }
+  return nullptr;
+}
+
+// Five channels: normal and inverted polarity, a window that matches three offsets, and windows
+// with errors at and one above the mismatch limit.
+void test_sync(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  enum { kNormal = 0, kInverted = 1, kRepeated = 2, kAtLimit = 3, kAboveLimit = 4 };
+  SyncChannel sc[5];
+  sc[kNormal] = {1, 100, 7, 58, false, {}};
+  sc[kInverted] = {lc + 1, 2047, 2000, 13, true, {}};
+  sc[kRepeated] = {2, 96, 0, 5, false, {}};
+  sc[kAtLimit] = {lc + 2, 64, 30, 61, false, {}};
+  sc[kAboveLimit] = {3, 1800, 1799, 0, true, {}};
+  size_t events_before[5];
+  for (unsigned i = 0; i < 5; i++) {
+    h.command(sc[i].channel, 1, Phase());
+    ChanCfg k;
+    k.sec_len = sc[i].len;
+    k.dump_chips = 1023;
+    h.set_config(sc[i].channel, k);
+    h.model.table[sc[i].channel] = random_table(sc[i].len, rng);
+  }
+  // A table of period 32 matches every window at three offsets.
+  for (unsigned b = 32; b < 96; b++) h.model.table[sc[kRepeated].channel][b] = h.model.table[sc[kRepeated].channel][b % 32];
+  h.model.sync_limit = 2;
+  h.write(0xB4, 2);
+  h.run(30);
+  for (unsigned i = 0; i < 5; i++) {
+    events_before[i] = h.model.events[sc[i].channel].size();
+    h.command(sc[i].channel, 2, start_phase(sc[i].channel));
+  }
+  h.run(30);
+
+  // Five dumps pull in, the next 32 fill the window and the one after takes the result.
+  const unsigned pull_in = 5;
+  for (unsigned e : {pull_in + 4, pull_in + 20}) sc[kAtLimit].errors.push_back(e);
+  for (unsigned e : {pull_in + 28, pull_in + 30, pull_in + 31}) sc[kAboveLimit].errors.push_back(e);
+  h.read_slow = true;
+  const uint64_t base = h.time + kUpdateDelay + 10;
+  const uint64_t period = 300;
+  std::vector<uint64_t> samples;
+  for (unsigned k = 0; k < pull_in + 36; k++) {
+    samples.push_back(base + k * period);
+    for (unsigned i = 0; i < 5; i++) h.push_epoch(epoch_dump(h, sc[i], k, base + k * period + i, rng));
+    h.drain();
+    h.run(unsigned(period * kFrameCycles / 2));
+  }
+  h.read_slow = false;
+  compare_all(h, "sync");
+
+  for (unsigned i = 0; i < 5; i++) {
+    const auto &ev = h.model.events[sc[i].channel];
+    const Event *track = find_event(ev, EV_TRACK, events_before[i]);
+    const Event *sync = find_event(ev, EV_SYNC, events_before[i]);
+    const bool expect = i == kNormal || i == kInverted || i == kAtLimit;
+    h.check(track != nullptr, "sync channel " + std::to_string(i) + " reached TRACK");
+    h.check((sync != nullptr) == expect, "sync channel " + std::to_string(i) + (expect ? " synchronized" : " did not synchronize"));
+    if (!sync || !track) continue;
+    // The first sign comes from the dump after EV_TRACK, so the 32nd is 32 dumps after it.
+    unsigned k_track = 0;
+    while (k_track < samples.size() && samples[k_track] + i != track->sample) k_track++;
+    const unsigned k_last = k_track + 32;
+    const unsigned len = sc[i].len;
+    const unsigned offset = (sc[i].true_start + k_last - 31) % len;
+    const unsigned shift = (sc[i].true_start + len - sc[i].lane_start) % len;
+    h.check(sync->sample == samples[k_last + 1] + i, "EV_SYNC comes with the dump after the window");
+    h.check(sync->args[0] == offset, "EV_SYNC offset of the oldest sign");
+    h.check(sync->args[1] == uint32_t(sc[i].invert), "EV_SYNC polarity");
+    h.check(sync->args[2] == shift, "EV_SYNC shift from the lane's index to the table's");
+    h.check(sync->args[3] == (i == kAtLimit ? 2u : 0u), "EV_SYNC mismatch count");
+  }
+  for (unsigned i = 0; i < 5; i++) {
+    bool carried = false, later = true;
+    for (auto &u : h.model.updates[sc[i].channel]) {
+      if (u.sync && u.ph_sec != 0) carried = true;
+    }
+    (void)later;
+    const bool expect = i == kNormal || i == kInverted || i == kAtLimit;
+    h.check(carried == expect, "the sync shift reaches the lane through the updates");
+  }
+}
+
+// Every channel completes its window on the same dump sample. The updates must still land within
+// 9,000 cycles, and every match must end before the next epoch.
+void test_sync_burst(Harness &h, std::mt19937_64 &rng) {
+  std::vector<SyncChannel> sc(kChannels);
+  for (unsigned c = 0; c < kChannels; c++) {
+    h.command(c, 1, Phase());
+    sc[c] = {c, 2047, (c * 97) % 2047, (c * 331 + 5) % 2047, (c % 3) == 1, {}};
+    ChanCfg k;
+    k.sec_len = 2047;
+    k.dump_chips = 1023;
+    h.set_config(c, k);
+    h.model.table[c] = random_table(2047, rng);
+  }
+  h.run(30);
+  size_t events_before[32];
+  for (unsigned c = 0; c < kChannels; c++) {
+    events_before[c] = h.model.events[c].size();
+    h.command(c, 2, start_phase(c));
+  }
+  h.run(30);
+  h.read_slow = true;
+  const uint64_t base = h.time + kUpdateDelay + 10;
+  uint64_t sample = base;
+  uint64_t worst = 0;
+  uint64_t match_cycles = 0;
+  const unsigned dumps = 5 + 32 + 2;
+  for (unsigned k = 0; k < dumps; k++) {
+    h.worst_push = 0;
+    h.reads = 0;
+    const uint64_t start = h.cycle;
+    for (unsigned c = 0; c < kChannels; c++) h.push_epoch(epoch_dump(h, sc[c], k, sample, rng));
+    h.drain();
+    // The last epochs are long, so the matches of every channel fit in one.
+    const bool long_epoch = k + 4 >= dumps;
+    h.run(unsigned((long_epoch ? 2000 : 120) * kFrameCycles));
+    if (h.reads) match_cycles = std::max(match_cycles, h.last_read + 1 - start);
+    worst = std::max(worst, h.worst_push);
+    sample += long_epoch ? 2000 : 120;
+  }
+  h.read_slow = false;
+  compare_all(h, "sync burst");
+  unsigned synced = 0;
+  for (unsigned c = 0; c < kChannels; c++) synced += find_event(h.model.events[c], EV_SYNC, events_before[c]) != nullptr;
+  std::printf("sync burst: %u channels, worst dump-to-update %llu cycles (target %llu), all matches in %llu cycles "
+              "(%llu samples) with one read grant per frame\n",
+              synced, (unsigned long long)worst, (unsigned long long)kLatencyTarget,
+              (unsigned long long)match_cycles, (unsigned long long)(match_cycles / kFrameCycles));
+  h.check(synced == kChannels, "every channel synchronized on the same dump");
+  h.check(worst <= kLatencyTarget, "updates within 9,000 cycles while every channel syncs");
+  h.check(match_cycles > 0 && match_cycles < 2000 * kFrameCycles, "every match ends within the epoch");
+  for (unsigned c = 0; c < kChannels; c++) h.set_config(c, ChanCfg());
+}
+
+// HANDOVER
+// An L1C channel with four L2C partners: one IDLE that is loaded, one IDLE that is never
+// answered, one started (so not IDLE or LOST), and one without automatic handover.
+void test_handover(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned pilot = 1, loaded = lc + 1, busy = 2, waiting = lc + 2, manual = 3;
+  for (unsigned c : {pilot, loaded, busy, waiting, manual}) h.command(c, 1, Phase());
+  for (unsigned c : {loaded, busy, waiting, manual}) {
+    ChanCfg k;
+    k.l2c = true;
+    k.auto_handover = c != manual;
+    k.pair = pilot;
+    h.set_config(c, k);
+  }
+  h.set_config(pilot, ChanCfg());
+  h.run(30);
+  h.command(pilot, 2, start_phase(pilot));
+  h.command(busy, 2, start_phase(busy));
+  h.run(30);
+  const size_t aborts_before = h.model.aborts.size();
+  size_t before[32];
+  for (unsigned c = 0; c < kChannels; c++) before[c] = h.model.requests[c].size();
+  auto asked = [&](unsigned c) { return h.model.requests[c].size() - before[c]; };
+  const size_t drops_before = h.model.drops;
+  const uint32_t reg_drops_before = h.read(0x9C);
+  Signal s;
+  s.freq = 0.0005;
+  s.code = 0.02;
+  uint64_t sample = h.time + kUpdateDelay + 10;
+  auto feed = [&](unsigned n, double amp) {
+    for (unsigned k = 0; k < n; k++) {
+      s.amp = amp;
+      h.push(make_dump(pilot, sample, s, rng));
+      sample += 40;
+      h.drain();
+    }
+  };
+
+  // TRACK asks for the two IDLE partners, in channel order.
+  feed(6, 3000.0);
+  h.check(h.model.chan[pilot].state == TRACK, "the L1C channel reached TRACK");
+  h.check(asked(loaded) == 1 && asked(waiting) == 1, "a request for each IDLE partner");
+  h.check(asked(busy) == 0 && asked(manual) == 0, "no request for a busy partner or one without automatic handover");
+
+  // One partner is loaded, then the L1C channel loses lock: only the other is aborted, and its
+  // late load is dropped.
+  h.vload(loaded, h.time + 300, start_phase(loaded), false, TASK_HANDOVER);
+  feed(4, 40.0);
+  h.check(h.model.chan[pilot].state == COAST, "the L1C channel lost lock");
+  h.vload(waiting, h.time + 300, start_phase(waiting), false, TASK_HANDOVER);
+  h.run(10);
+  h.check(h.model.chan[waiting].state == IDLE, "a load that crossed its abort is dropped");
+  h.check(h.read(0x9C) == reg_drops_before + uint32_t(h.model.drops - drops_before), "CMD_DROPS counts the dropped load");
+
+  // Back in TRACK the waiting partner is asked again; a stop of the L1C channel aborts it.
+  feed(10, 3000.0);
+  h.check(h.model.chan[pilot].state == TRACK, "the L1C channel is back in TRACK");
+  h.check(asked(waiting) == 2, "the aborted partner is asked again");
+  h.check(asked(loaded) == 1, "the loaded partner is not asked again");
+  h.command(pilot, 1, Phase());
+  h.run(10);
+  const std::vector<unsigned> expected(h.model.aborts.begin() + aborts_before, h.model.aborts.end());
+  h.check(expected == std::vector<unsigned>({waiting, waiting}), "one abort at the loss and one at the stop");
+  compare_all(h, "handover");
+  for (unsigned c : {pilot, loaded, busy, waiting, manual}) {
+    h.command(c, 1, Phase());
+    h.set_config(c, ChanCfg());
+  }
+  h.run(10);
+}
+
+// ERROR
+// A failed reload, a parity error that persists after a reload, a parity error from before a
+// reload, and reports that are ignored.
+void test_errors(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned failed = 1, persistent = lc + 1, cured = 2, idle = lc + 2;
+  for (unsigned c : {failed, persistent, cured, idle}) h.command(c, 1, Phase());
+  h.run(10);
+  const uint32_t drops_before = h.read(0x9C);
+  const size_t model_drops = h.model.drops;
+  for (unsigned c : {failed, persistent, cured}) h.command(c, 2, start_phase(c));
+  h.run(unsigned(kUpdateDelay + 20) * kFrameCycles);
+  Signal s;
+  s.freq = 0.0005;
+  s.code = 0.02;
+  auto dump = [&](unsigned c, uint64_t sample, bool parity) {
+    Dump d = make_dump(c, sample, s, rng);
+    d.parity = parity;
+    h.push(d);
+    h.drain();
+  };
+
+  // A failed reload: ERROR at once, its dumps are dropped, start and loads are refused.
+  dump(failed, h.time - 5, false);
+  h.reload(failed, false);
+  h.run(5);
+  h.check(h.model.chan[failed].state == ERROR, "a failed reload enters ERROR");
+  dump(failed, h.time + 5, false);
+  h.command(failed, 2, start_phase(failed));
+  h.vload(failed, h.time + 300, start_phase(failed), true);
+  h.run(5);
+  h.check(h.model.chan[failed].state == ERROR, "only a stop leaves ERROR");
+  h.command(failed, 1, Phase());
+  h.run(5);
+  h.check(h.model.chan[failed].state == IDLE, "a stop takes the channel to IDLE");
+
+  // A parity error in an integration that began before the reload sample is not persistent; the
+  // next one is.
+  dump(persistent, h.time - 5, false);
+  dump(cured, h.time - 5, false);
+  h.reload(persistent, true);
+  h.reload(cured, true);
+  h.run(3);
+  dump(persistent, h.time + 40, true);
+  h.check(h.model.chan[persistent].state != ERROR, "a parity error from before the reload is not persistent");
+  dump(cured, h.time + 40, false);
+  dump(cured, h.time + 60, false);
+  dump(persistent, h.time + 80, true);
+  h.check(h.model.chan[persistent].state == ERROR, "a parity error after the reload enters ERROR");
+  dump(cured, h.time + 100, true);
+  h.check(h.model.chan[cured].state != ERROR, "a clean dump after the reload ends the check");
+
+  // Reports for an IDLE channel and for one in ERROR are ignored.
+  h.reload(idle, false);
+  h.reload(persistent, false);
+  h.run(5);
+  h.check(h.model.chan[idle].state == IDLE, "a report for an IDLE channel is ignored");
+  h.check(h.read(0x9C) == drops_before + uint32_t(h.model.drops - model_drops), "CMD_DROPS counts the refused start and load");
+  compare_all(h, "errors");
+  unsigned causes = 0;
+  for (unsigned c : {failed, persistent}) {
+    for (auto &e : h.model.events[c]) causes += e.code == EV_CHAN_ERROR ? e.args[0] : 0;
+  }
+  h.check(causes == CAUSE_RELOAD_FAIL + CAUSE_PARITY, "one EV_CHAN_ERROR of each cause");
+  for (unsigned c : {failed, persistent, cured, idle}) h.command(c, 1, Phase());
+  h.run(10);
+}
+
 void test_checker(Harness &h) {
   // The comparison must catch a one-bit difference.
   for (unsigned c = 0; c < kChannels; c++) {
@@ -895,8 +1350,12 @@ int main(int argc, char **argv) {
   test_recovery(h, rng);
   test_rerun(h);
   test_bump(h, rng);
-  h.check(!h.side_seen, "secondary reads and aborts stay tied off");
-  for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_LOST, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE}) {
+  test_sync(h, rng);
+  test_sync_burst(h, rng);
+  test_handover(h, rng);
+  test_errors(h, rng);
+  for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_LOST, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE, EV_SYNC,
+                        EV_CHAN_ERROR}) {
     bool seen = false;
     for (unsigned c = 0; c < kChannels; c++) {
       for (auto &e : h.got_events[c]) seen |= e.code == code;

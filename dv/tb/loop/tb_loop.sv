@@ -10,6 +10,11 @@ module tb_loop
     input logic [ 4:0] i_frame_cycle,
     input logic [31:0] i_update_delay,
     input logic [ 1:0] i_profile     [CHANNELS],
+    input logic        i_signal      [CHANNELS],
+    input logic [10:0] i_sec_len     [CHANNELS],
+    input logic [14:0] i_dump_chips  [CHANNELS],
+    input logic        i_auto        [CHANNELS],
+    input logic [ 4:0] i_pair        [CHANNELS],
 
     // REGISTER BUS
     input  logic        i_reg_valid,
@@ -34,6 +39,9 @@ module tb_loop
     input  logic [31:0] i_dump_ph_code  [LANES],
     input  logic [14:0] i_dump_ph_chip  [LANES],
     input  logic [31:0] i_dump_ph_frac  [LANES],
+    input  logic [10:0] i_dump_ph_sec   [LANES],
+    input  logic        i_dump_sync     [LANES],
+    input  logic        i_dump_invert   [LANES],
 
     // UPDATES
     output logic        o_upd_valid    [LANES],
@@ -54,6 +62,8 @@ module tb_loop
     output logic [ 2:0] o_upd_state    [LANES],
     output logic        o_upd_slip     [LANES],
     output logic        o_upd_sync     [LANES],
+    output logic        o_upd_invert   [LANES],
+    output logic [10:0] o_upd_ph_sec   [LANES],
     input  logic        i_upd_late     [LANES],
     input  logic        i_load_refused [LANES],
     input  logic [ 3:0] i_late_slot    [LANES],
@@ -94,40 +104,48 @@ module tb_loop
     output logic [31:0] o_vreq_code,
     output logic [14:0] o_vreq_chip,
     output logic [31:0] o_vreq_frac,
+    output logic        o_vabort_valid,
+    output logic [ 4:0] o_vabort_channel,
     output logic        o_vrerun_valid,
     output logic [ 4:0] o_vrerun_channel,
 
     // STATUS
     output logic [ 2:0] o_chan_state    [CHANNELS],
     output logic [31:0] o_update_latency,
-    output logic        o_side_valid
+
+    // SECONDARY TABLE READS AND RELOADS
+    output logic        o_cr_valid   [LANES],
+    input  logic        i_cr_ready   [LANES],
+    output logic [ 3:0] o_cr_slot    [LANES],
+    output logic [ 8:0] o_cr_word    [LANES],
+    input  logic        i_cr_rvalid  [LANES],
+    input  logic [31:0] i_cr_pilot   [LANES],
+    input  logic [31:0] i_cr_data    [LANES],
+    input  logic        i_reload_done[LANES],
+    input  logic [ 3:0] i_reload_slot[LANES],
+    input  logic        i_reload_ok  [LANES]
 );
 
-  glb_cfg_t                  glb_cfg;
-  chan_cfg_t                 chan_cfg       [CHANNELS];
-  reg_req_t                  reg_req;
-  reg_rsp_t                  reg_rsp;
-  dump_t                     dump           [   LANES];
-  pend_update_t              upd            [   LANES];
-  code_addr_t                cr_addr        [   LANES];
-  logic                      cr_valid       [   LANES];
-  logic                      cr_ready       [   LANES];
-  logic                      cr_rvalid      [   LANES];
-  code_word_t                cr_rdata       [   LANES];
-  chan_cmd_t                 cmd;
-  state_load_t               vload;
-  chan_phase_t               phase;
-  corr_rec_t                 corr;
-  event_t                    event_out;
-  chan_state_e               chan_state     [CHANNELS];
-  logic                      vreq_valid;
-  task_e                     vreq_kind;
-  estimate_t                 vreq;
-  logic                      vabort_valid;
-  chan_t                     vabort_channel;
-  logic                      reload_done    [   LANES];
-  logic         [SLOT_W-1:0] reload_slot    [   LANES];
-  logic                      reload_ok      [   LANES];
+  glb_cfg_t     glb_cfg;
+  chan_cfg_t    chan_cfg   [CHANNELS];
+  reg_req_t     reg_req;
+  reg_rsp_t     reg_rsp;
+  dump_t        dump       [   LANES];
+  pend_update_t upd        [   LANES];
+  code_addr_t   cr_addr    [   LANES];
+  logic         cr_valid   [   LANES];
+  logic         cr_ready   [   LANES];
+  logic         cr_rvalid  [   LANES];
+  code_word_t   cr_rdata   [   LANES];
+  chan_cmd_t    cmd;
+  state_load_t  vload;
+  chan_phase_t  phase;
+  corr_rec_t    corr;
+  event_t       event_out;
+  chan_state_e  chan_state [CHANNELS];
+  logic         vreq_valid;
+  task_e        vreq_kind;
+  estimate_t    vreq;
 
   always_comb begin
     glb_cfg              = '0;
@@ -156,34 +174,45 @@ module tb_loop
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
     always_comb begin
-      chan_cfg[c]         = '0;
-      chan_cfg[c].profile = i_profile[c];
+      chan_cfg[c]               = '0;
+      chan_cfg[c].profile       = i_profile[c];
+      chan_cfg[c].signal_type   = signal_e'(i_signal[c]);
+      chan_cfg[c].sec_len       = i_sec_len[c];
+      chan_cfg[c].dump_chips    = i_dump_chips[c];
+      chan_cfg[c].auto_handover = i_auto[c];
+      chan_cfg[c].pair          = i_pair[c];
     end
     assign o_chan_state[c] = chan_state[c];
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     always_comb begin
-      dump[lane]                 = '0;
-      dump[lane].channel         = i_dump_channel[lane];
-      dump[lane].sample          = i_dump_sample[lane];
-      dump[lane].bad             = i_dump_bad[lane];
-      dump[lane].parity          = i_dump_parity[lane];
-      dump[lane].saturated       = i_dump_saturated[lane];
-      dump[lane].phase.carr_rate = i_dump_ph_carr[lane];
-      dump[lane].phase.code_rate = i_dump_ph_code[lane];
-      dump[lane].phase.chip      = i_dump_ph_chip[lane];
-      dump[lane].phase.code_frac = i_dump_ph_frac[lane];
+      dump[lane]                   = '0;
+      dump[lane].channel           = i_dump_channel[lane];
+      dump[lane].sample            = i_dump_sample[lane];
+      dump[lane].bad               = i_dump_bad[lane];
+      dump[lane].parity            = i_dump_parity[lane];
+      dump[lane].saturated         = i_dump_saturated[lane];
+      dump[lane].phase.carr_rate   = i_dump_ph_carr[lane];
+      dump[lane].phase.code_rate   = i_dump_ph_code[lane];
+      dump[lane].phase.chip        = i_dump_ph_chip[lane];
+      dump[lane].phase.code_frac   = i_dump_ph_frac[lane];
+      dump[lane].phase.sec_index   = i_dump_ph_sec[lane];
+      dump[lane].status.sync       = i_dump_sync[lane];
+      dump[lane].status.sec_invert = i_dump_invert[lane];
       for (int k = 0; k < ACCS; k++) begin
         dump[lane].acc[k] = i_dump_acc[lane][k];
       end
     end
-    assign reload_done[lane]     = 1'b0;
-    assign reload_slot[lane]     = '0;
-    assign reload_ok[lane]       = 1'b1;
-    assign cr_ready[lane]        = 1'b1;
-    assign cr_rvalid[lane]       = 1'b0;
-    assign cr_rdata[lane]        = '0;
+    assign cr_ready[lane]        = i_cr_ready[lane];
+    assign cr_rvalid[lane]       = i_cr_rvalid[lane];
+    assign cr_rdata[lane].pilot  = i_cr_pilot[lane];
+    assign cr_rdata[lane].data   = i_cr_data[lane];
+    assign o_cr_valid[lane]      = cr_valid[lane];
+    assign o_cr_slot[lane]       = cr_addr[lane].slot;
+    assign o_cr_word[lane]       = cr_addr[lane].word;
+    assign o_upd_invert[lane]    = upd[lane].status.sec_invert;
+    assign o_upd_ph_sec[lane]    = upd[lane].phase.sec_index;
     assign o_upd_apply[lane]     = upd[lane].apply;
     assign o_upd_set_rates[lane] = upd[lane].set_rates;
     assign o_upd_carr_rate[lane] = upd[lane].carr_rate;
@@ -227,16 +256,16 @@ module tb_loop
       .o_cr_addr       (cr_addr),
       .i_cr_rvalid     (cr_rvalid),
       .i_cr_rdata      (cr_rdata),
-      .i_reload_done   (reload_done),
-      .i_reload_slot   (reload_slot),
-      .i_reload_ok     (reload_ok),
+      .i_reload_done   (i_reload_done),
+      .i_reload_slot   (i_reload_slot),
+      .i_reload_ok     (i_reload_ok),
       .i_cmd_valid     (i_cmd_valid),
       .i_cmd           (cmd),
       .o_vreq_valid    (vreq_valid),
       .o_vreq_kind     (vreq_kind),
       .o_vreq          (vreq),
-      .o_vabort_valid  (vabort_valid),
-      .o_vabort_channel(vabort_channel),
+      .o_vabort_valid  (o_vabort_valid),
+      .o_vabort_channel(o_vabort_channel),
       .o_vrerun_valid  (o_vrerun_valid),
       .o_vrerun_channel(o_vrerun_channel),
       .i_vload_valid   (i_vload_valid),
@@ -257,8 +286,6 @@ module tb_loop
   assign o_event_code = event_out.code;
   assign o_event_channel = event_out.channel;
   assign o_event_sample = event_out.sample;
-  assign o_side_valid    = cr_valid[0] || cr_valid[1] || vabort_valid
-                        || (cr_addr[0] != '0) || (cr_addr[1] != '0) || (vabort_channel != '0);
   assign o_vreq_valid = vreq_valid;
   assign o_vreq_kind = vreq_kind;
   assign o_vreq_channel = vreq.channel;
