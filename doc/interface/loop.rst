@@ -406,8 +406,9 @@ samples an episode ends within
 
 samples after its loss dump, where ``P`` is the longest dump period of the
 channel in samples. With the reset values, a 1 ms dump (``P`` = 16,368) and an
-``UPDATE_DELAY`` of 400 this is 965 dumps and 15,795,120 samples (about
-0.97 s). The engine checks both counts with assertions.
+``UPDATE_DELAY`` of 400 this is 1,950 dumps and 31,967,904 samples (about
+1.95 s). The engine checks the count of kept dumps, and the time-out of each
+stay in REACQ, with assertions.
 
 Reacquisition requests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -531,9 +532,19 @@ queued. It reads the table through the spare cycles of the lane's code memory
 (``o_cr_*``, ``ceil(L / 64)`` words) and compares 32 offsets per cycle, two
 cycles per word. The task runs outside the dump program and never delays it.
 Every match must end before the channel's next epoch ends, which an assertion
-checks. With one spare grant per frame, a match takes at most about 35
-samples, so 32 windows queued by the same dump sample end within about 1,100
-samples, against an epoch of 4,092 samples on the reduced builds.
+checks. The loop testbench (``sync burst`` in ``dv/tb/loop/run.sh``) queues
+the windows of all 32 channels on the same dump sample, with ``L`` = 2,047 and
+one read grant per frame:
+
+=======================================  ==============================
+Result                                   Value
+=======================================  ==============================
+all 32 matches done                      22,584 cycles (1,026 samples)
+worst dump-to-update time in the burst   1,792 cycles
+=======================================  ==============================
+
+An epoch is 4,092 samples on the reduced builds and 163,680 samples on the
+full build.
 
 Handover requests
 ~~~~~~~~~~~~~~~~~
@@ -588,17 +599,17 @@ Cause   Entry
 ======  ==============================================================================
 
 A reload report is taken in the cycle ``i_reload_done`` is high, with the
-channel of its lane and slot and the sample ``T`` of that cycle. A successful
-report stores ``T`` as the channel's reload sample and arms the parity check.
+channel of its lane and slot and the sample ``T`` of that cycle. Reports are
+served in order as one-cycle programs, after the queued commands and ahead of
+the state loads. A report for a channel that is IDLE or in ERROR when it is
+served is ignored. A successful report stores ``T`` as the channel's reload
+sample and arms the parity check.
 The check compares the integration start of each kept dump, as defined under
 Dump order, with the reload sample, as ``wrap32(start - T) > 0``. The first
 kept dump that passes this comparison disarms the check after it is applied.
-A start command, stop command or state load also disarms it. A report for a
-channel that is IDLE or already in ERROR is ignored.
+A start command, stop command or state load also disarms it.
 
-A failed report is served as a one-cycle program after the queued commands
-and ahead of the state loads, and its sample is the ``T`` of the report. A
-cause 2 entry is made by the dump itself, in place of the dump's own
+The sample of a cause 1 entry is the ``T`` of its report. A cause 2 entry is made by the dump itself, in place of the dump's own
 transition, and its sample is the dump sample. In both cases the channel goes
 to ERROR, any loss episode closes without an event, and one ``EV_CHAN_ERROR``
 is raised with the cause as argument 0. The entry posts a status update with
