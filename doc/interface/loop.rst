@@ -594,8 +594,8 @@ A channel enters ERROR on a code-memory fault that a reload does not cure:
 Cause   Entry
 ======  ==============================================================================
 1       the DMA reports a failed reload of the channel (``i_reload_ok`` 0)
-2       a kept dump has the parity flag, and its integration began after the sample of
-        the channel's last successful reload report
+2       a kept dump has the parity flag, and its integration began more than 16 samples
+        after the channel's last successful reload report
 ======  ==============================================================================
 
 A reload report is taken in the cycle ``i_reload_done`` is high, with the
@@ -605,7 +605,9 @@ the state loads. A report for a channel that is IDLE or in ERROR when it is
 served is ignored. A successful report stores ``T`` as the channel's reload
 sample and arms the parity check.
 The check compares the integration start of each kept dump, as defined under
-Dump order, with the reload sample, as ``wrap32(start - T) > 0``. The first
+Dump order, with the reload sample, as ``wrap32(start - T) > 16``. The margin
+covers the first passes after a reload, in which the lane fetches the bad
+words again and still reports their parity. The first
 kept dump that passes this comparison disarms the check after it is applied.
 A start command, stop command or state load also disarms it.
 

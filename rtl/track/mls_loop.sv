@@ -547,7 +547,7 @@ module mls_loop
   );
 
   always_comb begin
-    reload_after = $signed(integration_start[31:0] - reload_sample) > 0;
+    reload_after = $signed(integration_start[31:0] - reload_sample) > $signed(32'(RELOAD_GUARD));
     parity_fault = armed_r[INDEX_W'(dump_r.channel)] && reload_after && dump_r.parity;
     fsm_error    = commit && parity_fault;
   end

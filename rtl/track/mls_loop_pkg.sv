@@ -192,6 +192,10 @@ package mls_loop_pkg;
     stime_t sample;
   } reload_report_t;
 
+  // A parity error counts as persistent only in an integration that begins this many samples
+  // after a reload, because the lane still refetches the bad words in its first passes after it.
+  localparam int unsigned RELOAD_GUARD = 16;
+
   // ERROR CAUSES
   localparam logic [31:0] CAUSE_RELOAD_FAIL = 32'd1;
   localparam logic [31:0] CAUSE_PARITY = 32'd2;

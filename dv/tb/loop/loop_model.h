@@ -591,7 +591,7 @@ struct Model {
 
     // MEMORY FAULT AFTER A RELOAD
     const uint32_t start_sample = uint32_t(ch.prev_sample + 1);
-    const bool reload_after = int32_t(start_sample - ch.reload_sample) > 0;
+    const bool reload_after = int32_t(start_sample - ch.reload_sample) > 16;
     const bool fault = ch.armed && reload_after && d.parity;
     if (reload_after) ch.armed = false;
     if (fault) {

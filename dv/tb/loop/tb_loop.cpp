@@ -1284,18 +1284,22 @@ void test_errors(Harness &h, std::mt19937_64 &rng) {
 
   // A parity error in an integration that began before the reload sample is not persistent; the
   // next one is.
+  // The second parity dump below begins 5 samples after the report, inside the guard.
   dump(persistent, h.time - 5, false);
   dump(cured, h.time - 5, false);
+  const uint64_t reported = h.time;
   h.reload(persistent, true);
   h.reload(cured, true);
   h.run(3);
-  dump(persistent, h.time + 40, true);
+  dump(persistent, reported + 2, true);
   h.check(h.model.chan[persistent].state != ERROR, "a parity error from before the reload is not persistent");
-  dump(cured, h.time + 40, false);
-  dump(cured, h.time + 60, false);
-  dump(persistent, h.time + 80, true);
+  dump(persistent, reported + 40, true);
+  h.check(h.model.chan[persistent].state != ERROR, "a parity error just after the reload is not persistent");
+  dump(cured, reported + 40, false);
+  dump(cured, reported + 60, false);
+  dump(persistent, reported + 80, true);
   h.check(h.model.chan[persistent].state == ERROR, "a parity error after the reload enters ERROR");
-  dump(cured, h.time + 100, true);
+  dump(cured, reported + 100, true);
   h.check(h.model.chan[cured].state != ERROR, "a clean dump after the reload ends the check");
 
   // Reports for an IDLE channel and for one in ERROR are ignored.
