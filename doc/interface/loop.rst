@@ -7,8 +7,9 @@ single sequenced datapath: a 20-stage CORDIC, one pipelined multiplier, one
 adder, a log2 unit and a one-port state RAM with one word per channel. The
 program computes the discriminators and indicators, runs the loop filters and
 the channel state machine, posts the update for the channel's lane and pushes
-one correlator record. Host commands and state loads from the verification
-unit run as one-cycle programs on the same sequencer.
+one correlator record. Host commands, reload reports of the DMA and state
+loads from the verification unit run as one-cycle programs on the same
+sequencer. The secondary-code match runs as a background task beside it.
 
 The engine never waits on the DMA or the verification unit. A correlator
 record or an event is a one-cycle push, and a push that finds the DMA not
