@@ -151,12 +151,14 @@ Every item is a line and a reason. Tests marked as known issues in
   scenarios at 40 dB-Hz) is not measured: one blockage scenario runs at the
   top level (`track_blockage`), but not the ten seeded scenarios, and there
   is no side-peak scenario. Bump-jump is off in every top-level test.
-- Secondary-code synchronization is not built, so the sync and polarity
-  status bits stay 0 and the pilot is tracked with the Costas discriminator.
+- Secondary-code synchronization runs in the loop engine and its unit test,
+  but the lane does not yet add the sync shift to its secondary index, and no
+  top-level test runs the 32 epochs a window needs. The half-cycle correction
+  is the inversion of the pilot replica. The carrier NCO is not stepped, so
+  the carrier phase of a channel synchronized with inverted polarity keeps a
+  half-cycle offset.
 - L2C handover is not built, and the 75-candidate CL stage after a confirmed
   CM job is not built, so a CM search cannot yet lead to L2C tracking.
-- The loop engine has no transitions into ERROR other than the lane's failed
-  reload, and no handover aborts.
 - A host start command carries zero LFSR states, so it starts L1C channels
   only.
 - Reacquisition tasks run in the verification unit and its unit test, but
