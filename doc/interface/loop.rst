@@ -384,6 +384,10 @@ nothing.
 
 A state load of kind ``TASK_REACQ`` puts the channel in PULL_IN as any state
 load does and, when an episode is open, keeps it open with its count ``A``.
+A ``TASK_REACQ`` load that finds its channel in any state but REACQ (because
+the attempt timed out into LOST, or a command moved the channel) is dropped
+and counted in ``CMD_DROPS``, so a late answer never revives a channel
+outside its episode bound.
 Any other state load, a start command and a stop command close the episode.
 A state load of another kind is not an answer, and a channel in LOST leaves
 it only through a command or a state load.

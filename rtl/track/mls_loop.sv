@@ -471,8 +471,9 @@ module mls_loop
   end
 
   // ADMISSION
-  // A start or state load for a channel in ERROR, and a handover load whose handover was aborted
-  // or never requested, are popped and dropped.
+  // A start or state load for a channel in ERROR, a handover load whose handover was aborted
+  // or never requested, and a reacquisition load for a channel that has left REACQ are popped and
+  // dropped.
   logic cmd_run;
   logic vload_run;
   logic report_error;
@@ -485,7 +486,8 @@ module mls_loop
   always_comb begin
     cmd_refused = (cmd.op == CMD_START) && (o_chan_state[INDEX_W'(cmd.channel)] == ST_ERROR);
     vload_refused  = (o_chan_state[INDEX_W'(vload.channel)] == ST_ERROR)
-                  || ((vload.kind == TASK_HANDOVER) && !handover_mark[INDEX_W'(vload.channel)]);
+                  || ((vload.kind == TASK_HANDOVER) && !handover_mark[INDEX_W'(vload.channel)])
+                  || ((vload.kind == TASK_REACQ) && (o_chan_state[INDEX_W'(vload.channel)] != ST_REACQ));
     report_ignored = (o_chan_state[INDEX_W'(report.channel)] == ST_IDLE)
                   || (o_chan_state[INDEX_W'(report.channel)] == ST_ERROR);
     cmd_run = start_cmd && !cmd_refused;

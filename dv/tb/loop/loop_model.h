@@ -331,7 +331,8 @@ struct Model {
   bool load(unsigned c, uint64_t apply, const Phase &ph, bool reacq = false, bool from_verify = false,
             unsigned kind = TASK_CONFIRM) {
     if (reacq) kind = TASK_REACQ;
-    if (chan[c].state == ERROR || (from_verify && kind == TASK_HANDOVER && !mark[c])) {
+    if (chan[c].state == ERROR || (from_verify && kind == TASK_HANDOVER && !mark[c]) ||
+        (from_verify && kind == TASK_REACQ && chan[c].state != REACQ)) {
       drops++;
       return false;
     }
