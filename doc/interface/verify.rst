@@ -2,14 +2,20 @@ Verification
 ------------
 
 The verification unit confirms acquisition candidates with time-domain
-correlators before a channel is loaded, and it searches around a channel's
-own estimate when the loop engine asks for a reacquisition. It holds 64 complex correlators,
+correlators before a channel is loaded. It searches around a channel's own
+estimate when the loop engine asks for a reacquisition, and around the
+estimate of the paired L1C channel when it asks for an L2C handover. A
+confirmed CM candidate, found by a job or by a handover, also has its CL
+phase resolved before any load (CL stage). It holds 64 complex correlators,
 built as four pipelines of 16 slots that each serve one slot per core cycle
 inside the frame. The correlators form eight groups of eight (group ``g`` is
 pipeline ``g / 2``, slots ``8 (g mod 2)`` to ``8 (g mod 2) + 7``), and one
 group runs one task at a time. Each correlator keeps its own carrier phase,
 code phase and complex accumulator in its pipeline's state RAM and processes
-every sample of a running task exactly once, in the frame of that sample.
+every sample of a running task exactly once, in the frame of that sample. From
+the state read to the write-back landing in the RAM a slot takes at most 21
+cycles, RAM latency included, so a slot's next sample always reads its own
+last write.
 
 Confirmation tasks
 ~~~~~~~~~~~~~~~~~~
@@ -20,11 +26,13 @@ capture is good, the job was not aborted and it has at least one candidate.
 Any other result is dropped and counted in ``SKIPPED``.
 
 A task belongs to the job's channel and tests the candidates one at a time
-in rank order. It stops at the first confirmed candidate, which produces a
-state load, or after the last candidate. Every candidate tested produces one
-``EV_CONFIRM`` event. The L1C pilot, CM and CL are supported. A job with
-any other signal value ends at once with one event that has the
-``unsupported`` flag set and no dwells.
+in rank order. It stops at the first confirmed candidate or after the last
+candidate. Every candidate tested produces one ``EV_CONFIRM`` event. A
+confirmed pilot or CL candidate then produces a state load. A confirmed CM
+candidate goes on to the CL stage, which produces the load when it finds the
+CL phase. The L1C pilot, CM and CL are supported. A job with any other
+signal value ends at once with one event that has the ``unsupported`` flag
+set and no dwells.
 
 The unit holds at most one task per channel, whatever its kind. The queue
 head, the per-channel request flags and the per-channel rerun flags (below)
@@ -199,10 +207,10 @@ with one event that has the ``bad setting`` flag set and no dwells.
 State load
 ~~~~~~~~~~
 
-A confirmed candidate hands one state load to the loop engine on
-``o_load_valid`` (one cycle) before its event. With ``D`` rounds run, ``s``
-the bin step of the strongest dwell of the last round and ``b`` that dwell's
-strongest cell:
+A confirmed pilot or CL candidate hands one state load to the loop engine
+on ``o_load_valid`` (one cycle) before its event. With ``D`` rounds run,
+``s`` the bin step of the strongest dwell of the last round and ``b`` that
+dwell's strongest cell:
 
 * ``kind`` is ``TASK_CONFIRM`` and ``channel`` is the job channel;
 * ``apply`` is ``A = T_0 + 3 D L - 1 + UPDATE_DELAY``, the last dwell's end
@@ -211,22 +219,16 @@ strongest cell:
   phase (cycles, fraction) are stated at ``A`` with the offset ``d`` of cell
   ``b`` and carrier rate ``F_s``;
 * ``carr_rate`` is ``F_s`` and ``code_rate`` is ``R``;
-* for CM and CL, ``cm_state`` is ``CM_INIT`` stepped ``floor(chip / 2)``
-  times, where ``chip`` is the loaded chip index, so it is the state that
-  belongs to the CM chip of the load;
-* for CL, ``cl_state`` and ``cl_count`` are the CL generator after
-  ``floor(Q_A / 2^33)`` chips from ``CL_INIT``, stepped and reloaded as
-  above, where ``Q_A`` is ``Q`` at ``A`` with the load offset;
-* ``sec_index`` is 0. ``cm_state`` is 0 for the L1C pilot, and ``cl_state``
-  and ``cl_count`` are 0 for the L1C pilot and CM. A CM search does not
-  resolve the CL phase, so a CM load leaves it to the loop engine.
+* for CL, ``cl_count`` is ``floor(Q_A / 2^33) mod CL_LEN``, where ``Q_A``
+  is ``Q`` at ``A`` with the load offset. It is 0 for the pilot;
+* ``sec_index``, ``cm_state`` and ``cl_state`` are 0.
 
-The generator states are formed by stepping once per cycle after the load
-phase is known. Because the last dwell ends a code period, this takes about
-``UPDATE_DELAY R / 2^33`` cycles for CM, plus up to ``CODE_LEN`` cycles for
-CL while the CL position catches up with the last period start. For CM and
-CL the load sample must lie in the period after the last dwell for every
-cell, so ``(UPDATE_DELAY - 1) R`` must be at least ``2^33``.
+The lane places both generators of an L2C channel from the loaded chip and
+``cl_count``, so a load carries no generator state. The unit forms
+``cl_count`` from the CL position of its cells at the last period start,
+which is known when the last round is decided. The load sample must
+therefore lie in the period after the last dwell for every cell, so for CL
+``(UPDATE_DELAY - 1) R`` must be at least ``2^33``.
 
 ``EV_CONFIRM``
 ~~~~~~~~~~~~~~
@@ -258,6 +260,106 @@ The event is held on ``o_event_valid`` until ``i_event_ready``. Events of
 different groups leave in the order their tasks finish. When two finish in
 the same cycle the order is round robin and free.
 
+CL stage
+~~~~~~~~
+
+A CM search places the code phase within one CM period, but the CL code is
+75 CM periods long. After a CM candidate is confirmed, the task therefore
+tests the 75 CL positions that agree with it, one CM period apart, in the
+same group. The stage follows a confirmed candidate of a CM job and the
+confirmed CM candidate of a handover (below), and only its success hands a
+state load to the loop engine.
+
+The stage requires ``CL_LEN = 75 CODE_LEN``. A CM job or a handover that
+does not meet it, or whose ``L`` is below 256, tests no candidate and ends
+with one event that has the ``bad setting`` flag set and no dwells.
+
+Cells. We write ``b`` for the strongest cell and ``s`` for the bin step of
+the strongest dwell of the CM stage's last round. Every cell of the stage
+sits at the offset ``d`` of cell ``b`` and uses the carrier rate ``F_s``,
+and every phase is stated from the same reference as in the CM stage, so
+the stage continues the CM search's phase model. A cell's known flag is
+always set. Its replica is the CL chip at odd composite chips and 0 at even
+ones, and its generator steps and reloads as in Correlator arithmetic.
+
+Start. In the cycle the CM stage's last round is decided the task takes
+``T_cl = T_s + START_LEAD``. It states the start phases at ``T_cl`` and
+places the generators of the first dwell. If these steps are not done before
+the tick of ``T_cl`` it takes a new ``T_cl`` the same way. ``T_cl`` is not
+aligned to a code period and is reported as the event's sample.
+
+Dwells. Dwell ``j`` (from 0) covers the ``L`` samples ``T_cl + j L`` to
+``T_cl + (j + 1) L - 1``, back to back, with the CM stage's ``L``. The
+accumulators restart at every dwell and the code and carrier phases run on.
+At the first sample of dwell ``j`` cell ``k`` tests candidate
+``c = 8 (j mod 10) + k``, read as ``c - 75`` when it is 75 or more, so ten
+dwells test every candidate once and cells 3 to 7 of the tenth repeat
+candidates 0 to 4. The cell's generator is placed at that sample at the CL
+position
+
+``p = ((c + e_j - e_cl) mod 75) CODE_LEN + floor(chip_j / 2)``
+
+with ``chip_j`` and ``e_j`` the chip and epoch at ``T_cl + j L`` with offset
+``d``, ``e_cl`` the epoch at ``T_cl``, and the epoch difference taken modulo
+2^16. Its state is ``CL_INIT`` stepped ``p`` times and its count is ``p``.
+Candidate ``c`` therefore claims that the CM period holding the cells at
+``T_cl`` is CL period ``c``. The unit places the generators of a dwell
+during the dwell before it, which ``L >= 256`` allows.
+
+Decision. Each dwell is decided as in Decision, with the strongest cell and
+the threshold test. Ten dwells form a sweep, and sweep ``n`` holds dwells
+``10 n`` to ``10 n + 9``. The strongest dwell of a sweep is the one with the
+largest ``P_b``, and on equal powers the earlier dwell wins. The sweep
+passes when its strongest dwell passes, and it is a detection when it
+passes and none of its ten dwells contains a bad sample. The stage runs
+sweeps under the M-of-N rule of the CM stage (the job's ``confirm_m``,
+``confirm_n`` and ``confirm_thr``, or ``REACQ_CTRL`` for a handover). The
+found candidate ``c*`` is the candidate of the strongest cell of the
+strongest dwell of the last sweep.
+
+Load. When the stage confirms after ``D`` sweeps it hands one state load to
+the loop engine before its event. The load is that of the CM stage, stated
+at ``A = T_cl + 10 D L - 1 + UPDATE_DELAY`` with the offset ``d`` and rate
+``F_s`` above, with these fields:
+
+* ``kind`` is ``TASK_CONFIRM`` after a job and ``TASK_HANDOVER`` after a
+  handover;
+* ``cl_count`` is ``((c* + e_A - e_cl) mod 75) CODE_LEN + floor(chip_A / 2)``
+  with ``chip_A`` and ``e_A`` the loaded chip and epoch;
+* ``cm_state``, ``cl_state`` and ``sec_index`` are 0.
+
+A stage that rejects ends with its event and no load, and a job task does
+not go on to its next candidate.
+
+Time. A stage runs at most ``N_d`` sweeps of ten dwells. Counted from the
+decision of the CM stage, it ends within ``START_LEAD + 10 N_d L`` samples
+plus one ``START_LEAD`` for every missed start and the cycles of its last
+decision. With ``L`` one CM period (20 ms) that is 0.6 s for ``N_d = 3``
+and 3.0 s for ``N_d = 15``, before the load's ``UPDATE_DELAY``.
+
+``EV_CL_DONE``
+~~~~~~~~~~~~~~
+
+A job's CL stage ends with one ``EV_CL_DONE`` (0x1A) event. Its fields are
+those of ``EV_CONFIRM`` with these changes:
+
+=========  =======  ===============================================
+Field      Bits     Content
+=========  =======  ===============================================
+flags      0        CL phase found, with a state load
+flags      3, 7     0
+flags      6:4      rank of the confirmed CM candidate
+sample     63:0     ``T_cl``
+arg 0      3:0      sweeps run ``D``
+arg 0      7:4      detections
+arg 0      11:8     sweeps with a bad sample
+arg 0      14:12    strongest cell of the strongest dwell of the last sweep
+arg 0      22:16    its candidate ``c*``
+arg 0      31:23    0
+arg 1      14:0     bit ``n`` set when sweep ``n`` was a detection
+arg 1      30:16    bit ``16 + n`` set when sweep ``n`` had a bad sample
+=========  =======  ===============================================
+
 Requests from the loop engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -279,11 +381,18 @@ When a new request of the same channel arrives in the cycle its flag is
 served, the task runs the earlier estimate and the new request stays
 pending.
 
-A served handover request ends at once with one ``EV_HANDOVER_DONE`` event
-that has the ``unsupported`` flag (bit 1) set. Its sample is the estimate's
-sample, its channel the request's channel, and every other field is 0. It
-runs no dwell and hands over no load, so the handover search is not built in
-this release.
+A handover request names the L2C channel to be handed over (the target) and
+carries the estimate of its paired L1C channel. A served handover starts a
+task only when the target is IDLE or LOST in the cycle it is served.
+Otherwise it starts nothing and ends with one ``EV_HANDOVER_ABORT`` (below).
+
+An abort names the target channel. It clears a pending handover of that
+channel and stops a running handover task of that channel, in the same
+cycle. Either produces one ``EV_HANDOVER_ABORT`` and no load. An abort that
+finds neither is ignored, and so is an abort that arrives after the running
+task has handed over its load. Because the unit holds one task per channel,
+a handover that is pending while another handover of the same channel runs
+is cleared together with it, and the abort then produces two events.
 
 Reacquisition tasks
 ~~~~~~~~~~~~~~~~~~~
@@ -349,17 +458,15 @@ before its event, stated as in State load with these phases:
 * the code and carrier phases are stated at ``A`` with the offset ``d`` of
   cell ``b`` and the rate ``F_s`` of the strongest dwell of the last round;
 * ``carr_rate`` is ``F_s`` and ``code_rate`` is ``R``;
-* ``sec_index`` is 0;
-* for CL, ``cm_state`` is formed as in State load and ``cl_state`` and
-  ``cl_count`` as above. For the pilot they are 0.
+* for CL, ``cl_count`` is the count of the CL generator above at CM chip
+  ``floor(Q_A / 2^33)``, and it is 0 for the pilot;
+* ``sec_index``, ``cm_state`` and ``cl_state`` are 0.
 
-The bound on ``UPDATE_DELAY`` given in State load for CM and CL applies to a
-CL search as well.
+The bound on ``UPDATE_DELAY`` given in State load for CL applies to a CL
+search as well.
 
 A task that fails produces its event and no load. The loop engine counts its
-own attempts and time-outs, so the unit does not repeat a failed search. A
-rerun pulse still repeats the channel's last confirmation task (see Reruns),
-never a reacquisition.
+own attempts and time-outs, so the unit does not repeat a failed search.
 
 ``EV_REACQ_DONE``
 ~~~~~~~~~~~~~~~~~
@@ -377,21 +484,127 @@ sample     63:0     ``T_0``, or ``T_e`` when no dwell ran
 arg 0      31:16    0
 =========  =======  ===============================================
 
+Handover tasks
+~~~~~~~~~~~~~~
+
+A handover task searches the target's CM code on L2 at the code phase and
+Doppler of the paired L1C channel, in two stages. The CM stage tests the two
+CM candidates that the L1C epoch allows, one after the other, and the CL
+stage then resolves the CL phase of the confirmed one. Only a found CL phase
+hands a state load to the loop engine. The task takes its settings from the
+registers when it starts:
+
+* the dwell ``L`` from ``REACQ_DWELL_L2`` and the frequency step ``W`` from
+  ``REACQ_STEP``;
+* ``M``, ``N_d`` and the threshold ``t`` from ``REACQ_CTRL``;
+* the intermediate frequencies ``IF_1`` and ``IF_2`` from ``HO_IF_L1`` and
+  ``HO_IF_L2``.
+
+A task with ``M = 0``, ``M > N_d``, ``L < 256``, ``R = 0`` or ``CL_LEN``
+other than ``75 CODE_LEN`` (the target's fields) ends with one
+``EV_HANDOVER_DONE`` that has the ``bad setting`` flag set and no dwells.
+
+Carrier. The L2 carrier rate is formed from the L1C rate ``F_e`` as
+
+``F_c = IF_2 + ((F_e - IF_1) 3346727763 + 2^31) >> 32``
+
+modulo 2^32, where ``F_e - IF_1`` is taken modulo 2^32 as a signed 32-bit
+value, the product is exact and the shift is arithmetic. The constant is
+``60/77`` times 2^32, rounded. The bins are ``F_s = F_c + s W`` modulo 2^32
+for ``s`` of -1, 0 and +1. The carrier phase is zero at ``T_e``, as it is at
+the capture start of a confirmation.
+
+Code. Code rates in chips per second scale alike on both bands, so the CM
+stage uses the L1C code rate ``R`` for composite chips. An L1C epoch is half
+a CM period, so the CM period can start at either of the two L1C epochs that
+it spans. With ``C = 2 CODE_LEN`` (the target's ``CODE_LEN``, which must
+equal the L1C channel's) and ``e = T - T_e``, candidate ``h`` (0 or 1) is
+stated from
+
+``Q = (h CODE_LEN + chip) 2^32 + code_frac + R e + d 2^28``
+
+exactly as in Phase at a sample, with the estimate's ``chip`` (below
+``CODE_LEN``) and ``code_frac``. The estimate's epoch, carrier phase and
+generator fields are not used.
+
+CM stage. Candidate 0 is tested first and candidate 1 only when candidate 0
+is rejected. Each follows the Dwells, Correlator arithmetic and Decision
+sections with this ``Q``, the CM cells of a confirmation
+(``d = 8 (k - 4)``, half a composite chip apart) and the bins above, and
+each produces one ``EV_HANDOVER_CM``. A confirmed candidate goes on to the
+CL stage, whose event is ``EV_HANDOVER_DONE`` and whose load has kind
+``TASK_HANDOVER`` and the target channel. A task whose two candidates are
+rejected ends with the second ``EV_HANDOVER_CM``.
+
+The target must still be IDLE or LOST when the load is handed over. If it is
+not, the task hands over no load and ends with ``EV_HANDOVER_ABORT``
+instead of ``EV_HANDOVER_DONE``.
+
+Time. Each CM candidate takes at most ``START_LEAD`` plus one code period to
+its first dwell, and ``3 N_d L`` samples of dwells. With the CL stage, a
+handover therefore ends within ``3 START_LEAD + 2 P + 16 N_d L`` samples of
+its start plus the load's ``UPDATE_DELAY``, where ``P`` is the code period
+in samples, unless a start is missed. With ``L`` and ``P`` one CM period
+(20 ms) that is 1.0 s for ``N_d = 3`` and 4.84 s for ``N_d = 15``.
+
+Handover events
+~~~~~~~~~~~~~~~
+
+``EV_HANDOVER_CM`` (0x1B) has the fields of ``EV_REACQ_DONE``, with
+flags 0 set when the candidate is confirmed and flags 6:4 holding ``h``.
+``EV_HANDOVER_DONE`` has the fields of ``EV_CL_DONE``, with the target
+channel, id 0 and flags 6:4 holding ``h``. When no dwell ran its sample is
+``T_e`` and its arguments are 0.
+
+``EV_HANDOVER_ABORT`` has the target channel and these fields, all others 0:
+
+=========  =======  ===============================================
+Field      Bits     Content
+=========  =======  ===============================================
+sample     63:0     ``T_e`` of the stopped task, or 0 for a pending handover
+arg 0      1:0      0 pending handover cleared, 1 running task stopped,
+                    2 target not IDLE or LOST
+=========  =======  ===============================================
+
+A stopped task waits until its correlators, decision, propagation and
+generator placements have drained before its event, so nothing of it
+remains when the group takes its next task.
+
 Reruns
 ~~~~~~
 
 The lane refuses a state load whose apply sample has passed, and the loop
 engine raises ``EV_LOAD_LATE``. When the refused load came from this unit the
 engine pulses ``i_rerun_valid`` for one cycle with the load's channel on
-``i_rerun_channel``. The pulse sets the channel's rerun
-flag when the channel has run a task since reset, and is ignored otherwise. A
-flag that is already set stays set, so pulses do not add up.
+``i_rerun_channel``. The pulse repeats the channel's last task, which is the
+last task started for the channel, from the queue or from a request. A
+rerun does not change it, and a pulse for a channel that has run no task
+since reset is ignored.
 
-A served rerun flag clears and starts the channel's last task again from
-rank 0, with the same job fields and candidate list and a fresh ``T_0``
-picked as above. It produces its own events and load exactly like the first
-run. The last task of a channel is the last queue head that started a group
-for it, and a rerun does not change it. A rerun is counted in ``RERUNS``.
+When the last task was a confirmation, the pulse sets the channel's rerun
+flag. A flag that is already set stays set, so pulses do not add up. A
+served rerun flag clears and starts the confirmation again from rank 0, with
+the same job fields and candidate list and a fresh ``T_0`` picked as above.
+It is counted in ``RERUNS`` when it starts.
+
+When the last task was a reacquisition or a handover, the pulse acts as a
+new request of that kind for the channel that carries the estimate stored
+last for it, under the rules of Requests from the loop engine. It is counted
+in ``RERUNS`` in the cycle of the pulse, and in ``SERVED`` when served.
+
+A repeated task produces its own events and load exactly like the first
+run.
+
+Code ownership
+~~~~~~~~~~~~~~
+
+A task reads its channel's code from the code memory or its generator
+settings. ``o_code_busy`` has one bit per channel, set while the channel is
+named by a running task, by a queue entry that will start a task, by a
+request flag or by a rerun flag, and in the cycle between a grant and the
+start of its task. The top level refuses a host code load into a channel
+whose bit is set, as it does for a channel whose code an acquisition job
+holds.
 
 Registers
 ~~~~~~~~~
@@ -418,10 +631,13 @@ Offset   Name                Access  Reset   Fields
 0x34     ``REACQ_CTRL``      RW      0x8032  3:0 ``M``, 7:4 ``N_d``, 15:8 threshold ``t`` (Q4.4)
 0x38     ``REACQ_FOUND``     RO      0       reacquisition tasks that handed over a load
 0x3C     ``REACQ_FAILED``    RO      0       reacquisition tasks that ended without a load
-0x40     ``REACQ_DWELL_L2``  RW      327360  31:0 samples in a CL reacquisition dwell
+0x40     ``REACQ_DWELL_L2``  RW      327360  31:0 samples in a CL reacquisition dwell and a handover dwell
+0x44     ``HO_IF_L1``        RW      0       31:0 L1 intermediate frequency, signed, 2^-32 cycle per sample
+0x48     ``HO_IF_L2``        RW      0       31:0 L2 intermediate frequency, signed, 2^-32 cycle per sample
 =======  ==================  ======  ======  =============================================
 
-Counters are 32 bits and wrap. ``CONFIRMED`` and ``REJECTED`` count
-confirmation tasks only, and ``BAD_DWELLS`` counts the rounds of both kinds.
+Counters are 32 bits and wrap. ``CONFIRMED`` and ``REJECTED`` count the
+candidates of confirmation tasks only, and ``BAD_DWELLS`` counts the rounds
+and sweeps of every kind that contained a bad sample.
 At 16.368 MHz the reset of ``REACQ_DWELL`` is one L1C code period, that of
 ``REACQ_DWELL_L2`` one CM period and that of ``REACQ_STEP`` 50 Hz.
