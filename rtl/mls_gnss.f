@@ -8,6 +8,7 @@ track/mls_verify_pkg.sv
 common/mls_cdc_fifo.sv
 common/mls_clock_gate.sv
 common/mls_code_gen.sv
+common/mls_lfsr_jump.sv
 common/mls_cordic.sv
 common/mls_ram_1p.sv
 common/mls_ram_1r1w.sv

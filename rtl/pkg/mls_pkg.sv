@@ -28,6 +28,10 @@ package mls_pkg;
   localparam int unsigned AXI_ADDR_W = 40;
   localparam int unsigned REG_ADDR_W = 16;
 
+  // LFSR JUMP ENGINE
+  localparam int unsigned JUMP_STAGES = 20;  // positions up to 2^20 - 1
+  localparam int unsigned JUMP_LATENCY_MAX = 512;  // cycles from acceptance to response
+
   // SCALAR TYPES
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic [TIME_W-1:0] stime_t;
