@@ -134,6 +134,8 @@ A measurement is valid only as stated under Measurements.
 
 .. include:: interface/acquisition.rst
 
+.. include:: interface/jump.rst
+
 .. include:: interface/fft_notes.rst
 
 .. include:: interface/acq_notes.rst

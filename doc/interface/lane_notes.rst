@@ -9,7 +9,9 @@ Frame schedule
 ~~~~~~~~~~~~~~
 
 Slot ``s`` is read from the state RAM in frame cycle ``s`` and written back
-in cycle ``s+4``, so a slot is always written long before its next read.
+in cycle ``s+4``, so a slot is always written long before its next read. From
+a slot's state read to its write-back landing in the RAM a slot may take at
+most 21 cycles, RAM latency included, and an assertion checks it.
 
 =======================  ===========================  ==============================
 Event                    Frame cycle                  Notes
@@ -38,12 +40,59 @@ step of up to 30 chips in either direction, so the full range of
 
 A state load needs a new window. The lane fetches it, and computes the
 loaded chip modulo ``DUMP_CHIPS``, while the load is pending. A state load
-must therefore reach the lane at least 10 samples before its apply sample.
-One that is not ready at its apply sample is refused like a late one.
+on an L1C channel must therefore reach the lane at least 10 samples before
+its apply sample. One that is not ready at its apply sample is refused like
+a late one.
+
+L2C code positions
+~~~~~~~~~~~~~~~~~~
 
 L2C channels read no code memory, and their arm offsets are in composite
-chips. Their CL history bit is unknown after a
-state load, so a lagging pilot arm that needs the CL chip before the loaded
+chips. The lane places the CM and CL generators of an L2C channel itself,
+with its own jump engine (see LFSR jump engine), whenever a state load or a
+code step moves the chip. The CM generator of composite chip ``c`` is at
+position ``floor(c / 2)`` of a short cycle of ``CODE_LEN`` chips, and the CL
+generator is at ``cl_count`` of a short cycle of ``CL_LEN`` chips.
+
+* A state load takes its chip index, code fraction and ``cl_count`` and
+  ignores its ``cm_state`` and ``cl_state``. The lane sets ``cm_state`` to
+  the CM generator at ``floor(chip / 2)`` and ``cl_state`` to the CL
+  generator at ``cl_count``.
+* A code step of ``s`` sixteenths moves the composite chip from ``c`` to
+  ``c' = c + floor((code_frac + s 2^28) / 2^32)``, counted without the wrap,
+  and the chip index then wraps at ``2 CODE_LEN`` as on L1C (with the epoch
+  count). The CL position becomes
+  ``(cl_count + floor(c' / 2) - floor(c / 2)) mod CL_LEN``, so the CL
+  generator runs on across the CM period boundary and reloads only at the
+  end of its own short cycle. ``cm_state`` and ``cl_state`` are the
+  generators at the new positions.
+* A state load that also carries a step places the generators at the
+  stepped positions.
+
+The lane requests a load's jumps when the load arrives, and the load is
+ready when both are answered. A state load on an L2C channel must reach the
+lane at least 128 samples before its apply sample.
+
+A step must be known before the slot reaches its apply sample ``A``. The
+lane requests the jumps of a step in the slot's pass of sample ``A - 128``,
+from the chip the slot will reach at ``A``. That chip is the chip at
+``A - 128`` plus the carry out of ``code_frac + 128 code_rate``, which is
+exact because no other update reaches the slot before ``A``. An update with
+an L2C code step must therefore reach the lane before the slot processes
+sample ``A - 128``, so 129 samples ahead is always enough. When it arrives
+later the step is dropped, the rest of the update applies at ``A``, and
+``EV_UPDATE_LATE`` is raised.
+
+Both leads hold with all 16 slots of a lane loading or stepping at the same
+sample, provided that the L2C channels of a lane use at most two tap words
+between them. A third tap word makes the engine rebuild its matrices, and
+the lead does not cover repeated builds. Steps on an L2C channel need
+``CODE_LEN`` and ``CL_LEN`` of at least 128, because a jump's distance must
+stay below its short cycle, and ``UPDATE_DELAY`` of at least 256, so that
+the loop engine's update arrives in time.
+
+The CL history bit is unknown after a state load or a code step on an L2C
+channel, so a lagging pilot arm that needs the CL chip before the current
 one reads zero until the first CL chip boundary.
 
 Pending updates
@@ -51,8 +100,8 @@ Pending updates
 
 * A refused state load discards the whole update, including its rates and
   status bits.
-* A code step is applied to L1C channels only. L2C channels ignore it,
-  because the LFSRs cannot be stepped back.
+* A code step on an L2C channel is applied as stated under L2C code
+  positions.
 * A step that crosses the code boundary moves the epoch count and the
   secondary index with it. The chip index modulo 33 follows the chip, so
   the code length must be a multiple of 33 (1,023 and 10,230 are).
@@ -89,9 +138,3 @@ checks. All 16 slots of a lane can dump in one frame, so the 16-entry dump
 FIFO is full only when the loop engine falls behind. At 200 cycles per
 dump and 32 channels, a channel must not dump more often than every 291
 samples.
-
-Open points
-~~~~~~~~~~~
-
-* The lane takes the LFSR states of a state load as they are, so the unit
-  that forms the load must step them to the load's chip.

@@ -60,6 +60,12 @@ dump, stated for an apply sample ``A``. Before the slot processes sample
 * While a state load is pending, the loop engine posts no other update for
   that channel, and it discards dumps whose integration began before the
   load sample.
+* On an L2C channel the state load and the code step also place the CM and
+  CL generators, from the composite chip index and ``cl_count``. The
+  ``cm_state`` and ``cl_state`` of a state load are ignored. An L2C code step
+  needs a longer lead than other updates, and one that arrives too late is
+  dropped. The rules and leads are given in the lane notes under L2C code
+  positions.
 
 Code memory. Each lane has one one-port code memory. A channel's area holds
 its primary words (word ``w`` holds pilot chips ``32w .. 32w+31`` in the
