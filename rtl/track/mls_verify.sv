@@ -184,7 +184,11 @@ module mls_verify
   // RERUN FLAGS
   logic          [  CHANNELS-1:0] rerun_pending_r;
   logic          [  CHANNELS-1:0] rerun_pending_nxt;
-  logic          [  CHANNELS-1:0] stored_r;  // channel has a task to repeat
+  logic          [  CHANNELS-1:0] stored_r;  // channel has a confirmation to repeat
+  logic          [  CHANNELS-1:0] last_request_r;  // last task came from a request
+  logic          [  CHANNELS-1:0] last_handover_r;
+  logic                           rerun_request;  // a pulse that repeats a request
+  logic                           rerun_handover;
 
   // DISPATCH
   // A rerun or a request reads its task from a store in the cycle it is
@@ -324,10 +328,15 @@ module mls_verify
     if (serve_rerun) begin
       rerun_pending_nxt[rerun_index] = 1'b0;
     end
-    if (i_rerun_valid && (32'(i_rerun_channel) < CHANNELS) && stored_r[rerun_channel_index]) begin
+    if (i_rerun_valid && (32'(i_rerun_channel) < CHANNELS) && stored_r[rerun_channel_index] &&
+        !last_request_r[rerun_channel_index]) begin
       rerun_pending_nxt[rerun_channel_index] = 1'b1;
     end
   end
+
+  assign rerun_request  = i_rerun_valid && (32'(i_rerun_channel) < CHANNELS) &&
+                          last_request_r[rerun_channel_index];
+  assign rerun_handover = rerun_request && last_handover_r[rerun_channel_index];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -337,6 +346,21 @@ module mls_verify
       rerun_pending_r <= rerun_pending_nxt;
       if (queue_pop && !head_skip) begin
         stored_r[INDEX_W'(head.channel)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_request_r  <= '0;
+      last_handover_r <= '0;
+    end else begin
+      if (queue_pop && !head_skip) begin
+        last_request_r[INDEX_W'(head.channel)] <= 1'b0;
+      end
+      if (serve_request) begin
+        last_request_r[request_index]  <= 1'b1;
+        last_handover_r[request_index] <= (request_kind == TASK_HANDOVER);
       end
     end
   end
@@ -363,6 +387,17 @@ module mls_verify
     if (serve_request) begin
       req_pending_nxt[request_index] = 1'b0;
     end
+
+    // A repeated request keeps the estimate stored last for its channel.
+    if (rerun_handover) begin
+      req_pending_nxt[rerun_channel_index]  = 1'b1;
+      req_handover_nxt[rerun_channel_index] = 1'b1;
+    end else if (rerun_request && !(req_pending_nxt[rerun_channel_index] &&
+                                    req_handover_nxt[rerun_channel_index])) begin
+      req_pending_nxt[rerun_channel_index]  = 1'b1;
+      req_handover_nxt[rerun_channel_index] = 1'b0;
+    end
+
     if (i_req_valid && (32'(i_req.channel) < CHANNELS)) begin
       if (i_req_kind == TASK_HANDOVER) begin
         req_pending_nxt[req_index]  = 1'b1;
@@ -692,7 +727,7 @@ module mls_verify
       .i_count_skipped   (queue_pop && head_skip),
       .i_count_served    (serve_request),
       .i_rerun_pending   (rerun_pending_r),
-      .i_count_rerun     (launch_r && !launch_request_r),
+      .i_count_rerun     (2'(launch_r && !launch_request_r) + 2'(rerun_request)),
       .i_count_found     (count_found),
       .i_count_failed    (count_failed)
   );

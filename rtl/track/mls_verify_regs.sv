@@ -21,7 +21,7 @@ module mls_verify_regs
     input  logic                      i_count_skipped,
     input  logic                      i_count_served,
     input  logic       [CHANNELS-1:0] i_rerun_pending,
-    input  logic                      i_count_rerun,
+    input  logic       [         1:0] i_count_rerun,
     input  logic                      i_count_found,
     input  logic                      i_count_failed
 );

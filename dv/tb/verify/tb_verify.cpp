@@ -880,6 +880,28 @@ int main(int argc, char** argv) {
     }
     bench.check(bench.reg_read(0x038) == found_before + 1, "REACQ_FOUND count");
     bench.check(bench.reg_read(0x03C) == failed_before + 1, "REACQ_FAILED count");
+
+    // A refused reacquisition load repeats the reacquisition with the same estimate.
+    size_t rerun_events = bench.events().size();
+    size_t rerun_loads = bench.loads().size();
+    uint32_t reruns_before = bench.reg_read(0x028);
+    uint32_t served_before = bench.reg_read(0x020);
+    uint64_t pulsed = bench.now();
+    bench.rerun(2);
+    bench.check(bench.reg_read(0x028) == reruns_before + 1, "reacq rerun: RERUNS counts the pulse");
+    done = bench.wait_code(0x09, rerun_events, 1, 60000);
+    bench.check(done, "reacq rerun: reacquisition repeated");
+    bench.check(bench.events_of(0x02, rerun_events).empty(), "reacq rerun: no confirmation runs");
+    if (done) {
+      Event e = bench.events_of(0x09, rerun_events)[0];
+      Outcome m = bench.check_reacq("reacq rerun", e, 2, near, r);
+      bench.check(m.confirmed, "reacq rerun: model finds it again");
+      bench.check(e.sample >= pulsed + START_LEAD, "reacq rerun: fresh dwells after the pulse");
+      bool one = bench.loads().size() == rerun_loads + 1;
+      bench.check(one, "reacq rerun: one load");
+      if (one) bench.check_load("reacq rerun", bench.loads().back(), 2, m, 2);
+    }
+    bench.check(bench.reg_read(0x020) == served_before + 1, "reacq rerun: SERVED counts it");
   }
 
   // CL REACQUISITION OF AN L2C CHANNEL
