@@ -377,6 +377,36 @@ module mls_verify_pipe
   end
 
 `ifndef SYNTHESIS
+  // A slot's write-back must land before the same slot is read in the next
+  // frame: read, four stages and the RAM write take WRITE_LATENCY cycles.
+  localparam int unsigned WRITE_LATENCY = 5;
+  localparam int unsigned SLOT_BUDGET = 21;
+
+  logic [WRITE_LATENCY-2:0]             issue_delay_r;
+  logic [WRITE_LATENCY-2:0][SLOT_W-1:0] slot_delay_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_delay_r <= '0;
+    end else begin
+      issue_delay_r <= {issue_delay_r[WRITE_LATENCY-3:0], issue};
+    end
+    slot_delay_r <= {slot_delay_r[WRITE_LATENCY-3:0], issue_slot};
+  end
+
+  initial begin
+    if (WRITE_LATENCY > SLOT_BUDGET) begin
+      $error("verification slot exceeds its 21-cycle budget");
+    end
+  end
+
+  property p_write_back_in_budget;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      issue_delay_r[WRITE_LATENCY-2] |-> ram_we && (ram_waddr == slot_delay_r[WRITE_LATENCY-2]);
+  endproperty
+  a_write_back_in_budget :
+  assert property (p_write_back_in_budget);
+
   logic [SLOTS-1:0] expected_served;
   assign expected_served = {{(SLOTS / 2) {i_ctl[1].run}}, {(SLOTS / 2) {i_ctl[0].run}}};
 
