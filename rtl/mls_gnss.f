@@ -58,7 +58,9 @@ track/mls_loop_regs.sv
 track/mls_verify.sv
 track/mls_verify_cache.sv
 track/mls_verify_decide.sv
+track/mls_verify_jump.sv
 track/mls_verify_lfsr.sv
+track/mls_verify_place.sv
 track/mls_verify_pipe.sv
 track/mls_verify_prop.sv
 track/mls_verify_regs.sv

@@ -282,10 +282,12 @@ the stage continues the CM search's phase model. A cell's known flag is
 always set. Its replica is the CL chip at odd composite chips and 0 at even
 ones, and its generator steps and reloads as in Correlator arithmetic.
 
-Start. In the cycle the CM stage's last round is decided the task takes
-``T_cl = T_s + START_LEAD``. It states the start phases at ``T_cl`` and
-places the generators of the first dwell. If these steps are not done before
-the tick of ``T_cl`` it takes a new ``T_cl`` the same way. ``T_cl`` is not
+Start. When the CM stage's event has been taken the task takes
+``T_cl = T_s + START_LEAD + 128``, where the 128 samples cover the
+placement of eight generators by the shared jump engine. It states the start
+phases at ``T_cl`` and places the generators of the first dwell. If these
+steps are not done before the tick of ``T_cl`` it takes a new ``T_cl`` the
+same way. ``T_cl`` is not
 aligned to a code period and is reported as the event's sample.
 
 Dwells. Dwell ``j`` (from 0) covers the ``L`` samples ``T_cl + j L`` to
@@ -333,8 +335,8 @@ not go on to its next candidate.
 
 Time. A stage runs at most ``N_d`` sweeps of ten dwells. Counted from the
 decision of the CM stage, it ends within ``START_LEAD + 10 N_d L`` samples
-plus one ``START_LEAD`` for every missed start and the cycles of its last
-decision. With ``L`` one CM period (20 ms) that is 0.6 s for ``N_d = 3``
+plus 128 samples, plus that lead again for every missed start, plus the
+cycles of its last decision. With ``L`` one CM period (20 ms) that is 0.6 s for ``N_d = 3``
 and 3.0 s for ``N_d = 15``, before the load's ``UPDATE_DELAY``.
 
 ``EV_CL_DONE``
@@ -382,15 +384,18 @@ served, the task runs the earlier estimate and the new request stays
 pending.
 
 A handover request names the L2C channel to be handed over (the target) and
-carries the estimate of its paired L1C channel. A served handover starts a
-task only when the target is IDLE or LOST in the cycle it is served.
-Otherwise it starts nothing and ends with one ``EV_HANDOVER_ABORT`` (below).
+carries the estimate of its paired L1C channel. A handover task whose target
+is not IDLE or LOST in its first cycle runs no dwell and ends with one
+``EV_HANDOVER_ABORT`` (below). The same check is made before each CM
+candidate.
 
 An abort names the target channel. It clears a pending handover of that
 channel and stops a running handover task of that channel, in the same
 cycle. Either produces one ``EV_HANDOVER_ABORT`` and no load. An abort that
 finds neither is ignored, and so is an abort that arrives after the running
-task has handed over its load. Because the unit holds one task per channel,
+task has handed over its load or while its last event waits. An abort that
+arrives while an earlier event of the task waits stops the task once that
+event has been taken. Because the unit holds one task per channel,
 a handover that is pending while another handover of the same channel runs
 is cleared together with it, and the abort then produces two events.
 
@@ -542,9 +547,9 @@ instead of ``EV_HANDOVER_DONE``.
 
 Time. Each CM candidate takes at most ``START_LEAD`` plus one code period to
 its first dwell, and ``3 N_d L`` samples of dwells. With the CL stage, a
-handover therefore ends within ``3 START_LEAD + 2 P + 16 N_d L`` samples of
-its start plus the load's ``UPDATE_DELAY``, where ``P`` is the code period
-in samples, unless a start is missed. With ``L`` and ``P`` one CM period
+handover therefore ends within ``3 START_LEAD + 128 + 2 P + 16 N_d L``
+samples of its start plus the load's ``UPDATE_DELAY``, where ``P`` is the
+code period in samples, unless a start is missed or an event waits. With ``L`` and ``P`` one CM period
 (20 ms) that is 1.0 s for ``N_d = 3`` and 4.84 s for ``N_d = 15``.
 
 Handover events
@@ -589,7 +594,8 @@ It is counted in ``RERUNS`` when it starts.
 
 When the last task was a reacquisition or a handover, the pulse acts as a
 new request of that kind for the channel that carries the estimate stored
-last for it, under the rules of Requests from the loop engine. It is counted
+last for it, under the rules of Requests from the loop engine. It is applied
+after the served flag clears and before the requests of the same cycle. It is counted
 in ``RERUNS`` in the cycle of the pulse, and in ``SERVED`` when served.
 
 A repeated task produces its own events and load exactly like the first

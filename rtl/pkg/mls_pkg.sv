@@ -293,7 +293,9 @@ package mls_pkg;
     EV_SNAP_DROP      = 8'h12,
     EV_TRACK          = 8'h13,
     EV_JOB_ABORTED    = 8'h14,
-    EV_LOAD_REFUSED   = 8'h15
+    EV_LOAD_REFUSED   = 8'h15,
+    EV_CL_DONE        = 8'h1A,
+    EV_HANDOVER_CM    = 8'h1B
   } event_code_e;
 
   typedef struct packed {

@@ -237,6 +237,7 @@ module mls_gnss
   logic                loop_ev_valid;
   logic                loop_ev_ready;
   event_t              loop_ev;
+  logic [CHANNELS-1:0] ver_code_busy;  // channels read by verification tasks
   logic                ver_ev_valid;
   logic                ver_ev_ready;
   event_t              ver_ev;
@@ -425,7 +426,7 @@ module mls_gnss
   );
 
   assign acq_busy      = fft_busy || cap_busy || rep_busy;
-  assign job_code_busy = fft_code_busy | queue_code_busy;
+  assign job_code_busy = fft_code_busy | queue_code_busy | ver_code_busy;
 
   // PEAK SEARCH
   mls_peak #(
@@ -590,6 +591,7 @@ module mls_gnss
     .i_chan_cfg      (chan_cfg),
     .i_chan_state    (chan_state),
     .i_load_busy     (load_busy),
+    .o_code_busy     (ver_code_busy),
     .i_reg_req       (ver_reg_req),
     .o_reg_rsp       (ver_reg_rsp),
     .i_cand_valid    (cand_valid),

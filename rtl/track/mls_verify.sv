@@ -17,6 +17,7 @@ module mls_verify
     input  chan_cfg_t                   i_chan_cfg     [CHANNELS],
     input  chan_state_e                 i_chan_state   [CHANNELS],
     input  logic         [CHANNELS-1:0] i_load_busy,
+    output logic         [CHANNELS-1:0] o_code_busy,
     input  reg_req_t                    i_reg_req,
     output reg_rsp_t                    o_reg_rsp,
     input  logic                        i_cand_valid,
@@ -266,7 +267,8 @@ module mls_verify
 
   // REQUESTED TASK
   // A request takes its search settings from the registers and its signal and
-  // band from the channel. An L2C channel is searched on CL.
+  // band from the channel. A reacquisition of an L2C channel is searched on
+  // CL, and a handover on CM with two candidates.
   band_e   launch_band;
   signal_e launch_signal;
 
@@ -274,19 +276,24 @@ module mls_verify
   assign launch_signal = i_chan_cfg[launch_index_r].signal_type;
 
   always_comb begin
-    request_task             = '0;
-    request_task.channel     = chan_t'(launch_index_r);
-    request_task.band        = launch_band;
-    request_task.signal_type = (launch_signal == SIG_L1C) ? ACQ_PILOT : ACQ_CL;
-    request_task.carr_word   = stored_estimate.phase.carr_rate;
-    request_task.code_rate   = stored_estimate.phase.code_rate;
-    request_task.dwell       = (launch_signal == SIG_L1C) ? reacq_cfg.dwell : reacq_cfg.dwell_l2;
-    request_task.step        = 40'(reacq_cfg.step);
-    request_task.confirm_m   = reacq_cfg.m;
-    request_task.confirm_n   = reacq_cfg.n;
+    request_task         = '0;
+    request_task.channel = chan_t'(launch_index_r);
+    request_task.band    = launch_band;
+    if (launch_kind_r == TASK_HANDOVER) begin
+      request_task.signal_type = ACQ_CM;
+    end else begin
+      request_task.signal_type = (launch_signal == SIG_L1C) ? ACQ_PILOT : ACQ_CL;
+    end
+    request_task.carr_word = stored_estimate.phase.carr_rate;
+    request_task.code_rate = stored_estimate.phase.code_rate;
+    request_task.dwell       = ((launch_signal == SIG_L1C) && (launch_kind_r != TASK_HANDOVER)) ?
+                               reacq_cfg.dwell : reacq_cfg.dwell_l2;
+    request_task.step = 40'(reacq_cfg.step);
+    request_task.confirm_m = reacq_cfg.m;
+    request_task.confirm_n = reacq_cfg.n;
     request_task.confirm_thr = reacq_cfg.threshold;
-    request_task.start       = stored_estimate.sample;
-    request_task.count       = 4'd1;
+    request_task.start = stored_estimate.sample;
+    request_task.count = (launch_kind_r == TASK_HANDOVER) ? 4'd2 : 4'd1;
   end
 
   // TASK STORE
@@ -376,6 +383,7 @@ module mls_verify
   // A handover replaces a pending reacquisition, never the reverse.
   logic [INDEX_W-1:0] req_index;
   logic [INDEX_W-1:0] abort_index;
+  logic               abort_clears;  // the abort removed a pending handover
 
   assign req_index   = INDEX_W'(i_req.channel);
   assign abort_index = INDEX_W'(i_abort_channel);
@@ -410,7 +418,9 @@ module mls_verify
         req_store                   = 1'b1;
       end
     end
+    abort_clears = 1'b0;
     if (i_abort_valid && (32'(i_abort_channel) < CHANNELS) && req_handover_nxt[abort_index]) begin
+      abort_clears                 = req_pending_nxt[abort_index];
       req_pending_nxt[abort_index] = 1'b0;
     end
   end
@@ -444,47 +454,82 @@ module mls_verify
   logic         [GROUPS-1:0] event_valid;
   event_t                    group_event        [GROUPS];
   logic         [GROUPS-1:0] event_grant;
+  task_e                     group_kind         [GROUPS];
+  logic         [GROUPS-1:0] group_abort;
+  logic         [GROUPS-1:0] jump_valid;
+  logic         [      31:0] jump_taps          [GROUPS];
+  logic         [      31:0] jump_init          [GROUPS];
+  logic         [      19:0] jump_length        [GROUPS];
+  logic         [      19:0] jump_position      [GROUPS];
+  logic         [CELL_W-1:0] jump_cell          [GROUPS];
+  logic         [GROUPS-1:0] jump_accept;
+  logic         [GROUPS-1:0] jump_rsp_valid;
+  logic         [      31:0] jump_rsp_state;
+  logic         [CELL_W-1:0] jump_rsp_cell;
+  logic         [      31:0] if_l1;
+  logic         [      31:0] if_l2;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_abort
+    assign group_abort[group] = i_abort_valid && group_busy[group] &&
+                                (group_kind[group] == TASK_HANDOVER) &&
+                                (group_channel[group] == i_abort_channel);
+  end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     mls_verify_task #(
         .FFT_POINTS(FFT_POINTS)
     ) u_task (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_tick        (i_tick),
-        .i_frame_cycle (i_frame_cycle),
-        .i_time        (i_time),
-        .i_sample      (i_sample),
-        .i_glb_cfg     (i_glb_cfg),
-        .i_code_len    (i_chan_cfg[INDEX_W'(group_channel[group])].code_len),
-        .i_cm_taps     (i_chan_cfg[INDEX_W'(group_channel[group])].cm_taps),
-        .i_cm_init     (i_chan_cfg[INDEX_W'(group_channel[group])].cm_init),
-        .i_cl_taps     (i_chan_cfg[INDEX_W'(group_channel[group])].cl_taps),
-        .i_cl_init     (i_chan_cfg[INDEX_W'(group_channel[group])].cl_init),
-        .i_cl_len      (i_chan_cfg[INDEX_W'(group_channel[group])].cl_len),
-        .i_load_busy   (i_load_busy[INDEX_W'(group_channel[group])]),
-        .i_start_lead  (start_lead),
-        .i_start       (group_start[group]),
-        .i_task        (start_task),
-        .i_kind        (start_kind),
-        .i_estimate    (stored_estimate),
-        .o_busy        (group_busy[group]),
-        .o_channel     (group_channel[group]),
-        .o_ctl         (group_ctl[group]),
-        .o_cache       (group_cache[group]),
-        .i_result_valid(group_result_valid[group]),
-        .i_result      (pipe_result[group/2]),
-        .o_fetch_valid (fetch_valid[group]),
-        .o_fetch_word  (fetch_word[group]),
-        .i_fetch_accept(fetch_accept[group]),
-        .i_fetch_rvalid(fetch_rvalid[group]),
-        .i_fetch_pilot (fetch_pilot[group]),
-        .o_load_valid  (load_valid[group]),
-        .o_load        (load[group]),
-        .i_load_grant  (load_grant[group]),
-        .o_event_valid (event_valid[group]),
-        .o_event       (group_event[group]),
-        .i_event_grant (event_grant[group])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_tick          (i_tick),
+        .i_frame_cycle   (i_frame_cycle),
+        .i_time          (i_time),
+        .i_sample        (i_sample),
+        .i_glb_cfg       (i_glb_cfg),
+        .i_code_len      (i_chan_cfg[INDEX_W'(group_channel[group])].code_len),
+        .i_cm_taps       (i_chan_cfg[INDEX_W'(group_channel[group])].cm_taps),
+        .i_cm_init       (i_chan_cfg[INDEX_W'(group_channel[group])].cm_init),
+        .i_cl_taps       (i_chan_cfg[INDEX_W'(group_channel[group])].cl_taps),
+        .i_cl_init       (i_chan_cfg[INDEX_W'(group_channel[group])].cl_init),
+        .i_cl_len        (i_chan_cfg[INDEX_W'(group_channel[group])].cl_len),
+        .i_load_busy     (i_load_busy[INDEX_W'(group_channel[group])]),
+        .i_target_state  (i_chan_state[INDEX_W'(group_channel[group])]),
+        .i_start_lead    (start_lead),
+        .i_if_l1         (if_l1),
+        .i_if_l2         (if_l2),
+        .i_start         (group_start[group]),
+        .i_task          (start_task),
+        .i_kind          (start_kind),
+        .i_estimate      (stored_estimate),
+        .i_abort         (group_abort[group]),
+        .o_busy          (group_busy[group]),
+        .o_channel       (group_channel[group]),
+        .o_kind          (group_kind[group]),
+        .o_ctl           (group_ctl[group]),
+        .o_cache         (group_cache[group]),
+        .i_result_valid  (group_result_valid[group]),
+        .i_result        (pipe_result[group/2]),
+        .o_fetch_valid   (fetch_valid[group]),
+        .o_fetch_word    (fetch_word[group]),
+        .i_fetch_accept  (fetch_accept[group]),
+        .i_fetch_rvalid  (fetch_rvalid[group]),
+        .i_fetch_pilot   (fetch_pilot[group]),
+        .o_jump_valid    (jump_valid[group]),
+        .o_jump_taps     (jump_taps[group]),
+        .o_jump_init     (jump_init[group]),
+        .o_jump_length   (jump_length[group]),
+        .o_jump_position (jump_position[group]),
+        .o_jump_cell     (jump_cell[group]),
+        .i_jump_accept   (jump_accept[group]),
+        .i_jump_rsp_valid(jump_rsp_valid[group]),
+        .i_jump_rsp_state(jump_rsp_state),
+        .i_jump_rsp_cell (jump_rsp_cell),
+        .o_load_valid    (load_valid[group]),
+        .o_load          (load[group]),
+        .i_load_grant    (load_grant[group]),
+        .o_event_valid   (event_valid[group]),
+        .o_event         (group_event[group]),
+        .i_event_grant   (event_grant[group])
     );
   end
 
@@ -613,6 +658,22 @@ module mls_verify
     assign fetch_pilot[group] = group_lane[group] ? i_cr_rdata[1].pilot : i_cr_rdata[0].pilot;
   end
 
+  // GENERATOR PLACEMENT
+  mls_verify_jump u_jump (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (jump_valid),
+      .i_taps     (jump_taps),
+      .i_init     (jump_init),
+      .i_length   (jump_length),
+      .i_position (jump_position),
+      .i_cell     (jump_cell),
+      .o_accept   (jump_accept),
+      .o_rsp_valid(jump_rsp_valid),
+      .o_rsp_state(jump_rsp_state),
+      .o_rsp_cell (jump_rsp_cell)
+  );
+
   // STATE LOADS
   logic        [GROUP_W-1:0] load_pointer_r;
   logic        [GROUP_W-1:0] load_pick;
@@ -661,6 +722,42 @@ module mls_verify
   assign event_take   = (|event_valid) && (!event_valid_r || i_event_ready);
   assign picked_event = group_event[event_pick];
 
+  // Reports of cleared pending handovers go out when no task has an event.
+  logic   [CHANNELS-1:0] abort_report_r;
+  logic                  report_take;
+  logic   [ INDEX_W-1:0] report_index;
+  event_t                report_event;
+
+  always_comb begin
+    report_index = '0;
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
+      if (abort_report_r[channel]) begin
+        report_index = INDEX_W'(channel);
+      end
+    end
+  end
+
+  assign report_take = !(|event_valid) && (|abort_report_r) && (!event_valid_r || i_event_ready);
+
+  always_comb begin
+    report_event         = '0;
+    report_event.code    = EV_HANDOVER_ABORT;
+    report_event.channel = 8'(report_index);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_report_r <= '0;
+    end else begin
+      if (report_take) begin
+        abort_report_r[report_index] <= 1'b0;
+      end
+      if (abort_clears) begin
+        abort_report_r[abort_index] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     event_grant = '0;
     if (event_take) begin
@@ -676,6 +773,8 @@ module mls_verify
       if (event_take) begin
         event_pointer_r <= event_pick + 1'b1;
         event_valid_r   <= 1'b1;
+      end else if (report_take) begin
+        event_valid_r <= 1'b1;
       end else if (i_event_ready) begin
         event_valid_r <= 1'b0;
       end
@@ -685,6 +784,25 @@ module mls_verify
   always_ff @(posedge i_clk) begin
     if (event_take) begin
       event_r <= picked_event;
+    end else if (report_take) begin
+      event_r <= report_event;
+    end
+  end
+
+  // CODE OWNERSHIP
+  logic [QUEUE_W-1:0] queue_entry;
+
+  always_comb begin
+    o_code_busy = channel_busy | req_pending_r | rerun_pending_r;
+    if (launch_r) begin
+      o_code_busy[launch_index_r] = 1'b1;
+    end
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      queue_entry = queue_read_r + QUEUE_W'(entry);
+      if (((QUEUE_W + 1)'(entry) < queue_level_r) && !queue_skip_r[queue_entry] &&
+          (32'(queue_r[queue_entry].channel) < CHANNELS)) begin
+        o_code_busy[INDEX_W'(queue_r[queue_entry].channel)] = 1'b1;
+      end
     end
   end
 
@@ -717,6 +835,8 @@ module mls_verify
       .o_reg_rsp         (o_reg_rsp),
       .o_start_lead      (start_lead),
       .o_reacq           (reacq_cfg),
+      .o_if_l1           (if_l1),
+      .o_if_l2           (if_l2),
       .i_groups_busy     (group_busy),
       .i_queue_level     (2'(queue_level_r)),
       .i_req_pending     (req_pending_r),

@@ -1,4 +1,4 @@
-// Steps the CL generator of a task to a period start or a load chip, and the CM generator to a load chip.
+// Steps the CL generator of a CL search from period start to period start.
 module mls_verify_lfsr
   import mls_pkg::*;
   import mls_verify_pkg::*;
@@ -10,28 +10,23 @@ module mls_verify_lfsr
     input  logic [       19:0] i_setup_count,
     input  logic [ CHIP_W-1:0] i_setup_pair,
     input  logic               i_cl,           // step the CL generator toward its goal
-    input  logic [       31:0] i_cm_taps,
-    input  logic [       31:0] i_cm_init,
     input  logic [       31:0] i_cl_taps,
     input  logic [       31:0] i_cl_init,
     input  logic [       19:0] i_cl_len,
     input  logic [ CHIP_W-1:0] i_pairs,        // CM chips per code period
-    input  logic [EPOCH_W-1:0] i_goal_epoch,
-    input  logic [ CHIP_W-1:0] i_goal_pair,
-    input  logic               i_cm_start,     // step the CM generator to i_goal_pair
+    input  logic [EPOCH_W-1:0] i_goal_epoch,   // period start to reach
     output logic               o_cl_at_goal,
     output logic [       31:0] o_cl_state,
     output logic [       19:0] o_cl_count,
-    output logic               o_cm_done,
-    output logic [       31:0] o_cm_state
+    output logic [EPOCH_W-1:0] o_epoch,
+    output logic [ CHIP_W-1:0] o_pair
 );
 
-  // GENERATOR STEPS
+  // GENERATOR STEP
   logic [31:0] cl_next;
-  logic [31:0] cm_next;
-  logic [ 1:0] unused_neg;
-  logic [ 1:0] unused_data_neg;
-  logic [ 1:0] unused_chip;
+  logic        unused_neg;
+  logic        unused_data_neg;
+  logic        unused_chip;
 
   mls_code_gen u_cl_gen (
       .i_frac      (32'd0),
@@ -39,26 +34,12 @@ module mls_verify_lfsr
       .i_tmboc_mask(33'd0),
       .i_pilot_bit (1'b0),
       .i_data_bit  (1'b0),
-      .o_pilot_neg (unused_neg[0]),
-      .o_data_neg  (unused_data_neg[0]),
+      .o_pilot_neg (unused_neg),
+      .o_data_neg  (unused_data_neg),
       .i_lfsr_state(o_cl_state),
       .i_lfsr_taps (i_cl_taps),
       .o_lfsr_next (cl_next),
-      .o_lfsr_chip (unused_chip[0])
-  );
-
-  mls_code_gen u_cm_gen (
-      .i_frac      (32'd0),
-      .i_chip_mod33(6'd0),
-      .i_tmboc_mask(33'd0),
-      .i_pilot_bit (1'b0),
-      .i_data_bit  (1'b0),
-      .o_pilot_neg (unused_neg[1]),
-      .o_data_neg  (unused_data_neg[1]),
-      .i_lfsr_state(o_cm_state),
-      .i_lfsr_taps (i_cm_taps),
-      .o_lfsr_next (cm_next),
-      .o_lfsr_chip (unused_chip[1])
+      .o_lfsr_chip (unused_chip)
   );
 
   // CL POSITION
@@ -70,7 +51,7 @@ module mls_verify_lfsr
   logic [ CHIP_W-1:0] pair_r;
   logic               cl_step;
 
-  assign o_cl_at_goal = (epoch_r == i_goal_epoch) && (pair_r == i_goal_pair);
+  assign o_cl_at_goal = (epoch_r == i_goal_epoch) && (pair_r == '0);
   assign cl_step      = i_cl && !o_cl_at_goal;
 
   always_ff @(posedge i_clk) begin
@@ -104,25 +85,8 @@ module mls_verify_lfsr
   assign o_cl_state = cl_state_r;
   assign o_cl_count = cl_count_r;
 
-  // CM AT THE LOAD
-  logic [CHIP_W-1:0] cm_left_r;
-  logic [      31:0] cm_state_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cm_left_r  <= '0;
-      cm_state_r <= '0;
-    end else if (i_cm_start) begin
-      cm_left_r  <= i_goal_pair;
-      cm_state_r <= i_cm_init;
-    end else if (cm_left_r != '0) begin
-      cm_left_r  <= cm_left_r - 1'b1;
-      cm_state_r <= cm_next;
-    end
-  end
-
-  assign o_cm_done  = (cm_left_r == '0);
-  assign o_cm_state = cm_state_r;
+  assign o_epoch = epoch_r;
+  assign o_pair = pair_r;
 
   logic unused_bits;
   assign unused_bits = ^{unused_neg, unused_data_neg, unused_chip};
@@ -130,7 +94,7 @@ module mls_verify_lfsr
 `ifndef SYNTHESIS
   property p_goal_ahead;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_cl && !i_setup && (epoch_r == i_goal_epoch) |-> (pair_r <= i_goal_pair);
+      i_cl && !i_setup && (epoch_r == i_goal_epoch) |-> (pair_r == '0);
   endproperty
   a_goal_ahead :
   assert property (p_goal_ahead);

@@ -84,7 +84,7 @@ module mls_verify_pipe
   // from the centre and the carry is a signed chip count.
   assign s1_ctl       = i_ctl[s1_slot_r[SLOT_W-1]];
   assign s1_cell      = {~s1_slot_r[2], s1_slot_r[1:0]};
-  assign s1_offset    = OFFSET_W'(s1_cell) <<< s1_ctl.spacing;
+  assign s1_offset    = s1_ctl.common_offset ? '0 : OFFSET_W'(s1_cell) <<< s1_ctl.spacing;
   assign s1_frac_sum  = $signed({4'b0000, s1_ctl.base_code.frac}) + (36'(s1_offset) <<< 28);
   assign s1_carry     = s1_frac_sum[35:32];
   assign s1_chip_sum  = $signed({1'b0, s1_ctl.base_code.chip}) + (CHIP_W + 1)'(s1_carry);
@@ -120,6 +120,11 @@ module mls_verify_pipe
       s1_state.lfsr_valid = !s1_behind;
       s1_state.lfsr       = s1_ctl.lfsr_start;
       s1_state.lfsr_count = s1_ctl.count_start;
+    end
+    if (s1_ctl.place) begin
+      s1_state.lfsr_valid = 1'b1;
+      s1_state.lfsr       = s1_ctl.cell_lfsr[s1_slot_r[CELL_W-1:0]];
+      s1_state.lfsr_count = s1_ctl.cell_count[s1_slot_r[CELL_W-1:0]];
     end
   end
 

@@ -28,6 +28,16 @@ package mls_verify_pkg;
   localparam int unsigned BIN_W = 2;
   localparam int unsigned ALIGN_W = 47;  // samples to the next code period, quotient width
   localparam int unsigned OFFSET_W = 7;  // cell offset in sixteenths, -32 to +24
+  localparam int unsigned ROUND_W = 4;  // dwells in a round or a sweep
+
+  // CL STAGE
+  localparam int unsigned CL_PERIODS = 75;  // CM periods in the CL code
+  localparam int unsigned CL_PERIOD_W = 7;
+  localparam int unsigned SWEEP_DWELLS = 10;  // dwells that test every CL candidate once
+  localparam int unsigned CL_DWELL_MIN = 256;
+  localparam int unsigned CL_START_LEAD = 128;  // samples added to START_LEAD for the placements
+  localparam logic [31:0] L2_PER_L1 = 32'd3346727763;  // 60/77 in units of 2^-32
+  localparam int unsigned JUMP_TAG_W = GROUP_W + CELL_W;
 
   // CODE PHASE OF ONE CORRELATOR
   typedef struct packed {
@@ -49,24 +59,28 @@ package mls_verify_pkg;
 
   // GROUP CONTROL FOR ONE FRAME
   typedef struct packed {
-    logic              run;
-    logic              init;            // load the start phase instead of the RAM word
-    logic              dwell_first;
-    logic              dwell_last;
-    band_e             band;
-    logic              composite;       // CM or CL on composite chips
-    logic [1:0]        spacing;         // cell offset is (k - 4) << spacing sixteenths
-    logic              cl;
-    logic [31:0]       lfsr_taps;
-    logic [31:0]       lfsr_init;       // state after a reload
-    logic [31:0]       lfsr_start;      // state of every cell at the first dwell
-    logic [19:0]       count_start;
-    logic [19:0]       cl_len;
-    logic [31:0]       carr_rate;
-    logic [31:0]       code_rate;
-    logic [CHIP_W-1:0] code_len;
-    logic [31:0]       base_carr_frac;
-    code_phase_t       base_code;
+    logic                   run;
+    logic                   init;            // load the start phase instead of the RAM word
+    logic                   place;           // load each cell's generator from cell_lfsr
+    logic                   common_offset;   // every cell at the base phase
+    logic                   dwell_first;
+    logic                   dwell_last;
+    band_e                  band;
+    logic                   composite;       // CM or CL on composite chips
+    logic [1:0]             spacing;         // cell offset is (k - 4) << spacing sixteenths
+    logic                   cl;
+    logic [31:0]            lfsr_taps;
+    logic [31:0]            lfsr_init;       // state after a reload
+    logic [31:0]            lfsr_start;      // state of every cell at the first dwell
+    logic [19:0]            count_start;
+    logic [19:0]            cl_len;
+    logic [31:0]            carr_rate;
+    logic [31:0]            code_rate;
+    logic [CHIP_W-1:0]      code_len;
+    logic [31:0]            base_carr_frac;
+    code_phase_t            base_code;
+    logic [CELLS-1:0][31:0] cell_lfsr;
+    logic [CELLS-1:0][19:0] cell_count;
   } group_ctl_t;
 
   typedef struct packed {
@@ -130,7 +144,7 @@ package mls_verify_pkg;
     PROP_DONE
   } prop_state_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     TASK_IDLE,
     TASK_SETUP,
     TASK_RATES,
@@ -144,8 +158,20 @@ package mls_verify_pkg;
     TASK_PROP_LOAD,
     TASK_STEP,
     TASK_LOAD,
-    TASK_EVENT
+    TASK_EVENT,
+    TASK_CL_ENTER,
+    TASK_CL_SETUP,
+    TASK_CL_PROP,
+    TASK_CL_PLACE,
+    TASK_CL_ARM,
+    TASK_CL_DWELL,
+    TASK_ABORT
   } task_state_e;
+
+  // ABORT REASONS
+  localparam logic [1:0] ABORT_PENDING = 2'd0;
+  localparam logic [1:0] ABORT_STOPPED = 2'd1;
+  localparam logic [1:0] ABORT_TARGET = 2'd2;
 
   // EVENT FLAGS
   localparam int unsigned FLAG_CONFIRMED = 0;

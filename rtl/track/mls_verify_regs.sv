@@ -11,6 +11,8 @@ module mls_verify_regs
     output reg_rsp_t                  o_reg_rsp,
     output logic       [        15:0] o_start_lead,
     output reacq_cfg_t                o_reacq,
+    output logic       [        31:0] o_if_l1,
+    output logic       [        31:0] o_if_l2,
     input  logic       [  GROUPS-1:0] i_groups_busy,
     input  logic       [         1:0] i_queue_level,
     input  logic       [CHANNELS-1:0] i_req_pending,
@@ -44,6 +46,8 @@ module mls_verify_regs
   localparam logic [11:0] OFS_REACQ_FOUND = 12'h038;
   localparam logic [11:0] OFS_REACQ_FAILED = 12'h03C;
   localparam logic [11:0] OFS_REACQ_DWELL_L2 = 12'h040;
+  localparam logic [11:0] OFS_HO_IF_L1 = 12'h044;
+  localparam logic [11:0] OFS_HO_IF_L2 = 12'h048;
 
   // SETTINGS
   logic [15:0] start_lead_r;
@@ -68,6 +72,8 @@ module mls_verify_regs
   logic [31:0] reacq_dwell_l2_r;
   logic [31:0] reacq_step_r;
   logic [15:0] reacq_ctrl_r;
+  logic [31:0] if_l1_r;
+  logic [31:0] if_l2_r;
   logic        write;
 
   assign write = i_reg_req.valid && i_reg_req.write;
@@ -78,6 +84,8 @@ module mls_verify_regs
       reacq_dwell_l2_r <= 32'(REACQ_DWELL_L2_RESET);
       reacq_step_r <= 32'(REACQ_STEP_RESET);
       reacq_ctrl_r <= {8'(REACQ_THR_RESET), 4'(REACQ_N_RESET), 4'(REACQ_M_RESET)};
+      if_l1_r <= '0;
+      if_l2_r <= '0;
     end else begin
       for (int lane = 0; lane < 4; lane++) begin
         if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_DWELL)) begin
@@ -88,6 +96,12 @@ module mls_verify_regs
         end
         if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_STEP)) begin
           reacq_step_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
+        end
+        if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_HO_IF_L1)) begin
+          if_l1_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
+        end
+        if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_HO_IF_L2)) begin
+          if_l2_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
@@ -104,6 +118,8 @@ module mls_verify_regs
   assign o_reacq.m         = reacq_ctrl_r[3:0];
   assign o_reacq.n         = reacq_ctrl_r[7:4];
   assign o_reacq.threshold = reacq_ctrl_r[15:8];
+  assign o_if_l1           = if_l1_r;
+  assign o_if_l2           = if_l2_r;
 
   // COUNTERS
   logic [31:0] confirmed_r;
@@ -162,6 +178,8 @@ module mls_verify_regs
       OFS_REACQ_FOUND:    rdata = found_r;
       OFS_REACQ_FAILED:   rdata = failed_r;
       OFS_REACQ_DWELL_L2: rdata = reacq_dwell_l2_r;
+      OFS_HO_IF_L1:       rdata = if_l1_r;
+      OFS_HO_IF_L2:       rdata = if_l2_r;
 
       default: mapped = 1'b0;
     endcase

@@ -358,18 +358,14 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
     out.load_sample = last_end + s.update_delay;
     out.load = search_phase(n_s, sr, out.load_sample, (int(out.best) - 4) * spacing,
                             out.best_step);
+    // A load carries no generator state, only the CL count.
     out.load.cm_state = 0;
     out.load.cl_state = 0;
     out.load.cl_count = 0;
-    if (composite) {
-      out.load.cm_state = s.cm_init;
-      for (unsigned j = 0; j < out.load.chip / 2; j++) {
-        out.load.cm_state = lfsr_next(out.load.cm_state, s.cm_taps);
-      }
-    }
     if (cl) {
       u128 chips = u128(search_total(sr, out.load_sample, (int(out.best) - 4) * spacing)) >> 32;
-      cl_at(s, sr, chips / 2, &out.load.cl_state, &out.load.cl_count);
+      uint32_t state;
+      cl_at(s, sr, chips / 2, &state, &out.load.cl_count);
     }
   }
   return out;
@@ -430,6 +426,178 @@ inline Search reacq_search(const Settings& s, const Estimate& e, const ReacqSett
   sr.cl_pair = (u128(e.epoch) * n_s.code_len + e.chip) / 2;
   sr.cl_state = e.cl_state;
   sr.cl_count = e.cl_count;
+  return sr;
+}
+
+// CL STAGE
+// After a confirmed CM candidate every cell sits at the CM stage's load cell
+// and rate, and the eight cells of a dwell test eight of the 75 CL periods.
+struct ClOutcome {
+  unsigned sweeps = 0;
+  unsigned detections = 0;
+  unsigned bad_sweeps = 0;
+  unsigned best = 0;  // strongest cell of the strongest dwell of the last sweep
+  unsigned cand = 0;  // its CL candidate
+  int64_t best_i = 0;
+  int64_t best_q = 0;
+  uint32_t detect_bits = 0;
+  uint32_t bad_bits = 0;
+  bool found = false;
+  uint64_t load_sample = 0;
+  Phase load{};
+};
+
+const unsigned CL_PERIODS = 75;
+const unsigned SWEEP_DWELLS = 10;
+
+inline unsigned cl_candidate(unsigned dwell, unsigned cell) {
+  unsigned c = 8 * (dwell % SWEEP_DWELLS) + cell;
+  return c >= CL_PERIODS ? c - CL_PERIODS : c;
+}
+
+inline ClOutcome run_cl_stage(const Settings& s, const Search& cm, const Outcome& cm_out,
+                              uint64_t t_cl, const std::function<Sample(uint64_t)>& sample_at) {
+  const int cells = 8;
+  const Job& job = cm.job;
+  const Settings n_s = nco_settings(s, job);
+  const int d = (int(cm_out.best) - 4) * cm.spacing;
+  const int step = cm_out.best_step;
+  const uint32_t rate = cm.rates[step + 1];
+  const int64_t acc_max = (int64_t(1) << 27) - 1;
+  ClOutcome out;
+  Phase start = search_phase(n_s, cm, t_cl, d, step);
+  const unsigned e_cl = start.epoch;
+  uint32_t carr = start.carr_frac;
+  unsigned chip = start.chip;
+  uint32_t frac = start.code_frac;
+  uint32_t lfsr[cells];
+  uint32_t count[cells];
+  uint64_t sample = t_cl;
+  for (unsigned n = 0; n < job.n; n++) {
+    u128 sweep_power = 0;
+    bool sweep_pass = false, sweep_bad = false;
+    unsigned sweep_cell = 0, sweep_cand = 0;
+    int64_t sweep_i = 0, sweep_q = 0;
+    for (unsigned i = 0; i < SWEEP_DWELLS; i++) {
+      unsigned j = n * SWEEP_DWELLS + i;
+      Phase pj = search_phase(n_s, cm, sample, d, step);
+      unsigned periods = (pj.epoch - e_cl) & 0xFFFF;
+      for (int k = 0; k < cells; k++) {
+        unsigned p = ((cl_candidate(j, k) + periods) % CL_PERIODS) * s.code_len + pj.chip / 2;
+        cl_after(s, p, &lfsr[k], &count[k]);
+      }
+      int64_t acc_i[cells] = {0};
+      int64_t acc_q[cells] = {0};
+      u128 energy = 0;
+      bool bad = false;
+      for (uint32_t t = 0; t < job.dwell; t++, sample++) {
+        Sample x = sample_at(sample);
+        energy += u128(x.i * x.i + x.q * x.q);
+        bad = bad || x.bad;
+        unsigned index = carr >> 27;
+        int wipe_i = x.i * table_cos(index) + x.q * table_sin(index);
+        int wipe_q = x.q * table_cos(index) - x.i * table_sin(index);
+        for (int k = 0; k < cells; k++) {
+          int r = (chip % 2 == 1) ? ((lfsr[k] & 1) ? -1 : 1) : 0;
+          if (!x.bad) {
+            acc_i[k] = std::max(-acc_max, std::min(acc_max, acc_i[k] + r * wipe_i));
+            acc_q[k] = std::max(-acc_max, std::min(acc_max, acc_q[k] + r * wipe_q));
+          }
+        }
+        carr += rate;
+        uint64_t f = uint64_t(frac) + job.code_rate;
+        frac = static_cast<uint32_t>(f);
+        if (f >> 32) {
+          chip = (chip + 1 == n_s.code_len) ? 0 : chip + 1;
+          if (chip % 2 == 0) {
+            for (int k = 0; k < cells; k++) {
+              count[k]++;
+              lfsr[k] = lfsr_next(lfsr[k], s.cl_taps);
+              if (count[k] == s.cl_len) {
+                count[k] = 0;
+                lfsr[k] = s.cl_init;
+              }
+            }
+          }
+        }
+      }
+      u128 best_power = 0;
+      unsigned best = 0;
+      for (int k = 0; k < cells; k++) {
+        u128 power = u128(acc_i[k] * acc_i[k]) + u128(acc_q[k] * acc_q[k]);
+        if (k == 0 || power > best_power) {
+          best_power = power;
+          best = k;
+        }
+      }
+      bool pass = best_power * 16 >= u128(job.threshold) * 225u * energy;
+      sweep_bad = sweep_bad || bad;
+      if (i == 0 || best_power > sweep_power) {
+        sweep_power = best_power;
+        sweep_pass = pass;
+        sweep_cell = best;
+        sweep_cand = cl_candidate(j, best);
+        sweep_i = acc_i[best];
+        sweep_q = acc_q[best];
+      }
+    }
+    bool detect = sweep_pass && !sweep_bad;
+    out.detect_bits |= uint32_t(detect) << n;
+    out.bad_bits |= uint32_t(sweep_bad) << n;
+    out.sweeps = n + 1;
+    out.bad_sweeps += sweep_bad;
+    out.best = sweep_cell;
+    out.cand = sweep_cand;
+    out.best_i = sweep_i;
+    out.best_q = sweep_q;
+    if (detect) out.detections++;
+    if (out.detections >= job.m) {
+      out.found = true;
+      break;
+    }
+    if (out.detections + (job.n - out.sweeps) < job.m) break;
+  }
+  if (out.found) {
+    out.load_sample = t_cl + uint64_t(out.sweeps) * SWEEP_DWELLS * job.dwell - 1 + s.update_delay;
+    out.load = search_phase(n_s, cm, out.load_sample, d, step);
+    unsigned periods = (out.load.epoch - e_cl) & 0xFFFF;
+    out.load.cm_state = 0;
+    out.load.cl_state = 0;
+    out.load.cl_count = ((out.cand + periods) % CL_PERIODS) * s.code_len + out.load.chip / 2;
+  }
+  return out;
+}
+
+// HANDOVER
+// Candidate h places the CM period start h L1C epochs before the estimate's
+// epoch. The L2 carrier is the L1 Doppler scaled by 60/77 around the IFs.
+inline uint32_t handover_rate(uint32_t l1_rate, uint32_t if_l1, uint32_t if_l2) {
+  int64_t doppler = static_cast<int32_t>(l1_rate - if_l1);
+  int64_t scaled = doppler * int64_t(3346727763u) + (int64_t(1) << 31);
+  int64_t shifted = scaled >= 0 ? scaled / (int64_t(1) << 32)
+                                : -((-scaled + (int64_t(1) << 32) - 1) / (int64_t(1) << 32));
+  return if_l2 + static_cast<uint32_t>(shifted);
+}
+
+inline Search handover_search(const Settings& s, const Estimate& e, const ReacqSettings& r,
+                              uint32_t if_l1, uint32_t if_l2, unsigned h) {
+  Search sr;
+  Job job{};
+  job.signal = 1;
+  sr.code_start = (s128(h * s.code_len + e.chip) << 32) + e.code_frac;
+  sr.reference = e.sample;
+  sr.carr_start = 0;
+  uint32_t centre = handover_rate(e.carr_rate, if_l1, if_l2);
+  sr.rates[0] = centre - r.step;
+  sr.rates[1] = centre;
+  sr.rates[2] = centre + r.step;
+  sr.spacing = 8;
+  sr.job = job;
+  sr.job.code_rate = e.code_rate;
+  sr.job.dwell = r.dwell_l2;
+  sr.job.m = r.m;
+  sr.job.n = r.n;
+  sr.job.threshold = r.threshold;
   return sr;
 }
 

@@ -33,7 +33,7 @@ const uint32_t CM_TAPS = 0x04A93C65;
 const uint32_t CM_INIT = 0x0123ABCD;
 const uint32_t CL_TAPS = 0x05D1B2A7;
 const uint32_t CL_INIT = 0x00F0E1D3;
-const uint32_t CL_LEN = 3100;
+const uint32_t CL_LEN = 75 * CODE_LEN;  // the CL code is 75 CM periods
 
 // SIGNAL
 struct Component {
@@ -122,6 +122,7 @@ class Bench {
     top_->i_cl_init = CL_INIT;
     top_->i_cl_len = CL_LEN;
     top_->i_l2c = 0;
+    top_->i_chan_state = 0;
     top_->i_event_ready = 1;
     for (int k = 0; k < 2 * int(FRAME); k++) clock();
     top_->i_rst_n = 1;
@@ -321,6 +322,8 @@ class Bench {
   }
 
   void set_l2c(unsigned mask) { top_->i_l2c = mask; }
+  void set_chan_state(unsigned state) { top_->i_chan_state = state; }
+  unsigned code_busy() const { return top_->o_code_busy; }
 
   void rerun(unsigned channel) {
     top_->i_rerun_valid = 1;
@@ -429,6 +432,64 @@ class Bench {
     return m;
   }
 
+  // A CM stage of a handover, checked like a reacquisition round.
+  Outcome check_handover_cm(const std::string& name, const Event& e, unsigned channel, unsigned h,
+                            const Search& sr) {
+    Outcome m = run_search(settings_, sr, code_[channel], e.sample,
+                           [this](uint64_t t) { return sample_at(t); });
+    check(e.code == 0x1B, name + ": event code EV_HANDOVER_CM");
+    check(e.channel == channel && e.id == 0, name + ": event channel and id");
+    check((e.flags & 1) == unsigned(m.confirmed), name + ": confirmed flag");
+    check(((e.flags >> 4) & 7) == h && (e.flags & 6) == 0, name + ": candidate and no setting flags");
+    unsigned bin_flags = (m.best_step < 0 ? 0x08u : 0u) | (m.best_step > 0 ? 0x80u : 0u);
+    check((e.flags & 0x88) == bin_flags, name + ": strongest bin flags");
+    check(search_aligned(nco_settings(settings_, sr.job), sr, e.sample),
+          name + ": first dwell starts a code period");
+    uint32_t arg0 = m.dwells | (m.detections << 4) | (m.bad_dwells << 8) | (m.best << 12);
+    check(e.args[0] == arg0, name + ": argument 0");
+    check(e.args[1] == (m.detect_bits | (m.bad_bits << 16)), name + ": argument 1");
+    check(e.args[2] == static_cast<uint32_t>(static_cast<int32_t>(m.best_i)) &&
+              e.args[3] == static_cast<uint32_t>(static_cast<int32_t>(m.best_q)),
+          name + ": arguments 2 and 3");
+    return m;
+  }
+
+  // A CL stage after the CM stage that confirmed with outcome cm_out at cm_start.
+  ClOutcome check_cl(const std::string& name, const Event& e, unsigned code, unsigned channel,
+                     unsigned id, unsigned rank, const Search& sr, const Outcome& cm_out,
+                     uint64_t cm_start) {
+    ClOutcome m = run_cl_stage(settings_, sr, cm_out, e.sample,
+                               [this](uint64_t t) { return sample_at(t); });
+    check(e.code == code, name + ": event code");
+    check(e.channel == channel && e.id == id, name + ": event channel and id");
+    check((e.flags & 1) == unsigned(m.found), name + ": found flag");
+    check((e.flags & 0x8E) == 0 && ((e.flags >> 4) & 7) == rank, name + ": flags and rank");
+    // The decision can come in the frame of the last sample, which is then the current sample.
+    uint64_t cm_last = cm_start + uint64_t(cm_out.dwells) * 3 * sr.job.dwell - 1;
+    check(e.sample >= cm_last + START_LEAD + 128, name + ": stage starts after the CM stage");
+    uint32_t arg0 = m.sweeps | (m.detections << 4) | (m.bad_sweeps << 8) | (m.best << 12) |
+                    (m.cand << 16);
+    check(e.args[0] == arg0, name + ": argument 0 (sweeps, detections, cell, candidate)");
+    check(e.args[1] == (m.detect_bits | (m.bad_bits << 16)), name + ": argument 1 (sweep bits)");
+    check(e.args[2] == static_cast<uint32_t>(static_cast<int32_t>(m.best_i)) &&
+              e.args[3] == static_cast<uint32_t>(static_cast<int32_t>(m.best_q)),
+          name + ": arguments 2 and 3 (best I and Q)");
+    if (std::getenv("VERIFY_TB_VERBOSE")) {
+      std::printf("%s: start %llu sweeps %u detections %u cell %u cand %u found %d | hw %x %08x\n",
+                  name.c_str(), (unsigned long long)e.sample, m.sweeps, m.detections, m.best,
+                  m.cand, m.found, e.flags, e.args[0]);
+    }
+    return m;
+  }
+
+  void check_cl_load(const std::string& name, const Load& l, unsigned channel, const ClOutcome& m,
+                     unsigned kind) {
+    Outcome o;
+    o.load_sample = m.load_sample;
+    o.load = m.load;
+    check_load(name, l, channel, o, kind);
+  }
+
   void check_load(const std::string& name, const Load& l, unsigned channel, const Outcome& m,
                   unsigned kind = 0) {
     check(l.channel == channel, name + ": load channel");
@@ -443,8 +504,8 @@ class Bench {
     check(l.phase.code_rate == m.load.code_rate, name + ": code rate");
     check(l.phase.chip_mod33 == m.load.chip_mod33, name + ": chip modulo 33");
     check(l.sec_index == 0, name + ": secondary index");
-    check(l.phase.cm_state == m.load.cm_state, name + ": CM state");
-    check(l.cl_state == m.load.cl_state, name + ": CL state");
+    check(l.phase.cm_state == 0, name + ": no CM state");
+    check(l.cl_state == 0, name + ": no CL state");
     check(l.cl_count == m.load.cl_count, name + ": CL count");
   }
 
@@ -553,7 +614,7 @@ int main(int argc, char** argv) {
     bench.check(bench.reg_access(true, 0x000, 24, nullptr), "START_LEAD write");
     bench.check(bench.reg_read(0x000) == 24, "START_LEAD read back");
     bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
-    bench.check(!bench.reg_access(false, 0x044, 0, nullptr), "unmapped read errors");
+    bench.check(!bench.reg_access(false, 0x04C, 0, nullptr), "unmapped read errors");
     bench.check(!bench.reg_access(true, 0x0FC, 1, nullptr), "unmapped write errors");
     bench.check(bench.reg_access(true, 0x010, 7, nullptr), "read-only write accepted");
     bench.check(bench.reg_read(0x010) == 0, "read-only write ignored");
@@ -765,32 +826,6 @@ int main(int argc, char** argv) {
     }
   }
 
-  // CM CANDIDATE AT HALF-CHIP CELLS ON L2
-  {
-    size_t events_before = bench.events().size();
-    size_t loads_before = bench.loads().size();
-    Job job = make_job(2, 3, 0x80);
-    job.signal = 1;
-    job.dwell = 2 * DWELL;
-    job.step = ((uint64_t(POINTS) << 32) + job.dwell - 1) / job.dwell;
-    uint64_t start = bench.now() - 2500;
-    Candidate cand{600, -1, start};
-    bench.add_component(signal_for(s, 1, job, cand, 5, 2.5, -1));
-    bench.submit(15, 1, 1, job, start, {cand}, false, 1);
-    bool done = bench.wait_events(events_before + 1, 80000);
-    bench.check(done, "CM task finished");
-    if (done) {
-      Outcome m = bench.check_event("CM", bench.events()[events_before], 1, 15, 0, job, cand);
-      bench.check(m.confirmed && m.best_step == -1 && (m.best == 4 || m.best == 5),
-                  "CM: model confirms at bin m-1 near +5/16 chip");
-      bench.check(bench.loads().size() == loads_before + 1, "CM: one load");
-      if (bench.loads().size() == loads_before + 1) {
-        bench.check_load("CM", bench.loads().back(), 1, m);
-        bench.check(bench.loads().back().phase.chip < 2 * CODE_LEN, "CM: composite chip index");
-      }
-    }
-  }
-
   // CL CANDIDATE SEVERAL PERIODS AFTER ITS CAPTURE
   {
     size_t events_before = bench.events().size();
@@ -837,13 +872,13 @@ int main(int argc, char** argv) {
     Component other = signal_for(s, 3, job_3, Candidate{55, 0, 0}, 0, 2.5);
     Estimate far = estimate_for(other, bench.now() - 50, 300 * 16, job_3.carr_word);
 
-    // REACQ_CTRL still holds M > N_d, which a handover does not report.
+    // REACQ_CTRL still holds M > N_d, so the handover runs no dwell.
     bench.request(1, 0, near);
     bench.run_samples(1);
     std::vector<Event> handover = bench.events_of(0x08, events_before);
-    bench.check(handover.size() == 1 && handover[0].channel == 0 && handover[0].flags == 0x02 &&
+    bench.check(handover.size() == 1 && handover[0].channel == 0 && handover[0].flags == 0x04 &&
                     handover[0].sample == near.sample && handover[0].args[0] == 0,
-                "handover ends at once as unsupported");
+                "handover with a bad setting ends at once");
 
     bench.check(bench.reg_access(true, 0x02C, r.dwell, nullptr), "REACQ_DWELL write");
     bench.check(bench.reg_access(true, 0x030, r.step, nullptr), "REACQ_STEP write");
@@ -948,6 +983,204 @@ int main(int argc, char** argv) {
         bench.check(bench.loads().back().cl_count != 0, "reacq CL: CL count past zero");
       }
     }
+  }
+
+  // CL STAGE AFTER CM JOBS, REQUESTS QUEUED BEHIND THEM
+  // Three CM jobs carry the true CL code with the capture in CL periods 20, 37
+  // and 74, and a fourth carries random CL chips. Channel 1 then takes a
+  // handover that replaced a pending reacquisition, channel 2 a handover that
+  // is stopped in its CL stage, and channel 3 a handover that is cleared
+  // while pending.
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
+    const uint32_t if_l1 = 0x02000000;
+    const uint32_t if_l2 = 0x01800000;
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    bench.check(bench.reg_access(true, 0x044, if_l1, nullptr), "HO_IF_L1 write");
+    bench.check(bench.reg_access(true, 0x048, if_l2, nullptr), "HO_IF_L2 write");
+    bench.check(bench.reg_read(0x044) == if_l1 && bench.reg_read(0x048) == if_l2,
+                "IF words read back");
+
+    Job job = make_job(1, 1, 0x80);
+    job.signal = 1;
+    job.dwell = 2 * DWELL;
+    job.step = ((uint64_t(POINTS) << 32) + job.dwell - 1) / job.dwell;
+    uint64_t start = bench.now() - 2500;
+    struct Case {
+      unsigned channel;
+      unsigned point;
+      int bin;
+      int sixteenths;
+      int period;  // CL period of the capture, or -1 for random CL chips
+    };
+    const Case cases[4] = {{0, 100, 2, 3, 20}, {1, 350, -1, -4, 37}, {2, 620, 0, 0, 74},
+                           {3, 880, 1, 5, -1}};
+    Component comps[4];
+    for (int k = 0; k < 4; k++) {
+      Candidate cand{cases[k].point, cases[k].bin, start};
+      Component c = signal_for(s, cases[k].channel, job, cand, cases[k].sixteenths, 2.5, 0);
+      c.cm = cases[k].period < 0;
+      c.cl = cases[k].period >= 0;
+      if (cases[k].period > 0) c.start_phase += (s128(2 * CODE_LEN) * cases[k].period) << 32;
+      comps[k] = c;
+      bench.add_component(c);
+    }
+    for (int k = 0; k < 4; k++) {
+      bench.submit(30 + k, cases[k].channel, 1, job, start,
+                   {Candidate{cases[k].point, cases[k].bin, start}}, false, 1);
+    }
+    bench.run_samples(2);
+    bench.check((bench.code_busy() & 0xF) == 0xF, "code busy while the tasks run");
+
+    // The L2 signal of the handovers sits in CL period 5 at composite chip
+    // 1500, so its CM period started one L1C epoch before the estimate's.
+    uint32_t l1_rate = if_l1 + 0x00100000;
+    uint32_t l2_rate = handover_rate(l1_rate, if_l1, if_l2);
+    Component l2;
+    l2.channel = 1;
+    l2.cl = true;
+    l2.reference = bench.now();
+    l2.start_phase = (s128(2 * CODE_LEN * 5 + 1500) << 32) + 0x30000000;
+    l2.freq = double(static_cast<int32_t>(l2_rate)) / 4294967296.0;
+    l2.carrier_phase = 1.3;
+    l2.amplitude = 2.5;
+    bench.add_component(l2);
+    Estimate est{};
+    est.sample = l2.reference + 200;
+    s128 est_total = l2.start_phase + s128(CODE_RATE) * 200;
+    est.chip = static_cast<unsigned>((u128(est_total) >> 32) % CODE_LEN);
+    est.code_frac = static_cast<uint32_t>(u128(est_total));
+    est.carr_rate = l1_rate;
+    est.code_rate = CODE_RATE;
+    est.epoch = 9;
+    est.carr_cycles = 123;
+    est.carr_frac = 0x11111111;
+    bench.check(handover_rate(l1_rate, if_l1, if_l2) == l2_rate, "handover rate");
+
+    // A reacquisition of channel 1 waits behind its job, and a handover replaces it.
+    Estimate other = estimate_for(comps[1], bench.now() - 10, 0, 0x01000000);
+    bench.request(2, 1, other);
+    bench.request(1, 1, est);
+    bench.check((bench.reg_read(0x008) & 0x2) && (bench.reg_read(0x00C) & 0x2),
+                "handover replaces the pending reacquisition");
+    bench.check((bench.code_busy() & 0x2) != 0, "code busy while a request is pending");
+
+    // A pending handover of channel 3 is cleared by an abort.
+    size_t abort_from = bench.events().size();
+    bench.request(1, 3, est);
+    bench.run_samples(3);
+    bench.abort_handover(3);
+    bench.run_samples(3);
+    std::vector<Event> pending = bench.events_of(0x07, abort_from);
+    bench.check(pending.size() == 1 && pending[0].channel == 3 && pending[0].sample == 0 &&
+                    pending[0].args[0] == 0,
+                "abort of a pending handover reported");
+    bench.check((bench.reg_read(0x008) & 0x8) == 0, "pending handover cleared");
+
+    bool done = bench.wait_code(0x1A, events_before, 4, 200000);
+    bench.check(done, "four CL stages ended");
+    uint64_t phase_two = bench.now();
+    // Channel 2 takes the same handover once its job has ended.
+    if (done) bench.request(1, 2, est);
+    size_t handover_from = bench.events().size();
+    if (done) {
+      std::vector<Event> confirms = bench.events_of(0x02, events_before);
+      std::vector<Event> stages = bench.events_of(0x1A, events_before);
+      for (int k = 0; k < 4; k++) {
+        unsigned ch = cases[k].channel;
+        std::string name = "CL stage ch" + std::to_string(ch);
+        const Event* e_cm = nullptr;
+        const Event* e_cl = nullptr;
+        for (const Event& e : confirms) if (e.channel == ch) e_cm = &e;
+        for (const Event& e : stages) if (e.channel == ch) e_cl = &e;
+        bench.check(e_cm && e_cl, name + ": CM and CL events");
+        if (!e_cm || !e_cl) continue;
+        Candidate cand{cases[k].point, cases[k].bin, start};
+        Outcome m = bench.check_event(name + " CM", *e_cm, ch, 30 + k, 0, job, cand);
+        bench.check(m.confirmed, name + ": model confirms the CM candidate");
+        Search sr = confirm_search(s, job, cand);
+        ClOutcome mc = bench.check_cl(name, *e_cl, 0x1A, ch, 30 + k, 0, sr, m, e_cm->sample);
+        std::vector<const Load*> mine;
+        for (size_t l = loads_before; l < bench.loads().size(); l++) {
+          if (bench.loads()[l].channel == ch) mine.push_back(&bench.loads()[l]);
+        }
+        if (cases[k].period < 0) {
+          bench.check(!mc.found && mine.empty(), name + ": random CL finds nothing, no load");
+          continue;
+        }
+        // The true candidate is the CL period of the signal at the stage start.
+        s128 at_start = comps[k].start_phase + s128(CODE_RATE) * s128(e_cl->sample - start);
+        unsigned true_cand = static_cast<unsigned>(((u128(at_start) >> 33) % CL_LEN) / CODE_LEN);
+        bench.check(mc.found && mc.cand == true_cand, name + ": model finds the true CL period");
+        bench.check(mine.size() == 1, name + ": one load");
+        if (mine.size() == 1) {
+          bench.check_cl_load(name, *mine[0], ch, mc, 0);
+          s128 at_load = comps[k].start_phase + s128(CODE_RATE) * s128(mc.load_sample - start);
+          int64_t truth = static_cast<int64_t>((u128(at_load) >> 33) % CL_LEN);
+          bench.check(std::abs(int64_t(mine[0]->cl_count) - truth) <= 1,
+                      name + ": CL count matches the signal");
+        }
+      }
+    }
+
+    // Channel 1 runs the handover, channel 2 runs it and is stopped in its CL stage.
+    done = bench.wait_code(0x1B, handover_from, 4, 120000);
+    bench.check(done, "both handovers reached their CL stage");
+    if (done) {
+      bench.run_samples(20000);
+      bench.abort_handover(2);
+    }
+    done = done && bench.wait_code(0x08, handover_from, 1, 150000) &&
+           bench.wait_code(0x07, handover_from, 1, 1000);
+    bench.check(done, "handover finished and abort reported");
+    bench.run_samples(200);
+    if (done) {
+      for (unsigned ch = 1; ch <= 2; ch++) {
+        std::string name = "handover ch" + std::to_string(ch);
+        std::vector<Event> cm;
+        for (const Event& e : bench.events_of(0x1B, handover_from)) {
+          if (e.channel == ch) cm.push_back(e);
+        }
+        bench.check(cm.size() == 2, name + ": two CM candidates");
+        if (cm.size() != 2) continue;
+        Search sr0 = handover_search(s, est, r, if_l1, if_l2, 0);
+        Search sr1 = handover_search(s, est, r, if_l1, if_l2, 1);
+        Outcome m0 = bench.check_handover_cm(name + " h0", cm[0], ch, 0, sr0);
+        Outcome m1 = bench.check_handover_cm(name + " h1", cm[1], ch, 1, sr1);
+        bench.check(!m0.confirmed && m1.confirmed, name + ": model rejects h0, confirms h1");
+        std::vector<const Load*> mine;
+        for (size_t l = loads_before; l < bench.loads().size(); l++) {
+          if (bench.loads()[l].channel == ch && bench.loads()[l].kind == 1) {
+            mine.push_back(&bench.loads()[l]);
+          }
+        }
+        if (ch == 1) {
+          std::vector<Event> fin = bench.events_of(0x08, handover_from);
+          bench.check(fin.size() == 1 && fin[0].channel == 1, name + ": one EV_HANDOVER_DONE");
+          if (fin.size() != 1) continue;
+          ClOutcome mc = bench.check_cl(name, fin[0], 0x08, 1, 0, 1, sr1, m1, cm[1].sample);
+          s128 at_start = l2.start_phase + s128(CODE_RATE) * s128(fin[0].sample - l2.reference);
+          unsigned true_cand = static_cast<unsigned>(((u128(at_start) >> 33) % CL_LEN) / CODE_LEN);
+          bench.check(mc.found && mc.cand == true_cand, name + ": model finds the true CL period");
+          bench.check(mine.size() == 1, name + ": one handover load");
+          if (mine.size() == 1) bench.check_cl_load(name, *mine[0], 1, mc, 1);
+        } else {
+          std::vector<Event> ab = bench.events_of(0x07, handover_from);
+          bench.check(ab.size() == 1 && ab[0].channel == 2 && ab[0].sample == est.sample &&
+                          ab[0].args[0] == 1 && ab[0].flags == 0,
+                      name + ": abort of the running task reported");
+          bench.check(mine.empty(), name + ": no load after the abort");
+          bench.check((bench.code_busy() & 0x4) == 0, name + ": channel released");
+        }
+      }
+      bench.check(bench.events_of(0x09, events_before).empty(),
+                  "replaced reacquisition never ran");
+    }
+    bench.check(bench.now() > phase_two, "handovers ran after the CL stages");
+    bench.check(bench.code_busy() == 0, "no code busy once every task has ended");
   }
 
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT

@@ -6,25 +6,27 @@ module tb_verify
     parameter int unsigned CODE_CHIPS = 1023,
     parameter int unsigned FFT_POINTS = 1024
 ) (
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input logic                i_tick,
-    input logic [ FRAME_W-1:0] i_frame_cycle,
-    input logic [        63:0] i_time,
-    input logic [         4:0] i_l1_i,
-    input logic [         4:0] i_l1_q,
-    input logic                i_l1_bad,
-    input logic [        32:0] i_tmboc_mask,
-    input logic [        31:0] i_update_delay,
-    input logic [        31:0] i_half_bin_word,
-    input logic [  CHIP_W-1:0] i_code_len,
-    input logic [CHANNELS-1:0] i_load_busy,
-    input logic [        31:0] i_cm_taps,
-    input logic [        31:0] i_cm_init,
-    input logic [        31:0] i_cl_taps,
-    input logic [        31:0] i_cl_init,
-    input logic [        19:0] i_cl_len,
-    input logic [CHANNELS-1:0] i_l2c,            // channels set to L2C
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_tick,
+    input  logic [ FRAME_W-1:0] i_frame_cycle,
+    input  logic [        63:0] i_time,
+    input  logic [         4:0] i_l1_i,
+    input  logic [         4:0] i_l1_q,
+    input  logic                i_l1_bad,
+    input  logic [        32:0] i_tmboc_mask,
+    input  logic [        31:0] i_update_delay,
+    input  logic [        31:0] i_half_bin_word,
+    input  logic [  CHIP_W-1:0] i_code_len,
+    input  logic [CHANNELS-1:0] i_load_busy,
+    input  logic [        31:0] i_cm_taps,
+    input  logic [        31:0] i_cm_init,
+    input  logic [        31:0] i_cl_taps,
+    input  logic [        31:0] i_cl_init,
+    input  logic [        19:0] i_cl_len,
+    input  logic [CHANNELS-1:0] i_l2c,            // channels set to L2C
+    input  logic [         2:0] i_chan_state,     // state of every channel
+    output logic [CHANNELS-1:0] o_code_busy,
 
     // REGISTERS
     input  logic        i_reg_valid,
@@ -154,7 +156,7 @@ module tb_verify
       chan_cfg[channel].cl_taps     = i_cl_taps;
       chan_cfg[channel].cl_init     = i_cl_init;
       chan_cfg[channel].cl_len      = i_cl_len;
-      chan_state[channel]           = ST_IDLE;
+      chan_state[channel]           = chan_state_e'(i_chan_state);
     end
   end
 
@@ -185,7 +187,7 @@ module tb_verify
     cand_job.step        = i_job_step;
     cand_job.confirm_m   = i_job_m;
     cand_job.confirm_n   = i_job_n;
-    cand_job.confirm_thr = {8'd0, i_job_thr};
+    cand_job.confirm_thr = i_job_thr;
     cand                 = '0;
     cand.id              = i_job_id;
     cand.channel         = i_job_channel;
@@ -239,6 +241,7 @@ module tb_verify
       .i_chan_cfg     (chan_cfg),
       .i_chan_state   (chan_state),
       .i_load_busy    (i_load_busy),
+      .o_code_busy    (o_code_busy),
       .i_reg_req      (reg_req),
       .o_reg_rsp      (reg_rsp),
       .i_cand_valid   (i_cand_valid),
