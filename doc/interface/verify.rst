@@ -287,8 +287,8 @@ Start. When the CM stage's event has been taken the task takes
 placement of eight generators by the shared jump engine. It states the start
 phases at ``T_cl`` and places the generators of the first dwell. If these
 steps are not done before the tick of ``T_cl`` it takes a new ``T_cl`` the
-same way. ``T_cl`` is not
-aligned to a code period and is reported as the event's sample.
+same way. ``T_cl`` is not aligned to a code period and is reported as the
+event's sample.
 
 Dwells. Dwell ``j`` (from 0) covers the ``L`` samples ``T_cl + j L`` to
 ``T_cl + (j + 1) L - 1``, back to back, with the CM stage's ``L``. The
@@ -334,10 +334,11 @@ A stage that rejects ends with its event and no load, and a job task does
 not go on to its next candidate.
 
 Time. A stage runs at most ``N_d`` sweeps of ten dwells. Counted from the
-decision of the CM stage, it ends within ``START_LEAD + 10 N_d L`` samples
-plus 128 samples, plus that lead again for every missed start, plus the
-cycles of its last decision. With ``L`` one CM period (20 ms) that is 0.6 s for ``N_d = 3``
-and 3.0 s for ``N_d = 15``, before the load's ``UPDATE_DELAY``.
+sample at which the CM stage's event is taken, it ends within
+``START_LEAD + 128 + 10 N_d L`` samples, plus that lead again for every
+missed start and the cycles of its last decision. With ``L`` one CM period
+(20 ms) that is 0.6 s for ``N_d = 3`` and 3.0 s for ``N_d = 15``, before the
+load's ``UPDATE_DELAY``.
 
 ``EV_CL_DONE``
 ~~~~~~~~~~~~~~

@@ -153,19 +153,15 @@ Every item is a line and a reason. Tests marked as known issues in
   is no side-peak scenario. Bump-jump is off in every top-level test.
 - Secondary-code synchronization is not built, so the sync and polarity
   status bits stay 0 and the pilot is tracked with the Costas discriminator.
-- L2C handover is not built, and the 75-candidate CL stage after a confirmed
-  CM job is not built, so a CM search cannot yet lead to L2C tracking.
+- The CL stage after a confirmed CM candidate and the L2C handover run in
+  the verification unit test (`dv/tb/verify/run.sh`) only. No top-level test
+  drives a CM job or a handover into L2C tracking yet.
 - The loop engine has no transitions into ERROR other than the lane's failed
   reload, and no handover aborts.
 - A host start command carries zero LFSR states, so it starts L1C channels
   only.
 - Reacquisition tasks run in the verification unit and its unit test, but
-  no top-level test drives an episode through REACQ yet. A re-run after a
-  refused reacquisition load repeats the channel's last confirmation, not
-  the reacquisition. A handover request ends at once with an event marked
-  unsupported.
-- Confirmation tasks do not hold their channel's code busy, so a host code
-  load can be accepted while a confirmation reads that channel's code.
+  no top-level test drives an episode through REACQ yet.
 - Front-end level histograms and pulse blanking are not built.
 - The next job's capture does not start until the previous search ends.
 - The FFT engine does not wait for the peak search's result hand-off; a
@@ -173,11 +169,8 @@ Every item is a line and a reason. Tests marked as known issues in
   transforms trips an assertion in the peak search.
 - The lane ignores code steps on L2C channels, because the LFSRs cannot step
   back, and needs a state load at least 10 samples ahead of its sample.
-- On the full build, catching the CL generator up to a confirmation's load
-  can take longer than `UPDATE_DELAY`, so such a load arrives late and is
-  re-run.
 - Mutants: 30 drawn, M24 proved equivalent, M04 and M07 waived, and M02,
-  M05, M18 and M29 survive without a test or a proof
+  M05 and M18 survive without a test or a proof
   (`dv/mutants/survivors.tsv`). The table was committed after its first
   run, which was made on scratch copies.
 - Line and branch coverage (`make coverage`) is not built.
