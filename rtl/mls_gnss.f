@@ -64,5 +64,6 @@ track/mls_verify_place.sv
 track/mls_verify_pipe.sv
 track/mls_verify_prop.sv
 track/mls_verify_regs.sv
+track/mls_verify_tally.sv
 track/mls_verify_task.sv
 top/mls_gnss.sv

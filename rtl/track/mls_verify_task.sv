@@ -277,7 +277,7 @@ module mls_verify_task
   stime_t                           prop_target;
   stime_t                           prop_span;
   stime_t                           load_target;
-  logic        [  CELL_W-1:0]       best_index_r;
+  logic        [  CELL_W-1:0]       best_index;
   stime_t                           dwell_end_r;
   logic                             decide_done;
   logic                             decide_pass;
@@ -483,128 +483,62 @@ module mls_verify_task
   );
 
   // ROUND OF THREE BINS OR SWEEP OF TEN DWELLS
-  // The strongest dwell of a round decides it. Strictly greater replaces, so
-  // the earlier dwell wins a tie.
-  logic [ROUND_W-1:0] round_bin_r;  // dwells of the round already decided
-  logic [POWER_W-1:0] round_power_r;
-  logic               round_pass_r;
-  logic               round_bad_r;
-  logic [ CELL_W-1:0] round_index_r;
-  logic [ROUND_W-1:0] round_best_r;
-  logic [  ACC_W-1:0] round_i_r;
-  logic [  ACC_W-1:0] round_q_r;
-  logic               round_last;
-  logic               round_take;
-  logic               final_pass;
-  logic               final_bad;
-  logic [  ACC_W-1:0] final_i;
-  logic [  ACC_W-1:0] final_q;
-  logic               deciding;
-  logic               round_restart;
+  logic                   deciding;
+  logic                   round_restart;
+  logic                   round_done;
+  logic                   success;
+  logic                   failure;
+  logic [            3:0] dwells;
+  logic [            3:0] detections;
+  logic [            3:0] bad_count;
+  logic [  DWELL_MAX-1:0] detect_bits;
+  logic [  DWELL_MAX-1:0] bad_bits;
+  logic                   confirmed;
+  logic [      BIN_W-1:0] best_bin;
+  logic [      ACC_W-1:0] best_i;
+  logic [      ACC_W-1:0] best_q;
+  logic [CL_PERIOD_W-1:0] best_cand;
 
   assign deciding      = ((state_r == TASK_DWELL) || (state_r == TASK_CL_DWELL)) && decide_done;
   assign round_restart = (state_r == TASK_SETUP) || (state_r == TASK_CL_ENTER);
-  assign round_last    = (round_bin_r == ROUND_W'(cl_stage_r ? SWEEP_DWELLS - 1 : BINS - 1));
-  assign round_take    = (round_bin_r == '0) || (decide_power > round_power_r);
-  assign final_pass    = round_take ? decide_pass : round_pass_r;
-  assign final_index   = round_take ? decide_index : round_index_r;
-  assign final_bin     = round_take ? round_bin_r : round_best_r;
-  assign final_i       = round_take ? decide_i : round_i_r;
-  assign final_q       = round_take ? decide_q : round_q_r;
-  assign final_bad     = ((round_bin_r != '0) && round_bad_r) || dwell_bad_r;
+
+  mls_verify_tally u_tally (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_restart    (round_restart),
+      .i_decided    (deciding),
+      .i_sweep      (cl_stage_r),
+      .i_dwell_bad  (dwell_bad_r),
+      .i_pass       (decide_pass),
+      .i_index      (decide_index),
+      .i_acc_i      (decide_i),
+      .i_acc_q      (decide_q),
+      .i_power      (decide_power),
+      .i_m          (confirm_m_r),
+      .i_n          (confirm_n_r),
+      .o_round_done (round_done),
+      .o_success    (success),
+      .o_failure    (failure),
+      .o_final_index(final_index),
+      .o_final_bin  (final_bin),
+      .o_rounds     (dwells),
+      .o_detections (detections),
+      .o_bad_rounds (bad_count),
+      .o_detect_bits(detect_bits),
+      .o_bad_bits   (bad_bits),
+      .o_confirmed  (confirmed),
+      .o_best_index (best_index),
+      .o_best_bin   (best_bin),
+      .o_best_cand  (best_cand),
+      .o_best_i     (best_i),
+      .o_best_q     (best_q)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      round_bin_r <= '0;
-    end else if (round_restart) begin
-      round_bin_r <= '0;
-    end else if (deciding) begin
-      round_bin_r <= round_last ? '0 : round_bin_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (deciding) begin
-      round_power_r <= round_take ? decide_power : round_power_r;
-      round_pass_r  <= final_pass;
-      round_bad_r   <= final_bad;
-      round_index_r <= final_index;
-      round_best_r  <= final_bin;
-      round_i_r     <= final_i;
-      round_q_r     <= final_q;
-    end
-  end
-
-  // ROUND TALLY
-  logic [            3:0] dwells_r;
-  logic [            3:0] detections_r;
-  logic [            3:0] bad_count_r;
-  logic [  DWELL_MAX-1:0] detect_bits_r;
-  logic [  DWELL_MAX-1:0] bad_bits_r;
-  logic                   confirmed_r;
-  logic [      BIN_W-1:0] best_bin_r;
-  logic [      ACC_W-1:0] best_i_r;
-  logic [      ACC_W-1:0] best_q_r;
-  logic [CL_PERIOD_W-1:0] best_cand_r;  // CL candidate of the last sweep
-  logic [CL_PERIOD_W-1:0] final_cand;
-  logic [            7:0] final_slot;
-  logic                   detect;
-  logic                   round_done;
-  logic [            3:0] dwells_nxt;
-  logic [            3:0] detections_nxt;
-  logic                   success;
-  logic                   failure;
-
-  assign round_done = deciding && round_last;
-  assign final_slot = {1'b0, final_bin, CELL_W'(0)} + 8'(final_index);
-  assign final_cand     = CL_PERIOD_W'((final_slot >= 8'(CL_PERIODS)) ?
-                                       final_slot - 8'(CL_PERIODS) : final_slot);
-  assign detect = final_pass && !final_bad;
-  assign dwells_nxt = dwells_r + 1'b1;
-  assign detections_nxt = detections_r + 4'(detect);
-  assign success = detections_nxt >= confirm_m_r;
-  assign failure = (5'(detections_nxt) + 5'(confirm_n_r) - 5'(dwells_nxt)) < 5'(confirm_m_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dwells_r      <= '0;
-      detections_r  <= '0;
-      bad_count_r   <= '0;
-      detect_bits_r <= '0;
-      bad_bits_r    <= '0;
-      confirmed_r   <= 1'b0;
-      best_index_r  <= '0;
-      best_bin_r    <= BIN_W'(1);
-      best_i_r      <= '0;
-      best_q_r      <= '0;
-      best_cand_r   <= '0;
-      load_sample_r <= '0;
-    end else if (round_restart) begin
-      dwells_r      <= '0;
-      detections_r  <= '0;
-      bad_count_r   <= '0;
-      detect_bits_r <= '0;
-      bad_bits_r    <= '0;
-      confirmed_r   <= 1'b0;
-      best_index_r  <= '0;
-      best_bin_r    <= BIN_W'(1);
-      best_i_r      <= '0;
-      best_q_r      <= '0;
-      best_cand_r   <= '0;
       load_sample_r <= '0;
     end else if (round_done) begin
-      dwells_r                <= dwells_nxt;
-      detections_r            <= detections_nxt;
-      bad_count_r             <= bad_count_r + 4'(final_bad);
-      detect_bits_r[dwells_r] <= detect;
-      bad_bits_r[dwells_r]    <= final_bad;
-      confirmed_r             <= success;
-      load_sample_r           <= load_target;
-      best_index_r            <= final_index;
-      best_bin_r              <= BIN_W'(final_bin);
-      best_cand_r             <= final_cand;
-      best_i_r                <= final_i;
-      best_q_r                <= final_q;
+      load_sample_r <= load_target;
     end
   end
 
@@ -803,8 +737,8 @@ module mls_verify_task
 
   always_ff @(posedge i_clk) begin
     if (state_r == TASK_CL_ENTER) begin
-      cm_cell_r <= best_index_r;
-      cm_bin_r  <= best_bin_r;
+      cm_cell_r <= best_index;
+      cm_bin_r  <= best_bin;
     end
   end
 
@@ -819,7 +753,7 @@ module mls_verify_task
   logic               step_done;
 
   assign load_periods = prop_epoch - (cl_stage_r ? cl_start_epoch : frozen_epoch_r);
-  assign count_periods = cl_stage_r ? 9'(best_cand_r) + 9'(load_periods) : 9'(load_periods);
+  assign count_periods = cl_stage_r ? 9'(best_cand) + 9'(load_periods) : 9'(load_periods);
   assign count_start   = 23'(count_periods) * 23'(pairs) + 23'(prop_code.chip >> 1) +
                          (cl_stage_r ? 23'd0 : 23'(frozen_count_r) - 23'(frozen_pair_r));
   assign step_done = !(cl || cl_stage_r) || (load_count_r < 23'(cl_len_r));
@@ -1009,9 +943,9 @@ module mls_verify_task
         if (i_event_grant) begin
           if (aborting_r) begin
             state_nxt = TASK_IDLE;
-          end else if (confirmed_r && cm_like && !cl_stage_r) begin
+          end else if (confirmed && cm_like && !cl_stage_r) begin
             state_nxt = TASK_CL_ENTER;
-          end else if (confirmed_r || unsupported || setting_bad_r || last_rank || cl_stage_r) begin
+          end else if (confirmed || unsupported || setting_bad_r || last_rank || cl_stage_r) begin
             state_nxt = TASK_IDLE;
           end else begin
             state_nxt = TASK_SETUP;
@@ -1049,7 +983,7 @@ module mls_verify_task
   logic        [BIN_W-1:0] load_bin;
 
   assign load_carr = {prop_carr_cycles, prop_carr_frac} + est_carr_r;
-  assign load_bin  = cl_stage_r ? cm_bin_r : best_bin_r;
+  assign load_bin  = cl_stage_r ? cm_bin_r : best_bin;
 
   always_ff @(posedge i_clk) begin
     if ((state_r == TASK_PROP_LOAD) && prop_done) begin
@@ -1101,22 +1035,22 @@ module mls_verify_task
       o_event.args[0] = 32'(abort_reason_r);
     end else begin
       o_event.id = id_r;
-      o_event.flags[FLAG_CONFIRMED] = confirmed_r && (!cl_stage_r || load_sent_r);
+      o_event.flags[FLAG_CONFIRMED] = confirmed && (!cl_stage_r || load_sent_r);
       o_event.flags[FLAG_UNSUPPORTED] = unsupported;
       o_event.flags[FLAG_BAD_SETTING] = setting_bad_r;
-      o_event.flags[FLAG_BIN_BELOW] = !cl_stage_r && (best_bin_r == '0);
-      o_event.flags[FLAG_BIN_ABOVE] = !cl_stage_r && (best_bin_r == BIN_W'(BINS - 1));
+      o_event.flags[FLAG_BIN_BELOW] = !cl_stage_r && (best_bin == '0);
+      o_event.flags[FLAG_BIN_ABOVE] = !cl_stage_r && (best_bin == BIN_W'(BINS - 1));
       o_event.flags[6:4] = rank_r;
       o_event.sample = (unsupported || setting_bad_r) ? capture_start_r : start_sample_r;
-      o_event.args[0][3:0] = dwells_r;
-      o_event.args[0][7:4] = detections_r;
-      o_event.args[0][11:8] = bad_count_r;
-      o_event.args[0][14:12] = best_index_r;
-      o_event.args[0][31:16] = cl_stage_r ? 16'(best_cand_r) : cand_point;
-      o_event.args[1][DWELL_MAX-1:0] = detect_bits_r;
-      o_event.args[1][16+:DWELL_MAX] = bad_bits_r;
-      o_event.args[2] = 32'(signed'(best_i_r));
-      o_event.args[3] = 32'(signed'(best_q_r));
+      o_event.args[0][3:0] = dwells;
+      o_event.args[0][7:4] = detections;
+      o_event.args[0][11:8] = bad_count;
+      o_event.args[0][14:12] = best_index;
+      o_event.args[0][31:16] = cl_stage_r ? 16'(best_cand) : cand_point;
+      o_event.args[1][DWELL_MAX-1:0] = detect_bits;
+      o_event.args[1][16+:DWELL_MAX] = bad_bits;
+      o_event.args[2] = 32'(signed'(best_i));
+      o_event.args[3] = 32'(signed'(best_q));
     end
   end
 
@@ -1126,7 +1060,7 @@ module mls_verify_task
   assign o_kind        = kind_r;
 
   logic unused_bits;
-  assign unused_bits = ^{i_task, i_estimate, i_glb_cfg, prop_busy, prop_span[63:32],
+  assign unused_bits = ^{i_task, i_estimate, i_glb_cfg, prop_busy, prop_span[63:32], final_bin[ROUND_W-1:BIN_W],
                          cl_state, load_periods[EPOCH_W-1:9]};
 
 `ifndef SYNTHESIS

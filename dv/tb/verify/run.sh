@@ -22,6 +22,7 @@ rtl=(
   "$root/rtl/track/mls_verify_place.sv"
   "$root/rtl/track/mls_verify_decide.sv"
   "$root/rtl/track/mls_verify_cache.sv"
+  "$root/rtl/track/mls_verify_tally.sv"
   "$root/rtl/track/mls_verify_task.sv"
   "$root/rtl/track/mls_verify_pipe.sv"
   "$root/rtl/track/mls_verify_regs.sv"
