@@ -162,4 +162,13 @@ module mls_verify_tally
   assign o_best_i      = best_i_r;
   assign o_best_q      = best_q_r;
 
+`ifndef SYNTHESIS
+  // Rounds not yet run carry no detection or bad-sample bit.
+  property p_bits_within_rounds;
+    @(posedge i_clk) disable iff (!i_rst_n) ((detect_bits_r | bad_bits_r) >> dwells_r) == '0;
+  endproperty
+  a_bits_within_rounds :
+  assert property (p_bits_within_rounds);
+`endif
+
 endmodule
