@@ -388,7 +388,9 @@ A handover request names the L2C channel to be handed over (the target) and
 carries the estimate of its paired L1C channel. A handover task whose target
 is not IDLE or LOST in its first cycle runs no dwell and ends with one
 ``EV_HANDOVER_ABORT`` (below). The same check is made before each CM
-candidate.
+candidate. A handover repeated after its refused load (Reruns) skips these
+checks and the one before its load, because that load has already moved the
+target out of IDLE.
 
 An abort names the target channel. It clears a pending handover of that
 channel and stops a running handover task of that channel, in the same

@@ -181,6 +181,8 @@ module mls_verify
   logic          [  CHANNELS-1:0] req_handover_r;
   logic          [  CHANNELS-1:0] req_pending_nxt;
   logic          [  CHANNELS-1:0] req_handover_nxt;
+  logic          [  CHANNELS-1:0] req_repeat_r;  // flag set by a rerun, not by a request
+  logic          [  CHANNELS-1:0] req_repeat_nxt;
 
   // RERUN FLAGS
   logic          [  CHANNELS-1:0] rerun_pending_r;
@@ -209,6 +211,7 @@ module mls_verify
 
   logic                           launch_r;
   logic                           launch_request_r;  // a served request, not a rerun
+  logic                           launch_repeat_r;
   task_e                          launch_kind_r;
   logic          [   INDEX_W-1:0] launch_index_r;
   logic          [   GROUP_W-1:0] launch_group_r;
@@ -240,12 +243,14 @@ module mls_verify
     if (!i_rst_n) begin
       launch_r         <= 1'b0;
       launch_request_r <= 1'b0;
+      launch_repeat_r  <= 1'b0;
       launch_kind_r    <= TASK_CONFIRM;
       launch_index_r   <= '0;
       launch_group_r   <= '0;
     end else begin
       launch_r <= serve_rerun || serve_request;
       launch_request_r <= serve_request;
+      launch_repeat_r <= serve_request && req_repeat_r[request_index];
       launch_kind_r <= serve_request ? request_kind : TASK_CONFIRM;
       launch_index_r <= serve_request ? request_index : rerun_index;
       launch_group_r <= free_group;
@@ -391,6 +396,7 @@ module mls_verify
   always_comb begin
     req_pending_nxt  = req_pending_r;
     req_handover_nxt = req_handover_r;
+    req_repeat_nxt   = req_repeat_r;
     req_store        = 1'b0;
     if (serve_request) begin
       req_pending_nxt[request_index] = 1'b0;
@@ -400,21 +406,25 @@ module mls_verify
     if (rerun_handover) begin
       req_pending_nxt[rerun_channel_index]  = 1'b1;
       req_handover_nxt[rerun_channel_index] = 1'b1;
+      req_repeat_nxt[rerun_channel_index]   = 1'b1;
     end else if (rerun_request && !(req_pending_nxt[rerun_channel_index] &&
                                     req_handover_nxt[rerun_channel_index])) begin
       req_pending_nxt[rerun_channel_index]  = 1'b1;
       req_handover_nxt[rerun_channel_index] = 1'b0;
+      req_repeat_nxt[rerun_channel_index]   = 1'b1;
     end
 
     if (i_req_valid && (32'(i_req.channel) < CHANNELS)) begin
       if (i_req_kind == TASK_HANDOVER) begin
         req_pending_nxt[req_index]  = 1'b1;
         req_handover_nxt[req_index] = 1'b1;
+        req_repeat_nxt[req_index]   = 1'b0;
         req_store                   = 1'b1;
       end else if ((i_req_kind == TASK_REACQ) &&
                    !(req_pending_nxt[req_index] && req_handover_nxt[req_index])) begin
         req_pending_nxt[req_index]  = 1'b1;
         req_handover_nxt[req_index] = 1'b0;
+        req_repeat_nxt[req_index]   = 1'b0;
         req_store                   = 1'b1;
       end
     end
@@ -429,9 +439,11 @@ module mls_verify
     if (!i_rst_n) begin
       req_pending_r  <= '0;
       req_handover_r <= '0;
+      req_repeat_r   <= '0;
     end else begin
       req_pending_r  <= req_pending_nxt;
       req_handover_r <= req_handover_nxt;
+      req_repeat_r   <= req_repeat_nxt;
     end
   end
 
@@ -501,6 +513,7 @@ module mls_verify
         .i_task          (start_task),
         .i_kind          (start_kind),
         .i_estimate      (stored_estimate),
+        .i_repeat        (launch_repeat_r),
         .i_abort         (group_abort[group]),
         .o_busy          (group_busy[group]),
         .o_channel       (group_channel[group]),

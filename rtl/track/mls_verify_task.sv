@@ -29,6 +29,7 @@ module mls_verify_task
     input  confirm_task_t i_task,
     input  task_e         i_kind,
     input  estimate_t     i_estimate,  // reacquisition and handover
+    input  logic          i_repeat,    // repeats a task whose load was refused
     input  logic          i_abort,     // handover abort for this group's channel
     output logic          o_busy,
     output chan_t         o_channel,
@@ -109,11 +110,17 @@ module mls_verify_task
   logic                                      handover;
   logic                                      request;
 
+  // A repeated handover follows its own refused load, which has already
+  // moved the target out of IDLE, so it skips the target checks.
+  logic                                      repeat_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      kind_r <= TASK_CONFIRM;
+      kind_r   <= TASK_CONFIRM;
+      repeat_r <= 1'b0;
     end else if (i_start) begin
-      kind_r <= i_kind;
+      kind_r   <= i_kind;
+      repeat_r <= i_repeat;
     end
   end
 
@@ -205,7 +212,7 @@ module mls_verify_task
   assign cm_like = (signal_r == ACQ_CM);
   assign ho_offset = est_rate_r - i_if_l1;
   assign cl_len_needed = 22'(CL_PERIODS) * 22'(i_code_len);
-  assign target_free = (i_target_state == ST_IDLE) || (i_target_state == ST_LOST);
+  assign target_free = (i_target_state == ST_IDLE) || (i_target_state == ST_LOST) || repeat_r;
   assign composite = (signal_r == ACQ_CM) || (signal_r == ACQ_CL);
   assign spacing = composite ? SPACING_COMPOSITE : reacq ? SPACING_REACQ : SPACING_CONFIRM;
   assign cl = (signal_r == ACQ_CL);

@@ -1181,6 +1181,34 @@ int main(int argc, char** argv) {
     }
     bench.check(bench.now() > phase_two, "handovers ran after the CL stages");
     bench.check(bench.code_busy() == 0, "no code busy once every task has ended");
+
+    // A handover whose target has left IDLE runs no dwell. One repeated after
+    // its refused load runs although its target is in PULL_IN.
+    bench.set_chan_state(1);
+    size_t target_from = bench.events().size();
+    bench.request(1, 2, est);
+    done = bench.wait_code(0x07, target_from, 1, 100);
+    std::vector<Event> refused = bench.events_of(0x07, target_from);
+    bench.check(done && refused[0].channel == 2 && refused[0].args[0] == 2 &&
+                    refused[0].sample == est.sample && bench.events_of(0x1B, target_from).empty(),
+                "handover of a busy target ends at once");
+    size_t repeat_from = bench.events().size();
+    bench.rerun(1);
+    done = bench.wait_code(0x1B, repeat_from, 1, 40000);
+    bench.check(done, "repeated handover runs its CM stage");
+    if (done) {
+      Event e = bench.events_of(0x1B, repeat_from)[0];
+      Outcome m0 = bench.check_handover_cm("repeated h0", e, 1, 0,
+                                           handover_search(s, est, r, if_l1, if_l2, 0));
+      bench.check(!m0.confirmed && e.sample > est.sample, "repeated h0: fresh dwells, rejected");
+      bench.abort_handover(1);
+      done = bench.wait_code(0x07, repeat_from, 1, 1000);
+      std::vector<Event> ab = bench.events_of(0x07, repeat_from);
+      bench.check(done && ab[0].channel == 1 && ab[0].args[0] == 1,
+                  "repeated handover stopped by an abort");
+    }
+    bench.set_chan_state(0);
+    bench.run_samples(200);
   }
 
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
