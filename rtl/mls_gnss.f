@@ -8,6 +8,7 @@ track/mls_verify_pkg.sv
 common/mls_cdc_fifo.sv
 common/mls_clock_gate.sv
 common/mls_code_gen.sv
+common/mls_lfsr_jump.sv
 common/mls_cordic.sv
 common/mls_ram_1p.sv
 common/mls_ram_1r1w.sv
@@ -59,9 +60,12 @@ track/mls_loop_sync.sv
 track/mls_verify.sv
 track/mls_verify_cache.sv
 track/mls_verify_decide.sv
+track/mls_verify_jump.sv
 track/mls_verify_lfsr.sv
+track/mls_verify_place.sv
 track/mls_verify_pipe.sv
 track/mls_verify_prop.sv
 track/mls_verify_regs.sv
+track/mls_verify_tally.sv
 track/mls_verify_task.sv
 top/mls_gnss.sv

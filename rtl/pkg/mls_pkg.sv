@@ -28,6 +28,10 @@ package mls_pkg;
   localparam int unsigned AXI_ADDR_W = 40;
   localparam int unsigned REG_ADDR_W = 16;
 
+  // LFSR JUMP ENGINE
+  localparam int unsigned JUMP_STAGES = 20;  // positions up to 2^20 - 1
+  localparam int unsigned JUMP_LATENCY_MAX = 512;  // cycles from acceptance to response
+
   // SCALAR TYPES
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic [TIME_W-1:0] stime_t;
@@ -290,7 +294,9 @@ package mls_pkg;
     EV_TRACK          = 8'h13,
     EV_JOB_ABORTED    = 8'h14,
     EV_LOAD_REFUSED   = 8'h15,
-    EV_CHAN_ERROR     = 8'h16
+    EV_CHAN_ERROR     = 8'h16,
+    EV_CL_DONE        = 8'h1A,
+    EV_HANDOVER_CM    = 8'h1B
   } event_code_e;
 
   typedef struct packed {

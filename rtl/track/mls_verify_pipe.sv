@@ -84,7 +84,7 @@ module mls_verify_pipe
   // from the centre and the carry is a signed chip count.
   assign s1_ctl       = i_ctl[s1_slot_r[SLOT_W-1]];
   assign s1_cell      = {~s1_slot_r[2], s1_slot_r[1:0]};
-  assign s1_offset    = OFFSET_W'(s1_cell) <<< s1_ctl.spacing;
+  assign s1_offset    = s1_ctl.common_offset ? '0 : OFFSET_W'(s1_cell) <<< s1_ctl.spacing;
   assign s1_frac_sum  = $signed({4'b0000, s1_ctl.base_code.frac}) + (36'(s1_offset) <<< 28);
   assign s1_carry     = s1_frac_sum[35:32];
   assign s1_chip_sum  = $signed({1'b0, s1_ctl.base_code.chip}) + (CHIP_W + 1)'(s1_carry);
@@ -120,6 +120,11 @@ module mls_verify_pipe
       s1_state.lfsr_valid = !s1_behind;
       s1_state.lfsr       = s1_ctl.lfsr_start;
       s1_state.lfsr_count = s1_ctl.count_start;
+    end
+    if (s1_ctl.place) begin
+      s1_state.lfsr_valid = 1'b1;
+      s1_state.lfsr       = s1_ctl.cell_lfsr[s1_slot_r[CELL_W-1:0]];
+      s1_state.lfsr_count = s1_ctl.cell_count[s1_slot_r[CELL_W-1:0]];
     end
   end
 
@@ -377,6 +382,36 @@ module mls_verify_pipe
   end
 
 `ifndef SYNTHESIS
+  // A slot's write-back must land before the same slot is read in the next
+  // frame: read, four stages and the RAM write take WRITE_LATENCY cycles.
+  localparam int unsigned WRITE_LATENCY = 5;
+  localparam int unsigned SLOT_BUDGET = 21;
+
+  logic [WRITE_LATENCY-2:0]             issue_delay_r;
+  logic [WRITE_LATENCY-2:0][SLOT_W-1:0] slot_delay_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_delay_r <= '0;
+    end else begin
+      issue_delay_r <= {issue_delay_r[WRITE_LATENCY-3:0], issue};
+    end
+    slot_delay_r <= {slot_delay_r[WRITE_LATENCY-3:0], issue_slot};
+  end
+
+  initial begin
+    if (WRITE_LATENCY > SLOT_BUDGET) begin
+      $error("verification slot exceeds its 21-cycle budget");
+    end
+  end
+
+  property p_write_back_in_budget;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      issue_delay_r[WRITE_LATENCY-2] |-> ram_we && (ram_waddr == slot_delay_r[WRITE_LATENCY-2]);
+  endproperty
+  a_write_back_in_budget :
+  assert property (p_write_back_in_budget);
+
   logic [SLOTS-1:0] expected_served;
   assign expected_served = {{(SLOTS / 2) {i_ctl[1].run}}, {(SLOTS / 2) {i_ctl[0].run}}};
 
