@@ -1,7 +1,7 @@
 # Milos-GNSS build and test entry points
 
 BUILD    ?= build
-BUILDS   := default r1k r2k r4k r16k
+BUILDS   := default r1k r2k r4k r16k c32 c12 l10k
 TOP      := mls_gnss
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)

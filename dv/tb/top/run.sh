@@ -6,20 +6,6 @@ root="$(cd "$here/../../.." && pwd)"
 out="${DV_OUT:-/tmp/dv}"
 list="$here/tests.txt"
 
-# Sources of the top, packages first. DV_TOP_FILES replaces the RTL with a stand-in,
-# and DV_EXTRA_FILES adds stand-ins for units that are not written yet.
-rtl_files() {
-  if [ -n "${DV_TOP_FILES:-}" ]; then
-    echo "$root/rtl/pkg/mls_pkg.sv $root/rtl/pkg/mls_axi_pkg.sv $DV_TOP_FILES"
-    return
-  fi
-  local pkgs others
-  pkgs="$root/rtl/pkg/mls_pkg.sv $root/rtl/pkg/mls_axi_pkg.sv"
-  others="$(find "$root/rtl" -name '*.sv' ! -path '*/rtl/pkg/mls_pkg.sv' ! -path '*/rtl/pkg/mls_axi_pkg.sv' | sort)"
-  # Unit packages must come before their users.
-  echo "$pkgs $(echo "$others" | grep '_pkg\.sv$') $(echo "$others" | grep -v '_pkg\.sv$') ${DV_EXTRA_FILES:-}"
-}
-
 build() {
   local name="$1" folder="$out/build_$1"
   local params
@@ -29,10 +15,10 @@ build() {
   mkdir -p "$folder"
   # shellcheck disable=SC2046,SC2086
   verilator --cc --exe --build -j "${DV_JOBS:-8}" -O2 --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss $params \
+    -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss \
     -CFLAGS "-std=c++17 -O2 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
     --Mdir "$folder" -o Vtb \
-    $(rtl_files) \
+    -F "$root/rtl/mls_gnss.f" -F "$root/rtl/macros/macros.f" -F "$root/rtl/builds/$name.f" \
     "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" $(ls "$here"/tests*.cpp) \
     $(ls "$root"/dv/model/model_*.cpp | grep -v model_test.cpp) \
     "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
