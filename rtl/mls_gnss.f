@@ -25,6 +25,8 @@ acq/mls_peak_list.sv
 acq/mls_peak_merge.sv
 acq/mls_replica.sv
 acq/mls_replica_code.sv
+fe/mls_fe_histogram.sv
+fe/mls_fe_blank.sv
 fe/mls_fe_port.sv
 fe/mls_snapshot.sv
 fe/mls_timebase.sv

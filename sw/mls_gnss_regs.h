@@ -76,7 +76,12 @@
 #define MLS_IRQ_RELOAD_FAILED (1u << 7)
 #define MLS_IRQ_FE_FAULT (1u << 8)
 #define MLS_IRQ_SNAP_DROP (1u << 9)
-#define MLS_IRQ_ALL 0x3FFu
+#define MLS_IRQ_HIST_READY(band) (1u << (10 + (band)))
+#define MLS_IRQ_JOB_DONE (1u << 12)
+#define MLS_IRQ_TRACK (1u << 13)
+#define MLS_IRQ_LOCK_LOST (1u << 14)
+#define MLS_IRQ_TASK_DONE (1u << 15)
+#define MLS_IRQ_ALL 0xFFFFu
 
 /* ERR_STATUS bits */
 #define MLS_ERR_RECORD_WRITE (1u << 0)
@@ -105,6 +110,26 @@
 #define MLS_FE_FAULT_GAP (1u << 0)
 #define MLS_FE_FAULT_SLIP (1u << 1)
 #define MLS_FE_FAULT_DOWN (1u << 2)
+#define MLS_FE_BLANKED 0x1Cu
+#define MLS_FE_HIST_LEN 0x20u
+#define MLS_FE_HIST_STATUS 0x24u
+#define MLS_FE_HIST_SEL 0x28u
+#define MLS_FE_HIST_DATA 0x2Cu
+#define MLS_FE_HIST_START_LO 0x30u
+#define MLS_FE_HIST_START_HI 0x34u
+#define MLS_FE_BLANK_CTRL 0x38u
+#define MLS_FE_BLANK_HOLD 0x3Cu
+#define MLS_FE_HIST_LEN_MASK 0xFFFFFFu
+#define MLS_FE_HIST_STATUS_READY (1u << 0)
+#define MLS_FE_HIST_STATUS_MISSED_SHIFT 8
+#define MLS_FE_HIST_STATUS_MISSED_MASK 0xFFu
+#define MLS_FE_HIST_SEL_I(level_bin) (level_bin)
+#define MLS_FE_HIST_SEL_Q(level_bin) (16u + (level_bin))
+#define MLS_FE_HIST_SEL_SATURATED 32u
+#define MLS_FE_BLANK_CTRL_ENABLE (1u << 0)
+#define MLS_FE_BLANK_CTRL_LEVEL_SHIFT 8
+#define MLS_FE_BLANK_CTRL_LEVEL_MASK 0x1Fu
+#define MLS_FE_BLANK_HOLD_MASK 0xFFFFu
 
 /* ACQUISITION WINDOW */
 #define MLS_REG_JOB_W(word) (0x0200u + 4u * (word))

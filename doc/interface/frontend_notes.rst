@@ -54,6 +54,90 @@ that the time base inserts (band not primed, slip, down or disabled) are not
 FIFO entries and are not counted in ``GAPS``. ``GAP_END`` is 0 after a core
 reset, and the first good sample after the reset sets it.
 
+Conditioning
+~~~~~~~~~~~~
+
+Each band has a level histogram and a pulse blanker in the core domain,
+between its FIFO and the time base. Both work on the sample the time base
+delivers for each ``T``, in the last cycle of the frame before it. The
+histogram sees the raw levels, because an external AGC needs the true
+level distribution. The blanker follows it, so the capture, the lanes and
+the verification correlators all see the blanked stream.
+
+Writes to ``HIST_LEN``, ``BLANK_CTRL`` and ``BLANK_HOLD`` and a release
+through ``HIST_STATUS`` are stamped with the current ``T``, the value that
+``TIME_LO`` would read in the same cycle. They take effect from sample
+``stamp + 1``, whichever frame cycle the write lands in. The register block
+passes the written value on in the cycle of the write, so a write in the
+last frame cycle still counts for the sample taken on that edge.
+
+Histograms
+~~~~~~~~~~
+
+A histogram counts, over a window of ``N`` = ``HIST_LEN`` samples, how often
+each I level and each Q level occurs, and how many samples are saturated
+(I or Q at the largest magnitude). Bin ``k`` counts level
+``2k - (2^w - 1)``, with ``w`` = ``SAMPLE_WIDTH``. A bad sample counts in no
+bin but still takes its place in the window, so the I bins of a window sum
+to ``N`` minus the bad samples in it. Blanked samples are counted with their
+raw levels.
+
+* Writing ``HIST_LEN`` with stamp ``T0`` drops the window being counted,
+  clears the missed count and starts window 0 at sample ``T0 + 1``. Window
+  ``k`` covers samples ``T0 + 1 + kN`` to ``T0 + (k+1)N``. Writing 0 stops
+  the histogram.
+* At the end of a window its counts are copied into the held set when
+  ``READY`` is 0. ``READY`` is then set, ``HIST_START`` holds the first
+  sample of the window and ``IRQ_STATUS`` bit 10 (L1) or 11 (L2) is set.
+  When ``READY`` is 1 the window is discarded and the missed count (which
+  wraps at 256) goes up by one.
+* The held set, ``READY`` and ``HIST_START`` change only at the start of
+  the frame of the window's last sample ``E``, so a host that sees ``READY``
+  at 1 reads a complete set for as long as it leaves ``READY`` set.
+* Writing 1 to ``READY`` with stamp ``Tr`` releases the held set. A window
+  that ends at ``Tr + 1`` or later can then be loaded. A set loaded for a
+  window ending at ``E`` can only be released by a write with
+  ``Tr >= E``.
+
+``HIST_SEL`` picks the count that ``HIST_DATA`` returns from the held set.
+Selections that name no count read 0, and so do the level bins above
+``2^w - 1`` on a 2-bit build.
+
+=========  ===========================================
+HIST_SEL   Count
+=========  ===========================================
+0 - 15     I level bin ``k`` = ``HIST_SEL``
+16 - 31    Q level bin ``k`` = ``HIST_SEL - 16``
+32         saturated samples
+=========  ===========================================
+
+Counts are 24 bits wide, as is ``HIST_LEN``, so a count never wraps. The
+counting set and the held set of one band take 1,584 flops at 4-bit
+samples, below the 4,096-bit limit for a register array, so they need no
+RAM.
+
+Blanking
+~~~~~~~~
+
+While ``BLANK_CTRL`` bit 0 is set, a good sample whose I or Q level has a
+magnitude of at least the blanking level (``BLANK_CTRL`` 12:8) is a pulse
+sample. The pulse samples and the ``H`` = ``BLANK_HOLD`` samples after the
+last of them are delivered with I and Q at level 0. A blanked sample is
+still a good sample, because blanking is normal operation, so it marks no
+dwell or dump bad and leaves ``GAP_END`` alone. ``BLANKED`` counts the
+blanked samples.
+
+* The tail counts sample times, bad samples included. A pulse sample loads
+  the tail with ``H``, and every later sample that is not a pulse takes one
+  off it. A good sample is blanked while the tail is not 0. A bad sample
+  stays bad and does not count in ``BLANKED``.
+* Clearing the enable clears the tail. A new ``BLANK_HOLD`` is loaded at
+  the next pulse sample and does not shorten a tail in progress.
+* A blanking level of 0 blanks every good sample. A level above the
+  largest of the format (15 at 4 bits, 3 at 2 bits) blanks none.
+* ``SAMPLES``, ``SATURATED``, ``GAPS`` and the histograms see the raw
+  samples.
+
 Events
 ~~~~~~
 

@@ -20,7 +20,7 @@ request returns SLVERR, so a unit that never answers cannot hang the bus.
 Window            Address range      Contents
 ================  =================  ========================================
 global            0x0000 - 0x00FF    identity, control, interrupts, time
-front end         0x0100 - 0x01FF    per-band counters (L1 at 0x100, L2 at 0x140)
+front end         0x0100 - 0x01FF    per-band counters, histograms and blanking (L1 at 0x100, L2 at 0x140)
 acquisition       0x0200 - 0x02FF    job queue and measured cycles
 DMA               0x0300 - 0x03FF    rings and code loads (see DMA)
 loop engine       0x0400 - 0x04FF    loop profiles and lock thresholds (see Loop engine)
@@ -56,12 +56,38 @@ Offset   Name                Access  Reset         Fields
 0x054    ``UPDATE_LATENCY``  RO      0             worst cycles from a dump reaching the head of its lane FIFO to its update being posted
 =======  ==================  ======  ============  =============================================
 
-``IRQ_STATUS`` bits: 0 event record written, 1 measurement record written,
-2 correlator record written, 3 a ring dropped a record, 4 a ring stopped on an
-AXI error, 5 code load done, 6 code load failed, 7 reload failed, 8 front-end
-fault, 9 snapshot dropped.
-Bit 8 is set when a band slips or goes down, and bit 9 when ``SNAP_DROPS``
-counts. The DMA bits are listed under DMA.
+Interrupts. Each bit of ``IRQ_STATUS`` is set in the cycle after its source
+fires and stays set until the host writes 1 to it. ``IRQ_ENABLE`` has the same
+layout and keeps bits 15:0. ``o_irq`` is registered from
+``|(IRQ_STATUS & IRQ_ENABLE)``, so it follows the status by one cycle.
+
+===  ==========================  ==============================================================
+Bit  Source                      Set when
+===  ==========================  ==============================================================
+0    event record written        an event record is acknowledged OKAY
+1    measurement record written  a measurement record is acknowledged OKAY
+2    correlator record written   a correlator record is acknowledged OKAY
+3    ring drop                   any ring drops a record
+4    ring stopped                a ring stops on an error response
+5    code load done              a host load completes
+6    code load failed            a host load is refused or fails on an error response
+7    reload failed               a reload fails
+8    front-end fault             a band slips, or an enabled band goes down
+9    snapshot dropped            ``SNAP_DROPS`` counts
+10   L1 histogram ready          an L1 window is loaded into the held set
+11   L2 histogram ready          an L2 window is loaded into the held set
+12   acquisition job done        the event ring takes an ``EV_ACQ_RESULT``, aborted jobs included
+13   channel tracking            the loop engine offers ``EV_TRACK``
+14   channel lost lock           the loop engine offers ``EV_LOSS_OF_LOCK`` or ``EV_LOST``
+15   verification task finished  the event ring takes ``EV_CONFIRM``, ``EV_HANDOVER_DONE``,
+                                 ``EV_HANDOVER_ABORT`` or ``EV_REACQ_DONE`` from the
+                                 verification unit
+===  ==========================  ==============================================================
+
+The loop engine pushes its events, so bits 13 and 14 are set whether or not
+the ring has room for the record. Bits 12 and 15 are set when the event is
+taken, which includes events that the ring then drops. Events of these codes
+from any other source set no bit.
 
 ``ERR_STATUS`` bits: 0 AXI error on a record write, 1 AXI error on a code
 read, 2 code load refused, 3 parity error, 4 reload failed, 5 state load
@@ -82,7 +108,21 @@ Offset   Name                Access  Reset   Fields
 0x10     ``GAP_END_LO``      RO      0       ``T`` of the first good sample after the last bad one, 31:0
 0x14     ``GAP_END_HI``      RO      0       63:32
 0x18     ``FAULT``           RW1C    0       0 gap seen, 1 slip, 2 band down
+0x1C     ``BLANKED``         RO      0       samples zeroed by blanking
+0x20     ``HIST_LEN``        RW      0       23:0 samples per histogram window, 0 stops
+0x24     ``HIST_STATUS``     RW1C    0       0 ready (RW1C), 15:8 windows missed (RO)
+0x28     ``HIST_SEL``        RW      0       5:0 bin read through ``HIST_DATA``
+0x2C     ``HIST_DATA``       RO      0       23:0 selected count of the held set
+0x30     ``HIST_START_LO``   RO      0       ``T`` of the first sample of the held window, 31:0
+0x34     ``HIST_START_HI``   RO      0       63:32
+0x38     ``BLANK_CTRL``      RW      0       0 enable, 12:8 blanking level
+0x3C     ``BLANK_HOLD``      RW      0       15:0 samples blanked after the last pulse sample
 =======  ==================  ======  ======  ==============================================
+
+The counters wrap. ``HIST_LEN``, ``BLANK_CTRL`` and ``BLANK_HOLD`` writes and
+``HIST_STATUS`` releases are stamped with the current ``T`` and take effect
+from sample ``stamp + 1``. The histogram and blanking rules are given under
+Front end and time base notes.
 
 Acquisition window
 ~~~~~~~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// Front-end sample port with sample-domain capture, CDC FIFO and core-side level mapping.
+// Front-end sample port with sample-domain capture, CDC FIFO and core-side conditioning.
 module mls_fe_port
   import mls_pkg::*;
 #(
@@ -19,13 +19,24 @@ module mls_fe_port
     input  logic                      i_enable,
     input  logic                      i_format,
     input  logic                      i_pop,
+    input  logic                      i_frame_last,
+    input  stime_t                    i_time,
+    input  fe_cfg_t                   i_cfg,
     output band_sample_t              o_sample,
     output logic         [FILL_W-1:0] o_fill,
     output logic                      o_overflow,
     output logic                      o_down,
     output logic         [      31:0] o_sample_count,
     output logic         [      31:0] o_sat_count,
-    output logic         [      31:0] o_gap_count
+    output logic         [      31:0] o_gap_count,
+
+    // HISTOGRAM AND BLANKING
+    output logic   [HIST_LEN_W-1:0] o_hist_data,
+    output logic                    o_hist_ready,
+    output logic   [           7:0] o_hist_missed,
+    output stime_t                  o_hist_start,
+    output logic                    o_hist_loaded,
+    output logic   [          31:0] o_blanked_count
 );
 
   typedef struct packed {
@@ -35,27 +46,33 @@ module mls_fe_port
   } entry_t;
 
   // SAMPLE DOMAIN STATE
-  logic          enable_fe;
-  logic          write_r;
-  entry_t        wr_entry;
-  logic          wr_full;
-  logic          wr_up;
-  logic          push;
-  logic          overflow;
-  logic          ovf_toggle_r;
+  logic                enable_fe;
+  logic                write_r;
+  entry_t              wr_entry;
+  logic                wr_full;
+  logic                wr_up;
+  logic                push;
+  logic                overflow;
+  logic                ovf_toggle_r;
 
   // CORE DOMAIN STATE
-  entry_t        rd_entry;
-  logic          rd_up;
-  logic          up_seen_r;
-  logic          ovf_toggle_sync;
-  logic          ovf_toggle_d_r;
-  logic          ovf_seen_r;
-  logic          inphase_saturated;
-  logic          quadrature_saturated;
-  logic   [31:0] sample_count_r;
-  logic   [31:0] sat_count_r;
-  logic   [31:0] gap_count_r;
+  entry_t              rd_entry;
+  logic                rd_up;
+  logic                up_seen_r;
+  logic                ovf_toggle_sync;
+  logic                ovf_toggle_d_r;
+  logic                ovf_seen_r;
+  logic                inphase_saturated;
+  logic                quadrature_saturated;
+  logic         [31:0] sample_count_r;
+  logic         [31:0] sat_count_r;
+  logic         [31:0] gap_count_r;
+
+  // CONDITIONING
+  band_sample_t        mapped;
+  band_sample_t        raw;
+  logic                deliver;
+  stime_t              time_next_r;
 
   // SAMPLE DOMAIN
   mls_sync #(
@@ -181,9 +198,9 @@ module mls_fe_port
     return largest;
   endfunction
 
-  assign o_sample.i = rd_entry.bad ? '0 : map_level(rd_entry.i, i_format);
-  assign o_sample.q = rd_entry.bad ? '0 : map_level(rd_entry.q, i_format);
-  assign o_sample.bad = rd_entry.bad;
+  assign mapped.i = rd_entry.bad ? '0 : map_level(rd_entry.i, i_format);
+  assign mapped.q = rd_entry.bad ? '0 : map_level(rd_entry.q, i_format);
+  assign mapped.bad = rd_entry.bad;
   assign inphase_saturated = is_largest(rd_entry.i, i_format);
   assign quadrature_saturated = is_largest(rd_entry.q, i_format);
 
@@ -208,6 +225,54 @@ module mls_fe_port
   assign o_sample_count = sample_count_r;
   assign o_sat_count    = sat_count_r;
   assign o_gap_count    = gap_count_r;
+
+  // DELIVERED SAMPLE
+  // The time base pops in the last frame cycle only to deliver, so a pop there by an enabled band
+  // that is not down is the sample of the next T. Any other frame delivers a bad sample.
+  assign deliver        = i_frame_last && i_pop && i_enable && !o_down;
+  assign raw            = deliver ? mapped : '{i: '0, q: '0, bad: 1'b1};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_next_r <= stime_t'(1);
+    end else begin
+      time_next_r <= i_time + stime_t'(1);
+    end
+  end
+
+  // HISTOGRAM ON RAW SAMPLES
+  mls_fe_histogram #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_histogram (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_step     (i_frame_last),
+      .i_step_time(time_next_r),
+      .i_sample   (raw),
+      .i_len      (i_cfg.hist_len),
+      .i_restart  (i_cfg.hist_restart),
+      .i_release  (i_cfg.hist_release),
+      .i_sel      (i_cfg.hist_sel),
+      .o_data     (o_hist_data),
+      .o_ready    (o_hist_ready),
+      .o_missed   (o_hist_missed),
+      .o_start    (o_hist_start),
+      .o_loaded   (o_hist_loaded)
+  );
+
+  // BLANKING
+  mls_fe_blank u_blank (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_step   (i_frame_last),
+      .i_deliver(deliver),
+      .i_sample (mapped),
+      .o_sample (o_sample),
+      .i_enable (i_cfg.blank_enable),
+      .i_level  (i_cfg.blank_level),
+      .i_hold   (i_cfg.blank_hold),
+      .o_count  (o_blanked_count)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -59,14 +59,28 @@ module mls_regs
     input  logic     [        31:0] i_update_latency,
 
     // FRONT END AND TIME BASE
-    input logic   [31:0] i_fe_sample_count[2],
-    input logic   [31:0] i_fe_sat_count   [2],
-    input logic   [31:0] i_fe_gap_count   [2],
-    input logic          i_fe_down        [2],
-    input logic   [31:0] i_slip_count     [2],
-    input logic   [ 1:0] i_primed,
-    input stime_t        i_gap_end        [2],
-    input logic   [31:0] i_snap_drops,
+    input  logic    [          31:0] i_fe_sample_count[2],
+    input  logic    [          31:0] i_fe_sat_count   [2],
+    input  logic    [          31:0] i_fe_gap_count   [2],
+    input  logic                     i_fe_down        [2],
+    input  logic    [          31:0] i_slip_count     [2],
+    input  logic    [           1:0] i_primed,
+    input  stime_t                   i_gap_end        [2],
+    input  logic    [          31:0] i_snap_drops,
+    output fe_cfg_t                  o_fe_cfg         [2],
+    input  logic    [HIST_LEN_W-1:0] i_hist_data      [2],
+    input  logic                     i_hist_ready     [2],
+    input  logic    [           7:0] i_hist_missed    [2],
+    input  stime_t                   i_hist_start     [2],
+    input  logic                     i_hist_loaded    [2],
+    input  logic    [          31:0] i_blanked_count  [2],
+
+    // INTERRUPT SOURCES
+    input logic        i_acq_done,
+    input logic        i_loop_ev_valid,
+    input event_code_e i_loop_ev_code,
+    input logic        i_ver_ev_taken,
+    input event_code_e i_ver_ev_code,
 
     // DMA FLAGS
     input logic [7:0] i_dma_irq,
@@ -84,7 +98,7 @@ module mls_regs
     output logic o_irq
 );
 
-  localparam int unsigned IRQ_BITS = 10;
+  localparam int unsigned IRQ_BITS = 16;
   localparam int unsigned ERR_BITS = 8;
   localparam int unsigned FWD_TIMEOUT = 64;
   localparam int unsigned TIMER_W = $clog2(FWD_TIMEOUT + 1);
@@ -107,10 +121,24 @@ module mls_regs
   localparam logic [5:0] FE_GAP_END_LO = 6'h10;
   localparam logic [5:0] FE_GAP_END_HI = 6'h14;
   localparam logic [5:0] FE_FAULT = 6'h18;
+  localparam logic [5:0] FE_BLANKED = 6'h1C;
+  localparam logic [5:0] FE_HIST_LEN = 6'h20;
+  localparam logic [5:0] FE_HIST_STATUS = 6'h24;
+  localparam logic [5:0] FE_HIST_SEL = 6'h28;
+  localparam logic [5:0] FE_HIST_DATA = 6'h2C;
+  localparam logic [5:0] FE_HIST_START_LO = 6'h30;
+  localparam logic [5:0] FE_HIST_START_HI = 6'h34;
+  localparam logic [5:0] FE_BLANK_CTRL = 6'h38;
+  localparam logic [5:0] FE_BLANK_HOLD = 6'h3C;
 
   // LOCAL IRQ AND ERROR BITS
   localparam int unsigned IRQ_FE_FAULT = 8;
   localparam int unsigned IRQ_SNAP_DROP = 9;
+  localparam int unsigned IRQ_HIST_READY = 10;  // one per band
+  localparam int unsigned IRQ_JOB_DONE = 12;
+  localparam int unsigned IRQ_TRACK = 13;
+  localparam int unsigned IRQ_LOCK_LOST = 14;
+  localparam int unsigned IRQ_TASK_DONE = 15;
   localparam int unsigned ERR_FE_SLIP = 6;
   localparam int unsigned ERR_FE_DOWN = 7;
 
@@ -170,6 +198,17 @@ module mls_regs
   logic                       snap_drop_seen;
   logic     [   IRQ_BITS-1:0] irq_set;
   logic     [   ERR_BITS-1:0] err_set;
+  logic                       loop_track;
+  logic                       loop_lost;
+  logic                       task_done;
+
+  // FRONT-END CONDITIONING
+  fe_cfg_t                    fe_cfg_r                                     [2];
+  fe_cfg_t                    fe_cfg_nxt                                   [2];
+  logic                       fe_wr;
+  logic     [           31:0] fe_old;
+  logic     [           31:0] fe_word;
+  logic                       fe_word_unused;
 
   // UNIT FORWARDING
   logic                       fwd_busy_r;
@@ -330,14 +369,22 @@ module mls_regs
       endcase
     end else if (in_fe) begin
       unique case (acc_addr[5:0])
-        FE_SAMPLES:    local_rdata_nxt = i_fe_sample_count[acc_addr[6]];
-        FE_SATURATED:  local_rdata_nxt = i_fe_sat_count[acc_addr[6]];
-        FE_GAPS:       local_rdata_nxt = i_fe_gap_count[acc_addr[6]];
-        FE_SLIPS:      local_rdata_nxt = i_slip_count[acc_addr[6]];
+        FE_SAMPLES: local_rdata_nxt = i_fe_sample_count[acc_addr[6]];
+        FE_SATURATED: local_rdata_nxt = i_fe_sat_count[acc_addr[6]];
+        FE_GAPS: local_rdata_nxt = i_fe_gap_count[acc_addr[6]];
+        FE_SLIPS: local_rdata_nxt = i_slip_count[acc_addr[6]];
         FE_GAP_END_LO: local_rdata_nxt = i_gap_end[acc_addr[6]][31:0];
         FE_GAP_END_HI: local_rdata_nxt = i_gap_end[acc_addr[6]][63:32];
-        FE_FAULT:      local_rdata_nxt = {29'd0, fault_r[acc_addr[6]]};
-        default:       local_error_nxt = 1'b1;
+        FE_FAULT: local_rdata_nxt = {29'd0, fault_r[acc_addr[6]]};
+        FE_BLANKED: local_rdata_nxt = i_blanked_count[acc_addr[6]];
+        FE_HIST_STATUS: begin
+          local_rdata_nxt = {16'd0, i_hist_missed[acc_addr[6]], 7'd0, i_hist_ready[acc_addr[6]]};
+        end
+        FE_HIST_DATA: local_rdata_nxt = 32'(i_hist_data[acc_addr[6]]);
+        FE_HIST_START_LO: local_rdata_nxt = i_hist_start[acc_addr[6]][31:0];
+        FE_HIST_START_HI: local_rdata_nxt = i_hist_start[acc_addr[6]][63:32];
+        FE_HIST_LEN, FE_HIST_SEL, FE_BLANK_CTRL, FE_BLANK_HOLD: local_rdata_nxt = fe_old;
+        default: local_error_nxt = 1'b1;
       endcase
       if (acc_addr[7]) begin
         local_error_nxt = 1'b1;
@@ -405,6 +452,64 @@ module mls_regs
     o_glb_cfg.snap_enable   = snap_enable_r;
   end
 
+  // FRONT-END SETTINGS
+  assign fe_wr = acc_wr && in_fe && !acc_addr[7];
+
+  always_comb begin
+    fe_old = '0;
+    unique case (acc_addr[5:0])
+      FE_HIST_LEN:   fe_old[HIST_LEN_W-1:0] = fe_cfg_r[acc_addr[6]].hist_len;
+      FE_HIST_SEL:   fe_old[HIST_SEL_W-1:0] = fe_cfg_r[acc_addr[6]].hist_sel;
+      FE_BLANK_CTRL: begin
+        fe_old[0]          = fe_cfg_r[acc_addr[6]].blank_enable;
+        fe_old[8+:LEVEL_W] = fe_cfg_r[acc_addr[6]].blank_level;
+      end
+      FE_BLANK_HOLD: fe_old[BLANK_HOLD_W-1:0] = fe_cfg_r[acc_addr[6]].blank_hold;
+      default:       fe_old = '0;
+    endcase
+  end
+
+  // The conditioning samples its settings in the last frame cycle. A write in that same cycle
+  // must already count for the sample delivered on that edge, so the next value is passed on.
+  assign fe_word = merge(fe_old, acc_wdata, acc_wstrb);
+  assign fe_word_unused = ^fe_word[31:24];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      fe_cfg_nxt[b]              = fe_cfg_r[b];
+      fe_cfg_nxt[b].hist_restart = 1'b0;
+      fe_cfg_nxt[b].hist_release = 1'b0;
+      if (fe_wr && (acc_addr[6] == 1'(b))) begin
+        unique case (acc_addr[5:0])
+          FE_HIST_LEN: begin
+            fe_cfg_nxt[b].hist_len     = fe_word[HIST_LEN_W-1:0];
+            fe_cfg_nxt[b].hist_restart = 1'b1;
+          end
+          FE_HIST_STATUS: fe_cfg_nxt[b].hist_release = acc_wstrb[0] && acc_wdata[0];
+          FE_HIST_SEL:    fe_cfg_nxt[b].hist_sel = fe_word[HIST_SEL_W-1:0];
+          FE_BLANK_CTRL: begin
+            fe_cfg_nxt[b].blank_enable = fe_word[0];
+            fe_cfg_nxt[b].blank_level  = fe_word[8+:LEVEL_W];
+          end
+          FE_BLANK_HOLD:  fe_cfg_nxt[b].blank_hold = fe_word[BLANK_HOLD_W-1:0];
+          default:        ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_cfg_r[0] <= '0;
+      fe_cfg_r[1] <= '0;
+    end else begin
+      fe_cfg_r[0] <= fe_cfg_nxt[0];
+      fe_cfg_r[1] <= fe_cfg_nxt[1];
+    end
+  end
+
+  assign o_fe_cfg = fe_cfg_nxt;
+
   // FAULT DETECTION
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -430,16 +535,27 @@ module mls_regs
       slip_seen[b] = (i_slip_count[b] != slip_count_r[b]);
       down_rise[b] = i_fe_down[b] && !down_r[b];
     end
-    snap_drop_seen         = (i_snap_drops != snap_drops_r);
+    snap_drop_seen = (i_snap_drops != snap_drops_r);
 
-    irq_set                = '0;
-    irq_set[7:0]           = i_dma_irq;
-    irq_set[IRQ_FE_FAULT]  = |slip_seen || |down_rise;
+    loop_track = i_loop_ev_valid && (i_loop_ev_code == EV_TRACK);
+    loop_lost = i_loop_ev_valid && (i_loop_ev_code inside {EV_LOSS_OF_LOCK, EV_LOST});
+    task_done  = i_ver_ev_taken &&
+                 (i_ver_ev_code inside {EV_CONFIRM, EV_HANDOVER_DONE, EV_HANDOVER_ABORT, EV_REACQ_DONE});
+
+    irq_set = '0;
+    irq_set[7:0] = i_dma_irq;
+    irq_set[IRQ_FE_FAULT] = |slip_seen || |down_rise;
     irq_set[IRQ_SNAP_DROP] = snap_drop_seen;
+    irq_set[IRQ_HIST_READY] = i_hist_loaded[0];
+    irq_set[IRQ_HIST_READY+1] = i_hist_loaded[1];
+    irq_set[IRQ_JOB_DONE] = i_acq_done;
+    irq_set[IRQ_TRACK] = loop_track;
+    irq_set[IRQ_LOCK_LOST] = loop_lost;
+    irq_set[IRQ_TASK_DONE] = task_done;
 
-    err_set                = i_dma_err;
-    err_set[ERR_FE_SLIP]   = i_dma_err[ERR_FE_SLIP] || |slip_seen;
-    err_set[ERR_FE_DOWN]   = i_dma_err[ERR_FE_DOWN] || |down_rise;
+    err_set = i_dma_err;
+    err_set[ERR_FE_SLIP] = i_dma_err[ERR_FE_SLIP] || |slip_seen;
+    err_set[ERR_FE_DOWN] = i_dma_err[ERR_FE_DOWN] || |down_rise;
   end
 
   // STICKY STATUS
@@ -561,7 +677,16 @@ module mls_regs
 
   // UNUSED INPUTS
   logic unused;
-  assign unused = ^{i_s_awprot, i_s_arprot, wmask[31:IRQ_BITS]};
+  assign unused = ^{
+    i_s_awprot,
+    i_s_arprot,
+    wmask[31:IRQ_BITS],
+    fe_cfg_r[0].hist_restart,
+    fe_cfg_r[0].hist_release,
+    fe_cfg_r[1].hist_restart,
+    fe_cfg_r[1].hist_release,
+    fe_word_unused
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS

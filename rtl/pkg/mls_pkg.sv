@@ -26,6 +26,9 @@ package mls_pkg;
   localparam int unsigned PROFILES = 4;
   localparam int unsigned UPDATE_DELAY_RESET = 400;
   localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned HIST_LEN_W = 24;
+  localparam int unsigned HIST_SEL_W = 6;
+  localparam int unsigned BLANK_HOLD_W = 16;
   localparam int unsigned REG_ADDR_W = 16;
 
   // SCALAR TYPES
@@ -137,6 +140,17 @@ package mls_pkg;
     logic [31:0] snap_period;
     logic        snap_enable;
   } glb_cfg_t;
+
+  // FRONT-END CONDITIONING
+  typedef struct packed {
+    logic [HIST_LEN_W-1:0]   hist_len;      // samples per window, 0 stops
+    logic                    hist_restart;  // HIST_LEN written in this cycle
+    logic                    hist_release;  // HIST_STATUS ready bit cleared in this cycle
+    logic [HIST_SEL_W-1:0]   hist_sel;
+    logic                    blank_enable;
+    logic [LEVEL_W-1:0]      blank_level;
+    logic [BLANK_HOLD_W-1:0] blank_hold;
+  } fe_cfg_t;
 
   // CHANNEL STATE AT A SAMPLE
   typedef struct packed {

@@ -109,6 +109,14 @@ module mls_gnss
   logic [31:0]         fe_sample_count [2];
   logic [31:0]         fe_sat_count [2];
   logic [31:0]         fe_gap_count [2];
+  fe_cfg_t             fe_cfg [2];
+  logic [HIST_LEN_W-1:0] fe_hist_data [2];
+  logic                fe_hist_ready [2];
+  logic [7:0]          fe_hist_missed [2];
+  stime_t              fe_hist_start [2];
+  logic                fe_hist_loaded [2];
+  logic [31:0]         fe_blanked_count [2];
+  logic                frame_last;
 
   // TIME BASE STATUS
   logic [31:0]         tb_slip_count [2];
@@ -268,13 +276,22 @@ module mls_gnss
     .i_enable       (glb_cfg.band_enable[0]),
     .i_format       (glb_cfg.band_format[0]),
     .i_pop          (fe_pop[0]),
+    .i_frame_last   (frame_last),
+    .i_time         (sample_time),
+    .i_cfg          (fe_cfg[0]),
     .o_sample       (fe_sample[0]),
     .o_fill         (fe_fill[0]),
     .o_overflow     (fe_overflow[0]),
     .o_down         (fe_down[0]),
     .o_sample_count (fe_sample_count[0]),
     .o_sat_count    (fe_sat_count[0]),
-    .o_gap_count    (fe_gap_count[0])
+    .o_gap_count    (fe_gap_count[0]),
+    .o_hist_data    (fe_hist_data[0]),
+    .o_hist_ready   (fe_hist_ready[0]),
+    .o_hist_missed  (fe_hist_missed[0]),
+    .o_hist_start   (fe_hist_start[0]),
+    .o_hist_loaded  (fe_hist_loaded[0]),
+    .o_blanked_count(fe_blanked_count[0])
   );
 
   mls_fe_port #(
@@ -290,14 +307,25 @@ module mls_gnss
     .i_enable       (glb_cfg.band_enable[1]),
     .i_format       (glb_cfg.band_format[1]),
     .i_pop          (fe_pop[1]),
+    .i_frame_last   (frame_last),
+    .i_time         (sample_time),
+    .i_cfg          (fe_cfg[1]),
     .o_sample       (fe_sample[1]),
     .o_fill         (fe_fill[1]),
     .o_overflow     (fe_overflow[1]),
     .o_down         (fe_down[1]),
     .o_sample_count (fe_sample_count[1]),
     .o_sat_count    (fe_sat_count[1]),
-    .o_gap_count    (fe_gap_count[1])
+    .o_gap_count    (fe_gap_count[1]),
+    .o_hist_data    (fe_hist_data[1]),
+    .o_hist_ready   (fe_hist_ready[1]),
+    .o_hist_missed  (fe_hist_missed[1]),
+    .o_hist_start   (fe_hist_start[1]),
+    .o_hist_loaded  (fe_hist_loaded[1]),
+    .o_blanked_count(fe_blanked_count[1])
   );
+
+  assign frame_last = (frame_cycle == FRAME_W'(FRAME_CYCLES - 1));
 
   // TIME BASE
   mls_timebase #(
@@ -748,6 +776,18 @@ module mls_gnss
     .i_primed           (tb_primed),
     .i_gap_end          (tb_gap_end),
     .i_snap_drops       (tb_snap_drops),
+    .o_fe_cfg           (fe_cfg),
+    .i_hist_data        (fe_hist_data),
+    .i_hist_ready       (fe_hist_ready),
+    .i_hist_missed      (fe_hist_missed),
+    .i_hist_start       (fe_hist_start),
+    .i_hist_loaded      (fe_hist_loaded),
+    .i_blanked_count    (fe_blanked_count),
+    .i_acq_done         (acq_res_valid && acq_res_ready),
+    .i_loop_ev_valid    (loop_ev_valid),
+    .i_loop_ev_code     (loop_ev.code),
+    .i_ver_ev_taken     (ver_ev_valid && ver_ev_ready),
+    .i_ver_ev_code      (ver_ev.code),
     .i_dma_irq          (dma_irq),
     .i_dma_err          (dma_err),
     .o_loop_reg_req     (loop_reg_req),

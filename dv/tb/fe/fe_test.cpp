@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -33,6 +34,10 @@ constexpr uint8_t kEvSnapDrop = 0x12;
 constexpr int kStateIdle = 0;
 constexpr int kStateTrack = 2;
 constexpr size_t kSnapHalves = 2;
+constexpr int kLevels = 1 << SAMPLE_WIDTH;
+constexpr int kHistSelQ = 16;
+constexpr int kHistSelSat = 32;
+constexpr int kHistBins = 2 * kLevels + 1;
 
 // Level of a raw code, from the interface specification.
 int spec_level(unsigned code, int format) {
@@ -76,6 +81,34 @@ struct SnapEntry {
   uint32_t value = 0;
 };
 
+// Conditioning settings as the register block passes them on, applied in a chosen frame cycle.
+enum SettingKind { kHistLen, kRelease, kBlank };
+
+struct Setting {
+  int band = 0;
+  SettingKind kind = kHistLen;
+  uint32_t value = 0;  // window length or blanking tail
+  bool enable = false;
+  int level = 0;
+  unsigned frame = 0;
+  uint64_t not_before = 0;
+  uint64_t stamp = 0;  // T while the setting was written
+  bool automatic = false;
+};
+
+struct Tick {
+  uint64_t time;
+  Level level;
+  bool from_fifo;
+  uint32_t missed;
+  uint32_t blanked;
+};
+
+struct Capture {
+  uint64_t start;
+  std::vector<uint32_t> bins;
+};
+
 struct SnapExpect {
   uint32_t number;
   uint64_t time;
@@ -117,6 +150,13 @@ class Bench {
     dut_->i_snap_wr_valid = 0;
     dut_->i_meas_ready = 0;
     dut_->i_event_ready = 0;
+    dut_->i_hist_len = 0;
+    dut_->i_hist_restart = 0;
+    dut_->i_hist_release = 0;
+    dut_->i_hist_sel = 0;
+    dut_->i_blank_enable = 0;
+    dut_->i_blank_level = 0;
+    dut_->i_blank_hold = 0;
     dut_->eval();
   }
 
@@ -129,6 +169,8 @@ class Bench {
   double meas_ready_rate = 1.0;
   double snap_skip_rate = 0.0;
   double event_ready_rate = 0.5;
+  bool weak_stream = false;  // small levels, with pulses at the largest level
+  double pulse_rate = 0.0;
   bool core_rst = false;
   bool fe_rst[kBands] = {false, false};
   bool clock_run[kBands] = {true, true};
@@ -148,6 +190,14 @@ class Bench {
   uint64_t good_since_reset[kBands] = {0, 0};
   uint64_t bad_since_reset[kBands] = {0, 0};
   uint64_t sat_since_reset[kBands] = {0, 0};
+
+  // CONDITIONING
+  std::deque<Setting> setting_queue;
+  std::vector<Setting> settings_applied;
+  std::vector<Tick> tick_log[kBands];
+  std::vector<Capture> captures[kBands];
+  bool auto_release[kBands] = {false, false};
+  uint64_t stable_checks = 0;
 
   // SNAPSHOT REFERENCE MODEL
   bool snap_model = false;
@@ -224,6 +274,21 @@ class Bench {
     const unsigned mask = (1u << SAMPLE_WIDTH) - 1;
     Driven value{static_cast<unsigned>(rng_() & mask), static_cast<unsigned>(rng_() & mask),
                  uniform() >= gap_rate};
+    if (weak_stream) {
+      // Offset-binary codes of the two or four smallest levels, and now and then the largest.
+      const unsigned half = 1u << (SAMPLE_WIDTH - 1);
+      const unsigned spread = SAMPLE_WIDTH == 2 ? 2 : 4;
+      value.i = half - spread / 2 + static_cast<unsigned>(rng_() % spread);
+      value.q = half - spread / 2 + static_cast<unsigned>(rng_() % spread);
+      if (uniform() < pulse_rate) {
+        const unsigned peak = (rng_() & 1) ? mask : 0;
+        if (rng_() & 1) {
+          value.i = peak;
+        } else {
+          value.q = peak;
+        }
+      }
+    }
     if (band == 0) {
       dut_->i_l1_valid = value.valid;
       dut_->i_l1_i = value.i;
@@ -318,9 +383,13 @@ class Bench {
     dut_->i_rst_n = !core_rst;
     dut_->i_band_enable = enable;
     dut_->i_band_format = format;
+    dut_->i_hist_restart = 0;
+    dut_->i_hist_release = 0;
+    if (!core_rst) apply_setting();
     dut_->eval();
     const bool in_reset = core_rst;
     const unsigned frame = dut_->o_frame_cycle;
+    if (!in_reset) watch_histograms();
 
     if (!in_reset) {
       for (int band = 0; band < kBands; band++) {
@@ -378,6 +447,7 @@ class Bench {
       if (!from_fifo) check(level.bad && level.i == 0 && level.q == 0,
                             "sample outside a primed band is not a bad zero", band, time);
       if (level.bad) check(level.i == 0 && level.q == 0, "bad sample with a level", band);
+      tick_log[band].push_back(Tick{time, level, from_fifo, hist_missed(band), blanked(band)});
       if (from_fifo) {
         fifo_samples[band].push_back(Delivered{level, time});
         if (level.bad) {
@@ -422,9 +492,102 @@ class Bench {
       bad_since_reset[band] = 0;
       sat_since_reset[band] = 0;
       primed_at_last_[band] = false;
+      tick_log[band].clear();
+      captures[band].clear();
     }
   }
 
+  // CONDITIONING STIMULUS
+  void schedule(const Setting& setting) { setting_queue.push_back(setting); }
+
+  // Runs until every setting but the automatic releases has been applied.
+  void run_settings() {
+    auto waiting = [&] {
+      for (const Setting& setting : setting_queue) {
+        if (!setting.automatic) return true;
+      }
+      return false;
+    };
+    for (int guard = 0; waiting() && guard < 200 * kFrame; guard++) run_cycles(1);
+    check(!waiting(), "setting never applied");
+  }
+
+  uint32_t hist_missed(int band) const { return (dut_->o_hist_missed >> (8 * band)) & 0xff; }
+  uint32_t blanked(int band) const { return static_cast<uint32_t>(dut_->o_blanked_count >> (32 * band)); }
+  bool hist_ready(int band) const { return (dut_->o_hist_ready >> band) & 1; }
+
+  uint64_t hist_start(int band) const {
+    return (static_cast<uint64_t>(dut_->o_hist_start[2 * band + 1]) << 32) | dut_->o_hist_start[2 * band];
+  }
+
+  // Every bin of the held set, read through the selection as the host would.
+  std::vector<uint32_t> read_bins(int band) {
+    std::vector<uint32_t> bins;
+    const uint16_t saved = dut_->i_hist_sel;
+    for (int level = 0; level < kLevels; level++) bins.push_back(read_bin(band, level));
+    for (int level = 0; level < kLevels; level++) bins.push_back(read_bin(band, kHistSelQ + level));
+    bins.push_back(read_bin(band, kHistSelSat));
+    check(read_bin(band, kHistSelSat + 1) == 0, "unused selection reads 0", band);
+    if (kLevels < kHistSelQ) check(read_bin(band, kLevels) == 0, "bin above the levels reads 0", band);
+    dut_->i_hist_sel = saved;
+    dut_->eval();
+    return bins;
+  }
+
+ private:
+  uint32_t read_bin(int band, int select) {
+    const uint16_t others = dut_->i_hist_sel & ~(0x3f << (6 * band));
+    dut_->i_hist_sel = static_cast<uint16_t>(others | (select << (6 * band)));
+    dut_->eval();
+    return static_cast<uint32_t>(dut_->o_hist_data >> (24 * band)) & 0xffffff;
+  }
+
+  void apply_setting() {
+    if (setting_queue.empty()) return;
+    Setting& setting = setting_queue.front();
+    if (dut_->o_frame_cycle != setting.frame || dut_->o_time < setting.not_before) return;
+    const int band = setting.band;
+    setting.stamp = dut_->o_time;
+    if (setting.kind == kHistLen) {
+      dut_->i_hist_len = (dut_->i_hist_len & ~(0xffffffull << (24 * band))) |
+                         (static_cast<uint64_t>(setting.value) << (24 * band));
+      dut_->i_hist_restart = 1u << band;
+    } else if (setting.kind == kRelease) {
+      dut_->i_hist_release = 1u << band;
+    } else {
+      dut_->i_blank_enable = (dut_->i_blank_enable & ~(1u << band)) | (setting.enable << band);
+      dut_->i_blank_level = static_cast<uint16_t>((dut_->i_blank_level & ~(0x1f << (5 * band))) |
+                                                  (setting.level << (5 * band)));
+      dut_->i_blank_hold = (dut_->i_blank_hold & ~(0xffffu << (16 * band))) | (setting.value << (16 * band));
+    }
+    settings_applied.push_back(setting);
+    setting_queue.pop_front();
+  }
+
+  // A new held set is read in the cycle after it was loaded. While READY stays high the held
+  // set must not change, so every tick compares it with the last one read.
+  void watch_histograms() {
+    for (int band = 0; band < kBands; band++) {
+      if ((dut_->o_hist_loaded >> band) & 1) {
+        captures[band].push_back(Capture{hist_start(band), read_bins(band)});
+        if (auto_release[band]) {
+          Setting release;
+          release.band = band;
+          release.kind = kRelease;
+          release.frame = static_cast<unsigned>(rng_() % kFrame);
+          release.not_before = dut_->o_time + 1 + rng_() % 4;
+          release.automatic = true;
+          schedule(release);
+        }
+      } else if (dut_->o_tick && hist_ready(band) && !captures[band].empty()) {
+        check(read_bins(band) == captures[band].back().bins, "held set changed while READY", band);
+        check(hist_start(band) == captures[band].back().start, "held start changed", band);
+        stable_checks++;
+      }
+    }
+  }
+
+ public:
   static uint32_t half(uint64_t pair, int band) {
     return static_cast<uint32_t>(pair >> (32 * band));
   }
@@ -503,6 +666,37 @@ class Bench {
       if (!same) continue;
       if (index < start || index - start >= got.size()) return false;
       time = got[index - start].time;
+      return true;
+    }
+    return false;
+  }
+
+  // Raw levels by sample time: driven samples lined up with the delivered stream, bad samples
+  // where the band delivered none. The first six delivered samples must be unconditioned, and
+  // the stream must have no break.
+  bool raw_stream(int band, std::map<uint64_t, Level>& raw) {
+    std::vector<const Tick*> delivered;
+    for (const Tick& tick : tick_log[band]) {
+      if (tick.from_fifo) delivered.push_back(&tick);
+    }
+    const size_t window = std::min<size_t>(6, delivered.size());
+    if (window == 0) return false;
+    for (size_t start = 0; start + window <= driven[band].size(); start++) {
+      bool same = true;
+      for (size_t k = 0; k < window && same; k++) {
+        same = expect_level(driven[band][start + k], band) == delivered[k]->level;
+      }
+      if (!same) continue;
+      size_t next = start;
+      for (const Tick& tick : tick_log[band]) {
+        if (!tick.from_fifo) {
+          raw[tick.time] = Level{0, 0, true};
+        } else if (next < driven[band].size()) {
+          raw[tick.time] = expect_level(driven[band][next++], band);
+        } else {
+          return false;
+        }
+      }
       return true;
     }
     return false;
@@ -652,6 +846,139 @@ class Bench {
 namespace {
 
 using Scenario = int (*)(uint32_t seed);
+
+// CONDITIONING REFERENCE
+// Windows, hand-over and blanking as the front-end notes state them: a setting written while T
+// is current applies from sample T + 1.
+struct HistResult {
+  std::vector<Capture> loaded;
+  std::map<uint64_t, uint32_t> missed;  // after the window ending at this sample
+  int windows = 0;
+};
+
+HistResult model_histogram(const Bench& bench, int band, const std::map<uint64_t, Level>& raw) {
+  HistResult result;
+  std::vector<const Setting*> restarts;
+  std::vector<uint64_t> releases;
+  for (const Setting& setting : bench.settings_applied) {
+    if (setting.band != band) continue;
+    if (setting.kind == kHistLen) restarts.push_back(&setting);
+    if (setting.kind == kRelease) releases.push_back(setting.stamp);
+  }
+  if (raw.empty()) return result;
+  const uint64_t last = raw.rbegin()->first;
+  bool ready = false;
+  size_t next_release = 0;
+  for (size_t r = 0; r < restarts.size(); r++) {
+    const uint64_t length = restarts[r]->value;
+    const uint64_t first = restarts[r]->stamp + 1;
+    const uint64_t stop = r + 1 < restarts.size() ? restarts[r + 1]->stamp + 1 : last + 1;
+    uint32_t missed = 0;
+    result.missed[first] = 0;
+    if (length == 0) continue;
+    for (uint64_t start = first; start + length <= stop; start += length) {
+      const uint64_t end = start + length - 1;
+      while (next_release < releases.size() && releases[next_release] < end) {
+        ready = false;
+        next_release++;
+      }
+      std::vector<uint32_t> bins(kHistBins, 0);
+      for (uint64_t time = start; time <= end; time++) {
+        const auto found = raw.find(time);
+        if (found == raw.end() || found->second.bad) continue;
+        const Level& level = found->second;
+        bins[(level.i + kLevels - 1) / 2]++;
+        bins[kLevels + (level.q + kLevels - 1) / 2]++;
+        if (std::abs(level.i) == kLevels - 1 || std::abs(level.q) == kLevels - 1) bins[2 * kLevels]++;
+      }
+      result.windows++;
+      if (!ready) {
+        result.loaded.push_back(Capture{start, bins});
+        ready = true;
+      } else {
+        missed = (missed + 1) & 0xff;
+      }
+      result.missed[end] = missed;
+    }
+  }
+  return result;
+}
+
+void check_histogram(Bench& bench, int band, const std::map<uint64_t, Level>& raw, int min_loads) {
+  const HistResult model = model_histogram(bench, band, raw);
+  const std::vector<Capture>& got = bench.captures[band];
+  bench.check(static_cast<int>(model.loaded.size()) >= min_loads, "too few windows loaded", band,
+              model.loaded.size());
+  bench.check(got.size() == model.loaded.size(), "number of held sets", got.size(), model.loaded.size());
+  for (size_t k = 0; k < got.size() && k < model.loaded.size(); k++) {
+    bench.check(got[k].start == model.loaded[k].start, "window start", got[k].start,
+                model.loaded[k].start);
+    for (int bin = 0; bin < kHistBins; bin++) {
+      bench.check(got[k].bins[bin] == model.loaded[k].bins[bin], "histogram bin", bin,
+                  got[k].bins[bin]);
+    }
+  }
+  // MISSED at every tick counts the windows ended up to that sample.
+  for (const Tick& tick : bench.tick_log[band]) {
+    auto found = model.missed.upper_bound(tick.time);
+    if (found == model.missed.begin()) continue;
+    --found;
+    bench.check(tick.missed == found->second, "MISSED at a tick", tick.time, tick.missed);
+  }
+}
+
+struct BlankResult {
+  int mismatches = 0;
+  uint64_t blanked = 0;
+  int pulses = 0;
+  int across = 0;  // blanking that runs over a window start
+};
+
+BlankResult check_blanking(Bench& bench, int band, const std::map<uint64_t, Level>& raw,
+                           uint64_t window_first, uint64_t window_length) {
+  BlankResult result;
+  std::vector<const Setting*> changes;
+  for (const Setting& setting : bench.settings_applied) {
+    if (setting.band == band && setting.kind == kBlank) changes.push_back(&setting);
+  }
+  size_t next = 0;
+  Setting current;
+  uint32_t tail = 0;
+  bool previous_blanked = false;
+  for (const Tick& tick : bench.tick_log[band]) {
+    while (next < changes.size() && changes[next]->stamp < tick.time) current = *changes[next++];
+    const Level level = raw.at(tick.time);
+    const int magnitude = std::max(std::abs(level.i), std::abs(level.q));
+    const bool pulse = current.enable && !level.bad && magnitude >= current.level;
+    const bool blank = pulse || (current.enable && !level.bad && tail > 0);
+    Level expected = level;
+    if (blank) expected = Level{0, 0, false};
+    if (!current.enable) {
+      tail = 0;
+    } else if (pulse) {
+      tail = current.value;
+      result.pulses++;
+    } else if (tail > 0) {
+      tail--;
+    }
+    if (blank) result.blanked++;
+    if (blank && previous_blanked && window_length > 0 && tick.time > window_first &&
+        (tick.time - window_first) % window_length == 0) {
+      result.across++;
+    }
+    previous_blanked = blank;
+    if (!(tick.level == expected)) {
+      if (result.mismatches == 0) {
+        bench.fail("blanked stream differs from the model", tick.time,
+                   static_cast<uint64_t>(tick.level.i + 100));
+      }
+      result.mismatches++;
+    }
+    bench.check(tick.blanked == static_cast<uint32_t>(result.blanked), "BLANKED count at a tick",
+                tick.time, tick.blanked);
+  }
+  return result;
+}
 
 // Brings every domain out of reset and enables the bands.
 void start(Bench& bench, int enable, int format) {
@@ -967,6 +1294,161 @@ int snapshot_overlap(uint32_t seed) {
   return finish(bench);
 }
 
+
+// A window starts exactly at the sample after the HIST_LEN write and the next one N samples later,
+// a rewrite in the last frame cycle restarts at once, and a prompt release takes every window.
+int hist_windows(uint32_t seed) {
+  Bench bench("histogram windows", seed);
+  bench.gap_rate = 0.1;
+  start(bench, 3, 1);
+  bench.run_samples(30);
+  for (int band = 0; band < kBands; band++) bench.auto_release[band] = true;
+  Setting setting;
+  setting.kind = kHistLen;
+  for (int band = 0; band < kBands; band++) {
+    setting.band = band;
+    setting.value = 37 + 4 * band;
+    setting.frame = band == 0 ? kFrame - 1 : 0;
+    bench.schedule(setting);
+  }
+  bench.run_settings();
+  bench.run_samples(400);
+  setting.band = 0;
+  setting.value = 1;
+  setting.frame = kFrame - 1;
+  bench.schedule(setting);
+  bench.run_settings();
+  bench.run_samples(20);
+  setting.value = 50;
+  setting.frame = 7;
+  bench.schedule(setting);
+  bench.run_settings();
+  bench.run_samples(300);
+  for (int band = 0; band < kBands; band++) {
+    std::map<uint64_t, Level> raw;
+    bench.check(bench.raw_stream(band, raw), "stream could not be lined up", band);
+    bench.check(bench.slip_count(band) == 0, "slip in the histogram run", band);
+    check_histogram(bench, band, raw, 10);
+    const Setting* first = nullptr;
+    for (const Setting& applied : bench.settings_applied) {
+      if (first == nullptr && applied.band == band && applied.kind == kHistLen) first = &applied;
+    }
+    if (first != nullptr && bench.captures[band].size() >= 2) {
+      bench.check(bench.captures[band][0].start == first->stamp + 1, "first window start", band,
+                  bench.captures[band][0].start);
+      bench.check(bench.captures[band][1].start == first->stamp + 1 + first->value,
+                  "second window start", band, bench.captures[band][1].start);
+    }
+  }
+  return finish(bench);
+}
+
+// The held set stays while READY is high; windows ending then are missed and counted, and a
+// release in the last frame cycle before a window end lets that window in.
+int hist_double_buffer(uint32_t seed) {
+  Bench bench("histogram double buffer", seed);
+  bench.gap_rate = 0.05;
+  start(bench, 3, 0);
+  bench.run_samples(20);
+  Setting setting;
+  setting.kind = kHistLen;
+  setting.band = 1;
+  setting.value = 20;
+  setting.frame = 3;
+  bench.schedule(setting);
+  bench.run_settings();
+  const uint64_t first = bench.settings_applied.back().stamp + 1;
+  bench.run_samples(200);
+  bench.check(bench.captures[1].size() == 1, "one held set without a release", bench.captures[1].size());
+  // Release in the last frame cycle of the frame before the last sample of window 11.
+  Setting release;
+  release.band = 1;
+  release.kind = kRelease;
+  release.frame = kFrame - 1;
+  release.not_before = first + 11 * 20 + 18;
+  bench.schedule(release);
+  bench.run_settings();
+  bench.check(bench.settings_applied.back().stamp == release.not_before, "release stamp",
+              bench.settings_applied.back().stamp, release.not_before);
+  bench.run_samples(60);
+  release.frame = 5;
+  release.not_before = bench.now_time();
+  bench.schedule(release);
+  bench.run_settings();
+  bench.run_samples(60);
+  std::map<uint64_t, Level> raw;
+  bench.check(bench.raw_stream(1, raw), "stream could not be lined up");
+  check_histogram(bench, 1, raw, 3);
+  bench.check(bench.captures[1].size() >= 2 && bench.captures[1][1].start == first + 11 * 20,
+              "release in the last frame cycle takes the window ending on that edge",
+              bench.captures[1].size() >= 2 ? bench.captures[1][1].start : 0, first + 11 * 20);
+  bench.check(bench.stable_checks > 100, "held set watched too little", bench.stable_checks);
+  bench.check(bench.captures[0].empty(), "histogram of a band never started");
+  return finish(bench);
+}
+
+// Pulses at the largest level are zeroed with their tail, inside and across histogram windows,
+// while the histogram still counts the raw levels.
+int blank_pulses(uint32_t seed) {
+  Bench bench("blanking", seed);
+  bench.gap_rate = 0.03;
+  start(bench, 3, 0);
+  bench.run_samples(30);
+  bench.weak_stream = true;
+  bench.pulse_rate = 0.03;
+  const uint32_t length = 64;
+  Setting setting;
+  for (int band = 0; band < kBands; band++) {
+    bench.auto_release[band] = true;
+    setting.band = band;
+    setting.kind = kHistLen;
+    setting.value = length;
+    setting.frame = 2;
+    bench.schedule(setting);
+    setting.kind = kBlank;
+    setting.enable = true;
+    setting.level = kLevels - 1;
+    setting.value = 10 + 3 * band;
+    setting.frame = kFrame - 1;
+    bench.schedule(setting);
+  }
+  bench.run_settings();
+  bench.run_samples(900);
+  // Change the tail in the last frame cycle, then switch blanking off and on again mid-pulse.
+  setting.band = 0;
+  setting.value = 2;
+  bench.schedule(setting);
+  bench.run_settings();
+  bench.run_samples(300);
+  setting.enable = false;
+  setting.frame = 11;
+  bench.schedule(setting);
+  bench.run_settings();
+  bench.run_samples(100);
+  setting.enable = true;
+  setting.value = 12;
+  setting.level = kLevels - 3;
+  setting.frame = 0;
+  bench.schedule(setting);
+  bench.run_settings();
+  bench.run_samples(300);
+  for (int band = 0; band < kBands; band++) {
+    std::map<uint64_t, Level> raw;
+    bench.check(bench.raw_stream(band, raw), "stream could not be lined up", band);
+    bench.check(bench.slip_count(band) == 0, "slip in the blanking run", band);
+    uint64_t window_first = 0;
+    for (const Setting& applied : bench.settings_applied) {
+      if (applied.band == band && applied.kind == kHistLen) window_first = applied.stamp + 1;
+    }
+    const BlankResult blank = check_blanking(bench, band, raw, window_first, length);
+    bench.check(blank.mismatches == 0, "blanked samples differ", band, blank.mismatches);
+    bench.check(blank.pulses >= 20, "too few pulses", band, blank.pulses);
+    bench.check(blank.across >= 1, "no blanking across a window start", band, blank.across);
+    check_histogram(bench, band, raw, 15);
+  }
+  return finish(bench);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -988,6 +1470,9 @@ int main(int argc, char** argv) {
       {"snapshots", snapshots},
       {"snapshot_drops", snapshot_drops},
       {"snapshot_overlap", snapshot_overlap},
+      {"hist_windows", hist_windows},
+      {"hist_double_buffer", hist_double_buffer},
+      {"blank_pulses", blank_pulses},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;

@@ -28,6 +28,15 @@ module mls_fe_tb
     input logic [63:0] i_snap_epoch,
     input logic [31:0] i_snap_period,
 
+    // CONDITIONING SETTINGS, as the register block passes them on
+    input logic [1:0][  HIST_LEN_W-1:0] i_hist_len,
+    input logic [1:0]                   i_hist_restart,
+    input logic [1:0]                   i_hist_release,
+    input logic [1:0][  HIST_SEL_W-1:0] i_hist_sel,
+    input logic [1:0]                   i_blank_enable,
+    input logic [1:0][     LEVEL_W-1:0] i_blank_level,
+    input logic [1:0][BLANK_HOLD_W-1:0] i_blank_hold,
+
     // LANE SNAPSHOT WRITES
     input logic [ 1:0] i_snap_wr_valid,
     input logic [ 9:0] i_snap_channel,   // five bits per lane
@@ -53,6 +62,14 @@ module mls_fe_tb
     output logic [127:0] o_gap_end,
     output logic [ 31:0] o_snap_drops,
 
+    // HISTOGRAM AND BLANKING
+    output logic [1:0][HIST_LEN_W-1:0] o_hist_data,
+    output logic [1:0]                 o_hist_ready,
+    output logic [1:0][           7:0] o_hist_missed,
+    output logic [1:0][          63:0] o_hist_start,
+    output logic [1:0]                 o_hist_loaded,
+    output logic [1:0][          31:0] o_blanked_count,
+
     // RECORDS AND EVENTS
     output logic         o_meas_valid,
     input  logic         i_meas_ready,
@@ -65,23 +82,31 @@ module mls_fe_tb
     output logic [ 23:0] o_event_head
 );
 
-  glb_cfg_t            glb_cfg;
-  logic         [ 4:0] fe_fill        [    2];
-  band_sample_t        fe_sample      [    2];
-  logic                fe_overflow    [    2];
-  logic                fe_down        [    2];
-  logic                fe_pop         [    2];
-  logic         [31:0] fe_sample_count[    2];
-  logic         [31:0] fe_sat_count   [    2];
-  logic         [31:0] fe_gap_count   [    2];
-  logic         [31:0] slip_count     [    2];
-  stime_t              gap_end        [    2];
-  logic                band_slip      [    2];
-  logic                snap_wr_valid  [LANES];
-  snap_t               snap_wr        [LANES];
-  sample_pair_t        sample;
-  meas_rec_t           meas;
-  event_t              event_rec;
+  glb_cfg_t                      glb_cfg;
+  logic         [           4:0] fe_fill        [    2];
+  band_sample_t                  fe_sample      [    2];
+  logic                          fe_overflow    [    2];
+  logic                          fe_down        [    2];
+  logic                          fe_pop         [    2];
+  logic         [          31:0] fe_sample_count[    2];
+  logic         [          31:0] fe_sat_count   [    2];
+  logic         [          31:0] fe_gap_count   [    2];
+  logic         [          31:0] slip_count     [    2];
+  stime_t                        gap_end        [    2];
+  logic                          band_slip      [    2];
+  logic                          snap_wr_valid  [LANES];
+  snap_t                         snap_wr        [LANES];
+  sample_pair_t                  sample;
+  meas_rec_t                     meas;
+  event_t                        event_rec;
+  fe_cfg_t                       fe_cfg         [    2];
+  logic                          frame_last;
+  logic         [HIST_LEN_W-1:0] hist_data      [    2];
+  logic                          hist_ready     [    2];
+  logic         [           7:0] hist_missed    [    2];
+  stime_t                        hist_start     [    2];
+  logic                          hist_loaded    [    2];
+  logic         [          31:0] blanked_count  [    2];
 
   always_comb begin
     glb_cfg             = '0;
@@ -90,6 +115,28 @@ module mls_fe_tb
     glb_cfg.snap_enable = i_snap_enable;
     glb_cfg.snap_epoch  = i_snap_epoch;
     glb_cfg.snap_period = i_snap_period;
+  end
+
+  assign frame_last = (o_frame_cycle == FRAME_W'(FRAME_CYCLES - 1));
+
+  for (genvar band = 0; band < 2; band++) begin : g_band
+    always_comb begin
+      fe_cfg[band]              = '0;
+      fe_cfg[band].hist_len     = i_hist_len[band];
+      fe_cfg[band].hist_restart = i_hist_restart[band];
+      fe_cfg[band].hist_release = i_hist_release[band];
+      fe_cfg[band].hist_sel     = i_hist_sel[band];
+      fe_cfg[band].blank_enable = i_blank_enable[band];
+      fe_cfg[band].blank_level  = i_blank_level[band];
+      fe_cfg[band].blank_hold   = i_blank_hold[band];
+    end
+
+    assign o_hist_data[band]     = hist_data[band];
+    assign o_hist_ready[band]    = hist_ready[band];
+    assign o_hist_missed[band]   = hist_missed[band];
+    assign o_hist_start[band]    = hist_start[band];
+    assign o_hist_loaded[band]   = hist_loaded[band];
+    assign o_blanked_count[band] = blanked_count[band];
   end
 
   // LANE MODEL
@@ -121,45 +168,63 @@ module mls_fe_tb
   mls_fe_port #(
       .SAMPLE_WIDTH(SAMPLE_WIDTH)
   ) u_fe_l1 (
-      .i_fe_clk      (i_l1_clk),
-      .i_fe_rst_n    (i_l1_rst_n),
-      .i_valid       (i_l1_valid),
-      .i_i           (i_l1_i),
-      .i_q           (i_l1_q),
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_enable      (glb_cfg.band_enable[0]),
-      .i_format      (glb_cfg.band_format[0]),
-      .i_pop         (fe_pop[0]),
-      .o_sample      (fe_sample[0]),
-      .o_fill        (fe_fill[0]),
-      .o_overflow    (fe_overflow[0]),
-      .o_down        (fe_down[0]),
-      .o_sample_count(fe_sample_count[0]),
-      .o_sat_count   (fe_sat_count[0]),
-      .o_gap_count   (fe_gap_count[0])
+      .i_fe_clk       (i_l1_clk),
+      .i_fe_rst_n     (i_l1_rst_n),
+      .i_valid        (i_l1_valid),
+      .i_i            (i_l1_i),
+      .i_q            (i_l1_q),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (glb_cfg.band_enable[0]),
+      .i_format       (glb_cfg.band_format[0]),
+      .i_pop          (fe_pop[0]),
+      .i_frame_last   (frame_last),
+      .i_time         (o_time),
+      .i_cfg          (fe_cfg[0]),
+      .o_sample       (fe_sample[0]),
+      .o_fill         (fe_fill[0]),
+      .o_overflow     (fe_overflow[0]),
+      .o_down         (fe_down[0]),
+      .o_sample_count (fe_sample_count[0]),
+      .o_sat_count    (fe_sat_count[0]),
+      .o_gap_count    (fe_gap_count[0]),
+      .o_hist_data    (hist_data[0]),
+      .o_hist_ready   (hist_ready[0]),
+      .o_hist_missed  (hist_missed[0]),
+      .o_hist_start   (hist_start[0]),
+      .o_hist_loaded  (hist_loaded[0]),
+      .o_blanked_count(blanked_count[0])
   );
 
   mls_fe_port #(
       .SAMPLE_WIDTH(SAMPLE_WIDTH)
   ) u_fe_l2 (
-      .i_fe_clk      (i_l2_clk),
-      .i_fe_rst_n    (i_l2_rst_n),
-      .i_valid       (i_l2_valid),
-      .i_i           (i_l2_i),
-      .i_q           (i_l2_q),
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_enable      (glb_cfg.band_enable[1]),
-      .i_format      (glb_cfg.band_format[1]),
-      .i_pop         (fe_pop[1]),
-      .o_sample      (fe_sample[1]),
-      .o_fill        (fe_fill[1]),
-      .o_overflow    (fe_overflow[1]),
-      .o_down        (fe_down[1]),
-      .o_sample_count(fe_sample_count[1]),
-      .o_sat_count   (fe_sat_count[1]),
-      .o_gap_count   (fe_gap_count[1])
+      .i_fe_clk       (i_l2_clk),
+      .i_fe_rst_n     (i_l2_rst_n),
+      .i_valid        (i_l2_valid),
+      .i_i            (i_l2_i),
+      .i_q            (i_l2_q),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (glb_cfg.band_enable[1]),
+      .i_format       (glb_cfg.band_format[1]),
+      .i_pop          (fe_pop[1]),
+      .i_frame_last   (frame_last),
+      .i_time         (o_time),
+      .i_cfg          (fe_cfg[1]),
+      .o_sample       (fe_sample[1]),
+      .o_fill         (fe_fill[1]),
+      .o_overflow     (fe_overflow[1]),
+      .o_down         (fe_down[1]),
+      .o_sample_count (fe_sample_count[1]),
+      .o_sat_count    (fe_sat_count[1]),
+      .o_gap_count    (fe_gap_count[1]),
+      .o_hist_data    (hist_data[1]),
+      .o_hist_ready   (hist_ready[1]),
+      .o_hist_missed  (hist_missed[1]),
+      .o_hist_start   (hist_start[1]),
+      .o_hist_loaded  (hist_loaded[1]),
+      .o_blanked_count(blanked_count[1])
   );
 
   // TIME BASE

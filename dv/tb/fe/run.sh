@@ -3,6 +3,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${TEST_BUILD:-${TMPDIR:-/tmp}/mls_fe_tb}
+jobs=${JOBS:-2}
 seed=${SEED:-1}
 sources=(
   "$root/rtl/pkg/mls_pkg.sv"
@@ -12,6 +13,8 @@ sources=(
   "$root/rtl/macros/fakeregfile_64x64.sv"
   "$root/rtl/macros/fakeregfile_128x64.sv"
   "$root/rtl/common/mls_cdc_fifo.sv"
+  "$root/rtl/fe/mls_fe_histogram.sv"
+  "$root/rtl/fe/mls_fe_blank.sv"
   "$root/rtl/fe/mls_fe_port.sv"
   "$root/rtl/fe/mls_snapshot.sv"
   "$root/rtl/fe/mls_timebase.sv"
@@ -26,7 +29,7 @@ for config in "4 8" "2 32"; do
   channels=$2
   dir="$build/w${width}_c${channels}"
   mkdir -p "$dir"
-  if ! verilator --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
+  if ! verilator --cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module mls_fe_tb \
       -GSAMPLE_WIDTH="$width" -GCHANNELS="$channels" \
       -CFLAGS "-O2 -std=c++17 -DSAMPLE_WIDTH=$width -DCHANNELS=$channels" \

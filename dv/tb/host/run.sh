@@ -11,7 +11,7 @@ total_failed=0
 for channels in 4 6; do
   out="$build/ch$channels"
   mkdir -p "$out"
-  if ! verilator --cc --exe --build --assert --x-assign unique --x-initial unique -j 0 \
+  if ! verilator --cc --exe --build --assert --x-assign unique --x-initial unique -j "${JOBS:-2}" \
     -Wno-fatal -Wno-lint -Wno-style -GCHANNELS="$channels" \
     -CFLAGS "-O1 -std=c++17 -I$root/sw -DTB_CHANNELS=$channels" --top-module tb_host -Mdir "$out" \
     "$rtl/pkg/mls_pkg.sv" "$rtl/pkg/mls_axi_pkg.sv" "$rtl/host/mls_host_pkg.sv" \

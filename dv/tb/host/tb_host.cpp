@@ -72,6 +72,8 @@ const Layout kCmd({{"channel", 5}, {"op", 2}, {"stamp", 64}, {"carr_cycles", 32}
                    {"carr_frac", 32}, {"carr_rate", 32}, {"epoch", 16}, {"chip", 15},
                    {"code_frac", 32}, {"code_rate", 32}, {"chip_mod33", 6}, {"sec_index", 11},
                    {"cm_state", 32}, {"cl_state", 32}, {"cl_count", 20}});
+const Layout kFeCfg({{"hist_len", 24}, {"hist_restart", 1}, {"hist_release", 1}, {"hist_sel", 6},
+                     {"blank_enable", 1}, {"blank_level", 5}, {"blank_hold", 16}});
 
 #ifndef TB_CHANNELS
 #define TB_CHANNELS 4
@@ -205,6 +207,12 @@ class Bench {
     dut_->i_tb_ev_valid = 0;
     dut_->i_fe_down = 0;
     dut_->i_slip_count = 0;
+    dut_->i_hist_ready = 0;
+    dut_->i_hist_loaded = 0;
+    dut_->i_hist_missed = 0;
+    dut_->i_hist_data = 0;
+    for (int word = 0; word < 4; word++) dut_->i_hist_start[word] = 0;
+    dut_->i_blanked_count = 0;
   }
   ~Bench() {
     dut_->final();
@@ -263,6 +271,15 @@ class Bench {
   int loop_contests_ = 0;    // cycles with a push and a waiting source valid
   int waiting_stalls_ = 0;   // cycles a waiting source was valid and nothing was taken
 
+  // FRONT-END SETTINGS SEEN
+  int restart_pulses_[2] = {};
+  int release_pulses_[2] = {};
+  uint64_t restart_len_[2] = {};  // HIST_LEN passed on with the restart pulse
+
+  uint64_t fe_field(int band, const char* name) const {
+    return get_bits(&dut_->o_fe_cfg[0], kFeCfg.total * band + kFeCfg.lsb(name), kFeCfg.width(name));
+  }
+
   // CLOCK
   void tick() {
     dut_->i_time = time_;
@@ -320,6 +337,13 @@ class Bench {
     acq_fire_ = dut_->i_acq_valid && dut_->o_acq_ready;
     ver_fire_ = dut_->i_ver_ev_valid && dut_->o_ver_ev_ready;
     sample_events();
+    for (int band = 0; band < 2; band++) {
+      if (fe_field(band, "hist_restart")) {
+        restart_pulses_[band]++;
+        restart_len_[band] = fe_field(band, "hist_len");
+      }
+      if (fe_field(band, "hist_release")) release_pulses_[band]++;
+    }
 
     if (aw_fire_) {
       WriteBurst burst{dut_->o_m_awaddr, dut_->o_m_awlen, dut_->o_m_awid};
@@ -728,7 +752,7 @@ bool test_global_registers(Bench& bench) {
 bool test_unmapped(Bench& bench) {
   Checker check;
   uint32_t data;
-  const uint32_t reads[] = {0x00C, 0x058, 0x11C, 0x180, 0x234, 0x600, 0x0FFC, 0x3FC, 0x001, 0x1002,
+  const uint32_t reads[] = {0x00C, 0x058, 0x1C0, 0x180, 0x234, 0x600, 0x0FFC, 0x3FC, 0x001, 0x1002,
                             0x1000 + 0x80 * kChannels, 0x1024, 0x105C, 0x2000};
   for (uint32_t addr : reads) {
     char what[64];
@@ -1717,6 +1741,159 @@ bool test_event_sources_mixed(Bench& bench) {
   return check.fails == 0;
 }
 
+
+// FRONT-END WINDOW
+bool test_fe_window(Bench& bench) {
+  Checker check;
+  const uint32_t settings[] = {MLS_FE_HIST_LEN, MLS_FE_HIST_SEL, MLS_FE_BLANK_CTRL,
+                               MLS_FE_BLANK_HOLD};
+  for (int band = 0; band < 2; band++) {
+    const uint32_t fe = MLS_REG_FE(band);
+    const int other = 1 - band;
+    for (uint32_t offset : settings) {
+      check.eq<uint32_t>(bench.rd(fe + offset), 0, "front-end setting reads 0 after reset");
+    }
+
+    const int restarts = bench.restart_pulses_[band];
+    const int other_restarts = bench.restart_pulses_[other];
+    check.eq(bench.write(fe + MLS_FE_HIST_LEN, 0xFFFFFFFF), 0, "HIST_LEN write");
+    check.eq(bench.restart_pulses_[band] - restarts, 1, "one restart per HIST_LEN write");
+    check.eq<uint64_t>(bench.restart_len_[band], 0xFFFFFF, "new length passed on with the restart");
+    check.eq(bench.restart_pulses_[other], other_restarts, "other band not restarted");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_HIST_LEN), MLS_FE_HIST_LEN_MASK, "HIST_LEN 24 bits");
+    check.eq(bench.write(fe + MLS_FE_HIST_LEN, 0x00001200, 0x2), 0, "HIST_LEN byte write");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_HIST_LEN), 0xFF12FF, "HIST_LEN byte lane 1 only");
+    check.eq<uint64_t>(bench.restart_len_[band], 0xFF12FF, "merged length passed on");
+    check.eq<uint64_t>(bench.fe_field(band, "hist_len"), 0xFF12FF, "length setting");
+
+    check.eq(bench.write(fe + MLS_FE_HIST_SEL, 0xFFFFFFFF), 0, "HIST_SEL write");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_HIST_SEL), 0x3F, "HIST_SEL keeps 6 bits");
+    check.eq<uint64_t>(bench.fe_field(band, "hist_sel"), 0x3F, "selection setting");
+    check.eq(bench.write(fe + MLS_FE_BLANK_CTRL, 0xFFFFFFFF), 0, "BLANK_CTRL write");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_BLANK_CTRL), 0x1F01, "BLANK_CTRL fields");
+    check.eq(bench.write(fe + MLS_FE_BLANK_CTRL, 0x0700), 0, "BLANK_CTRL level 7, disabled");
+    check.eq<uint64_t>(bench.fe_field(band, "blank_enable"), 0, "blanking disabled");
+    check.eq<uint64_t>(bench.fe_field(band, "blank_level"), 7, "blanking level");
+    check.eq(bench.write(fe + MLS_FE_BLANK_HOLD, 0xFFFFFFFF), 0, "BLANK_HOLD write");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_BLANK_HOLD), MLS_FE_BLANK_HOLD_MASK, "BLANK_HOLD 16 bits");
+    check.eq<uint64_t>(bench.fe_field(band, "blank_hold"), 0xFFFF, "tail setting");
+    check.eq<uint64_t>(bench.fe_field(other, "blank_hold"), band == 0 ? 0 : 0xFFFF,
+                       "other band's tail untouched");
+
+    const int releases = bench.release_pulses_[band];
+    check.eq(bench.write(fe + MLS_FE_HIST_STATUS, 0xFFFFFFFE), 0, "HIST_STATUS write of 0");
+    check.eq(bench.release_pulses_[band], releases, "writing 0 to READY releases nothing");
+    check.eq(bench.write(fe + MLS_FE_HIST_STATUS, 1, 0x2), 0, "HIST_STATUS without byte 0");
+    check.eq(bench.release_pulses_[band], releases, "strobe off releases nothing");
+    check.eq(bench.write(fe + MLS_FE_HIST_STATUS, 1), 0, "HIST_STATUS release");
+    check.eq(bench.release_pulses_[band] - releases, 1, "one release pulse");
+
+    const uint64_t start = 0x0000000123456789ull + band;
+    bench.dut_->i_hist_data = uint64_t(0xABCDEF - band) << (24 * band);
+    bench.dut_->i_hist_ready = 1u << band;
+    bench.dut_->i_hist_missed = uint32_t(0x5A + band) << (8 * band);
+    set_bits(&bench.dut_->i_hist_start[0], 64 * band, 64, start);
+    bench.dut_->i_blanked_count = uint64_t(0xCAFEF00D + band) << (32 * band);
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_HIST_DATA), 0xABCDEF - band, "HIST_DATA");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_HIST_STATUS), ((0x5A + band) << 8) | 1, "HIST_STATUS");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_HIST_START_LO), uint32_t(start), "HIST_START_LO");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_HIST_START_HI), uint32_t(start >> 32), "HIST_START_HI");
+    check.eq<uint32_t>(bench.rd(fe + MLS_FE_BLANKED), 0xCAFEF00D + band, "BLANKED");
+    check.eq<uint32_t>(bench.rd(MLS_REG_FE(other) + MLS_FE_HIST_STATUS), 0, "other band's status");
+    bench.dut_->i_hist_data = 0;
+    bench.dut_->i_hist_ready = 0;
+    bench.dut_->i_hist_missed = 0;
+    bench.dut_->i_blanked_count = 0;
+  }
+  uint32_t data;
+  check.eq(bench.read(0x1C0, &data), 2, "offset 0x80 of the front-end window is SLVERR");
+  check.eq(bench.write(0x1FC, 1), 2, "write past the second band is SLVERR");
+  for (int band = 0; band < 2; band++) {
+    for (uint32_t offset : settings) bench.write(MLS_REG_FE(band) + offset, 0);
+  }
+  return check.fails == 0;
+}
+
+// Every interrupt source sets its own bit, raises o_irq only when enabled, and clears on a 1.
+bool test_irq_sources(Bench& bench) {
+  Checker check;
+  const uint32_t kNewBits = 0xFC00;
+  check.eq(bench.write(MLS_REG_IRQ_ENABLE, 0xFFFFFFFF), 0, "IRQ_ENABLE write");
+  check.eq<uint32_t>(bench.rd(MLS_REG_IRQ_ENABLE), MLS_IRQ_ALL, "IRQ_ENABLE holds 16 bits");
+  bench.write(MLS_REG_IRQ_ENABLE, 0);
+
+  auto loop_push = [&](int code) {
+    bench.dut_->i_loop_ev_valid = 1;
+    Bench::copy_wide(&bench.dut_->i_loop_ev[0], make_event(bench.rng_, code, 1), 7);
+    bench.tick();
+  };
+  auto verify_offer = [&](int code) {
+    bench.ver_events_.push_back(make_event(bench.rng_, code, 2));
+    bench.wait_for([&] { return bench.ver_events_.empty(); }, 500);
+  };
+  auto histogram = [&](int band) {
+    bench.dut_->i_hist_loaded = 1u << band;
+    bench.tick();
+    bench.dut_->i_hist_loaded = 0;
+  };
+  struct Source {
+    const char* name;
+    uint32_t bit;
+    std::function<void()> fire;
+  };
+  const std::vector<Source> sources = {
+      {"L1 histogram ready", MLS_IRQ_HIST_READY(0), [&] { histogram(0); }},
+      {"L2 histogram ready", MLS_IRQ_HIST_READY(1), [&] { histogram(1); }},
+      {"acquisition job done", MLS_IRQ_JOB_DONE,
+       [&] {
+         bench.acq_recs_.push_back(random_bits(bench.rng_, kAcq.total));
+         bench.wait_for([&] { return bench.acq_recs_.empty(); }, 500);
+       }},
+      {"EV_TRACK", MLS_IRQ_TRACK, [&] { loop_push(MLS_EV_TRACK); }},
+      {"EV_LOSS_OF_LOCK", MLS_IRQ_LOCK_LOST, [&] { loop_push(MLS_EV_LOSS_OF_LOCK); }},
+      {"EV_LOST", MLS_IRQ_LOCK_LOST, [&] { loop_push(MLS_EV_LOST); }},
+      {"EV_CONFIRM", MLS_IRQ_TASK_DONE, [&] { verify_offer(MLS_EV_CONFIRM); }},
+      {"EV_HANDOVER_DONE", MLS_IRQ_TASK_DONE, [&] { verify_offer(MLS_EV_HANDOVER_DONE); }},
+      {"EV_HANDOVER_ABORT", MLS_IRQ_TASK_DONE, [&] { verify_offer(MLS_EV_HANDOVER_ABORT); }},
+      {"EV_REACQ_DONE", MLS_IRQ_TASK_DONE, [&] { verify_offer(MLS_EV_REACQ_DONE); }},
+      {"EV_SYNC sets no bit", 0, [&] { loop_push(MLS_EV_SYNC); }},
+      {"EV_UPDATE_LATE sets no bit", 0, [&] { loop_push(MLS_EV_UPDATE_LATE); }},
+      {"EV_TRACK from verification sets no bit", 0, [&] { verify_offer(MLS_EV_TRACK); }},
+      {"EV_PARITY sets no bit", 0, [&] { verify_offer(MLS_EV_PARITY); }},
+  };
+  for (const Source& source : sources) {
+    const int fails_before = check.fails;
+    bench.run(4);
+    bench.write(kIrqStatus, 0xFFFFFFFF);
+    check.eq<uint32_t>(bench.rd(kIrqStatus) & kNewBits, 0, "status clear before the source");
+    source.fire();
+    bench.run(3);
+    check.eq<uint32_t>(bench.rd(kIrqStatus) & kNewBits, source.bit, "status bit of the source");
+    check(!bench.dut_->o_irq, "no interrupt while disabled");
+    if (source.bit == 0) {
+      if (check.fails != fails_before) std::printf("  with source %s\n", source.name);
+      continue;
+    }
+    bench.write(MLS_REG_IRQ_ENABLE, MLS_IRQ_ALL & ~source.bit);
+    bench.write(kIrqStatus, 0xFF);
+    bench.run(2);
+    check(!bench.dut_->o_irq, "other enables do not pass the bit");
+    bench.write(MLS_REG_IRQ_ENABLE, source.bit);
+    bench.run(2);
+    check(bench.dut_->o_irq, "enabled bit raises o_irq");
+    bench.write(kIrqStatus, MLS_IRQ_ALL & ~source.bit);
+    bench.run(2);
+    check(bench.dut_->o_irq, "clearing other bits keeps o_irq");
+    bench.write(kIrqStatus, source.bit);
+    bench.run(2);
+    check(!bench.dut_->o_irq, "write-one-to-clear drops o_irq");
+    check.eq<uint32_t>(bench.rd(kIrqStatus) & source.bit, 0, "bit cleared");
+    bench.write(MLS_REG_IRQ_ENABLE, 0);
+    if (check.fails != fails_before) std::printf("  with source %s\n", source.name);
+  }
+  return check.fails == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1749,6 +1926,8 @@ int main(int argc, char** argv) {
       {"verify_event_record", test_verify_event_record},
       {"verify_parity", test_verify_parity},
       {"event_sources_mixed", test_event_sources_mixed},
+      {"fe_window", test_fe_window},
+      {"irq_sources", test_irq_sources},
   };
   // Each seed reruns the list from reset with its own backpressure and response delays.
   std::vector<uint64_t> seeds = {12345, 2, 3};

@@ -118,44 +118,62 @@ module tb_host
 
     // FRONT END
     input logic [ 1:0] i_fe_down,
-    input logic [31:0] i_slip_count
+    input logic [31:0] i_slip_count,
+
+    // FRONT-END CONDITIONING
+    output logic [1:0][$bits(fe_cfg_t)-1:0] o_fe_cfg,
+    input  logic [1:0][     HIST_LEN_W-1:0] i_hist_data,
+    input  logic [1:0]                      i_hist_ready,
+    input  logic [1:0][                7:0] i_hist_missed,
+    input  logic [1:0][               63:0] i_hist_start,
+    input  logic [1:0]                      i_hist_loaded,
+    input  logic [1:0][               31:0] i_blanked_count
 );
 
   localparam int unsigned VER_DELAY = 3;
 
-  chan_cfg_t                   chan_cfg        [CHANNELS];
-  chan_state_e                 chan_state      [CHANNELS];
-  glb_cfg_t                    glb_cfg;
-  chan_cmd_t                   cmd;
-  acq_job_t                    job;
-  logic                        bnd_valid       [   LANES];
-  logic        [   SLOT_W-1:0] bnd_slot        [   LANES];
-  stime_t                      bnd_sample      [   LANES];
-  logic        [    SLOTS-1:0] reload_req      [   LANES];
-  logic                        cw_valid        [   LANES];
-  logic                        cw_ready        [   LANES];
-  code_addr_t                  cw_addr         [   LANES];
-  code_word_t                  cw_data         [   LANES];
-  logic                        cw_corrupt      [   LANES];
-  logic                        reload_done     [   LANES];
-  logic        [   SLOT_W-1:0] reload_slot     [   LANES];
-  logic                        reload_ok       [   LANES];
-  logic        [         31:0] fe_count        [       2];
-  logic        [         31:0] slip_count      [       2];
-  logic                        fe_down         [       2];
-  stime_t                      gap_end         [       2];
-  reg_req_t                    loop_req;
-  reg_rsp_t                    loop_rsp;
-  reg_req_t                    ver_req;
-  reg_rsp_t                    ver_rsp;
-  reg_req_t                    dma_req;
-  reg_rsp_t                    dma_rsp;
-  logic        [          7:0] dma_irq;
-  logic        [          7:0] dma_err;
-  logic        [VER_DELAY-1:0] ver_pipe_r;
-  reg_req_t                    ver_held_r;
-  logic        [ CHANNELS-1:0] queue_code_busy;
-  logic        [ CHANNELS-1:0] code_busy;
+  chan_cfg_t                    chan_cfg        [CHANNELS];
+  chan_state_e                  chan_state      [CHANNELS];
+  glb_cfg_t                     glb_cfg;
+  chan_cmd_t                    cmd;
+  acq_job_t                     job;
+  logic                         bnd_valid       [   LANES];
+  logic        [    SLOT_W-1:0] bnd_slot        [   LANES];
+  stime_t                       bnd_sample      [   LANES];
+  logic        [     SLOTS-1:0] reload_req      [   LANES];
+  logic                         cw_valid        [   LANES];
+  logic                         cw_ready        [   LANES];
+  code_addr_t                   cw_addr         [   LANES];
+  code_word_t                   cw_data         [   LANES];
+  logic                         cw_corrupt      [   LANES];
+  logic                         reload_done     [   LANES];
+  logic        [    SLOT_W-1:0] reload_slot     [   LANES];
+  logic                         reload_ok       [   LANES];
+  logic        [          31:0] fe_count        [       2];
+  logic        [          31:0] slip_count      [       2];
+  logic                         fe_down         [       2];
+  stime_t                       gap_end         [       2];
+  fe_cfg_t                      fe_cfg          [       2];
+  logic        [HIST_LEN_W-1:0] hist_data       [       2];
+  logic                         hist_ready      [       2];
+  logic        [           7:0] hist_missed     [       2];
+  stime_t                       hist_start      [       2];
+  logic                         hist_loaded     [       2];
+  logic        [          31:0] blanked_count   [       2];
+  event_t                       loop_ev_view;
+  event_t                       ver_ev_view;
+  reg_req_t                     loop_req;
+  reg_rsp_t                     loop_rsp;
+  reg_req_t                     ver_req;
+  reg_rsp_t                     ver_rsp;
+  reg_req_t                     dma_req;
+  reg_rsp_t                     dma_rsp;
+  logic        [           7:0] dma_irq;
+  logic        [           7:0] dma_err;
+  logic        [ VER_DELAY-1:0] ver_pipe_r;
+  reg_req_t                     ver_held_r;
+  logic        [  CHANNELS-1:0] queue_code_busy;
+  logic        [  CHANNELS-1:0] code_busy;
 
   // PORT ADAPTERS
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
@@ -178,14 +196,26 @@ module tb_host
     assign o_reload_ok[lane]   = reload_ok[lane];
   end
 
-  assign fe_count[0]       = '0;
-  assign fe_count[1]       = '0;
-  assign slip_count[0]     = i_slip_count;
-  assign slip_count[1]     = '0;
-  assign fe_down[0]        = i_fe_down[0];
-  assign fe_down[1]        = i_fe_down[1];
-  assign gap_end[0]        = '0;
-  assign gap_end[1]        = '0;
+  assign fe_count[0]   = '0;
+  assign fe_count[1]   = '0;
+  assign slip_count[0] = i_slip_count;
+  assign slip_count[1] = '0;
+  assign fe_down[0]    = i_fe_down[0];
+  assign fe_down[1]    = i_fe_down[1];
+  assign gap_end[0]    = '0;
+  assign gap_end[1]    = '0;
+  assign loop_ev_view  = event_t'(i_loop_ev);
+  assign ver_ev_view   = event_t'(i_ver_ev);
+
+  for (genvar band = 0; band < 2; band++) begin : g_band
+    assign o_fe_cfg[band]      = fe_cfg[band];
+    assign hist_data[band]     = i_hist_data[band];
+    assign hist_ready[band]    = i_hist_ready[band];
+    assign hist_missed[band]   = i_hist_missed[band];
+    assign hist_start[band]    = i_hist_start[band];
+    assign hist_loaded[band]   = i_hist_loaded[band];
+    assign blanked_count[band] = i_blanked_count[band];
+  end
   assign o_cmd             = cmd;
   assign o_job             = job;
 
@@ -271,6 +301,18 @@ module tb_host
       .i_primed         (2'b00),
       .i_gap_end        (gap_end),
       .i_snap_drops     (32'd0),
+      .o_fe_cfg         (fe_cfg),
+      .i_hist_data      (hist_data),
+      .i_hist_ready     (hist_ready),
+      .i_hist_missed    (hist_missed),
+      .i_hist_start     (hist_start),
+      .i_hist_loaded    (hist_loaded),
+      .i_blanked_count  (blanked_count),
+      .i_acq_done       (i_acq_valid && o_acq_ready),
+      .i_loop_ev_valid  (i_loop_ev_valid),
+      .i_loop_ev_code   (loop_ev_view.code),
+      .i_ver_ev_taken   (i_ver_ev_valid && o_ver_ev_ready),
+      .i_ver_ev_code    (ver_ev_view.code),
       .i_dma_irq        (dma_irq),
       .i_dma_err        (dma_err),
       .o_loop_reg_req   (loop_req),
