@@ -43,6 +43,13 @@ Slips
 * A band going down is not a slip. It raises ``EV_FE_DOWN`` once, when the
   band goes down while it is enabled, and it does not count in ``SLIPS``.
   The handshake that follows a core reset does not raise it.
+* Only an enabled band can be down. A disabled band is never down, so a
+  reset of its sample domain sets no ``FAULT`` or ``STATUS`` bit, records no
+  event and sets no interrupt or error bit. A band that is enabled while its
+  write side is down (its sample domain was reset after having been up) is
+  down from the cycle after the ``CTRL`` write. It then raises
+  ``EV_FE_DOWN``, ``FAULT`` bit 2, ``IRQ_STATUS`` bit 8 and ``ERR_STATUS``
+  bit 7 once, as any band going down does.
 
 Counters
 ~~~~~~~~

@@ -158,7 +158,8 @@ module mls_fe_port
   // BAND DOWN
   // The write side is not up during the handshake that follows a core reset,
   // and that is not a fault. The band counts as down only once it has been up
-  // since the core reset.
+  // since the core reset, and only while it is enabled, so resetting the
+  // sample domain of a disabled band raises no fault.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       up_seen_r <= 1'b0;
@@ -168,7 +169,7 @@ module mls_fe_port
   end
 
   assign o_overflow = rd_up && (ovf_toggle_d_r != ovf_seen_r);
-  assign o_down     = up_seen_r && !rd_up;
+  assign o_down     = up_seen_r && !rd_up && i_enable;
 
   // LEVEL MAPPING
   function automatic level_t map_level(input logic [SAMPLE_WIDTH-1:0] code, input logic format);
@@ -294,11 +295,7 @@ module mls_fe_port
   assert property (p_overflow_only_up);
 
   property p_down_only_from_up;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(
-        o_down
-    ) |-> $past(
-        rd_up
-    );
+    @(posedge i_clk) disable iff (!i_rst_n) o_down |-> up_seen_r && i_enable;
   endproperty
   a_down_only_from_up :
   assert property (p_down_only_from_up);

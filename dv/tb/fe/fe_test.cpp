@@ -1449,6 +1449,45 @@ int blank_pulses(uint32_t seed) {
   return finish(bench);
 }
 
+// A disabled band whose sample domain is reset is not down. Enabled while its domain is still
+// in reset, it goes down once and recovers when the reset ends.
+int disabled_band_reset(uint32_t seed) {
+  Bench bench("disabled band reset", seed);
+  start(bench, 3, 0);
+  bench.run_samples(200);
+  bench.enable = 1;
+  bench.run_samples(20);
+  bench.saw_down[0] = false;
+  bench.saw_down[1] = false;
+  bench.fe_rst[1] = true;
+  bench.run_samples(30);
+  bench.fe_rst[1] = false;
+  bench.run_samples(30);
+  bench.check(!bench.saw_down[1], "disabled band reported down");
+  bench.check(bench.count_events(kEvFeDown, 1) == 0, "down event for a disabled band");
+  bench.enable = 3;
+  bench.run_samples(100);
+  bench.check(bench.primed_now[1], "band not primed after it was enabled again");
+  bench.check(!bench.saw_down[1], "band down after it was enabled again");
+
+  bench.enable = 1;
+  bench.run_samples(10);
+  bench.fe_rst[1] = true;
+  bench.run_samples(10);
+  bench.check(!bench.saw_down[1], "disabled band down during its reset");
+  bench.enable = 3;
+  bench.run_samples(10);
+  bench.check(bench.saw_down[1], "band enabled during its reset is not down");
+  bench.fe_rst[1] = false;
+  bench.run_samples(100);
+  bench.check(bench.count_events(kEvFeDown, 1) == 1, "one down event once enabled",
+              bench.count_events(kEvFeDown, 1));
+  bench.check(bench.primed_now[1], "band not primed after its reset ended");
+  bench.check(!bench.saw_down[0] && bench.count_events(kEvFeDown, 0) == 0, "other band down");
+  bench.check(bench.breaks(0) == 0, "other band has a break");
+  return finish(bench);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1473,6 +1512,7 @@ int main(int argc, char** argv) {
       {"hist_windows", hist_windows},
       {"hist_double_buffer", hist_double_buffer},
       {"blank_pulses", blank_pulses},
+      {"disabled_band_reset", disabled_band_reset},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
