@@ -174,11 +174,15 @@ Offset   Name                  Access  Reset   Fields
 0x4C     ``START_CODE_FRAC``   RW      0       code phase fraction, 2^-32 chip
 0x50     ``START_EPOCH``       RW      0       15:0 epoch count
 0x54     ``START_CARR_FRAC``   RW      0       carrier phase fraction, 2^-32 cycle
+0x58     ``START_CL``          RW      0       19:0 CL position in chips
 =======  ====================  ======  ======  ==============================================
 
 A start command is stamped with the current ``T`` and puts the channel into
 PULL_IN with the start registers as its state at sample
-``stamp + UPDATE_DELAY``. For an L1C start the chip index modulo 33 is derived
-from ``START_CHIP`` by the register block. A start command carries zero
-LFSR states and a zero secondary index, so it serves L1C channels only; an
-L2C channel is started by a state load from the verification unit.
+``stamp + UPDATE_DELAY``. The command carries ``START_CHIP`` as the chip
+index and ``START_CL`` as the CL position. For an L1C start the chip index
+modulo 33 is derived from ``START_CHIP`` by the register block, and
+``START_CL`` is not used. For an L2C start ``START_CHIP`` is the composite
+chip index, and the lane places the CM and CL generators by jump from the
+two positions, so the command carries zero LFSR states. The secondary index
+is zero in both cases.

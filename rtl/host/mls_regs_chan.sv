@@ -33,20 +33,21 @@ module mls_regs_chan
 );
 
   localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
-  localparam int unsigned START_WORDS = 8;  // six used, eight per channel for the address
+  localparam int unsigned START_WORDS = 8;  // seven used, eight per channel for the address
   localparam int unsigned START_RAM_WORDS = CHANNELS * START_WORDS;
   localparam int unsigned START_ADDR_W = $clog2(START_RAM_WORDS);
-  localparam int unsigned START_USED = 6;
+  localparam int unsigned START_USED = 7;
   localparam int unsigned INDEX_W = $clog2(CHANNELS);
   localparam int unsigned CHANNEL_SLOTS = 1 << INDEX_W;
   localparam int unsigned START_SLOTS = 1 << START_ADDR_W;
+  localparam int unsigned BANK_CHANNELS = CHANNEL_SLOTS / 2;
 
   localparam logic [6:0] OFS_CL_LEN = 7'h20;
   localparam logic [6:0] OFS_COMMIT = 7'h30;
   localparam logic [6:0] OFS_CMD = 7'h34;
   localparam logic [6:0] OFS_STATE = 7'h38;
   localparam logic [6:0] OFS_START_FIRST = 7'h40;
-  localparam logic [6:0] OFS_START_LAST = 7'h54;
+  localparam logic [6:0] OFS_START_LAST = 7'h58;
 
   // START REGISTER WORDS IN RAM
   localparam logic [2:0] START_CARR_RATE = 3'd0;
@@ -55,9 +56,13 @@ module mls_regs_chan
   localparam logic [2:0] START_CODE_FRAC = 3'd3;
   localparam logic [2:0] START_EPOCH = 3'd4;
   localparam logic [2:0] START_CARR_FRAC = 3'd5;
+  localparam logic [2:0] START_CL = 3'd6;
 
   // SHADOW AND APPLIED SETS
-  chan_cfg_t shadow_r[CHANNELS];
+  // The shadow sets are kept in two banks, even and odd channels, so neither array passes the
+  // 4,096-bit limit for register arrays at 32 channels.
+  chan_cfg_t shadow_even_r[BANK_CHANNELS];
+  chan_cfg_t shadow_odd_r[BANK_CHANNELS];
   chan_cfg_t applied_r[CHANNELS];
   logic [CHANNELS-1:0] frozen_r;
   stime_t stamp_r[CHANNELS];
@@ -189,6 +194,7 @@ module mls_regs_chan
     unique case (index)
       START_CHIP:  return 32'((1 << CHIP_W) - 1);
       START_EPOCH: return 32'((1 << EPOCH_W) - 1);
+      START_CL:    return 32'((1 << CL_COUNT_W) - 1);
       default:     return '1;
     endcase
   endfunction
@@ -198,7 +204,11 @@ module mls_regs_chan
   // inside its array when CHANNELS is not a power of two.
   for (genvar c = 0; c < CHANNEL_SLOTS; c++) begin : g_view
     if (c < CHANNELS) begin : g_channel
-      assign shadow_view[c] = shadow_r[c];
+      if (c % 2 == 0) begin : g_even
+        assign shadow_view[c] = shadow_even_r[c/2];
+      end else begin : g_odd
+        assign shadow_view[c] = shadow_odd_r[c/2];
+      end
       assign frozen_view[c] = frozen_r[c];
       assign stamp_view[c]  = stamp_r[c];
       assign state_view[c]  = i_chan_state[c];
@@ -382,6 +392,7 @@ module mls_regs_chan
     cmd_nxt.phase.epoch      = cmd_words_r[START_EPOCH][EPOCH_W-1:0];
     cmd_nxt.phase.carr_frac  = cmd_words_r[START_CARR_FRAC];
     cmd_nxt.phase.chip_mod33 = chip_mod33;
+    cmd_nxt.phase.cl_count   = cmd_words_r[START_CL][CL_COUNT_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -457,23 +468,37 @@ module mls_regs_chan
     if (!i_rst_n) begin
       frozen_r <= '0;
       for (int c = 0; c < CHANNELS; c++) begin
-        shadow_r[c]  <= '0;
         applied_r[c] <= '0;
         stamp_r[c]   <= '0;
       end
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         if (apply[c]) begin
-          applied_r[c] <= shadow_r[c];
+          applied_r[c] <= shadow_view[c];
           frozen_r[c]  <= 1'b0;
         end
-      end
-      if (shadow_write) begin
-        shadow_r[acc_index] <= shadow_put(shadow_view[acc_index], shadow_index, shadow_merged);
       end
       if (commit_write) begin
         frozen_r[acc_index] <= 1'b1;
         stamp_r[acc_index]  <= i_time;
+      end
+    end
+  end
+
+  // SHADOW BANKS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int entry = 0; entry < BANK_CHANNELS; entry++) begin
+        shadow_even_r[entry] <= '0;
+        shadow_odd_r[entry]  <= '0;
+      end
+    end else if (shadow_write) begin
+      if (acc_index[0]) begin
+        shadow_odd_r[acc_index[INDEX_W-1:1]] <=
+            shadow_put(shadow_view[acc_index], shadow_index, shadow_merged);
+      end else begin
+        shadow_even_r[acc_index[INDEX_W-1:1]] <=
+            shadow_put(shadow_view[acc_index], shadow_index, shadow_merged);
       end
     end
   end

@@ -12,6 +12,7 @@ package mls_pkg;
   localparam int unsigned POINT_W = 16;  // index of up to 65,536 points
   localparam int unsigned CHIP_W = 15;  // composite L2C chip index of up to 20,459
   localparam int unsigned EPOCH_W = 16;
+  localparam int unsigned CL_COUNT_W = 20;
   localparam int unsigned LEVEL_W = 5;  // odd levels -15..+15
   localparam int unsigned TIME_W = 64;
   localparam int unsigned FIFO_DEPTH = 16;

@@ -956,15 +956,15 @@ bool test_commands(Bench& bench) {
   Checker check;
   const int channel = 3;
   uint32_t window = 0x1000 + 0x80 * channel;
-  for (int w = 0; w < 6; w++) {
+  for (int w = 0; w < 7; w++) {
     check.eq<uint32_t>(bench.rd(0x1000 + 0x40 + 4 * w), 0, "start register reads 0 after reset");
   }
   const uint32_t chips[] = {0, 32, 33, 34, 1023, 10229, 16383, 12345};
   for (uint32_t chip : chips) {
-    uint32_t start[6];
+    uint32_t start[7];
     for (auto& word : start) word = uint32_t(bench.rng_());
     start[2] = chip;
-    for (int w = 0; w < 6; w++) bench.write(window + 0x40 + 4 * w, start[w]);
+    for (int w = 0; w < 7; w++) bench.write(window + 0x40 + 4 * w, start[w]);
     bench.time_ = 5000 + chip;
     size_t before = bench.cmds_.size();
     check.eq(bench.write(window + 0x34, 2), 0, "CMD start");
@@ -983,7 +983,15 @@ bool test_commands(Bench& bench) {
     check.eq<uint64_t>(field("epoch"), start[4] & 0xFFFF, "epoch");
     check.eq<uint64_t>(field("carr_frac"), start[5], "carrier fraction");
     check.eq<uint64_t>(field("chip_mod33"), (chip & 0x7FFF) % 33, "chip modulo 33");
+    check.eq<uint64_t>(field("cl_count"), start[6] & MLS_CHAN_START_CL_MASK, "CL position");
+    check.eq<uint64_t>(field("cm_state"), 0, "CM state left to the lane");
+    check.eq<uint64_t>(field("cl_state"), 0, "CL state left to the lane");
   }
+  check.eq(bench.write(window + MLS_CHAN_START_CL, 0xFFFFFFFF), 0, "START_CL write");
+  check.eq<uint32_t>(bench.rd(window + MLS_CHAN_START_CL), MLS_CHAN_START_CL_MASK,
+                     "START_CL keeps 20 bits");
+  check.eq(bench.write(window + MLS_CHAN_START_CL, 0x5A, 0x1), 0, "START_CL byte write");
+  check.eq<uint32_t>(bench.rd(window + MLS_CHAN_START_CL), 0xFFF5A, "START_CL byte lane 0");
   check.eq(bench.write(window + 0x48, 0xAB00, 0x2), 0, "START_CHIP byte write");
   check.eq<uint32_t>(bench.rd(window + 0x48), ((12345 & 0xFF) | 0xAB00) & 0x7FFF,
                      "START_CHIP byte lane 1, 15 bits kept");
@@ -1894,6 +1902,57 @@ bool test_irq_sources(Bench& bench) {
   return check.fails == 0;
 }
 
+// Sets of both banks apply together when both lanes reach a boundary in the same cycle.
+bool test_shadow_banks(Bench& bench) {
+  Checker check;
+  std::vector<ChannelSet> sets;
+  for (int c = 0; c < kChannels; c++) {
+    set_state(bench, c, 2);
+    sets.push_back(random_set(bench.rng_));
+    for (int w = 0; w < 9; w++) bench.write(0x1000 + 0x80 * c + 4 * w, sets[c].words[w]);
+  }
+  for (int c = 0; c < kChannels; c++) {
+    for (int w = 0; w < 9; w++) {
+      check.eq<uint32_t>(bench.rd(0x1000 + 0x80 * c + 4 * w), sets[c].words[w], "set readback");
+    }
+  }
+  bench.time_ = 4000;
+  for (int c = 0; c < kChannels; c++) {
+    check.eq(bench.write(0x1000 + 0x80 * c + MLS_CHAN_COMMIT, 1), 0, "COMMIT");
+  }
+  for (int c = 0; c < kChannels; c++) {
+    const uint32_t window = 0x1000 + 0x80 * c;
+    check.eq<uint32_t>(bench.rd(window + MLS_CHAN_COMMIT), 1, "frozen after COMMIT");
+    check.eq(bench.write(window + MLS_CHAN_CM_TAPS, ~sets[c].words[4]), 2, "frozen write SLVERR");
+    check.eq<uint32_t>(bench.rd(window + MLS_CHAN_CM_TAPS), sets[c].words[4], "frozen word kept");
+    check(!applied_matches(bench, c, sets[c]), "not applied before its boundary");
+  }
+  for (int slot = 0; slot < kLaneChannels; slot++) {
+    bench.dut_->i_bnd_valid = 3;
+    bench.dut_->i_bnd_slot = uint32_t(slot) | uint32_t(slot) << 4;
+    set_bits(&bench.dut_->i_bnd_sample[0], 0, 64, 4001);
+    set_bits(&bench.dut_->i_bnd_sample[0], 64, 64, 4001);
+    bench.dut_->i_time = bench.time_;
+    bench.dut_->eval();
+    bench.sample_edge();
+    bench.dut_->i_clk = 1;
+    bench.dut_->eval();
+    bench.cycle_++;
+    bench.drive_models();
+    bench.dut_->i_clk = 0;
+    bench.dut_->eval();
+    bench.run(3);
+    for (int c = 0; c < kChannels; c++) {
+      const bool due = (c % kLaneChannels) <= slot;
+      check(applied_matches(bench, c, sets[c]) == due, "set applied by its own boundary only");
+      check.eq<uint32_t>(bench.rd(0x1000 + 0x80 * c + MLS_CHAN_COMMIT), due ? 0 : 1,
+                         "COMMIT follows the apply");
+    }
+  }
+  for (int c = 0; c < kChannels; c++) set_state(bench, c, 0);
+  return check.fails == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1928,6 +1987,7 @@ int main(int argc, char** argv) {
       {"event_sources_mixed", test_event_sources_mixed},
       {"fe_window", test_fe_window},
       {"irq_sources", test_irq_sources},
+      {"shadow_banks", test_shadow_banks},
   };
   // Each seed reruns the list from reset with its own backpressure and response delays.
   std::vector<uint64_t> seeds = {12345, 2, 3};
