@@ -98,9 +98,11 @@ raw levels.
   sample of the window and ``IRQ_STATUS`` bit 10 (L1) or 11 (L2) is set.
   When ``READY`` is 1 the window is discarded and the missed count (which
   wraps at 256) goes up by one.
-* The held set, ``READY`` and ``HIST_START`` change only at the start of
-  the frame of the window's last sample ``E``, so a host that sees ``READY``
-  at 1 reads a complete set for as long as it leaves ``READY`` set.
+* A window that ends at sample ``E`` is handed over on the last edge of
+  the frame before ``E``, so the new held set and ``READY`` are seen from
+  the first cycle in which ``T`` is ``E``. Nothing else changes the held set,
+  so a host that sees ``READY`` at 1 reads a complete set for as long as it
+  leaves ``READY`` set.
 * Writing 1 to ``READY`` with stamp ``Tr`` releases the held set. A window
   that ends at ``Tr + 1`` or later can then be loaded. A set loaded for a
   window ending at ``E`` can only be released by a write with
