@@ -92,7 +92,7 @@ raw levels.
 * Writing ``HIST_LEN`` with stamp ``T0`` drops the window being counted,
   clears the missed count and starts window 0 at sample ``T0 + 1``. Window
   ``k`` covers samples ``T0 + 1 + kN`` to ``T0 + (k+1)N``. Writing 0 stops
-  the histogram.
+  the histogram. The held set and ``READY`` are left as they are.
 * At the end of a window its counts are copied into the held set when
   ``READY`` is 0. ``READY`` is then set, ``HIST_START`` holds the first
   sample of the window and ``IRQ_STATUS`` bit 10 (L1) or 11 (L2) is set.
