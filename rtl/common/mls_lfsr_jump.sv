@@ -355,7 +355,9 @@ module mls_lfsr_jump
         build_step_r <= build_step_r + STEP_W'(1);
       end
     end
-    if (square_step) begin
+    if (build_first_r) begin
+      square_acc_r <= '0;
+    end else if (square_step) begin
       for (int k = 0; k < int'(GROUP_COLS); k++) begin
         square_acc_r[k] <= square_write ? 32'd0 : square_sum[k];
       end

@@ -13,7 +13,8 @@ if [ -z "$bound" ]; then
 fi
 
 mkdir -p "$build/obj"
-if ! verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal --top-module mls_lfsr_jump \
+if ! verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+    --top-module mls_lfsr_jump \
     -CFLAGS "-O2 -std=c++17 -DJUMP_LATENCY_MAX=$bound" --Mdir "$build/obj" -o tb_jump \
     "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/common/mls_ram_1p.sv" \
     "$root"/rtl/macros/fakeram*.sv "$root/rtl/common/mls_lfsr_jump.sv" "$here/tb_jump.cpp" \
@@ -26,7 +27,7 @@ fi
 passed=0
 failed=0
 for seed in $seeds; do
-  if "$build/obj/tb_jump" "$seed" "$rounds" | tee "$build/seed$seed.log" && grep -q ' 0 failed$' "$build/seed$seed.log"; then
+  if "$build/obj/tb_jump" "$seed" "$rounds" +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$build/seed$seed.log" && grep -q ' 0 failed$' "$build/seed$seed.log"; then
     passed=$((passed + 1))
   else
     echo "FAIL seed $seed"

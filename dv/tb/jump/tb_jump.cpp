@@ -278,6 +278,12 @@ int main(int argc, char** argv) {
     bench.queue(c, c.length / 2, int32_t(c.length / 2));
     bench.queue(c, c.length / 2, -int32_t(c.length / 2) - 1);
   }
+  Config lane_cm{0x80000051u, 0x123456Du, 1023};
+  Config lane_cl{0xA3000061u, 0x7654327u, 3001};
+  for (uint32_t c : {0u, 1u, 341u, 682u, 1022u}) {
+    bench.queue(lane_cm, c, 0);
+    bench.queue(lane_cl, c, 0);
+  }
   bench.drain(100);
   std::printf("%s L2C edges\n", bench.failures() ? "FAIL" : "PASS");
 
