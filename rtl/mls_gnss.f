@@ -48,6 +48,7 @@ track/mls_lane_codemem.sv
 track/mls_lane_fifo.sv
 track/mls_lane_nco.sv
 track/mls_lane_pending.sv
+track/mls_lane_jump.sv
 track/mls_loop.sv
 track/mls_loop_datapath.sv
 track/mls_loop_events.sv

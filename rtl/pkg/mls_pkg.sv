@@ -31,6 +31,8 @@ package mls_pkg;
   // LFSR JUMP ENGINE
   localparam int unsigned JUMP_STAGES = 20;  // positions up to 2^20 - 1
   localparam int unsigned JUMP_LATENCY_MAX = 512;  // cycles from acceptance to response
+  localparam int unsigned L2C_STEP_LEAD = 128;  // samples from an L2C step's jump request to its apply
+  localparam int unsigned L2C_STEP_LEAD_W = 7;
 
   // SCALAR TYPES
   typedef logic signed [LEVEL_W-1:0] level_t;

@@ -160,6 +160,41 @@ module mls_lane
       .i_fill_data_ok (mem_data_ok)
   );
 
+  // L2C GENERATOR PLACEMENT
+  logic        s1_l2c;
+  logic        s1_step_due;
+  logic        jump_ready;
+  logic [31:0] jump_cm_state;
+  logic [31:0] jump_cl_state;
+  logic [19:0] jump_cl_count;
+  logic [19:0] jump_cm_position;
+  logic        s1_load_ready;
+
+  assign s1_l2c = i_chan_cfg[s1_slot_r].signal_type == SIG_L2C;
+  assign s1_step_due = s1_valid_r && s1_l2c && pend_valid && pend_update.step && !pend_update.load
+                    && (s1_time_r + stime_t'(L2C_STEP_LEAD) == pend_update.apply);
+  assign s1_load_ready = pend_load_ready && (!s1_l2c || jump_ready);
+
+  mls_lane_jump u_jump (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_chan_cfg       (i_chan_cfg),
+      .i_upd_valid      (i_upd_valid),
+      .i_upd_slot       (i_upd_slot),
+      .i_upd            (i_upd),
+      .i_step_valid     (s1_step_due),
+      .i_step_slot      (s1_slot_r),
+      .i_step_phase     (rd_state.phase),
+      .i_step_sixteenths(pend_update.step_sixteenths),
+      .i_early_slot     (p0_slot),
+      .i_read_slot      (s1_slot_r),
+      .o_ready          (jump_ready),
+      .o_cm_state       (jump_cm_state),
+      .o_cl_state       (jump_cl_state),
+      .o_cl_count       (jump_cl_count),
+      .o_cm_position    (jump_cm_position)
+  );
+
   slot_state_t  s1_state;
   chan_status_t s1_status;
   logic         s1_apply_consume;
@@ -177,7 +212,11 @@ module mls_lane
       .i_due          (s1_due_r),
       .i_late         (s1_late_r),
       .i_update       (pend_update),
-      .i_load_ready   (pend_load_ready),
+      .i_load_ready   (s1_load_ready),
+      .i_jump_ready   (jump_ready),
+      .i_jump_cm_state(jump_cm_state),
+      .i_jump_cl_state(jump_cl_state),
+      .i_jump_cl_count(jump_cl_count),
       .i_load_dump_pos(pend_dump_pos),
       .i_load_words   (pend_words),
       .i_load_sec     (pend_sec),
@@ -680,6 +719,36 @@ module mls_lane
   endproperty
   a_due_update_pending :
   assert property (p_due_update_pending);
+
+  // The write lands at the edge that ends the write-back cycle.
+  logic [SLOTS-1:0][31:0] read_cycle_r;
+  logic [     31:0]       cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + 32'd1;
+      if (p0_valid) begin
+        read_cycle_r[p0_slot] <= cycle_r;
+      end
+    end
+  end
+
+  property p_slot_turnaround;
+    @(posedge i_clk) disable iff (!i_rst_n) wb_valid |-> (cycle_r + 32'd1 - read_cycle_r[wb_slot] <= 32'd21);
+  endproperty
+  a_slot_turnaround :
+  assert property (p_slot_turnaround);
+
+  // The chip predicted at the step's jump request is the chip the step lands on.
+  property p_l2c_step_placed;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && s1_l2c && s1_apply_consume && pend_update.step && jump_ready && !s1_refused)
+      |-> (20'(s1_state.phase.chip >> 1) == jump_cm_position);
+  endproperty
+  a_l2c_step_placed :
+  assert property (p_l2c_step_placed);
 
   property p_write_back_in_frame;
     @(posedge i_clk) disable iff (!i_rst_n) wb_valid |-> (i_frame_cycle != '0);

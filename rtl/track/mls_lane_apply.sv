@@ -10,6 +10,10 @@ module mls_lane_apply
     input  logic                      i_late,
     input  pend_update_t              i_update,
     input  logic                      i_load_ready,
+    input  logic                      i_jump_ready,
+    input  logic         [      31:0] i_jump_cm_state,
+    input  logic         [      31:0] i_jump_cl_state,
+    input  logic         [      19:0] i_jump_cl_count,
     input  logic         [CHIP_W-1:0] i_load_dump_pos,
     input  cache_word_t  [WINDOW-1:0] i_load_words,
     input  sec_bit_t     [WINDOW-1:0] i_load_sec,
@@ -22,13 +26,17 @@ module mls_lane_apply
 );
 
   // TIMING OF THE UPDATE
+  logic is_l2c;
   logic use_update;
+  logic step_missed;  // L2C step whose jumps were not requested in time
 
-  assign o_refused  = i_due && i_update.load && (i_late || !i_load_ready);
-  assign use_update = i_due && !o_refused;
-  assign o_consume  = i_due;
-  assign o_loaded   = use_update && i_update.load;
-  assign o_late     = use_update && i_late;
+  assign is_l2c      = i_cfg.signal_type == SIG_L2C;
+  assign o_refused   = i_due && i_update.load && (i_late || !i_load_ready);
+  assign use_update  = i_due && !o_refused;
+  assign step_missed = is_l2c && i_update.step && !i_jump_ready;
+  assign o_consume   = i_due;
+  assign o_loaded    = use_update && i_update.load;
+  assign o_late      = use_update && (i_late || step_missed);
 
   // STATE LOAD AND RATES
   slot_state_t loaded;
@@ -53,7 +61,7 @@ module mls_lane_apply
     end
   end
 
-  // CODE STEP, L1C ONLY
+  // CODE STEP
   localparam int unsigned SUM_W = 37;
   localparam int unsigned WIDE_W = CHIP_W + 2;
 
@@ -67,8 +75,10 @@ module mls_lane_apply
   logic                            wrap_up;
   window_addr_t                    old_window;
   logic         [WORD_INDEX_W-1:0] new_word;
+  logic signed  [      WIDE_W-1:0] span;
 
-  assign stepping = use_update && i_update.step && (i_cfg.signal_type == SIG_L1C);
+  assign span = is_l2c ? $signed({1'b0, i_cfg.code_len, 1'b0}) : $signed({2'b00, i_cfg.code_len});
+  assign stepping = use_update && i_update.step && !step_missed;
   assign step_sum = $signed(
       {5'b00000, loaded.phase.code_frac}
   ) + $signed(
@@ -79,7 +89,7 @@ module mls_lane_apply
   assign dump_wide = $signed({2'b00, loaded.dump_pos}) + WIDE_W'(chip_delta);
   assign mod33_wide = $signed({2'b00, loaded.phase.chip_mod33}) + 8'(chip_delta);
   assign wrap_down = chip_wide < 0;
-  assign wrap_up = chip_wide >= $signed({2'b00, i_cfg.code_len});
+  assign wrap_up = chip_wide >= span;
   assign old_window = window_of(
       loaded.phase.chip, loaded.phase.sec_index, i_cfg.code_len, i_cfg.sec_len
   );
@@ -91,14 +101,14 @@ module mls_lane_apply
       o_state.phase.code_frac = step_sum[31:0];
 
       if (wrap_down) begin
-        o_state.phase.chip      = CHIP_W'(chip_wide + $signed({2'b00, i_cfg.code_len}));
+        o_state.phase.chip      = CHIP_W'(chip_wide + span);
         o_state.phase.epoch     = loaded.phase.epoch - EPOCH_W'(1);
         o_state.phase.sec_index = sec_prev(loaded.phase.sec_index, i_cfg.sec_len);
         o_state.sec[WIN_NEXT]   = loaded.sec[WIN_CUR];
         o_state.sec[WIN_CUR]    = loaded.sec[WIN_PREV];
         o_state.sec[WIN_PREV]   = '0;
       end else if (wrap_up) begin
-        o_state.phase.chip      = CHIP_W'(chip_wide - $signed({2'b00, i_cfg.code_len}));
+        o_state.phase.chip      = CHIP_W'(chip_wide - span);
         o_state.phase.epoch     = loaded.phase.epoch + EPOCH_W'(1);
         o_state.phase.sec_index = sec_next(loaded.phase.sec_index, i_cfg.sec_len);
         o_state.sec[WIN_PREV]   = loaded.sec[WIN_CUR];
@@ -126,7 +136,7 @@ module mls_lane_apply
 
       // recentre the word window on the stepped chip
       new_word = word_of(o_state.phase.chip);
-      if (new_word != old_window.word[WIN_CUR]) begin
+      if (!is_l2c && (new_word != old_window.word[WIN_CUR])) begin
         if (new_word == old_window.word[WIN_NEXT]) begin
           o_state.words[WIN_PREV] = loaded.words[WIN_CUR];
           o_state.words[WIN_CUR]  = loaded.words[WIN_NEXT];
@@ -137,6 +147,15 @@ module mls_lane_apply
           o_state.words[WIN_PREV] = '0;
         end
       end
+    end
+
+    // the jumps already hold the step of a load that carries one
+    if (is_l2c && (stepping || o_loaded)) begin
+      o_state.phase.cm_state = i_jump_cm_state;
+      o_state.phase.cl_state = i_jump_cl_state;
+      o_state.phase.cl_count = i_jump_cl_count;
+      o_state.cl_prev        = 1'b0;
+      o_state.cl_prev_valid  = 1'b0;
     end
   end
 
