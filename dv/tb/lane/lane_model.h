@@ -46,8 +46,11 @@ struct Config {
   uint32_t cm_taps = 0, cm_init = 1, cl_taps = 0, cl_init = 1, cl_len = 1;
 };
 
+constexpr uint64_t kStepLead = L2C_STEP_LEAD;
+
 struct Update {
   uint64_t apply = 0;
+  uint64_t posted = 0;  // sample in whose frame the update reached the lane
   bool set_rates = false;
   uint32_t carr_rate = 0, code_rate = 0;
   bool step = false;
@@ -104,6 +107,12 @@ struct Channel {
   int steps_word_backward = 0;
   int steps_wrap_forward = 0;
   int steps_wrap_backward = 0;
+  int cl_reloads_forward = 0;
+  int cl_reloads_backward = 0;
+  int half_chips_backward = 0;
+  int l2c_steps = 0;
+  int l2c_loads = 0;
+  int l2c_steps_dropped = 0;
 };
 
 class Lane {
@@ -150,9 +159,17 @@ class Lane {
     }
   }
 
-  void post(int s, const Update& u) {
+  void post(int s, const Update& u, uint64_t t) {
     ch[s].pending = true;
     ch[s].upd = u;
+    ch[s].upd.posted = t;
+  }
+
+  // Generator positions of an L2C channel from its composite chip and CL count
+  void place_generators(int s) {
+    Channel& c = ch[s];
+    c.ph.cm_state = cm_seq[s][c.ph.chip / 2];
+    c.ph.cl_state = cl_seq[s][c.ph.cl_count];
   }
 
   static int carrier_cos(int k) { return round_away(15.0 * std::cos(2 * M_PI * (k + 0.5) / 32)); }
@@ -217,6 +234,13 @@ class Lane {
       refused_events.push_back(s);
       return;
     }
+    // an L2C step is placed from the pass of A - kStepLead, which must follow the post
+    bool step = u.step;
+    if (step && c.cfg.l2c && !u.load && !(u.apply >= kStepLead && u.apply - kStepLead > u.posted)) {
+      step = false;
+      c.l2c_steps_dropped++;
+      if (!late) late_events.push_back(s);
+    }
     if (late) late_events.push_back(s);
     Status old = c.status;
     if (u.load) {
@@ -225,15 +249,21 @@ class Lane {
       c.bad = c.parity = c.saturated = false;
       c.cl_prev_known = false;
       c.discontinuous = true;
+      if (c.cfg.l2c) {
+        place_generators(s);
+        c.l2c_loads++;
+      }
     }
     if (u.set_rates) {
       c.ph.carr_rate = u.carr_rate;
       c.ph.code_rate = u.code_rate;
     }
-    if (u.step && !c.cfg.l2c) {
-      int64_t len = c.cfg.code_len;
+    if (step) {
+      int64_t len = static_cast<int64_t>(span(c));
+      int64_t chip_before = c.ph.chip;
       int64_t full = static_cast<int64_t>(c.ph.chip) * (1LL << 32) + c.ph.code_frac +
                      static_cast<int64_t>(u.step_sixteenths) * (1LL << 28);
+      int64_t chip_after = full >> 32;  // floor, before the wrap
       uint32_t old_word = c.ph.chip / 32;
       if (full < 0) {
         c.steps_wrap_backward++;
@@ -249,10 +279,24 @@ class Lane {
       c.ph.chip = static_cast<uint32_t>(full >> 32);
       c.ph.code_frac = static_cast<uint32_t>(full & 0xffffffffu);
       c.ph.chip_mod33 = c.ph.chip % 33;
-      uint32_t new_word = c.ph.chip / 32;
-      if (new_word != old_word) {
-        if (u.step_sixteenths > 0) c.steps_word_forward++;
-        else c.steps_word_backward++;
+      if (c.cfg.l2c) {
+        // the CL generator runs on across the CM period and reloads at its own short cycle
+        int64_t moved = (chip_after >> 1) - (chip_before >> 1);
+        int64_t count = static_cast<int64_t>(c.ph.cl_count) + moved;
+        int64_t cl_len = c.cfg.cl_len;
+        if (count >= cl_len) c.cl_reloads_forward++;
+        if (count < 0) c.cl_reloads_backward++;
+        c.ph.cl_count = static_cast<uint32_t>(((count % cl_len) + cl_len) % cl_len);
+        place_generators(s);
+        c.cl_prev_known = false;
+        c.l2c_steps++;
+        if (u.step_sixteenths == -8) c.half_chips_backward++;
+      } else {
+        uint32_t new_word = c.ph.chip / 32;
+        if (new_word != old_word) {
+          if (u.step_sixteenths > 0) c.steps_word_forward++;
+          else c.steps_word_backward++;
+        }
       }
     }
     c.status = u.status;

@@ -10,12 +10,14 @@ sources=(
   "$root/rtl/pkg/mls_pkg.sv"
   "$root/rtl/track/mls_lane_pkg.sv"
   "$root/rtl/common/mls_code_gen.sv"
+  "$root/rtl/common/mls_lfsr_jump.sv"
   "$root/rtl/common/mls_ram_1p.sv"
   "$root/rtl/common/mls_ram_1r1w.sv"
   "$root"/rtl/macros/fakeram*.sv
   "$root"/rtl/macros/fakeregfile*.sv
   "$root/rtl/track/mls_lane_codemem.sv"
   "$root/rtl/track/mls_lane_pending.sv"
+  "$root/rtl/track/mls_lane_jump.sv"
   "$root/rtl/track/mls_lane_apply.sv"
   "$root/rtl/track/mls_lane_nco.sv"
   "$root/rtl/track/mls_lane_arms.sv"
@@ -23,6 +25,12 @@ sources=(
   "$root/rtl/track/mls_lane_fifo.sv"
   "$root/rtl/track/mls_lane.sv"
 )
+
+lead=$(sed -n 's/.*L2C_STEP_LEAD = \([0-9]*\);.*/\1/p' "$root/rtl/pkg/mls_pkg.sv")
+if [ -z "$lead" ]; then
+  echo "FAIL no L2C_STEP_LEAD in the package"
+  exit 1
+fi
 
 passed=0
 failed=0
@@ -36,7 +44,7 @@ for config in "1 8" "0 16"; do
   if ! verilator --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module mls_lane \
       -GLANE="$lane" -GSLOTS_USED="$slots" -GCODE_CHIPS=1023 -GACC_WIDTH=24 -GCODE_READERS=3 \
-      -CFLAGS "-O2 -std=c++17 -I$here -DLANE=$lane -DSLOTS_USED=$slots -DCODE_CHIPS=1023 -DACC_WIDTH=24" \
+      -CFLAGS "-O2 -std=c++17 -I$here -DLANE=$lane -DSLOTS_USED=$slots -DCODE_CHIPS=1023 -DACC_WIDTH=24 -DL2C_STEP_LEAD=$lead" \
       --Mdir "$dir/obj" -o tb_lane "${sources[@]}" "$here/tb_lane.cpp" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "build lane $lane, $slots slots failed"

@@ -29,6 +29,7 @@ constexpr int kCodeWords = (kCodeChips + 31) / 32;
 constexpr int kFrame = 22;
 constexpr int kSecWords = 32;
 constexpr int kSatSlot = 4;
+constexpr int kL2cSlot = 6;
 constexpr uint32_t kSatCodeRate = 1u << 27;  // 32 samples a composite chip
 
 // PACKED STRUCT ACCESS
@@ -273,9 +274,10 @@ class Bench {
       c.dump_chips = s == kSatSlot ? 2046 : (c.l2c ? 2 * 341 : (s == 3 ? 31 : 93));
       c.sec_len = c.l2c ? 0 : 100 + s * 37;
       // an all-zero CM code on the saturation channel
-      c.cm_taps = s == kSatSlot ? 0 : 0x80000057u ^ static_cast<uint32_t>(s);
+      // The L2C channels of a lane share one CM and one CL tap word, so the jump engine holds both.
+      c.cm_taps = 0x80000051u;
       c.cm_init = s == kSatSlot ? 0 : 0x1234567u + s;
-      c.cl_taps = 0xA3000001u ^ static_cast<uint32_t>(s << 4);
+      c.cl_taps = 0xA3000061u;
       c.cl_init = 0x7654321u + s;
       c.cl_len = 3001;
       model.build_sequences(s);
@@ -328,6 +330,12 @@ class Bench {
 
   void post_update(int s, const Update& u) { updates.push_back({s, u}); }
 
+  bool queued(int s) const {
+    for (auto& u : updates)
+      if (u.first == s) return true;
+    return false;
+  }
+
   void write_update(int s, const Update& u) {
     Bits b(kUpd.width());
     auto f = [&](const char* n, uint64_t v) { b.set(kUpd.lsb(n), kUpd.size(n), v); };
@@ -343,7 +351,7 @@ class Bench {
     for (size_t k = 0; k < b.w.size(); k++) dut->i_upd[k] = b.w[k];
     dut->i_upd_slot = s;
     dut->i_upd_valid = 1;
-    model.post(s, u);
+    model.post(s, u, t);
   }
 
   void check_dump() {
@@ -382,6 +390,13 @@ class Bench {
                   (unsigned long long)sample, (unsigned long long)d.sample, (int)get(w, kDump.lsb("bad"), 1), d.bad,
                   (int)get(w, kDump.lsb("parity"), 1), d.parity,
                   (int)(int32_t)get(w, kDump.lsb("acc") + 64, 32), (long long)d.acc[2]);
+      Phase got = get_phase(w, kDump.lsb("phase"));
+      std::printf("  chip %u/%u frac %08x/%08x cm %08x/%08x cl %08x/%08x count %u/%u mod33 %u/%u epoch %u/%u\n",
+                  got.chip, d.phase.chip, got.code_frac, d.phase.code_frac, got.cm_state, d.phase.cm_state,
+                  got.cl_state, d.phase.cl_state, got.cl_count, d.phase.cl_count, got.chip_mod33,
+                  d.phase.chip_mod33, got.epoch, d.phase.epoch);
+      for (size_t k = 0; k < model.cm_seq[slot].size(); k++)
+        if (model.cm_seq[slot][k] == got.cm_state) std::printf("  dut cm at position %zu\n", k);
       fail("dump records", "dump differs from the model", sample);
     }
     if (ok) check(model.ch[slot].cfg.l2c ? "L2C dumps" : "L1C dumps").hits++;
@@ -405,6 +420,14 @@ class Bench {
       int mag = 1 + static_cast<int>(rand(rand(4) == 0 ? 127 : 16));
       u.step_sixteenths = rand(2) ? mag : -mag;
     }
+    if (c.cfg.l2c && slot != kSatSlot && rand(2) == 0) {
+      u.apply = sample + kStepLead + 10 + rand(20);
+      u.step = true;
+      int mag = rand(2) ? 8 : 1 + static_cast<int>(rand(127));
+      u.step_sixteenths = rand(3) ? -mag : mag;
+    }
+    // a directed L2C update in flight is left alone
+    if (c.cfg.l2c && (c.pending || queued(slot))) return;
     u.status = c.status;
     post_update(slot, u);
     // walk through every arm spacing
@@ -567,6 +590,76 @@ class Bench {
     t++;
   }
 
+  // Composite chip and CL count that slot s reaches at sample a, with the rate held
+  void predict(int s, uint64_t a, int64_t& chip, int64_t& cl_count) {
+    const Channel& c = model.ch[s];
+    uint64_t full = c.ph.code_frac + static_cast<uint64_t>(c.ph.code_rate) * (a - t);
+    chip = c.ph.chip + static_cast<int64_t>(full >> 32);
+    int64_t moved = (chip >> 1) - (c.ph.chip >> 1);
+    cl_count = (c.ph.cl_count + moved) % c.cfg.cl_len;
+    chip %= 2 * c.cfg.code_len;
+  }
+
+  int directed_steps = 0;
+  int l2c_loads_posted = 0;
+  uint64_t next_l2c_load = 0;
+  bool late_l2c_step_done = false;
+
+  void l2c_directed() {
+    const int s = kL2cSlot;
+    Channel& c = model.ch[s];
+    if (c.pending || queued(s) || c.status.state == kIdle) return;
+    Update u;
+    u.status = c.status;
+    if (t >= next_l2c_load) {
+      // a load at an arbitrary CL position, with LFSR fields that the lane must ignore
+      u.load = true;
+      u.apply = t + kStepLead + rand(60);
+      // every other load lands a little ahead of the CM period end or of the CL reload
+      uint32_t span = 2 * c.cfg.code_len;
+      uint32_t chip = static_cast<uint32_t>(rand(span));
+      uint32_t count = static_cast<uint32_t>(rand(c.cfg.cl_len));
+      if (l2c_loads_posted % 4 == 1) chip = span - 60 + static_cast<uint32_t>(rand(20));
+      if (l2c_loads_posted % 4 == 3) count = c.cfg.cl_len - 40 + static_cast<uint32_t>(rand(10));
+      l2c_loads_posted++;
+      u.phase = start_phase(s, chip);
+      u.phase.cl_count = count;
+      u.phase.cm_state = static_cast<uint32_t>(rng());
+      u.phase.cl_state = static_cast<uint32_t>(rng());
+      u.status.state = kTrack;
+      post_update(s, u);
+      next_l2c_load = t + 2500 + rand(1000);
+      return;
+    }
+    if (!late_l2c_step_done && c.l2c_steps > 2) {
+      // too late for the jump: the step is dropped and the rates still apply
+      u.apply = t + 20;
+      u.set_rates = true;
+      u.carr_rate = c.ph.carr_rate + 55;
+      u.code_rate = c.ph.code_rate + 77;
+      u.step = true;
+      u.step_sixteenths = 40;
+      post_update(s, u);
+      late_l2c_step_done = true;
+      return;
+    }
+    u.apply = t + kStepLead + 8;
+    int64_t chip, cl_count;
+    predict(s, u.apply, chip, cl_count);
+    int64_t span = 2 * c.cfg.code_len;
+    int sixteenths = 0;
+    if (c.steps_wrap_forward < 3 && chip >= span - 6) sixteenths = 127;
+    else if (c.steps_wrap_backward < 3 && chip <= 5) sixteenths = -127;
+    else if (c.cl_reloads_forward < 3 && cl_count == c.cfg.cl_len - 1) sixteenths = 127;
+    else if (c.cl_reloads_backward < 3 && cl_count == 0) sixteenths = -127;
+    else if (rand(400) == 0) sixteenths = -8;
+    if (sixteenths == 0) return;
+    u.step = true;
+    u.step_sixteenths = sixteenths;
+    post_update(s, u);
+    directed_steps++;
+  }
+
   void reset() {
     dut->i_rst_n = 0;
     dut->i_reload_ok = 0;
@@ -593,7 +686,7 @@ int main(int argc, char** argv) {
     if (s == 7) continue;
     Update u;
     u.load = true;
-    u.apply = start + 3 * s;
+    u.apply = start + 3 * s + (b.model.ch[s].cfg.l2c ? kStepLead : 0);
     uint32_t chip = s == b.parity_slot ? 200 : static_cast<uint32_t>(b.rand(b.model.ch[s].cfg.l2c ? 2046 : 1023));
     if (s == kSatSlot) chip = 0;
     u.phase = b.start_phase(s, chip);
@@ -660,6 +753,9 @@ int main(int argc, char** argv) {
       }
     }
 
+    // L2C code steps across the CM period end and the CL reload, and loads at any CL position
+    if (b.t > late_load_at + 100) b.l2c_directed();
+
     // rewrite the corrupt word once the channel is well inside the following word
     uint32_t chip = b.model.ch[b.parity_slot].ph.chip;
     if (b.reload_state == 1 && chip >= 32 * (b.parity_word + 1) + 8 && chip < 32 * (b.parity_word + 1) + 20) {
@@ -680,6 +776,15 @@ int main(int argc, char** argv) {
   check("step across the code end, forward").hits = b.model.ch[2].steps_wrap_forward;
   check("step across the code end, backward").hits = b.model.ch[5].steps_wrap_backward;
   check("step across a word, backward").hits = backward;
+  const Channel& l2c = b.model.ch[kL2cSlot];
+  check("L2C step across the CM period end, forward").hits = l2c.steps_wrap_forward;
+  check("L2C step across the CM period end, backward").hits = l2c.steps_wrap_backward;
+  check("L2C step across the CL reload, forward").hits = l2c.cl_reloads_forward;
+  check("L2C step across the CL reload, backward").hits = l2c.cl_reloads_backward;
+  check("L2C half-chip step, backward").hits = l2c.half_chips_backward;
+  check("L2C code steps").hits = l2c.l2c_steps;
+  check("L2C state loads").hits = l2c.l2c_loads;
+  check("late L2C step dropped").hits = l2c.l2c_steps_dropped;
   check("late rate update").hits = b.late_seen;
   check("late state load").hits = b.refused_seen;
   if (!b.model.late_events.empty()) fail("late rate update", "late report missing", b.t);
