@@ -89,28 +89,17 @@ module mls_lfsr_jump
   logic                          head_valid_r;
   logic        [     31:0]       head_taps_r;
   logic        [     31:0]       head_init_r;
-  logic        [     19:0]       head_position_r;
+  logic        [     19:0]       head_length_r;
+  logic        [     19:0]       head_base_r;
+  logic signed [     20:0]       head_delta_r;
   logic        [TAG_W-1:0]       head_tag_r;
-  logic signed [     21:0]       req_sum;
-  logic        [     19:0]       req_position;
+  logic signed [     21:0]       head_sum;
+  logic        [     19:0]       head_position;
   logic                          accept;
   logic                          dispatch;
 
   assign o_req_ready = !head_valid_r;
   assign accept      = i_req_valid && o_req_ready;
-
-  // p = (c + d) mod K with |d| < K needs one correction at most
-  assign req_sum     = $signed({2'b00, i_req_base}) + 22'(i_req_delta);
-
-  always_comb begin
-    if (req_sum < 0) begin
-      req_position = 20'(req_sum + $signed({2'b00, i_req_length}));
-    end else if (req_sum >= $signed({2'b00, i_req_length})) begin
-      req_position = 20'(req_sum - $signed({2'b00, i_req_length}));
-    end else begin
-      req_position = 20'(req_sum);
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,12 +113,59 @@ module mls_lfsr_jump
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      head_taps_r     <= i_req_taps;
-      head_init_r     <= i_req_init;
-      head_position_r <= req_position;
-      head_tag_r      <= i_req_tag;
+      head_taps_r   <= i_req_taps;
+      head_init_r   <= i_req_init;
+      head_length_r <= i_req_length;
+      head_base_r   <= i_req_base;
+      head_delta_r  <= i_req_delta;
+      head_tag_r    <= i_req_tag;
     end
   end
+
+  // p = (c + d) mod K with |d| < K needs one correction at most. The three sums run in parallel
+  // and the signs pick one. The position gets a cycle of its own before the head can dispatch,
+  // because the adders and the unit write fan-out do not fit one cycle together.
+  logic signed [21:0] head_plus;
+  logic signed [21:0] head_minus;
+  logic        [19:0] head_position_r;
+  logic               head_placed_r;
+
+  assign head_sum = $signed({2'b00, head_base_r}) + 22'(head_delta_r);
+  assign head_plus = $signed(
+      {2'b00, head_base_r}
+  ) + 22'(head_delta_r) + $signed(
+      {2'b00, head_length_r}
+  );
+  assign head_minus = $signed(
+      {2'b00, head_base_r}
+  ) + 22'(head_delta_r) - $signed(
+      {2'b00, head_length_r}
+  );
+
+  always_comb begin
+    if (head_sum < 0) begin
+      head_position = head_plus[19:0];
+    end else if (head_minus >= 0) begin
+      head_position = head_minus[19:0];
+    end else begin
+      head_position = head_sum[19:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_placed_r <= 1'b0;
+    end else begin
+      head_placed_r <= head_valid_r && !dispatch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_position_r <= head_position;
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{head_plus[21:20], head_minus[20], head_sum[20]};
 
   for (genvar s = 0; s < int'(SETS); s++) begin : g_match
     assign set_match[s] = set_valid_r[s] && (set_taps_r[s] == head_taps_r);
@@ -170,13 +206,13 @@ module mls_lfsr_jump
 
   for (genvar u = 0; u < int'(UNITS); u++) begin : g_unit_group
     assign unit_group[u] = GROUP_W'(phase_r - UNIT_W'(u));
-    assign unit_bit[u]   = unit_position_r[u][unit_stage_r[u]];
+    assign unit_bit[u]   = |({12'd0, unit_position_r[u]} & (32'd1 << unit_stage_r[u]));
   end
 
   assign next_unit      = phase_r + UNIT_W'(1);
   assign next_unit_free = !unit_active_r[next_unit] && !read_valid_r[next_unit];
   assign units_idle     = (unit_active_r == '0) && (read_valid_r == '0);
-  assign dispatch       = head_valid_r && head_hit && next_unit_free && !build_active_r;
+  assign dispatch       = head_placed_r && head_hit && next_unit_free && !build_active_r;
 
   // UNIT PRODUCTS
   logic [UNITS-1:0][31:0] unit_sum;
