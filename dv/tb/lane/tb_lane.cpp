@@ -365,7 +365,7 @@ class Bench {
       fail("dump records", "dump from an unpopulated slot", t);
       return;
     }
-    if (slot == 7) fail("idle slot quiet", "idle slot dumped", t);
+    if (slot == 7 && !crowded) fail("idle slot quiet", "idle slot dumped", t);
     auto it = model.dumps.begin();
     while (it != model.dumps.end() && it->slot != slot) ++it;
     if (it == model.dumps.end()) {
@@ -404,6 +404,7 @@ class Bench {
     if (d.saturated) check("accumulator saturation").hits++;
     if (slot == parity_slot && d.bad && !d.parity && reload_state >= 1) check("dumps bad during reload").hits++;
     if (slot == parity_slot && reload_state == 3 && !d.bad) check("dumps good after reload").hits++;
+    if (crowded) return;
     // the next update, as the loop engine would post it
     Update u;
     u.apply = sample + 30 + rand(20);
@@ -600,6 +601,59 @@ class Bench {
     chip %= 2 * c.cfg.code_len;
   }
 
+  // Every slot turns L2C with new tap words, loads at one sample and then steps at one sample.
+  bool crowded = false;
+
+  void crowd() {
+    crowded = true;
+    for (int k = 0; k < 60; k++) run_frame();
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Update u;
+      u.apply = t + 20;
+      u.status.state = kIdle;
+      post_update(s, u);
+    }
+    for (int k = 0; k < 200; k++) run_frame();
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Config& c = model.ch[s].cfg;
+      c.l2c = true;
+      c.code_len = 1023;
+      c.dump_chips = 682;
+      c.sec_len = 0;
+      c.cm_taps = 0x80000F01u;
+      c.cm_init = 0x2233445u + s;
+      c.cl_taps = 0xC0000203u;
+      c.cl_init = 0x1122334u + s;
+      c.cl_len = 3001 + s;
+      model.build_sequences(s);
+    }
+    set_cfg();
+
+    uint64_t load_at = t + kStepLead + 10;
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Update u;
+      u.load = true;
+      u.apply = load_at;
+      u.phase = start_phase(s, static_cast<uint32_t>(rand(2046)));
+      u.phase.cm_state = static_cast<uint32_t>(rng());
+      u.status.state = kTrack;
+      post_update(s, u);
+    }
+    while (t < load_at + 20) run_frame();
+
+    uint64_t step_at = t + kStepLead + 10;
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Update u;
+      u.apply = step_at;
+      u.step = true;
+      int mag = rand(2) ? 8 : 127;
+      u.step_sixteenths = rand(2) ? mag : -mag;
+      u.status = model.ch[s].status;
+      post_update(s, u);
+    }
+    while (t < step_at + 3000) run_frame();
+  }
+
   int directed_steps = 0;
   int l2c_loads_posted = 0;
   uint64_t next_l2c_load = 0;
@@ -765,6 +819,21 @@ int main(int argc, char** argv) {
     b.run_frame();
   }
   for (int k = 0; k < 4; k++) b.run_frame();
+  std::vector<int> loads_before, steps_before;
+  for (auto& c : b.model.ch) {
+    loads_before.push_back(c.l2c_loads);
+    steps_before.push_back(c.l2c_steps);
+  }
+  b.crowd();
+  int crowd_loads = 0, crowd_steps = 0;
+  for (int s = 0; s < kSlotsUsed; s++) {
+    crowd_loads += b.model.ch[s].l2c_loads - loads_before[s];
+    crowd_steps += b.model.ch[s].l2c_steps - steps_before[s];
+  }
+  check("every slot loads L2C at one sample").hits = crowd_loads;
+  check("every slot steps L2C at one sample").hits = crowd_steps;
+  if (crowd_loads != kSlotsUsed) fail("every slot loads L2C at one sample", "a load was not applied", b.t);
+  if (crowd_steps != kSlotsUsed) fail("every slot steps L2C at one sample", "a step was not applied", b.t);
 
   // ARM SPACINGS AND CODE STEPS
   int forward = 0, backward = 0;
