@@ -59,15 +59,16 @@ four units are busy.
 ============================================  ========
 Step                                          Cycles
 ============================================  ========
-jump on a free unit, dispatch to response     82
+position ``p`` formed after acceptance        1
 wait for a free unit, at most                 84
+jump on a unit, dispatch to response          82
 wait for the units to drain before a build    82
 matrix build                                  343
 ============================================  ========
 
-A request whose taps are held is answered within 167 cycles. One with new
-taps is answered within 509 cycles. Each unit takes 84 cycles per jump, so
-the engine sustains one jump per 21 cycles. The worst latency measured by
+A request whose taps are held is answered within 168 cycles, and one with
+new taps within 509 cycles. Each unit takes 84 cycles per jump, so the
+engine sustains one jump per 21 cycles. The worst latency measured by
 ``dv/tb/jump/run.sh`` is 506 cycles.
 
 Sizes

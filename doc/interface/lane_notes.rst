@@ -76,8 +76,9 @@ lane at least 128 samples before its apply sample.
 A step must be known before the slot reaches its apply sample ``A``. The
 lane requests the jumps of a step in the slot's pass of sample ``A - 128``,
 from the chip the slot will reach at ``A``. That chip is the chip at
-``A - 128`` plus the carry out of ``code_frac + 128 code_rate``, which is
-exact because no other update reaches the slot before ``A``. An update with
+``A - 128`` plus the carry out of ``code_frac + 128 code_rate``. The
+prediction is exact because a slot holds one pending update, so the rate
+cannot change before ``A``. An update with
 an L2C code step must therefore reach the lane before the slot processes
 sample ``A - 128``, so 129 samples ahead is always enough. When it arrives
 later the step is dropped, the rest of the update applies at ``A``, and
@@ -85,7 +86,9 @@ later the step is dropped, the rest of the update applies at ``A``, and
 
 Both leads hold with all 16 slots of a lane loading or stepping at the same
 sample, provided that the L2C channels of a lane use at most two tap words
-between them. A third tap word makes the engine rebuild its matrices, and
+between them. The lane unit test (``dv/tb/lane/run.sh``) loads and then
+steps every slot at one sample, with two tap words that the engine must
+first build. A third tap word makes the engine rebuild its matrices, and
 the lead does not cover repeated builds. Steps on an L2C channel need
 ``CODE_LEN`` and ``CL_LEN`` of at least 128, because a jump's distance must
 stay below its short cycle, and ``UPDATE_DELAY`` of at least 256, so that
