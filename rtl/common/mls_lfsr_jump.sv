@@ -37,7 +37,7 @@ module mls_lfsr_jump
   typedef logic [GROUP_COLS-1:0][31:0] group_t;
   typedef logic [GROUPS-1:0][GROUP_COLS-1:0][31:0] matrix_t;  // [g][k] is column 8g + k
 
-  // Balanced tree over the eight columns whose vector bits are set.
+  // BALANCED TREE OF THE SELECTED COLUMNS
   function automatic logic [31:0] group_product(input group_t columns,
                                                 input logic [GROUP_COLS-1:0] select);
     logic [3:0][31:0] level1;
