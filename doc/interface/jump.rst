@@ -26,7 +26,7 @@ Field              Width   Meaning
 ``length``         20      short-cycle length ``K``, 1 to 2^20 - 1
 ``base``           20      ``c``, 0 to ``K - 1``
 ``delta``          21      ``d``, signed, ``|d| < K``
-``tag``            8       returned with the response
+``tag``            TAG_W   returned with the response (8 bits by default)
 ``state``          32      response: the state at ``p``
 ``position``       20      response: ``p``
 =================  ======  ====================================================
