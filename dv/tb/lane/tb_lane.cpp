@@ -604,7 +604,7 @@ class Bench {
   // Every slot turns L2C with new tap words, loads at one sample and then steps at one sample.
   bool crowded = false;
 
-  void crowd() {
+  void crowd(int& loads, int& steps) {
     crowded = true;
     for (int k = 0; k < 60; k++) run_frame();
     for (int s = 0; s < kSlotsUsed; s++) {
@@ -629,6 +629,11 @@ class Bench {
     }
     set_cfg();
 
+    int loads_before = 0, steps_before = 0;
+    for (auto& c : model.ch) {
+      loads_before += c.l2c_loads;
+      steps_before += c.l2c_steps;
+    }
     uint64_t load_at = t + kStepLead + 10;
     for (int s = 0; s < kSlotsUsed; s++) {
       Update u;
@@ -652,6 +657,12 @@ class Bench {
       post_update(s, u);
     }
     while (t < step_at + 3000) run_frame();
+    loads = -loads_before;
+    steps = -steps_before;
+    for (auto& c : model.ch) {
+      loads += c.l2c_loads;
+      steps += c.l2c_steps;
+    }
   }
 
   int directed_steps = 0;
@@ -682,7 +693,7 @@ class Bench {
       u.phase.cl_state = static_cast<uint32_t>(rng());
       u.status.state = kTrack;
       post_update(s, u);
-      next_l2c_load = t + 2500 + rand(1000);
+      next_l2c_load = t + 1500 + rand(1000);
       return;
     }
     if (!late_l2c_step_done && c.l2c_steps > 2) {
@@ -702,9 +713,12 @@ class Bench {
     predict(s, u.apply, chip, cl_count);
     int64_t span = 2 * c.cfg.code_len;
     int sixteenths = 0;
-    if (c.steps_wrap_forward < 3 && chip >= span - 6) sixteenths = 127;
+    // a forward crossing jumps over the window of the backward one, so the two take turns
+    bool cm_forward = c.steps_wrap_forward <= c.steps_wrap_backward;
+    bool cl_forward = c.cl_reloads_forward <= c.cl_reloads_backward;
+    if (cm_forward && c.steps_wrap_forward < 3 && chip >= span - 6) sixteenths = 127;
     else if (c.steps_wrap_backward < 3 && chip <= 5) sixteenths = -127;
-    else if (c.cl_reloads_forward < 3 && cl_count == c.cfg.cl_len - 1) sixteenths = 127;
+    else if (cl_forward && c.cl_reloads_forward < 3 && cl_count == c.cfg.cl_len - 1) sixteenths = 127;
     else if (c.cl_reloads_backward < 3 && cl_count == 0) sixteenths = -127;
     else if (rand(400) == 0) sixteenths = -8;
     if (sixteenths == 0) return;
@@ -819,17 +833,8 @@ int main(int argc, char** argv) {
     b.run_frame();
   }
   for (int k = 0; k < 4; k++) b.run_frame();
-  std::vector<int> loads_before, steps_before;
-  for (auto& c : b.model.ch) {
-    loads_before.push_back(c.l2c_loads);
-    steps_before.push_back(c.l2c_steps);
-  }
-  b.crowd();
   int crowd_loads = 0, crowd_steps = 0;
-  for (int s = 0; s < kSlotsUsed; s++) {
-    crowd_loads += b.model.ch[s].l2c_loads - loads_before[s];
-    crowd_steps += b.model.ch[s].l2c_steps - steps_before[s];
-  }
+  b.crowd(crowd_loads, crowd_steps);
   check("every slot loads L2C at one sample").hits = crowd_loads;
   check("every slot steps L2C at one sample").hits = crowd_steps;
   if (crowd_loads != kSlotsUsed) fail("every slot loads L2C at one sample", "a load was not applied", b.t);
