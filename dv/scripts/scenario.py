@@ -56,13 +56,23 @@ def boc61(frac):
 
 
 # CHANNEL IMPAIRMENTS
-def rayleigh_gain(rng, count, spread_hz):
+# The scattered part is drawn at a low rate and interpolated, because a filter whose corner
+# sits a million times below the sample rate is not stable in direct form.
+FADING_RATE = 2000.0
+
+
+def rayleigh_gain(rng, count, spread_hz, rician_k=0.0):
     if spread_hz <= 0:
         return np.ones(count, dtype=complex)
-    white = rng.normal(size=count) + 1j * rng.normal(size=count)
-    b, a = sps.butter(2, spread_hz / (SAMPLE_RATE / 2))
-    faded = sps.lfilter(b, a, white)
-    return faded / np.sqrt(np.mean(np.abs(faded) ** 2))
+    slow_count = int(np.ceil(count * FADING_RATE / SAMPLE_RATE)) + 64
+    white = rng.normal(size=slow_count) + 1j * rng.normal(size=slow_count)
+    sections = sps.butter(2, spread_hz / (FADING_RATE / 2), output="sos")
+    faded = sps.sosfilt(sections, white)[32:]
+    faded /= np.sqrt(np.mean(np.abs(faded) ** 2))
+    slow_time = np.arange(len(faded)) / FADING_RATE
+    time = np.arange(count) / SAMPLE_RATE
+    scattered = np.interp(time, slow_time, faded.real) + 1j * np.interp(time, slow_time, faded.imag)
+    return (np.sqrt(rician_k) + scattered) / np.sqrt(rician_k + 1.0)
 
 
 def quantize(values, width, fmt):
@@ -80,7 +90,12 @@ def code_phase(scenario, count):
     chips_per_sample = scenario.get("chips_per_sample", 0.25)
     code_doppler = 1.0 + scenario.get("doppler_hz", 0.0) / CARRIER_HZ[band]
     rate = chips_per_sample * code_doppler
-    return scenario.get("code_phase_chips", 0.0) + rate * np.arange(count), rate
+    phase = scenario.get("code_phase_chips", 0.0) + rate * np.arange(count)
+    drift = scenario.get("doppler_rate_hz_s", 0.0)
+    if drift:
+        seconds = np.arange(count) / SAMPLE_RATE
+        phase += chips_per_sample * SAMPLE_RATE / CARRIER_HZ[band] * 0.5 * drift * seconds**2
+    return phase, rate
 
 
 def l1c_signal(scenario, codes, count):
@@ -114,6 +129,28 @@ def l2c_signal(scenario, codes, count):
     return value, 2 * rate, epoch, index, composite_phase - composite
 
 
+# A second L1C satellite whose pilot shares a chosen fraction of its chips with the tracked
+# one, so that its prompt correlation leaks into the tracked channel.
+def cross_signal(scenario, codes, count, sigma):
+    cross = scenario["cross"]
+    rng = np.random.default_rng(cross.get("seed", 99))
+    chips = scenario["code_chips"]
+    own = {
+        "pilot": np.where(rng.random(chips) < cross.get("shared", 0.0), codes["pilot"], random_bits(rng, chips)),
+        "data": random_bits(rng, chips),
+        "secondary": random_bits(rng, len(codes["secondary"])),
+        "data_bits": random_bits(rng, len(codes["data_bits"])),
+    }
+    other = dict(scenario)
+    other["doppler_hz"] = cross.get("doppler_hz", 0.0)
+    other["code_phase_chips"] = cross.get("code_phase_chips", 0.0)
+    other.pop("doppler_rate_hz_s", None)
+    baseband = l1c_signal(other, own, count)[0]
+    doppler = (scenario.get("if_hz", 0.0) + other["doppler_hz"]) / SAMPLE_RATE
+    amplitude = np.sqrt(10.0 ** (cross["cn0_dbhz"] / 10.0) * 2 * sigma**2 / SAMPLE_RATE)
+    return amplitude * baseband * np.exp(2j * np.pi * (cross.get("carrier_phase_cycles", 0.0) + doppler * np.arange(count)))
+
+
 def make_codes(scenario, rng):
     chips = scenario["code_chips"]
     codes = {"data_bits": random_bits(rng, 64)}
@@ -130,7 +167,21 @@ def make_codes(scenario, rng):
     return codes, {"cm_taps": cm_taps, "cm_init": cm_init, "cl_taps": cl_taps, "cl_init": cl_init, "cl_len": cl_len}
 
 
+# Per-seed draws of scenario values, each uniform over its range or picked from its list.
+def draw_values(scenario, seed):
+    rng = np.random.default_rng(seed + 1000)
+    drawn = dict(scenario)
+    for name, spread in scenario.get("draws", {}).items():
+        if isinstance(spread, dict):
+            drawn[name] = float(rng.choice(spread["choice"]))
+        else:
+            drawn[name] = float(rng.uniform(spread[0], spread[1]))
+    return drawn
+
+
 def generate(scenario, seed):
+    if "draws" in scenario:
+        scenario = draw_values(scenario, seed)
     rng = np.random.default_rng(seed)
     count = scenario["samples"]
     codes, lfsr = make_codes(scenario, np.random.default_rng(scenario.get("code_seed", seed)))
@@ -140,9 +191,13 @@ def generate(scenario, seed):
     # CARRIER, FADING AND BLOCKAGE
     doppler = (scenario.get("if_hz", 0.0) + scenario.get("doppler_hz", 0.0)) / SAMPLE_RATE
     carrier_phase = scenario.get("carrier_phase_cycles", 0.0) + doppler * np.arange(count)
-    gain = rayleigh_gain(rng, count, scenario.get("fading_hz", 0.0))
+    if scenario.get("doppler_rate_hz_s", 0.0):
+        carrier_phase += 0.5 * scenario["doppler_rate_hz_s"] * (np.arange(count) / SAMPLE_RATE) ** 2
+    gain = rayleigh_gain(rng, count, scenario.get("fading_hz", 0.0), scenario.get("fading_k", 0.0))
     for start, stop in scenario.get("blockages", []):
         gain[start:stop] = 0.0
+    if "sets_at" in scenario:
+        gain[scenario["sets_at"]:] = 0.0
 
     # NOISE AT THE GIVEN C/N0
     sigma = scenario.get("noise_sigma", 5.0)
@@ -150,6 +205,8 @@ def generate(scenario, seed):
     amplitude = np.sqrt(cn0 * 2 * sigma**2 / SAMPLE_RATE)
     noise = sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
     analog = amplitude * gain * baseband * np.exp(2j * np.pi * carrier_phase) + noise
+    if "cross" in scenario:
+        analog += cross_signal(scenario, codes, count, sigma)
 
     # QUANTIZER AND FRONT-END FAULTS
     width = scenario.get("width", 4)
@@ -175,6 +232,16 @@ def generate(scenario, seed):
         "cn0_dbhz": scenario.get("cn0_dbhz", 50.0),
     }
     truth.update(lfsr)
+    if "doppler_rate_hz_s" in scenario:
+        truth["doppler_rate_hz_s"] = scenario["doppler_rate_hz_s"]
+        truth["chips_per_sample"] = scenario.get("chips_per_sample", 0.25)
+    for name in ("sets_at", "start_offset_chips", *scenario.get("draws", {})):
+        if name in scenario:
+            truth[name] = scenario[name]
+    for number, (start, stop) in enumerate(scenario.get("blockages", [])):
+        if scenario.get("blockage_truth", False):
+            truth[f"blockage{number}_start"] = start
+            truth[f"blockage{number}_stop"] = stop
     return packed, codes, truth
 
 
