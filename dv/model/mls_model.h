@@ -309,6 +309,7 @@ struct LoopSettings {
   unsigned pullin_limit = 100;
   unsigned reacq_timeout = 500;
   unsigned reacq_attempts = 3;
+  unsigned bump_limit = 0;
   uint32_t update_delay = 400;
 };
 
@@ -335,6 +336,17 @@ struct Discriminators {
   int32_t prompt = 0;  // m
   int32_t pli = 0;
 };
+
+// RECOVERY HELPERS
+// Bump-jump counters of one channel. Returns the code step of a good TRACK dump in sixteenths.
+struct BumpJump {
+  unsigned early = 0;
+  unsigned late = 0;
+  void clear() { early = late = 0; }
+  int update(int64_t very_early, int64_t prompt, int64_t very_late, unsigned limit);
+};
+
+void apply_code_step(ChannelState& phase, int sixteenths, const ChannelConfig& config);
 
 // TRACKING CHAIN
 struct TrackStart {

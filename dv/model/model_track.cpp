@@ -128,6 +128,7 @@ struct TrackModel::Channel {
     ChannelState phase;
     unsigned state = kIdle;
     bool slip = false;
+    int step = 0;
   };
   std::optional<Update> pending;
 
@@ -155,6 +156,7 @@ struct TrackModel::Channel {
   uint64_t load_sample = 0;
   bool dump_since_load = false;
   uint64_t previous_dump = 0;
+  BumpJump bump;
 };
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
@@ -204,6 +206,7 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   c.cn0 = 0;
   c.steps = 0;
   c.episode = false;
+  c.bump.clear();
   c.load_pending = true;
   c.load_sample = apply;
   c.dump_since_load = false;
@@ -286,6 +289,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.carr_rate = update.carr_rate;
       c.phase.code_rate = update.code_rate;
     }
+    if (update.step != 0 && c.config.signal == 0) apply_code_step(c.phase, update.step, c.config);
     if (update.slip) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
@@ -448,6 +452,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     c.state = next;
     c.counter = 0;
     c.steps = 0;
+    c.bump.clear();
     post = true;
     set_rates = false;
   };
@@ -473,6 +478,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
         c.state = kTrack;
         c.counter = 0;
         c.steps = 0;
+        c.bump.clear();
         c.episode = false;
         lock_event = kEventTrack;
         locked = true;
@@ -511,6 +517,14 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     if (c.steps >= std::max(1u, settings_.reacq_timeout)) give_up_or_ask();
   }
 
+  // BUMP-JUMP
+  int step = 0;
+  if (settings_.bump_limit != 0 && good && before == kTrack && c.state == kTrack) {
+    const int64_t very_early = cordic_vector(acc[0], acc[6], true).magnitude;
+    const int64_t very_late = cordic_vector(acc[4], acc[10], true).magnitude;
+    step = c.bump.update(very_early, prompt.magnitude, very_late, settings_.bump_limit);
+  }
+
   // LOOP FILTERS
   if (set_rates) {
     const LoopProfile& p = settings_.profiles[c.profile];
@@ -541,6 +555,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     update.code_rate = static_cast<uint32_t>(code_rate);
     update.state = c.state;
     update.slip = slip;
+    update.step = step;
     c.pending = update;
   }
 
