@@ -10,7 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery clean
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ elab:
 # FULL-SIZE FFT TIMING
 fft-full:
 	BUILD_DIR=$(abspath $(BUILD))/fft-full SIZES=65536 dv/tb/fft/run.sh
+
+# RECOVERY TARGET
+recovery:
+	DV_OUT=$(abspath $(BUILD))/recovery JOBS=2 dv/tb/top/recovery.sh
 
 # MUTANTS
 mutants:

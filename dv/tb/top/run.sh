@@ -60,6 +60,12 @@ run_one() {
   return $status
 }
 
+# --build NAME only builds the testbench of one build.
+if [ "${1:-}" = "--build" ]; then
+  build "$2" || { echo "build $2 failed, see $out/build_$2/build.log"; exit 1; }
+  exit 0
+fi
+
 scenarios || { echo "scenario generation failed"; echo "0 passed, 1 failed"; exit 1; }
 
 if [ $# -ge 2 ]; then
@@ -77,7 +83,7 @@ passed=0
 failed=0
 mkdir -p "$out/model"
 if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_test.cpp "$root"/dv/model/model_acq.cpp \
-    "$root"/dv/model/model_regs.cpp "$root"/dv/model/model_lane.cpp "$root"/dv/model/model_track.cpp \
+    "$root"/dv/model/model_regs.cpp "$root"/dv/model/model_lane.cpp "$root"/dv/model/model_track.cpp "$root"/dv/model/model_recovery.cpp \
     "$root"/dv/model/scenario_io.cpp; then
   for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
       "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c"; do
