@@ -310,6 +310,7 @@ struct LoopSettings {
   unsigned reacq_timeout = 500;
   unsigned reacq_attempts = 3;
   unsigned bump_limit = 0;
+  unsigned sync_mismatch = 2;
   uint32_t update_delay = 400;
 };
 
@@ -348,6 +349,52 @@ struct BumpJump {
 
 void apply_code_step(ChannelState& phase, int sixteenths, const ChannelConfig& config);
 
+// Secondary-code match of a window of 32 prompt signs, bit i the i-th oldest.
+struct SyncMatch {
+  bool unique = false;
+  unsigned offset = 0;
+  bool inverted = false;
+  unsigned shift = 0;
+  unsigned mismatches = 0;
+};
+
+SyncMatch match_secondary(uint32_t window, unsigned last_index, const std::vector<uint8_t>& table, unsigned length,
+                          unsigned limit);
+
+// Reacquisition request of the loop engine: the dump's channel, sample and phase after it.
+struct ReacqRequest {
+  unsigned channel = 0;
+  uint64_t sample = 0;
+  ChannelState phase;
+};
+
+struct ReacqSettings {
+  uint32_t dwell = 163680;
+  uint32_t step = 13120;
+  unsigned m = 2;
+  unsigned n = 3;
+  unsigned threshold = 0x80;  // Q4.4
+  uint32_t update_delay = 400;
+};
+
+struct ReacqOutcome {
+  std::array<uint64_t, 16> event{};
+  bool found = false;
+  uint64_t apply = 0;
+  uint64_t end = 0;  // last sample of the last dwell
+  ChannelState load;
+};
+
+// L1C pilot reacquisition task started at the reported first dwell sample.
+class SampleSource {
+ public:
+  virtual ~SampleSource() = default;
+  virtual Sample at(uint64_t time) const = 0;
+};
+
+ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& settings, const ChannelConfig& config,
+                       const ChannelCode& code, uint64_t tmboc_mask, uint64_t first_dwell, const SampleSource& source);
+
 // TRACKING CHAIN
 struct TrackStart {
   uint32_t carr_rate = 0;
@@ -370,7 +417,7 @@ class TrackModel {
   // A start command served with the given stamp.
   void start(unsigned channel, uint64_t stamp, const TrackStart& start);
   // A state load from the verification unit, posted with its own apply sample.
-  void load(unsigned channel, uint64_t apply, const ChannelState& phase);
+  void load(unsigned channel, uint64_t apply, const ChannelState& phase, bool reacq = false);
   // A shadow set committed with the given stamp.
   void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config);
   void set_snapshots(uint64_t epoch, uint32_t period);
@@ -381,6 +428,8 @@ class TrackModel {
   std::vector<MeasRecord> meas_records;
   std::vector<EventRecord> events;
   unsigned requests = 0;  // reacquisition requests raised
+  std::vector<ReacqRequest> request_log;
+  unsigned state(unsigned channel) const;
 
  private:
   struct Channel;

@@ -18,6 +18,32 @@ int BumpJump::update(int64_t very_early, int64_t prompt, int64_t very_late, unsi
   return 0;
 }
 
+// SECONDARY-CODE MATCH
+SyncMatch match_secondary(uint32_t window, unsigned last_index, const std::vector<uint8_t>& table, unsigned length,
+                          unsigned limit) {
+  SyncMatch result;
+  unsigned candidates = 0;
+  for (unsigned offset = 0; offset < length; offset++) {
+    unsigned mismatches = 0;
+    for (unsigned i = 0; i < 32; i++) {
+      const unsigned bit = (offset + i) % length;
+      const unsigned expected = bit < table.size() ? table[bit] : 0u;
+      mismatches += ((window >> i) & 1u) != expected;
+    }
+    for (int inverted = 0; inverted < 2; inverted++) {
+      const unsigned count = inverted ? 32 - mismatches : mismatches;
+      if (count > limit) continue;
+      candidates++;
+      result.offset = offset;
+      result.inverted = inverted != 0;
+      result.mismatches = count;
+    }
+  }
+  result.unique = candidates == 1;
+  result.shift = (result.offset + 32 + length - last_index % length) % length;
+  return result;
+}
+
 // CODE STEP IN THE LANE
 // A step across the code boundary moves the epoch and the secondary index with the chip.
 void apply_code_step(ChannelState& phase, int sixteenths, const ChannelConfig& config) {
@@ -35,6 +61,186 @@ void apply_code_step(ChannelState& phase, int sixteenths, const ChannelConfig& c
   phase.code_frac = static_cast<uint32_t>(total);
   phase.epoch = (phase.epoch + static_cast<uint32_t>(epochs)) & 0xFFFFu;
   if (config.sec_len != 0) phase.sec_index = (phase.sec_index + config.sec_len + epochs) % config.sec_len;
+}
+
+}  // namespace mls
+
+namespace mls {
+
+namespace {
+
+constexpr unsigned kCells = 8;
+constexpr unsigned kEventReacqDone = 0x09;
+constexpr int64_t kCellLimit = (int64_t{1} << 27) - 1;
+
+struct CodePoint {
+  uint32_t chip = 0;
+  uint32_t frac = 0;
+  uint32_t epoch = 0;
+};
+
+// Code phase of the estimate at a sample and an offset in sixteenths of a chip.
+CodePoint code_at(const ReacqRequest& request, uint32_t period, uint64_t time, int sixteenths) {
+  const ChannelState& e = request.phase;
+  const __int128 elapsed = static_cast<__int128>(time) - static_cast<__int128>(request.sample);
+  const __int128 q = ((static_cast<__int128>(e.epoch) * period + e.chip) << 32) + e.code_frac +
+                     static_cast<__int128>(e.code_rate) * elapsed + (static_cast<__int128>(sixteenths) << 28);
+  const __int128 chips = q >> 32;
+  CodePoint point;
+  point.frac = static_cast<uint32_t>(q & 0xFFFFFFFF);
+  point.chip = static_cast<uint32_t>(chips % period);
+  point.epoch = static_cast<uint32_t>((chips / period) & 0xFFFF);
+  return point;
+}
+
+uint64_t carrier_at(const ReacqRequest& request, uint32_t rate, uint64_t time) {
+  const int64_t elapsed = static_cast<int64_t>(time - request.sample);
+  const uint64_t start = static_cast<uint64_t>(static_cast<uint32_t>(request.phase.carr_cycles)) << 32 | request.phase.carr_frac;
+  return start + static_cast<uint64_t>(int64_t{static_cast<int32_t>(rate)} * elapsed);
+}
+
+uint64_t low32(int64_t value) { return static_cast<uint64_t>(value) & 0xFFFFFFFFull; }
+
+}  // namespace
+
+// REACQUISITION TASK
+ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& settings, const ChannelConfig& config,
+                       const ChannelCode& code, uint64_t tmboc_mask, uint64_t first_dwell, const SampleSource& source) {
+  ReacqOutcome outcome;
+  const uint32_t period = config.code_len;
+  const uint32_t length = settings.dwell;
+  const uint32_t rate = request.phase.code_rate;
+  auto bin_rate = [&](int step) { return request.phase.carr_rate + static_cast<uint32_t>(step) * settings.step; };
+  outcome.event[0] = 0x03 | uint64_t{request.channel} << 8 | uint64_t{kEventReacqDone} << 16;
+
+  // BAD SETTINGS
+  if (settings.m == 0 || settings.m > settings.n || length < 16 || rate == 0) {
+    outcome.event[0] |= uint64_t{4} << 32;
+    outcome.event[1] = request.sample;
+    return outcome;
+  }
+
+  // CELLS AT THE FIRST DWELL
+  LaneChannel replica(config, code, tmboc_mask, 28);
+  std::array<ChannelState, kCells> cells{};
+  for (unsigned k = 0; k < kCells; k++) {
+    const CodePoint point = code_at(request, period, first_dwell, 4 * (static_cast<int>(k) - 4));
+    cells[k].chip = point.chip;
+    cells[k].code_frac = point.frac;
+  }
+  uint32_t carrier = static_cast<uint32_t>(carrier_at(request, bin_rate(-1), first_dwell));
+
+  // ROUNDS OF THREE DWELLS
+  unsigned rounds = 0;
+  unsigned detections = 0;
+  unsigned bad_rounds = 0;
+  uint64_t detection_bits = 0;
+  uint64_t bad_bits = 0;
+  int last_step = 0;
+  unsigned last_cell = 0;
+  int64_t last_i = 0;
+  int64_t last_q = 0;
+  uint64_t time = first_dwell;
+  bool confirmed = false;
+  while (true) {
+    uint64_t best_power = 0;
+    bool best_passes = false;
+    bool round_bad = false;
+    for (int dwell = 0; dwell < 3; dwell++) {
+      const int step = dwell - 1;
+      const uint32_t carrier_rate = bin_rate(step);
+      std::array<int64_t, kCells> acc_i{};
+      std::array<int64_t, kCells> acc_q{};
+      uint64_t energy = 0;
+      bool bad = false;
+      for (uint32_t n = 0; n < length; n++, time++) {
+        const Sample sample = source.at(time);
+        if (sample.bad) {
+          bad = true;
+        } else {
+          energy += static_cast<uint64_t>(sample.i * sample.i + sample.q * sample.q);
+          int64_t wiped_i = 0;
+          int64_t wiped_q = 0;
+          wipe(sample, carrier, wiped_i, wiped_q);
+          for (unsigned k = 0; k < kCells; k++) {
+            const int value = replica.arm_value(2, cells[k]);
+            acc_i[k] = std::clamp(acc_i[k] + value * wiped_i, -kCellLimit, kCellLimit);
+            acc_q[k] = std::clamp(acc_q[k] + value * wiped_q, -kCellLimit, kCellLimit);
+          }
+        }
+        carrier += carrier_rate;
+        for (ChannelState& cell : cells) {
+          const uint64_t advanced = uint64_t{cell.code_frac} + rate;
+          cell.code_frac = static_cast<uint32_t>(advanced);
+          if (advanced >> 32) cell.chip = cell.chip + 1 == period ? 0 : cell.chip + 1;
+        }
+      }
+
+      // DWELL DECISION
+      unsigned strongest = 0;
+      uint64_t power = 0;
+      for (unsigned k = 0; k < kCells; k++) {
+        const uint64_t cell_power = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
+        if (cell_power > power) {
+          power = cell_power;
+          strongest = k;
+        }
+      }
+      const bool passes = static_cast<unsigned __int128>(16) * power >=
+                          static_cast<unsigned __int128>(225) * settings.threshold * energy;
+      round_bad = round_bad || bad;
+      if (dwell == 0 || power > best_power) {
+        best_power = power;
+        best_passes = passes;
+        last_step = step;
+        last_cell = strongest;
+        last_i = acc_i[strongest];
+        last_q = acc_q[strongest];
+      }
+    }
+
+    // ROUND DECISION
+    const bool detection = best_passes && !round_bad;
+    if (detection) {
+      detections++;
+      detection_bits |= uint64_t{1} << rounds;
+    }
+    if (round_bad) {
+      bad_rounds++;
+      bad_bits |= uint64_t{1} << (16 + rounds);
+    }
+    rounds++;
+    if (detections >= settings.m) {
+      confirmed = true;
+      break;
+    }
+    if (detections + (settings.n - rounds) < settings.m) break;
+  }
+
+  // EVENT
+  outcome.end = time - 1;
+  const uint64_t flags = uint64_t{confirmed} | uint64_t{last_step == -1} << 3 | uint64_t{last_step == 1} << 7;
+  outcome.event[0] |= flags << 32;
+  outcome.event[1] = first_dwell;
+  const uint64_t arg0 = rounds | detections << 4 | bad_rounds << 8 | uint64_t{last_cell} << 12;
+  outcome.event[2] = arg0 | (detection_bits | bad_bits) << 32;
+  outcome.event[3] = low32(last_i) | low32(last_q) << 32;
+  if (!confirmed) return outcome;
+
+  // STATE LOAD AT THE APPLY SAMPLE
+  outcome.found = true;
+  outcome.apply = first_dwell + uint64_t{3} * rounds * length - 1 + settings.update_delay;
+  const uint32_t carrier_rate = bin_rate(last_step);
+  const CodePoint point = code_at(request, period, outcome.apply, 4 * (static_cast<int>(last_cell) - 4));
+  const uint64_t phase = carrier_at(request, carrier_rate, outcome.apply);
+  outcome.load.chip = point.chip;
+  outcome.load.code_frac = point.frac;
+  outcome.load.epoch = point.epoch;
+  outcome.load.carr_cycles = static_cast<int32_t>(phase >> 32);
+  outcome.load.carr_frac = static_cast<uint32_t>(phase);
+  outcome.load.carr_rate = carrier_rate;
+  outcome.load.code_rate = rate;
+  return outcome;
 }
 
 }  // namespace mls

@@ -19,6 +19,7 @@ constexpr unsigned kEventLost = 0x04;
 constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kEventTrack = 0x13;
+constexpr unsigned kEventSync = 0x10;
 constexpr unsigned kArms = 6;
 constexpr unsigned kCordicSteps = 20;
 
@@ -129,6 +130,10 @@ struct TrackModel::Channel {
     unsigned state = kIdle;
     bool slip = false;
     int step = 0;
+    bool sync = false;
+    bool invert = false;
+    bool has_shift = false;
+    unsigned shift = 0;
   };
   std::optional<Update> pending;
 
@@ -157,6 +162,15 @@ struct TrackModel::Channel {
   bool dump_since_load = false;
   uint64_t previous_dump = 0;
   BumpJump bump;
+
+  // Secondary sync
+  uint32_t sign_window = 0;
+  unsigned sign_count = 0;
+  unsigned last_index = 0;
+  bool synced = false;
+  bool invert = false;
+  unsigned shift = 0;
+  std::optional<SyncMatch> match;
 };
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
@@ -188,8 +202,11 @@ void TrackModel::start(unsigned channel, uint64_t stamp, const TrackStart& start
   load(channel, stamp + settings_.update_delay, phase);
 }
 
-void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase) {
+unsigned TrackModel::state(unsigned channel) const { return channels_.at(channel)->state; }
+
+void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase, bool reacq) {
   Channel& c = *channels_.at(channel);
+  const bool keep_episode = reacq && c.episode;
 
   // LOOP ENGINE
   c.state = kPullIn;
@@ -205,8 +222,11 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   c.count = 0;
   c.cn0 = 0;
   c.steps = 0;
-  c.episode = false;
+  c.episode = keep_episode;
   c.bump.clear();
+  c.sign_count = 0;
+  c.synced = false;
+  c.match.reset();
   c.load_pending = true;
   c.load_sample = apply;
   c.dump_since_load = false;
@@ -290,6 +310,12 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.code_rate = update.code_rate;
     }
     if (update.step != 0 && c.config.signal == 0) apply_code_step(c.phase, update.step, c.config);
+    if (update.sync && !c.phase.sync) {
+      if (update.has_shift && c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + update.shift) % c.config.sec_len;
+      c.discontinuous = true;
+    }
+    c.phase.sync = update.sync;
+    c.phase.sec_invert = update.invert;
     if (update.slip) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
@@ -461,6 +487,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       change(kReacq);
       c.attempts++;
       requests++;
+      request_log.push_back(ReacqRequest{index, dump.sample, c.phase});
     } else {
       change(kLost);
       c.episode = false;
@@ -525,6 +552,29 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     step = c.bump.update(very_early, prompt.magnitude, very_late, settings_.bump_limit);
   }
 
+  // SECONDARY SYNC
+  std::optional<SyncMatch> synced_now;
+  const unsigned sec_len = c.config.sec_len;
+  if (c.config.signal == 0 && sec_len >= 32 && !c.synced && dump.chip < c.config.dump_chips) {
+    std::optional<SyncMatch> result = c.match;
+    c.match.reset();
+    if (result && result->unique) {
+      c.synced = true;
+      c.invert = result->inverted;
+      c.shift = result->shift;
+      synced_now = result;
+    } else if (good && before == kTrack) {
+      const unsigned index = c.phase.sec_index;
+      if (c.sign_count > 0 && index != (c.last_index + 1) % sec_len) c.sign_count = 0;
+      c.sign_window = (c.sign_window >> 1) | uint32_t{ip < 0} << 31;
+      c.sign_count = std::min(c.sign_count + 1, 32u);
+      c.last_index = index;
+      if (c.sign_count == 32) c.match = match_secondary(c.sign_window, index, c.code.secondary, sec_len, settings_.sync_mismatch);
+    } else {
+      c.sign_count = 0;
+    }
+  }
+
   // LOOP FILTERS
   if (set_rates) {
     const LoopProfile& p = settings_.profiles[c.profile];
@@ -556,6 +606,12 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     update.state = c.state;
     update.slip = slip;
     update.step = step;
+    update.sync = c.synced;
+    update.invert = c.synced && c.invert;
+    if (c.synced && !c.phase.sync) {
+      update.has_shift = true;
+      update.shift = c.shift;
+    }
     c.pending = update;
   }
 
@@ -584,6 +640,10 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   if (lock_event == kEventLossOfLock) event(kEventLossOfLock, pli, static_cast<uint64_t>(d.prompt));
   if (lock_event == kEventLost) event(kEventLost, c.attempts, static_cast<uint64_t>(d.prompt));
   if (slip) event(kEventCycleSlip, static_cast<uint64_t>(static_cast<int64_t>(d.pll)), 0);
+  if (synced_now) {
+    event(kEventSync, synced_now->offset, synced_now->inverted);
+    events.back()[3] = synced_now->shift | uint64_t{synced_now->mismatches} << 32;
+  }
 }
 
 }  // namespace mls

@@ -148,7 +148,9 @@ def cross_signal(scenario, codes, count, sigma):
     baseband = l1c_signal(other, own, count)[0]
     doppler = (scenario.get("if_hz", 0.0) + other["doppler_hz"]) / SAMPLE_RATE
     amplitude = np.sqrt(10.0 ** (cross["cn0_dbhz"] / 10.0) * 2 * sigma**2 / SAMPLE_RATE)
-    return amplitude * baseband * np.exp(2j * np.pi * (cross.get("carrier_phase_cycles", 0.0) + doppler * np.arange(count)))
+    interferer = amplitude * baseband * np.exp(2j * np.pi * (cross.get("carrier_phase_cycles", 0.0) + doppler * np.arange(count)))
+    interferer[: cross.get("starts_at", 0)] = 0.0
+    return interferer
 
 
 def make_codes(scenario, rng):
