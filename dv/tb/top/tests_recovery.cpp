@@ -2,6 +2,8 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -291,8 +293,299 @@ void test_recovery_l10k(Harness& h) {
   h.expect(main_after, "on the main peak in TRACK after the return");
 }
 
+// LOSS EPISODES ON THE REDUCED BUILD
+constexpr uint16_t kReacqDwell = 0x52C;
+constexpr uint16_t kReacqStep = 0x530;
+constexpr uint16_t kReacqTask = 0x534;
+constexpr unsigned kEventReacqDone = 0x09;
+
+struct EpisodePlan {
+  std::string scenario;
+  uint64_t length = 100000;
+  unsigned channels = 1;
+  mls::LoopSettings loop;
+  int32_t loss_pli = 16384;
+  mls::ReacqSettings reacq;
+};
+
+struct EpisodeRun {
+  std::vector<std::vector<uint64_t>> corr;
+  std::vector<std::vector<uint64_t>> events;
+  std::vector<uint64_t> stamps;
+  uint64_t gap_end = 0;
+  uint64_t last_time = 0;
+};
+
+class StreamSource : public mls::SampleSource {
+ public:
+  StreamSource(const mls::Scenario& scenario, uint64_t gap_end)
+      : scenario_(scenario),
+        gap_end_(gap_end),
+        width_(static_cast<unsigned>(scenario.value("width"))),
+        format_(static_cast<unsigned>(scenario.value("format"))) {}
+  mls::Sample at(uint64_t time) const override {
+    if (time < gap_end_ || time >= gap_end_ + scenario_.samples.size()) return mls::Sample{0, 0, true};
+    return mls::to_level(scenario_.samples[time - gap_end_], width_, format_);
+  }
+
+ private:
+  const mls::Scenario& scenario_;
+  uint64_t gap_end_;
+  unsigned width_;
+  unsigned format_;
+};
+
+// Loop settings of the reduced build with short recovery steps (dumps of 4,092 samples).
+EpisodePlan episode_plan(const std::string& scenario) {
+  EpisodePlan plan;
+  plan.scenario = scenario;
+  plan.loop = track_settings();
+  plan.loop.prompt_min = 20000;
+  plan.loop.loss_dumps = 2;
+  plan.loop.coast_window = 3;
+  plan.loop.return_dumps = 2;
+  plan.loop.pullin_limit = 10;
+  plan.loop.reacq_timeout = 8;
+  plan.loop.reacq_attempts = 3;
+  plan.loop.bump_limit = 6;
+  plan.reacq.dwell = 4092;
+  plan.reacq.step = 13120;
+  plan.reacq.m = 1;
+  plan.reacq.n = 2;
+  plan.reacq.threshold = 0x80;
+  return plan;
+}
+
+EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Scenario& scenario) {
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  EpisodeRun run;
+
+  // FRONT END
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(plan.scenario) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  run.gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+
+  // RINGS, LOOP, VERIFICATION, CHANNELS AND CODES
+  Ring events;
+  Ring corr;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  RecoverySettings settings;
+  settings.loop = plan.loop;
+  settings.loss_pli = plan.loss_pli;
+  program_recovery(h, settings);
+  h.lite_write_ok(kReacqDwell, plan.reacq.dwell);
+  h.lite_write_ok(kReacqStep, plan.reacq.step);
+  h.lite_write_ok(kReacqTask, plan.reacq.m | plan.reacq.n << 4 | plan.reacq.threshold << 8);
+  for (unsigned c = 0; c < plan.channels; c++) {
+    program_channel(h, c, scenario.config);
+    load_code(h, events, c, scenario.code);
+  }
+
+  // STARTS ON THE MAIN PEAK
+  FrameClock clock;
+  calibrate(h, clock);
+  for (unsigned c = 0; c < plan.channels; c++) {
+    mls::TrackStart start;
+    run.stamps.push_back(start_channel(h, clock, scenario, run.gap_end, c, start));
+  }
+
+  // RUN AND COLLECT
+  const uint64_t stream_end = run.gap_end + scenario.samples.size();
+  const uint64_t end_time = std::min<uint64_t>(stream_end - 100, run.stamps.front() + plan.length);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 2000);
+    for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) run.events.push_back(record);
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
+  for (auto& record : ring_drain(h, events)) run.events.push_back(record);
+  run.last_time = h.read_time();
+  return run;
+}
+
+// Model of the same run. Each reacquisition request takes the first dwell sample of the
+// matching EV_REACQ_DONE, which depends on scheduling, and the model decides the task itself.
+struct EpisodeModel {
+  std::unique_ptr<mls::TrackModel> track;
+  std::vector<mls::EventRecord> reacq_events;
+};
+
+EpisodeModel run_episode_model(Harness& h, const EpisodePlan& plan, const mls::Scenario& scenario, const EpisodeRun& run) {
+  EpisodeModel model;
+  mls::LoopSettings loop = plan.loop;
+  model.track = std::make_unique<mls::TrackModel>(h.build, 0x20000051u, loop);
+  mls::TrackModel& track = *model.track;
+  const uint32_t delay = loop.update_delay;
+  for (unsigned c = 0; c < plan.channels; c++) {
+    track.add_channel(c, scenario.config, scenario.code, 0);
+    track.start(c, run.stamps[c], truth_at(scenario, run.gap_end, run.stamps[c] + delay));
+  }
+  const StreamSource source(scenario, run.gap_end);
+  std::vector<std::vector<std::vector<uint64_t>>> done(plan.channels);
+  for (const auto& record : run.events) {
+    if (((record[0] >> 16) & 0xFF) == kEventReacqDone) done.at((record[0] >> 8) & 0xFF).push_back(record);
+  }
+  std::vector<unsigned> served(plan.channels, 0);
+  std::multimap<uint64_t, std::pair<unsigned, mls::ReacqOutcome>> loads;
+  size_t requests = 0;
+  mls::ReacqSettings reacq = plan.reacq;
+  reacq.update_delay = delay;
+  for (uint64_t time = run.stamps.front(); time <= run.last_time; time++) {
+    for (auto entry = loads.find(time); entry != loads.end() && entry->first == time; ++entry) {
+      track.load(entry->second.first, entry->second.second.apply, entry->second.second.load, true);
+    }
+    const mls::Sample sample = source.at(time);
+    track.step(scenario.config.band == 0 ? sample : mls::Sample{}, scenario.config.band == 1 ? sample : mls::Sample{},
+               time);
+    for (; requests < track.request_log.size(); requests++) {
+      const mls::ReacqRequest& request = track.request_log[requests];
+      unsigned& index = served.at(request.channel);
+      if (index >= done[request.channel].size()) continue;
+      const uint64_t first_dwell = done[request.channel][index++][1];
+      const mls::ReacqOutcome outcome =
+          mls::run_reacq(request, reacq, scenario.config, scenario.code, 0x20000051u, first_dwell, source);
+      std::printf("model: request of channel %u at %llu, first dwell %llu, %s\n", request.channel,
+                  static_cast<unsigned long long>(request.sample), static_cast<unsigned long long>(first_dwell),
+                  outcome.found ? "found" : "not found");
+      model.reacq_events.push_back(outcome.event);
+      // The lane dumps one sample after the last dwell, because the estimate holds the phase
+      // after its dump sample. The load is served after that dump.
+      if (outcome.found) loads.emplace(outcome.end + 2, std::make_pair(request.channel, outcome));
+    }
+  }
+  return model;
+}
+
+std::vector<std::vector<uint64_t>> events_with(const std::vector<std::vector<uint64_t>>& events,
+                                               std::initializer_list<unsigned> codes) {
+  std::vector<std::vector<uint64_t>> chosen;
+  for (const auto& record : events) {
+    if (std::find(codes.begin(), codes.end(), event_code(record)) != codes.end()) chosen.push_back(record);
+  }
+  return chosen;
+}
+
+template <typename Record>
+std::string state_string(const std::vector<Record>& records, unsigned channel) {
+  std::string states;
+  for (const auto& record : records) {
+    if (((record[0] >> 8) & 0xFFu) == channel) states += static_cast<char>('0' + ((record[0] >> 16) & 7u));
+  }
+  return states;
+}
+
+// Records, loop-engine events and reacquisition events against the model.
+void compare_episode(Harness& h, const EpisodeRun& run, const EpisodeModel& model, unsigned channels) {
+  std::vector<mls::CorrRecord> expected_corr;
+  for (const auto& record : model.track->corr_records) {
+    if (record[1] + 50 < run.last_time) expected_corr.push_back(record);
+  }
+  for (unsigned c = 0; c < channels; c++) {
+    std::printf("channel %u states: seen %s\n                  expected %s\n", c, state_string(run.corr, c).c_str(),
+                state_string(expected_corr, c).c_str());
+  }
+  const auto loop_events = events_with(run.events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11});
+  const auto reacq_events = events_with(run.events, {kEventReacqDone});
+  std::vector<mls::EventRecord> expected_events;
+  for (const auto& record : model.track->events) {
+    if (record[1] + 50 < run.last_time) expected_events.push_back(record);
+  }
+  std::printf("correlator records %zu seen, %zu expected; loop events %zu seen, %zu expected; reacquisitions %zu seen, %zu expected\n",
+              run.corr.size(), expected_corr.size(), loop_events.size(), expected_events.size(), reacq_events.size(),
+              model.reacq_events.size());
+  compare_records(h, reacq_events, model.reacq_events, "EV_REACQ_DONE");
+  compare_records(h, loop_events, expected_events, "loop-engine event");
+  compare_records(h, run.corr, model.track->corr_records, "correlator record");
+  h.expect(run.corr.size() >= expected_corr.size(), "every dump of the model has a correlator record");
+  h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
+  h.expect_eq(reacq_events.size(), model.reacq_events.size(), "reacquisition tasks");
+}
+
+// A blockage outlasts the coast window. The first reacquisition runs while the signal is
+// still blocked, and a later one finds it again and loads the channel back into TRACK.
+void test_recovery_episode(Harness& h) {
+  EpisodePlan plan = episode_plan("recovery_episode");
+  plan.length = 115000;
+  plan.channels = 2;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const EpisodeRun run = run_episode_design(h, plan, scenario);
+  const EpisodeModel model = run_episode_model(h, plan, scenario, run);
+  compare_episode(h, run, model, plan.channels);
+
+  // COAST, REACQ AND BACK TO TRACK
+  for (unsigned c = 0; c < plan.channels; c++) {
+    const std::string states = state_string(run.corr, c);
+    h.expect(states.find('3') != std::string::npos && states.find('4') != std::string::npos,
+             "channel " + std::to_string(c) + " passes through COAST and REACQ");
+    h.expect(!states.empty() && states.back() == '2', "channel " + std::to_string(c) + " ends in TRACK");
+  }
+  unsigned found = 0;
+  for (const auto& record : model.reacq_events) found += (record[0] >> 32) & 1u;
+  h.expect(found >= plan.channels, "every channel is found again by a reacquisition task");
+}
+
+// The satellite sets during a blockage while a stronger satellite that shares part of its
+// code appears. False returns and reacquisitions of the cross-correlation must still end the
+// episode in LOST, with one loss event, within the stated bound.
+void test_recovery_setting(Harness& h) {
+  EpisodePlan plan = episode_plan("recovery_setting");
+  plan.length = 130000;
+  plan.channels = 2;
+  plan.loop.prompt_min = 14000;
+  plan.loop.pullin_limit = 4;
+  plan.loop.reacq_timeout = 5;
+  plan.loop.reacq_attempts = 2;
+  plan.reacq.n = 1;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const EpisodeRun run = run_episode_design(h, plan, scenario);
+  const EpisodeModel model = run_episode_model(h, plan, scenario, run);
+  compare_episode(h, run, model, plan.channels);
+
+  // ONE EPISODE ENDING IN LOST WITHIN THE BOUND
+  const mls::LoopSettings& loop = plan.loop;
+  const unsigned bound = loop.coast_window + loop.pullin_limit + loop.reacq_attempts * (loop.reacq_timeout + loop.pullin_limit);
+  const uint64_t bound_samples = 4092 * uint64_t{bound + loop.reacq_attempts} + loop.reacq_attempts * loop.update_delay;
+  for (unsigned c = 0; c < plan.channels; c++) {
+    const std::string name = "channel " + std::to_string(c);
+    unsigned losses = 0;
+    unsigned lost = 0;
+    uint64_t loss_at = 0;
+    uint64_t lost_at = 0;
+    for (const auto& record : run.events) {
+      if (record_channel(record) != c) continue;
+      if (event_code(record) == kEventLossOfLock) {
+        losses++;
+        loss_at = record[1];
+      }
+      if (event_code(record) == kEventLost) {
+        lost++;
+        lost_at = record[1];
+        h.expect_eq(record[2] & 0xFFFFFFFFu, loop.reacq_attempts, name + " EV_LOST counts every request");
+      }
+    }
+    h.expect_eq(losses, 1, name + " raises one EV_LOSS_OF_LOCK");
+    h.expect_eq(lost, 1, name + " raises one EV_LOST");
+    unsigned kept = 0;
+    for (const auto& record : run.corr) kept += record_channel(record) == c && record[1] > loss_at && record[1] <= lost_at;
+    std::printf("%s: EV_LOST %u kept dumps and %llu samples after the loss, bound %u dumps and %llu samples\n",
+                name.c_str(), kept, static_cast<unsigned long long>(lost_at - loss_at), bound,
+                static_cast<unsigned long long>(bound_samples));
+    h.expect(lost_at > loss_at && kept <= bound, name + " ends the episode within the bound in kept dumps");
+    h.expect(lost_at - loss_at <= bound_samples, name + " ends the episode within the bound in samples");
+    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), 5, name + " STATE reads LOST");
+  }
+}
+
 namespace {
+const TestRegistrar recovery_setting("recovery_setting", test_recovery_setting);
 const TestRegistrar recovery_l10k("recovery_l10k", test_recovery_l10k);
+const TestRegistrar recovery_episode("recovery_episode", test_recovery_episode);
 }  // namespace
 
 }  // namespace tb
