@@ -9,6 +9,7 @@ sources=(
   "$root/rtl/track/mls_loop_pkg.sv"
   "$root/rtl/macros/fakeram7_64x256.sv"
   "$root/rtl/common/mls_ram_1p.sv"
+  "$root/rtl/common/mls_ram_1r1w.sv"
   "$root/rtl/common/mls_cordic.sv"
   "$root/rtl/track/mls_loop_datapath.sv"
   "$root/rtl/track/mls_loop_program.sv"
@@ -16,6 +17,8 @@ sources=(
   "$root/rtl/track/mls_loop_regs.sv"
   "$root/rtl/track/mls_loop_fsm.sv"
   "$root/rtl/track/mls_loop_queue.sv"
+  "$root/rtl/track/mls_loop_sync.sv"
+  "$root/rtl/track/mls_loop_handover.sv"
   "$root/rtl/track/mls_loop.sv"
   "$here/tb_loop.sv"
 )
@@ -25,7 +28,7 @@ failed=0
 for channels in 32 8; do
   dir="$build/c$channels"
   mkdir -p "$dir"
-  if ! verilator --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
+  if ! verilator --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module tb_loop -GCHANNELS="$channels" \
       -CFLAGS "-O2 -std=c++17 -DCHANNELS=$channels -I$here" \
       --Mdir "$dir" -o tb_loop "${sources[@]}" "$here/tb_loop.cpp" > "$dir/build.log" 2>&1; then
