@@ -7,6 +7,7 @@
 #include <memory>
 #include <optional>
 #include <string>
+#include <tuple>
 #include <vector>
 
 namespace mls {
@@ -239,6 +240,7 @@ struct Dump {
   uint64_t sample = 0;
   std::array<int64_t, 12> acc{};  // VE, E, P, L, VL, D; I then Q
   bool bad = false;
+  bool parity = false;
   bool saturated = false;
   uint32_t chip = 0;
   uint32_t epoch = 0;
@@ -421,6 +423,12 @@ class TrackModel {
   // A shadow set committed with the given stamp.
   void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config);
   void set_snapshots(uint64_t epoch, uint32_t period);
+  // Bad and parity flags that the lane reports for a dump after a parity error.
+  void mark_dump(unsigned channel, uint64_t sample, bool bad, bool parity) {
+    marked_dumps_.emplace(channel, std::make_tuple(sample, bad, parity));
+  }
+  // A failed reload report of the channel, served in sample T.
+  void reload_failed(unsigned channel, uint64_t time);
   // Sample T of both bands.
   void step(const Sample& l1, const Sample& l2, uint64_t time);
 
@@ -446,6 +454,7 @@ class TrackModel {
     ChannelConfig config;
   };
   std::vector<Commit> commits_;
+  std::multimap<unsigned, std::tuple<uint64_t, bool, bool>> marked_dumps_;
   bool snap_enable_ = false;
   uint64_t snap_next_ = 0;
   uint32_t snap_period_ = 0;

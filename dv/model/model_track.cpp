@@ -15,6 +15,8 @@ constexpr unsigned kTrack = 2;
 constexpr unsigned kCoast = 3;
 constexpr unsigned kReacq = 4;
 constexpr unsigned kLost = 5;
+constexpr unsigned kError = 6;
+constexpr unsigned kEventChanError = 0x16;
 constexpr unsigned kEventLost = 0x04;
 constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventCycleSlip = 0x11;
@@ -243,6 +245,28 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   c.pending = update;
 }
 
+void TrackModel::reload_failed(unsigned channel, uint64_t time) {
+  Channel& c = *channels_.at(channel);
+  if (c.state == kIdle || c.state == kError) return;
+  c.state = kError;
+  c.counter = 0;
+  c.steps = 0;
+  c.episode = false;
+  c.bump.clear();
+  c.sign_count = 0;
+  c.synced = false;
+  c.match.reset();
+  Channel::Update update;
+  update.apply = time + settings_.update_delay;
+  update.state = kError;
+  c.pending = update;
+  EventRecord e{};
+  e[0] = 0x03 | uint64_t{channel} << 8 | uint64_t{kEventChanError} << 16;
+  e[1] = time;
+  e[2] = 1;
+  events.push_back(e);
+}
+
 void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& config) {
   commits_.push_back(Commit{channel, stamp, config});
 }
@@ -381,13 +405,18 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     dump.sample = time;
     dump.acc = c.acc;
     dump.bad = c.integration_bad;
+    for (auto [entry, last] = marked_dumps_.equal_range(c.index); entry != last; ++entry) {
+      if (std::get<0>(entry->second) != time) continue;
+      dump.bad = dump.bad || std::get<1>(entry->second);
+      dump.parity = std::get<2>(entry->second);
+    }
     dump.saturated = c.integration_saturated;
     dump.chip = c.phase.chip;
     dump.epoch = c.phase.epoch;
     c.acc.fill(0);
     c.integration_bad = false;
     c.integration_saturated = false;
-    c.last_dump_good = !dump.bad;
+    c.last_dump_good = !dump.bad && !dump.parity;
     dumps.emplace_back(c.index, dump);
 
     // Shadow set at the first boundary after its stamp
@@ -404,7 +433,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
 // LOOP ENGINE PROGRAM OF ONE DUMP
 void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   Channel& c = *channels_.at(index);
-  if (c.state == kIdle) return;
+  if (c.state == kIdle || c.state == kError) return;
   const uint64_t begin = c.dump_since_load ? c.previous_dump + 1 : c.load_sample;
   c.dump_since_load = true;
   c.previous_dump = dump.sample;
@@ -433,7 +462,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   const int32_t q = sat32(multiply_wide(cosine, cosine, 29) - (int64_t{1} << 30));
   d.pli = static_cast<int32_t>(std::min<int64_t>((int64_t{q} + (1 << 14)) >> 15, 32767));
 
-  const bool good = !dump.bad;
+  const bool good = !dump.bad && !dump.parity;
   const unsigned before = c.state;
   bool post = false;
   bool set_rates = false;
@@ -617,7 +646,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
 
   // CORRELATOR RECORD
   CorrRecord record{};
-  record[0] = 0x02 | uint64_t{index} << 8 | uint64_t{c.state} << 16 | uint64_t{dump.bad} << 24 |
+  record[0] = 0x02 | uint64_t{index} << 8 | uint64_t{c.state} << 16 | uint64_t{dump.bad} << 24 | uint64_t{dump.parity} << 25 |
               uint64_t{dump.saturated} << 26 | uint64_t{sync} << 27;
   record[1] = dump.sample;
   for (unsigned arm = 0; arm < kArms; arm++) record[2 + arm] = low32(acc[arm]) | low32(acc[arm + kArms]) << 32;

@@ -94,6 +94,28 @@ specification says otherwise.
     of the same sample that sit in higher slots. Which of the two the
     specification means decides the order of correlator records.
 
+## Recovery
+
+30. **Bump-jump on the dump that enters TRACK.** The counters are 0 after every
+    state change. The model clears them on the dump that moves PULL_IN to TRACK
+    and takes no step there, so the first dump counted is the next TRACK dump.
+31. **Serve order of a reacquisition load.** The specification does not fix
+    whether the load of a reacquisition task is served before or after the
+    lane dump of the sample that follows its last dwell. The model serves it
+    after that dump, which is then processed in REACQ.
+32. **Sample of a reacquisition estimate.** The estimate carries the phase
+    after the dump's last sample, and the task states every phase from it with
+    ``e = T - T_e``. The model follows the text, so the task's centre cell sits
+    one sample of code (a quarter chip on the reduced builds) ahead of the
+    lane.
+33. **Dump flags after a parity error.** Which dumps carry the bad and parity
+    flags depends on the reload time, which no record reports. The model takes
+    the flags of those dumps from the correlator records, and the tests check
+    that the first flagged dump holds the fetch of the corrupted word. Their
+    accumulators are not compared.
+34. **Sample of a failed reload.** The model enters ERROR after the dumps of
+    the sample of ``EV_CHAN_ERROR``.
+
 ## Closed
 
 * Grid step wider than 32 bits: the job descriptor now carries `step[39:32]`
