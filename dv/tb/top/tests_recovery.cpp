@@ -306,12 +306,22 @@ struct EpisodePlan {
   mls::LoopSettings loop;
   int32_t loss_pli = 16384;
   mls::ReacqSettings reacq;
+  uint32_t snap_period = 0;  // 0 for no snapshots
+  unsigned arm_s1 = 0;        // 0 keeps the scenario's spacing
 };
+
+mls::ChannelConfig episode_config(const EpisodePlan& plan, const mls::Scenario& scenario) {
+  mls::ChannelConfig config = scenario.config;
+  if (plan.arm_s1 != 0) config.arm_s1 = plan.arm_s1;
+  return config;
+}
 
 struct EpisodeRun {
   std::vector<std::vector<uint64_t>> corr;
   std::vector<std::vector<uint64_t>> events;
+  std::vector<std::vector<uint64_t>> meas;
   std::vector<uint64_t> stamps;
+  uint64_t snap_epoch = 0;
   uint64_t gap_end = 0;
   uint64_t last_time = 0;
 };
@@ -372,8 +382,10 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
   // RINGS, LOOP, VERIFICATION, CHANNELS AND CODES
   Ring events;
   Ring corr;
+  Ring meas;
   ring_program(h, events, 2, kEventRingBase, 8);
-  ring_program(h, corr, 1, kCorrRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 10);
+  ring_program(h, meas, 0, kMeasRingBase, 10);
   RecoverySettings settings;
   settings.loop = plan.loop;
   settings.loss_pli = plan.loss_pli;
@@ -382,7 +394,7 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
   h.lite_write_ok(kReacqStep, plan.reacq.step);
   h.lite_write_ok(kReacqTask, plan.reacq.m | plan.reacq.n << 4 | plan.reacq.threshold << 8);
   for (unsigned c = 0; c < plan.channels; c++) {
-    program_channel(h, c, scenario.config);
+    program_channel(h, c, episode_config(plan, scenario));
     load_code(h, events, c, scenario.code);
   }
 
@@ -393,6 +405,13 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
     mls::TrackStart start;
     run.stamps.push_back(start_channel(h, clock, scenario, run.gap_end, c, start));
   }
+  if (plan.snap_period != 0) {
+    run.snap_epoch = h.read_time() + 1500;
+    h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(run.snap_epoch));
+    h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(run.snap_epoch >> 32));
+    h.lite_write_ok(kSnapPeriod, plan.snap_period);
+    h.lite_write_ok(kSnapCtrl, 1);
+  }
 
   // RUN AND COLLECT
   const uint64_t stream_end = run.gap_end + scenario.samples.size();
@@ -401,11 +420,14 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
     h.cycles(22 * 2000);
     for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
     for (auto& record : ring_drain(h, events)) run.events.push_back(record);
+    for (auto& record : ring_drain(h, meas)) run.meas.push_back(record);
   }
   h.cycles(22 * 100);
   for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
   for (auto& record : ring_drain(h, events)) run.events.push_back(record);
+  for (auto& record : ring_drain(h, meas)) run.meas.push_back(record);
   run.last_time = h.read_time();
+  h.expect_eq(h.lite_read_ok(ring_register(1, kRingDrops)), 0, "no correlator record dropped");
   return run;
 }
 
@@ -423,9 +445,10 @@ EpisodeModel run_episode_model(Harness& h, const EpisodePlan& plan, const mls::S
   mls::TrackModel& track = *model.track;
   const uint32_t delay = loop.update_delay;
   for (unsigned c = 0; c < plan.channels; c++) {
-    track.add_channel(c, scenario.config, scenario.code, 0);
+    track.add_channel(c, episode_config(plan, scenario), scenario.code, 0);
     track.start(c, run.stamps[c], truth_at(scenario, run.gap_end, run.stamps[c] + delay));
   }
+  if (plan.snap_period != 0) track.set_snapshots(run.snap_epoch, plan.snap_period);
   const StreamSource source(scenario, run.gap_end);
   std::vector<std::vector<std::vector<uint64_t>>> done(plan.channels);
   for (const auto& record : run.events) {
@@ -490,7 +513,7 @@ void compare_episode(Harness& h, const EpisodeRun& run, const EpisodeModel& mode
     std::printf("channel %u states: seen %s\n                  expected %s\n", c, state_string(run.corr, c).c_str(),
                 state_string(expected_corr, c).c_str());
   }
-  const auto loop_events = events_with(run.events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11});
+  const auto loop_events = events_with(run.events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x10, 0x11, 0x16});
   const auto reacq_events = events_with(run.events, {kEventReacqDone});
   std::vector<mls::EventRecord> expected_events;
   for (const auto& record : model.track->events) {
@@ -505,14 +528,22 @@ void compare_episode(Harness& h, const EpisodeRun& run, const EpisodeModel& mode
   h.expect(run.corr.size() >= expected_corr.size(), "every dump of the model has a correlator record");
   h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
   h.expect_eq(reacq_events.size(), model.reacq_events.size(), "reacquisition tasks");
+  if (!run.meas.empty() || !model.track->meas_records.empty()) {
+    std::printf("measurement records %zu seen, %zu expected\n", run.meas.size(), model.track->meas_records.size());
+    compare_records(h, run.meas, model.track->meas_records, "measurement record");
+    h.expect(run.meas.size() + channels >= model.track->meas_records.size(), "measurement records written");
+  }
 }
 
 // A blockage outlasts the coast window. The first reacquisition runs while the signal is
 // still blocked, and a later one finds it again and loads the channel back into TRACK.
+// The early and late arms sit an eighth of a chip from the prompt, because with a quarter
+// chip the code loop of the reduced build does not pull in a load that is a sixth of a chip off.
 void test_recovery_episode(Harness& h) {
   EpisodePlan plan = episode_plan("recovery_episode");
   plan.length = 115000;
   plan.channels = 2;
+  plan.arm_s1 = 2;
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
   const EpisodeRun run = run_episode_design(h, plan, scenario);
   const EpisodeModel model = run_episode_model(h, plan, scenario, run);
@@ -582,7 +613,210 @@ void test_recovery_setting(Harness& h) {
   }
 }
 
+// SECONDARY-CODE SYNC
+// Every channel tracks the same signal and collects 32 prompt signs after TRACK, so all of them
+// resolve the secondary code on the same dump.
+void run_sync(Harness& h, unsigned channels) {
+  EpisodePlan plan = episode_plan("track_sync");
+  plan.length = 168000;
+  plan.channels = channels;
+  plan.snap_period = 8184;
+  plan.loop.prompt_min = 0;
+  plan.loop.loss_dumps = 20;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const EpisodeRun run = run_episode_design(h, plan, scenario);
+  const EpisodeModel model = run_episode_model(h, plan, scenario, run);
+  compare_episode(h, run, model, plan.channels);
+
+  // SYNC EVENTS, POLARITY AND RECORDS AFTER SYNC
+  std::vector<unsigned> synced(channels, 0);
+  std::vector<uint64_t> sync_dump(channels, 0);
+  for (const auto& record : model.track->events) {
+    if (event_code(std::vector<uint64_t>(record.begin(), record.end())) != 0x10) continue;
+    const unsigned c = (record[0] >> 8) & 0xFFu;
+    synced.at(c)++;
+    sync_dump.at(c) = record[1];
+    std::printf("model: channel %u syncs at %llu, offset %llu, polarity %llu, shift %llu, mismatches %llu\n", c,
+                static_cast<unsigned long long>(record[1]), static_cast<unsigned long long>(record[2] & 0xFFFFFFFFu),
+                static_cast<unsigned long long>(record[2] >> 32), static_cast<unsigned long long>(record[3] & 0xFFFFFFFFu),
+                static_cast<unsigned long long>(record[3] >> 32));
+  }
+  unsigned wiped = 0;
+  for (const auto& record : run.corr) wiped += (record[0] >> 27) & 1u;
+  for (unsigned c = 0; c < channels; c++) {
+    h.expect_eq(synced[c], 1, "channel " + std::to_string(c) + " syncs once in the model");
+    h.expect_eq(sync_dump[c], sync_dump[0], "channel " + std::to_string(c) + " syncs on the same dump");
+  }
+  h.expect(wiped >= channels, "correlator records show the secondary code resolved");
+  const uint32_t latency = h.lite_read_ok(kUpdateLatency);
+  std::printf("UPDATE_LATENCY %u cycles with %u channels, target %u cycles\n", latency, channels, kLatencyTarget);
+  h.expect(latency > 0 && latency <= kLatencyTarget, "worst update latency within the target");
+}
+
+void test_sync_data(Harness& h) { run_sync(h, h.build.channels); }
+
+// PARITY ERRORS AND RELOADS
+constexpr uint16_t kCmdDrops = 0x49C;
+constexpr unsigned kEventReloadFail = 0x0B;
+constexpr unsigned kEventChanError = 0x16;
+constexpr unsigned kStateError = 6;
+constexpr unsigned kParityDumpChips = 93;
+
+// Tracks the reference scenario with 93-chip dumps after a code load that corrupts the word
+// about eight words ahead of the start. With a failing reload, the image word answers SLVERR.
+void run_parity(Harness& h, bool fail_reload) {
+  const std::string name = "track_l1c";
+  const mls::Scenario scenario = mls::load_scenario(case_folder(name));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = kParityDumpChips;
+
+  // FRONT END, RINGS AND LOOP
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(name) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  mls::LoopSettings loop = track_settings();
+  loop.lock_dumps = 1;
+  program_loop(h, loop);
+  program_channel(h, 0, config);
+  h.lite_write_ok(channel_register(0, 0x08), kParityDumpChips);
+  h.lite_write_ok(channel_register(0, kCommit), 1);
+
+  // CODE LOAD WITH A CORRUPTED WORD
+  const double ahead = scenario.value("chip_at_sample0") + scenario.value("code_rate") * (h.read_time() + 600 - gap_end);
+  const unsigned word = (static_cast<unsigned>(ahead) / 32 + 8) % primary_words(h);
+  write_image(h, kImageBase, scenario.code);
+  const uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | word << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "load with an injected parity error completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+  if (fail_reload) h.memory.error_beats.insert(kImageBase + 8 * word);
+  std::printf("word %u corrupted, %s reload\n", word, fail_reload ? "failing" : "good");
+
+  // START AND RUN
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, stamp + 50000);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 2000);
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+  for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  const uint64_t last_time = h.read_time();
+
+  // MODEL WITH THE REPORTED DUMP FLAGS AND ERROR SAMPLE
+  mls::TrackModel model(h.build, 0x20000051u, loop);
+  model.add_channel(0, config, scenario.code, 0);
+  model.start(0, stamp, start);
+  unsigned flagged = 0;
+  uint64_t first_flagged = 0;
+  uint64_t before_flagged = 0;
+  uint64_t previous = 0;
+  for (const auto& record : seen_corr) {
+    const bool bad = (record[0] >> 24) & 1u;
+    const bool parity = (record[0] >> 25) & 1u;
+    if (parity) {
+      model.mark_dump(0, record[1], bad, parity);
+      if (flagged++ == 0) {
+        first_flagged = record[1];
+        before_flagged = previous;
+      }
+    }
+    previous = record[1];
+  }
+  uint64_t error_at = 0;
+  for (const auto& record : seen_events) {
+    if (event_code(record) == kEventChanError) error_at = record[1];
+  }
+  const StreamSource source(scenario, gap_end);
+  for (uint64_t time = stamp; time <= last_time; time++) {
+    if (error_at != 0 && time == error_at + 1) model.reload_failed(0, error_at);
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+
+  // THE FLAGGED DUMP HOLDS THE FIRST FETCH OF THE WORD
+  double fetch_chip = 32.0 * word - 32.0;
+  if (fetch_chip < 0) fetch_chip += scenario.config.code_len;
+  uint64_t fetch_at = stamp;
+  while (std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * (fetch_at - gap_end), scenario.config.code_len) <
+             fetch_chip ||
+         fetch_at < stamp + loop.update_delay) {
+    fetch_at++;
+  }
+  std::printf("%u dumps flagged from %llu, previous dump %llu, word fetched near %llu\n", flagged,
+              static_cast<unsigned long long>(first_flagged), static_cast<unsigned long long>(before_flagged),
+              static_cast<unsigned long long>(fetch_at));
+  h.expect(flagged >= 1 && flagged <= 2, "one or two dumps carry the parity flag");
+  h.expect(before_flagged < fetch_at + 8 && first_flagged + 8 >= fetch_at, "the flagged dump holds the fetch of the corrupted word");
+
+  // RECORDS AGAINST THE MODEL
+  // The accumulators of a flagged dump hold zeroed chips whose count depends on the reload time.
+  std::vector<std::vector<uint64_t>> masked = seen_corr;
+  std::vector<mls::CorrRecord> expected = model.corr_records;
+  for (size_t k = 0; k < masked.size() && k < expected.size(); k++) {
+    if (((masked[k][0] >> 25) & 1u) == 0) continue;
+    for (unsigned beat = 2; beat < 10; beat++) masked[k][beat] = expected[k][beat] = 0;
+  }
+  std::printf("correlator records: %zu seen, %zu expected\n", masked.size(), expected.size());
+  compare_records(h, masked, expected, "correlator record");
+  size_t expected_count = 0;
+  for (const auto& record : expected) expected_count += record[1] + 50 < last_time;
+  h.expect(masked.size() >= expected_count && expected_count > 20, "every dump of the model has a correlator record");
+  const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, kEventChanError});
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  const auto failures = events_with(seen_events, {kEventReloadFail});
+
+  if (!fail_reload) {
+    h.expect(failures.empty(), "no reload fails");
+    h.expect_eq(model.state(0), kStateTrack, "the model stays in TRACK");
+    h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
+    return;
+  }
+
+  // ERROR ENTRY
+  h.expect_eq(failures.size(), 1, "one EV_RELOAD_FAIL");
+  h.expect(!failures.empty() && (failures[0][2] & 0xFFFFFFFFu) == 1, "EV_RELOAD_FAIL argument 0 is an error response");
+  h.expect(error_at != 0, "EV_CHAN_ERROR raised");
+  h.expect_eq(model.state(0), kStateError, "the model is in ERROR");
+  const uint32_t errors = h.lite_read_ok(kErrStatus);
+  h.expect(((errors >> 4) & 1u) && ((errors >> 1) & 1u), "ERR_STATUS reload failed and code read error");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateError, "STATE reads ERROR");
+
+  // A START IS DROPPED, A STOP LEAVES ERROR
+  const uint32_t drops = h.lite_read_ok(kCmdDrops);
+  h.lite_write_ok(channel_register(0, kChannelCmd), 2);
+  h.cycles(22 * 20);
+  h.expect_eq(h.lite_read_ok(kCmdDrops), drops + 1, "a start in ERROR is counted in CMD_DROPS");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateError, "STATE still reads ERROR");
+  h.lite_write_ok(channel_register(0, kChannelCmd), 1);
+  h.cycles(22 * 20);
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 0, "a stop takes the channel to IDLE");
+}
+
+void test_parity_reload(Harness& h) { run_parity(h, false); }
+void test_reload_error(Harness& h) { run_parity(h, true); }
+
 namespace {
+const TestRegistrar sync_data("sync_data", test_sync_data);
+const TestRegistrar sync_all("sync_all", test_sync_data);
+const TestRegistrar parity_reload("parity_reload", test_parity_reload);
+const TestRegistrar reload_error("reload_error", test_reload_error);
 const TestRegistrar recovery_setting("recovery_setting", test_recovery_setting);
 const TestRegistrar recovery_l10k("recovery_l10k", test_recovery_l10k);
 const TestRegistrar recovery_episode("recovery_episode", test_recovery_episode);
