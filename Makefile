@@ -10,7 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model clean
 
 all: lint test elab
 
@@ -47,6 +47,9 @@ fft-full:
 # RECOVERY TARGET
 recovery:
 	DV_OUT=$(abspath $(BUILD))/recovery JOBS=2 dv/tb/top/recovery.sh
+
+recovery-model:
+	DV_OUT=$(abspath $(BUILD))/recovery-model JOBS=2 RECOVERY_MODEL=1 dv/tb/top/recovery.sh
 
 # MUTANTS
 mutants:

@@ -111,7 +111,7 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | not simulated; 161 bins at the measured per-bin figure plus the forward transforms come to about 21.4 million | none yet |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 1,792 cycles from dump to posted update in the loop engine's unit test; 280 cycles in `UPDATE_LATENCY` with all 8 channels of the r16k build dumping together at the top level. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`loop_unit`, `top`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 0 of 50, mean 3.71 dB low | `make test` (`acq_accuracy`, a known issue) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured | none yet |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | reference model only: 10 of 10, worst return to TRACK 70.8 ms after the signal came back. The block is not measured yet, because one scenario takes about 100 million cycles (over an hour of simulation) | `make recovery-model`; `make recovery` for the block |
 
 The top-level tests (`make test`, `top`) compare the block's records with
 the reference model exactly: acquisition results at 1,024, 2,048 (2-bit
@@ -148,9 +148,9 @@ Every item is a line and a reason. Tests marked as known issues in
 - The 161-bin full-size search time is computed from the per-bin figure, not
   simulated.
 - The recovery target (side-peak correction and 50 ms blockage in 9 of 10
-  scenarios at 40 dB-Hz) is not measured: one blockage scenario runs at the
-  top level (`track_blockage`), but not the ten seeded scenarios, and there
-  is no side-peak scenario. Bump-jump is off in every top-level test.
+  scenarios at 40 dB-Hz) is measured on the reference model only. The same
+  ten scenarios on the block (`make recovery`, 10,230-chip build) take about
+  100 million cycles each and have not been run to the end.
 - Secondary-code synchronization is not built, so the sync and polarity
   status bits stay 0 and the pilot is tracked with the Costas discriminator.
 - L2C handover is not built, and the 75-candidate CL stage after a confirmed
