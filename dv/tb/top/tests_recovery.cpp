@@ -626,6 +626,91 @@ void test_recovery_setting(Harness& h) {
   }
 }
 
+// RERUN OF A REFUSED REACQUISITION LOAD
+// A two-sample UPDATE_DELAY makes the lane refuse the first reacquisition load as late. The
+// rerun pulse must repeat the reacquisition with the stored estimate, and the repeated task,
+// decided with the restored delay, must equal the model's.
+constexpr uint16_t kReruns = 0x4AC;
+constexpr uint16_t kServed = 0x520;
+
+void test_reacq_rerun(Harness& h) {
+  EpisodePlan plan = episode_plan("recovery_episode");
+  plan.channels = 1;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+
+  // SET-UP AS FOR AN EPISODE
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(plan.scenario) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  RecoverySettings settings;
+  settings.loop = plan.loop;
+  program_recovery(h, settings);
+  h.lite_write_ok(kReacqDwell, plan.reacq.dwell);
+  h.lite_write_ok(kReacqStep, plan.reacq.step);
+  h.lite_write_ok(kReacqTask, plan.reacq.m | plan.reacq.n << 4 | plan.reacq.threshold << 8);
+  program_channel(h, 0, scenario.config);
+  load_code(h, events, 0, scenario.code);
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+
+  // SHORT DELAY ONCE IN REACQ, RESTORED AFTER THE REFUSAL
+  std::vector<std::vector<uint64_t>> seen;
+  const uint64_t limit = stamp + 110000;
+  bool shortened = false;
+  bool restored = false;
+  while (h.read_time() < limit) {
+    h.cycles(22 * 500);
+    for (auto& record : ring_drain(h, events)) {
+      if (event_code(record) == 0x05 && shortened && !restored) {
+        h.lite_write_ok(kUpdateDelay, plan.loop.update_delay);
+        restored = true;
+        std::printf("EV_LOAD_LATE at %llu, UPDATE_DELAY restored\n", static_cast<unsigned long long>(record[1]));
+      }
+      seen.push_back(record);
+    }
+    if (!shortened && h.lite_read_ok(channel_register(0, kChannelState)) == 4) {
+      h.lite_write_ok(kUpdateDelay, 2);
+      shortened = true;
+    }
+  }
+  const std::vector<std::vector<uint64_t>> reacq_events = events_with(seen, {kEventReacqDone});
+  h.expect(shortened, "the channel reaches REACQ");
+  h.expect(restored, "the first reacquisition load is refused as late");
+  h.expect_eq(reacq_events.size(), 2, "two reacquisition tasks");
+  h.expect_eq(h.lite_read_ok(kReruns), 1, "RERUNS counts one rerun pulse");
+  h.expect_eq(h.lite_read_ok(kServed), 2, "SERVED counts the request and the rerun");
+
+  // MODEL ESTIMATE AND BOTH TASKS
+  mls::TrackModel model(h.build, 0x20000051u, plan.loop);
+  model.add_channel(0, scenario.config, scenario.code, 0);
+  model.start(0, stamp, start);
+  const StreamSource source(scenario, gap_end);
+  for (uint64_t time = stamp; model.request_log.empty() && time < limit; time++) {
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+  h.expect(!model.request_log.empty(), "the model raises a reacquisition request");
+  mls::ReacqSettings reacq = plan.reacq;
+  std::vector<mls::EventRecord> expected;
+  for (size_t k = 0; k < reacq_events.size(); k++) {
+    reacq.update_delay = k == 0 ? 2 : plan.loop.update_delay;
+    const mls::ReacqOutcome outcome = mls::run_reacq(model.request_log.front(), reacq, scenario.config, scenario.code,
+                                                     0x20000051u, reacq_events[k][1], source);
+    expected.push_back(outcome.event);
+  }
+  compare_records(h, reacq_events, expected, "EV_REACQ_DONE");
+  h.expect(reacq_events.size() == 2 && ((reacq_events[0][0] >> 32) & 1u), "the first task finds the signal");
+}
+
 // SECONDARY-CODE SYNC
 // Every channel tracks the same signal and collects 32 prompt signs after TRACK, so all of them
 // resolve the secondary code on the same dump.
@@ -826,6 +911,7 @@ void test_parity_reload(Harness& h) { run_parity(h, false); }
 void test_reload_error(Harness& h) { run_parity(h, true); }
 
 namespace {
+const TestRegistrar reacq_rerun("reacq_rerun", test_reacq_rerun);
 const TestRegistrar sync_data("sync_data", test_sync_data);
 const TestRegistrar sync_all("sync_all", test_sync_data);
 const TestRegistrar parity_reload("parity_reload", test_parity_reload);
