@@ -856,6 +856,11 @@ void run_parity(Harness& h, bool fail_reload) {
          fetch_at < stamp + loop.update_delay) {
     fetch_at++;
   }
+  for (const auto& record : seen_events) {
+    std::printf("event 0x%02x channel %u at %llu arguments 0x%llx\n", event_code(record), record_channel(record),
+                static_cast<unsigned long long>(record[1]), static_cast<unsigned long long>(record[2]));
+  }
+  std::printf("ERR_STATUS 0x%x\n", h.lite_read_ok(kErrStatus));
   std::printf("%u dumps flagged from %llu, previous dump %llu, word fetched near %llu\n", flagged,
               static_cast<unsigned long long>(first_flagged), static_cast<unsigned long long>(before_flagged),
               static_cast<unsigned long long>(fetch_at));
