@@ -548,26 +548,28 @@ void compare_episode(Harness& h, const EpisodeRun& run, const EpisodeModel& mode
 }
 
 // A blockage outlasts the coast window, and the reacquisition finds the signal again once it
-// returns. Its load takes the channel back to PULL_IN. Whether the pull-in then reaches TRACK
-// depends on the code error of the load (up to an eighth of a chip with the quarter-chip cells),
-// so the test checks the records against the model and not the final state.
+// returns. Its load takes the channel back through PULL_IN to TRACK. The load can be an eighth
+// of a chip off with the quarter-chip cells, so the arms sit an eighth of a chip from the prompt
+// and the pull-in gets 20 dumps to lock twice in a row.
 void test_recovery_episode(Harness& h) {
   EpisodePlan plan = episode_plan("recovery_episode");
   plan.length = 115000;
   plan.channels = 2;
   plan.arm_s1 = 2;
+  plan.loop.lock_dumps = 2;
+  plan.loop.pullin_limit = 20;
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
   const EpisodeRun run = run_episode_design(h, plan, scenario);
   const EpisodeModel model = run_episode_model(h, plan, scenario, run);
   compare_episode(h, run, model, plan.channels);
 
-  // COAST, REACQ AND BACK TO PULL_IN
+  // COAST, REACQ AND BACK TO TRACK
   for (unsigned c = 0; c < plan.channels; c++) {
     const std::string states = state_string(run.corr, c);
     const size_t reacq = states.find("34");
-    h.expect(reacq != std::string::npos && states.find("41", reacq) != std::string::npos,
-             "channel " + std::to_string(c) + " passes through COAST and REACQ back to PULL_IN");
-    std::printf("channel %u %s\n", c, states.back() == '2' ? "ends in TRACK" : "does not reach TRACK again");
+    const size_t pull_in = reacq == std::string::npos ? reacq : states.find("41", reacq);
+    h.expect(pull_in != std::string::npos && states.find('2', pull_in) != std::string::npos,
+             "channel " + std::to_string(c) + " passes through COAST and REACQ back to TRACK");
   }
   unsigned found = 0;
   for (const auto& record : model.reacq_events) found += (record[0] >> 32) & 1u;
