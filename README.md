@@ -118,7 +118,13 @@ the reference model exactly: acquisition results at 1,024, 2,048 (2-bit
 samples) and 4,096 points for the L1C pilot and CM, a gap inside a dwell, correlator, event and
 measurement records of every channel tracking at once on the r1k and r16k
 builds, a host commit on a dump sample, an acquisition confirmed into TRACK,
-and a blockage with loss of lock, coast and return to TRACK.
+and a blockage with loss of lock, coast and return to TRACK. The recovery
+tests (`tests_recovery.cpp`) add secondary-code sync with data bits on 4 and
+32 channels, a loss episode through COAST and a reacquisition task back to
+TRACK, a satellite setting during a blockage next to a cross-correlating one
+(LOST within the bound, one loss event), a rerun of a refused reacquisition
+load and parity errors with a good and a failing reload. Their known issues
+are marked in `dv/tb/top/tests.txt`.
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
