@@ -15,10 +15,13 @@ constexpr unsigned kTrack = 2;
 constexpr unsigned kCoast = 3;
 constexpr unsigned kReacq = 4;
 constexpr unsigned kLost = 5;
+constexpr unsigned kError = 6;
+constexpr unsigned kEventChanError = 0x16;
 constexpr unsigned kEventLost = 0x04;
 constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kEventTrack = 0x13;
+constexpr unsigned kEventSync = 0x10;
 constexpr unsigned kArms = 6;
 constexpr unsigned kCordicSteps = 20;
 
@@ -128,6 +131,11 @@ struct TrackModel::Channel {
     ChannelState phase;
     unsigned state = kIdle;
     bool slip = false;
+    int step = 0;
+    bool sync = false;
+    bool invert = false;
+    bool has_shift = false;
+    unsigned shift = 0;
   };
   std::optional<Update> pending;
 
@@ -155,6 +163,16 @@ struct TrackModel::Channel {
   uint64_t load_sample = 0;
   bool dump_since_load = false;
   uint64_t previous_dump = 0;
+  BumpJump bump;
+
+  // Secondary sync
+  uint32_t sign_window = 0;
+  unsigned sign_count = 0;
+  unsigned last_index = 0;
+  bool synced = false;
+  bool invert = false;
+  unsigned shift = 0;
+  std::optional<SyncMatch> match;
 };
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
@@ -186,8 +204,11 @@ void TrackModel::start(unsigned channel, uint64_t stamp, const TrackStart& start
   load(channel, stamp + settings_.update_delay, phase);
 }
 
-void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase) {
+unsigned TrackModel::state(unsigned channel) const { return channels_.at(channel)->state; }
+
+void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase, bool reacq) {
   Channel& c = *channels_.at(channel);
+  const bool keep_episode = reacq && c.episode;
 
   // LOOP ENGINE
   c.state = kPullIn;
@@ -203,7 +224,11 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   c.count = 0;
   c.cn0 = 0;
   c.steps = 0;
-  c.episode = false;
+  c.episode = keep_episode;
+  c.bump.clear();
+  c.sign_count = 0;
+  c.synced = false;
+  c.match.reset();
   c.load_pending = true;
   c.load_sample = apply;
   c.dump_since_load = false;
@@ -218,6 +243,28 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   update.phase = phase;
   update.state = kPullIn;
   c.pending = update;
+}
+
+void TrackModel::reload_failed(unsigned channel, uint64_t time) {
+  Channel& c = *channels_.at(channel);
+  if (c.state == kIdle || c.state == kError) return;
+  c.state = kError;
+  c.counter = 0;
+  c.steps = 0;
+  c.episode = false;
+  c.bump.clear();
+  c.sign_count = 0;
+  c.synced = false;
+  c.match.reset();
+  Channel::Update update;
+  update.apply = time + settings_.update_delay;
+  update.state = kError;
+  c.pending = update;
+  EventRecord e{};
+  e[0] = 0x03 | uint64_t{channel} << 8 | uint64_t{kEventChanError} << 16;
+  e[1] = time;
+  e[2] = 1;
+  events.push_back(e);
 }
 
 void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& config) {
@@ -286,6 +333,13 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.carr_rate = update.carr_rate;
       c.phase.code_rate = update.code_rate;
     }
+    if (update.step != 0 && c.config.signal == 0) apply_code_step(c.phase, update.step, c.config);
+    if (update.sync && !c.phase.sync) {
+      if (update.has_shift && c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + update.shift) % c.config.sec_len;
+      c.discontinuous = true;
+    }
+    c.phase.sync = update.sync;
+    c.phase.sec_invert = update.invert;
     if (update.slip) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
@@ -351,13 +405,18 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     dump.sample = time;
     dump.acc = c.acc;
     dump.bad = c.integration_bad;
+    for (auto [entry, last] = marked_dumps_.equal_range(c.index); entry != last; ++entry) {
+      if (std::get<0>(entry->second) != time) continue;
+      dump.bad = dump.bad || std::get<1>(entry->second);
+      dump.parity = std::get<2>(entry->second);
+    }
     dump.saturated = c.integration_saturated;
     dump.chip = c.phase.chip;
     dump.epoch = c.phase.epoch;
     c.acc.fill(0);
     c.integration_bad = false;
     c.integration_saturated = false;
-    c.last_dump_good = !dump.bad;
+    c.last_dump_good = !dump.bad && !dump.parity;
     dumps.emplace_back(c.index, dump);
 
     // Shadow set at the first boundary after its stamp
@@ -374,7 +433,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
 // LOOP ENGINE PROGRAM OF ONE DUMP
 void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   Channel& c = *channels_.at(index);
-  if (c.state == kIdle) return;
+  if (c.state == kIdle || c.state == kError) return;
   const uint64_t begin = c.dump_since_load ? c.previous_dump + 1 : c.load_sample;
   c.dump_since_load = true;
   c.previous_dump = dump.sample;
@@ -403,7 +462,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   const int32_t q = sat32(multiply_wide(cosine, cosine, 29) - (int64_t{1} << 30));
   d.pli = static_cast<int32_t>(std::min<int64_t>((int64_t{q} + (1 << 14)) >> 15, 32767));
 
-  const bool good = !dump.bad;
+  const bool good = !dump.bad && !dump.parity;
   const unsigned before = c.state;
   bool post = false;
   bool set_rates = false;
@@ -448,6 +507,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     c.state = next;
     c.counter = 0;
     c.steps = 0;
+    c.bump.clear();
     post = true;
     set_rates = false;
   };
@@ -456,6 +516,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       change(kReacq);
       c.attempts++;
       requests++;
+      request_log.push_back(ReacqRequest{index, dump.sample, c.phase});
     } else {
       change(kLost);
       c.episode = false;
@@ -473,6 +534,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
         c.state = kTrack;
         c.counter = 0;
         c.steps = 0;
+        c.bump.clear();
         c.episode = false;
         lock_event = kEventTrack;
         locked = true;
@@ -511,6 +573,37 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     if (c.steps >= std::max(1u, settings_.reacq_timeout)) give_up_or_ask();
   }
 
+  // BUMP-JUMP
+  int step = 0;
+  if (settings_.bump_limit != 0 && good && before == kTrack && c.state == kTrack) {
+    const int64_t very_early = cordic_vector(acc[0], acc[6], true).magnitude;
+    const int64_t very_late = cordic_vector(acc[4], acc[10], true).magnitude;
+    step = c.bump.update(very_early, prompt.magnitude, very_late, settings_.bump_limit);
+  }
+
+  // SECONDARY SYNC
+  std::optional<SyncMatch> synced_now;
+  const unsigned sec_len = c.config.sec_len;
+  if (c.config.signal == 0 && sec_len >= 32 && !c.synced && dump.chip < c.config.dump_chips) {
+    std::optional<SyncMatch> result = c.match;
+    c.match.reset();
+    if (result && result->unique) {
+      c.synced = true;
+      c.invert = result->inverted;
+      c.shift = result->shift;
+      synced_now = result;
+    } else if (good && before == kTrack) {
+      const unsigned index = c.phase.sec_index;
+      if (c.sign_count > 0 && index != (c.last_index + 1) % sec_len) c.sign_count = 0;
+      c.sign_window = (c.sign_window >> 1) | uint32_t{ip < 0} << 31;
+      c.sign_count = std::min(c.sign_count + 1, 32u);
+      c.last_index = index;
+      if (c.sign_count == 32) c.match = match_secondary(c.sign_window, index, c.code.secondary, sec_len, settings_.sync_mismatch);
+    } else {
+      c.sign_count = 0;
+    }
+  }
+
   // LOOP FILTERS
   if (set_rates) {
     const LoopProfile& p = settings_.profiles[c.profile];
@@ -541,12 +634,19 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     update.code_rate = static_cast<uint32_t>(code_rate);
     update.state = c.state;
     update.slip = slip;
+    update.step = step;
+    update.sync = c.synced;
+    update.invert = c.synced && c.invert;
+    if (c.synced && !c.phase.sync) {
+      update.has_shift = true;
+      update.shift = c.shift;
+    }
     c.pending = update;
   }
 
   // CORRELATOR RECORD
   CorrRecord record{};
-  record[0] = 0x02 | uint64_t{index} << 8 | uint64_t{c.state} << 16 | uint64_t{dump.bad} << 24 |
+  record[0] = 0x02 | uint64_t{index} << 8 | uint64_t{c.state} << 16 | uint64_t{dump.bad} << 24 | uint64_t{dump.parity} << 25 |
               uint64_t{dump.saturated} << 26 | uint64_t{sync} << 27;
   record[1] = dump.sample;
   for (unsigned arm = 0; arm < kArms; arm++) record[2 + arm] = low32(acc[arm]) | low32(acc[arm + kArms]) << 32;
@@ -569,6 +669,10 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   if (lock_event == kEventLossOfLock) event(kEventLossOfLock, pli, static_cast<uint64_t>(d.prompt));
   if (lock_event == kEventLost) event(kEventLost, c.attempts, static_cast<uint64_t>(d.prompt));
   if (slip) event(kEventCycleSlip, static_cast<uint64_t>(static_cast<int64_t>(d.pll)), 0);
+  if (synced_now) {
+    event(kEventSync, synced_now->offset, synced_now->inverted);
+    events.back()[3] = synced_now->shift | uint64_t{synced_now->mismatches} << 32;
+  }
 }
 
 }  // namespace mls
