@@ -68,9 +68,7 @@ fi
 passed=0
 failed=0
 mkdir -p "$out/model"
-if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_test.cpp "$root"/dv/model/model_acq.cpp \
-    "$root"/dv/model/model_regs.cpp "$root"/dv/model/model_lane.cpp "$root"/dv/model/model_track.cpp "$root"/dv/model/model_recovery.cpp \
-    "$root"/dv/model/scenario_io.cpp; then
+if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.cpp "$root"/dv/model/scenario_io.cpp; then
   for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
       "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c"; do
     set -- $check
@@ -88,24 +86,36 @@ else
   echo "FAIL model build"
 fi
 
+# Builds one after another, each on DV_JOBS compiler jobs, then the tests on TEST_JOBS processes.
 for name in $(awk '!/^#/ && NF {print $3}' "$list" | sort -u); do
   if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$name/Vtb" ]; then
     build "$name" || echo "build $name failed, see $out/build_$name/build.log"
   fi
 done
-known=0
-while read -r test seed name flag; do
-  case "$test" in ''|'#'*) continue ;; esac
+
+run_listed() {
+  local test="$1" seed="$2" name="$3" flag="${4:-}" verdict
   if run_one "$test" "$seed" "$name"; then
-    passed=$((passed + 1))
-  elif [ "${flag:-}" = "known" ]; then
-    known=$((known + 1))
+    verdict="pass"
+  elif [ "$flag" = "known" ]; then
+    verdict="known"
     echo "KNOWN ISSUE $test $seed $name"
   else
-    failed=$((failed + 1))
+    verdict="fail"
   fi
-done < "$list"
+  echo "$verdict" > "$out/results/$test.$seed.$name"
+}
+export -f run_one run_listed
+export out
+rm -rf "$out/results"
+mkdir -p "$out/results"
+awk '!/^#/ && NF' "$list" | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_listed "$@"' _
 
+expected=$(awk '!/^#/ && NF' "$list" | wc -l)
+seen=$(find "$out/results" -type f | wc -l)
+known=$(grep -l '^known$' "$out"/results/* 2>/dev/null | wc -l)
+passed=$((passed + $(grep -l '^pass$' "$out"/results/* 2>/dev/null | wc -l)))
+failed=$((failed + $(grep -l '^fail$' "$out"/results/* 2>/dev/null | wc -l) + expected - seen))
 echo "known issues failing as listed: $known"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
