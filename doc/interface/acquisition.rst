@@ -86,8 +86,14 @@ sample, and no carrier. Its value per sample is:
   CM chip ``c/2`` (+1 or -1), odd ``c`` is 0.
 * CL: even ``c`` is 0, odd ``c`` is CL chip ``(c-1)/2``.
 
-The replica point word is the sum (accumulate case) or the filled value
-(fill case), saturated to 8 bits, with Q = 0.
+The replica point word uses the full range of the word. With
+``u = ceil(L / N)``, which bounds the number of replica samples in a point,
+the scale is ``rs = max(0, 7 - b(u))`` (``b`` is the bit length, as under
+Block scaling) and the word is ``sat8(sum * 2^rs)`` in the accumulate case or
+the filled value times ``2^rs`` in the fill case, with Q = 0. The sum never
+reaches the clamp when ``S`` follows the ceiling rule. The replica still
+starts with block exponent 0, so the powers of a result carry a factor of
+``4^rs``, which cancels in the ratio tests.
 
 Programmable LFSR. A generator has a 32-bit state, a 32-bit tap word, an
 initial state and a short-cycle length ``K``. Its chip is ``state[0]``.
@@ -120,24 +126,52 @@ computes, for each block base and ``k < L/4``, with ``a_i = x[base + k + i L/4]`
 * ``y[base + k + L/2] = (a0 - a1 + a2 - a3) W_L^(2k)``
 * ``y[base + k + 3L/4] = (a0 + j a1 - a2 - j a3) W_L^(3k)``
 
-Every output, twiddled or not (an untwiddled output uses ``W = 16384``), is
-``sat8((v W + 2^(13+sh)) >>> (14+sh))`` per component, where ``v`` is the
-exact butterfly sum.
+Rounding. Every output, twiddled or not (an untwiddled output uses
+``W = 16384``), is formed per component from the exact product ``p = v W``,
+where ``v`` is the exact butterfly sum, as ``sat8(rne(p / 2^(14+sh)))``.
+``rne`` rounds to the nearest integer and a tie to the even one, which is
+``(p + 2^(13+sh) - 1 + p[14+sh]) >>> (14+sh)`` with ``p[i]`` bit ``i`` of
+``p`` in two's complement. ``sat8`` clamps to -128..127.
 
-Block scaling. Before a pass, let ``M`` be the largest of ``|I|`` and
-``|Q|`` over every word of its input buffer and ``b`` the bit length of
-``M`` (``b(0) = 0``, ``b(127) = 7``, ``b(128) = 8``). The pass shift is
-``sh = max(0, b + g - 7)`` with ``g = 3`` for radix 4 and ``g = 2`` for
+Block scaling. Before a pass, let ``M`` be the largest of ``|I| + |Q|``
+over every word of its input buffer and ``b`` the bit length of ``M``
+(``b(0) = 0``, ``b(255) = 8``, ``b(256) = 9``). The pass shift is
+``sh = max(0, b + g - 7)`` with ``g = 2`` for radix 4 and ``g = 1`` for
 radix 2, and the output exponent is ``E + sh``.
+
+This rule cannot saturate. An input word adds at most
+``(|I| + |Q|) max(|W_re|, |W_im|)`` to a component of ``v W``, and no
+twiddle component exceeds 16384, so a radix-4 output component is at most
+``4 M / 2^sh``, which is 124, 126 and 127 for ``b`` up to 5, 6 and 7. For
+``b`` of 8 or 9 each input component is at most 128 in magnitude, so an
+input word is below 182 in magnitude and the output component below 91. A
+radix-2 pass has half the growth and one bit less headroom, with the same
+bounds.
 
 Inverse per bin. For bin ``m`` the first pass reads
 ``Z[k] = conj(X[(k + m) mod N]) R[k]`` exactly (17-bit components) in place
 of ``x[k]``. Here ``X[f]`` and ``R[f]`` are the spectra by frequency ``f``,
 which the forward transforms leave at the digit-reversed position of ``f``,
 so the index ``(k + m) mod N`` is formed in natural order and then read at
-its digit-reversed position. Its shift uses ``b = bX + bR + 1`` where ``bX`` and ``bR`` are
-the bit lengths of the maxima of the X and R buffers, and its output exponent
-is ``EX + ER + sh``. The remaining passes are ordinary.
+its digit-reversed position. The shift of this pass comes from the energies
+of the two buffers. Let ``PX`` be the sum of ``I^2 + Q^2`` over the ``N``
+words of the X buffer, ``PR`` the same sum over the R buffer, and ``eX`` and
+``eR`` their bit lengths. Then
+
+``sh = max(0, floor((eX + eR + 1 - 2n - 8) / 2))``
+
+for a radix-2 and a radix-4 first pass alike, and the output exponent is
+``EX + ER + sh``. The rule puts the rms of the output near 16 steps, so a
+strong correlation peak can exceed the word and saturate. The remaining
+passes of the bin are ordinary.
+
+Saturation count. The engine counts the components that ``sat8`` clamps in
+the outputs of every pass of a job: the replica and capture transforms and
+every pass of every bin, the streamed last pass included. A job that reuses
+the capture does not count the capture transform, which ran in an earlier
+job. The count stops at ``2^32 - 1`` and is reported in the
+``EV_ACQ_RESULT`` record. Under the block-scaling rule only the first pass
+of a bin can add to it.
 
 Output order. After the last pass, frequency ``f`` sits at position ``p``
 given by digit reversal. For even ``n``, ``p`` holds the base-4 digits of

@@ -29,6 +29,15 @@ The next job's capture starts only after the previous job has ended. The
 engine does not start it early, once the last bin's first pass has released
 X and R.
 
+Energies
+~~~~~~~~
+
+Each buffer keeps the sum of ``I^2 + Q^2`` of the words written since its
+last clear, next to its running maximum. The sum has ``log2 N + 16`` bits, so
+it cannot overflow. The last forward pass of the capture and of the replica
+leaves ``PX`` and ``PR`` in the buffers that become X and R, and a job that
+reuses the capture reuses ``PX`` with it.
+
 Cycle counts
 ~~~~~~~~~~~~
 
@@ -64,6 +73,8 @@ Stream
   ``o_busy`` falls 5 cycles later, when the pipeline is empty.
 * An abort gives its ``o_pk_job_end`` and ``o_pk_aborted`` cycle one cycle
   after ``i_abort``. The abort is ignored while the engine is idle.
+* ``o_pk_saturated`` holds the saturation count of the job and is final in
+  the cycle of ``o_pk_job_end``.
 * A job with ``bin_count`` of 0 runs one bin.
 
 Capture reuse
@@ -77,22 +88,11 @@ abort.
 Precision
 ~~~~~~~~~
 
-The shift rule keeps room for the worst-case growth of every pass (four for
-radix 4), but noise-like data grows by only two per pass, so a forward
-spectrum ends with an rms word of about 2 against a maximum near 32. At
-65,536 points the forward spectra of the test captures differ from
-double precision by about 20 percent rms. The fused pass shift reserves room
-for ``2 MX MR``, which the products of two noise-like spectra rarely
-approach, so the words after it carry even fewer bits.
-
-We measured, against a double-precision correlation of the same words:
-
-* rms magnitude error of 0.3 to 0.65 of the bin's rms level on bins without
-  a peak, 1,024 to 65,536 points;
-* a correlation peak about 19 dB above the bin's rms level low by under
-  2 percent up to 16,384 points, 9 percent at 32,768 and 20 percent at
-  65,536.
-
-The peak still wins at every size. If the loss at 65,536 points matters,
-the specification could size the shift from a smaller growth allowance and
-rely on saturation for the rare overflow.
+The block-scaling rule keeps room for the worst-case growth of a pass, but
+noise-like data grows by only two per pass, so the forward spectra end with
+an rms word of a few steps. The first pass of a bin would lose most of the
+remaining bits under a worst-case bound, because ``2 MX MR`` is rarely
+approached by the product of two noise-like spectra. Its shift therefore
+follows the energies, which targets an output rms of about 16 steps and
+lets a strong peak saturate. The replica scale keeps the replica's own
+rounding noise well below that of the capture.

@@ -101,6 +101,7 @@ Beat  Bits     Field
 3     10       floor test passed
 3     11       second-peak test passed
 3     15:12    number of candidates
+3     63:32    saturated components of the job's transforms
 4-11  47:0     candidate ``i`` in beat ``4+i``: 47:32 code point, 31:24 bin (signed), 23:16 power exponent, 15:0 power
 ====  =======  ================================================
 
