@@ -47,12 +47,9 @@ Job spacing
 The peak search needs 4 cycles after ``i_job_end`` to settle its lists and
 floor sum, at most 35 cycles to merge (one cycle per list entry plus three)
 and 5 cycles for the ratio tests, so a result is ready about 45 cycles after
-the end of the stream. The next job's stream must not start before that and
-before both result ports have been served. The forward transforms of the next
-job take thousands of cycles, so the merge is never in the way, but an event
-ring that stalls for longer holds the result. The FFT engine should therefore
-wait for the result hand-off before it streams the next job, and the unit
-asserts that a job start never meets a pending result.
+the end of the stream. The peak search reports itself busy from the job
+end until both result ports have been served, and the FFT engine holds the
+next job's stream until then (see Result hand-off).
 
 Replica builder
 ~~~~~~~~~~~~~~~
@@ -77,6 +74,8 @@ samples.
   modulo 33 restarts at 0 on the wrap. The LFSR is reloaded with its initial
   state on the wrap, so the CL code restarts with every composite period.
   A short-cycle length of 0 means no short-cycle reload.
+* The replica scale ``rs`` is taken from the job's dwell when the build
+  starts and is applied to every point word.
 * The builder waits while ``load_busy`` of the job's channel is set, for
   every signal, and then holds the channel settings and ``TMBOC_MASK`` for the
   rest of the build.

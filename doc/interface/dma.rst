@@ -121,11 +121,15 @@ parentheses):
 * the channel is not below ``CHANNELS``, or ``P`` is 0 or too large (3).
 
 A channel's code is in use from the push of a job that names the channel
-until that job's search ends. The register block marks the channel in the
+until that job's search, confirmation and CL stage have ended, and while any
+verification task reads it. The register block marks the channel in the
 cycle after the ``JOB_PUSH`` write and holds the mark while the job waits in
 the queue. The FFT engine raises its own mark in the cycle in which it takes
 the job, which is the cycle in which the queue's mark falls, and clears it
-when the search ends or is aborted. A flush of the queue releases the
+when the search ends or is aborted. The peak search marks the channel from
+that cycle until the result and, for a job with ``confirm`` set, the
+candidates have been taken, and verification marks the channels that its
+tasks read. A flush of the queue releases the
 channels of the jobs it drops. A job whose channel is not below
 ``CHANNELS`` marks nothing. Several queued jobs may name the same channel,
 and the channel stays in use until the last of them has been searched.

@@ -29,6 +29,20 @@ The next job's capture starts only after the previous job has ended. The
 engine does not start it early, once the last bin's first pass has released
 X and R.
 
+Result hand-off
+~~~~~~~~~~~~~~~
+
+The peak search holds a finished result until the event ring has taken it
+and, for a job with ``confirm`` set, until verification has taken the
+candidates. From the job end of the stream until both are served it reports
+itself busy. The engine does not start the streamed last pass of a bin while
+the peak search is busy. It waits in the setup of that pass, so a slow event
+ring shows up as a longer bin and search time and never loses a result.
+
+An abort delivers its job end to the peak search only when the peak search
+is free, and the engine takes no new job until it has done so. The aborted
+result therefore never overwrites a held one.
+
 Energies
 ~~~~~~~~
 
@@ -72,7 +86,8 @@ Stream
 * ``o_code_busy`` falls in the cycle in which ``o_pk_job_end`` rises.
   ``o_busy`` falls 5 cycles later, when the pipeline is empty.
 * An abort gives its ``o_pk_job_end`` and ``o_pk_aborted`` cycle one cycle
-  after ``i_abort``. The abort is ignored while the engine is idle.
+  after ``i_abort``, or once ``i_pk_busy`` is low if the peak search is still
+  busy with the previous job. The abort is ignored while the engine is idle.
 * ``o_pk_saturated`` holds the saturation count of the job and is final in
   the cycle of ``o_pk_job_end``.
 * A job with ``bin_count`` of 0 runs one bin.

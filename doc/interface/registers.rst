@@ -98,10 +98,13 @@ Offset         Name                Access  Reset   Fields
 0x230          ``SEARCH_CYCLES``   RO      0       cycles of the last search, from the end of its capture
 =============  ==================  ======  ======  ==============================================
 
-A pushed job holds its channel's code in use until the job's search ends.
-While it does, a code load into that channel is refused with
-``EV_LOAD_REFUSED`` and ``ERR_STATUS`` bit 2, as the DMA section describes.
-A flush releases the channels of the jobs it drops.
+A pushed job holds its channel's code in use until its search has ended,
+its result has been taken by the event ring and, when ``confirm`` is set,
+its candidates have been taken by verification. Verification then holds the
+code while any of its tasks reads it, which covers the confirmation and the
+CL stage. While the code is in use, a code load into that channel is refused
+with ``EV_LOAD_REFUSED`` and ``ERR_STATUS`` bit 2, as the DMA section
+describes. A flush releases the channels of the jobs it drops.
 
 Channel window
 ~~~~~~~~~~~~~~
