@@ -71,9 +71,13 @@ samples.
   plus about 15 cycles of pipeline.
 * The chip index wraps at ``CODE_LEN`` chips for the pilot and at twice
   ``CODE_LEN`` composite chips for CM and CL, as in the lanes. The chip index
-  modulo 33 restarts at 0 on the wrap. The LFSR is reloaded with its initial
-  state on the wrap, so the CL code restarts with every composite period.
-  A short-cycle length of 0 means no short-cycle reload.
+  modulo 33 restarts at 0 on the wrap. The CM generator is reloaded with its
+  initial state on the wrap. The CL generator is reloaded only at its short
+  cycle, because a CL job starts it at ``cl_chip``. A short-cycle length of 0
+  means no short-cycle reload for CM.
+* A CL job asks the jump engine for the state at ``cl_chip`` after the load
+  wait, and the build starts when the answer arrives. The zeros of the second
+  half of the dwell are written like any other replica sample.
 * The replica scale ``rs`` is taken from the job's dwell when the build
   starts and is applied to every point word.
 * The builder waits while ``load_busy`` of the job's channel is set, for

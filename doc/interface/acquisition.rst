@@ -2,7 +2,7 @@ Acquisition
 -----------
 
 A job searches one satellite over ``B`` Doppler bins. The host writes the
-eight-word job descriptor and pushes it into the eight-entry job queue. The
+nine-word job descriptor and pushes it into the eight-entry job queue. The
 FFT engine takes jobs in order. A job captures one dwell (or reuses the
 previous capture), builds and transforms the replica, transforms the capture,
 runs one inverse transform per bin and streams each bin's last pass into the
@@ -35,6 +35,7 @@ Word  Bits      Field             Meaning
 7     19:16     ``confirm_m``     M of M-of-N
 7     23:20     ``confirm_n``     N of M-of-N
 7     31:24     ``confirm_thr``   confirmation threshold, Q4.4
+8     19:0      ``cl_chip``       first CL chip of the replica (CL jobs only)
 ====  ========  ================  =============================================
 
 The host must program ``S = ceil(N * 2^32 / L)``, where ``N`` is
@@ -94,6 +95,24 @@ the filled value times ``2^rs`` in the fill case, with Q = 0. The sum never
 reaches the clamp when ``S`` follows the ceiling rule. The replica still
 starts with block exponent 0, so the powers of a result carry a factor of
 ``4^rs``, which cancels in the ratio tests.
+
+CL segment. A CL job does not search the whole CL code. Its replica starts
+at CL chip ``c0 = cl_chip``, so CL chip ``(c-1)/2`` above stands for CL
+position ``(c0 + (c-1)/2) mod CL_LEN``, and the generator is placed at
+``c0`` by jump-ahead from ``CL_INIT``. Only the replica samples
+``n < floor(L/2)`` carry the code, and the later samples are 0. The host
+sets ``L`` to one CM period of samples (20 ms), so the segment covers
+``D/2`` CL chips, where ``D = L code_rate / 2^33`` is the number of CL chips
+in the dwell (10,230 for 20 ms). ``c0`` must be below ``CL_LEN``.
+
+The zeros make the correlation linear for lags ``tau`` from 0 to ``N/2``.
+A peak at lag ``tau`` in that range puts the CL chip at the capture start at
+``c0 - tau D / N`` (modulo ``CL_LEN``). A job therefore covers the
+capture-start positions from ``c0 - D/2`` to ``c0``, and a host that wants
+positions from ``a`` to ``a + D/2`` sets ``c0 = a + D/2``. The peak search
+does not restrict the lags. A peak at ``tau`` above ``N/2`` (code points
+from 1 to ``N/2 - 1``) overlaps the segment only in part and must be
+discarded by the host.
 
 Programmable LFSR. A generator has a 32-bit state, a 32-bit tap word, an
 initial state and a short-cycle length ``K``. Its chip is ``state[0]``.

@@ -90,12 +90,13 @@ Acquisition window
 =============  ==================  ======  ======  ==============================================
 Offset         Name                Access  Reset   Fields
 =============  ==================  ======  ======  ==============================================
-0x200-0x21C    ``JOB_W0..7``       RW      0       job descriptor staging words
+0x200-0x21C    ``JOB_W0..7``       RW      0       job descriptor staging words 0 to 7
 0x220          ``JOB_PUSH``        WO      --      any write pushes the staged job; SLVERR when the queue holds 8
 0x224          ``JOB_STATUS``      RO      0       3:0 jobs queued, 8 a job is running
 0x228          ``JOB_CTRL``        WO      --      0 flush the queue, 1 abort the running job
 0x22C          ``BIN_CYCLES``      RO      0       cycles of the last bin
 0x230          ``SEARCH_CYCLES``   RO      0       cycles of the last search, from the end of its capture
+0x234          ``JOB_W8``          RW      0       job descriptor staging word 8
 =============  ==================  ======  ======  ==============================================
 
 A pushed job holds its channel's code in use until its search has ended,
