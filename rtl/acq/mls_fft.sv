@@ -43,6 +43,7 @@ module mls_fft
     output stime_t                                  o_pk_start_time,
     output logic                                    o_pk_capture_bad,
     output logic                                    o_pk_aborted,
+    output logic        [        31:0]              o_pk_saturated,
     // STATUS
     output logic                                    o_busy,
     output logic        [CHANNELS-1:0]              o_code_busy,
@@ -61,8 +62,8 @@ module mls_fft
   localparam int unsigned PASS_W = 4;
   localparam int unsigned BIN_W = 10;
   localparam int unsigned EXP_W = 8;
-  localparam int unsigned HEADROOM_RADIX2 = 2;
-  localparam int unsigned HEADROOM_RADIX4 = 3;
+  localparam int unsigned HEADROOM_RADIX2 = 1;  // on |I| + |Q|
+  localparam int unsigned HEADROOM_RADIX4 = 2;
   localparam int unsigned MAGNITUDE_BITS = 7;  // of a signed 8-bit half word
   localparam bit ODD = (LOG2N % 2) == 1;
   localparam int unsigned PASSES = (LOG2N + 1) / 2;
@@ -82,10 +83,27 @@ module mls_fft
   localparam int unsigned ROLE_W0 = 2;
   localparam int unsigned ROLE_W1 = 3;
 
-  function automatic logic [BITS_W-1:0] bit_length(input logic [7:0] value);
+  localparam int unsigned ENERGY_W = LOG2N + 16;
+  localparam int unsigned ENERGY_BITS_W = $clog2(ENERGY_W + 1);
+  localparam int unsigned FUSED_W = ENERGY_BITS_W + 3;
+  localparam int unsigned FUSED_TARGET = 8;  // twice the log2 of the output rms aimed at
+  localparam int unsigned COUNT_W = 32;
+
+  function automatic logic [ENERGY_BITS_W-1:0] energy_bits(input logic [ENERGY_W-1:0] value);
+    logic [ENERGY_BITS_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < ENERGY_W; b++) begin
+      if (value[b]) begin
+        length = ENERGY_BITS_W'(b + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic logic [BITS_W-1:0] bit_length(input logic [8:0] value);
     logic [BITS_W-1:0] length;
     length = '0;
-    for (int b = 0; b < 8; b++) begin
+    for (int b = 0; b < 9; b++) begin
       if (value[b]) begin
         length = BITS_W'(b + 1);
       end
@@ -112,95 +130,103 @@ module mls_fft
   endfunction
 
   // SEQUENCER STATE
-  fft_state_e                            state_r;
-  fft_state_e                            state_nxt;
-  fft_phase_e                            phase_r;
-  fft_phase_e                            phase_nxt;
-  acq_job_t                              job_r;
-  acq_job_t                              job_nxt;
-  logic                                  rep_pending_r;
-  logic                                  rep_pending_nxt;
-  logic                                  cap_pending_r;
-  logic                                  cap_pending_nxt;
-  logic                                  replica_ready_r;
-  logic                                  replica_ready_nxt;
-  logic                                  capture_ready_r;
-  logic                                  capture_ready_nxt;
-  logic        [  PASS_W-1:0]            pass_index_r;
-  logic        [  PASS_W-1:0]            pass_index_nxt;
-  logic        [   BIN_W-1:0]            bin_index_r;
-  logic        [   BIN_W-1:0]            bin_index_nxt;
-  logic        [ DRAIN_W-1:0]            drain_r;
-  logic        [ DRAIN_W-1:0]            drain_nxt;
-  fft_buf_t    [ BUFFERS-1:0]            role_r;  // physical buffer of each role
-  fft_buf_t    [ BUFFERS-1:0]            role_nxt;
-  fft_buf_t                              cap_buf_r;
-  fft_buf_t                              cap_buf_nxt;
-  fft_buf_t                              rep_buf_r;
-  fft_buf_t                              rep_buf_nxt;
-  logic        [ BUFFERS-1:0][EXP_W-1:0] exp_r;  // block exponent of each physical buffer
-  logic        [ BUFFERS-1:0][EXP_W-1:0] exp_nxt;
-  logic        [ BUFFERS-1:0]            max_clear;
-  logic        [ BUFFERS-1:0][      7:0] buf_max;
-  logic        [CHANNELS-1:0]            code_busy_r;
-  logic        [CHANNELS-1:0]            code_busy_nxt;
-  logic        [CHANNELS-1:0]            job_channel_onehot;
-  stime_t                                start_time_r;
-  stime_t                                start_time_nxt;
-  logic                                  capture_bad_r;
-  logic                                  capture_bad_nxt;
-  logic                                  aborted_nxt;
-  logic                                  cap_start_r;
-  logic                                  cap_start_nxt;
-  logic                                  rep_start_r;
-  logic                                  rep_start_nxt;
-  logic                                  abort_job;
+  fft_state_e                               state_r;
+  fft_state_e                               state_nxt;
+  fft_phase_e                               phase_r;
+  fft_phase_e                               phase_nxt;
+  acq_job_t                                 job_r;
+  acq_job_t                                 job_nxt;
+  logic                                     rep_pending_r;
+  logic                                     rep_pending_nxt;
+  logic                                     cap_pending_r;
+  logic                                     cap_pending_nxt;
+  logic                                     replica_ready_r;
+  logic                                     replica_ready_nxt;
+  logic                                     capture_ready_r;
+  logic                                     capture_ready_nxt;
+  logic        [  PASS_W-1:0]               pass_index_r;
+  logic        [  PASS_W-1:0]               pass_index_nxt;
+  logic        [   BIN_W-1:0]               bin_index_r;
+  logic        [   BIN_W-1:0]               bin_index_nxt;
+  logic        [ DRAIN_W-1:0]               drain_r;
+  logic        [ DRAIN_W-1:0]               drain_nxt;
+  fft_buf_t    [ BUFFERS-1:0]               role_r;  // physical buffer of each role
+  fft_buf_t    [ BUFFERS-1:0]               role_nxt;
+  fft_buf_t                                 cap_buf_r;
+  fft_buf_t                                 cap_buf_nxt;
+  fft_buf_t                                 rep_buf_r;
+  fft_buf_t                                 rep_buf_nxt;
+  logic        [ BUFFERS-1:0][   EXP_W-1:0] exp_r;  // block exponent of each physical buffer
+  logic        [ BUFFERS-1:0][   EXP_W-1:0] exp_nxt;
+  logic        [ BUFFERS-1:0]               max_clear;
+  logic        [ BUFFERS-1:0][         8:0] buf_max;
+  logic        [ BUFFERS-1:0][ENERGY_W-1:0] buf_energy;
+  logic        [CHANNELS-1:0]               code_busy_r;
+  logic        [CHANNELS-1:0]               code_busy_nxt;
+  logic        [CHANNELS-1:0]               job_channel_onehot;
+  stime_t                                   start_time_r;
+  stime_t                                   start_time_nxt;
+  logic                                     capture_bad_r;
+  logic                                     capture_bad_nxt;
+  logic                                     aborted_nxt;  // aborted job end to the stream
+  logic                                     cap_start_r;
+  logic                                     cap_start_nxt;
+  logic                                     rep_start_r;
+  logic                                     rep_start_nxt;
+  logic                                     abort_job;
 
   // PASS SETTINGS
-  logic                                  cfg_radix2_r;
-  logic                                  cfg_radix2_nxt;
-  logic                                  cfg_fused_r;
-  logic                                  cfg_fused_nxt;
-  logic                                  cfg_stream_r;
-  logic                                  cfg_stream_nxt;
-  logic                                  cfg_first_bin_r;
-  logic                                  cfg_first_bin_nxt;
-  logic                                  cfg_last_bin_r;
-  logic                                  cfg_last_bin_nxt;
-  logic        [    LQ_W-1:0]            cfg_quarter_r;
-  logic        [    LQ_W-1:0]            cfg_quarter_nxt;
-  logic        [ SHIFT_W-1:0]            cfg_shift_r;
-  logic        [ SHIFT_W-1:0]            cfg_shift_nxt;
-  logic        [   LOG2N-1:0]            cfg_rotation_r;
-  logic        [   LOG2N-1:0]            cfg_rotation_nxt;
-  fft_buf_t                              cfg_src_a_r;
-  fft_buf_t                              cfg_src_a_nxt;
-  fft_buf_t                              cfg_src_b_r;
-  fft_buf_t                              cfg_src_b_nxt;
-  fft_buf_t                              cfg_dst_r;
-  fft_buf_t                              cfg_dst_nxt;
-  logic signed [         7:0]            cfg_bin_r;
-  logic signed [         7:0]            cfg_bin_nxt;
-  logic        [   EXP_W-1:0]            cfg_exponent_r;
-  logic        [   EXP_W-1:0]            cfg_exponent_nxt;
+  logic                                     cfg_radix2_r;
+  logic                                     cfg_radix2_nxt;
+  logic                                     cfg_fused_r;
+  logic                                     cfg_fused_nxt;
+  logic                                     cfg_stream_r;
+  logic                                     cfg_stream_nxt;
+  logic                                     cfg_first_bin_r;
+  logic                                     cfg_first_bin_nxt;
+  logic                                     cfg_last_bin_r;
+  logic                                     cfg_last_bin_nxt;
+  logic        [    LQ_W-1:0]               cfg_quarter_r;
+  logic        [    LQ_W-1:0]               cfg_quarter_nxt;
+  logic        [ SHIFT_W-1:0]               cfg_shift_r;
+  logic        [ SHIFT_W-1:0]               cfg_shift_nxt;
+  logic        [   LOG2N-1:0]               cfg_rotation_r;
+  logic        [   LOG2N-1:0]               cfg_rotation_nxt;
+  fft_buf_t                                 cfg_src_a_r;
+  fft_buf_t                                 cfg_src_a_nxt;
+  fft_buf_t                                 cfg_src_b_r;
+  fft_buf_t                                 cfg_src_b_nxt;
+  fft_buf_t                                 cfg_dst_r;
+  fft_buf_t                                 cfg_dst_nxt;
+  logic signed [         7:0]               cfg_bin_r;
+  logic signed [         7:0]               cfg_bin_nxt;
+  logic        [   EXP_W-1:0]               cfg_exponent_r;
+  logic        [   EXP_W-1:0]               cfg_exponent_nxt;
 
   // SHIFT RULE
-  logic                                  setup_first;
-  logic                                  setup_last;
-  logic                                  setup_fused;
-  logic                                  setup_radix2;
-  fft_buf_t                              setup_src_a;
-  fft_buf_t                              setup_src_b;
-  fft_buf_t                              setup_dst;
-  logic        [  BITS_W-1:0]            setup_bits;
-  logic        [  BITS_W-1:0]            setup_headroom;
-  logic        [  BITS_W-1:0]            setup_shift;
-  logic        [   EXP_W-1:0]            setup_exp_in;
-  logic signed [   BIN_W-1:0]            setup_bin;
-  logic                                  pass_done;
-  logic                                  pass_busy;
-  logic                                  pass_start;
-  logic                                  stream_job_end;
+  logic                                     setup_first;
+  logic                                     setup_last;
+  logic                                     setup_fused;
+  logic                                     setup_radix2;
+  fft_buf_t                                 setup_src_a;
+  fft_buf_t                                 setup_src_b;
+  fft_buf_t                                 setup_dst;
+  logic        [  BITS_W-1:0]               setup_bits;
+  logic        [  BITS_W-1:0]               setup_headroom;
+  logic        [  BITS_W-1:0]               setup_shift;
+  logic        [   EXP_W-1:0]               setup_exp_in;
+  logic signed [   BIN_W-1:0]               setup_bin;
+  logic signed [ FUSED_W-1:0]               fused_excess;  // eX + eR + 1 - 2 log2 N - target
+  logic                                     pass_done;
+  logic                                     pass_busy;
+  logic                                     pass_start;
+  logic                                     stream_job_end;
+
+  assign fused_excess = FUSED_W'(energy_bits(
+      buf_energy[role_r[ROLE_X]]
+  )) + FUSED_W'(energy_bits(
+      buf_energy[role_r[ROLE_R]]
+  )) + FUSED_W'(1) - FUSED_W'(2 * LOG2N + FUSED_TARGET);
 
   always_comb begin
     setup_first  = (pass_index_r == '0);
@@ -222,16 +248,15 @@ module mls_fft
         setup_dst   = setup_first ? role_r[ROLE_W0] : role_r[ROLE_W1];
       end
     endcase
-    if (setup_fused) begin
-      setup_bits   = bit_length(buf_max[setup_src_a]) + bit_length(buf_max[setup_src_b]) + 1'b1;
-      setup_exp_in = exp_r[setup_src_a] + exp_r[setup_src_b];
-    end else begin
-      setup_bits   = bit_length(buf_max[setup_src_a]);
-      setup_exp_in = exp_r[setup_src_a];
-    end
+    setup_bits     = bit_length(buf_max[setup_src_a]);
+    setup_exp_in   = setup_fused ? exp_r[setup_src_a] + exp_r[setup_src_b] : exp_r[setup_src_a];
     setup_headroom = setup_radix2 ? BITS_W'(HEADROOM_RADIX2) : BITS_W'(HEADROOM_RADIX4);
     setup_shift    = '0;
-    if (setup_bits + setup_headroom > BITS_W'(MAGNITUDE_BITS)) begin
+    if (setup_fused) begin
+      if (fused_excess > 0) begin
+        setup_shift = BITS_W'(fused_excess >>> 1);
+      end
+    end else if (setup_bits + setup_headroom > BITS_W'(MAGNITUDE_BITS)) begin
       setup_shift = setup_bits + setup_headroom - BITS_W'(MAGNITUDE_BITS);
     end
     setup_bin = BIN_W'(job_r.bin_first) + signed'(bin_index_r);
@@ -267,7 +292,6 @@ module mls_fft
     code_busy_nxt     = code_busy_r;
     start_time_nxt    = start_time_r;
     capture_bad_nxt   = capture_bad_r;
-    aborted_nxt       = 1'b0;
     cap_start_nxt     = 1'b0;
     rep_start_nxt     = 1'b0;
     cfg_radix2_nxt    = cfg_radix2_r;
@@ -296,7 +320,7 @@ module mls_fft
 
     unique case (state_r)
       SEQ_IDLE: begin
-        if (i_job_valid) begin
+        if (i_job_valid && o_job_ready) begin
           job_nxt                   = i_job;
           code_busy_nxt             = job_channel_onehot;
           rep_pending_nxt           = 1'b1;
@@ -421,12 +445,13 @@ module mls_fft
       code_busy_nxt   = '0;
       rep_pending_nxt = 1'b0;
       cap_pending_nxt = 1'b0;
-      aborted_nxt     = 1'b1;
     end
   end
 
-  assign pass_done  = (drain_r == DRAIN_W'(DRAIN_CYCLES));
-  assign pass_start = (state_r == SEQ_START);
+  assign aborted_nxt = abort_job;
+
+  assign pass_done   = (drain_r == DRAIN_W'(DRAIN_CYCLES));
+  assign pass_start  = (state_r == SEQ_START);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -537,6 +562,8 @@ module mls_fft
   logic                                       out_write;
   logic [  RADIX-1:0][ LOG2N-1:0]             out_point;
   logic [  RADIX-1:0][WORD_W-1:0]             out_data;
+  logic [2*RADIX-1:0]                         out_saturated;
+  logic                                       out_valid;
 
   // The fused pass indexes X and R by frequency, which the forward passes left digit-reversed.
   logic [  RADIX-1:0][ LOG2N-1:0]             x_position;
@@ -592,7 +619,8 @@ module mls_fft
         .i_ld_point (ld_point[b]),
         .i_ld_data  (ld_data[b]),
         .i_max_clear(max_clear[b]),
-        .o_max      (buf_max[b])
+        .o_max      (buf_max[b]),
+        .o_energy   (buf_energy[b])
     );
   end
 
@@ -633,7 +661,8 @@ module mls_fft
       .i_b         (rd_data[cfg_src_b_r]),
       .i_twiddle_re(twiddle_re),
       .i_twiddle_im(twiddle_im),
-      .o_y         (out_data)
+      .o_y         (out_data),
+      .o_saturated (out_saturated)
   );
 
   // WRITE-BACK AND STREAM
@@ -658,6 +687,7 @@ module mls_fft
       .i_last        (gen_last),
       .i_point       (gen_point),
       .i_data        (out_data),
+      .o_valid       (out_valid),
       .o_write       (out_write),
       .o_write_point (out_point),
       .o_bin_end     (stream_bin_end),
@@ -684,6 +714,32 @@ module mls_fft
     end
   end
 
+  // SATURATION COUNT
+  logic [        3:0] saturated_now;
+  logic [COUNT_W-1:0] saturated_r;
+  logic [  COUNT_W:0] saturated_sum;
+
+  always_comb begin
+    saturated_now = '0;
+    for (int component = 0; component < 2 * RADIX; component++) begin
+      saturated_now = saturated_now + 4'(out_saturated[component]);
+    end
+  end
+
+  assign saturated_sum = {1'b0, saturated_r} + (COUNT_W + 1)'(saturated_now);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      saturated_r <= '0;
+    end else if ((state_r == SEQ_IDLE) && i_job_valid && o_job_ready) begin
+      saturated_r <= '0;
+    end else if (out_valid) begin
+      saturated_r <= saturated_sum[COUNT_W] ? '1 : saturated_sum[COUNT_W-1:0];
+    end
+  end
+
+  assign o_pk_saturated = saturated_r;
+
   // CYCLE COUNTERS
   logic        bin_timing_r;
   logic [31:0] bin_timer_r;
@@ -695,7 +751,7 @@ module mls_fft
 
   always_comb begin
     search_timing_nxt = search_timing_r;
-    if ((state_r == SEQ_IDLE) && i_job_valid) begin
+    if ((state_r == SEQ_IDLE) && i_job_valid && o_job_ready) begin
       search_timing_nxt = i_job.reuse_capture;
     end else if (cap_pending_r && i_cap_done) begin
       search_timing_nxt = 1'b1;

@@ -5,25 +5,27 @@ module mls_fft_buffer
     parameter  int unsigned FFT_POINTS = 65536,
     localparam int unsigned LOG2N      = $clog2(FFT_POINTS),
     localparam int unsigned BANKS      = 4,
-    localparam int unsigned WORD_W     = 16
+    localparam int unsigned WORD_W     = 16,
+    localparam int unsigned ENERGY_W   = LOG2N + 16
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // BUTTERFLY READS, DATA TWO CYCLES LATER
-    input  logic                          i_rd_valid,
-    input  logic [ BANKS-1:0][ LOG2N-1:0] i_rd_point,
-    output logic [ BANKS-1:0][WORD_W-1:0] o_rd_data,
+    input  logic                            i_rd_valid,
+    input  logic [   BANKS-1:0][ LOG2N-1:0] i_rd_point,
+    output logic [   BANKS-1:0][WORD_W-1:0] o_rd_data,
     // BUTTERFLY WRITES
-    input  logic                          i_wr_valid,
-    input  logic [ BANKS-1:0][ LOG2N-1:0] i_wr_point,
-    input  logic [ BANKS-1:0][WORD_W-1:0] i_wr_data,
+    input  logic                            i_wr_valid,
+    input  logic [   BANKS-1:0][ LOG2N-1:0] i_wr_point,
+    input  logic [   BANKS-1:0][WORD_W-1:0] i_wr_data,
     // CAPTURE OR REPLICA LOAD
-    input  logic                          i_ld_valid,
-    input  logic [ LOG2N-1:0]             i_ld_point,
-    input  logic [WORD_W-1:0]             i_ld_data,
-    // LARGEST |I| OR |Q| WRITTEN SINCE THE CLEAR
-    input  logic                          i_max_clear,
-    output logic [       7:0]             o_max
+    input  logic                            i_ld_valid,
+    input  logic [   LOG2N-1:0]             i_ld_point,
+    input  logic [  WORD_W-1:0]             i_ld_data,
+    // LARGEST |I| + |Q| AND SUM OF I^2 + Q^2 WRITTEN SINCE THE CLEAR
+    input  logic                            i_max_clear,
+    output logic [         8:0]             o_max,
+    output logic [ENERGY_W-1:0]             o_energy
 );
 
   localparam int unsigned BANK_WORDS = FFT_POINTS / BANKS;
@@ -50,7 +52,15 @@ module mls_fft_buffer
     return (wide < 0) ? 8'(-wide) : 8'(wide);
   endfunction
 
-  function automatic logic [7:0] larger(input logic [7:0] first, input logic [7:0] second);
+  function automatic logic [15:0] power(input logic [WORD_W-1:0] word);
+    logic signed [HALF_W-1:0] re;
+    logic signed [HALF_W-1:0] im;
+    re = word[WORD_W-1:HALF_W];
+    im = word[HALF_W-1:0];
+    return 16'(re * re) + 16'(im * im);
+  endfunction
+
+  function automatic logic [8:0] larger(input logic [8:0] first, input logic [8:0] second);
     return (first > second) ? first : second;
   endfunction
 
@@ -140,12 +150,12 @@ module mls_fft_buffer
   // Loads and butterfly writes never share a buffer, so one cycle has at most four words.
   logic [BANKS-1:0][WORD_W-1:0] written;
   logic [BANKS-1:0]             written_valid;
-  logic [BANKS-1:0][       7:0] lane_max_r;
-  logic [      7:0]             pair_max      [2];
-  logic [      7:0]             cycle_max;
+  logic [BANKS-1:0][       8:0] lane_max_r;
+  logic [      8:0]             pair_max      [2];
+  logic [      8:0]             cycle_max;
   logic                         clear_r;
-  logic [      7:0]             max_r;
-  logic [      7:0]             max_nxt;
+  logic [      8:0]             max_r;
+  logic [      8:0]             max_nxt;
 
   always_comb begin
     for (int lane = 0; lane < BANKS; lane++) begin
@@ -158,16 +168,24 @@ module mls_fft_buffer
     end
   end
 
-  // LANE MAGNITUDES
+  // LANE MAGNITUDES AND POWERS
+  logic [BANKS-1:0][15:0] lane_power_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_max_r <= '0;
+      lane_max_r   <= '0;
+      lane_power_r <= '0;
     end else begin
       for (int lane = 0; lane < BANKS; lane++) begin
-        lane_max_r[lane] <= '0;
+        lane_max_r[lane]   <= '0;
+        lane_power_r[lane] <= '0;
         if (written_valid[lane]) begin
-          lane_max_r[lane] <= larger(magnitude(written[lane][WORD_W-1:HALF_W]),
-                                     magnitude(written[lane][HALF_W-1:0]));
+          lane_max_r[lane] <= 9'(magnitude(
+              written[lane][WORD_W-1:HALF_W]
+          )) + 9'(magnitude(
+              written[lane][HALF_W-1:0]
+          ));
+          lane_power_r[lane] <= power(written[lane]);
         end
       end
     end
@@ -195,6 +213,23 @@ module mls_fft_buffer
   end
 
   assign o_max = max_r;
+
+  // ENERGY
+  logic [        17:0] cycle_power;
+  logic [ENERGY_W-1:0] energy_r;
+
+  assign cycle_power = 18'(lane_power_r[0]) + 18'(lane_power_r[1]) + 18'(lane_power_r[2]) +
+                       18'(lane_power_r[3]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_r <= '0;
+    end else begin
+      energy_r <= (clear_r ? '0 : energy_r) + ENERGY_W'(cycle_power);
+    end
+  end
+
+  assign o_energy = energy_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

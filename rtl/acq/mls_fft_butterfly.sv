@@ -13,7 +13,8 @@ module mls_fft_butterfly #(
     input  logic [  RADIX-1:0][WORD_W-1:0] i_b,           // R on a fused pass
     input  logic [  RADIX-1:0][  TW_W-1:0] i_twiddle_re,  // three cycles after i_a
     input  logic [  RADIX-1:0][  TW_W-1:0] i_twiddle_im,
-    output logic [  RADIX-1:0][WORD_W-1:0] o_y            // seven cycles after i_a
+    output logic [  RADIX-1:0][WORD_W-1:0] o_y,           // seven cycles after i_a
+    output logic [2*RADIX-1:0]             o_saturated    // with o_y, one bit per component
 );
 
   localparam int unsigned HALF_W = WORD_W / 2;
@@ -129,17 +130,23 @@ module mls_fft_butterfly #(
     end
   end
 
-  // ROUNDING
-  sum_t             round_half;
+  // ROUND HALF TO EVEN
+  // The rounding constant is one below half, plus the lowest kept bit, so a
+  // tie goes up only from an odd quotient.
+  sum_t             round_below_half;
   sum_t [RADIX-1:0] rounded_re_r;
   sum_t [RADIX-1:0] rounded_im_r;
 
-  assign round_half = sum_t'(1) << (FRACTION_BITS - 1 + 32'(i_shift));
+  assign round_below_half = (sum_t'(1) << (FRACTION_BITS - 1 + 32'(i_shift))) - sum_t'(1);
+
+  function automatic sum_t odd_quotient(input sum_t value, input logic [SHIFT_W-1:0] shift);
+    return sum_t'(value[FRACTION_BITS+32'(shift)]);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < RADIX; lane++) begin
-      rounded_re_r[lane] <= w_re_r[lane] + round_half;
-      rounded_im_r[lane] <= w_im_r[lane] + round_half;
+      rounded_re_r[lane] <= w_re_r[lane] + round_below_half + odd_quotient(w_re_r[lane], i_shift);
+      rounded_im_r[lane] <= w_im_r[lane] + round_below_half + odd_quotient(w_im_r[lane], i_shift);
     end
   end
 
@@ -151,6 +158,10 @@ module mls_fft_butterfly #(
       return half_t'(SAT_MIN);
     end
     return half_t'(value);
+  endfunction
+
+  function automatic logic clamped(input sum_t value);
+    return (value > SAT_MAX) || (value < SAT_MIN);
   endfunction
 
   sum_t [RADIX-1:0] scaled_re;
@@ -165,7 +176,9 @@ module mls_fft_butterfly #(
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < RADIX; lane++) begin
-      o_y[lane] <= {saturate(scaled_re[lane]), saturate(scaled_im[lane])};
+      o_y[lane]             <= {saturate(scaled_re[lane]), saturate(scaled_im[lane])};
+      o_saturated[2*lane]   <= clamped(scaled_re[lane]);
+      o_saturated[2*lane+1] <= clamped(scaled_im[lane]);
     end
   end
 

@@ -22,6 +22,7 @@ module mls_fft_stream #(
     input  logic        [RADIX-1:0][ LOG2N-1:0] i_point,
     input  logic        [RADIX-1:0][WORD_W-1:0] i_data,          // LATENCY cycles after i_valid
     // WRITE-BACK
+    output logic                                o_valid,         // butterfly output present
     output logic                                o_write,
     output logic        [RADIX-1:0][ LOG2N-1:0] o_write_point,
     output logic                                o_bin_end,
@@ -81,6 +82,7 @@ module mls_fft_stream #(
     point_d <= {point_d[LATENCY-2:0], i_point};
   end
 
+  assign o_valid       = valid_d[LATENCY-1];
   assign o_write       = valid_d[LATENCY-1] && !i_stream;
   assign o_write_point = point_d[LATENCY-1];
 

@@ -5,28 +5,29 @@ module mls_peak
 #(
     parameter int unsigned FFT_POINTS = 65536
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_valid,
-    input  logic                           i_job_start,
-    input  logic                           i_bin_start,
-    input  logic                           i_bin_end,
-    input  logic                           i_job_end,
-    input  logic signed [7:0]              i_bin,
-    input  logic        [7:0]              i_exponent,
-    input  logic        [3:0][       15:0] i_data,
-    input  logic        [3:0][POINT_W-1:0] i_tau,
-    input  acq_job_t                       i_job,
-    input  stime_t                         i_start_time,
-    input  logic                           i_capture_bad,
-    input  logic                           i_aborted,
-    output logic                           o_result_valid,
-    input  logic                           i_result_ready,
-    output acq_result_t                    o_result,
-    output logic                           o_cand_valid,
-    input  logic                           i_cand_ready,
-    output acq_result_t                    o_cand,
-    output acq_job_t                       o_cand_job
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_valid,
+    input  logic                            i_job_start,
+    input  logic                            i_bin_start,
+    input  logic                            i_bin_end,
+    input  logic                            i_job_end,
+    input  logic signed [ 7:0]              i_bin,
+    input  logic        [ 7:0]              i_exponent,
+    input  logic        [ 3:0][       15:0] i_data,
+    input  logic        [ 3:0][POINT_W-1:0] i_tau,
+    input  acq_job_t                        i_job,
+    input  stime_t                          i_start_time,
+    input  logic                            i_capture_bad,
+    input  logic                            i_aborted,
+    input  logic        [31:0]              i_saturated,
+    output logic                            o_result_valid,
+    input  logic                            i_result_ready,
+    output acq_result_t                     o_result,
+    output logic                            o_cand_valid,
+    input  logic                            i_cand_ready,
+    output acq_result_t                     o_cand,
+    output acq_job_t                        o_cand_job
 );
 
   localparam int unsigned LISTS = 4;
@@ -80,12 +81,15 @@ module mls_peak
   logic     [POINT_W-1:0] window_r;
   logic     [  POINT_W:0] window_far_r;
 
+  logic     [       31:0] saturated_r;
+
   always_ff @(posedge i_clk) begin
     if (i_valid || i_job_end) begin
       job_r         <= i_job;
       start_time_r  <= i_start_time;
       capture_bad_r <= i_capture_bad;
       aborted_r     <= i_aborted;
+      saturated_r   <= i_saturated;
     end
   end
 
@@ -477,6 +481,7 @@ module mls_peak
       result_r.count          <= merge_count;
       result_r.floor_sum      <= floor_sum_r;
       result_r.floor_exponent <= ref_exponent_r;
+      result_r.saturated      <= saturated_r;
       for (int k = 0; k < CANDIDATES; k++) begin
         result_r.cands[k] <= 64'({
           (POINT_W'(0) - merge_tau[k]) & TAU_MASK, merge_bin[k], merge_exponent[k], merge_power[k]

@@ -39,14 +39,38 @@ module mls_replica
   localparam int unsigned CHAN_INDEX_W = $clog2(CHANNELS);
   localparam logic [INDEX_W-1:0] POINTS = INDEX_W'(FFT_POINTS);
 
-  function automatic logic [7:0] sat8(input logic signed [SUM_W-1:0] sum);
-    if (sum > SUM_W'(127)) begin
+  localparam int unsigned SCALE_W = 3;
+  localparam int unsigned WIDE_W = SUM_W + 7;
+
+  // Point word at full range, sum times 2^scale clamped to 8 bits.
+  function automatic logic [7:0] scaled_word(input logic signed [SUM_W-1:0] sum,
+                                             input logic [SCALE_W-1:0] scale);
+    logic signed [WIDE_W-1:0] wide;
+    wide = WIDE_W'(sum) <<< scale;
+    if (wide > WIDE_W'(127)) begin
       return 8'sd127;
     end
-    if (sum < -SUM_W'(128)) begin
+    if (wide < -WIDE_W'(128)) begin
       return -8'sd128;
     end
-    return sum[7:0];
+    return wide[7:0];
+  endfunction
+
+  // Scale 7 - b(ceil(L / N)), the largest that keeps the fullest point in range.
+  function automatic logic [SCALE_W-1:0] scale_of(input logic [31:0] dwell);
+    logic [       32:0] per_point;
+    logic [SCALE_W-1:0] scale;
+    per_point = (33'(dwell) + 33'(FFT_POINTS - 1)) >> $clog2(FFT_POINTS);
+    scale     = SCALE_W'(7);
+    for (int b = 0; b < 7; b++) begin
+      if (per_point[b]) begin
+        scale = SCALE_W'(6 - b);
+      end
+    end
+    if (per_point[32:7] != '0) begin
+      scale = '0;
+    end
+    return scale;
   endfunction
 
   function automatic logic signed [PART_W-1:0] sample_value(input logic nonzero,
@@ -94,15 +118,16 @@ module mls_replica
   // CHANNEL SETTINGS
   // Held from the last waiting cycle, so a settings write during the build
   // cannot change the code half way.
-  logic [CHIP_W-1:0] code_len_r;
-  logic [      31:0] lfsr_taps_r;
-  logic [      31:0] lfsr_init_r;
-  logic [      19:0] lfsr_len_r;
-  logic [      32:0] tmboc_mask_r;
-  logic              lane_r;
-  logic [SLOT_W-1:0] slot_r;
-  logic [ POS_W-1:0] step_three_r;
-  logic              fill_r;
+  logic [ CHIP_W-1:0] code_len_r;
+  logic [       31:0] lfsr_taps_r;
+  logic [       31:0] lfsr_init_r;
+  logic [       19:0] lfsr_len_r;
+  logic [       32:0] tmboc_mask_r;
+  logic               lane_r;
+  logic [ SLOT_W-1:0] slot_r;
+  logic [  POS_W-1:0] step_three_r;
+  logic               fill_r;
+  logic [SCALE_W-1:0] scale_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == REP_WAIT) begin
@@ -113,6 +138,7 @@ module mls_replica
           SLOT_W'(32'(i_job.channel) - LANE_CHANNELS) : SLOT_W'(i_job.channel);
       step_three_r <= POS_W'(i_job.step) + POS_W'({i_job.step, 1'b0});
       fill_r <= i_job.dwell < 32'(FFT_POINTS);
+      scale_r <= scale_of(i_job.dwell);
       if (i_job.signal_type == ACQ_CM) begin
         lfsr_taps_r <= chan_cfg.cm_taps;
         lfsr_init_r <= chan_cfg.cm_init;
@@ -442,13 +468,13 @@ module mls_replica
   always_ff @(posedge i_clk) begin
     if (fill_r) begin
       wr_addr_r <= next_point_r[POINT_W-1:0];
-      wr_data_r <= {8'(head_value[offset_r]), 8'h00};
+      wr_data_r <= {scaled_word(SUM_W'(head_value[offset_r]), scale_r), 8'h00};
     end else if (close_point) begin
       wr_addr_r <= cur_point_r[POINT_W-1:0];
-      wr_data_r <= {sat8(sum_closed), 8'h00};
+      wr_data_r <= {scaled_word(sum_closed, scale_r), 8'h00};
     end else begin
       wr_addr_r <= cur_point_r[POINT_W-1:0];
-      wr_data_r <= {sat8(sum_r), 8'h00};
+      wr_data_r <= {scaled_word(sum_r, scale_r), 8'h00};
     end
   end
 

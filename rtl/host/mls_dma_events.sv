@@ -86,6 +86,7 @@ module mls_dma_events
       beats[3][10]    = i_acq.pass_floor;
       beats[3][11]    = i_acq.pass_second;
       beats[3][15:12] = i_acq.count;
+      beats[3][63:32] = i_acq.saturated;
       for (int i = 0; i < CANDIDATES; i++) begin
         beats[4+i][CAND_BITS-1:0] = i_acq.cands[i][CAND_BITS-1:0];
       end

@@ -244,6 +244,7 @@ package mls_pkg;
     logic [3:0]                  count;
     logic [63:0]                 floor_sum;
     logic [7:0]                  floor_exponent;
+    logic [31:0]                 saturated;       // components clamped in the job's transforms
     logic [CANDIDATES-1:0][63:0] cands;           // candidate_t, zero-extended
   } acq_result_t;
 

@@ -150,6 +150,7 @@ module mls_gnss
   stime_t              pk_start_time;
   logic                pk_capture_bad;
   logic                pk_aborted;
+  logic [        31:0] pk_saturated;
   logic                fft_abort;
   logic                fft_busy;
   logic                acq_busy;
@@ -418,6 +419,7 @@ module mls_gnss
     .o_pk_start_time  (pk_start_time),
     .o_pk_capture_bad (pk_capture_bad),
     .o_pk_aborted     (pk_aborted),
+    .o_pk_saturated   (pk_saturated),
     .o_busy           (fft_busy),
     .o_code_busy      (fft_code_busy),
     .o_bin_cycles     (fft_bin_cycles),
@@ -446,6 +448,7 @@ module mls_gnss
     .i_start_time    (pk_start_time),
     .i_capture_bad   (pk_capture_bad),
     .i_aborted       (pk_aborted),
+    .i_saturated     (pk_saturated),
     .o_result_valid  (acq_res_valid),
     .i_result_ready  (acq_res_ready),
     .o_result        (acq_res),

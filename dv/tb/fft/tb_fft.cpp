@@ -283,6 +283,7 @@ int main(int argc, char** argv) {
     if (dut->o_pk_job_end) {
       log << "job_end " << cycle << " " << static_cast<int>(dut->o_pk_valid) << " "
           << static_cast<int>(dut->o_pk_aborted) << "\n";
+      log << "saturated " << dut->o_pk_saturated << "\n";
       stream_open = false;
       job_ended = true;
     }
