@@ -44,6 +44,7 @@ module mls_fft
     output logic                                    o_pk_capture_bad,
     output logic                                    o_pk_aborted,
     output logic        [        31:0]              o_pk_saturated,
+    input  logic                                    i_pk_busy,
     // STATUS
     output logic                                    o_busy,
     output logic        [CHANNELS-1:0]              o_code_busy,
@@ -361,6 +362,10 @@ module mls_fft
       end
 
       SEQ_SETUP: begin
+        // A held result of the previous job keeps the stream from starting.
+        if (!((phase_r == PH_BIN) && setup_last && i_pk_busy)) begin
+          state_nxt = SEQ_START;
+        end
         cfg_radix2_nxt    = setup_radix2;
         cfg_fused_nxt     = setup_fused;
         cfg_stream_nxt    = (phase_r == PH_BIN) && setup_last;
@@ -378,7 +383,6 @@ module mls_fft
           exp_nxt[setup_dst]   = setup_exp_in + EXP_W'(setup_shift);
           max_clear[setup_dst] = 1'b1;
         end
-        state_nxt = SEQ_START;
       end
 
       SEQ_START: begin
@@ -436,22 +440,34 @@ module mls_fft
       end
     endcase
 
-    if (stream_job_end) begin
+    if (stream_job_end || aborted_nxt) begin
       code_busy_nxt = '0;
     end
 
     if (abort_job) begin
       state_nxt       = SEQ_IDLE;
-      code_busy_nxt   = '0;
       rep_pending_nxt = 1'b0;
       cap_pending_nxt = 1'b0;
     end
   end
 
-  assign aborted_nxt = abort_job;
+  // ABORTED JOB END
+  logic abort_held_r;
+  logic abort_wanted;
 
-  assign pass_done   = (drain_r == DRAIN_W'(DRAIN_CYCLES));
-  assign pass_start  = (state_r == SEQ_START);
+  assign abort_wanted = abort_job || abort_held_r;
+  assign aborted_nxt  = abort_wanted && !i_pk_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_held_r <= 1'b0;
+    end else begin
+      abort_held_r <= abort_wanted && i_pk_busy;
+    end
+  end
+
+  assign pass_done  = (drain_r == DRAIN_W'(DRAIN_CYCLES));
+  assign pass_start = (state_r == SEQ_START);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -796,12 +812,12 @@ module mls_fft
   end
 
   // OUTPUTS
-  assign o_job_ready     = (state_r == SEQ_IDLE);
+  assign o_job_ready     = (state_r == SEQ_IDLE) && !abort_held_r;
   assign o_cap_start     = cap_start_r;
   assign o_cap_job       = job_r;
   assign o_rep_start     = rep_start_r;
   assign o_rep_job       = job_r;
-  assign o_busy          = (state_r != SEQ_IDLE);
+  assign o_busy          = (state_r != SEQ_IDLE) || abort_held_r;
   assign o_code_busy     = code_busy_r;
   assign o_bin_cycles    = bin_cycles_r;
   assign o_search_cycles = search_cycles_r;

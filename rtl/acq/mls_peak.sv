@@ -3,31 +3,34 @@ module mls_peak
   import mls_pkg::*;
   import mls_acq_pkg::*;
 #(
-    parameter int unsigned FFT_POINTS = 65536
+    parameter int unsigned FFT_POINTS = 65536,
+    parameter int unsigned CHANNELS   = MAX_CHANNELS
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_valid,
-    input  logic                            i_job_start,
-    input  logic                            i_bin_start,
-    input  logic                            i_bin_end,
-    input  logic                            i_job_end,
-    input  logic signed [ 7:0]              i_bin,
-    input  logic        [ 7:0]              i_exponent,
-    input  logic        [ 3:0][       15:0] i_data,
-    input  logic        [ 3:0][POINT_W-1:0] i_tau,
-    input  acq_job_t                        i_job,
-    input  stime_t                          i_start_time,
-    input  logic                            i_capture_bad,
-    input  logic                            i_aborted,
-    input  logic        [31:0]              i_saturated,
-    output logic                            o_result_valid,
-    input  logic                            i_result_ready,
-    output acq_result_t                     o_result,
-    output logic                            o_cand_valid,
-    input  logic                            i_cand_ready,
-    output acq_result_t                     o_cand,
-    output acq_job_t                        o_cand_job
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_valid,
+    input  logic                                    i_job_start,
+    input  logic                                    i_bin_start,
+    input  logic                                    i_bin_end,
+    input  logic                                    i_job_end,
+    input  logic signed [         7:0]              i_bin,
+    input  logic        [         7:0]              i_exponent,
+    input  logic        [         3:0][       15:0] i_data,
+    input  logic        [         3:0][POINT_W-1:0] i_tau,
+    input  acq_job_t                                i_job,
+    input  stime_t                                  i_start_time,
+    input  logic                                    i_capture_bad,
+    input  logic                                    i_aborted,
+    input  logic        [        31:0]              i_saturated,
+    output logic                                    o_busy,
+    output logic        [CHANNELS-1:0]              o_code_busy,
+    output logic                                    o_result_valid,
+    input  logic                                    i_result_ready,
+    output acq_result_t                             o_result,
+    output logic                                    o_cand_valid,
+    input  logic                                    i_cand_ready,
+    output acq_result_t                             o_cand,
+    output acq_job_t                                o_cand_job
 );
 
   localparam int unsigned LISTS = 4;
@@ -491,6 +494,22 @@ module mls_peak
     end
   end
 
+  // BUSY FROM JOB END TO HAND-OFF
+  logic  pending;
+  chan_t pending_channel;
+
+  assign pending = i_job_end || in_job_end_r || pw_job_end_r || key_job_end_r || (|end_pipe_r) ||
+                   merge_busy || merge_done || (ratio_state_r != RT_IDLE) || result_valid_r || cand_valid_r;
+  assign pending_channel = i_job_end ? i_job.channel : job_r.channel;
+
+  always_comb begin
+    o_code_busy = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      o_code_busy[channel] = pending && (32'(pending_channel) == channel);
+    end
+  end
+
+  assign o_busy         = pending;
   assign o_result_valid = result_valid_r;
   assign o_result       = result_r;
   assign o_cand_valid   = cand_valid_r;
@@ -498,10 +517,6 @@ module mls_peak
   assign o_cand_job     = cand_job_r;
 
 `ifndef SYNTHESIS
-  logic pending;
-  assign pending = (|end_pipe_r) || key_job_end_r || pw_job_end_r || in_job_end_r || merge_busy ||
-                   merge_done || (ratio_state_r != RT_IDLE) || result_valid_r || cand_valid_r;
-
   a_no_start_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_job_start) |-> !pending);
   a_result_held :

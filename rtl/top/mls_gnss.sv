@@ -151,6 +151,8 @@ module mls_gnss
   logic                pk_capture_bad;
   logic                pk_aborted;
   logic [        31:0] pk_saturated;
+  logic                pk_busy;
+  logic [CHANNELS-1:0] peak_code_busy;
   logic                fft_abort;
   logic                fft_busy;
   logic                acq_busy;
@@ -420,6 +422,7 @@ module mls_gnss
     .o_pk_capture_bad (pk_capture_bad),
     .o_pk_aborted     (pk_aborted),
     .o_pk_saturated   (pk_saturated),
+    .i_pk_busy        (pk_busy),
     .o_busy           (fft_busy),
     .o_code_busy      (fft_code_busy),
     .o_bin_cycles     (fft_bin_cycles),
@@ -427,11 +430,12 @@ module mls_gnss
   );
 
   assign acq_busy      = fft_busy || cap_busy || rep_busy;
-  assign job_code_busy = fft_code_busy | queue_code_busy;
+  assign job_code_busy = fft_code_busy | queue_code_busy | peak_code_busy;
 
   // PEAK SEARCH
   mls_peak #(
-    .FFT_POINTS(FFT_POINTS)
+    .FFT_POINTS(FFT_POINTS),
+    .CHANNELS  (CHANNELS)
   ) u_peak (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -449,6 +453,8 @@ module mls_gnss
     .i_capture_bad   (pk_capture_bad),
     .i_aborted       (pk_aborted),
     .i_saturated     (pk_saturated),
+    .o_busy          (pk_busy),
+    .o_code_busy     (peak_code_busy),
     .o_result_valid  (acq_res_valid),
     .i_result_ready  (acq_res_ready),
     .o_result        (acq_res),

@@ -101,13 +101,16 @@ int main(int argc, char** argv) {
   std::string log_path;
   int points = 0;
   long max_cycles = 200000000L;
+  long hold = -1;  // cycles the peak search holds each result, 4 N by default
   for (int a = 1; a < argc; ++a) {
     const std::string arg = argv[a];
     if (arg == "--plan" && a + 1 < argc) plan_path = argv[++a];
     if (arg == "--log" && a + 1 < argc) log_path = argv[++a];
     if (arg == "--points" && a + 1 < argc) points = std::atoi(argv[++a]);
     if (arg == "--max-cycles" && a + 1 < argc) max_cycles = std::atol(argv[++a]);
+    if (arg == "--hold" && a + 1 < argc) hold = std::atol(argv[++a]);
   }
+  if (hold < 0) hold = 4L * points;
   if (plan_path.empty() || log_path.empty() || points == 0) {
     std::fprintf(stderr, "usage: tb_fft --plan FILE --log FILE --points N\n");
     return 2;
@@ -153,6 +156,7 @@ int main(int argc, char** argv) {
   dut->i_rep_done = 0;
   dut->i_cap_wr_valid = 0;
   dut->i_rep_wr_valid = 0;
+  dut->i_pk_busy = 0;
   for (int c = 0; c < 5; ++c) tick();
   dut->i_rst_n = 1;
 
@@ -167,6 +171,7 @@ int main(int argc, char** argv) {
   long bin_start_cycle = 0;
   long accept_cycle = 0;
   bool job_ended = false;
+  long held_until = -1;  // the peak search is busy up to this cycle
 
   while (job_index < jobs.size() || dut->o_busy) {
     if (cycle++ > max_cycles) {
@@ -186,6 +191,7 @@ int main(int argc, char** argv) {
       dut->i_job_valid = 1;
     }
     dut->i_abort = abort_now ? 1 : 0;
+    dut->i_pk_busy = cycle <= held_until ? 1 : 0;
     if (abort_now) {
       capture.abort();
       replica.abort();
@@ -253,7 +259,17 @@ int main(int argc, char** argv) {
         ++failures;
       }
     }
+    // Held result: no stream start and no aborted job end may reach the peak search
+    if (dut->i_pk_busy && dut->o_pk_valid && dut->o_pk_job_start) {
+      std::fprintf(stderr, "stream started while a result is held at cycle %ld\n", cycle);
+      ++failures;
+    }
+    if (dut->i_pk_busy && dut->o_pk_job_end) {
+      std::fprintf(stderr, "job end while a result is held at cycle %ld\n", cycle);
+      ++failures;
+    }
     if (dut->o_pk_valid) {
+      if (dut->o_pk_job_start) log << "stream_after_hold " << (cycle - held_until) << "\n";
       if (dut->o_pk_bin_start) {
         if (stream_open) ++failures;
         stream_open = true;
@@ -284,6 +300,7 @@ int main(int argc, char** argv) {
       log << "job_end " << cycle << " " << static_cast<int>(dut->o_pk_valid) << " "
           << static_cast<int>(dut->o_pk_aborted) << "\n";
       log << "saturated " << dut->o_pk_saturated << "\n";
+      held_until = cycle + hold;
       stream_open = false;
       job_ended = true;
     }

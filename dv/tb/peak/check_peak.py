@@ -76,6 +76,7 @@ def make_job(rng, job_id, points, log_points):
         "start": rng.randrange(1 << 40),
         "capture_bad": rng.randint(0, 1),
         "aborted": 0,
+        "saturated": rng.choice([0, 1, rng.randrange(1 << 32), (1 << 32) - 1]),
     }
     first_bin = rng.randint(-80, 70)
     exponents = [rng.randint(0, 6) for _ in range(bins)]
@@ -116,14 +117,15 @@ def make_job(rng, job_id, points, log_points):
             break
     if abort_at is not None:
         cycles.append("C 0 0 0 0 1 1 0 0 0 0 0 0 0 0 0 0")
-    head = "J {id} {channel} {window} {bin_count} {thr_floor} {thr_second} {confirm} {start} {capture_bad}"
+    head = ("J {id} {channel} {window} {bin_count} {thr_floor} {thr_second} {confirm} {start} {capture_bad} "
+            "{saturated}")
     lines = [head.format(**job)] + cycles + ["W %d" % rng.randint(0, 20)]
     return job, beats, lines
 
 
 def result_line(tag, job_id, r):
     fields = [job_id, r["id"], r["channel"], r["start"], r["capture_bad"], r["aborted"],
-              r["pass_floor"], r["pass_second"], r["count"], r["floor_sum"], r["floor_exponent"]]
+              r["pass_floor"], r["pass_second"], r["count"], r["floor_sum"], r["floor_exponent"], r["saturated"]]
     return " ".join([tag] + [str(x) for x in fields + r["cands"]])
 
 

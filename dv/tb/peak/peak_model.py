@@ -112,5 +112,6 @@ def run_job(job, beats, points):
         "count": len(kept),
         "floor_sum": floor_sum,
         "floor_exponent": 2 * ref_exp,
+        "saturated": job["saturated"],
         "cands": cands,
     }

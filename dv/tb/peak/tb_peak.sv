@@ -20,6 +20,9 @@ module tb_peak
   stime_t                         start_time;
   logic                           capture_bad;
   logic                           aborted;
+  logic        [31:0]             saturated;
+  logic                           busy;
+  logic        [MAX_CHANNELS-1:0] code_busy;
   logic                           result_valid;
   logic                           result_ready;
   acq_result_t                    result;
@@ -46,6 +49,9 @@ module tb_peak
       .i_start_time  (start_time),
       .i_capture_bad (capture_bad),
       .i_aborted     (aborted),
+      .i_saturated   (saturated),
+      .o_busy        (busy),
+      .o_code_busy   (code_busy),
       .o_result_valid(result_valid),
       .i_result_ready(result_ready),
       .o_result      (result),
@@ -71,9 +77,9 @@ module tb_peak
   int cands_seen;
 
   task automatic print_result(input string tag, input acq_result_t r, input logic [7:0] job_id);
-    $fwrite(out_fd, "%s %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", tag, job_id, r.id, r.channel,
-            r.start, r.capture_bad, r.aborted, r.pass_floor, r.pass_second, r.count, r.floor_sum,
-            r.floor_exponent);
+    $fwrite(out_fd, "%s %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", tag, job_id, r.id,
+            r.channel, r.start, r.capture_bad, r.aborted, r.pass_floor, r.pass_second, r.count,
+            r.floor_sum, r.floor_exponent, r.saturated);
     for (int k = 0; k < CANDIDATES; k++) begin
       $fwrite(out_fd, " %0d", r.cands[k]);
     end
@@ -88,6 +94,26 @@ module tb_peak
     if (rst_n && cand_valid && cand_ready) begin
       print_result("K", cand, cand_job.id);
       cands_seen++;
+    end
+  end
+
+  // BUSY AND CODE OWNERSHIP
+  // Busy covers the job end and every result or candidate not yet taken, and
+  // marks exactly the channel of the job being finished.
+  logic [MAX_CHANNELS-1:0] job_channel_mask;
+  logic                    busy_seen;
+
+  assign job_channel_mask = MAX_CHANNELS'(1) << job.channel;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((job_end || result_valid || cand_valid) && !busy) begin
+        $fatal(1, "busy low with a job end or a result pending");
+      end
+      if (code_busy != (busy ? job_channel_mask : '0)) begin
+        $fatal(1, "code_busy %h, busy %0d, channel %0d", code_busy, busy, job.channel);
+      end
+      if (busy) busy_seen = 1'b1;
     end
   end
 
@@ -121,6 +147,8 @@ module tb_peak
     start_time       = '0;
     capture_bad      = 1'b0;
     aborted          = 1'b0;
+    saturated        = '0;
+    busy_seen        = 1'b0;
     expected_results = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -134,7 +162,7 @@ module tb_peak
       if (kind == "J") begin
         code = $sscanf(
             line,
-            "J %d %d %d %d %d %d %d %d %d",
+            "J %d %d %d %d %d %d %d %d %d %d",
             f[0],
             f[1],
             f[2],
@@ -143,7 +171,8 @@ module tb_peak
             f[5],
             f[6],
             stamp,
-            f[8]
+            f[8],
+            f[9]
         );
         job = '0;
         job.id = 8'(f[0]);
@@ -155,6 +184,7 @@ module tb_peak
         job.confirm = f[6][0];
         start_time = stamp;
         capture_bad = f[8][0];
+        saturated = 32'(f[9]);
         expected_results++;
       end else if (kind == "C") begin
         code = $sscanf(
@@ -208,12 +238,15 @@ module tb_peak
           if (f[1] > 10000) $fatal(1, "no result for job %0d", job.id);
         end
         repeat (f[0]) @(posedge clk);
+        // The pipeline has drained once both ports are served.
+        if (busy) $fatal(1, "busy after the hand-off of job %0d", job.id);
       end else begin
         $fatal(1, "bad stimulus line %s", kind);
       end
     end
     repeat (200) @(posedge clk);
     $fclose(out_fd);
+    if (!busy_seen) $fatal(1, "busy never seen");
     $display("tb_peak: %0d results, %0d candidate hand-offs", results_seen, cands_seen);
     $finish;
   end
