@@ -75,7 +75,10 @@ while the capture is still being written.
 first pass to the one that raises ``o_pk_bin_end``. ``o_search_cycles``
 counts the edges after the one that samples ``i_cap_done`` (or that accepts
 a job which reuses the capture) up to the one that raises ``o_pk_job_end``.
-Both keep their value until they are next updated.
+Both keep their value until they are next updated. An abort inside a bin,
+between the start of its first pass and its ``o_pk_bin_end``, loads
+``o_bin_cycles`` with the edges up to the one that samples ``i_abort``. An
+abort outside a bin leaves it unchanged.
 
 Stream
 ~~~~~~

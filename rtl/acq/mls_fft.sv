@@ -795,7 +795,7 @@ module mls_fft
       if (stream_bin_end || abort_job) begin
         bin_timing_r <= 1'b0;
       end
-      if (stream_bin_end) begin
+      if (stream_bin_end || (abort_job && bin_timing_r)) begin
         bin_cycles_r <= bin_timer_r;
       end
 

@@ -172,6 +172,7 @@ int main(int argc, char** argv) {
   long accept_cycle = 0;
   bool job_ended = false;
   long held_until = -1;  // the peak search is busy up to this cycle
+  uint32_t bin_cycles_before_abort = 0;
 
   while (job_index < jobs.size() || dut->o_busy) {
     if (cycle++ > max_cycles) {
@@ -193,6 +194,7 @@ int main(int argc, char** argv) {
     dut->i_abort = abort_now ? 1 : 0;
     dut->i_pk_busy = cycle <= held_until ? 1 : 0;
     if (abort_now) {
+      bin_cycles_before_abort = dut->o_bin_cycles;
       capture.abort();
       replica.abort();
     }
@@ -301,6 +303,12 @@ int main(int argc, char** argv) {
           << static_cast<int>(dut->o_pk_aborted) << "\n";
       log << "saturated " << dut->o_pk_saturated << "\n";
       held_until = cycle + hold;
+      // An abort before any bin of the job leaves the last bin's count alone
+      if (dut->o_pk_aborted && job && job->abort_cycle >= 0 && dut->o_bin_cycles != bin_cycles_before_abort) {
+        std::fprintf(stderr, "bin cycles %u after an abort outside a bin, %u before, at cycle %ld\n",
+                     dut->o_bin_cycles, bin_cycles_before_abort, cycle);
+        ++failures;
+      }
       stream_open = false;
       job_ended = true;
     }
