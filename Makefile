@@ -10,7 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full search-full clean
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ elab:
 # FULL-SIZE FFT TIMING
 fft-full:
 	BUILD_DIR=$(abspath $(BUILD))/fft-full SIZES=65536 dv/tb/fft/run.sh
+
+# FULL-SIZE SEARCH TIMING
+search-full:
+	BUILD_DIR=$(abspath $(BUILD))/search-full dv/tb/search/run.sh
 
 # MUTANTS
 mutants:
