@@ -25,6 +25,8 @@ Capture
   samples may fall into one point.
 * ``o_done`` follows the last point write by one cycle. An aborted capture
   gives no ``o_done``.
+* ``o_bad`` is 0 after reset and after an abort. A start clears it, and it
+  then holds the flag of the dwell so far, which is final with ``o_done``.
 
 Peak search stream
 ~~~~~~~~~~~~~~~~~~

@@ -66,6 +66,7 @@ def main():
     writes = {}
     order = []
     done = []
+    idle = []
     with open("dut.txt") as handle:
         for line in handle:
             fields = line.split()
@@ -74,6 +75,8 @@ def main():
                 order.append(int(fields[1]))
             elif fields[0] == "D":
                 done.append((int(fields[1]), int(fields[2])))
+            elif fields[0] == "B":
+                idle.append((int(fields[1]), int(fields[2])))
     errors = []
     if len(order) != points:
         errors.append("%d writes for %d points" % (len(order), points))
@@ -85,6 +88,8 @@ def main():
             errors.append("point %d: expected %s, got %s" % (p, expected[p], got))
             if len(errors) > 5:
                 break
+    if idle != [(0, 0)]:
+        errors.append("bad and busy after reset %s, expected [(0, 0)]" % idle)
     if done != [(base_time + first, int(dwell_bad))]:
         errors.append("done %s, expected %s" % (done, [(base_time + first, int(dwell_bad))]))
     for error in errors[:6]:

@@ -87,6 +87,8 @@ module tb_capture
     abort       = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    $fwrite(out_fd, "B %0d %0d\n", bad, busy);
 
     code = $fgets(line, in_fd);
     code = $sscanf(
