@@ -168,16 +168,13 @@ Every item is a line and a reason. Tests marked as known issues in
   load can be accepted while a confirmation reads that channel's code.
 - Front-end level histograms and pulse blanking are not built.
 - The next job's capture does not start until the previous search ends.
-- The FFT engine does not wait for the peak search's result hand-off; a
-  stalled event ring that holds a result past the next job's forward
-  transforms trips an assertion in the peak search.
 - The lane ignores code steps on L2C channels, because the LFSRs cannot step
   back, and needs a state load at least 10 samples ahead of its sample.
 - On the full build, catching the CL generator up to a confirmation's load
   can take longer than `UPDATE_DELAY`, so such a load arrives late and is
   re-run.
-- Mutants: 30 drawn, M24 proved equivalent, M04 and M07 waived, and M02,
-  M05, M18 and M29 survive without a test or a proof
+- Mutants: 30 drawn, M24 proved equivalent, M04 and M07 waived, and M18
+  and M29 survive without a test or a proof
   (`dv/mutants/survivors.tsv`). The table was committed after its first
   run, which was made on scratch copies.
 - Line and branch coverage (`make coverage`) is not built.
