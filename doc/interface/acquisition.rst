@@ -97,9 +97,10 @@ starts with block exponent 0, so the powers of a result carry a factor of
 ``4^rs``, which cancels in the ratio tests.
 
 CL segment. A CL job does not search the whole CL code. Its replica starts
-at CL chip ``c0 = cl_chip``, so CL chip ``(c-1)/2`` above stands for CL
-position ``(c0 + (c-1)/2) mod CL_LEN``, and the generator is placed at
-``c0`` by jump-ahead from ``CL_INIT``. Only the replica samples
+at CL chip ``c0 = cl_chip``, placed by jump-ahead from ``CL_INIT``. The
+``j``-th odd composite chip since sample 0 (``j`` from 0) carries CL position
+``(c0 + j) mod CL_LEN``, so the generator is reloaded only at its short cycle
+and runs on through the composite wrap. Only the replica samples
 ``n < floor(L/2)`` carry the code, and the later samples are 0. The host
 sets ``L`` to one CM period of samples (20 ms), so the segment covers
 ``D/2`` CL chips, where ``D = L code_rate / 2^33`` is the number of CL chips

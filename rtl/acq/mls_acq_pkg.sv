@@ -10,11 +10,12 @@ package mls_acq_pkg;
   } cap_state_e;
 
   // REPLICA
-  typedef enum logic [1:0] {
-    REP_IDLE  = 2'd0,
-    REP_WAIT  = 2'd1,
-    REP_SETUP = 2'd2,
-    REP_RUN   = 2'd3
+  typedef enum logic [2:0] {
+    REP_IDLE  = 3'd0,
+    REP_WAIT  = 3'd1,
+    REP_JUMP  = 3'd2,
+    REP_SETUP = 3'd3,
+    REP_RUN   = 3'd4
   } rep_state_e;
 
   // FFT SEQUENCER

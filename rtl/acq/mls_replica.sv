@@ -84,6 +84,7 @@ module mls_replica
   chan_cfg_t                     chan_cfg;
   logic                          code_start;
   logic                          done_r;
+  logic                          jump_taken;
 
   assign chan_index = CHAN_INDEX_W'(i_job.channel);
   assign chan_cfg   = i_chan_cfg[chan_index];
@@ -101,6 +102,11 @@ module mls_replica
         end
         REP_WAIT: begin
           if (!i_load_busy[chan_index]) begin
+            state_r <= (i_job.signal_type == ACQ_CL) ? REP_JUMP : REP_SETUP;
+          end
+        end
+        REP_JUMP: begin
+          if (jump_taken) begin
             state_r <= REP_SETUP;
           end
         end
@@ -151,6 +157,74 @@ module mls_replica
     end
   end
 
+  // CL PLACEMENT
+  // A CL job starts its generator at cl_chip. Only one jump is in flight at a
+  // time, so the answer to an aborted job's request is drained before the next
+  // request goes out.
+  logic        jump_req_valid;
+  logic        jump_req_ready;
+  logic        jump_rsp_valid;
+  logic [31:0] jump_rsp_state;
+  logic [19:0] jump_rsp_position;
+  logic [ 0:0] jump_rsp_tag;
+  logic        jump_asked_r;
+  logic        jump_in_flight_r;
+  logic [31:0] lfsr_start_r;
+  logic [19:0] lfsr_left_r;
+  logic        segment_r;
+
+  assign jump_req_valid = (state_r == REP_JUMP) && !jump_asked_r && !jump_in_flight_r;
+  assign jump_taken     = (state_r == REP_JUMP) && jump_asked_r && jump_rsp_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jump_asked_r     <= 1'b0;
+      jump_in_flight_r <= 1'b0;
+    end else begin
+      if (jump_req_valid && jump_req_ready) begin
+        jump_in_flight_r <= 1'b1;
+      end else if (jump_rsp_valid) begin
+        jump_in_flight_r <= 1'b0;
+      end
+      if (i_abort || (state_r != REP_JUMP)) begin
+        jump_asked_r <= 1'b0;
+      end else if (jump_req_valid && jump_req_ready) begin
+        jump_asked_r <= 1'b1;
+      end
+    end
+  end
+
+  mls_lfsr_jump #(
+      .TAG_W(1)
+  ) u_jump (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (jump_req_valid),
+      .o_req_ready   (jump_req_ready),
+      .i_req_taps    (lfsr_taps_r),
+      .i_req_init    (lfsr_init_r),
+      .i_req_length  (lfsr_len_r),
+      .i_req_base    (i_job.cl_chip),
+      .i_req_delta   ('0),
+      .i_req_tag     ('0),
+      .o_rsp_valid   (jump_rsp_valid),
+      .o_rsp_state   (jump_rsp_state),
+      .o_rsp_position(jump_rsp_position),
+      .o_rsp_tag     (jump_rsp_tag)
+  );
+
+  // Generator start, from the jump for a CL job and from the initial state otherwise.
+  always_ff @(posedge i_clk) begin
+    if (state_r == REP_WAIT) begin
+      lfsr_start_r <= (i_job.signal_type == ACQ_CM) ? chan_cfg.cm_init : chan_cfg.cl_init;
+      lfsr_left_r  <= (i_job.signal_type == ACQ_CM) ? 20'(chan_cfg.code_len) : chan_cfg.cl_len;
+      segment_r    <= i_job.signal_type == ACQ_CL;
+    end else if (jump_taken) begin
+      lfsr_start_r <= jump_rsp_state;
+      lfsr_left_r  <= lfsr_len_r - jump_rsp_position;
+    end
+  end
+
   // SAMPLE SOURCE
   logic             credit;
   logic             fire;
@@ -172,6 +246,9 @@ module mls_replica
       .i_lfsr_taps (lfsr_taps_r),
       .i_lfsr_init (lfsr_init_r),
       .i_lfsr_len  (lfsr_len_r),
+      .i_lfsr_start(lfsr_start_r),
+      .i_lfsr_left (lfsr_left_r),
+      .i_segment   (segment_r),
       .i_tmboc_mask(tmboc_mask_r),
       .i_lane      (lane_r),
       .i_slot      (slot_r),
@@ -486,9 +563,16 @@ module mls_replica
 
   // Only the code and grid fields of the job and settings are used here.
   logic unused_fields;
-  assign unused_fields = ^{i_glb_cfg, i_job, chan_cfg, cur_point_r[POINT_W]};
+  assign unused_fields = ^{i_glb_cfg, i_job, chan_cfg, cur_point_r[POINT_W], jump_rsp_tag};
 
 `ifndef SYNTHESIS
+  a_jump_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_req_valid |-> !jump_in_flight_r);
+  a_jump_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_rsp_valid |-> jump_in_flight_r);
+  a_cl_chip_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jump_req_valid |-> (lfsr_len_r != '0) && (i_job.cl_chip < lfsr_len_r));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
   a_channel_range :

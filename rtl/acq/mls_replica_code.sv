@@ -2,33 +2,36 @@
 module mls_replica_code
   import mls_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_abort,
-    input  logic                     i_start,
-    input  acq_signal_e              i_signal,
-    input  logic        [      31:0] i_code_rate,
-    input  logic        [      31:0] i_dwell,
-    input  logic        [CHIP_W-1:0] i_code_len,
-    input  logic        [      31:0] i_lfsr_taps,
-    input  logic        [      31:0] i_lfsr_init,
-    input  logic        [      19:0] i_lfsr_len,
-    input  logic        [      32:0] i_tmboc_mask,
-    input  logic                     i_lane,
-    input  logic        [SLOT_W-1:0] i_slot,
-    input  logic                     i_credit,
-    output logic                     o_fire,
-    output logic                     o_cr_valid,
-    input  logic                     i_cr_ready,
-    output logic                     o_cr_lane,
-    output code_addr_t               o_cr_addr,
-    input  logic                     i_cr_rvalid,
-    input  code_word_t               i_cr_rdata,
-    output logic                     o_valid,
-    output logic        [       2:0] o_count,
-    output logic        [       3:0] o_nonzero,
-    output logic        [       3:0] o_negative,
-    output logic                     o_last
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort,
+    input logic i_start,
+    input acq_signal_e i_signal,
+    input logic [31:0] i_code_rate,
+    input logic [31:0] i_dwell,
+    input logic [CHIP_W-1:0] i_code_len,
+    input logic [31:0] i_lfsr_taps,
+    input logic [31:0] i_lfsr_init,
+    input logic [19:0] i_lfsr_len,
+    input logic [31:0] i_lfsr_start,  // state at the first chip
+    input logic [19:0] i_lfsr_left,  // steps from the start to the short-cycle reload
+    input logic i_segment,  // CL segment over the first half of the dwell
+    input logic [32:0] i_tmboc_mask,
+    input logic i_lane,
+    input logic [SLOT_W-1:0] i_slot,
+    input logic i_credit,
+    output logic o_fire,
+    output logic o_cr_valid,
+    input logic i_cr_ready,
+    output logic o_cr_lane,
+    output code_addr_t o_cr_addr,
+    input logic i_cr_rvalid,
+    input code_word_t i_cr_rdata,
+    output logic o_valid,
+    output logic [2:0] o_count,
+    output logic [3:0] o_nonzero,
+    output logic [3:0] o_negative,
+    output logic o_last
 );
 
   localparam int unsigned GROUP = 4;
@@ -277,8 +280,8 @@ module mls_replica_code
       chip_left_r <= pilot ? CHIP_LEFT_W'(i_code_len) : {i_code_len, 1'b0};
       mod33_r     <= '0;
       odd_r       <= 1'b0;
-      lfsr_r      <= i_lfsr_init;
-      lfsr_left_r <= i_lfsr_len;
+      lfsr_r      <= i_lfsr_start;
+      lfsr_left_r <= i_lfsr_left;
     end else if (fire) begin
       remaining_r <= remaining_r - 32'(count);
       frac_r      <= frac_nxt;
@@ -286,9 +289,9 @@ module mls_replica_code
         chip_left_r <= wrap ? chip_period_r : chip_left_r - 1'b1;
         mod33_r     <= mod33_next;
         odd_r       <= !wrap && !odd_r;
-        // CL restarts with the composite period. For CM the reload meets the
-        // short cycle, because CM steps once per two composite chips.
-        if (wrap) begin
+        // CM restarts with the composite period, where the reload meets its
+        // short cycle. A CL segment runs on through the wrap.
+        if (wrap && !i_segment) begin
           lfsr_r      <= i_lfsr_init;
           lfsr_left_r <= i_lfsr_len;
         end else if (relevant_base && lfsr_reload) begin
@@ -310,6 +313,19 @@ module mls_replica_code
     end
   end
 
+  // SECOND HALF OF A CL SEGMENT
+  logic [31:0] sample_index_r;
+  logic [31:0] half_dwell_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      sample_index_r <= '0;
+      half_dwell_r   <= i_dwell >> 1;
+    end else if (fire) begin
+      sample_index_r <= sample_index_r + 32'(count);
+    end
+  end
+
   // GROUP STAGE
   logic             group_valid_r;
   logic [      2:0] group_count_r;
@@ -320,6 +336,7 @@ module mls_replica_code
   logic [      5:0] group_mod33_r                                           [    2];
   logic [      1:0] group_nonzero_r;
   logic [      1:0] group_negative_r;
+  logic [GROUP-1:0] group_blank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -339,8 +356,9 @@ module mls_replica_code
       group_nonzero_r  <= {!relevant_base, relevant_base};
       group_negative_r <= {!relevant_base && lfsr_r[0], relevant_base && lfsr_r[0]};
       for (int k = 0; k < GROUP; k++) begin
-        group_next_r[k] <= sum[k][32];
-        group_frac_r[k] <= sum[k][31:0];
+        group_next_r[k]  <= sum[k][32];
+        group_frac_r[k]  <= sum[k][31:0];
+        group_blank_r[k] <= i_segment && (sample_index_r + 32'(k) >= half_dwell_r);
       end
     end
   end
@@ -394,8 +412,8 @@ module mls_replica_code
           out_nonzero_r[k]  <= 1'b1;
           out_negative_r[k] <= pilot_neg[k];
         end else begin
-          out_nonzero_r[k]  <= group_nonzero_r[group_next_r[k]];
-          out_negative_r[k] <= group_negative_r[group_next_r[k]];
+          out_nonzero_r[k]  <= group_nonzero_r[group_next_r[k]] && !group_blank_r[k];
+          out_negative_r[k] <= group_negative_r[group_next_r[k]] && !group_blank_r[k];
         end
       end
     end

@@ -39,9 +39,11 @@ module mls_regs_jobq
   localparam logic [5:0] OFS_CTRL = 6'h28;
   localparam logic [5:0] OFS_BIN_CYCLES = 6'h2C;
   localparam logic [5:0] OFS_SEARCH_CYCLES = 6'h30;
+  localparam logic [5:0] OFS_WORD8 = 6'h34;
 
   // STAGING WORDS
   logic     [    STAGE_WORDS-1:0][31:0] stage_r;
+  logic     [               31:0]       word8_r;
   acq_job_t                             staged_job;
 
   // QUEUE
@@ -88,6 +90,7 @@ module mls_regs_jobq
     staged_job.confirm_m     = stage_r[7][19:16];
     staged_job.confirm_n     = stage_r[7][23:20];
     staged_job.confirm_thr   = stage_r[7][31:24];
+    staged_job.cl_chip       = word8_r[19:0];
   end
 
   // WRITES
@@ -102,10 +105,17 @@ module mls_regs_jobq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_r <= '0;
+      word8_r <= '0;
     end else if (stage_write) begin
       for (int b = 0; b < 4; b++) begin
         if (i_wr_strb[b]) begin
           stage_r[i_wr_addr[4:2]][8*b+:8] <= i_wr_data[8*b+:8];
+        end
+      end
+    end else if (i_wr_valid && (i_wr_addr == OFS_WORD8)) begin
+      for (int b = 0; b < 4; b++) begin
+        if (i_wr_strb[b]) begin
+          word8_r[8*b+:8] <= i_wr_data[8*b+:8];
         end
       end
     end
@@ -209,6 +219,7 @@ module mls_regs_jobq
         OFS_STATUS:         o_rd_data = {23'd0, i_fft_busy, 4'd0, 4'(count_r)};
         OFS_BIN_CYCLES:     o_rd_data = i_bin_cycles;
         OFS_SEARCH_CYCLES:  o_rd_data = i_search_cycles;
+        OFS_WORD8:          o_rd_data = word8_r;
         default:            o_rd_hit = 1'b0;
       endcase
     end

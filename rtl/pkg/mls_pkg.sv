@@ -230,6 +230,7 @@ package mls_pkg;
     logic [3:0]        confirm_m;
     logic [3:0]        confirm_n;
     logic [7:0]        confirm_thr;    // Q4.4
+    logic [19:0]       cl_chip;        // first CL chip of a CL job's replica
   } acq_job_t;
 
   typedef struct packed {

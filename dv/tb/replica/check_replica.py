@@ -9,6 +9,7 @@ import sys
 import numpy as np
 
 PILOT, CM, CL = 0, 1, 2
+JUMP_LATENCY_MAX = 512  # cycles, mls_pkg
 SIGNALS = {"pilot": PILOT, "cm": CM, "cl": CL}
 
 
@@ -27,7 +28,7 @@ def lfsr_chips(taps, init, length, count):
     return chips
 
 
-def replica_values(signal, rate, dwell, code_len, code_bits, mask, taps, init, lfsr_len):
+def replica_values(signal, rate, dwell, code_len, code_bits, mask, taps, init, lfsr_len, cl_chip):
     n = np.arange(dwell, dtype=np.uint64)
     phase = n * np.uint64(rate)
     frac = (phase & np.uint64(0xFFFFFFFF)).astype(np.int64)
@@ -40,10 +41,22 @@ def replica_values(signal, rate, dwell, code_len, code_bits, mask, taps, init, l
         boc61 = np.where(twelfths % 2 == 0, 1, -1)
         use_boc61 = ((mask >> (chip % 33)) & 1).astype(bool)
         return bit * np.where(use_boc61, boc61, boc11)
-    chips = 1 - 2 * lfsr_chips(taps, init, lfsr_len, code_len)
     if signal == CM:
+        chips = 1 - 2 * lfsr_chips(taps, init, lfsr_len, code_len)
         return np.where(chip % 2 == 0, chips[chip // 2], 0)
-    return np.where(chip % 2 == 1, chips[np.maximum(chip - 1, 0) // 2], 0)
+    # CL segment: the generator starts at cl_chip and runs on through the composite wrap, and the
+    # second half of the dwell is zero.
+    composite = (phase >> np.uint64(32)).astype(np.int64)
+    position = (cl_chip + np.maximum(composite - 1, 0) // 2) % lfsr_len
+    chips = 1 - 2 * lfsr_chips(taps, init, lfsr_len, lfsr_len)
+    values = np.where(composite % 2 == 1, chips[position], 0)
+    return np.where(n.astype(np.int64) < dwell // 2, values, 0)
+
+
+def replica_scale(points, dwell):
+    """Shift that puts the fullest point at the top of the word, 7 - b(ceil(L / N))."""
+    per_point = (dwell + points - 1) // points
+    return max(0, 7 - per_point.bit_length())
 
 
 def grid(values, points, step):
@@ -62,8 +75,8 @@ def grid(values, points, step):
     return out
 
 
-def word(value):
-    return (int(np.clip(value, -128, 127)) & 0xFF) << 8
+def word(value, scale):
+    return (int(np.clip(int(value) << scale, -128, 127)) & 0xFF) << 8
 
 
 def main():
@@ -76,6 +89,7 @@ def main():
     parser.add_argument("--rate", type=lambda text: int(text, 0), default=1 << 30)
     parser.add_argument("--code-len", type=int, default=1023)
     parser.add_argument("--lfsr-len", type=int, default=0, help="CL short cycle, CM uses the code length")
+    parser.add_argument("--cl-chip", type=int, default=0, help="first CL chip of a CL job")
     parser.add_argument("--busy", type=int, default=0)
     parser.add_argument("--abort", type=int, default=0)
     parser.add_argument("--grant", type=int, default=27)
@@ -97,7 +111,8 @@ def main():
     lfsr_len = args.code_len if signal == CM else cl_len
 
     values = replica_values(signal, args.rate, dwell, args.code_len, code_bits, mask, taps, init,
-                            lfsr_len)
+                            lfsr_len, args.cl_chip)
+    scale = replica_scale(points, dwell)
     expected = grid(values, points, step)
 
     os.makedirs(args.work, exist_ok=True)
@@ -113,7 +128,7 @@ def main():
         f"+channel={channel}", f"+signal={signal}", f"+rate={args.rate:x}", f"+dwell={dwell}",
         f"+step={step:x}", f"+code_len={args.code_len}", f"+cl_len={cl_len}", f"+mask={mask:x}",
         f"+busy={args.busy}", f"+abort={args.abort}", f"+grant={args.grant}",
-        f"+latency={args.latency}", *lfsr
+        f"+latency={args.latency}", f"+cl_chip={args.cl_chip}", *lfsr
     ]
     name = f"{args.signal} N={points} L={dwell} rate={args.rate:#x} seed={args.seed}"
     try:
@@ -152,7 +167,7 @@ def main():
         problems.append(f"{len(got)} points written, {len(expected_points)} expected")
     mismatches = 0
     for p in expected_points:
-        want = word(expected[p])
+        want = word(expected[p], scale)
         if got.get(p) != want:
             if mismatches < 8:
                 problems.append(f"point {p}: got {got.get(p)}, expected {want:#06x}")
@@ -163,7 +178,8 @@ def main():
     # Throughput: a cycle takes every sample up to the second chip boundary, at most four, or
     # writes one point. The margin covers the pipeline, the load wait and code word stalls.
     per_cycle = max(1, min(4, (1 << 32) // args.rate))
-    bound = max((dwell + per_cycle - 1) // per_cycle, points) * 5 // 4 + args.busy + 64
+    jump = JUMP_LATENCY_MAX if signal == CL else 0
+    bound = max((dwell + per_cycle - 1) // per_cycle, points) * 5 // 4 + args.busy + jump + 64
     if cycles is not None and cycles > bound:
         problems.append(f"{cycles} cycles, more than {bound}")
 

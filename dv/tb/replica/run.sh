@@ -15,6 +15,8 @@ build_sim() {
     if ! verilator --binary --timing -j 4 -Wall -Wno-fatal --assert \
         -GFFT_POINTS="$points" --top-module tb_replica -Mdir "$dir/obj" -o sim \
         "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_acq_pkg.sv" \
+        "$root"/rtl/macros/fakeram*.sv "$root/rtl/common/mls_ram_1p.sv" \
+        "$root/rtl/common/mls_lfsr_jump.sv" \
         "$root/rtl/common/mls_code_gen.sv" "$root/rtl/acq/mls_replica_code.sv" \
         "$root/rtl/acq/mls_replica.sv" "$here/tb_replica.sv" > "$dir/build.log" 2>&1; then
       tail -20 "$dir/build.log"
@@ -42,6 +44,10 @@ cases=(
   "pilot 4096 4092 --abort 1"
   "pilot 1024 4092 --abort 1 --grant 5 --latency 9"
   "cl 4096 4092 --abort 1"
+  "cl 4096 8184 --cl-chip 123 --lfsr-len 1800"
+  "cl 1024 8184 --cl-chip 1700 --lfsr-len 1800"
+  "cl 4096 8184 --cl-chip 1799 --lfsr-len 1800 --abort 1 --busy 20"
+  "cl 1024 4092 --cl-chip 40 --lfsr-len 97"
 )
 
 for points in 1024 4096; do

@@ -161,6 +161,7 @@ module tb_replica
     if ($value$plusargs("rate=%h", value)) job.code_rate = value;
     if ($value$plusargs("dwell=%d", value)) job.dwell = value;
     if ($value$plusargs("step=%h", step)) job.step = step;
+    if ($value$plusargs("cl_chip=%d", value)) job.cl_chip = 20'(value);
   endtask
 
   initial begin
@@ -233,7 +234,8 @@ module tb_replica
     if (abort_first != 0) begin
       int other;
       other = (channel + LANE_CHANNELS) % CHANNELS;
-      set_job(other, 2'd0);
+      set_job(other, 2'(signal_type));
+      job.cl_chip = '0;
       chan_cfg[other].code_len = CHIP_W'(CODE_CHIPS);
       recording = 2;
       start <= 1'b1;
