@@ -153,6 +153,7 @@ module mls_gnss
   logic [        31:0] pk_saturated;
   logic                pk_busy;
   logic [CHANNELS-1:0] peak_code_busy;
+  logic [CHANNELS-1:0] verify_code_busy;  // channels read by verification tasks
   logic                fft_abort;
   logic                fft_busy;
   logic                acq_busy;
@@ -430,7 +431,10 @@ module mls_gnss
   );
 
   assign acq_busy      = fft_busy || cap_busy || rep_busy;
-  assign job_code_busy = fft_code_busy | queue_code_busy | peak_code_busy;
+  assign job_code_busy = fft_code_busy | queue_code_busy | peak_code_busy | verify_code_busy;
+
+  // The verification unit does not report the channels its tasks read yet.
+  assign verify_code_busy = '0;
 
   // PEAK SEARCH
   mls_peak #(
