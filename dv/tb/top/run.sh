@@ -28,7 +28,7 @@ build() {
   for p in $params; do defines="$defines -CFLAGS -D${p#-G}"; done
   mkdir -p "$folder"
   # shellcheck disable=SC2046,SC2086
-  verilator --cc --exe --build -j 8 -O2 --assert --x-assign unique --x-initial unique \
+  verilator --cc --exe --build -j "${JOBS:-8}" -O2 --assert --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss $params \
     -CFLAGS "-std=c++17 -O2 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
     --Mdir "$folder" -o Vtb \
