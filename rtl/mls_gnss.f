@@ -8,6 +8,7 @@ track/mls_verify_pkg.sv
 common/mls_cdc_fifo.sv
 common/mls_clock_gate.sv
 common/mls_code_gen.sv
+common/mls_lfsr_jump.sv
 common/mls_cordic.sv
 common/mls_ram_1p.sv
 common/mls_ram_1r1w.sv
@@ -47,6 +48,7 @@ track/mls_lane_codemem.sv
 track/mls_lane_fifo.sv
 track/mls_lane_nco.sv
 track/mls_lane_pending.sv
+track/mls_lane_jump.sv
 track/mls_loop.sv
 track/mls_loop_datapath.sv
 track/mls_loop_events.sv

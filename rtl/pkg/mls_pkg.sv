@@ -28,6 +28,12 @@ package mls_pkg;
   localparam int unsigned AXI_ADDR_W = 40;
   localparam int unsigned REG_ADDR_W = 16;
 
+  // LFSR JUMP ENGINE
+  localparam int unsigned JUMP_STAGES = 20;  // positions up to 2^20 - 1
+  localparam int unsigned JUMP_LATENCY_MAX = 512;  // cycles from acceptance to response
+  localparam int unsigned L2C_STEP_LEAD = 128;  // samples from an L2C step's jump request to its apply
+  localparam int unsigned L2C_STEP_LEAD_W = 7;
+
   // SCALAR TYPES
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic [TIME_W-1:0] stime_t;
@@ -244,6 +250,7 @@ package mls_pkg;
     logic [3:0]                  count;
     logic [63:0]                 floor_sum;
     logic [7:0]                  floor_exponent;
+    logic [31:0]                 saturated;       // components clamped in the job's transforms
     logic [CANDIDATES-1:0][63:0] cands;           // candidate_t, zero-extended
   } acq_result_t;
 
