@@ -442,7 +442,8 @@ void test_acq_ring_held(Harness& h) {
   }
 
   // Long enough for every job and the confirmation to end
-  const uint64_t hold = 22ull * (3 * jobs[0].dwell + 6 * jobs[0].dwell) + 3 * 8 * 160'000ull;
+  const uint64_t search = (h.build.fft_points / 4 + 40) * 8ull * 5;
+  const uint64_t hold = 22ull * 7 * jobs[0].dwell + 3 * search + 100'000;
   h.cycles(hold);
   h.expect_eq(h.lite_read_ok(ring_register(2, kRingWriteIndex)) - events.read, 1u << events.log2_records,
               "ring still full");
@@ -450,7 +451,7 @@ void test_acq_ring_held(Harness& h) {
   // Move the ring and collect
   std::vector<std::vector<uint64_t>> results;
   std::vector<std::vector<uint64_t>> confirms;
-  const uint64_t deadline = h.now() + 4'000'000;
+  const uint64_t deadline = h.now() + hold;
   while (h.now() < deadline && (results.size() < 3 || confirms.empty())) {
     for (auto& record : ring_drain(h, events)) {
       const unsigned code = (record[0] >> 16) & 0xFFu;
@@ -459,7 +460,7 @@ void test_acq_ring_held(Harness& h) {
     }
     h.cycles(2000);
   }
-  h.cycles(200'000);
+  h.cycles(22 * 2000);
   for (auto& record : ring_drain(h, events)) {
     const unsigned code = (record[0] >> 16) & 0xFFu;
     if (code == kEventAcqResult) results.push_back(record);
