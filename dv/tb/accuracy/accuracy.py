@@ -37,6 +37,8 @@ WINDOW = 8
 CAPTURES = 50
 REQUIRED = 48
 TOLERANCE_DB = 0.5
+STRONG_DBHZ = (50.0, 52.0, 54.0, 56.0, 58.0, 60.0, 62.0, 64.0, 66.0, 68.0)  # one capture each
+STRONG_SEED = 100
 
 
 def grid_step(points, dwell):
@@ -59,7 +61,8 @@ def make_capture(seed, cn0_dbhz=CN0_DBHZ, cap_shift=CAP_SHIFT):
     chips = check_replica.replica_values(check_replica.PILOT, CODE_RATE, DWELL, CODE_CHIPS, code_bits, TMBOC_MASK,
                                          0, 0, 0)
     replica_points = check_replica.grid(chips, POINTS, step)
-    replica_words = [check_replica.word(v) for v in replica_points]
+    scale = 1 << fft_ref.replica_scale(DWELL, POINTS)
+    replica_words = [check_replica.word(v * scale) for v in replica_points]
 
     # Received signal at a random code phase and Doppler
     code_phase = int(rng.integers(0, DWELL))
@@ -109,7 +112,8 @@ def reference(capture_words, replica_words):
 def specified(capture_words, replica_words):
     """Peak and floor of the specified arithmetic, from the bit-exact model of the FFT unit test."""
     bins = list(range(BIN_FIRST, BIN_FIRST + BIN_COUNT))
-    words = fft_ref.model_bins(complex_words(capture_words), complex_words(replica_words), bins)
+    saturated = [0]
+    words = fft_ref.model_bins(complex_words(capture_words), complex_words(replica_words), bins, saturated)
     reference_exponent = 2 * words[bins[0]][0]
     floor_sum = 0
     best = None
@@ -127,7 +131,7 @@ def specified(capture_words, replica_words):
         if best is None or value > best[0]:
             best = (value, m, (POINTS - lag) % POINTS)
     return dict(value=best[0], bin=best[1], code_point=best[2], floor_sum=floor_sum,
-                floor_exponent=reference_exponent)
+                floor_exponent=reference_exponent, saturated=min(saturated[0], (1 << 32) - 1))
 
 
 def evaluate(case):
@@ -157,7 +161,7 @@ def parse_results(path):
         values = [int(v) for v in fields[1:]]
         results[values[0]] = dict(aborted=values[1], count=values[2], floor_sum=values[3], floor_exponent=values[4],
                                   code_point=values[5], bin=values[6], exponent=values[7], power=values[8],
-                                  cycles=values[13])
+                                  cycles=values[13], saturated=values[14])
     return results
 
 
@@ -170,6 +174,29 @@ def block_ratio(result):
     return peak / floor
 
 
+def compare(case, ref, model, got):
+    """One line of the table and the verdict of one capture."""
+    truth = case["truth"]
+    ref_db = to_db(ref["ratio"])
+    if got is None or got["aborted"] or got["count"] == 0:
+        return f"{case['seed']:4d} {case['cn0']:5.1f}  no usable result from the block", None
+    conforming = (got["power"] << got["exponent"]) == model["value"] and got["bin"] == model["bin"] and \
+        got["code_point"] == model["code_point"] and got["floor_sum"] == model["floor_sum"] and \
+        got["floor_exponent"] == model["floor_exponent"] and got["saturated"] == model["saturated"]
+    got_db = to_db(block_ratio(got))
+    difference = got_db - ref_db
+    same_sample = got["bin"] == ref["bin"] and sample_of_point(got["code_point"]) == sample_of_point(ref["code_point"])
+    within = abs(difference) <= TOLERANCE_DB
+    ok = same_sample and within
+    notes = [] if ok else (["position"] if not same_sample else []) + (["ratio"] if not within else [])
+    line = (f"{case['seed']:4d} {case['cn0']:5.1f}  {truth['code_point']:8d} {truth['bin']:3d} {truth['offset']:+.2f} | "
+            f"{ref['code_point']:8d} {ref['bin']:3d} {ref_db:6.2f} | "
+            f"{got['code_point']:8d} {got['bin']:3d} {got_db:6.2f} {got['saturated']:6d} | {difference:+6.2f}  "
+            f"{'ok' if ok else 'MISS ' + ','.join(notes)}")
+    return line, dict(ok=ok, difference=difference, conforming=conforming, same_point=got["code_point"] ==
+                      ref["code_point"] and got["bin"] == ref["bin"], saturated=got["saturated"])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
@@ -180,16 +207,18 @@ def main():
     work = Path(args.dir)
     work.mkdir(parents=True, exist_ok=True)
 
-    # CAPTURES
+    # CAPTURES, THE TARGET SET THEN ONE STRONG SIGNAL PER LEVEL
+    seeds = list(range(args.captures)) + [STRONG_SEED + k for k in range(len(STRONG_DBHZ))]
+    levels = [CN0_DBHZ] * args.captures + list(STRONG_DBHZ)
     cases = []
     with ProcessPoolExecutor(max_workers=args.shards) as pool:
-        made = list(pool.map(make_capture, range(args.captures)))
-    for seed, (capture_words, replica_words, truth) in enumerate(made):
+        made = list(pool.map(make_capture, seeds, levels))
+    for seed, cn0, (capture_words, replica_words, truth) in zip(seeds, levels, made):
         capture_file = work / f"capture_{seed}.hex"
         replica_file = work / f"replica_{seed}.hex"
         write_words(capture_file, capture_words)
         write_words(replica_file, replica_words)
-        cases.append(dict(seed=seed, capture=capture_words, replica=replica_words, truth=truth,
+        cases.append(dict(seed=seed, cn0=cn0, capture=capture_words, replica=replica_words, truth=truth,
                           capture_file=capture_file, replica_file=replica_file))
 
     # SIMULATION, SEEDS SPREAD OVER SHARDS
@@ -223,50 +252,34 @@ def main():
     # COMPARISON
     with ProcessPoolExecutor(max_workers=args.shards) as pool:
         expected = list(pool.map(evaluate, cases))
-    print(f"{POINTS} points, dwell {DWELL} samples, {BIN_COUNT} bins from {BIN_FIRST}, C/N0 {CN0_DBHZ:.1f} dB-Hz, "
-          f"cap_shift {CAP_SHIFT}")
-    print("seed  truth pt bin  offs |  numpy pt bin   dB  |  block pt bin   dB  | diff dB  result")
-    good = 0
-    same_sample = 0
-    conforming = 0
-    differences = []
+    print(f"{POINTS} points, dwell {DWELL} samples, {BIN_COUNT} bins from {BIN_FIRST}, cap_shift {CAP_SHIFT}, "
+          f"{args.captures} captures at {CN0_DBHZ:.1f} dB-Hz and one at each of {', '.join(f'{v:.0f}' for v in STRONG_DBHZ)} dB-Hz")
+    print("seed  dBHz     truth pt bin  offs |  numpy pt bin   dB  |  block pt bin   dB     sat | diff dB  result")
+    verdicts = []
     for case, (ref, model) in zip(cases, expected):
-        seed = case["seed"]
-        truth = case["truth"]
-        ref_db = to_db(ref["ratio"])
-        got = results.get(seed)
-        if got is None or got["aborted"] or got["count"] == 0:
-            print(f"{seed:4d}  no usable result from the block")
-            continue
-        conforming += (got["power"] << got["exponent"]) == model["value"] and got["bin"] == model["bin"] and \
-            got["code_point"] == model["code_point"] and got["floor_sum"] == model["floor_sum"] and \
-            got["floor_exponent"] == model["floor_exponent"]
-        got_db = to_db(block_ratio(got))
-        difference = got_db - ref_db
-        differences.append(difference)
-        same_point = got["code_point"] == ref["code_point"] and got["bin"] == ref["bin"]
-        if sample_of_point(got["code_point"]) == sample_of_point(ref["code_point"]) and got["bin"] == ref["bin"]:
-            same_sample += 1
-        within = abs(difference) <= TOLERANCE_DB
-        ok = same_point and within
-        good += ok
-        notes = [] if ok else (["position"] if not same_point else []) + (["ratio"] if not within else [])
-        print(f"{seed:4d}  {truth['code_point']:8d} {truth['bin']:3d} {truth['offset']:+.2f} | "
-              f"{ref['code_point']:8d} {ref['bin']:3d} {ref_db:6.2f} | "
-              f"{got['code_point']:8d} {got['bin']:3d} {got_db:6.2f} | {difference:+6.2f}  "
-              f"{'ok' if ok else 'MISS ' + ','.join(notes)}")
+        line, verdict = compare(case, ref, model, results.get(case["seed"]))
+        print(line)
+        verdicts.append(verdict)
 
-    if differences:
-        spread = np.array(differences)
-        print(f"ratio difference block - numpy: mean {spread.mean():+.2f} dB, min {spread.min():+.2f} dB, "
-              f"max {spread.max():+.2f} dB")
-    close = sum(ref["margin"] < TOLERANCE_DB for ref, _ in expected)
-    print(f"peak and floor equal to the specified arithmetic: {conforming} of {len(cases)}")
-    print(f"reference peaks with a neighbouring lag within {TOLERANCE_DB} dB: {close} of {len(cases)}")
-    print(f"same code-phase sample and bin: {same_sample} of {len(cases)}")
-    print(f"within {TOLERANCE_DB} dB with the same code point and bin: {good} of {len(cases)}, "
+    target = [v for v in verdicts[:args.captures] if v is not None]
+    strong = [v for v in verdicts[args.captures:] if v is not None]
+    good = sum(v["ok"] for v in target)
+    if target:
+        spread = np.array([v["difference"] for v in target])
+        print(f"ratio difference block - numpy at {CN0_DBHZ:.1f} dB-Hz: mean {spread.mean():+.2f} dB, "
+              f"mean magnitude {np.abs(spread).mean():.2f} dB, min {spread.min():+.2f} dB, max {spread.max():+.2f} dB")
+    conforming = sum(v["conforming"] for v in target + strong)
+    close = sum(ref["margin"] < TOLERANCE_DB for ref, _ in expected[:args.captures])
+    print(f"peak, floor and saturation count equal to the specified arithmetic: {conforming} of {len(cases)}")
+    print(f"reference peaks with a neighbouring lag within {TOLERANCE_DB} dB: {close} of {args.captures}")
+    print(f"same code point and bin: {sum(v['same_point'] for v in target)} of {args.captures}")
+    print(f"strong signals within {TOLERANCE_DB} dB at the same code-phase sample and bin: "
+          f"{sum(v['ok'] for v in strong)} of {len(STRONG_DBHZ)}, saturated components "
+          f"{', '.join(str(v['saturated']) for v in strong)}")
+    print(f"within {TOLERANCE_DB} dB at the same code-phase sample and bin: {good} of {args.captures}, "
           f"target {REQUIRED} of {CAPTURES}")
-    passed = good >= REQUIRED and len(cases) == CAPTURES
+    passed = good >= REQUIRED and args.captures == CAPTURES and len(strong) == len(STRONG_DBHZ) and \
+        all(v["ok"] for v in strong) and conforming == len(cases)
     print(f"{int(passed)} passed, {int(not passed)} failed")
     return 0 if passed else 1
 

@@ -168,7 +168,7 @@ def measure(variant, cases):
 def reference_case(seed, cn0_dbhz, cap_shift):
     capture_words, replica_words, _ = accuracy.make_capture(seed, cn0_dbhz, cap_shift)
     capture = accuracy.complex_words(capture_words)
-    replica = accuracy.complex_words(replica_words)
+    replica = accuracy.complex_words(replica_words) / (1 << fft_ref.replica_scale(accuracy.DWELL, accuracy.POINTS))
     x = np.fft.fft(capture)
     r = np.fft.fft(replica)
     k = np.arange(accuracy.POINTS)

@@ -20,7 +20,9 @@ WIDTH = 8
 TOP = (1 << (WIDTH - 1)) - 1
 SPUR_LAGS = 4  # lags 0 to 3 carry the rounding-bias spur
 
-# Every variant keeps 8-bit I and Q in every buffer. The first inverse pass takes its shift from one of:
+# Every variant keeps 8-bit I and Q in every buffer. Block scaling takes the largest of max(|I|, |Q|) or of
+# |I| + |Q| over the buffer, with `headroom` bits for radix 4 and `headroom2` for radix 2. The first inverse pass
+# takes its shift from one of:
 #   bound      bX + bR + 1 less `credit` bits (the specified rule when credit is 0), with the pass headroom
 #   oracle     the largest Z of the same bin, which the hardware cannot know in time
 #   calibrated the largest Z of the first bin, measured by one read-only pass at job start, for every bin
@@ -28,9 +30,16 @@ SPUR_LAGS = 4  # lags 0 to 3 carry the rounding-bias spur
 #   energy     sums of squares of the X and R words, accumulated while the last forward pass writes them; the
 #              pass output rms is then near 2^(target / 2)
 # The three measured rules use `first_headroom` in place of the pass headroom.
-SPECIFIED = dict(headroom=3, first="bound", credit=0, first_headroom=3, target=0, replica_shift=0, rounding="up")
+FIRST_BUILD = dict(headroom=3, headroom2=2, measure="max", first="bound", credit=0, first_headroom=3, target=0,
+                   replica_shift=0, rounding="up")
+SPECIFIED_CHANGES = dict(headroom=2, headroom2=1, measure="sum", first="energy", target=8, replica_shift=6,
+                         rounding="even")
+SPECIFIED = dict(FIRST_BUILD, **SPECIFIED_CHANGES)
 VARIANTS = [
-    ("specified", {}),
+    ("specified", SPECIFIED_CHANGES),
+    ("specified, headroom 3", dict(SPECIFIED_CHANGES, headroom=3, headroom2=2)),
+    ("specified, energy 10", dict(SPECIFIED_CHANGES, target=10)),
+    ("first build", {}),
     ("round half even", dict(rounding="even")),
     ("replica << 6", dict(replica_shift=6)),
     ("headroom 2", dict(headroom=2)),
@@ -64,7 +73,9 @@ def plan_of(points):
         [("radix4", points >> (log2n % 2) >> (2 * j)) for j in range(log2n // 2)]
 
 
-def largest(re, im):
+def largest(re, im, measure="max"):
+    if measure == "sum":
+        return int(np.max(np.abs(re) + np.abs(im)))
     return int(max(np.max(np.abs(re)), np.max(np.abs(im))))
 
 
@@ -84,14 +95,15 @@ def scale_out(v_re, v_im, twiddle, shift, rounding, count):
     return out
 
 
-def transform(re, im, exponent, headroom, rounding, count, first_bits=None, first_headroom=None):
+def transform(re, im, exponent, headroom, headroom2, measure, rounding, count, first_bits=None,
+              first_headroom=None):
     """One transform with 8-bit words; output at digit-reversed positions."""
     points = len(re)
     for index, (kind, block) in enumerate(plan_of(points)):
         if index == 0 and first_bits is not None:
             bits, gain = first_bits, first_headroom
         else:
-            bits, gain = largest(re, im).bit_length(), 2 if kind == "radix2" else headroom
+            bits, gain = largest(re, im, measure).bit_length(), headroom2 if kind == "radix2" else headroom
         shift = max(0, bits + gain - (WIDTH - 1))
         exponent += shift
         out_re = np.empty_like(re)
@@ -125,7 +137,8 @@ def transform(re, im, exponent, headroom, rounding, count, first_bits=None, firs
     return exponent, re, im
 
 
-def search(capture, replica, headroom, first, credit, first_headroom, target, replica_shift, rounding):
+def search(capture, replica, headroom, headroom2, measure, first, credit, first_headroom, target, replica_shift,
+           rounding):
     """Power of every bin by lag, aligned to one scale, and the saturated components."""
     points = len(capture)
     lags = fft_ref.lag_of_position(points)
@@ -133,13 +146,13 @@ def search(capture, replica, headroom, first, credit, first_headroom, target, re
     position[lags] = np.arange(points)
     count = [0]
     exp_x, x_re, x_im = transform(np.real(capture).astype(np.int64), np.imag(capture).astype(np.int64), 0,
-                                  headroom, rounding, count)
+                                  headroom, headroom2, measure, rounding, count)
     replica_re = np.clip(np.real(replica).astype(np.int64) << replica_shift, -TOP - 1, TOP)
     replica_im = np.clip(np.imag(replica).astype(np.int64) << replica_shift, -TOP - 1, TOP)
-    exp_r, r_re, r_im = transform(replica_re, replica_im, -replica_shift, headroom, rounding, count)
+    exp_r, r_re, r_im = transform(replica_re, replica_im, 0, headroom, headroom2, measure, rounding, count)
 
     # First inverse shift known before each bin
-    bound = largest(x_re, x_im).bit_length() + largest(r_re, r_im).bit_length() + 1 - credit
+    bound = largest(x_re, x_im, measure).bit_length() + largest(r_re, r_im, measure).bit_length() + 1 - credit
     energy_x = int(np.sum(x_re ** 2 + x_im ** 2))
     energy_r = int(np.sum(r_re ** 2 + r_im ** 2))
     log2n = int(np.log2(points))
@@ -153,11 +166,11 @@ def search(capture, replica, headroom, first, credit, first_headroom, target, re
         ri = r_im[position[k]]
         return xr * rr + xi * ri, xr * ri - xi * rr
 
-    carried = largest(*product(accuracy.BIN_FIRST)).bit_length()
+    carried = largest(*product(accuracy.BIN_FIRST), measure).bit_length()
     power = np.empty((accuracy.BIN_COUNT, points))
     for index, m in enumerate(bins):
         z_re, z_im = product(m)
-        actual = largest(z_re, z_im).bit_length()
+        actual = largest(z_re, z_im, measure).bit_length()
         gain = first_headroom
         if first == "bound":
             bits, gain = bound, headroom
@@ -169,8 +182,8 @@ def search(capture, replica, headroom, first, credit, first_headroom, target, re
             bits, gain = (energy_x.bit_length() + energy_r.bit_length() - 2 * log2n + 1 - target) >> 1, WIDTH - 1
         if first == "previous":
             carried = actual
-        exponent, out_re, out_im = transform(z_re, z_im, exp_x + exp_r, headroom, rounding, count,
-                                             bits, gain)
+        exponent, out_re, out_im = transform(z_re, z_im, exp_x + exp_r, headroom, headroom2, measure, rounding,
+                                             count, bits, gain)
         by_lag = np.empty(points)
         by_lag[lags] = (out_re.astype(float) ** 2 + out_im.astype(float) ** 2) * 4.0 ** exponent
         power[index] = by_lag
@@ -179,7 +192,7 @@ def search(capture, replica, headroom, first, credit, first_headroom, target, re
 
 def measure(variant, cases):
     name, changes = variant
-    settings = dict(SPECIFIED, **changes)
+    settings = dict(FIRST_BUILD, **changes)
     loss = []
     spur = []
     saturated = 0
@@ -215,7 +228,8 @@ def reference_case(seed, cn0_dbhz, cap_shift, cache):
         return saved["capture"], saved["replica"], saved["exact"]
     capture_words, replica_words, _ = accuracy.make_capture(seed, cn0_dbhz, cap_shift)
     capture = accuracy.complex_words(capture_words)
-    replica = accuracy.complex_words(replica_words)
+    # Back to the unscaled words, because every variant sets its own replica scale
+    replica = accuracy.complex_words(replica_words) / (1 << fft_ref.replica_scale(accuracy.DWELL, accuracy.POINTS))
     x = np.fft.fft(capture)
     r = np.fft.fft(replica)
     k = np.arange(accuracy.POINTS)
@@ -231,7 +245,8 @@ def self_check(case):
     capture, replica, _ = case
     power, _ = search(capture, replica, **SPECIFIED)
     bins = list(range(accuracy.BIN_FIRST, accuracy.BIN_FIRST + accuracy.BIN_COUNT))
-    words = fft_ref.model_bins(capture, replica, bins)
+    scale = 1 << fft_ref.replica_scale(accuracy.DWELL, accuracy.POINTS)
+    words = fft_ref.model_bins(capture, replica * scale, bins)
     model = np.array([(np.real(words[m][1]) ** 2 + np.imag(words[m][1]) ** 2) * 4.0 ** words[m][0] for m in bins])
     return bool(np.array_equal(power, model))
 

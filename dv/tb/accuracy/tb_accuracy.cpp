@@ -187,7 +187,8 @@ int main(int argc, char** argv) {
             << static_cast<int>(static_cast<int8_t>(dut->o_peak_bin)) << " "
             << static_cast<int>(dut->o_peak_exponent) << " " << dut->o_peak_power << " "
             << dut->o_second_code_point << " " << static_cast<int>(static_cast<int8_t>(dut->o_second_bin)) << " "
-            << static_cast<int>(dut->o_second_exponent) << " " << dut->o_second_power << " " << cycles << "\n";
+            << static_cast<int>(dut->o_second_exponent) << " " << dut->o_second_power << " " << cycles << " "
+            << dut->o_result_saturated << "\n";
         log.flush();
       }
     }

@@ -29,6 +29,7 @@ module tb_accuracy_top
     output logic        [        7:0] o_result_id,
     output logic                      o_result_aborted,
     output logic        [        3:0] o_result_count,
+    output logic        [       31:0] o_result_saturated,
     output logic        [       63:0] o_floor_sum,
     output logic        [        7:0] o_floor_exponent,
     output logic        [POINT_W-1:0] o_peak_code_point,
@@ -69,7 +70,10 @@ module tb_accuracy_top
   stime_t                                      pk_start_time;
   logic                                        pk_capture_bad;
   logic                                        pk_aborted;
+  logic        [            31:0]              pk_saturated;
+  logic                                        pk_busy;
   logic        [MAX_CHANNELS-1:0]              code_busy;
+  logic        [MAX_CHANNELS-1:0]              peak_code_busy;
   logic        [            31:0]              bin_cycles;
   logic        [            31:0]              search_cycles;
 
@@ -110,6 +114,8 @@ module tb_accuracy_top
       .o_pk_start_time (pk_start_time),
       .o_pk_capture_bad(pk_capture_bad),
       .o_pk_aborted    (pk_aborted),
+      .o_pk_saturated  (pk_saturated),
+      .i_pk_busy       (pk_busy),
       .o_busy          (o_busy),
       .o_code_busy     (code_busy),
       .o_bin_cycles    (bin_cycles),
@@ -140,6 +146,9 @@ module tb_accuracy_top
       .i_start_time  (pk_start_time),
       .i_capture_bad (pk_capture_bad),
       .i_aborted     (pk_aborted),
+      .i_saturated   (pk_saturated),
+      .o_busy        (pk_busy),
+      .o_code_busy   (peak_code_busy),
       .o_result_valid(o_result_valid),
       .i_result_ready(1'b1),
       .o_result      (result),
@@ -158,6 +167,7 @@ module tb_accuracy_top
   assign o_result_id         = result.id;
   assign o_result_aborted    = result.aborted;
   assign o_result_count      = result.count;
+  assign o_result_saturated  = result.saturated;
   assign o_floor_sum         = result.floor_sum;
   assign o_floor_exponent    = result.floor_exponent;
   assign o_peak_code_point   = peak.code_point;
@@ -171,7 +181,7 @@ module tb_accuracy_top
 
   logic unused_bits;
   assign unused_bits = ^{
-    cap_job, rep_job, code_busy, bin_cycles, search_cycles, cand, cand_job, cand_valid, result
+    cap_job, rep_job, code_busy, peak_code_busy, bin_cycles, search_cycles, cand, cand_job, cand_valid, result
   };
 
 endmodule
