@@ -11,6 +11,7 @@ namespace tb {
 namespace {
 
 constexpr uint16_t kHalfBinWord = 0x03C;
+constexpr uint16_t kJobWord8 = 0x234;
 constexpr uint32_t kHalfBinReset = 13120;
 constexpr uint64_t kTmbocMask = 0x20000051u;
 constexpr uint64_t kOtherImageBase = 0x0000'0000'9000'0000ull;
@@ -481,11 +482,71 @@ void test_acq_ring_held(Harness& h) {
            "captures do not overlap");
 }
 
+// A CL job searches a zero-padded segment from cl_chip c0, which covers the capture-start CL
+// positions from c0 - D/2 to c0. Four jobs put the true position at the start, the middle and the
+// end of that window and just past its end.
+void test_acq_cl_window(Harness& h) {
+  Stream stream = start_stream(h, "acq_cl");
+  Ring events;
+  setup_channel(h, events, stream);
+  const unsigned points = h.build.fft_points;
+  const double cl_len = stream.scenario.config.cl_len;
+  auto position = [&](uint64_t time) {
+    const double composite = stream.scenario.value("epoch_at_sample0") * stream.period() +
+                             stream.scenario.value("chip_at_sample0") +
+                             stream.scenario.value("code_rate") * static_cast<double>(time - stream.gap_end);
+    return std::fmod(composite / 2, cl_len);
+  };
+
+  struct Placement {
+    const char* name;
+    double ahead;  // c0 minus the true position, in CL chips
+    bool inside;
+  };
+  mls::AcqJob job = scenario_job(h, stream, 0x70, 0, 0.0);
+  job.signal = 2;
+  const double chips = static_cast<double>(job.dwell) * job.code_rate / 8589934592.0;
+  const Placement placements[] = {{"start", chips / 2 - 3, true},
+                                  {"middle", chips / 4, true},
+                                  {"end", 3, true},
+                                  {"outside", -6, false}};
+  for (const Placement& placement : placements) {
+    const uint64_t target = h.read_time() + 400;
+    job.id++;
+    job.cl_chip = static_cast<uint32_t>(std::llround(std::fmod(position(target) + placement.ahead + cl_len, cl_len)));
+    stage_job(h, job);
+    h.lite_write_ok(kJobWord8, job.cl_chip);
+    push_near(h, target);
+    const std::vector<uint64_t> record = wait_result(h, events, job);
+    const uint64_t start = record.at(1);
+    const double truth = position(start);
+    const unsigned point = candidate_point(record, 0);
+    const unsigned lag = (points - point) % points;
+    const double found = std::fmod(job.cl_chip - lag * chips / points + cl_len, cl_len);
+    std::printf("%s: c0 %u, true CL position %.2f, peak at point %u bin %d, position %.2f\n", placement.name,
+                job.cl_chip, truth, point, candidate_bin(record, 0), found);
+
+    const mls::AcqRun run = model_job(h, stream, job, start, stream.scenario.code);
+    expect_record(h, record, run.result, std::string("CL job, ") + placement.name);
+    const double ahead = std::fmod(job.cl_chip - truth + cl_len, cl_len);
+    if (placement.inside) {
+      h.expect(ahead <= chips / 2, "true position inside the window");
+      h.expect(lag <= points / 2, "peak in the linear lags");
+      h.expect(std::fabs(found - truth) < 1.0, "peak at the true CL position");
+      h.expect(candidate_bin(record, 0) == 0, "peak at the true bin");
+    } else {
+      h.expect(ahead > chips / 2, "true position outside the window");
+      h.expect(point >= 1 && point < points / 2, "peak in the lags that the host discards");
+    }
+  }
+}
+
 TestRegistrar code_wrap("acq_code_wrap", test_acq_code_wrap);
 TestRegistrar half_bin("acq_half_bin", test_acq_half_bin);
 TestRegistrar cm_flip("acq_cm_flip_confirm", test_acq_cm_flip_confirm);
 TestRegistrar load_refused("acq_load_refused", test_acq_load_refused);
 TestRegistrar ring_held("acq_ring_held", test_acq_ring_held);
+TestRegistrar cl_window("acq_cl_window", test_acq_cl_window);
 
 }  // namespace
 
