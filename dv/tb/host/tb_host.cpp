@@ -58,12 +58,12 @@ const Layout kEvent({{"code", 8}, {"channel", 8}, {"id", 8}, {"flags", 8}, {"sam
                      {"args", 128}});
 const Layout kAcq({{"id", 8}, {"channel", 5}, {"start", 64}, {"capture_bad", 1}, {"aborted", 1},
                    {"pass_floor", 1}, {"pass_second", 1}, {"count", 4}, {"floor_sum", 64},
-                   {"floor_exponent", 8}, {"cands", 512}});
+                   {"floor_exponent", 8}, {"saturated", 32}, {"cands", 512}});
 const Layout kJob({{"id", 8}, {"channel", 5}, {"band", 1}, {"signal_type", 2}, {"half_bin", 1},
                    {"reuse_capture", 1}, {"confirm", 1}, {"cap_shift", 3}, {"carr_word", 32},
                    {"code_rate", 32}, {"dwell", 32}, {"step", 40}, {"bin_count", 9},
                    {"bin_first", 8}, {"thr_floor", 16}, {"thr_second", 16}, {"window", 16},
-                   {"confirm_m", 4}, {"confirm_n", 4}, {"confirm_thr", 8}});
+                   {"confirm_m", 4}, {"confirm_n", 4}, {"confirm_thr", 8}, {"cl_chip", 20}});
 const Layout kCfg({{"signal_type", 1}, {"band", 1}, {"arm_s1", 4}, {"arm_s2", 5}, {"profile", 2},
                    {"auto_handover", 1}, {"pair", 5}, {"code_len", 15}, {"dump_chips", 15},
                    {"sec_len", 11}, {"cm_taps", 32}, {"cm_init", 32}, {"cl_taps", 32},
@@ -497,7 +497,7 @@ class Bench {
     dut_->i_meas_valid = !meas_recs_.empty();
     if (!meas_recs_.empty()) copy_wide(&dut_->i_meas[0], meas_recs_.front(), 16);
     dut_->i_acq_valid = !acq_recs_.empty();
-    if (!acq_recs_.empty()) copy_wide(&dut_->i_acq[0], acq_recs_.front(), 21);
+    if (!acq_recs_.empty()) copy_wide(&dut_->i_acq[0], acq_recs_.front(), (kAcq.total + 31) / 32);
     dut_->i_loop_ev_valid = 0;
     dut_->i_corr_valid = 0;
     dut_->i_bnd_valid = 0;
@@ -637,7 +637,8 @@ std::vector<uint64_t> acq_beats(const std::vector<uint32_t>& acq) {
              (get_bits(w, kAcq.lsb("aborted"), 1) << 9) |
              (get_bits(w, kAcq.lsb("pass_floor"), 1) << 10) |
              (get_bits(w, kAcq.lsb("pass_second"), 1) << 11) |
-             (get_bits(w, kAcq.lsb("count"), 4) << 12);
+             (get_bits(w, kAcq.lsb("count"), 4) << 12) |
+             (get_bits(w, kAcq.lsb("saturated"), 32) << 32);
   for (int i = 0; i < 8; i++) {
     beats[4 + i] = get_bits(w, kAcq.lsb("cands") + 64 * i, 48);
   }
@@ -728,7 +729,7 @@ bool test_global_registers(Bench& bench) {
 bool test_unmapped(Bench& bench) {
   Checker check;
   uint32_t data;
-  const uint32_t reads[] = {0x00C, 0x058, 0x11C, 0x180, 0x234, 0x600, 0x0FFC, 0x3FC, 0x001, 0x1002,
+  const uint32_t reads[] = {0x00C, 0x058, 0x11C, 0x180, 0x238, 0x600, 0x0FFC, 0x3FC, 0x001, 0x1002,
                             0x1000 + 0x80 * kChannels, 0x1024, 0x105C, 0x2000};
   for (uint32_t addr : reads) {
     char what[64];
