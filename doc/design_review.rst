@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each row is a case that broke the
 plan as first written, with the fix that is now in the specification and the
-test that covers it. A second reading of the plan added rows S1 to S6.
+test that covers it. A second reading of the plan added rows S1 to S6, and a
+reading of the changed plan added the rows from T1.
 Where no test covers a row yet, the row says so.
 
 .. list-table::
@@ -130,7 +131,7 @@ Where no test covers a row yet, the row says so.
      - data corruption
      - A load into a channel that is not IDLE is refused, and a job or task
        waits for a load in progress.
-     - ``host_unit``: loads into a channel that is not IDLE, or whose code a job needs, are refused. ``replica_unit``: the replica waits while a load is in progress.
+     - ``host_unit``: loads into a channel that is not IDLE, or whose code a job needs, are refused. ``replica_unit``: the replica waits while a load is in progress. ``peak_unit``: the peak search marks the job's channel until its result and candidates are taken. ``top`` test ``acq_load_refused``.
    * - S1
      - A secondary-code flip inside the dwell splits the peak into the two
        neighbouring bins, and confirmation, which varies only code offset,
@@ -171,3 +172,30 @@ Where no test covers a row yet, the row says so.
      - feature gap
      - Open. CM and CL confirmation are built, but the 75-candidate CL stage after a CM job is not.
      - Not covered. Listed as a known issue.
+   * - T3
+     - A CL job correlates a 10,230-chip CL segment circularly over 20 ms.
+       With the true chip 8,000 past the segment start, the job sees 2,230
+       chips at one lag and reports the chip one CM period late at another.
+     - wrong result, missed detection
+     - The CL replica holds the segment over the first half of the dwell and
+       zeros over the second half, so the correlation is linear for lags up
+       to half the dwell. The specification states the window of CL
+       positions a job covers and how a lag maps to a CL chip.
+     - ``replica_unit``: CL segments at several start chips, across the short cycle and after an aborted jump. ``top`` test ``acq_cl_window``: the true position at the start, middle and end of the window and just past it.
+   * - T4
+     - A 20 ms CM dwell that starts mid-symbol straddles a data flip, and the
+       peak in the true bin cancels.
+     - missed detection
+     - No change. The neighbouring bins keep 2/pi of the peak at a mid-dwell
+       flip, and confirmation tests bins m-1, m and m+1.
+     - ``top`` test ``acq_cm_flip_confirm``.
+   * - T5
+     - Two bits of headroom on the largest of ``|I|`` and ``|Q|`` let a
+       radix-4 pass with its twiddle reach 175, so strong captures saturate
+       the peak and read up to 3 dB low.
+     - wrong result
+     - Block scaling works on the largest ``|I| + |Q|``, which bounds every
+       output component by 127. Only the first pass of a bin, whose shift
+       follows the buffer energies, can saturate, and the saturated
+       components are counted in ``EV_ACQ_RESULT``.
+     - ``fft_unit``: full-scale jobs, bit-exact against the model with the saturation count. ``acq_accuracy``: strong-signal captures.

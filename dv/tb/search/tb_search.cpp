@@ -179,6 +179,7 @@ int main(int argc, char** argv) {
     if (dut->o_bin_end) {
       const long bin_cycles = dut->o_bin_cycles;
       std::printf("bin %d cycles %ld\n", opt.bin_first + bins_seen, bin_cycles);
+      std::fflush(stdout);
       if (bin_cycles > worst_bin) worst_bin = bin_cycles;
       ++bins_seen;
     }
