@@ -71,6 +71,12 @@ Consecutive bins start 7 cycles apart beyond the bin time. The search time
 includes the capture transform, because the replica is normally transformed
 while the capture is still being written.
 
+``make search-full`` runs one 161-bin search of the acquisition chain at
+65,536 points (10,230 chips, 163,680-sample dwell). It measured 131,201
+cycles for every bin, against the target of 140,000, and 21,255,742 cycles
+from the capture's ``o_done`` to the cycle in which the event ring took the
+result, against the target of 23 million.
+
 ``o_bin_cycles`` counts the clock edges from the one that starts the bin's
 first pass to the one that raises ``o_pk_bin_end``. ``o_search_cycles``
 counts the edges after the one that samples ``i_cap_done`` (or that accepts
