@@ -59,10 +59,9 @@ def make_capture(seed, cn0_dbhz=CN0_DBHZ, cap_shift=CAP_SHIFT):
     words = [int(w) for w in rng.integers(0, 1 << 32, size=(CODE_CHIPS + 31) // 32, dtype=np.uint64)]
     code_bits = np.array([(words[c // 32] >> (c % 32)) & 1 for c in range(CODE_CHIPS)])
     chips = check_replica.replica_values(check_replica.PILOT, CODE_RATE, DWELL, CODE_CHIPS, code_bits, TMBOC_MASK,
-                                         0, 0, 0)
+                                         0, 0, 0, 0)
     replica_points = check_replica.grid(chips, POINTS, step)
-    scale = 1 << fft_ref.replica_scale(DWELL, POINTS)
-    replica_words = [check_replica.word(v * scale) for v in replica_points]
+    replica_words = [check_replica.word(v, fft_ref.replica_scale(DWELL, POINTS)) for v in replica_points]
 
     # Received signal at a random code phase and Doppler
     code_phase = int(rng.integers(0, DWELL))
