@@ -217,17 +217,18 @@ module mls_fft
   logic        [  BITS_W-1:0]               setup_shift;
   logic        [   EXP_W-1:0]               setup_exp_in;
   logic signed [   BIN_W-1:0]               setup_bin;
+  logic signed [ FUSED_W-1:0]               x_energy_bits;
+  logic signed [ FUSED_W-1:0]               r_energy_bits;
   logic signed [ FUSED_W-1:0]               fused_excess;  // eX + eR + 1 - 2 log2 N - target
   logic                                     pass_done;
   logic                                     pass_busy;
   logic                                     pass_start;
   logic                                     stream_job_end;
 
-  assign fused_excess = FUSED_W'(energy_bits(
-      buf_energy[role_r[ROLE_X]]
-  )) + FUSED_W'(energy_bits(
-      buf_energy[role_r[ROLE_R]]
-  )) + FUSED_W'(1) - FUSED_W'(2 * LOG2N + FUSED_TARGET);
+  assign x_energy_bits = FUSED_W'(energy_bits(buf_energy[role_r[ROLE_X]]));
+  assign r_energy_bits = FUSED_W'(energy_bits(buf_energy[role_r[ROLE_R]]));
+  assign fused_excess  = x_energy_bits + r_energy_bits + FUSED_W'(1) -
+                         FUSED_W'(2 * LOG2N + FUSED_TARGET);
 
   always_comb begin
     setup_first  = (pass_index_r == '0);
@@ -855,6 +856,12 @@ module mls_fft
   property p_loads_apart;
     @(posedge i_clk) disable iff (!i_rst_n) i_cap_wr_valid && i_rep_wr_valid |-> (cap_buf_r != rep_buf_r);
   endproperty
+  property p_stream_after_hand_off;
+    @(posedge i_clk) disable iff (!i_rst_n) pass_start && cfg_stream_r |-> !i_pk_busy;
+  endproperty
+  a_stream_after_hand_off :
+  assert property (p_stream_after_hand_off);
+
   a_loads_apart :
   assert property (p_loads_apart);
 
