@@ -218,24 +218,17 @@ void test_acq_code_wrap(Harness& h) {
 }
 
 // The signal lies half a bin between two bins. A half-bin pass moves it onto a bin, and the
-// normal pass sees it 3.9 dB down at either neighbour. The reduced builds set HALF_BIN_WORD to
-// half their own bin, and the default build keeps its reset value of 50 Hz.
+// normal pass sees it 3.9 dB down at either neighbour. The reset value of HALF_BIN_WORD is half
+// the 100 Hz bin of a 10 ms dwell, so the test sets it to half the bin of its own dwell.
 void test_acq_half_bin(Harness& h) {
-  const bool full = h.build.fft_points == 65536;
-  Stream stream = start_stream(h, full ? "acq_half_bin_default" : "acq_half_bin");
+  Stream stream = start_stream(h, "acq_half_bin");
   Ring events;
   setup_channel(h, events, stream);
   mls::AcqJob job = scenario_job(h, stream, 0x31, 0, 0.5);
   job.half_bin = true;
-  if (full) {
-    job.bin_first = -1;
-    job.bin_count = 3;
-    h.expect(std::llabs(static_cast<int64_t>(4294967296.0 / (2.0 * job.dwell)) - kHalfBinReset) < 2,
-             "HALF_BIN_WORD reset value is half a bin of the default dwell");
-  } else {
-    stream.half_bin_word = static_cast<uint32_t>(std::llround(4294967296.0 / (2.0 * job.dwell)));
-    h.lite_write_ok(kHalfBinWord, stream.half_bin_word);
-  }
+  h.expect_eq(h.lite_read_ok(kHalfBinWord), kHalfBinReset, "HALF_BIN_WORD reset value");
+  stream.half_bin_word = static_cast<uint32_t>(std::llround(4294967296.0 / (2.0 * job.dwell)));
+  h.lite_write_ok(kHalfBinWord, stream.half_bin_word);
   stage_job(h, job);
   const uint64_t pushed = h.read_time();
   h.expect_eq(h.lite_write(kJobPush, 1), 0, "half-bin job push");
@@ -249,7 +242,6 @@ void test_acq_half_bin(Harness& h) {
   h.expect(candidate_bin(record, 0) == 0, "half-bin pass peaks on the bin");
   h.expect(point_error(h, stream, candidate_point(record, 0), stream.phase_at(start)) < 0.5,
            "half-bin pass peaks at the true code phase");
-  if (full) return;
 
   // Same signal without the half bin, on a new capture
   mls::AcqJob plain = job;
@@ -541,11 +533,43 @@ void test_acq_cl_window(Harness& h) {
   }
 }
 
+// One short job on the default build: a 0.25 ms dwell holds 256 chips of the 10,230-chip code,
+// so the capture is placed where the signal is 20 chips past the replica's chip 0.
+void test_acq_default_short(Harness& h) {
+  Stream stream = start_stream(h, "acq_default");
+  Ring events;
+  setup_channel(h, events, stream);
+  mls::AcqJob job = scenario_job(h, stream, 0x7E, 0, 0.0);
+  job.dwell = 4092;
+  job.step = mls::grid_step(h.build.fft_points, job.dwell);
+  const double centre = stream.scenario.value("doppler_cycles_per_sample");
+  job.carr_word = static_cast<uint32_t>(static_cast<int64_t>(std::llround(centre * 4294967296.0)));
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.window = 33;
+  stage_job(h, job);
+  push_near(h, time_of_phase(stream, h.read_time() + 100, 20.0));
+  const std::vector<uint64_t> record = wait_result(h, events, job);
+  const uint64_t start = record.at(1);
+  const double phase = stream.phase_at(start);
+  const double lag = phase / stream.scenario.value("code_rate") * h.build.fft_points / job.dwell;
+  std::printf("capture start %llu, code phase %.2f chips (%.1f points), peak at point %u bin %d, %llu cycles\n",
+              static_cast<unsigned long long>(start), phase, lag, candidate_point(record, 0),
+              candidate_bin(record, 0), static_cast<unsigned long long>(h.now()));
+  h.expect(phase > 10 && phase < 30, "capture starts 10 to 30 chips into the code");
+
+  const mls::AcqRun run = model_job(h, stream, job, start, stream.scenario.code);
+  expect_record(h, record, run.result, "default-build job");
+  h.expect(candidate_bin(record, 0) == 0, "peak at the true bin");
+  h.expect(std::fabs(candidate_point(record, 0) - lag) < 16, "peak within one sample of the true code phase");
+}
+
 TestRegistrar code_wrap("acq_code_wrap", test_acq_code_wrap);
 TestRegistrar half_bin("acq_half_bin", test_acq_half_bin);
 TestRegistrar cm_flip("acq_cm_flip_confirm", test_acq_cm_flip_confirm);
 TestRegistrar load_refused("acq_load_refused", test_acq_load_refused);
 TestRegistrar ring_held("acq_ring_held", test_acq_ring_held);
+TestRegistrar default_short("acq_default_short", test_acq_default_short);
 TestRegistrar cl_window("acq_cl_window", test_acq_cl_window);
 
 }  // namespace
