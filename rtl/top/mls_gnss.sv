@@ -153,7 +153,6 @@ module mls_gnss
   logic [        31:0] pk_saturated;
   logic                pk_busy;
   logic [CHANNELS-1:0] peak_code_busy;
-  logic [CHANNELS-1:0] verify_code_busy;  // channels read by verification tasks
   logic                fft_abort;
   logic                fft_busy;
   logic                acq_busy;
@@ -241,6 +240,7 @@ module mls_gnss
   logic                loop_ev_valid;
   logic                loop_ev_ready;
   event_t              loop_ev;
+  logic [CHANNELS-1:0] ver_code_busy;  // channels read by verification tasks
   logic                ver_ev_valid;
   logic                ver_ev_ready;
   event_t              ver_ev;
@@ -431,10 +431,7 @@ module mls_gnss
   );
 
   assign acq_busy      = fft_busy || cap_busy || rep_busy;
-  assign job_code_busy = fft_code_busy | queue_code_busy | peak_code_busy | verify_code_busy;
-
-  // The verification unit does not report the channels its tasks read yet.
-  assign verify_code_busy = '0;
+  assign job_code_busy = fft_code_busy | queue_code_busy | peak_code_busy | ver_code_busy;
 
   // PEAK SEARCH
   mls_peak #(
@@ -603,6 +600,7 @@ module mls_gnss
     .i_chan_cfg      (chan_cfg),
     .i_chan_state    (chan_state),
     .i_load_busy     (load_busy),
+    .o_code_busy     (ver_code_busy),
     .i_reg_req       (ver_reg_req),
     .o_reg_rsp       (ver_reg_rsp),
     .i_cand_valid    (cand_valid),
