@@ -425,6 +425,12 @@ module mls_lfsr_jump
           bank_addr[b] = matrix_addr(build_set_r, build_stage_r + STAGE_W'(1));
         end
       end
+
+      // The unit and build registers hold no cleared value until the first reset edge, so their
+      // address can point past the bank. Keep the banks off while reset is asserted.
+      if (!i_rst_n) begin
+        bank_en[b] = 1'b0;
+      end
     end
   end
 

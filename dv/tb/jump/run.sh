@@ -35,5 +35,15 @@ for seed in $seeds; do
   fi
 done
 
+# Reset with random initial values only, so that the RAM checks see the first edges in reset
+for seed in $(seq 1 ${RESET_SEEDS:-64}); do
+  if ! "$build/obj/tb_jump" "$seed" 0 +verilator+rand+reset+2 +verilator+seed+"$seed" > "$build/reset$seed.log" 2>&1 \
+      || ! grep -q ' 0 failed$' "$build/reset$seed.log"; then
+    grep -m 3 'Error' "$build/reset$seed.log"
+    echo "FAIL reset seed $seed"
+    failed=$((failed + 1))
+  fi
+done
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
