@@ -18,7 +18,7 @@ def check(binary, points, seed, path):
     scale = np.sqrt(np.mean(np.abs(expected) ** 2))
     error = np.sqrt(np.mean(np.abs(model - expected) ** 2)) / scale
     print(f"fft {points} seed {seed}: exponent {exponent}, relative rms error {error:.4f}")
-    # Eight-bit words with block scaling leave 15 to 20 percent rms error on white
+    # Eight-bit words with block scaling leave 7 to 11 percent rms error on white
     # input, while a wrong twiddle or output order gives more than 100 percent.
     return error < 0.25
 
