@@ -20,7 +20,7 @@ def check(binary, points, seed, path):
     print(f"fft {points} seed {seed}: exponent {exponent}, relative rms error {error:.4f}")
     # Eight-bit words with block scaling leave 7 to 11 percent rms error on white
     # input, while a wrong twiddle or output order gives more than 100 percent.
-    return error < 0.25
+    return error < 0.15
 
 
 def main():
