@@ -167,7 +167,7 @@ Every item is a line and a reason. Tests marked as known issues in
 - The lane ignores code steps on L2C channels, because the LFSRs cannot step
   back, and needs a state load at least 10 samples ahead of its sample.
 - Mutants: 30 drawn, M24 proved equivalent, M04 and M07 waived, and M18
-  and M29 survive without a test or a proof
+  survives without a test or a proof
   (`dv/mutants/survivors.tsv`). The table was committed after its first
   run, which was made on scratch copies.
 - Line and branch coverage (`make coverage`) is not built.
