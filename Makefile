@@ -10,7 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model search-full clean
 
 all: lint test elab
 
@@ -50,6 +50,10 @@ recovery:
 
 recovery-model:
 	DV_OUT=$(abspath $(BUILD))/recovery-model JOBS=2 RECOVERY_MODEL=1 dv/tb/top/recovery.sh
+
+# FULL-SIZE SEARCH TIMING
+search-full:
+	BUILD_DIR=$(abspath $(BUILD))/search-full dv/tb/search/run.sh
 
 # MUTANTS
 mutants:

@@ -245,6 +245,7 @@ package mls_pkg;
     logic [3:0]        confirm_m;
     logic [3:0]        confirm_n;
     logic [7:0]        confirm_thr;    // Q4.4
+    logic [19:0]       cl_chip;        // first CL chip of a CL job's replica
   } acq_job_t;
 
   typedef struct packed {
@@ -265,6 +266,7 @@ package mls_pkg;
     logic [3:0]                  count;
     logic [63:0]                 floor_sum;
     logic [7:0]                  floor_exponent;
+    logic [31:0]                 saturated;       // components clamped in the job's transforms
     logic [CANDIDATES-1:0][63:0] cands;           // candidate_t, zero-extended
   } acq_result_t;
 
