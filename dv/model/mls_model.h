@@ -255,6 +255,10 @@ struct ChannelState {
   uint32_t sec_index = 0;
   bool sync = false;
   bool sec_invert = false;
+  uint32_t cm_state = 0;  // L2C generator states of a load
+  uint32_t cl_state = 0;
+  uint32_t cl_count = 0;  // CL position of the CM chip floor(chip / 2)
+  bool cl_history = false;  // CL chip before the current one is known
 };
 
 class LaneChannel {
@@ -268,7 +272,7 @@ class LaneChannel {
 
  private:
   int pilot_value(uint32_t chip, uint32_t frac) const;
-  int composite_chip(uint32_t chip, bool want_cl) const;
+  int composite_value(const ChannelState& at, int sixteenths, bool want_cl) const;
   uint32_t period() const;
   void accumulate(unsigned index, int64_t value);
 
@@ -281,6 +285,13 @@ class LaneChannel {
   ChannelState state_;
   Dump dump_;
 };
+
+// L2C CODE POSITIONS
+uint32_t lfsr_state_at(uint32_t taps, uint32_t init, uint32_t length, uint64_t position);
+int64_t floor_div(int64_t value, int64_t divisor);
+void apply_code_step(ChannelState& phase, const ChannelConfig& config, int sixteenths);
+void advance_code(ChannelState& phase, const ChannelConfig& config, bool& carried);
+void fill_generator_states(ChannelState& phase, const ChannelConfig& config);
 
 // LOOP ENGINE SETTINGS
 struct LoopProfile {
@@ -309,6 +320,7 @@ struct LoopSettings {
   unsigned pullin_limit = 100;
   unsigned reacq_timeout = 500;
   unsigned reacq_attempts = 3;
+  unsigned bump_limit = 0;
   uint32_t update_delay = 400;
 };
 
@@ -369,6 +381,12 @@ class TrackModel {
   std::vector<MeasRecord> meas_records;
   std::vector<EventRecord> events;
   unsigned requests = 0;  // reacquisition requests raised
+  struct Bump {
+    unsigned channel;
+    uint64_t sample;  // dump that posted the step
+    int step;
+  };
+  std::vector<Bump> bumps;
 
  private:
   struct Channel;

@@ -46,23 +46,13 @@ int LaneChannel::pilot_value(uint32_t chip, uint32_t frac) const {
   return bit * subcarrier;
 }
 
-int LaneChannel::composite_chip(uint32_t chip, bool want_cl) const {
-  if (want_cl) {
-    if (chip % 2 == 0) return 0;
-    const uint64_t index = uint64_t{state_.epoch} * config_.code_len + (chip - 1) / 2;
-    return cl_.at(index % cl_.size()) ? -1 : 1;
-  }
-  if (chip % 2 == 1) return 0;
-  return cm_.at(chip / 2) ? -1 : 1;
-}
-
 int LaneChannel::arm_value(unsigned arm, const ChannelState& at) const {
   static const int kSign[] = {1, 1, 0, -1, -1, 0};
   const int sixteenths = kSign[arm] * static_cast<int>(arm == kVeryEarly || arm == kVeryLate ? config_.arm_s2 : config_.arm_s1);
+  if (config_.signal == 1) return composite_value(at, sixteenths, arm != kData);
   uint32_t chip = at.chip;
   uint32_t frac = at.code_frac;
   offset_phase(chip, frac, sixteenths, period());
-  if (config_.signal == 1) return composite_chip(chip, arm != kData);
   if (arm == kData) {
     const int bit = code_.data.at(chip) ? -1 : 1;
     return bit * (frac < 0x80000000u ? 1 : -1);
@@ -103,19 +93,10 @@ std::optional<Dump> LaneChannel::process(const Sample& sample, uint64_t time) {
                            static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(state_.carr_rate)));
   state_.carr_cycles = static_cast<int32_t>(carrier >> 32);
   state_.carr_frac = static_cast<uint32_t>(carrier);
-  const uint64_t code = uint64_t{state_.code_frac} + state_.code_rate;
-  state_.code_frac = static_cast<uint32_t>(code);
-  if (code >> 32) {
-    state_.chip++;
-    if (state_.chip == period()) {
-      state_.chip = 0;
-      state_.epoch = (state_.epoch + 1) & 0xFFFFu;
-      if (config_.sec_len != 0) state_.sec_index = (state_.sec_index + 1) % config_.sec_len;
-    }
-  }
+  bool carried = false;
+  advance_code(state_, config_, carried);
 
   // DUMP BOUNDARY
-  const bool carried = (code >> 32) != 0;
   if (!carried || config_.dump_chips == 0 || state_.chip % config_.dump_chips != 0) return std::nullopt;
   Dump done = dump_;
   done.sample = time;

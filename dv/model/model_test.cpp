@@ -56,6 +56,67 @@ void test_lfsr() {
   check(short_cycle[3] == 1 && short_cycle[4] == 0 && short_cycle[5] == 0, "lfsr short cycle reload");
 }
 
+// L2C POSITIONS AND STEPS
+void test_l2c() {
+  const uint32_t taps = 0x0494B5Bu;
+  const uint32_t init = 0x2A3C1D7u;
+  const uint32_t length = 93;
+  std::vector<uint8_t> bits = lfsr_sequence(taps, init, length, 3 * length);
+  bool same = true;
+  for (uint32_t p = 0; p < 3 * length; p++) same = same && (lfsr_state_at(taps, init, length, p) & 1u) == bits[p];
+  check(same, "state at a position matches the stepped sequence across reloads");
+  check(lfsr_state_at(taps, init, length, length) == init, "state at K is the initial state");
+
+  ChannelConfig config;
+  config.signal = 1;
+  config.code_len = 31;
+  config.cm_taps = taps;
+  config.cm_init = init;
+  config.cl_taps = taps ^ 0x15u;
+  config.cl_init = init ^ 0x3u;
+  config.cl_len = 5 * config.code_len;
+  ChannelState start;
+  start.chip = 61;
+  start.code_frac = 0x9000'0000u;
+  start.epoch = 0xFFFF;
+  start.cl_count = config.cl_len - 1;
+  start.cl_history = true;
+  bool undone = true;
+  for (int d : {8, -8, 24, -24, 31, -31, 1, -1}) {
+    ChannelState moved = start;
+    apply_code_step(moved, config, d);
+    apply_code_step(moved, config, -d);
+    undone = undone && moved.chip == start.chip && moved.code_frac == start.code_frac && moved.epoch == start.epoch &&
+             moved.cl_count == start.cl_count;
+  }
+  check(undone, "a code step and its opposite leave chip, epoch and CL position unchanged");
+
+  ChannelState forward = start;
+  apply_code_step(forward, config, 8);
+  check(forward.chip == 0 && forward.epoch == 0 && forward.code_frac == 0x1000'0000u && forward.cl_count == 0,
+        "a step across the period and the CL reload");
+
+  // Stepping the NCO one composite chip at a time keeps the CL position with the CM chip.
+  ChannelState walk;
+  walk.code_rate = 0x8000'0000u;
+  walk.cl_count = 7;
+  bool follows = true;
+  for (unsigned n = 0; n < 4 * 2 * config.code_len; n++) {
+    bool carried = false;
+    advance_code(walk, config, carried);
+    const uint64_t chips = uint64_t{walk.epoch} * 2 * config.code_len + walk.chip;
+    follows = follows && walk.cl_count == (7 + chips / 2) % config.cl_len;
+  }
+  check(follows, "CL position advances on every even composite chip across periods");
+
+  ChannelState filled = start;
+  fill_generator_states(filled, config);
+  const std::vector<uint8_t> cm = lfsr_sequence(config.cm_taps, config.cm_init, config.code_len, config.code_len);
+  check((filled.cm_state & 1u) == cm[start.chip / 2], "CM state of the loaded chip");
+  check(filled.cl_state == lfsr_state_at(config.cl_taps, config.cl_init, config.cl_len, start.cl_count),
+        "CL state of the loaded position");
+}
+
 // GRID AND CAPTURE
 void test_capture() {
   AcqJob job;
@@ -227,6 +288,11 @@ int track(const std::string& folder) {
   start.code_frac = static_cast<uint32_t>((chip - start.chip) * 4294967296.0);
   start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
   start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  if (scenario.config.signal == 1) {
+    const uint64_t epoch = static_cast<uint64_t>(scenario.value("epoch_at_sample0"));
+    start.cl_count = static_cast<uint32_t>((epoch * scenario.config.code_len + start.chip / 2) % scenario.config.cl_len);
+    start.cl_history = true;
+  }
   channel.load(start);
 
   const uint32_t period = scenario.config.signal == 1 ? 2 * scenario.config.code_len : scenario.config.code_len;
@@ -361,6 +427,7 @@ int main(int argc, char** argv) {
   test_levels();
   test_tables();
   test_lfsr();
+  test_l2c();
   test_capture();
   test_peak();
   test_order(1024);

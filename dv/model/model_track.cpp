@@ -128,6 +128,7 @@ struct TrackModel::Channel {
     ChannelState phase;
     unsigned state = kIdle;
     bool slip = false;
+    int step = 0;  // code step in sixteenths of a chip
   };
   std::optional<Update> pending;
 
@@ -155,6 +156,8 @@ struct TrackModel::Channel {
   uint64_t load_sample = 0;
   bool dump_since_load = false;
   uint64_t previous_dump = 0;
+  unsigned early = 0;  // bump-jump counters
+  unsigned late = 0;
 };
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
@@ -203,6 +206,8 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   c.count = 0;
   c.cn0 = 0;
   c.steps = 0;
+  c.early = 0;
+  c.late = 0;
   c.episode = false;
   c.load_pending = true;
   c.load_sample = apply;
@@ -286,6 +291,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.carr_rate = update.carr_rate;
       c.phase.code_rate = update.code_rate;
     }
+    if (update.step != 0) apply_code_step(c.phase, c.config, update.step);
     if (update.slip) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
@@ -332,18 +338,8 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
                              static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(c.phase.carr_rate)));
     c.phase.carr_cycles = static_cast<int32_t>(carrier >> 32);
     c.phase.carr_frac = static_cast<uint32_t>(carrier);
-    const uint64_t code = uint64_t{c.phase.code_frac} + c.phase.code_rate;
-    c.phase.code_frac = static_cast<uint32_t>(code);
-    const bool carried = (code >> 32) != 0;
-    if (carried) {
-      c.phase.chip++;
-      const uint32_t period = c.config.signal == 1 ? 2 * c.config.code_len : c.config.code_len;
-      if (c.phase.chip == period) {
-        c.phase.chip = 0;
-        c.phase.epoch = (c.phase.epoch + 1) & 0xFFFFu;
-        if (c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + 1) % c.config.sec_len;
-      }
-    }
+    bool carried = false;
+    advance_code(c.phase, c.config, carried);
 
     // DUMP BOUNDARY
     if (!carried || c.config.dump_chips == 0 || c.phase.chip % c.config.dump_chips != 0) continue;
@@ -446,6 +442,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   if (recovering) c.steps = std::min(c.steps + 1, 65535u);
   auto change = [&](unsigned next) {
     c.state = next;
+    c.early = 0;
+    c.late = 0;
     c.counter = 0;
     c.steps = 0;
     post = true;
@@ -471,6 +469,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
         c.counter = 0;
       } else if (c.counter + 1 >= lock_target) {
         c.state = kTrack;
+        c.early = 0;
+        c.late = 0;
         c.counter = 0;
         c.steps = 0;
         c.episode = false;
@@ -511,6 +511,24 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     if (c.steps >= std::max(1u, settings_.reacq_timeout)) give_up_or_ask();
   }
 
+  // BUMP-JUMP
+  int step = 0;
+  if (settings_.bump_limit != 0 && good && before == kTrack && c.state == kTrack) {
+    const int64_t very_early = cordic_vector(acc[0], acc[6], true).magnitude;
+    const int64_t very_late = cordic_vector(acc[4], acc[10], true).magnitude;
+    const unsigned early = very_early > prompt.magnitude ? std::min(c.early + 1, 255u) : (c.early == 0 ? 0 : c.early - 1);
+    const unsigned late = very_late > prompt.magnitude ? std::min(c.late + 1, 255u) : (c.late == 0 ? 0 : c.late - 1);
+    if (early >= settings_.bump_limit || late >= settings_.bump_limit) {
+      step = early >= late ? 8 : -8;
+      c.early = 0;
+      c.late = 0;
+      bumps.push_back(Bump{index, dump.sample, step});
+    } else {
+      c.early = early;
+      c.late = late;
+    }
+  }
+
   // LOOP FILTERS
   if (set_rates) {
     const LoopProfile& p = settings_.profiles[c.profile];
@@ -541,6 +559,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     update.code_rate = static_cast<uint32_t>(code_rate);
     update.state = c.state;
     update.slip = slip;
+    update.step = step;
     c.pending = update;
   }
 
