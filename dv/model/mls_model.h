@@ -356,6 +356,7 @@ struct TrackStart {
   uint32_t code_frac = 0;
   uint32_t epoch = 0;
   uint32_t carr_frac = 0;
+  uint32_t cl_count = 0;  // L2C only
 };
 
 using CorrRecord = std::array<uint64_t, 16>;

@@ -413,6 +413,72 @@ int track_chain(const std::string& folder) {
   return ok ? 0 : 1;
 }
 
+// L2C TRACKING WITH BUMP-JUMP STEPS
+// Two channels start 0.6 composite chips late and early of the truth. Each must reach TRACK and
+// take a code step toward the signal, one in each direction.
+int track_l2c(const std::string& folder) {
+  const Scenario scenario = load_scenario(folder);
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  ChannelConfig config = scenario.config;
+  config.dump_chips = config.code_len;
+  Build build;
+  build.channels = 4;
+  LoopSettings settings;
+  settings.profiles[0] = LoopProfile{283400, 37800, 0, 100000, 20000, 20, 3579139, false};
+  settings.lock_dumps = 4;
+  settings.cn0_window = 2;
+  settings.cn0_offset = 8451;
+  settings.bump_limit = 3;
+  TrackModel model(build, 0x20000051u, settings);
+
+  const uint64_t stamp = 100;
+  const uint64_t apply = stamp + settings.update_delay;
+  const double period = 2.0 * config.code_len;
+  const double offsets[] = {-0.6, 0.6};
+  for (unsigned c = 0; c < 2; c++) {
+    model.add_channel(c, config, scenario.code, 0);
+    const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * apply + offsets[c];
+    const double cycles = scenario.value("doppler_cycles_per_sample") * apply;
+    TrackStart start;
+    start.chip = static_cast<uint32_t>(std::fmod(std::floor(chips), period));
+    start.epoch = static_cast<uint32_t>(std::floor(chips / period));
+    start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+    start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+    start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+    start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+    const uint64_t cm_chips = static_cast<uint64_t>(std::floor(chips)) / 2 - static_cast<uint64_t>(scenario.value("chip_at_sample0")) / 2;
+    start.cl_count = static_cast<uint32_t>((static_cast<uint64_t>(scenario.value("cl_count_at_sample0")) + cm_chips) % config.cl_len);
+    model.start(c, stamp, start);
+  }
+  for (size_t n = 0; n < scenario.samples.size(); n++) model.step(Sample{}, to_level(scenario.samples[n], width, format), n);
+
+  bool forward = false;
+  bool backward = false;
+  for (const auto& bump : model.bumps) {
+    std::printf("channel %u step %+d at dump %llu\n", bump.channel, bump.step, static_cast<unsigned long long>(bump.sample));
+    forward = forward || (bump.channel == 0 && bump.step > 0);
+    backward = backward || (bump.channel == 1 && bump.step < 0);
+  }
+  unsigned tracked = 0;
+  for (const auto& event : model.events) tracked += ((event[0] >> 16) & 0xFF) == 0x13;
+  bool locked = true;
+  for (unsigned c = 0; c < 2; c++) {
+    for (auto k = model.corr_records.size(); k-- > 0;) {
+      const CorrRecord& record = model.corr_records[k];
+      if (((record[0] >> 8) & 0xFF) != c) continue;
+      const int pli = static_cast<int16_t>(record[9] >> 48);
+      std::printf("channel %u last dump %llu state %u PLI %d\n", c, static_cast<unsigned long long>(record[1]),
+                  static_cast<unsigned>((record[0] >> 16) & 7), pli);
+      locked = locked && ((record[0] >> 16) & 7) == 2 && pli > 26214;
+      break;
+    }
+  }
+  const bool ok = forward && backward && tracked >= 2 && locked;
+  std::printf("L2C tracking model: %s (%zu steps, %u EV_TRACK)\n", ok ? "PASS" : "FAIL", model.bumps.size(), tracked);
+  return ok ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -424,6 +490,7 @@ int main(int argc, char** argv) {
   }
   if (argc == 3 && std::string(argv[1]) == "lane") return track(argv[2]);
   if (argc == 3 && std::string(argv[1]) == "track") return track_chain(argv[2]);
+  if (argc == 3 && std::string(argv[1]) == "l2c") return track_l2c(argv[2]);
   test_levels();
   test_tables();
   test_lfsr();

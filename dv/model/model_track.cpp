@@ -186,6 +186,7 @@ void TrackModel::start(unsigned channel, uint64_t stamp, const TrackStart& start
   phase.chip = start.chip & 0x7FFFu;
   phase.code_frac = start.code_frac;
   phase.code_rate = start.code_rate;
+  phase.cl_count = start.cl_count;
   load(channel, stamp + settings_.update_delay, phase);
 }
 
@@ -221,6 +222,7 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   update.code_rate = phase.code_rate;
   update.load = true;
   update.phase = phase;
+  update.phase.cl_history = false;
   update.state = kPullIn;
   c.pending = update;
 }

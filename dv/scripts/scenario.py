@@ -108,7 +108,8 @@ def l2c_signal(scenario, codes, count):
     index = composite % (2 * chips)
     data_bits = signs(codes["data_bits"])[epoch % len(codes["data_bits"])]
     cm = signs(codes["cm"])[index // 2] * data_bits
-    cl_index = (epoch * chips + index // 2) % len(codes["cl"])
+    cl_start = scenario.get("cl_period", 0) * chips
+    cl_index = (cl_start + epoch * chips + index // 2) % len(codes["cl"])
     cl = signs(codes["cl"])[cl_index]
     value = np.where(index % 2 == 0, cm, cl)
     return value, 2 * rate, epoch, index, composite_phase - composite
@@ -175,6 +176,8 @@ def generate(scenario, seed):
         "cn0_dbhz": scenario.get("cn0_dbhz", 50.0),
     }
     truth.update(lfsr)
+    if "cl_period" in scenario:
+        truth["cl_count_at_sample0"] = int((scenario["cl_period"] * scenario["code_chips"] + epoch[0] * scenario["code_chips"] + index[0] // 2) % lfsr["cl_len"])
     return packed, codes, truth
 
 
@@ -182,18 +185,29 @@ def bit_string(bits):
     return "".join("1" if b else "0" for b in bits)
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Write a sample stream and its truth for a scenario.")
-    parser.add_argument("scenario", help="scenario JSON file")
-    parser.add_argument("out", help="output folder")
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-    with open(args.scenario) as handle:
-        scenario = json.load(handle)
-    os.makedirs(args.out, exist_ok=True)
-    packed, codes, truth = generate(scenario, args.seed)
-    packed.tofile(os.path.join(args.out, "samples.bin"))
-    with open(os.path.join(args.out, "codes.txt"), "w") as handle:
+# PAIRED BANDS
+# One satellite on L1C and L2C. The CM chip rate is half the L1C chip rate, so a CM period
+# spans two L1C epochs and starts with an even one. The L2 Doppler is the L1 Doppler times 60/77.
+def pair_bands(scenario):
+    shared = {k: scenario[k] for k in ("code_chips", "samples", "noise_sigma", "width", "format") if k in scenario}
+    rate = scenario.get("chips_per_sample", 0.25)
+    l1 = dict(shared, band="L1", signal="L1C", sec_len=scenario.get("sec_len", 64), chips_per_sample=rate)
+    l1.update(code_seed=scenario.get("code_seed", 1), code_phase_chips=scenario["code_phase_chips"],
+              doppler_hz=scenario["doppler_hz"], carrier_phase_cycles=scenario.get("l1_carrier_phase_cycles", 0.0),
+              cn0_dbhz=scenario.get("l1_cn0_dbhz", 50.0), blockages=scenario.get("l1_blockages", []))
+    l2 = dict(shared, band="L2", signal="L2C", chips_per_sample=rate / 2, cl_period=scenario.get("cl_period", 0))
+    l2.update(code_seed=scenario.get("code_seed", 1) + 1, code_phase_chips=scenario["code_phase_chips"] / 2,
+              doppler_hz=scenario["doppler_hz"] * 60.0 / 77.0,
+              carrier_phase_cycles=scenario.get("l2_carrier_phase_cycles", 0.0),
+              cn0_dbhz=scenario.get("l2_cn0_dbhz", 50.0), blockages=scenario.get("l2_blockages", []))
+    return {"l1": l1, "l2": l2}
+
+
+def write_case(scenario, out, seed):
+    os.makedirs(out, exist_ok=True)
+    packed, codes, truth = generate(scenario, seed)
+    packed.tofile(os.path.join(out, "samples.bin"))
+    with open(os.path.join(out, "codes.txt"), "w") as handle:
         for name in ("pilot", "data", "secondary", "cm", "cl", "data_bits"):
             if name in codes:
                 handle.write(f"{name} {bit_string(codes[name])}\n")
@@ -205,11 +219,26 @@ def main():
     truth["code_chips"] = scenario["code_chips"]
     truth["signal"] = 0 if scenario["signal"] == "L1C" else 1
     truth["band"] = 0 if scenario["band"] == "L1" else 1
-    with open(os.path.join(args.out, "truth.json"), "w") as handle:
+    with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=2)
-    with open(os.path.join(args.out, "truth.txt"), "w") as handle:
+    with open(os.path.join(out, "truth.txt"), "w") as handle:
         for name, value in truth.items():
             handle.write(f"{name} {float(value)!r}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a sample stream and its truth for a scenario.")
+    parser.add_argument("scenario", help="scenario JSON file")
+    parser.add_argument("out", help="output folder")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    with open(args.scenario) as handle:
+        scenario = json.load(handle)
+    if scenario.get("signal") == "L1C+L2C":
+        for offset, (name, band) in enumerate(pair_bands(scenario).items()):
+            write_case(band, os.path.join(args.out, name), args.seed + offset)
+    else:
+        write_case(scenario, args.out, args.seed)
 
 
 if __name__ == "__main__":
