@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <optional>
@@ -74,6 +75,8 @@ struct ChannelConfig {
   uint32_t cl_taps = 0;
   uint32_t cl_init = 0;
   uint32_t cl_len = 0;
+  bool auto_handover = false;
+  unsigned paired = 0;  // L1C channel of an L2C handover target
 };
 
 // ACQUISITION JOB
@@ -293,6 +296,43 @@ void apply_code_step(ChannelState& phase, const ChannelConfig& config, int sixte
 void advance_code(ChannelState& phase, const ChannelConfig& config, bool& carried);
 void fill_generator_states(ChannelState& phase, const ChannelConfig& config);
 
+// VERIFICATION CL STAGE
+// Q at sample T is base + code_rate (T - reference) + offset 2^28, the carrier phase is
+// carr_rate (T - reference).
+struct ClStageSetup {
+  ChannelConfig config;
+  uint64_t reference = 0;
+  unsigned __int128 base = 0;
+  uint32_t code_rate = 0;
+  int offset = 0;
+  uint32_t carr_rate = 0;
+  uint64_t start = 0;  // T_cl
+  uint32_t dwell = 0;
+  unsigned confirm_m = 0;
+  unsigned confirm_n = 0;
+  unsigned threshold = 0;
+  uint32_t update_delay = 400;
+};
+
+struct ClStageResult {
+  bool found = false;
+  unsigned sweeps = 0;
+  unsigned detections = 0;
+  unsigned bad_sweeps = 0;
+  unsigned cell = 0;
+  unsigned candidate = 0;
+  uint32_t detection_mask = 0;
+  uint32_t bad_mask = 0;
+  int64_t acc_i = 0;
+  int64_t acc_q = 0;
+  uint64_t apply = 0;
+  ChannelState load;
+  std::vector<uint64_t> powers;  // strongest cell power of every dwell
+};
+
+ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at);
+uint32_t cl_candidate(unsigned dwell, unsigned cell);
+
 // LOOP ENGINE SETTINGS
 struct LoopProfile {
   int32_t pll_k0 = 0;
@@ -388,11 +428,19 @@ class TrackModel {
     int step;
   };
   std::vector<Bump> bumps;
+  struct Handover {
+    unsigned target;
+    uint64_t sample;  // dump of the paired channel that raised EV_TRACK
+    ChannelState estimate;
+    bool abort;  // an abort of the target rather than a request
+  };
+  std::vector<Handover> handovers;
 
  private:
   struct Channel;
   void snapshot(uint64_t time);
   void serve_dump(unsigned index, const Dump& dump);
+  void handover_requests(unsigned index, unsigned before, uint64_t sample);
 
   Build build_;
   uint64_t tmboc_mask_;

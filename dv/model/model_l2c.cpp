@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "mls_model.h"
 
 namespace mls {
@@ -53,8 +55,8 @@ void advance_code(ChannelState& phase, const ChannelConfig& config, bool& carrie
 }
 
 // CODE STEP
-// The CL position follows the CM chips the step crosses. A step that leaves the CM chip places
-// the CL generator anew, so the chip before it is unknown again.
+// The CL position follows the CM chips the step crosses. Every step on L2C places the
+// generators anew, so the CL chip before the current one is unknown again.
 void apply_code_step(ChannelState& phase, const ChannelConfig& config, int sixteenths) {
   const int64_t period = period_of(config);
   const int64_t total = (int64_t{phase.chip} << 32 | phase.code_frac) + int64_t{sixteenths} * (int64_t{1} << 28);
@@ -64,7 +66,7 @@ void apply_code_step(ChannelState& phase, const ChannelConfig& config, int sixte
   if (config.signal == 1) {
     const int64_t crossed = floor_div(target, 2) - floor_div(phase.chip, 2);
     phase.cl_count = wrap_count(int64_t{phase.cl_count} + crossed, cl_modulus(config));
-    if (crossed != 0) phase.cl_history = false;
+    phase.cl_history = false;
   }
   phase.chip = static_cast<uint32_t>(target - epochs * period);
   phase.epoch = static_cast<uint32_t>((int64_t{phase.epoch} + epochs) & 0xFFFF);
@@ -95,6 +97,140 @@ int LaneChannel::composite_value(const ChannelState& at, int sixteenths, bool wa
   if (crossed < 0 && !at.cl_history) return 0;
   const uint32_t index = wrap_count(int64_t{at.cl_count} + crossed, static_cast<uint32_t>(cl_.size()));
   return cl_.at(index) ? -1 : 1;
+}
+
+}  // namespace mls
+
+namespace mls {
+
+// VERIFICATION CL STAGE
+uint32_t cl_candidate(unsigned dwell, unsigned cell) {
+  const unsigned candidate = 8 * (dwell % 10) + cell;
+  return candidate >= 75 ? candidate - 75 : candidate;
+}
+
+ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at) {
+  const ChannelConfig& config = setup.config;
+  const int64_t period = 2 * int64_t{config.code_len};
+  const std::vector<uint8_t> cl = lfsr_sequence(config.cl_taps, config.cl_init, config.cl_len, config.cl_len);
+  auto total_chips = [&](uint64_t time) {
+    const __int128 q = static_cast<__int128>(setup.base) + static_cast<__int128>(setup.code_rate) * (time - setup.reference) +
+                       static_cast<__int128>(setup.offset) * (int64_t{1} << 28);
+    return static_cast<int64_t>(q >> 32);
+  };
+  auto epoch_of = [&](int64_t chips) { return static_cast<uint32_t>((chips / period) & 0xFFFF); };
+  const uint32_t start_epoch = epoch_of(total_chips(setup.start));
+  const int64_t largest = (int64_t{1} << 27) - 1;
+
+  ClStageResult result;
+  const unsigned rounds = std::max(1u, setup.confirm_n);
+  for (unsigned sweep = 0; sweep < rounds; sweep++) {
+    bool bad_sweep = false;
+    bool pass = false;
+    uint64_t best_power = 0;
+    unsigned best_cell = 0;
+    unsigned best_dwell = 0;
+    int64_t best_i = 0;
+    int64_t best_q = 0;
+    bool first = true;
+    for (unsigned j = 10 * sweep; j < 10 * sweep + 10; j++) {
+      const uint64_t first_sample = setup.start + uint64_t{j} * setup.dwell;
+      const int64_t chips_j = total_chips(first_sample);
+      const uint32_t chip_j = static_cast<uint32_t>(chips_j % period);
+      const uint32_t periods = (epoch_of(chips_j) - start_epoch) & 0xFFFFu;
+      std::array<int64_t, 8> position{};
+      for (unsigned k = 0; k < 8; k++) {
+        position[k] = int64_t{(cl_candidate(j, k) + periods) % 75} * config.code_len + chip_j / 2;
+      }
+
+      // DWELL
+      std::array<int64_t, 8> acc_i{};
+      std::array<int64_t, 8> acc_q{};
+      uint64_t floor_sum = 0;
+      bool bad = false;
+      for (uint64_t time = first_sample; time < first_sample + setup.dwell; time++) {
+        const Sample sample = sample_at(time);
+        if (sample.bad) {
+          bad = true;
+          continue;
+        }
+        floor_sum += static_cast<uint64_t>(sample.i * sample.i + sample.q * sample.q);
+        const int64_t chips = total_chips(time);
+        if (chips % 2 == 0) continue;
+        const int64_t carrier = static_cast<int64_t>(static_cast<int32_t>(setup.carr_rate)) * static_cast<int64_t>(time - setup.reference);
+        int64_t wiped_i = 0;
+        int64_t wiped_q = 0;
+        wipe(sample, static_cast<uint32_t>(carrier), wiped_i, wiped_q);
+        const int64_t moved = chips / 2 - chips_j / 2;
+        for (unsigned k = 0; k < 8; k++) {
+          const int value = cl[static_cast<size_t>((position[k] + moved) % config.cl_len)] ? -1 : 1;
+          acc_i[k] = std::clamp(acc_i[k] + value * wiped_i, -largest, largest);
+          acc_q[k] = std::clamp(acc_q[k] + value * wiped_q, -largest, largest);
+        }
+      }
+
+      // DWELL DECISION
+      unsigned cell = 0;
+      uint64_t power = 0;
+      for (unsigned k = 0; k < 8; k++) {
+        const uint64_t p = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
+        if (k == 0 || p > power) {
+          power = p;
+          cell = k;
+        }
+      }
+      result.powers.push_back(power);
+      bad_sweep = bad_sweep || bad;
+      if (first || power > best_power) {
+        first = false;
+        best_power = power;
+        best_cell = cell;
+        best_dwell = j;
+        best_i = acc_i[cell];
+        best_q = acc_q[cell];
+        pass = static_cast<unsigned __int128>(16) * power >= static_cast<unsigned __int128>(225) * setup.threshold * floor_sum;
+      }
+    }
+
+    // SWEEP DECISION
+    result.sweeps = sweep + 1;
+    if (pass && !bad_sweep) {
+      result.detections++;
+      result.detection_mask |= 1u << sweep;
+    }
+    if (bad_sweep) {
+      result.bad_sweeps++;
+      result.bad_mask |= 1u << (16 + sweep);
+    }
+    result.cell = best_cell;
+    result.candidate = cl_candidate(best_dwell, best_cell);
+    result.acc_i = best_i;
+    result.acc_q = best_q;
+    if (result.detections >= setup.confirm_m) {
+      result.found = setup.confirm_m != 0;
+      break;
+    }
+    if (result.detections + (rounds - result.sweeps) < setup.confirm_m) break;
+  }
+  if (!result.found) return result;
+
+  // STATE LOAD
+  result.apply = setup.start + uint64_t{10} * result.sweeps * setup.dwell - 1 + setup.update_delay;
+  const __int128 q = static_cast<__int128>(setup.base) + static_cast<__int128>(setup.code_rate) * (result.apply - setup.reference) +
+                     static_cast<__int128>(setup.offset) * (int64_t{1} << 28);
+  const int64_t chips = static_cast<int64_t>(q >> 32);
+  ChannelState& load = result.load;
+  load.code_frac = static_cast<uint32_t>(q);
+  load.chip = static_cast<uint32_t>(chips % period);
+  load.epoch = epoch_of(chips);
+  const int64_t carrier = static_cast<int64_t>(static_cast<int32_t>(setup.carr_rate)) * static_cast<int64_t>(result.apply - setup.reference);
+  load.carr_cycles = static_cast<int32_t>(static_cast<uint64_t>(carrier) >> 32);
+  load.carr_frac = static_cast<uint32_t>(carrier);
+  load.carr_rate = setup.carr_rate;
+  load.code_rate = setup.code_rate;
+  const uint32_t periods = (load.epoch - start_epoch) & 0xFFFFu;
+  load.cl_count = ((result.candidate + periods) % 75) * config.code_len + load.chip / 2;
+  return result;
 }
 
 }  // namespace mls

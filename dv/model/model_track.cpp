@@ -158,6 +158,7 @@ struct TrackModel::Channel {
   uint64_t previous_dump = 0;
   unsigned early = 0;  // bump-jump counters
   unsigned late = 0;
+  bool handover_mark = false;
 };
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
@@ -192,6 +193,7 @@ void TrackModel::start(unsigned channel, uint64_t stamp, const TrackStart& start
 
 void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase) {
   Channel& c = *channels_.at(channel);
+  c.handover_mark = false;
 
   // LOOP ENGINE
   c.state = kPullIn;
@@ -367,6 +369,26 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
   }
 
   for (const auto& [index, dump] : dumps) serve_dump(index, dump);
+}
+
+// HANDOVER REQUESTS AND ABORTS OF AN L1C CHANNEL
+void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sample) {
+  const Channel& q = *channels_.at(index);
+  if (q.config.signal != 0) return;
+  const bool tracked = before != kTrack && q.state == kTrack;
+  const bool left = before == kTrack && q.state != kTrack;
+  for (auto& entry : channels_) {
+    if (!entry || entry->config.signal != 1 || !entry->config.auto_handover || entry->config.paired != index) continue;
+    Channel& target = *entry;
+    if (tracked && (target.state == kIdle || target.state == kLost)) {
+      target.handover_mark = true;
+      handovers.push_back(Handover{target.index, sample, q.phase, false});
+    }
+    if (left && target.handover_mark) {
+      target.handover_mark = false;
+      handovers.push_back(Handover{target.index, sample, q.phase, true});
+    }
+  }
 }
 
 // LOOP ENGINE PROGRAM OF ONE DUMP
@@ -587,6 +609,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   };
   const uint64_t pli = static_cast<uint64_t>(static_cast<int64_t>(d.pli));
   if (lock_event == kEventTrack) event(kEventTrack, static_cast<uint64_t>(c.cn0), pli);
+  handover_requests(index, before, dump.sample);
   if (lock_event == kEventLossOfLock) event(kEventLossOfLock, pli, static_cast<uint64_t>(d.prompt));
   if (lock_event == kEventLost) event(kEventLost, c.attempts, static_cast<uint64_t>(d.prompt));
   if (slip) event(kEventCycleSlip, static_cast<uint64_t>(static_cast<int64_t>(d.pll)), 0);

@@ -1,0 +1,687 @@
+#include <cmath>
+#include <cstdio>
+#include <memory>
+
+#include "tests_common.h"
+
+namespace tb {
+
+namespace {
+
+// EVENT CODES AND REGISTERS
+constexpr unsigned kEventLossOfLock = 0x03;
+constexpr unsigned kEventLost = 0x04;
+constexpr unsigned kEventLoadLate = 0x05;
+constexpr unsigned kEventUpdateLate = 0x06;
+constexpr unsigned kEventHandoverAbort = 0x07;
+constexpr unsigned kEventHandoverDone = 0x08;
+constexpr unsigned kEventCycleSlip = 0x11;
+constexpr unsigned kEventClDone = 0x1A;
+constexpr unsigned kEventHandoverCm = 0x1B;
+constexpr uint16_t kUpdateDelay = 0x030;
+constexpr uint16_t kCmdDrops = 0x49C;
+constexpr uint16_t kCoastCtrl = 0x4A0;
+constexpr uint16_t kBumpCtrl = 0x4B0;
+constexpr uint16_t kReacqStep = 0x530;
+constexpr uint16_t kReacqCtrl = 0x534;
+constexpr uint16_t kReacqDwellL2 = 0x540;
+constexpr uint16_t kHandoverIfL1 = 0x544;
+constexpr uint16_t kHandoverIfL2 = 0x548;
+constexpr uint16_t kStartCl = 0x58;
+constexpr uint32_t kTmboc = 0x20000051u;
+constexpr uint32_t kL2Ratio = 3346727763u;  // 60/77 x 2^32
+constexpr unsigned kL1Profile = 0;
+constexpr unsigned kL2Profile = 1;
+
+unsigned code_of(const std::vector<uint64_t>& record) { return (record[0] >> 16) & 0xFFu; }
+unsigned channel_of(const std::vector<uint64_t>& record) { return (record[0] >> 8) & 0xFFu; }
+unsigned flags_of(const std::vector<uint64_t>& record) { return (record[0] >> 32) & 0xFFu; }
+uint32_t arg(const std::vector<uint64_t>& record, unsigned index) {
+  return static_cast<uint32_t>(record[2 + index / 2] >> (32 * (index % 2)));
+}
+int bin_step_of(unsigned flags) { return (flags >> 3) & 1u ? -1 : ((flags >> 7) & 1u ? 1 : 0); }
+
+bool loop_event(unsigned code) {
+  return code == kEventTrack || code == kEventLossOfLock || code == kEventLost || code == kEventLoadLate ||
+         code == kEventUpdateLate || code == kEventCycleSlip;
+}
+
+// Loop settings of both bands. Dumps are 4,092 samples on either band, so one carrier loop
+// serves both, with the code aiding of each band.
+mls::LoopSettings l2c_settings() {
+  mls::LoopSettings settings = track_settings();
+  settings.profiles[kL2Profile] = mls::LoopProfile{283400, 37800, 0, 100000, 20000, 20, 3579139, false};
+  return settings;
+}
+
+// Writes the shadow set of a channel with its profile and handover fields and commits it.
+void program_any(Harness& h, unsigned channel, const mls::ChannelConfig& config, unsigned profile) {
+  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6 | profile << 11 |
+                       uint32_t{config.auto_handover} << 13 | config.paired << 14;
+  const uint32_t words[] = {cfg,           config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
+                            config.cm_init, config.cl_taps,  config.cl_init,    config.cl_len};
+  for (unsigned k = 0; k < 9; k++) h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(4 * k)), words[k]);
+  h.lite_write_ok(channel_register(channel, kCommit), 1);
+  h.expect_eq(h.lite_read_ok(channel_register(channel, kCommit)), 0, "commit of an idle channel applies at once");
+}
+
+// CL position of the signal at a sample, from the scenario truth.
+uint64_t true_cl_count(const mls::Scenario& scenario, uint64_t gap_end, uint64_t time) {
+  const double start = scenario.value("chip_at_sample0");
+  const double chips = start + scenario.value("code_rate") * (static_cast<double>(time) - static_cast<double>(gap_end));
+  const uint64_t moved = static_cast<uint64_t>(std::floor(chips / 2)) - static_cast<uint64_t>(std::floor(start / 2));
+  return (static_cast<uint64_t>(scenario.value("cl_count_at_sample0")) + moved) % scenario.config.cl_len;
+}
+
+// BENCH
+struct Stream {
+  bool used = false;
+  mls::Scenario scenario;
+  uint64_t gap_end = 0;
+  unsigned width = 4;
+  unsigned format = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(Harness& harness) : h(harness) {}
+
+  // Drives the given case folders on L1 and L2 (an empty name leaves the band off).
+  void streams(const std::string& l1, const std::string& l2) {
+    const std::string folders[2] = {l1, l2};
+    const uint64_t lead_in = 300 + h.random() % 64;
+    uint32_t ctrl = 0;
+    for (unsigned b = 0; b < 2; b++) {
+      if (folders[b].empty()) continue;
+      Stream& s = band[b];
+      s.used = true;
+      s.scenario = mls::load_scenario(case_folder(folders[b]));
+      s.width = static_cast<unsigned>(s.scenario.value("width"));
+      s.format = static_cast<unsigned>(s.scenario.value("format"));
+      h.expect_eq(s.width, h.build.sample_width, "scenario sample width matches the build");
+      h.expect_eq(s.scenario.config.band, b, "scenario band");
+      h.fe[b].load_file(case_folder(folders[b]) + "/samples.bin");
+      h.fe[b].set_lead_in(lead_in);
+      ctrl |= (1u << b) | (s.format << (2 + b));
+    }
+    h.lite_write_ok(kCtrl, ctrl);
+    h.cycles(22 * (lead_in + 100));
+    for (unsigned b = 0; b < 2; b++) {
+      if (!band[b].used) continue;
+      band[b].gap_end = uint64_t{h.lite_read_ok(fe_register(b, 0x14))} << 32 | h.lite_read_ok(fe_register(b, 0x10));
+      h.expect(band[b].gap_end != 0, "GAP_END reports the first stream sample");
+    }
+  }
+
+  void rings_and_loop(const mls::LoopSettings& loop) {
+    settings = loop;
+    ring_program(h, events, 2, kEventRingBase, 8);
+    ring_program(h, corr, 1, kCorrRingBase, 9);
+    ring_program(h, meas, 0, kMeasRingBase, 9);
+    program_loop(h, settings);
+    h.lite_write_ok(kBumpCtrl, settings.bump_limit);
+    h.lite_write_ok(kCoastCtrl, settings.coast_window | settings.return_dumps << 16);
+    h.expect_eq(h.lite_read_ok(kUpdateDelay), settings.update_delay, "UPDATE_DELAY");
+    calibrate(h, clock);
+  }
+
+  void snapshots(uint64_t epoch, uint32_t period) {
+    snap_epoch = epoch;
+    snap_period = period;
+    h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(epoch));
+    h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(epoch >> 32));
+    h.lite_write_ok(kSnapPeriod, period);
+    h.lite_write_ok(kSnapCtrl, 1);
+  }
+
+  mls::Sample sample(unsigned b, uint64_t time) const {
+    const Stream& s = band[b];
+    if (!s.used || time < s.gap_end || time >= s.gap_end + s.scenario.samples.size()) return mls::Sample{0, 0, true};
+    return mls::to_level(s.scenario.samples[time - s.gap_end], s.width, s.format);
+  }
+
+  uint64_t stream_end() const {
+    uint64_t end = UINT64_MAX;
+    for (const Stream& s : band) {
+      if (s.used) end = std::min<uint64_t>(end, s.gap_end + s.scenario.samples.size());
+    }
+    return end;
+  }
+
+  void drain() {
+    for (auto& record : ring_drain(h, corr)) seen.corr.push_back(record);
+    for (auto& record : ring_drain(h, meas)) seen.meas.push_back(record);
+    for (auto& record : ring_drain(h, events)) {
+      std::printf("event 0x%02x channel %u flags 0x%02x arg0 0x%08x at T %llu\n", code_of(record), channel_of(record),
+                  flags_of(record), arg(record, 0), static_cast<unsigned long long>(record[1]));
+      seen.events.push_back(record);
+    }
+  }
+
+  void run_until(uint64_t time) {
+    h.expect(time + 100 < stream_end(), "the stream outlasts the run");
+    while (h.read_time() < time) {
+      h.cycles(22 * 1000);
+      drain();
+    }
+  }
+
+  // Next event of the code (and channel, unless 0xFF) after the cursor, failing at the limit.
+  std::vector<uint64_t> wait_event(unsigned code, unsigned channel, uint64_t limit, size_t& cursor) {
+    for (;;) {
+      for (; cursor < seen.events.size(); cursor++) {
+        const auto& record = seen.events[cursor];
+        if (code_of(record) == code && (channel == 0xFF || channel_of(record) == channel)) return seen.events[cursor++];
+      }
+      char text[96];
+      std::snprintf(text, sizeof(text), "event 0x%02x of channel %u before sample %llu", code, channel,
+                    static_cast<unsigned long long>(limit));
+      h.expect(h.read_time() < limit && h.read_time() + 100 < stream_end(), text);
+      h.cycles(22 * 500);
+      drain();
+    }
+  }
+
+  void model_run(mls::TrackModel& model, uint64_t first, uint64_t last) const {
+    for (uint64_t time = first; time <= last; time++) model.step(sample(0, time), sample(1, time), time);
+  }
+
+  std::unique_ptr<mls::TrackModel> model() const {
+    auto built = std::make_unique<mls::TrackModel>(h.build, kTmboc, settings);
+    if (snap_period != 0) built->set_snapshots(snap_epoch, snap_period);
+    return built;
+  }
+
+  // Every correlator record, loop-engine event and measurement record against the model.
+  void compare(const mls::TrackModel& model, uint64_t last_time, bool measurements) {
+    size_t expected = 0;
+    for (const auto& record : model.corr_records) expected += record[1] + 50 < last_time;
+    std::printf("correlator records: %zu seen, %zu expected\n", seen.corr.size(), expected);
+    h.expect(seen.corr.size() >= expected, "every dump of the model has a correlator record");
+    compare_records(h, seen.corr, model.corr_records, "correlator record");
+
+    std::vector<std::vector<uint64_t>> loop_events;
+    for (const auto& record : seen.events) {
+      if (loop_event(code_of(record))) loop_events.push_back(record);
+    }
+    std::vector<mls::EventRecord> expected_events;
+    for (const auto& record : model.events) {
+      if (record[1] + 50 < last_time) expected_events.push_back(record);
+    }
+    std::printf("loop-engine events: %zu seen, %zu expected\n", loop_events.size(), expected_events.size());
+    h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
+    compare_records(h, loop_events, expected_events, "loop-engine event");
+
+    if (!measurements) return;
+    std::printf("measurement records: %zu seen, %zu expected\n", seen.meas.size(), model.meas_records.size());
+    h.expect(!seen.meas.empty() && seen.meas.size() + h.build.channels >= model.meas_records.size(),
+             "measurement records written");
+    compare_records(h, seen.meas, model.meas_records, "measurement record");
+  }
+
+  // States of a channel after each of its dumps, seen and expected.
+  void print_states(const mls::TrackModel& model, unsigned channel) const {
+    std::string seen_states;
+    std::string expected_states;
+    for (const auto& record : seen.corr) {
+      if (channel_of(record) == channel) seen_states += static_cast<char>('0' + ((record[0] >> 16) & 7));
+    }
+    for (const auto& record : model.corr_records) {
+      if (((record[0] >> 8) & 0xFF) == channel) expected_states += static_cast<char>('0' + ((record[0] >> 16) & 7));
+    }
+    std::printf("channel %u states: seen %s, expected %s\n", channel, seen_states.c_str(), expected_states.c_str());
+  }
+
+  Harness& h;
+  Stream band[2];
+  Ring events;
+  Ring corr;
+  Ring meas;
+  TrackRun seen;
+  FrameClock clock;
+  mls::LoopSettings settings;
+  uint64_t snap_epoch = 0;
+  uint32_t snap_period = 0;
+};
+
+mls::ChannelConfig l2c_config(const mls::Scenario& scenario, unsigned dump_chips) {
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = dump_chips;
+  return config;
+}
+
+mls::ChannelConfig l1c_config(const mls::Scenario& scenario, unsigned dump_chips) {
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = dump_chips;
+  return config;
+}
+
+// Compares an EV_CL_DONE or EV_HANDOVER_DONE with the model's CL stage.
+void check_cl_event(Harness& h, const std::vector<uint64_t>& event, const mls::ClStageResult& result, unsigned rank) {
+  const uint32_t arg0 = result.sweeps | result.detections << 4 | result.bad_sweeps << 8 | result.cell << 12 |
+                        result.candidate << 16;
+  std::printf("CL stage model: found %d after %u sweeps, cell %u, candidate %u, I %lld Q %lld\n", result.found,
+              result.sweeps, result.cell, result.candidate, static_cast<long long>(result.acc_i),
+              static_cast<long long>(result.acc_q));
+  h.expect_eq(flags_of(event) & 1u, result.found, "CL phase found as in the model");
+  h.expect_eq((flags_of(event) >> 4) & 7u, rank, "rank field of the CL event");
+  h.expect_eq(arg(event, 0), arg0, "sweeps, detections, cell and candidate of the CL stage");
+  h.expect_eq(arg(event, 1), result.detection_mask | result.bad_mask, "sweep masks of the CL stage");
+  h.expect_eq(arg(event, 2), static_cast<uint32_t>(result.acc_i), "I of the strongest CL cell");
+  h.expect_eq(arg(event, 3), static_cast<uint32_t>(result.acc_q), "Q of the strongest CL cell");
+}
+
+// Host start of a channel at a stamp a few samples ahead, with the CL position for L2C.
+uint64_t start_any(Bench& bench, unsigned channel, const mls::TrackStart& start, bool l2c) {
+  Harness& h = bench.h;
+  uint64_t stamp = 0;
+  for (unsigned attempt = 0;; attempt++) {
+    h.expect(attempt < 8, "start command placed inside its sample");
+    stamp = h.read_time() + 12;
+    const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+    for (unsigned k = 0; k < 6; k++) {
+      h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+    }
+    if (l2c) h.lite_write_ok(channel_register(channel, kStartCl), start.cl_count);
+    if (write_in_sample(h, bench.clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
+  }
+  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 1, "STATE reads PULL_IN after the start");
+  return stamp;
+}
+
+// Start state of the L2C truth at sample A, moved by an offset in composite chips.
+mls::TrackStart l2c_truth(const Stream& stream, uint64_t apply, double offset) {
+  const mls::Scenario& scenario = stream.scenario;
+  const double elapsed = static_cast<double>(apply) - static_cast<double>(stream.gap_end);
+  const double period = 2.0 * scenario.config.code_len;
+  const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed + offset;
+  const double cycles = scenario.value("doppler_cycles_per_sample") * elapsed;
+  mls::TrackStart start;
+  start.chip = static_cast<uint32_t>(std::fmod(std::floor(chips), period));
+  start.epoch = static_cast<uint32_t>(std::floor(chips / period)) & 0xFFFFu;
+  start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+  start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  const uint64_t moved = static_cast<uint64_t>(std::floor(chips) / 2) - static_cast<uint64_t>(scenario.value("chip_at_sample0")) / 2;
+  start.cl_count = static_cast<uint32_t>((static_cast<uint64_t>(scenario.value("cl_count_at_sample0")) + moved) %
+                                         scenario.config.cl_len);
+  return start;
+}
+
+// CM JOB, CONFIRMATION AND CL STAGE TO TRACK
+void test_l2c_cm_confirm_cl(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_track");
+  const Stream& l2 = bench.band[1];
+  mls::LoopSettings settings = l2c_settings();
+  bench.rings_and_loop(settings);
+  const mls::ChannelConfig config = l2c_config(l2.scenario, 2 * l2.scenario.config.code_len);
+  program_any(h, 0, config, kL2Profile);
+  bench.snapshots(h.read_time() + 60000, 2046);
+
+  // JOB
+  const unsigned points = h.build.fft_points;
+  mls::AcqJob job;
+  job.id = 0x5C;
+  job.channel = 0;
+  job.band = 1;
+  job.signal = 1;
+  job.confirm = true;
+  job.cap_shift = 2;
+  job.carr_word = static_cast<uint32_t>(
+      std::llround((l2.scenario.value("doppler_cycles_per_sample") + 40.0 / 16.368e6) * 4294967296.0));
+  job.code_rate = 0x80000000u;
+  job.dwell = 2 * 2 * l2.scenario.config.code_len;
+  job.step = mls::grid_step(points, job.dwell);
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 2 * points / l2.scenario.config.code_len + 1;
+  job.confirm_m = 1;
+  job.confirm_n = 1;
+  job.confirm_thr = 0x60;
+  h.expect_eq(push_job(h, job), 0, "job push");
+
+  size_t cursor = 0;
+  const uint64_t limit = h.read_time() + 140000;
+  const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, limit, cursor);
+  h.expect((result[3] >> 10) & 1u, "acquisition passes the floor test");
+  std::vector<uint64_t> confirm;
+  do {
+    confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
+  } while (!(flags_of(confirm) & 1u));
+  const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, limit, cursor);
+
+  // CL STAGE OF THE MODEL
+  const unsigned rank = (flags_of(confirm) >> 4) & 7u;
+  const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
+  const uint64_t point = (arg(confirm, 0) >> 16) & 0xFFFFu;
+  const int step = bin_step_of(flags_of(confirm));
+  const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(job.step);
+  mls::ClStageSetup setup;
+  setup.config = config;
+  setup.reference = result.at(1);
+  setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
+  setup.code_rate = job.code_rate;
+  setup.offset = 8 * (static_cast<int>((arg(confirm, 0) >> 12) & 7u) - 4);
+  setup.carr_rate = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
+  setup.start = done[1];
+  setup.dwell = job.dwell;
+  setup.confirm_m = job.confirm_m;
+  setup.confirm_n = job.confirm_n;
+  setup.threshold = job.confirm_thr;
+  setup.update_delay = settings.update_delay;
+  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
+  const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
+  check_cl_event(h, done, stage, rank);
+  h.expect(stage.found, "the model finds the CL phase");
+  const uint64_t truth = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
+  std::printf("load at %llu: chip %u epoch %u CL position %u, truth %llu\n", static_cast<unsigned long long>(stage.apply),
+              stage.load.chip, stage.load.epoch, stage.load.cl_count, static_cast<unsigned long long>(truth));
+  h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
+
+  // TRACKING AFTER THE LOAD
+  bench.run_until(stage.apply + 50000);
+  h.cycles(22 * 100);
+  bench.drain();
+  const uint64_t last_time = h.read_time();
+  auto model = bench.model();
+  model->add_channel(0, config, l2.scenario.code, kL2Profile);
+  model->load(0, stage.apply, stage.load);
+  bench.model_run(*model, std::min(stage.apply, bench.snap_epoch) - 1, last_time);
+  bench.print_states(*model, 0);
+  h.expect(!model->events.empty() && ((model->events[0][0] >> 16) & 0xFFu) == kEventTrack, "the model reaches TRACK");
+  bench.compare(*model, last_time, true);
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "channel in TRACK");
+}
+
+// HOST START OF L2C CHANNELS AND BUMP-JUMP STEPS BOTH WAYS
+void test_l2c_start_steps(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_track");
+  const Stream& l2 = bench.band[1];
+  mls::LoopSettings settings = l2c_settings();
+  settings.bump_limit = 3;
+  bench.rings_and_loop(settings);
+  const mls::ChannelConfig config = l2c_config(l2.scenario, l2.scenario.config.code_len);
+  const double offsets[] = {-0.6, 0.6};
+  std::vector<uint64_t> stamps;
+  std::vector<mls::TrackStart> starts;
+  for (unsigned c = 0; c < 2; c++) program_any(h, c, config, kL2Profile);
+  for (unsigned c = 0; c < 2; c++) {
+    const uint64_t ahead = h.read_time() + 12 + settings.update_delay;
+    starts.push_back(l2c_truth(l2, ahead, offsets[c]));
+    stamps.push_back(start_any(bench, c, starts.back(), true));
+    if (stamps.back() + settings.update_delay != ahead) starts.back() = l2c_truth(l2, stamps.back() + settings.update_delay, offsets[c]);
+    std::printf("channel %u started at stamp %llu: chip %u CL position %u\n", c,
+                static_cast<unsigned long long>(stamps.back()), starts.back().chip, starts.back().cl_count);
+  }
+  bench.snapshots(h.read_time() + 1500, 2046);
+
+  // The start registers of a retried start hold the state for the first stamp, so the model
+  // starts every channel with what was written last.
+  auto model = bench.model();
+  for (unsigned c = 0; c < 2; c++) {
+    model->add_channel(c, config, l2.scenario.code, kL2Profile);
+    model->start(c, stamps[c], starts[c]);
+  }
+  bench.run_until(stamps[0] + 95000);
+  h.cycles(22 * 100);
+  bench.drain();
+  const uint64_t last_time = h.read_time();
+  bench.model_run(*model, stamps[0], last_time);
+
+  bool forward = false;
+  bool backward = false;
+  for (const auto& bump : model->bumps) {
+    std::printf("model: channel %u step %+d posted by the dump of %llu\n", bump.channel, bump.step,
+                static_cast<unsigned long long>(bump.sample));
+    if (bump.sample + 50 >= last_time) continue;
+    forward = forward || bump.step > 0;
+    backward = backward || bump.step < 0;
+  }
+  h.expect(forward && backward, "the model steps the code both ways");
+  for (unsigned c = 0; c < 2; c++) bench.print_states(*model, c);
+  bench.compare(*model, last_time, true);
+}
+
+// HANDOVER FROM A TRACKED L1C CHANNEL
+struct HandoverPlan {
+  std::string scenario = "l1c_l2c_pair";
+  unsigned l1_channel = 0;
+  unsigned l2_channel = 1;
+  uint64_t length = 90000;  // samples after the L1C start
+  unsigned extra_l1 = 0;    // more L1C channels on the same signal, started together
+  unsigned l1_dump_chips = 1023;
+  bool expect_abort = false;
+  bool expect_track = true;
+  bool l1_loss_while_tracking = false;
+};
+
+struct HandoverOutcome {
+  uint64_t apply = 0;
+  mls::ChannelState load;
+};
+
+// Verification of one handover from its events: the CL stage is modelled sample by sample from
+// the model's estimate and the CM decision and start samples that the events report.
+HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& request, const std::vector<uint64_t>& cm,
+                               const std::vector<uint64_t>& done, const mls::ChannelConfig& config, uint32_t dwell,
+                               uint32_t reacq_step, unsigned reacq_ctrl) {
+  Harness& h = bench.h;
+  const mls::ChannelState& estimate = request.estimate;
+  const unsigned h_candidate = (flags_of(cm) >> 4) & 7u;
+  h.expect(flags_of(cm) & 1u, "CM candidate confirmed");
+  h.expect_eq(channel_of(cm), request.target, "EV_HANDOVER_CM names the target");
+  h.expect_eq(channel_of(done), request.target, "EV_HANDOVER_DONE names the target");
+  h.expect_eq((flags_of(done) >> 4) & 7u, h_candidate, "EV_HANDOVER_DONE carries h");
+
+  const int32_t l1_rate = static_cast<int32_t>(estimate.carr_rate);
+  const int64_t scaled = (static_cast<int64_t>(l1_rate) * int64_t{kL2Ratio} + (int64_t{1} << 31)) >> 32;
+  const uint32_t centre = static_cast<uint32_t>(scaled);
+  mls::ClStageSetup setup;
+  setup.config = config;
+  setup.reference = request.sample;
+  setup.base = (static_cast<unsigned __int128>(h_candidate * config.code_len + estimate.chip) << 32) + estimate.code_frac;
+  setup.code_rate = estimate.code_rate;
+  setup.offset = 8 * (static_cast<int>((arg(cm, 0) >> 12) & 7u) - 4);
+  setup.carr_rate = centre + static_cast<uint32_t>(bin_step_of(flags_of(cm))) * reacq_step;
+  setup.start = done[1];
+  setup.dwell = dwell;
+  setup.confirm_m = reacq_ctrl & 0xFu;
+  setup.confirm_n = (reacq_ctrl >> 4) & 0xFu;
+  setup.threshold = (reacq_ctrl >> 8) & 0xFFu;
+  setup.update_delay = bench.settings.update_delay;
+  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
+  const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
+  check_cl_event(h, done, stage, h_candidate);
+  h.expect(stage.found, "the model finds the CL phase");
+  const Stream& l2 = bench.band[1];
+  const uint64_t truth = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
+  std::printf("handover load at %llu: chip %u epoch %u CL position %u, truth %llu, carrier %d\n",
+              static_cast<unsigned long long>(stage.apply), stage.load.chip, stage.load.epoch, stage.load.cl_count,
+              static_cast<unsigned long long>(truth), static_cast<int32_t>(stage.load.carr_rate));
+  h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
+  return HandoverOutcome{stage.apply, stage.load};
+}
+
+void run_handover(Harness& h, const HandoverPlan& plan) {
+  Bench bench(h);
+  bench.streams(plan.scenario + "/l1", plan.scenario + "/l2");
+  const Stream& l1 = bench.band[0];
+  const Stream& l2 = bench.band[1];
+  mls::LoopSettings settings = l2c_settings();
+  settings.loss_dumps = 2;
+  settings.prompt_min = 20000;
+  settings.return_dumps = 2;
+  bench.rings_and_loop(settings);
+
+  // VERIFICATION SETTINGS
+  const uint32_t dwell = 2046;
+  const uint32_t reacq_step = 13120;
+  const unsigned reacq_ctrl = 1u | 1u << 4 | 0x60u << 8;
+  h.lite_write_ok(kReacqDwellL2, dwell);
+  h.lite_write_ok(kReacqStep, reacq_step);
+  h.lite_write_ok(kReacqCtrl, reacq_ctrl);
+  h.lite_write_ok(kHandoverIfL1, 0);
+  h.lite_write_ok(kHandoverIfL2, 0);
+
+  // CHANNELS
+  const mls::ChannelConfig l1_config = l1c_config(l1.scenario, plan.l1_dump_chips);
+  mls::ChannelConfig l2_config = l2c_config(l2.scenario, l2.scenario.config.code_len);
+  l2_config.auto_handover = true;
+  l2_config.paired = plan.l1_channel;
+  std::vector<unsigned> l1_channels = {plan.l1_channel};
+  for (unsigned c = 0; l1_channels.size() < 1 + plan.extra_l1; c++) {
+    if (c != plan.l1_channel && c != plan.l2_channel) l1_channels.push_back(c);
+  }
+  for (unsigned c : l1_channels) {
+    program_any(h, c, l1_config, kL1Profile);
+    load_code(h, bench.events, c, l1.scenario.code);
+  }
+  program_any(h, plan.l2_channel, l2_config, kL2Profile);
+  if (plan.extra_l1 == 0) bench.snapshots(h.read_time() + 3000, 2046);
+
+  // L1C STARTS
+  // Channels started at the truth of their own apply sample share the code phase, so they
+  // dump on the same samples.
+  std::vector<mls::TrackStart> starts(l1_channels.size());
+  std::vector<uint64_t> stamps(l1_channels.size());
+  for (size_t k = 0; k < l1_channels.size(); k++) {
+    stamps[k] = start_channel(h, bench.clock, l1.scenario, l1.gap_end, l1_channels[k], starts[k]);
+  }
+  const uint64_t first = stamps.front();
+  std::printf("L1C channels started at stamp %llu\n", static_cast<unsigned long long>(first));
+
+  // EVENTS OF THE HANDOVER
+  bench.run_until(first + plan.length);
+  h.cycles(22 * 100);
+  bench.drain();
+  const uint64_t last_time = h.read_time();
+
+  // MODEL OF THE L1C CHANNELS, GIVING THE ESTIMATES
+  auto build_model = [&]() {
+    auto model = bench.model();
+    for (size_t k = 0; k < l1_channels.size(); k++) {
+      model->add_channel(l1_channels[k], l1_config, l1.scenario.code, kL1Profile);
+      model->start(l1_channels[k], stamps[k], starts[k]);
+    }
+    model->add_channel(plan.l2_channel, l2_config, l2.scenario.code, kL2Profile);
+    return model;
+  };
+  auto preview = build_model();
+  bench.model_run(*preview, first, last_time);
+  std::vector<mls::TrackModel::Handover> requests;
+  for (const auto& handover : preview->handovers) {
+    std::printf("model: handover %s of channel %u at dump %llu\n", handover.abort ? "abort" : "request", handover.target,
+                static_cast<unsigned long long>(handover.sample));
+  }
+
+  // Each request of the model meets its events in order. A request followed by an abort of
+  // the model ends with EV_HANDOVER_ABORT, and the last request ends with EV_HANDOVER_DONE.
+  auto model = build_model();
+  size_t cursor = 0;
+  std::vector<HandoverOutcome> loads;
+  unsigned aborts = 0;
+  for (size_t k = 0; k < preview->handovers.size(); k++) {
+    const auto& request = preview->handovers[k];
+    if (request.abort) continue;
+    const bool aborted = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort;
+    if (aborted) {
+      const auto event = bench.wait_event(kEventHandoverAbort, plan.l2_channel, last_time, cursor);
+      h.expect(arg(event, 0) <= 1, "abort of a pending or running handover");
+      h.expect(event[1] == 0 || event[1] == request.sample, "abort sample is the estimate's");
+      aborts++;
+      continue;
+    }
+    std::vector<uint64_t> cm;
+    do {
+      cm = bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor);
+    } while (!(flags_of(cm) & 1u));
+    const auto done = bench.wait_event(kEventHandoverDone, plan.l2_channel, last_time, cursor);
+    loads.push_back(model_handover(bench, request, cm, done, l2_config, dwell, reacq_step, reacq_ctrl));
+  }
+  h.expect_eq(aborts > 0, plan.expect_abort, "handover aborted as planned");
+  h.expect(!loads.empty(), "the model hands over");
+  for (const auto& load : loads) model->load(plan.l2_channel, load.apply, load.load);
+
+  // No handover event may follow the loads other than those matched above.
+  unsigned handover_events = 0;
+  for (const auto& record : bench.seen.events) {
+    const unsigned code = code_of(record);
+    handover_events += (code == kEventHandoverCm && (flags_of(record) & 1u)) || code == kEventHandoverDone ||
+                       code == kEventHandoverAbort;
+  }
+  unsigned expected_events = aborts;
+  for (size_t k = 0; k < loads.size(); k++) expected_events += 2;
+  h.expect_eq(handover_events, expected_events, "handover events");
+
+  bench.model_run(*model, first, last_time);
+  for (unsigned c : {plan.l1_channel, plan.l2_channel}) bench.print_states(*model, c);
+  bench.compare(*model, last_time, plan.extra_l1 == 0);
+  h.expect_eq(h.lite_read_ok(kCmdDrops), 0, "no command or load dropped");
+
+  // L1C LOSS WHILE L2C TRACKS
+  bool l1_lost = false;
+  bool l2_tracked = false;
+  bool l2_left = false;
+  for (const auto& record : model->corr_records) {
+    const unsigned channel = (record[0] >> 8) & 0xFFu;
+    const unsigned state = (record[0] >> 16) & 7u;
+    if (record[1] + 50 >= last_time) continue;
+    if (channel == plan.l2_channel) {
+      l2_left = l2_left || (l2_tracked && state != 2);
+      l2_tracked = l2_tracked || state == 2;
+    }
+    if (channel == plan.l1_channel && l2_tracked && state == 3) l1_lost = true;
+  }
+  if (plan.l1_loss_while_tracking) {
+    h.expect(l1_lost, "the L1C channel loses lock while the L2C channel tracks");
+    h.expect(!l2_left, "the L2C channel stays in TRACK");
+  }
+  if (plan.expect_track) {
+    h.expect(l2_tracked, "the model takes the L2C channel to TRACK");
+    h.expect_eq(h.lite_read_ok(channel_register(plan.l2_channel, kChannelState)), 2, "L2C channel in TRACK");
+  }
+}
+
+void test_l2c_handover(Harness& h) { run_handover(h, HandoverPlan{}); }
+
+void test_l2c_handover_abort(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_abort";
+  plan.length = 125000;
+  plan.expect_abort = true;
+  plan.expect_track = false;
+  run_handover(h, plan);
+}
+
+void test_l2c_l1_blockage(Harness& h) {
+  HandoverPlan plan;
+  plan.length = 140000;
+  plan.l1_loss_while_tracking = true;
+  run_handover(h, plan);
+}
+
+void test_l2c_handover_burst(Harness& h) {
+  HandoverPlan plan;
+  plan.l1_channel = 0;
+  plan.l2_channel = h.build.channels - 1;
+  plan.extra_l1 = h.build.channels - 2;
+  plan.l1_dump_chips = 93;
+  plan.length = 80000;
+  run_handover(h, plan);
+}
+
+const TestRegistrar kCmConfirmCl("l2c_cm_confirm_cl", test_l2c_cm_confirm_cl);
+const TestRegistrar kStartSteps("l2c_start_steps", test_l2c_start_steps);
+const TestRegistrar kHandover("l2c_handover", test_l2c_handover);
+const TestRegistrar kHandoverAbort("l2c_handover_abort", test_l2c_handover_abort);
+const TestRegistrar kL1Blockage("l2c_l1_blockage", test_l2c_l1_blockage);
+const TestRegistrar kHandoverBurst("l2c_handover_burst", test_l2c_handover_burst);
+
+}  // namespace
+
+}  // namespace tb
