@@ -8,6 +8,7 @@ track/mls_verify_pkg.sv
 common/mls_cdc_fifo.sv
 common/mls_clock_gate.sv
 common/mls_code_gen.sv
+common/mls_lfsr_jump.sv
 common/mls_cordic.sv
 common/mls_ram_1p.sv
 common/mls_ram_1r1w.sv
@@ -51,9 +52,11 @@ track/mls_loop.sv
 track/mls_loop_datapath.sv
 track/mls_loop_events.sv
 track/mls_loop_fsm.sv
+track/mls_loop_handover.sv
 track/mls_loop_program.sv
 track/mls_loop_queue.sv
 track/mls_loop_regs.sv
+track/mls_loop_sync.sv
 track/mls_verify.sv
 track/mls_verify_cache.sv
 track/mls_verify_decide.sv
