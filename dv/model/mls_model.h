@@ -101,6 +101,7 @@ struct AcqJob {
   unsigned confirm_m = 0;
   unsigned confirm_n = 0;
   unsigned confirm_thr = 0;
+  uint32_t cl_chip = 0;  // word 8, CL jobs only
 
   std::array<uint32_t, 8> words() const;
   static AcqJob from_words(const std::array<uint32_t, 8>& words);

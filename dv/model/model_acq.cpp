@@ -313,7 +313,7 @@ Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode
   std::vector<uint8_t> cm;
   std::vector<uint8_t> cl;
   if (job.signal == 1) cm = lfsr_sequence(config.cm_taps, config.cm_init, config.code_len, config.code_len);
-  if (job.signal == 2) cl = lfsr_sequence(config.cl_taps, config.cl_init, config.cl_len, config.code_len);
+  if (job.signal == 2) cl = lfsr_sequence(config.cl_taps, config.cl_init, config.cl_len, config.cl_len);
 
   std::vector<Wide> values(job.dwell);
   uint32_t chip = 0;
@@ -330,8 +330,8 @@ Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode
       value = bit * subcarrier;
     } else if (job.signal == 1) {
       value = (chip % 2 == 0) ? (cm.at(chip / 2) ? -1 : 1) : 0;
-    } else {
-      value = (chip % 2 == 1) ? (cl.at((chip - 1) / 2) ? -1 : 1) : 0;
+    } else if (n < job.dwell / 2) {
+      value = (chip % 2 == 1) ? (cl.at((job.cl_chip + (chip - 1) / 2) % cl.size()) ? -1 : 1) : 0;
     }
     values[n] = Wide{value, 0};
     const uint64_t next = uint64_t{frac} + job.code_rate;

@@ -413,6 +413,49 @@ int track_chain(const std::string& folder) {
   return ok ? 0 : 1;
 }
 
+// CL JOBS ON A SEGMENT
+// The window of a job with first chip c0 covers capture-start positions c0 - D/2 to c0. The
+// truth is placed at the start, middle and end of the window, and just outside it.
+int cl_jobs(const std::string& folder, unsigned points) {
+  const Scenario scenario = load_scenario(folder);
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  AcqJob job;
+  job.signal = 2;
+  job.band = 1;
+  job.code_rate = 0x80000000u;
+  job.dwell = 4 * scenario.config.code_len;
+  job.step = grid_step(points, job.dwell);
+  job.carr_word = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.window = 4;
+  job.cap_shift = 2;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  std::vector<Sample> samples;
+  for (uint32_t n = 0; n < job.dwell; n++) samples.push_back(to_level(scenario.samples.at(n), width, format));
+
+  const double chips = static_cast<double>(job.dwell) * job.code_rate / 8589934592.0;
+  const double truth = scenario.value("cl_count_at_sample0") + std::fmod(scenario.value("chip_at_sample0") / 2, 1.0);
+  bool ok = true;
+  for (double place : {0.02, 0.5, 0.98, -0.03}) {
+    job.cl_chip = static_cast<uint32_t>(std::llround(truth + (1.0 - place) * chips / 2)) % scenario.config.cl_len;
+    AcqRun run = run_job(samples, nullptr, job, scenario.config, scenario.code, 0x20000051u, 13120, points, 0);
+    const unsigned point = run.result.code_points.at(0);
+    const unsigned lag = (points - point) % points;
+    const double found = job.cl_chip - lag * chips / points;
+    const bool inside = place >= 0 && place <= 1;
+    const bool hit = std::fabs(found - truth) < 2.0 && lag <= points / 2;
+    std::printf("CL job c0 %u (truth at %.2f of the window): lag %u, position %.1f, truth %.1f, floor %s\n", job.cl_chip,
+                place, lag, found, truth, run.result.pass_floor ? "pass" : "fail");
+    if (std::getenv("CL_DEBUG")) std::printf("%s", describe_record(run.result.record()).c_str());
+    ok = ok && (inside ? hit && run.result.pass_floor : !hit);
+  }
+  std::printf("model CL jobs: %s\n", ok ? "PASS" : "FAIL");
+  return ok ? 0 : 1;
+}
+
 // L2C TRACKING WITH BUMP-JUMP STEPS
 // Two channels start 0.6 composite chips late and early of the truth. Each must reach TRACK and
 // take a code step toward the signal, one in each direction.
@@ -491,6 +534,7 @@ int main(int argc, char** argv) {
   if (argc == 3 && std::string(argv[1]) == "lane") return track(argv[2]);
   if (argc == 3 && std::string(argv[1]) == "track") return track_chain(argv[2]);
   if (argc == 3 && std::string(argv[1]) == "l2c") return track_l2c(argv[2]);
+  if (argc == 4 && std::string(argv[1]) == "cl") return cl_jobs(argv[2], static_cast<unsigned>(std::atoi(argv[3])));
   test_levels();
   test_tables();
   test_lfsr();
