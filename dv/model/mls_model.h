@@ -293,7 +293,7 @@ class LaneChannel {
 // L2C CODE POSITIONS
 uint32_t lfsr_state_at(uint32_t taps, uint32_t init, uint32_t length, uint64_t position);
 int64_t floor_div(int64_t value, int64_t divisor);
-void apply_code_step(ChannelState& phase, const ChannelConfig& config, int sixteenths);
+void apply_l2c_step(ChannelState& phase, const ChannelConfig& config, int sixteenths);
 void advance_code(ChannelState& phase, const ChannelConfig& config, bool& carried);
 void fill_generator_states(ChannelState& phase, const ChannelConfig& config);
 
@@ -388,6 +388,17 @@ struct Discriminators {
   int32_t prompt = 0;  // m
   int32_t pli = 0;
 };
+
+// RECOVERY HELPERS
+// Bump-jump counters of one channel. Returns the code step of a good TRACK dump in sixteenths.
+struct BumpJump {
+  unsigned early = 0;
+  unsigned late = 0;
+  void clear() { early = late = 0; }
+  int update(int64_t very_early, int64_t prompt, int64_t very_late, unsigned limit);
+};
+
+void apply_code_step(ChannelState& phase, int sixteenths, const ChannelConfig& config);
 
 // TRACKING CHAIN
 struct TrackStart {

@@ -57,7 +57,7 @@ void advance_code(ChannelState& phase, const ChannelConfig& config, bool& carrie
 // CODE STEP
 // The CL position follows the CM chips the step crosses. Every step on L2C places the
 // generators anew, so the CL chip before the current one is unknown again.
-void apply_code_step(ChannelState& phase, const ChannelConfig& config, int sixteenths) {
+void apply_l2c_step(ChannelState& phase, const ChannelConfig& config, int sixteenths) {
   const int64_t period = period_of(config);
   const int64_t total = (int64_t{phase.chip} << 32 | phase.code_frac) + int64_t{sixteenths} * (int64_t{1} << 28);
   const int64_t target = floor_div(total, int64_t{1} << 32);

@@ -84,15 +84,15 @@ void test_l2c() {
   bool undone = true;
   for (int d : {8, -8, 24, -24, 31, -31, 1, -1}) {
     ChannelState moved = start;
-    apply_code_step(moved, config, d);
-    apply_code_step(moved, config, -d);
+    apply_l2c_step(moved, config, d);
+    apply_l2c_step(moved, config, -d);
     undone = undone && moved.chip == start.chip && moved.code_frac == start.code_frac && moved.epoch == start.epoch &&
              moved.cl_count == start.cl_count;
   }
   check(undone, "a code step and its opposite leave chip, epoch and CL position unchanged");
 
   ChannelState forward = start;
-  apply_code_step(forward, config, 8);
+  apply_l2c_step(forward, config, 8);
   check(forward.chip == 0 && forward.epoch == 0 && forward.code_frac == 0x1000'0000u && forward.cl_count == 0,
         "a step across the period and the CL reload");
 

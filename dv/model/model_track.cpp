@@ -128,7 +128,7 @@ struct TrackModel::Channel {
     ChannelState phase;
     unsigned state = kIdle;
     bool slip = false;
-    int step = 0;  // code step in sixteenths of a chip
+    int step = 0;
   };
   std::optional<Update> pending;
 
@@ -156,8 +156,7 @@ struct TrackModel::Channel {
   uint64_t load_sample = 0;
   bool dump_since_load = false;
   uint64_t previous_dump = 0;
-  unsigned early = 0;  // bump-jump counters
-  unsigned late = 0;
+  BumpJump bump;
   bool handover_mark = false;
 };
 
@@ -209,9 +208,8 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   c.count = 0;
   c.cn0 = 0;
   c.steps = 0;
-  c.early = 0;
-  c.late = 0;
   c.episode = false;
+  c.bump.clear();
   c.load_pending = true;
   c.load_sample = apply;
   c.dump_since_load = false;
@@ -295,7 +293,8 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.carr_rate = update.carr_rate;
       c.phase.code_rate = update.code_rate;
     }
-    if (update.step != 0) apply_code_step(c.phase, c.config, update.step);
+    if (update.step != 0 && c.config.signal == 0) apply_code_step(c.phase, update.step, c.config);
+    if (update.step != 0 && c.config.signal == 1) apply_l2c_step(c.phase, c.config, update.step);
     if (update.slip) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
@@ -466,10 +465,9 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   if (recovering) c.steps = std::min(c.steps + 1, 65535u);
   auto change = [&](unsigned next) {
     c.state = next;
-    c.early = 0;
-    c.late = 0;
     c.counter = 0;
     c.steps = 0;
+    c.bump.clear();
     post = true;
     set_rates = false;
   };
@@ -493,10 +491,9 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
         c.counter = 0;
       } else if (c.counter + 1 >= lock_target) {
         c.state = kTrack;
-        c.early = 0;
-        c.late = 0;
         c.counter = 0;
         c.steps = 0;
+        c.bump.clear();
         c.episode = false;
         lock_event = kEventTrack;
         locked = true;
@@ -540,17 +537,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   if (settings_.bump_limit != 0 && good && before == kTrack && c.state == kTrack) {
     const int64_t very_early = cordic_vector(acc[0], acc[6], true).magnitude;
     const int64_t very_late = cordic_vector(acc[4], acc[10], true).magnitude;
-    const unsigned early = very_early > prompt.magnitude ? std::min(c.early + 1, 255u) : (c.early == 0 ? 0 : c.early - 1);
-    const unsigned late = very_late > prompt.magnitude ? std::min(c.late + 1, 255u) : (c.late == 0 ? 0 : c.late - 1);
-    if (early >= settings_.bump_limit || late >= settings_.bump_limit) {
-      step = early >= late ? 8 : -8;
-      c.early = 0;
-      c.late = 0;
-      bumps.push_back(Bump{index, dump.sample, step});
-    } else {
-      c.early = early;
-      c.late = late;
-    }
+    step = c.bump.update(very_early, prompt.magnitude, very_late, settings_.bump_limit);
+    if (step != 0) bumps.push_back(Bump{index, dump.sample, step});
   }
 
   // LOOP FILTERS

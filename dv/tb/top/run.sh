@@ -62,9 +62,7 @@ fi
 passed=0
 failed=0
 mkdir -p "$out/model"
-if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_test.cpp "$root"/dv/model/model_acq.cpp \
-    "$root"/dv/model/model_regs.cpp "$root"/dv/model/model_lane.cpp "$root"/dv/model/model_track.cpp \
-    "$root"/dv/model/model_l2c.cpp "$root"/dv/model/scenario_io.cpp; then
+if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.cpp "$root"/dv/model/scenario_io.cpp; then
   for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
       "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c" "l2c l2c_track"; do
     set -- $check
