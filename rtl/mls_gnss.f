@@ -26,6 +26,8 @@ acq/mls_peak_list.sv
 acq/mls_peak_merge.sv
 acq/mls_replica.sv
 acq/mls_replica_code.sv
+fe/mls_fe_histogram.sv
+fe/mls_fe_blank.sv
 fe/mls_fe_port.sv
 fe/mls_snapshot.sv
 fe/mls_timebase.sv
@@ -48,6 +50,7 @@ track/mls_lane_codemem.sv
 track/mls_lane_fifo.sv
 track/mls_lane_nco.sv
 track/mls_lane_pending.sv
+track/mls_lane_jump.sv
 track/mls_loop.sv
 track/mls_loop_datapath.sv
 track/mls_loop_events.sv
