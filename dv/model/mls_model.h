@@ -128,6 +128,7 @@ Buffer capture(const std::vector<Sample>& samples, const AcqJob& job, uint32_t h
                unsigned points, bool& bad);
 Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode& code,
                uint64_t tmboc_mask, unsigned points);
+int replica_scale(uint32_t dwell, unsigned points);
 
 struct Twiddle {
   int re;
@@ -135,7 +136,7 @@ struct Twiddle {
 };
 
 Twiddle twiddle(unsigned e);
-void fft_forward(Buffer& buffer);
+void fft_forward(Buffer& buffer, uint64_t* saturated = nullptr);
 unsigned digit_reverse(unsigned position, unsigned log2_points);
 
 // One bin of the inverse search: the last pass outputs in stream order.
@@ -144,7 +145,8 @@ struct BinOutput {
   std::vector<Word> last_pass;  // position p holds lag digit_reverse(p)
 };
 
-BinOutput inverse_bin(const Buffer& spectrum, const Buffer& replica_spectrum, int bin);
+BinOutput inverse_bin(const Buffer& spectrum, const Buffer& replica_spectrum, int bin,
+                      uint64_t* saturated = nullptr);
 
 // PEAK SEARCH
 struct Entry {
@@ -192,6 +194,7 @@ struct AcqResult {
   bool pass_second = false;
   uint64_t floor_sum = 0;
   int floor_exponent = 0;
+  uint64_t saturated = 0;  // clamped components of the job's transforms
   std::vector<Entry> candidates;
   std::vector<unsigned> code_points;
 

@@ -50,17 +50,26 @@ int compare_scaled(unsigned __int128 a, int ea, unsigned __int128 b, int eb) {
   return (a > right) - (a < right);
 }
 
-Word output_word(const Wide& value, const Twiddle& w, int shift) {
-  int64_t re = value.i * w.re - value.q * w.im;
-  int64_t im = value.i * w.im + value.q * w.re;
-  int64_t bias = int64_t{1} << (13 + shift);
-  return Word{sat8((re + bias) >> (14 + shift)), sat8((im + bias) >> (14 + shift))};
+// Round half to even, then clamp to 8 bits and count the clamp.
+int round_component(int64_t product, int shift, uint64_t& saturated) {
+  const int drop = 14 + shift;
+  const int64_t rounded = (product + (int64_t{1} << (drop - 1)) - 1 + ((product >> drop) & 1)) >> drop;
+  const int clamped = sat8(rounded);
+  if (clamped != rounded) saturated++;
+  return clamped;
+}
+
+Word output_word(const Wide& value, const Twiddle& w, int shift, uint64_t& saturated) {
+  const int64_t re = value.i * w.re - value.q * w.im;
+  const int64_t im = value.i * w.im + value.q * w.re;
+  return Word{round_component(re, shift, saturated), round_component(im, shift, saturated)};
 }
 
 Twiddle twiddle_power(unsigned length, unsigned k) { return twiddle(k * (65536u / length)); }
 
 // One pass over the whole buffer; radix 2 on one block or radix 4 on blocks of size length.
-std::vector<Word> run_pass(const std::vector<Wide>& x, unsigned radix, unsigned length, int shift) {
+std::vector<Word> run_pass(const std::vector<Wide>& x, unsigned radix, unsigned length, int shift,
+                           uint64_t& saturated) {
   const unsigned points = static_cast<unsigned>(x.size());
   const Twiddle unity{16384, 0};
   std::vector<Word> y(points);
@@ -69,8 +78,8 @@ std::vector<Word> run_pass(const std::vector<Wide>& x, unsigned radix, unsigned 
     for (unsigned k = 0; k < half; k++) {
       const Wide& a = x[k];
       const Wide& b = x[k + half];
-      y[k] = output_word(Wide{a.i + b.i, a.q + b.q}, unity, shift);
-      y[k + half] = output_word(Wide{a.i - b.i, a.q - b.q}, twiddle_power(points, k), shift);
+      y[k] = output_word(Wide{a.i + b.i, a.q + b.q}, unity, shift, saturated);
+      y[k + half] = output_word(Wide{a.i - b.i, a.q - b.q}, twiddle_power(points, k), shift, saturated);
     }
     return y;
   }
@@ -85,19 +94,26 @@ std::vector<Word> run_pass(const std::vector<Wide>& x, unsigned radix, unsigned 
       Wide v1{a0.i + a1.q - a2.i - a3.q, a0.q - a1.i - a2.q + a3.i};
       Wide v2{a0.i - a1.i + a2.i - a3.i, a0.q - a1.q + a2.q - a3.q};
       Wide v3{a0.i - a1.q - a2.i + a3.q, a0.q + a1.i - a2.q - a3.i};
-      y[base + k] = output_word(v0, unity, shift);
-      y[base + k + quarter] = output_word(v1, twiddle_power(length, k), shift);
-      y[base + k + 2 * quarter] = output_word(v2, twiddle_power(length, 2 * k), shift);
-      y[base + k + 3 * quarter] = output_word(v3, twiddle_power(length, 3 * k), shift);
+      y[base + k] = output_word(v0, unity, shift, saturated);
+      y[base + k + quarter] = output_word(v1, twiddle_power(length, k), shift, saturated);
+      y[base + k + 2 * quarter] = output_word(v2, twiddle_power(length, 2 * k), shift, saturated);
+      y[base + k + 3 * quarter] = output_word(v3, twiddle_power(length, 3 * k), shift, saturated);
     }
   }
   return y;
 }
 
+// Bit length of the largest |I| + |Q| of a buffer.
 int word_bits(const std::vector<Word>& words) {
   int largest = 0;
-  for (const Word& w : words) largest = std::max({largest, std::abs(w.i), std::abs(w.q)});
+  for (const Word& w : words) largest = std::max(largest, std::abs(w.i) + std::abs(w.q));
   return bit_length(static_cast<uint64_t>(largest));
+}
+
+uint64_t energy(const std::vector<Word>& words) {
+  uint64_t sum = 0;
+  for (const Word& w : words) sum += static_cast<uint64_t>(w.i * w.i + w.q * w.q);
+  return sum;
 }
 
 std::vector<Wide> widen(const std::vector<Word>& words) {
@@ -119,8 +135,13 @@ std::vector<std::pair<unsigned, unsigned>> pass_plan(unsigned points) {
 }
 
 int pass_shift(int bits, unsigned radix) {
-  const int growth = radix == 4 ? 3 : 2;
+  const int growth = radix == 4 ? 2 : 1;
   return std::max(0, bits + growth - 7);
+}
+
+int first_inverse_shift(uint64_t energy_x, uint64_t energy_r, unsigned log2_points) {
+  const int sum = bit_length(energy_x) + bit_length(energy_r) + 1 - 2 * static_cast<int>(log2_points) - 8;
+  return std::max(0, sum >= 0 ? sum / 2 : -((1 - sum) / 2));
 }
 
 uint64_t grid_step64(unsigned points, uint32_t dwell) {
@@ -315,9 +336,11 @@ Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode
   if (job.signal == 1) cm = lfsr_sequence(config.cm_taps, config.cm_init, config.code_len, config.code_len);
   if (job.signal == 2) cl = lfsr_sequence(config.cl_taps, config.cl_init, config.cl_len, config.cl_len);
 
+  // The CL generator runs on across the composite wrap, so the wraps count in its position.
   std::vector<Wide> values(job.dwell);
   uint32_t chip = 0;
   uint32_t frac = 0;
+  uint64_t wraps = 0;
   for (uint32_t n = 0; n < job.dwell; n++) {
     int value = 0;
     if (job.signal == 0) {
@@ -330,22 +353,32 @@ Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode
       value = bit * subcarrier;
     } else if (job.signal == 1) {
       value = (chip % 2 == 0) ? (cm.at(chip / 2) ? -1 : 1) : 0;
-    } else if (n < job.dwell / 2) {
-      value = (chip % 2 == 1) ? (cl.at((job.cl_chip + (chip - 1) / 2) % cl.size()) ? -1 : 1) : 0;
+    } else if (n < job.dwell / 2 && chip % 2 == 1) {
+      const uint64_t position = job.cl_chip + wraps * config.code_len + (chip - 1) / 2;
+      value = cl.at(position % config.cl_len) ? -1 : 1;
     }
     values[n] = Wide{value, 0};
     const uint64_t next = uint64_t{frac} + job.code_rate;
     frac = static_cast<uint32_t>(next);
     if (next >> 32) {
       chip++;
-      if (chip == length) chip = 0;
+      if (chip == length) {
+        chip = 0;
+        wraps++;
+      }
     }
   }
   std::vector<Wide> sums = grid_map(points, job.dwell, [&](uint32_t n) { return values[n]; });
+  const int scale = replica_scale(job.dwell, points);
   Buffer buffer;
   buffer.words.resize(points);
-  for (unsigned p = 0; p < points; p++) buffer.words[p] = Word{sat8(sums[p].i), 0};
+  for (unsigned p = 0; p < points; p++) buffer.words[p] = Word{sat8(sums[p].i * (int64_t{1} << scale)), 0};
   return buffer;
+}
+
+int replica_scale(uint32_t dwell, unsigned points) {
+  const uint64_t most = (uint64_t{dwell} + points - 1) / points;
+  return std::max(0, 7 - bit_length(most));
 }
 
 // TWIDDLES
@@ -362,13 +395,15 @@ Twiddle twiddle(unsigned e) {
 }
 
 // TRANSFORMS
-void fft_forward(Buffer& buffer) {
+void fft_forward(Buffer& buffer, uint64_t* saturated) {
   const unsigned points = static_cast<unsigned>(buffer.words.size());
+  uint64_t count = 0;
   for (const auto& [radix, length] : pass_plan(points)) {
     const int shift = pass_shift(word_bits(buffer.words), radix);
-    buffer.words = run_pass(widen(buffer.words), radix, length, shift);
+    buffer.words = run_pass(widen(buffer.words), radix, length, shift, count);
     buffer.exponent += shift;
   }
+  if (saturated != nullptr) *saturated += count;
 }
 
 unsigned digit_reverse(unsigned position, unsigned log2_points) {
@@ -389,7 +424,7 @@ unsigned digit_reverse(unsigned position, unsigned log2_points) {
   return frequency;
 }
 
-BinOutput inverse_bin(const Buffer& spectrum, const Buffer& replica_spectrum, int bin) {
+BinOutput inverse_bin(const Buffer& spectrum, const Buffer& replica_spectrum, int bin, uint64_t* saturated) {
   const unsigned points = static_cast<unsigned>(spectrum.words.size());
   const unsigned log2_points = static_cast<unsigned>(log2_exact(points));
 
@@ -404,17 +439,18 @@ BinOutput inverse_bin(const Buffer& spectrum, const Buffer& replica_spectrum, in
     z[k] = Wide{int64_t{x.i} * r.i + int64_t{x.q} * r.q, int64_t{x.i} * r.q - int64_t{x.q} * r.i};
   }
   const auto plan = pass_plan(points);
-  const int bits = word_bits(spectrum.words) + word_bits(replica_spectrum.words) + 1;
-  int shift = pass_shift(bits, plan[0].first);
-  std::vector<Word> words = run_pass(z, plan[0].first, plan[0].second, shift);
+  uint64_t count = 0;
+  int shift = first_inverse_shift(energy(spectrum.words), energy(replica_spectrum.words), log2_points);
+  std::vector<Word> words = run_pass(z, plan[0].first, plan[0].second, shift, count);
   BinOutput output;
   output.exponent = spectrum.exponent + replica_spectrum.exponent + shift;
   for (size_t pass = 1; pass < plan.size(); pass++) {
     shift = pass_shift(word_bits(words), plan[pass].first);
-    words = run_pass(widen(words), plan[pass].first, plan[pass].second, shift);
+    words = run_pass(widen(words), plan[pass].first, plan[pass].second, shift, count);
     output.exponent += shift;
   }
   output.last_pass = std::move(words);
+  if (saturated != nullptr) *saturated += count;
   return output;
 }
 
@@ -510,7 +546,7 @@ std::array<uint64_t, 16> AcqResult::record() const {
   beats[2] = floor_sum;
   beats[3] = static_cast<uint64_t>(floor_exponent & 0xFF) | uint64_t{capture_bad} << 8 |
              uint64_t{aborted} << 9 | uint64_t{pass_floor} << 10 | uint64_t{pass_second} << 11 |
-             uint64_t{candidates.size() & 0xFu} << 12;
+             uint64_t{candidates.size() & 0xFu} << 12 | std::min<uint64_t>(saturated, 0xFFFFFFFFu) << 32;
   for (size_t k = 0; k < candidates.size(); k++) {
     const Entry& entry = candidates[k];
     beats[4 + k] = uint64_t{entry.power & 0xFFFFu} | uint64_t(entry.exponent & 0xFF) << 16 |
@@ -544,14 +580,15 @@ AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_
 
   Buffer spectrum = run.capture;
   Buffer replica_spectrum = run.replica;
-  fft_forward(spectrum);
-  fft_forward(replica_spectrum);
+  uint64_t saturated = 0;
+  fft_forward(replica_spectrum, &saturated);
+  fft_forward(spectrum, job.reuse && previous_capture != nullptr ? nullptr : &saturated);
 
   const unsigned log2_points = static_cast<unsigned>(log2_exact(points));
   PeakSearch search(points, job.window);
   for (unsigned b = 0; b < job.bin_count; b++) {
     const int bin = job.bin_first + static_cast<int>(b);
-    BinOutput output = inverse_bin(spectrum, replica_spectrum, bin);
+    BinOutput output = inverse_bin(spectrum, replica_spectrum, bin, &saturated);
     search.bin_start(bin, output.exponent);
     for (unsigned base = 0; base < points; base += 4) {
       for (unsigned list = 0; list < 4; list++) {
@@ -567,6 +604,7 @@ AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_
   result.start = start;
   result.capture_bad = bad;
   result.floor_sum = search.floor_sum();
+  result.saturated = saturated;
   result.floor_exponent = search.floor_exponent();
   result.candidates = search.merge();
   for (const Entry& entry : result.candidates) result.code_points.push_back((points - entry.lag) % points);

@@ -46,6 +46,8 @@ unsigned log2_of(unsigned value) {
 
 }  // namespace
 
+constexpr uint16_t kJobWord8 = 0x234;
+
 RegModel::RegModel(const Build& build) : build_(build) { reset(); }
 
 void RegModel::reset() {
@@ -54,6 +56,7 @@ void RegModel::reset() {
   staging_.fill(0);
   rw_.clear();
   for (const Field& field : kGlobalRw) rw_[field.offset] = field.reset;
+  rw_[kJobWord8] = 0;
   for (unsigned c = 0; c < build_.channels; c++) {
     for (const Field& field : kChannelRw) rw_[static_cast<uint16_t>(0x1000 + 0x80 * c + field.offset)] = field.reset;
   }
@@ -78,7 +81,7 @@ bool RegModel::mapped(uint16_t address) const {
     const unsigned offset = address & 0x3Fu;
     return (address < 0x180) && offset <= 0x18;
   }
-  if (address < 0x300) return address <= 0x230;
+  if (address < 0x300) return address <= 0x234;
   if (address < 0x400) return address < 0x360 || address <= 0x370;
   if (address >= 0x1000 && address < 0x1000 + 0x80 * build_.channels) {
     const uint16_t offset = address & 0x7Fu;
@@ -149,6 +152,7 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
       result.error = true;
     } else {
       queue_.push_back(AcqJob::from_words(staging_));
+      queue_.back().cl_chip = rw_[kJobWord8] & 0xFFFFFu;
     }
     return result;
   }
@@ -156,7 +160,7 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
     if (data & 1u) queue_.clear();
     return result;
   }
-  uint32_t mask = 0;
+  uint32_t mask = address == kJobWord8 ? 0xFFFFFFFFu : 0;
   for (const Field& field : kGlobalRw) {
     if (field.offset == address) mask = field.mask;
   }

@@ -73,6 +73,21 @@ def make_jobs(points, seed):
     jobs.append(dict(kind="random", capture=np.round(random_words() / 16), replica=random_words(), bin_first=7,
                      bin_count=2, channel=9, reuse=0, abort_after=-1, capture_delay=1, replica_delay=1,
                      capture_gap=3))
+
+    # Full scale at every pass: a real constant of 127 grows by exactly 4 in one word group per pass and
+    # meets the block-scaling bound of 127, and a full-scale tone takes the twiddled paths at full scale.
+    # The bins then saturate in their first pass.
+    constant = np.full(points, 127.0) + 0j
+    jobs.append(dict(kind="fullscale", capture=constant, replica=constant, bin_first=-1, bin_count=3,
+                     channel=2, reuse=0, abort_after=-1, capture_delay=0, replica_delay=0, capture_gap=0))
+    tone = int(rng.integers(1, points))
+    phase = 2 * np.pi * tone * np.arange(points) / points
+    full_tone = np.round(127 * np.cos(phase)) + 1j * np.round(127 * np.sin(phase))
+    jobs.append(dict(kind="fullscale", capture=full_tone, replica=np.conj(full_tone), bin_first=-1, bin_count=2,
+                     channel=4, reuse=0, abort_after=-1, capture_delay=2, replica_delay=0, capture_gap=1))
+    negative = np.full(points, -128.0) - 128j
+    jobs.append(dict(kind="fullscale", capture=negative, replica=full_tone, bin_first=0, bin_count=1,
+                     channel=6, reuse=0, abort_after=-1, capture_delay=0, replica_delay=4, capture_gap=0))
     return jobs
 
 
@@ -140,13 +155,20 @@ def twiddle_table():
 TWIDDLE_RE, TWIDDLE_IM = twiddle_table()
 
 
-def scale_out(v_re, v_im, exponent, shift):
+def round_even(product, drop):
+    """Round half to even after dropping `drop` bits."""
+    return (product + (1 << (drop - 1)) - 1 + ((product >> drop) & 1)) >> drop
+
+
+def scale_out(v_re, v_im, exponent, shift, count):
     w_re = TWIDDLE_RE[exponent]
     w_im = TWIDDLE_IM[exponent]
-    rounding = 1 << (13 + shift)
-    out_re = (v_re * w_re - v_im * w_im + rounding) >> (14 + shift)
-    out_im = (v_re * w_im + v_im * w_re + rounding) >> (14 + shift)
-    return np.clip(out_re, -128, 127), np.clip(out_im, -128, 127)
+    out = []
+    for product in (v_re * w_re - v_im * w_im, v_re * w_im + v_im * w_re):
+        value = round_even(product, 14 + shift)
+        count[0] += int(np.count_nonzero((value > 127) | (value < -128)))
+        out.append(np.clip(value, -128, 127))
+    return out[0], out[1]
 
 
 def bit_length(value):
@@ -154,27 +176,44 @@ def bit_length(value):
 
 
 def largest(re, im):
-    return int(max(np.max(np.abs(re)), np.max(np.abs(im))))
+    """Largest |I| + |Q| of a buffer."""
+    return int(np.max(np.abs(re) + np.abs(im)))
 
 
-def model_passes(re, im, exponent, first_bits=None):
+def energy(re, im):
+    return int(np.sum(re.astype(np.int64) ** 2 + im.astype(np.int64) ** 2))
+
+
+def first_inverse_shift(energy_x, energy_r, points):
+    log2n = int(np.log2(points))
+    return max(0, (bit_length(energy_x) + bit_length(energy_r) + 1 - 2 * log2n - 8) // 2)
+
+
+def replica_scale(dwell, points):
+    return max(0, 7 - bit_length(-(-dwell // points)))
+
+
+def model_passes(re, im, exponent, first_shift=None, count=None):
     """Yield (pass index, block exponent, re, im) after every pass of one transform."""
     points = len(re)
+    count = [0] if count is None else count
     log2n = int(np.log2(points))
     plan = ([("radix2", points)] if log2n % 2 else []) + \
         [("radix4", points >> (log2n % 2) >> (2 * j)) for j in range(log2n // 2)]
     for index, (kind, block) in enumerate(plan):
-        bits = first_bits if (index == 0 and first_bits is not None) else bit_length(largest(re, im))
-        shift = max(0, bits + (2 if kind == "radix2" else 3) - 7)
+        if index == 0 and first_shift is not None:
+            shift = first_shift
+        else:
+            shift = max(0, bit_length(largest(re, im)) + (1 if kind == "radix2" else 2) - 7)
         exponent += shift
         out_re = np.empty_like(re)
         out_im = np.empty_like(im)
         if kind == "radix2":
             k = np.arange(points // 2)
             half = points // 2
-            out_re[k], out_im[k] = scale_out(re[k] + re[k + half], im[k] + im[k + half], 0 * k, shift)
+            out_re[k], out_im[k] = scale_out(re[k] + re[k + half], im[k] + im[k + half], 0 * k, shift, count)
             out_re[k + half], out_im[k + half] = scale_out(re[k] - re[k + half], im[k] - im[k + half],
-                                                           k * 65536 // points, shift)
+                                                           k * 65536 // points, shift, count)
         else:
             quarter = block // 4
             index_all = np.arange(points)
@@ -194,7 +233,7 @@ def model_passes(re, im, exponent, first_bits=None):
             step = k * (65536 // block)
             for i, (v_re, v_im) in enumerate(sums):
                 target = base + k + i * quarter
-                out_re[target], out_im[target] = scale_out(v_re, v_im, i * step, shift)
+                out_re[target], out_im[target] = scale_out(v_re, v_im, i * step, shift, count)
         re, im = out_re, out_im
         yield index, exponent, re, im
 
@@ -213,23 +252,26 @@ def lag_of_position(points):
     return reversed_low
 
 
-def model_forward(words):
+def model_forward(words, count=None):
     re = np.real(words).astype(np.int64)
     im = np.imag(words).astype(np.int64)
-    for _, exponent, re, im in model_passes(re, im, 0):
+    for _, exponent, re, im in model_passes(re, im, 0, count=count):
         pass
     return exponent, re, im
 
 
-def model_bins(capture, replica, bins):
-    """Streamed words and block exponent of every bin, indexed by lag."""
+def model_bins(capture, replica, bins, count=None, capture_count=None):
+    """Streamed words and block exponent of every bin, indexed by lag. Saturated components of the replica
+    transform and the bins add to `count`, those of the capture transform to `capture_count`."""
     points = len(capture)
+    count = [0] if count is None else count
+    capture_count = count if capture_count is None else capture_count
     lags = lag_of_position(points)
     position = np.empty(points, dtype=np.int64)
     position[lags] = np.arange(points)
-    exp_x, x_re, x_im = model_forward(capture)
-    exp_r, r_re, r_im = model_forward(replica)
-    first_bits = bit_length(largest(x_re, x_im)) + bit_length(largest(r_re, r_im)) + 1
+    exp_r, r_re, r_im = model_forward(replica, count)
+    exp_x, x_re, x_im = model_forward(capture, capture_count)
+    first_shift = first_inverse_shift(energy(x_re, x_im), energy(r_re, r_im), points)
     k = np.arange(points)
     result = {}
     for m in bins:
@@ -239,7 +281,7 @@ def model_bins(capture, replica, bins):
         ri = r_im[position[k]]
         z_re = xr * rr + xi * ri
         z_im = xr * ri - xi * rr
-        for _, exponent, out_re, out_im in model_passes(z_re, z_im, exp_x + exp_r, first_bits):
+        for _, exponent, out_re, out_im in model_passes(z_re, z_im, exp_x + exp_r, first_shift, count):
             pass
         by_lag = np.empty(points, dtype=complex)
         by_lag[lags] = out_re + 1j * out_im
@@ -320,7 +362,8 @@ def check(args):
         else:
             streamed_bins = expected_bins
         reference = reference_bins(capture, replica, streamed_bins)
-        exact = model_bins(capture, replica, streamed_bins)
+        saturated = [0]
+        exact = model_bins(capture, replica, streamed_bins, saturated, [0] if job["reuse"] else saturated)
 
         if index == 0 and points <= 4096 and streamed_bins:
             direct = direct_correlation(capture, replica, streamed_bins[0])
@@ -370,6 +413,10 @@ def check(args):
             mismatches = int(np.sum(hardware != model_words))
             checker.check(mismatches == 0, f"job {index} bin {m}: {mismatches} words differ from the bit-exact model")
 
+            power[m] = (np.abs(hardware) ** 2) * 4.0 ** exponent
+            if job["kind"] == "fullscale":
+                continue
+
             # Magnitude against the double-precision reference
             magnitude = np.abs(hardware) * 2.0 ** exponent
             expected = np.abs(reference[m])
@@ -385,7 +432,6 @@ def check(args):
                 peak_error = abs(magnitude[peak] - expected[peak]) / expected[peak]
                 worst_peak = max(worst_peak, peak_error)
                 checker.check(peak_error <= args.peak_tolerance, f"job {index} bin {m}: peak error {peak_error:.3f}")
-            power[m] = (np.abs(hardware) ** 2) * 4.0 ** exponent
 
         if job["kind"] == "signal" and len(power) == len(streamed_bins):
             hw_bin, hw_tau = max(((m, int(np.argmax(p)), np.max(p)) for m, p in power.items()),
@@ -402,6 +448,10 @@ def check(args):
             checker.check(len(ends) == 1 and ends[0][1:] == ["0", "1"], f"job {index}: aborted end {ends}")
         else:
             checker.check(len(ends) == 1 and ends[0][1:] == ["1", "0"], f"job {index}: job end {ends}")
+            counts = [int(f[0]) for kind, f in log if kind == "saturated"]
+            checker.check(counts == [saturated[0]], f"job {index}: saturation count {counts}, model {saturated[0]}")
+            if job["kind"] == "fullscale":
+                print(f"N={points} job {index}: {saturated[0]} saturated components")
             done = [f for kind, f in log if kind == "done"]
             bin_cycles = int(done[0][1])
             search_cycles = int(done[0][2])
