@@ -449,7 +449,6 @@ int cl_jobs(const std::string& folder, unsigned points) {
     const bool hit = std::fabs(found - truth) < 2.0 && lag <= points / 2;
     std::printf("CL job c0 %u (truth at %.2f of the window): lag %u, position %.1f, truth %.1f, floor %s\n", job.cl_chip,
                 place, lag, found, truth, run.result.pass_floor ? "pass" : "fail");
-    if (std::getenv("CL_DEBUG")) std::printf("%s", describe_record(run.result.record()).c_str());
     ok = ok && (inside ? hit && run.result.pass_floor : !hit);
   }
   std::printf("model CL jobs: %s\n", ok ? "PASS" : "FAIL");

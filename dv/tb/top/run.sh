@@ -64,7 +64,8 @@ failed=0
 mkdir -p "$out/model"
 if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.cpp "$root"/dv/model/scenario_io.cpp; then
   for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
-      "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c" "l2c l2c_track"; do
+      "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c" "l2c l2c_track" \
+      "cl l2c_cl 1024"; do
     set -- $check
     case "$1" in
       self) "$out/model/model_test" ;;
@@ -73,6 +74,7 @@ if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.
       lane) "$out/model/model_test" lane "$out/cases/$2" | tail -n 1 ;;
       track) "$out/model/model_test" track "$out/cases/$2" | tail -n 1 ;;
       l2c) "$out/model/model_test" l2c "$out/cases/$2" | tail -n 1 ;;
+      cl) "$out/model/model_test" cl "$out/cases/$2" "$3" | tail -n 1 ;;
     esac
     if [ "${PIPESTATUS[0]}" -eq 0 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); echo "FAIL model $check"; fi
   done

@@ -28,6 +28,7 @@ constexpr uint16_t kReacqDwellL2 = 0x540;
 constexpr uint16_t kHandoverIfL1 = 0x544;
 constexpr uint16_t kHandoverIfL2 = 0x548;
 constexpr uint16_t kStartCl = 0x58;
+constexpr uint16_t kJobWord8 = 0x234;
 constexpr uint32_t kTmboc = 0x20000051u;
 constexpr uint32_t kL2Ratio = 3346727763u;  // 60/77 x 2^32
 constexpr unsigned kL1Profile = 0;
@@ -397,6 +398,91 @@ void test_l2c_cm_confirm_cl(Harness& h) {
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "channel in TRACK");
 }
 
+// CL JOBS ON ONE CAPTURE
+// The first job captures with the truth near the middle of its window. The jobs that reuse
+// its capture place the truth at the start and end of the window and just outside it.
+void test_l2c_cl_job(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_cl");
+  const Stream& l2 = bench.band[1];
+  bench.rings_and_loop(l2c_settings());
+  const mls::ChannelConfig config = l2c_config(l2.scenario, 2 * l2.scenario.config.code_len);
+  program_any(h, 0, config, kL2Profile);
+
+  const unsigned points = h.build.fft_points;
+  mls::AcqJob job;
+  job.id = 0x60;
+  job.channel = 0;
+  job.band = 1;
+  job.signal = 2;
+  job.cap_shift = 2;
+  job.carr_word = static_cast<uint32_t>(std::llround(l2.scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  job.code_rate = 0x80000000u;
+  job.dwell = 2 * 2 * l2.scenario.config.code_len;
+  job.step = mls::grid_step(points, job.dwell);
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 4;
+  const double chips = static_cast<double>(job.dwell) * job.code_rate / 8589934592.0;
+  const uint32_t cl_len = config.cl_len;
+  auto position_at = [&](uint64_t time) {
+    const double elapsed = static_cast<double>(time) - static_cast<double>(l2.gap_end);
+    const double cm = (l2.scenario.value("chip_at_sample0") + l2.scenario.value("code_rate") * elapsed) / 2;
+    return l2.scenario.value("cl_count_at_sample0") + cm - std::floor(l2.scenario.value("chip_at_sample0") / 2);
+  };
+  auto wrap = [&](double position) { return static_cast<uint32_t>(std::fmod(std::llround(position) + 4.0 * cl_len, cl_len)); };
+
+  struct Place {
+    const char* name;
+    double offset;  // c0 minus the truth, in CL chips
+    bool inside;
+  };
+  const Place places[] = {{"middle", chips / 4, true},        {"start", chips / 2 - 4, true},
+                          {"end", 4, true},                   {"past the end", -12, false},
+                          {"before the start", chips / 2 + 12, false}};
+  size_t cursor = 0;
+  double truth = 0;
+  mls::Buffer capture;
+  uint64_t capture_start = 0;
+  std::vector<mls::Sample> dwell_samples;
+  for (const Place& place : places) {
+    const bool first = &place == &places[0];
+    job.id++;
+    job.reuse = !first;
+    job.cl_chip = first ? wrap(position_at(h.read_time() + 40) + place.offset) : wrap(truth + place.offset);
+    h.lite_write_ok(kJobWord8, job.cl_chip);
+    h.expect_eq(push_job(h, job), 0, "job push");
+    const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, h.read_time() + 60000, cursor);
+    if (first) {
+      capture_start = result[1];
+      truth = position_at(capture_start);
+      for (uint64_t n = 0; n < job.dwell; n++) dwell_samples.push_back(bench.sample(1, capture_start + n));
+    }
+    const mls::AcqRun run = mls::run_job(dwell_samples, first ? nullptr : &capture, job, config, l2.scenario.code, kTmboc,
+                                         13120, points, capture_start);
+    if (first) capture = run.capture;
+
+    // MODEL AND DESIGN
+    const unsigned model_point = run.result.code_points.at(0);
+    const unsigned model_lag = (points - model_point) % points;
+    const double found = job.cl_chip - model_lag * chips / points;
+    const bool hit = std::fabs(std::remainder(found - truth, cl_len)) < 2.0 && model_lag <= points / 2;
+    const unsigned seen_point = (result[4] >> 32) & 0xFFFFu;
+    const int seen_bin = static_cast<int8_t>((result[4] >> 24) & 0xFFu);
+    std::printf("CL job %s: c0 %u truth %.1f, model lag %u bin %d floor %d, design point %u bin %d floor %d\n%s", place.name,
+                job.cl_chip, truth, model_lag, run.result.candidates.at(0).bin, run.result.pass_floor, seen_point, seen_bin,
+                static_cast<unsigned>((result[3] >> 10) & 1u), beats_text(result, run.result.record().data(), 16).c_str());
+    h.expect_eq(result[1], capture_start, "capture start of the reused capture");
+    h.expect_eq(hit, place.inside, std::string("the model finds the truth only inside the window (") + place.name + ")");
+    h.expect_eq(seen_point, model_point, std::string("peak code point as in the model (") + place.name + ")");
+    h.expect_eq(seen_bin, run.result.candidates.at(0).bin, std::string("peak bin as in the model (") + place.name + ")");
+    h.expect_eq((result[3] >> 10) & 3u, uint64_t{run.result.pass_floor} | uint64_t{run.result.pass_second} << 1,
+                std::string("ratio tests as in the model (") + place.name + ")");
+  }
+}
+
 // HOST START OF L2C CHANNELS AND BUMP-JUMP STEPS BOTH WAYS
 void test_l2c_start_steps(Harness& h) {
   Bench bench(h);
@@ -676,6 +762,7 @@ void test_l2c_handover_burst(Harness& h) {
 }
 
 const TestRegistrar kCmConfirmCl("l2c_cm_confirm_cl", test_l2c_cm_confirm_cl);
+const TestRegistrar kClJob("l2c_cl_job", test_l2c_cl_job);
 const TestRegistrar kStartSteps("l2c_start_steps", test_l2c_start_steps);
 const TestRegistrar kHandover("l2c_handover", test_l2c_handover);
 const TestRegistrar kHandoverAbort("l2c_handover_abort", test_l2c_handover_abort);
