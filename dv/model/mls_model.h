@@ -335,6 +335,37 @@ struct ClStageResult {
 };
 
 ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at);
+
+// VERIFICATION CM STAGE
+// One CM candidate with eight cells half a composite chip apart. Dwell j uses rates[j mod 3],
+// and the carrier phase at the first dwell is rates[0] (T_0 - reference).
+struct CmStageSetup {
+  ChannelConfig config;
+  uint64_t reference = 0;
+  unsigned __int128 base = 0;
+  uint32_t code_rate = 0;
+  std::array<uint32_t, 3> rates{};  // bins m - 1, m and m + 1
+  uint64_t start = 0;  // T_0
+  uint32_t dwell = 0;
+  unsigned confirm_m = 0;
+  unsigned confirm_n = 0;
+  unsigned threshold = 0;
+};
+
+struct CmStageResult {
+  bool confirmed = false;
+  unsigned rounds = 0;
+  unsigned detections = 0;
+  unsigned bad_rounds = 0;
+  unsigned cell = 0;
+  int bin_step = 0;
+  uint32_t detection_mask = 0;
+  uint32_t bad_mask = 0;
+  int64_t acc_i = 0;
+  int64_t acc_q = 0;
+};
+
+CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at);
 uint32_t cl_candidate(unsigned dwell, unsigned cell);
 
 // LOOP ENGINE SETTINGS

@@ -234,3 +234,101 @@ ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uin
 }
 
 }  // namespace mls
+
+namespace mls {
+
+// VERIFICATION CM STAGE
+CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at) {
+  const ChannelConfig& config = setup.config;
+  const int64_t period = 2 * int64_t{config.code_len};
+  const std::vector<uint8_t> cm = lfsr_sequence(config.cm_taps, config.cm_init, config.code_len, config.code_len);
+  const int64_t largest = (int64_t{1} << 27) - 1;
+  auto total = [&](uint64_t time, int offset) {
+    const __int128 q = static_cast<__int128>(setup.base) + static_cast<__int128>(setup.code_rate) * (time - setup.reference) +
+                       static_cast<__int128>(offset) * (int64_t{1} << 28);
+    return static_cast<int64_t>(q >> 32);
+  };
+
+  // A cell that starts in the period before the centre's waits for chip 0.
+  const int64_t centre_start = total(setup.start, 0);
+  std::array<int64_t, 8> known_from{};
+  for (unsigned k = 0; k < 8; k++) {
+    const int64_t chips = total(setup.start, 8 * (static_cast<int>(k) - 4));
+    known_from[k] = chips / period < centre_start / period ? (centre_start / period) * period : chips;
+  }
+
+  CmStageResult result;
+  const std::array<uint32_t, 3>& rates = setup.rates;
+  uint32_t carrier = static_cast<uint32_t>(static_cast<int64_t>(static_cast<int32_t>(rates[0])) *
+                                           static_cast<int64_t>(setup.start - setup.reference));
+  const unsigned rounds = std::max(1u, setup.confirm_n);
+  for (unsigned round = 0; round < rounds; round++) {
+    bool bad_round = false;
+    bool pass = false;
+    bool first = true;
+    uint64_t best_power = 0;
+    for (unsigned j = 3 * round; j < 3 * round + 3; j++) {
+      const uint32_t rate = rates[j % 3];
+      const uint64_t first_sample = setup.start + uint64_t{j} * setup.dwell;
+      std::array<int64_t, 8> acc_i{};
+      std::array<int64_t, 8> acc_q{};
+      uint64_t floor_sum = 0;
+      bool bad = false;
+      for (uint64_t time = first_sample; time < first_sample + setup.dwell; time++, carrier += rate) {
+        const Sample sample = sample_at(time);
+        if (sample.bad) {
+          bad = true;
+          continue;
+        }
+        floor_sum += static_cast<uint64_t>(sample.i * sample.i + sample.q * sample.q);
+        int64_t wiped_i = 0;
+        int64_t wiped_q = 0;
+        wipe(sample, carrier, wiped_i, wiped_q);
+        for (unsigned k = 0; k < 8; k++) {
+          const int64_t chips = total(time, 8 * (static_cast<int>(k) - 4));
+          const int64_t chip = chips % period;
+          if (chips < known_from[k] || chip % 2 == 1) continue;
+          const int value = cm[static_cast<size_t>(chip / 2)] ? -1 : 1;
+          acc_i[k] = std::clamp(acc_i[k] + value * wiped_i, -largest, largest);
+          acc_q[k] = std::clamp(acc_q[k] + value * wiped_q, -largest, largest);
+        }
+      }
+      unsigned cell = 0;
+      uint64_t power = 0;
+      for (unsigned k = 0; k < 8; k++) {
+        const uint64_t p = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
+        if (k == 0 || p > power) {
+          power = p;
+          cell = k;
+        }
+      }
+      bad_round = bad_round || bad;
+      if (first || power > best_power) {
+        first = false;
+        best_power = power;
+        result.cell = cell;
+        result.bin_step = static_cast<int>(j % 3) - 1;
+        result.acc_i = acc_i[cell];
+        result.acc_q = acc_q[cell];
+        pass = static_cast<unsigned __int128>(16) * power >= static_cast<unsigned __int128>(225) * setup.threshold * floor_sum;
+      }
+    }
+    result.rounds = round + 1;
+    if (pass && !bad_round) {
+      result.detections++;
+      result.detection_mask |= 1u << round;
+    }
+    if (bad_round) {
+      result.bad_rounds++;
+      result.bad_mask |= 1u << (16 + round);
+    }
+    if (result.detections >= setup.confirm_m) {
+      result.confirmed = setup.confirm_m != 0;
+      break;
+    }
+    if (result.detections + (rounds - result.rounds) < setup.confirm_m) break;
+  }
+  return result;
+}
+
+}  // namespace mls

@@ -272,13 +272,33 @@ void check_cl_event(Harness& h, const std::vector<uint64_t>& event, const mls::C
   h.expect_eq(arg(event, 3), static_cast<uint32_t>(result.acc_q), "Q of the strongest CL cell");
 }
 
-// Host start of a channel at a stamp a few samples ahead, with the CL position for L2C.
-uint64_t start_any(Bench& bench, unsigned channel, const mls::TrackStart& start, bool l2c) {
+// Compares an EV_CONFIRM or EV_HANDOVER_CM with the model's CM stage. The high bits carry
+// the rank or h in flags 6:4 and the code point in argument 0 bits 31:16.
+void check_cm_event(Harness& h, const std::vector<uint64_t>& event, const mls::CmStageResult& result, unsigned rank,
+                    uint32_t point) {
+  const unsigned flags = uint32_t{result.confirmed} | (result.bin_step < 0 ? 8u : 0u) | rank << 4 |
+                         (result.bin_step > 0 ? 0x80u : 0u);
+  const uint32_t arg0 = result.rounds | result.detections << 4 | result.bad_rounds << 8 | result.cell << 12 | point << 16;
+  std::printf("CM stage model: confirmed %d after %u rounds, cell %u, bin step %d, I %lld Q %lld\n", result.confirmed,
+              result.rounds, result.cell, result.bin_step, static_cast<long long>(result.acc_i),
+              static_cast<long long>(result.acc_q));
+  h.expect_eq(flags_of(event), flags, "flags of the CM event");
+  h.expect_eq(arg(event, 0), arg0, "rounds, detections, cell and point of the CM stage");
+  h.expect_eq(arg(event, 1), result.detection_mask | result.bad_mask, "round masks of the CM stage");
+  h.expect_eq(arg(event, 2), static_cast<uint32_t>(result.acc_i), "I of the strongest CM cell");
+  h.expect_eq(arg(event, 3), static_cast<uint32_t>(result.acc_q), "Q of the strongest CM cell");
+}
+
+// Host start of a channel at a stamp a few samples ahead, with the CL position for L2C. The
+// start state is formed for the apply sample of the stamp.
+uint64_t start_any(Bench& bench, unsigned channel, const std::function<mls::TrackStart(uint64_t)>& state_at,
+                   mls::TrackStart& start, bool l2c) {
   Harness& h = bench.h;
   uint64_t stamp = 0;
   for (unsigned attempt = 0;; attempt++) {
     h.expect(attempt < 8, "start command placed inside its sample");
-    stamp = h.read_time() + 12;
+    stamp = h.read_time() + 20;
+    start = state_at(stamp + bench.settings.update_delay);
     const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
     for (unsigned k = 0; k < 6; k++) {
       h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
@@ -349,9 +369,32 @@ void test_l2c_cm_confirm_cl(Harness& h) {
   const uint64_t limit = h.read_time() + 140000;
   const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, limit, cursor);
   h.expect((result[3] >> 10) & 1u, "acquisition passes the floor test");
+  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
+  auto cm_setup = [&](unsigned rank, uint64_t first_dwell) {
+    const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
+    const uint64_t point = (result.at(4 + rank) >> 32) & 0xFFFFu;
+    mls::CmStageSetup setup;
+    setup.config = config;
+    setup.reference = result.at(1);
+    setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
+    setup.code_rate = job.code_rate;
+    for (int s = -1; s <= 1; s++) {
+      const __int128 product = static_cast<__int128>(bin + s) * static_cast<__int128>(job.step);
+      setup.rates[s + 1] = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
+    }
+    setup.start = first_dwell;
+    setup.dwell = job.dwell;
+    setup.confirm_m = job.confirm_m;
+    setup.confirm_n = job.confirm_n;
+    setup.threshold = job.confirm_thr;
+    return setup;
+  };
   std::vector<uint64_t> confirm;
   do {
     confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
+    const unsigned tested = (flags_of(confirm) >> 4) & 7u;
+    const mls::CmStageResult cm = mls::cm_stage(cm_setup(tested, confirm[1]), sample_at);
+    check_cm_event(h, confirm, cm, tested, static_cast<uint32_t>((result.at(4 + tested) >> 32) & 0xFFFFu));
   } while (!(flags_of(confirm) & 1u));
   const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, limit, cursor);
 
@@ -374,7 +417,6 @@ void test_l2c_cm_confirm_cl(Harness& h) {
   setup.confirm_n = job.confirm_n;
   setup.threshold = job.confirm_thr;
   setup.update_delay = settings.update_delay;
-  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
   const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
   check_cl_event(h, done, stage, rank);
   h.expect(stage.found, "the model finds the CL phase");
@@ -497,17 +539,13 @@ void test_l2c_start_steps(Harness& h) {
   std::vector<mls::TrackStart> starts;
   for (unsigned c = 0; c < 2; c++) program_any(h, c, config, kL2Profile);
   for (unsigned c = 0; c < 2; c++) {
-    const uint64_t ahead = h.read_time() + 12 + settings.update_delay;
-    starts.push_back(l2c_truth(l2, ahead, offsets[c]));
-    stamps.push_back(start_any(bench, c, starts.back(), true));
-    if (stamps.back() + settings.update_delay != ahead) starts.back() = l2c_truth(l2, stamps.back() + settings.update_delay, offsets[c]);
+    starts.emplace_back();
+    stamps.push_back(start_any(bench, c, [&](uint64_t apply) { return l2c_truth(l2, apply, offsets[c]); }, starts.back(), true));
     std::printf("channel %u started at stamp %llu: chip %u CL position %u\n", c,
                 static_cast<unsigned long long>(stamps.back()), starts.back().chip, starts.back().cl_count);
   }
   bench.snapshots(h.read_time() + 1500, 2046);
 
-  // The start registers of a retried start hold the state for the first stamp, so the model
-  // starts every channel with what was written last.
   auto model = bench.model();
   for (unsigned c = 0; c < 2; c++) {
     model->add_channel(c, config, l2.scenario.code, kL2Profile);
@@ -553,20 +591,40 @@ struct HandoverOutcome {
 
 // Verification of one handover from its events: the CL stage is modelled sample by sample from
 // the model's estimate and the CM decision and start samples that the events report.
-HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& request, const std::vector<uint64_t>& cm,
-                               const std::vector<uint64_t>& done, const mls::ChannelConfig& config, uint32_t dwell,
-                               uint32_t reacq_step, unsigned reacq_ctrl) {
+HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& request,
+                               const std::vector<std::vector<uint64_t>>& cms, const std::vector<uint64_t>& done,
+                               const mls::ChannelConfig& config, uint32_t dwell, uint32_t reacq_step, unsigned reacq_ctrl) {
   Harness& h = bench.h;
   const mls::ChannelState& estimate = request.estimate;
+  const std::vector<uint64_t>& cm = cms.back();
   const unsigned h_candidate = (flags_of(cm) >> 4) & 7u;
   h.expect(flags_of(cm) & 1u, "CM candidate confirmed");
-  h.expect_eq(channel_of(cm), request.target, "EV_HANDOVER_CM names the target");
   h.expect_eq(channel_of(done), request.target, "EV_HANDOVER_DONE names the target");
   h.expect_eq((flags_of(done) >> 4) & 7u, h_candidate, "EV_HANDOVER_DONE carries h");
 
   const int32_t l1_rate = static_cast<int32_t>(estimate.carr_rate);
   const int64_t scaled = (static_cast<int64_t>(l1_rate) * int64_t{kL2Ratio} + (int64_t{1} << 31)) >> 32;
   const uint32_t centre = static_cast<uint32_t>(scaled);
+  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
+
+  // CM STAGE OF EACH CANDIDATE
+  for (const auto& event : cms) {
+    const unsigned candidate = (flags_of(event) >> 4) & 7u;
+    h.expect_eq(channel_of(event), request.target, "EV_HANDOVER_CM names the target");
+    mls::CmStageSetup cm_setup;
+    cm_setup.config = config;
+    cm_setup.reference = request.sample;
+    cm_setup.base = (static_cast<unsigned __int128>(candidate * config.code_len + estimate.chip) << 32) + estimate.code_frac;
+    cm_setup.code_rate = estimate.code_rate;
+    for (int s = -1; s <= 1; s++) cm_setup.rates[s + 1] = centre + static_cast<uint32_t>(s) * reacq_step;
+    cm_setup.start = event[1];
+    cm_setup.dwell = dwell;
+    cm_setup.confirm_m = reacq_ctrl & 0xFu;
+    cm_setup.confirm_n = (reacq_ctrl >> 4) & 0xFu;
+    cm_setup.threshold = (reacq_ctrl >> 8) & 0xFFu;
+    check_cm_event(h, event, mls::cm_stage(cm_setup, sample_at), candidate, 0);
+  }
+
   mls::ClStageSetup setup;
   setup.config = config;
   setup.reference = request.sample;
@@ -580,7 +638,6 @@ HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& re
   setup.confirm_n = (reacq_ctrl >> 4) & 0xFu;
   setup.threshold = (reacq_ctrl >> 8) & 0xFFu;
   setup.update_delay = bench.settings.update_delay;
-  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
   const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
   check_cl_event(h, done, stage, h_candidate);
   h.expect(stage.found, "the model finds the CL phase");
@@ -682,27 +739,23 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
       aborts++;
       continue;
     }
-    std::vector<uint64_t> cm;
+    std::vector<std::vector<uint64_t>> cms;
     do {
-      cm = bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor);
-    } while (!(flags_of(cm) & 1u));
+      cms.push_back(bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor));
+    } while (!(flags_of(cms.back()) & 1u));
     const auto done = bench.wait_event(kEventHandoverDone, plan.l2_channel, last_time, cursor);
-    loads.push_back(model_handover(bench, request, cm, done, l2_config, dwell, reacq_step, reacq_ctrl));
+    loads.push_back(model_handover(bench, request, cms, done, l2_config, dwell, reacq_step, reacq_ctrl));
   }
   h.expect_eq(aborts > 0, plan.expect_abort, "handover aborted as planned");
   h.expect(!loads.empty(), "the model hands over");
   for (const auto& load : loads) model->load(plan.l2_channel, load.apply, load.load);
 
-  // No handover event may follow the loads other than those matched above.
-  unsigned handover_events = 0;
+  // Every handover ends with exactly one of these events, so a stray one means a stray task.
+  unsigned handover_ends = 0;
   for (const auto& record : bench.seen.events) {
-    const unsigned code = code_of(record);
-    handover_events += (code == kEventHandoverCm && (flags_of(record) & 1u)) || code == kEventHandoverDone ||
-                       code == kEventHandoverAbort;
+    handover_ends += code_of(record) == kEventHandoverDone || code_of(record) == kEventHandoverAbort;
   }
-  unsigned expected_events = aborts;
-  for (size_t k = 0; k < loads.size(); k++) expected_events += 2;
-  h.expect_eq(handover_events, expected_events, "handover events");
+  h.expect_eq(handover_ends, aborts + loads.size(), "handover tasks ended");
 
   bench.model_run(*model, first, last_time);
   for (unsigned c : {plan.l1_channel, plan.l2_channel}) bench.print_states(*model, c);
