@@ -579,6 +579,7 @@ struct HandoverPlan {
   uint64_t length = 90000;  // samples after the L1C start
   unsigned extra_l1 = 0;    // more L1C channels on the same signal, started together
   unsigned l1_dump_chips = 1023;
+  uint32_t prompt_min = 20000;  // for 4,092-sample dumps
   bool expect_abort = false;
   bool expect_track = true;
   bool l1_loss_while_tracking = false;
@@ -657,7 +658,7 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   const Stream& l2 = bench.band[1];
   mls::LoopSettings settings = l2c_settings();
   settings.loss_dumps = 2;
-  settings.prompt_min = 20000;
+  settings.prompt_min = plan.prompt_min;
   settings.return_dumps = 2;
   bench.rings_and_loop(settings);
 
@@ -810,6 +811,7 @@ void test_l2c_handover_burst(Harness& h) {
   plan.l2_channel = h.build.channels - 1;
   plan.extra_l1 = h.build.channels - 2;
   plan.l1_dump_chips = 93;
+  plan.prompt_min = 0;
   plan.length = 80000;
   run_handover(h, plan);
 }
