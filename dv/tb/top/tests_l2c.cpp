@@ -751,6 +751,17 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   h.expect(!loads.empty(), "the model hands over");
   for (const auto& load : loads) model->load(plan.l2_channel, load.apply, load.load);
 
+  // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
+  for (const auto& load : loads) {
+    const uint64_t end = load.apply - settings.update_delay;
+    uint64_t burst = 0;
+    for (const auto& record : preview->corr_records) {
+      if (record[1] <= end && ((record[0] >> 8) & 0xFFu) == plan.l1_channel) burst = record[1];
+    }
+    std::printf("last dwell ends %llu samples after the L1C dumps of %llu\n", static_cast<unsigned long long>(end - burst),
+                static_cast<unsigned long long>(burst));
+  }
+
   // Every handover ends with exactly one of these events, so a stray one means a stray task.
   unsigned handover_ends = 0;
   for (const auto& record : bench.seen.events) {
