@@ -7,8 +7,9 @@ single sequenced datapath: a 20-stage CORDIC, one pipelined multiplier, one
 adder, a log2 unit and a one-port state RAM with one word per channel. The
 program computes the discriminators and indicators, runs the loop filters and
 the channel state machine, posts the update for the channel's lane and pushes
-one correlator record. Host commands and state loads from the verification
-unit run as one-cycle programs on the same sequencer.
+one correlator record. Host commands, reload reports of the DMA and state
+loads from the verification unit run as one-cycle programs on the same
+sequencer. The secondary-code match runs as a background task beside it.
 
 The engine never waits on the DMA or the verification unit. A correlator
 record or an event is a one-cycle push, and a push that finds the DMA not
@@ -594,8 +595,8 @@ A channel enters ERROR on a code-memory fault that a reload does not cure:
 Cause   Entry
 ======  ==============================================================================
 1       the DMA reports a failed reload of the channel (``i_reload_ok`` 0)
-2       a kept dump has the parity flag, and its integration began after the sample of
-        the channel's last successful reload report
+2       a kept dump has the parity flag, and its integration began more than 16 samples
+        after the channel's last successful reload report
 ======  ==============================================================================
 
 A reload report is taken in the cycle ``i_reload_done`` is high, with the
@@ -605,7 +606,9 @@ the state loads. A report for a channel that is IDLE or in ERROR when it is
 served is ignored. A successful report stores ``T`` as the channel's reload
 sample and arms the parity check.
 The check compares the integration start of each kept dump, as defined under
-Dump order, with the reload sample, as ``wrap32(start - T) > 0``. The first
+Dump order, with the reload sample, as ``wrap32(start - T) > 16``. The margin
+covers the first passes after a reload, in which the lane fetches the bad
+words again and still reports their parity. The first
 kept dump that passes this comparison disarms the check after it is applied.
 A start command, stop command or state load also disarms it.
 
