@@ -304,7 +304,10 @@ uint64_t start_any(Bench& bench, unsigned channel, const std::function<mls::Trac
       h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
     }
     if (l2c) h.lite_write_ok(channel_register(channel, kStartCl), start.cl_count);
+    const uint64_t before = h.now();
     if (write_in_sample(h, bench.clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
+    std::printf("start command of channel %u missed sample %llu (write of %llu cycles)\n", channel,
+                static_cast<unsigned long long>(stamp), static_cast<unsigned long long>(h.now() - before));
   }
   h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 1, "STATE reads PULL_IN after the start");
   return stamp;
@@ -586,6 +589,7 @@ struct HandoverPlan {
 };
 
 struct HandoverOutcome {
+  bool found = false;
   uint64_t apply = 0;
   mls::ChannelState load;
 };
@@ -640,15 +644,30 @@ HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& re
   setup.threshold = (reacq_ctrl >> 8) & 0xFFu;
   setup.update_delay = bench.settings.update_delay;
   const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
-  check_cl_event(h, done, stage, h_candidate);
-  h.expect(stage.found, "the model finds the CL phase");
   const Stream& l2 = bench.band[1];
+  const uint64_t start_position = true_cl_count(l2.scenario, l2.gap_end, setup.start);
+  // CELLS AGAINST THE SIGNAL
+  {
+    const double truth_chips = l2.scenario.value("chip_at_sample0") +
+                               l2.scenario.value("code_rate") * (static_cast<double>(setup.start) - static_cast<double>(l2.gap_end));
+    const __int128 q = static_cast<__int128>(setup.base) + static_cast<__int128>(setup.code_rate) * (setup.start - setup.reference) +
+                       static_cast<__int128>(setup.offset) * (int64_t{1} << 28);
+    std::printf("at T_cl the signal is at composite chip %.3f of its period and the cells at %.3f (estimate chip %u frac %u)\n",
+                std::fmod(truth_chips, 2.0 * config.code_len),
+                std::fmod(static_cast<double>(q) / 4294967296.0, 2.0 * config.code_len), estimate.chip, estimate.code_frac);
+  }
+  std::printf("CL stage from %llu: truth in CL period %llu at chip %llu, strongest powers",
+              static_cast<unsigned long long>(setup.start), static_cast<unsigned long long>(start_position / config.code_len),
+              static_cast<unsigned long long>(start_position % config.code_len));
+  for (uint64_t power : stage.powers) std::printf(" %llu", static_cast<unsigned long long>(power));
+  std::printf("\n");
+  check_cl_event(h, done, stage, h_candidate);
   const uint64_t truth = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
   std::printf("handover load at %llu: chip %u epoch %u CL position %u, truth %llu, carrier %d\n",
               static_cast<unsigned long long>(stage.apply), stage.load.chip, stage.load.epoch, stage.load.cl_count,
               static_cast<unsigned long long>(truth), static_cast<int32_t>(stage.load.carr_rate));
-  h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
-  return HandoverOutcome{stage.apply, stage.load};
+  if (stage.found) h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
+  return HandoverOutcome{stage.found, stage.apply, stage.load};
 }
 
 void run_handover(Harness& h, const HandoverPlan& plan) {
@@ -694,7 +713,8 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   std::vector<mls::TrackStart> starts(l1_channels.size());
   std::vector<uint64_t> stamps(l1_channels.size());
   for (size_t k = 0; k < l1_channels.size(); k++) {
-    stamps[k] = start_channel(h, bench.clock, l1.scenario, l1.gap_end, l1_channels[k], starts[k]);
+    stamps[k] = start_any(bench, l1_channels[k], [&](uint64_t apply) { return truth_at(l1.scenario, l1.gap_end, apply); },
+                          starts[k], false);
   }
   const uint64_t first = stamps.front();
   std::printf("L1C channels started at stamp %llu\n", static_cast<unsigned long long>(first));
@@ -717,35 +737,48 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   };
   auto preview = build_model();
   bench.model_run(*preview, first, last_time);
-  std::vector<mls::TrackModel::Handover> requests;
   for (const auto& handover : preview->handovers) {
     std::printf("model: handover %s of channel %u at dump %llu\n", handover.abort ? "abort" : "request", handover.target,
                 static_cast<unsigned long long>(handover.sample));
   }
 
-  // Each request of the model meets its events in order. A request followed by an abort of
-  // the model ends with EV_HANDOVER_ABORT, and the last request ends with EV_HANDOVER_DONE.
+  // Each request of the model ends with one EV_HANDOVER_DONE or EV_HANDOVER_ABORT, in order. An
+  // abort event needs an abort of the model while the task is pending or running, and a task
+  // that ended without a load ignores the later abort.
   auto model = build_model();
   size_t cursor = 0;
   std::vector<HandoverOutcome> loads;
   unsigned aborts = 0;
+  unsigned requests = 0;
   for (size_t k = 0; k < preview->handovers.size(); k++) {
     const auto& request = preview->handovers[k];
     if (request.abort) continue;
-    const bool aborted = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort;
-    if (aborted) {
-      const auto event = bench.wait_event(kEventHandoverAbort, plan.l2_channel, last_time, cursor);
+    requests++;
+    const bool abort_follows = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort;
+    size_t end = cursor;
+    for (; end < bench.seen.events.size(); end++) {
+      const auto& record = bench.seen.events[end];
+      if (channel_of(record) != plan.l2_channel) continue;
+      if (code_of(record) == kEventHandoverAbort || code_of(record) == kEventHandoverDone) break;
+    }
+    h.expect(end < bench.seen.events.size(), "every handover request ends with an event");
+    if (code_of(bench.seen.events[end]) == kEventHandoverAbort) {
+      const auto& event = bench.seen.events[end];
+      h.expect(abort_follows, "an abort event only after an abort of the model");
       h.expect(arg(event, 0) <= 1, "abort of a pending or running handover");
       h.expect(event[1] == 0 || event[1] == request.sample, "abort sample is the estimate's");
       aborts++;
+      cursor = end + 1;
       continue;
     }
     std::vector<std::vector<uint64_t>> cms;
     do {
       cms.push_back(bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor));
+      h.expect(cursor <= end, "CM events come before the end of their handover");
     } while (!(flags_of(cms.back()) & 1u));
     const auto done = bench.wait_event(kEventHandoverDone, plan.l2_channel, last_time, cursor);
-    loads.push_back(model_handover(bench, request, cms, done, l2_config, dwell, reacq_step, reacq_ctrl));
+    const HandoverOutcome outcome = model_handover(bench, request, cms, done, l2_config, dwell, reacq_step, reacq_ctrl);
+    if (outcome.found) loads.push_back(outcome);
   }
   h.expect_eq(aborts > 0, plan.expect_abort, "handover aborted as planned");
   h.expect(!loads.empty(), "the model hands over");
@@ -767,7 +800,7 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   for (const auto& record : bench.seen.events) {
     handover_ends += code_of(record) == kEventHandoverDone || code_of(record) == kEventHandoverAbort;
   }
-  h.expect_eq(handover_ends, aborts + loads.size(), "handover tasks ended");
+  h.expect_eq(handover_ends, requests, "handover tasks ended");
 
   bench.model_run(*model, first, last_time);
   for (unsigned c : {plan.l1_channel, plan.l2_channel}) bench.print_states(*model, c);
