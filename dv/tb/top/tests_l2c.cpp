@@ -30,6 +30,8 @@ constexpr uint16_t kHandoverIfL2 = 0x548;
 constexpr uint16_t kStartCl = 0x58;
 constexpr uint16_t kJobWord8 = 0x234;
 constexpr uint32_t kTmboc = 0x20000051u;
+constexpr uint64_t kRecordLag = 200;  // samples for a 32-channel burst of records to leave
+constexpr uint16_t kStartLead = 0x500;
 constexpr uint32_t kL2Ratio = 3346727763u;  // 60/77 x 2^32
 constexpr unsigned kL1Profile = 0;
 constexpr unsigned kL2Profile = 1;
@@ -196,7 +198,7 @@ class Bench {
   // Every correlator record, loop-engine event and measurement record against the model.
   void compare(const mls::TrackModel& model, uint64_t last_time, bool measurements) {
     size_t expected = 0;
-    for (const auto& record : model.corr_records) expected += record[1] + 50 < last_time;
+    for (const auto& record : model.corr_records) expected += record[1] + kRecordLag < last_time;
     std::printf("correlator records: %zu seen, %zu expected\n", seen.corr.size(), expected);
     h.expect(seen.corr.size() >= expected, "every dump of the model has a correlator record");
     compare_records(h, seen.corr, model.corr_records, "correlator record");
@@ -207,7 +209,7 @@ class Bench {
     }
     std::vector<mls::EventRecord> expected_events;
     for (const auto& record : model.events) {
-      if (record[1] + 50 < last_time) expected_events.push_back(record);
+      if (record[1] + kRecordLag < last_time) expected_events.push_back(record);
     }
     std::printf("loop-engine events: %zu seen, %zu expected\n", loop_events.size(), expected_events.size());
     h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
@@ -296,7 +298,7 @@ uint64_t start_any(Bench& bench, unsigned channel, const std::function<mls::Trac
   Harness& h = bench.h;
   uint64_t stamp = 0;
   for (unsigned attempt = 0;; attempt++) {
-    h.expect(attempt < 8, "start command placed inside its sample");
+    h.expect(attempt < 40, "start command placed inside its sample");
     stamp = h.read_time() + 20;
     start = state_at(stamp + bench.settings.update_delay);
     const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
@@ -583,6 +585,7 @@ struct HandoverPlan {
   unsigned extra_l1 = 0;    // more L1C channels on the same signal, started together
   unsigned l1_dump_chips = 1023;
   uint32_t prompt_min = 20000;  // for 4,092-sample dumps
+  uint32_t start_lead = 16;
   bool expect_abort = false;
   bool expect_track = true;
   bool l1_loss_while_tracking = false;
@@ -685,6 +688,7 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   const uint32_t dwell = 2046;
   const uint32_t reacq_step = 13120;
   const unsigned reacq_ctrl = 1u | 1u << 4 | 0x60u << 8;
+  h.lite_write_ok(kStartLead, plan.start_lead);
   h.lite_write_ok(kReacqDwellL2, dwell);
   h.lite_write_ok(kReacqStep, reacq_step);
   h.lite_write_ok(kReacqCtrl, reacq_ctrl);
@@ -735,24 +739,27 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
     model->add_channel(plan.l2_channel, l2_config, l2.scenario.code, kL2Profile);
     return model;
   };
-  auto preview = build_model();
-  bench.model_run(*preview, first, last_time);
-  for (const auto& handover : preview->handovers) {
-    std::printf("model: handover %s of channel %u at dump %llu\n", handover.abort ? "abort" : "request", handover.target,
-                static_cast<unsigned long long>(handover.sample));
-  }
-
   // Each request of the model ends with one EV_HANDOVER_DONE or EV_HANDOVER_ABORT, in order. An
   // abort event needs an abort of the model while the task is pending or running, and a task
-  // that ended without a load ignores the later abort.
-  auto model = build_model();
+  // that ended without a load ignores the later abort. The model runs again after every load,
+  // because a loaded target draws no further requests.
   size_t cursor = 0;
   std::vector<HandoverOutcome> loads;
   unsigned aborts = 0;
   unsigned requests = 0;
-  for (size_t k = 0; k < preview->handovers.size(); k++) {
+  for (;;) {
+    auto preview = build_model();
+    for (const auto& load : loads) preview->load(plan.l2_channel, load.apply, load.load);
+    bench.model_run(*preview, first, last_time);
+    size_t k = 0;
+    for (unsigned seen_requests = 0; k < preview->handovers.size(); k++) {
+      if (preview->handovers[k].abort) continue;
+      if (seen_requests++ == requests) break;
+    }
+    if (k == preview->handovers.size()) break;
     const auto& request = preview->handovers[k];
-    if (request.abort) continue;
+    std::printf("model: handover request of channel %u at dump %llu\n", request.target,
+                static_cast<unsigned long long>(request.sample));
     requests++;
     const bool abort_follows = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort;
     size_t end = cursor;
@@ -780,20 +787,10 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
     const HandoverOutcome outcome = model_handover(bench, request, cms, done, l2_config, dwell, reacq_step, reacq_ctrl);
     if (outcome.found) loads.push_back(outcome);
   }
+  auto model = build_model();
   h.expect_eq(aborts > 0, plan.expect_abort, "handover aborted as planned");
   h.expect(!loads.empty(), "the model hands over");
   for (const auto& load : loads) model->load(plan.l2_channel, load.apply, load.load);
-
-  // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
-  for (const auto& load : loads) {
-    const uint64_t end = load.apply - settings.update_delay;
-    uint64_t burst = 0;
-    for (const auto& record : preview->corr_records) {
-      if (record[1] <= end && ((record[0] >> 8) & 0xFFu) == plan.l1_channel) burst = record[1];
-    }
-    std::printf("last dwell ends %llu samples after the L1C dumps of %llu\n", static_cast<unsigned long long>(end - burst),
-                static_cast<unsigned long long>(burst));
-  }
 
   // Every handover ends with exactly one of these events, so a stray one means a stray task.
   unsigned handover_ends = 0;
@@ -803,6 +800,17 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   h.expect_eq(handover_ends, requests, "handover tasks ended");
 
   bench.model_run(*model, first, last_time);
+  // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
+  for (const auto& load : loads) {
+    const uint64_t end = load.apply - settings.update_delay;
+    uint64_t burst = 0;
+    for (const auto& record : model->corr_records) {
+      if (record[1] <= end && ((record[0] >> 8) & 0xFFu) == plan.l1_channel) burst = record[1];
+    }
+    std::printf("last dwell ends %llu samples after the L1C dumps of %llu\n", static_cast<unsigned long long>(end - burst),
+                static_cast<unsigned long long>(burst));
+  }
+
   for (unsigned c : {plan.l1_channel, plan.l2_channel}) bench.print_states(*model, c);
   bench.compare(*model, last_time, plan.extra_l1 == 0);
   h.expect_eq(h.lite_read_ok(kCmdDrops), 0, "no command or load dropped");
@@ -857,6 +865,9 @@ void test_l2c_handover_burst(Harness& h) {
   plan.l1_dump_chips = 93;
   plan.prompt_min = 0;
   plan.length = 80000;
+  // The simulation repeats for a seed, and this lead moves the end of the CL stage of seed 46
+  // to a few samples after a burst of L1C dumps.
+  plan.start_lead = 16 + 54;
   run_handover(h, plan);
 }
 

@@ -102,3 +102,29 @@ specification says otherwise.
   spectra by frequency and their digit-reversed positions.
 * Job code rate for CM and CL: the replica text states that the composite
   chip index advances at `code_rate`.
+
+## L2C
+
+30. **CL history after a load or a step.** "Until the first CL chip boundary"
+    is read as: until the prompt chip index of the channel next moves to an
+    even value. Until then a lagging pilot arm that needs the CL chip before
+    the current one reads zero.
+31. **Bump-jump on the dump that reaches TRACK.** The dump that moves a channel
+    from PULL_IN to TRACK clears the counters and does not update them, so
+    the first counted dump is the next one.
+32. **Noise level of CM and CL cells.** The Decision section states that
+    `P_k / (225 E)` has a mean of 1 for noise alone. The CM and CL replicas
+    are zero on half of the composite chips while `E` counts every sample,
+    so for those cells the noise mean is 1/2 and a fully aligned cell sees
+    half the ratio of a full-code replica. With the CL stage placing every
+    cell at the CM stage's strongest offset, a signal a quarter of a
+    composite chip from that offset at 56 dB-Hz and 2,046-sample dwells was
+    seen below `t` = 6, so the paired scenarios run L2 at 60 dB-Hz.
+33. **Retry of a failed handover.** A handover whose CL stage finds nothing
+    leaves the target IDLE, and the loop engine asks again only at the next
+    `EV_TRACK` of the paired channel, so a target stays IDLE for as long as
+    that channel keeps tracking.
+34. **CL jobs at 56 dB-Hz on 1,024 points.** With the specified FFT
+    arithmetic the model finds the CL peak only near the middle of the
+    window at 56 dB-Hz and one CM period of 4,092 samples, and everywhere in
+    the window at 66 dB-Hz, which the CL job test uses.
