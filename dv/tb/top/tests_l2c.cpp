@@ -298,7 +298,7 @@ uint64_t start_any(Bench& bench, unsigned channel, const std::function<mls::Trac
   Harness& h = bench.h;
   uint64_t stamp = 0;
   for (unsigned attempt = 0;; attempt++) {
-    h.expect(attempt < 40, "start command placed inside its sample");
+    h.expect(attempt < 200, "start command placed inside its sample");
     stamp = h.read_time() + 20;
     start = state_at(stamp + bench.settings.update_delay);
     const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};

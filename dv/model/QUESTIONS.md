@@ -94,15 +94,6 @@ specification says otherwise.
     of the same sample that sit in higher slots. Which of the two the
     specification means decides the order of correlator records.
 
-## Closed
-
-* Grid step wider than 32 bits: the job descriptor now carries `step[39:32]`
-  in word 5, so the 4,096-point tests use the 4,092-sample dwell.
-* Spectrum order in the inverse pass: the specification now states the
-  spectra by frequency and their digit-reversed positions.
-* Job code rate for CM and CL: the replica text states that the composite
-  chip index advances at `code_rate`.
-
 ## L2C
 
 30. **CL history after a load or a step.** "Until the first CL chip boundary"
@@ -128,3 +119,12 @@ specification says otherwise.
     arithmetic the model finds the CL peak only near the middle of the
     window at 56 dB-Hz and one CM period of 4,092 samples, and everywhere in
     the window at 66 dB-Hz, which the CL job test uses.
+
+## Closed
+
+* Grid step wider than 32 bits: the job descriptor now carries `step[39:32]`
+  in word 5, so the 4,096-point tests use the 4,092-sample dwell.
+* Spectrum order in the inverse pass: the specification now states the
+  spectra by frequency and their digit-reversed positions.
+* Job code rate for CM and CL: the replica text states that the composite
+  chip index advances at `code_rate`.
