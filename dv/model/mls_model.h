@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <optional>
@@ -75,6 +76,8 @@ struct ChannelConfig {
   uint32_t cl_taps = 0;
   uint32_t cl_init = 0;
   uint32_t cl_len = 0;
+  bool auto_handover = false;
+  unsigned paired = 0;  // L1C channel of an L2C handover target
 };
 
 // ACQUISITION JOB
@@ -261,6 +264,10 @@ struct ChannelState {
   uint32_t sec_index = 0;
   bool sync = false;
   bool sec_invert = false;
+  uint32_t cm_state = 0;  // L2C generator states of a load
+  uint32_t cl_state = 0;
+  uint32_t cl_count = 0;  // CL position of the CM chip floor(chip / 2)
+  bool cl_history = false;  // CL chip before the current one is known
 };
 
 class LaneChannel {
@@ -274,7 +281,7 @@ class LaneChannel {
 
  private:
   int pilot_value(uint32_t chip, uint32_t frac) const;
-  int composite_chip(uint32_t chip, bool want_cl) const;
+  int composite_value(const ChannelState& at, int sixteenths, bool want_cl) const;
   uint32_t period() const;
   void accumulate(unsigned index, int64_t value);
 
@@ -287,6 +294,81 @@ class LaneChannel {
   ChannelState state_;
   Dump dump_;
 };
+
+// L2C CODE POSITIONS
+uint32_t lfsr_state_at(uint32_t taps, uint32_t init, uint32_t length, uint64_t position);
+int64_t floor_div(int64_t value, int64_t divisor);
+void apply_l2c_step(ChannelState& phase, const ChannelConfig& config, int sixteenths);
+void advance_code(ChannelState& phase, const ChannelConfig& config, bool& carried);
+void fill_generator_states(ChannelState& phase, const ChannelConfig& config);
+
+// VERIFICATION CL STAGE
+// Q at sample T is base + code_rate (T - reference) + offset 2^28, the carrier phase is
+// carr_rate (T - reference).
+struct ClStageSetup {
+  ChannelConfig config;
+  uint64_t reference = 0;
+  unsigned __int128 base = 0;
+  uint32_t code_rate = 0;
+  int offset = 0;
+  uint32_t carr_rate = 0;
+  uint64_t start = 0;  // T_cl
+  uint32_t dwell = 0;
+  unsigned confirm_m = 0;
+  unsigned confirm_n = 0;
+  unsigned threshold = 0;
+  uint32_t update_delay = 400;
+};
+
+struct ClStageResult {
+  bool found = false;
+  unsigned sweeps = 0;
+  unsigned detections = 0;
+  unsigned bad_sweeps = 0;
+  unsigned cell = 0;
+  unsigned candidate = 0;
+  uint32_t detection_mask = 0;
+  uint32_t bad_mask = 0;
+  int64_t acc_i = 0;
+  int64_t acc_q = 0;
+  uint64_t apply = 0;
+  ChannelState load;
+  std::vector<uint64_t> powers;  // strongest cell power of every dwell
+};
+
+ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at);
+
+// VERIFICATION CM STAGE
+// One CM candidate with eight cells half a composite chip apart. Dwell j uses rates[j mod 3],
+// and the carrier phase at the first dwell is rates[0] (T_0 - reference).
+struct CmStageSetup {
+  ChannelConfig config;
+  uint64_t reference = 0;
+  unsigned __int128 base = 0;
+  uint32_t code_rate = 0;
+  std::array<uint32_t, 3> rates{};  // bins m - 1, m and m + 1
+  uint64_t start = 0;  // T_0
+  uint32_t dwell = 0;
+  unsigned confirm_m = 0;
+  unsigned confirm_n = 0;
+  unsigned threshold = 0;
+};
+
+struct CmStageResult {
+  bool confirmed = false;
+  unsigned rounds = 0;
+  unsigned detections = 0;
+  unsigned bad_rounds = 0;
+  unsigned cell = 0;
+  int bin_step = 0;
+  uint32_t detection_mask = 0;
+  uint32_t bad_mask = 0;
+  int64_t acc_i = 0;
+  int64_t acc_q = 0;
+};
+
+CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at);
+uint32_t cl_candidate(unsigned dwell, unsigned cell);
 
 // LOOP ENGINE SETTINGS
 struct LoopProfile {
@@ -409,6 +491,7 @@ struct TrackStart {
   uint32_t code_frac = 0;
   uint32_t epoch = 0;
   uint32_t carr_frac = 0;
+  uint32_t cl_count = 0;  // L2C only
 };
 
 using CorrRecord = std::array<uint64_t, 16>;
@@ -442,11 +525,25 @@ class TrackModel {
   unsigned requests = 0;  // reacquisition requests raised
   std::vector<ReacqRequest> request_log;
   unsigned state(unsigned channel) const;
+  struct Bump {
+    unsigned channel;
+    uint64_t sample;  // dump that posted the step
+    int step;
+  };
+  std::vector<Bump> bumps;
+  struct Handover {
+    unsigned target;
+    uint64_t sample;  // dump of the paired channel that raised EV_TRACK
+    ChannelState estimate;
+    bool abort;  // an abort of the target rather than a request
+  };
+  std::vector<Handover> handovers;
 
  private:
   struct Channel;
   void snapshot(uint64_t time);
   void serve_dump(unsigned index, const Dump& dump);
+  void handover_requests(unsigned index, unsigned before, uint64_t sample);
 
   Build build_;
   uint64_t tmboc_mask_;

@@ -56,6 +56,67 @@ void test_lfsr() {
   check(short_cycle[3] == 1 && short_cycle[4] == 0 && short_cycle[5] == 0, "lfsr short cycle reload");
 }
 
+// L2C POSITIONS AND STEPS
+void test_l2c() {
+  const uint32_t taps = 0x0494B5Bu;
+  const uint32_t init = 0x2A3C1D7u;
+  const uint32_t length = 93;
+  std::vector<uint8_t> bits = lfsr_sequence(taps, init, length, 3 * length);
+  bool same = true;
+  for (uint32_t p = 0; p < 3 * length; p++) same = same && (lfsr_state_at(taps, init, length, p) & 1u) == bits[p];
+  check(same, "state at a position matches the stepped sequence across reloads");
+  check(lfsr_state_at(taps, init, length, length) == init, "state at K is the initial state");
+
+  ChannelConfig config;
+  config.signal = 1;
+  config.code_len = 31;
+  config.cm_taps = taps;
+  config.cm_init = init;
+  config.cl_taps = taps ^ 0x15u;
+  config.cl_init = init ^ 0x3u;
+  config.cl_len = 5 * config.code_len;
+  ChannelState start;
+  start.chip = 61;
+  start.code_frac = 0x9000'0000u;
+  start.epoch = 0xFFFF;
+  start.cl_count = config.cl_len - 1;
+  start.cl_history = true;
+  bool undone = true;
+  for (int d : {8, -8, 24, -24, 31, -31, 1, -1}) {
+    ChannelState moved = start;
+    apply_l2c_step(moved, config, d);
+    apply_l2c_step(moved, config, -d);
+    undone = undone && moved.chip == start.chip && moved.code_frac == start.code_frac && moved.epoch == start.epoch &&
+             moved.cl_count == start.cl_count;
+  }
+  check(undone, "a code step and its opposite leave chip, epoch and CL position unchanged");
+
+  ChannelState forward = start;
+  apply_l2c_step(forward, config, 8);
+  check(forward.chip == 0 && forward.epoch == 0 && forward.code_frac == 0x1000'0000u && forward.cl_count == 0,
+        "a step across the period and the CL reload");
+
+  // Stepping the NCO one composite chip at a time keeps the CL position with the CM chip.
+  ChannelState walk;
+  walk.code_rate = 0x8000'0000u;
+  walk.cl_count = 7;
+  bool follows = true;
+  for (unsigned n = 0; n < 4 * 2 * config.code_len; n++) {
+    bool carried = false;
+    advance_code(walk, config, carried);
+    const uint64_t chips = uint64_t{walk.epoch} * 2 * config.code_len + walk.chip;
+    follows = follows && walk.cl_count == (7 + chips / 2) % config.cl_len;
+  }
+  check(follows, "CL position advances on every even composite chip across periods");
+
+  ChannelState filled = start;
+  fill_generator_states(filled, config);
+  const std::vector<uint8_t> cm = lfsr_sequence(config.cm_taps, config.cm_init, config.code_len, config.code_len);
+  check((filled.cm_state & 1u) == cm[start.chip / 2], "CM state of the loaded chip");
+  check(filled.cl_state == lfsr_state_at(config.cl_taps, config.cl_init, config.cl_len, start.cl_count),
+        "CL state of the loaded position");
+}
+
 // GRID AND CAPTURE
 void test_capture() {
   AcqJob job;
@@ -227,6 +288,11 @@ int track(const std::string& folder) {
   start.code_frac = static_cast<uint32_t>((chip - start.chip) * 4294967296.0);
   start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
   start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  if (scenario.config.signal == 1) {
+    const uint64_t epoch = static_cast<uint64_t>(scenario.value("epoch_at_sample0"));
+    start.cl_count = static_cast<uint32_t>((epoch * scenario.config.code_len + start.chip / 2) % scenario.config.cl_len);
+    start.cl_history = true;
+  }
   channel.load(start);
 
   const uint32_t period = scenario.config.signal == 1 ? 2 * scenario.config.code_len : scenario.config.code_len;
@@ -347,6 +413,114 @@ int track_chain(const std::string& folder) {
   return ok ? 0 : 1;
 }
 
+// CL JOBS ON A SEGMENT
+// The window of a job with first chip c0 covers capture-start positions c0 - D/2 to c0. The
+// truth is placed at the start, middle and end of the window, and just outside it.
+int cl_jobs(const std::string& folder, unsigned points) {
+  const Scenario scenario = load_scenario(folder);
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  AcqJob job;
+  job.signal = 2;
+  job.band = 1;
+  job.code_rate = 0x80000000u;
+  job.dwell = 4 * scenario.config.code_len;
+  job.step = grid_step(points, job.dwell);
+  job.carr_word = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.window = 4;
+  job.cap_shift = 2;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  std::vector<Sample> samples;
+  for (uint32_t n = 0; n < job.dwell; n++) samples.push_back(to_level(scenario.samples.at(n), width, format));
+
+  const double chips = static_cast<double>(job.dwell) * job.code_rate / 8589934592.0;
+  const double truth = scenario.value("cl_count_at_sample0") + std::fmod(scenario.value("chip_at_sample0") / 2, 1.0);
+  bool ok = true;
+  for (double place : {0.02, 0.5, 0.98, -0.03}) {
+    job.cl_chip = static_cast<uint32_t>(std::llround(truth + (1.0 - place) * chips / 2)) % scenario.config.cl_len;
+    AcqRun run = run_job(samples, nullptr, job, scenario.config, scenario.code, 0x20000051u, 13120, points, 0);
+    const unsigned point = run.result.code_points.at(0);
+    const unsigned lag = (points - point) % points;
+    const double found = job.cl_chip - lag * chips / points;
+    const bool inside = place >= 0 && place <= 1;
+    const bool hit = std::fabs(found - truth) < 2.0 && lag <= points / 2;
+    std::printf("CL job c0 %u (truth at %.2f of the window): lag %u, position %.1f, truth %.1f, floor %s\n", job.cl_chip,
+                place, lag, found, truth, run.result.pass_floor ? "pass" : "fail");
+    ok = ok && (inside ? hit && run.result.pass_floor : !hit);
+  }
+  std::printf("model CL jobs: %s\n", ok ? "PASS" : "FAIL");
+  return ok ? 0 : 1;
+}
+
+// L2C TRACKING WITH BUMP-JUMP STEPS
+// Two channels start 0.6 composite chips late and early of the truth. Each must reach TRACK and
+// take a code step toward the signal, one in each direction.
+int track_l2c(const std::string& folder) {
+  const Scenario scenario = load_scenario(folder);
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  ChannelConfig config = scenario.config;
+  config.dump_chips = config.code_len;
+  Build build;
+  build.channels = 4;
+  LoopSettings settings;
+  settings.profiles[0] = LoopProfile{283400, 37800, 0, 100000, 20000, 20, 3579139, false};
+  settings.lock_dumps = 4;
+  settings.cn0_window = 2;
+  settings.cn0_offset = 8451;
+  settings.bump_limit = 3;
+  TrackModel model(build, 0x20000051u, settings);
+
+  const uint64_t stamp = 100;
+  const uint64_t apply = stamp + settings.update_delay;
+  const double period = 2.0 * config.code_len;
+  const double offsets[] = {-0.6, 0.6};
+  for (unsigned c = 0; c < 2; c++) {
+    model.add_channel(c, config, scenario.code, 0);
+    const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * apply + offsets[c];
+    const double cycles = scenario.value("doppler_cycles_per_sample") * apply;
+    TrackStart start;
+    start.chip = static_cast<uint32_t>(std::fmod(std::floor(chips), period));
+    start.epoch = static_cast<uint32_t>(std::floor(chips / period));
+    start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+    start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+    start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+    start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+    const uint64_t cm_chips = static_cast<uint64_t>(std::floor(chips)) / 2 - static_cast<uint64_t>(scenario.value("chip_at_sample0")) / 2;
+    start.cl_count = static_cast<uint32_t>((static_cast<uint64_t>(scenario.value("cl_count_at_sample0")) + cm_chips) % config.cl_len);
+    model.start(c, stamp, start);
+  }
+  for (size_t n = 0; n < scenario.samples.size(); n++) model.step(Sample{}, to_level(scenario.samples[n], width, format), n);
+
+  bool forward = false;
+  bool backward = false;
+  for (const auto& bump : model.bumps) {
+    std::printf("channel %u step %+d at dump %llu\n", bump.channel, bump.step, static_cast<unsigned long long>(bump.sample));
+    forward = forward || (bump.channel == 0 && bump.step > 0);
+    backward = backward || (bump.channel == 1 && bump.step < 0);
+  }
+  unsigned tracked = 0;
+  for (const auto& event : model.events) tracked += ((event[0] >> 16) & 0xFF) == 0x13;
+  bool locked = true;
+  for (unsigned c = 0; c < 2; c++) {
+    for (auto k = model.corr_records.size(); k-- > 0;) {
+      const CorrRecord& record = model.corr_records[k];
+      if (((record[0] >> 8) & 0xFF) != c) continue;
+      const int pli = static_cast<int16_t>(record[9] >> 48);
+      std::printf("channel %u last dump %llu state %u PLI %d\n", c, static_cast<unsigned long long>(record[1]),
+                  static_cast<unsigned>((record[0] >> 16) & 7), pli);
+      locked = locked && ((record[0] >> 16) & 7) == 2 && pli > 26214;
+      break;
+    }
+  }
+  const bool ok = forward && backward && tracked >= 2 && locked;
+  std::printf("L2C tracking model: %s (%zu steps, %u EV_TRACK)\n", ok ? "PASS" : "FAIL", model.bumps.size(), tracked);
+  return ok ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -358,9 +532,12 @@ int main(int argc, char** argv) {
   }
   if (argc == 3 && std::string(argv[1]) == "lane") return track(argv[2]);
   if (argc == 3 && std::string(argv[1]) == "track") return track_chain(argv[2]);
+  if (argc == 3 && std::string(argv[1]) == "l2c") return track_l2c(argv[2]);
+  if (argc == 4 && std::string(argv[1]) == "cl") return cl_jobs(argv[2], static_cast<unsigned>(std::atoi(argv[3])));
   test_levels();
   test_tables();
   test_lfsr();
+  test_l2c();
   test_capture();
   test_peak();
   test_order(1024);

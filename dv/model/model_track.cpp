@@ -173,6 +173,7 @@ struct TrackModel::Channel {
   bool invert = false;
   unsigned shift = 0;
   std::optional<SyncMatch> match;
+  bool handover_mark = false;
 };
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
@@ -201,6 +202,7 @@ void TrackModel::start(unsigned channel, uint64_t stamp, const TrackStart& start
   phase.chip = start.chip & 0x7FFFu;
   phase.code_frac = start.code_frac;
   phase.code_rate = start.code_rate;
+  phase.cl_count = start.cl_count;
   load(channel, stamp + settings_.update_delay, phase);
 }
 
@@ -209,6 +211,7 @@ unsigned TrackModel::state(unsigned channel) const { return channels_.at(channel
 void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase, bool reacq) {
   Channel& c = *channels_.at(channel);
   const bool keep_episode = reacq && c.episode;
+  c.handover_mark = false;
 
   // LOOP ENGINE
   c.state = kPullIn;
@@ -241,6 +244,7 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   update.code_rate = phase.code_rate;
   update.load = true;
   update.phase = phase;
+  update.phase.cl_history = false;
   update.state = kPullIn;
   c.pending = update;
 }
@@ -334,6 +338,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.code_rate = update.code_rate;
     }
     if (update.step != 0 && c.config.signal == 0) apply_code_step(c.phase, update.step, c.config);
+    if (update.step != 0 && c.config.signal == 1) apply_l2c_step(c.phase, c.config, update.step);
     if (update.sync && !c.phase.sync) {
       if (update.has_shift && c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + update.shift) % c.config.sec_len;
       c.discontinuous = true;
@@ -386,18 +391,8 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
                              static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(c.phase.carr_rate)));
     c.phase.carr_cycles = static_cast<int32_t>(carrier >> 32);
     c.phase.carr_frac = static_cast<uint32_t>(carrier);
-    const uint64_t code = uint64_t{c.phase.code_frac} + c.phase.code_rate;
-    c.phase.code_frac = static_cast<uint32_t>(code);
-    const bool carried = (code >> 32) != 0;
-    if (carried) {
-      c.phase.chip++;
-      const uint32_t period = c.config.signal == 1 ? 2 * c.config.code_len : c.config.code_len;
-      if (c.phase.chip == period) {
-        c.phase.chip = 0;
-        c.phase.epoch = (c.phase.epoch + 1) & 0xFFFFu;
-        if (c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + 1) % c.config.sec_len;
-      }
-    }
+    bool carried = false;
+    advance_code(c.phase, c.config, carried);
 
     // DUMP BOUNDARY
     if (!carried || c.config.dump_chips == 0 || c.phase.chip % c.config.dump_chips != 0) continue;
@@ -428,6 +423,26 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
   }
 
   for (const auto& [index, dump] : dumps) serve_dump(index, dump);
+}
+
+// HANDOVER REQUESTS AND ABORTS OF AN L1C CHANNEL
+void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sample) {
+  const Channel& q = *channels_.at(index);
+  if (q.config.signal != 0) return;
+  const bool tracked = before != kTrack && q.state == kTrack;
+  const bool left = before == kTrack && q.state != kTrack;
+  for (auto& entry : channels_) {
+    if (!entry || entry->config.signal != 1 || !entry->config.auto_handover || entry->config.paired != index) continue;
+    Channel& target = *entry;
+    if (tracked && (target.state == kIdle || target.state == kLost)) {
+      target.handover_mark = true;
+      handovers.push_back(Handover{target.index, sample, q.phase, false});
+    }
+    if (left && target.handover_mark) {
+      target.handover_mark = false;
+      handovers.push_back(Handover{target.index, sample, q.phase, true});
+    }
+  }
 }
 
 // LOOP ENGINE PROGRAM OF ONE DUMP
@@ -579,6 +594,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     const int64_t very_early = cordic_vector(acc[0], acc[6], true).magnitude;
     const int64_t very_late = cordic_vector(acc[4], acc[10], true).magnitude;
     step = c.bump.update(very_early, prompt.magnitude, very_late, settings_.bump_limit);
+    if (step != 0) bumps.push_back(Bump{index, dump.sample, step});
   }
 
   // SECONDARY SYNC
@@ -666,6 +682,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   };
   const uint64_t pli = static_cast<uint64_t>(static_cast<int64_t>(d.pli));
   if (lock_event == kEventTrack) event(kEventTrack, static_cast<uint64_t>(c.cn0), pli);
+  handover_requests(index, before, dump.sample);
   if (lock_event == kEventLossOfLock) event(kEventLossOfLock, pli, static_cast<uint64_t>(d.prompt));
   if (lock_event == kEventLost) event(kEventLost, c.attempts, static_cast<uint64_t>(d.prompt));
   if (slip) event(kEventCycleSlip, static_cast<uint64_t>(static_cast<int64_t>(d.pll)), 0);
