@@ -34,7 +34,7 @@ Where no test covers a row yet, the row says so.
      - A task states its load for its last dwell end plus ``UPDATE_DELAY``
        and propagates every field to that sample. A late state load is
        refused with an event and the task runs again.
-     - ``lane_unit``: a late state load is refused. ``verify_unit``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. A load made late by a dump burst is not driven at the top level yet.
+     - ``lane_unit``: a late state load is refused. ``verify_unit``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. ``top`` test ``l2c_handover_burst`` (c32 build): a handover whose last dwell ends just after a 31-channel dump burst reaches TRACK with the model's phase at the load sample.
    * - R3
      - Measurement validity ignored the lock state, and reading the loop
        engine's state at record time depended on its queue position.
@@ -48,7 +48,7 @@ Where no test covers a row yet, the row says so.
      - missed target
      - The loop engine reads the table in code-memory spare cycles in a
        background task outside the per-dump program.
-     - Not built yet: secondary-code sync is listed as a known issue.
+     - ``loop_unit``: 32 channels reaching sync on the same dump, worst update 1,792 cycles after its dump. ``top`` test ``sync_data``: every channel syncs with records equal to the model's. ``top`` test ``sync_all`` (c32 build) is a known issue, see the README.
    * - R5
      - Half-chip confirmation cells leave the BOC main lobe up to a quarter
        chip from the nearest cell, so M-of-N fails at 40 dB-Hz.
@@ -69,14 +69,14 @@ Where no test covers a row yet, the row says so.
      - hang
      - PULL_IN has a dump limit, and a loss episode has one event, one coast
        window and one attempt count until TRACK or LOST.
-     - ``loop_unit``: recovery paths with the pull-in limit and one event per episode. ``top`` test ``track_blockage``: one loss event and a return to TRACK. A satellite setting during the blockage is not driven yet.
+     - ``loop_unit``: recovery paths with the pull-in limit and one event per episode. ``top`` test ``track_blockage``: one loss event and a return to TRACK. ``top`` test ``recovery_setting``: a satellite sets during a blockage beside a cross-correlating one, with one loss event and LOST inside the stated bound. Assertions in the loop engine: one loss event per episode and REACQ left within its bound.
    * - R8
      - A recovered L1C channel starts a handover into an L2C channel that is
        still tracking, or into one whose reacquisition load is pending.
      - wrong result
      - A handover starts only for an IDLE or LOST L2C channel, replaces a
        pending reacquisition, and the unit holds one task per channel.
-     - Not built yet: L2C handover is listed as a known issue.
+     - ``verify_unit``: a reacquisition replaced by a handover, a handover refused for a channel that is not IDLE or LOST. ``top`` tests ``l2c_l1_blockage`` (no state load on the tracking L2C channel) and ``l2c_handover_abort`` (abort, event, retry, no stale load).
    * - R9
      - A core reset in mid-burst leaves the fabric owed W beats and holding
        stale R and B beats that corrupt the next burst.
@@ -159,7 +159,7 @@ Where no test covers a row yet, the row says so.
      - wrong result
      - A channel's code is in use from the job's push until its search and
        confirmation end, and loads to it are refused.
-     - ``host_unit``: a load is refused from the push of a job naming the channel until its search ends. Confirmation tasks do not yet hold the code busy.
+     - ``host_unit``: a load is refused from the push of a job naming the channel until its search ends. ``top`` test ``acq_load_refused``: loads during the capture, the search and the confirmation are refused and the result is unchanged.
    * - S5
      - A short core reset is missed by the sample domain, leaving write and
        read pointers inconsistent.
@@ -170,8 +170,25 @@ Where no test covers a row yet, the row says so.
      - A CM job with confirmation cannot lead to tracking, because the CL
        phase is never resolved, and a CL job averages 12 chips per point.
      - feature gap
-     - Open. CM and CL confirmation are built, but the 75-candidate CL stage after a CM job is not.
-     - Not covered. Listed as a known issue.
+     - After a confirmed CM candidate the verification unit tests the 75 CL candidates at CM-period spacing and loads the lane with the CL position. A CL job searches a zero-padded CL segment (row T3).
+     - ``verify_unit``: CL stage with the true candidate at several periods and with none. ``top`` test ``l2c_cm_confirm_cl``: a CM job reaches L2C TRACK with the model's CL position.
+   * - T1
+     - The slot pipeline is allowed to grow for timing. Built 24 stages deep,
+       slot 3 reads its state at 22f+3, writes it at 22f+27 and reads it
+       again at 22f+25, so every other frame's advance is lost.
+     - data corruption
+     - From a slot's state read to its write-back landing in the RAM takes at
+       most 21 cycles, RAM latency included, in the lanes and in the
+       verification pipelines.
+     - Assertions in ``mls_lane`` and ``mls_verify_pipe``, on in every lane, verification and top-level test. ``top`` tests ``track_l1c`` (r1k and r16k): code phases equal to the model's.
+   * - T2
+     - A CM channel at chip 5,000 steps back one chip. A jump of S - 1 from
+       the current state gives the state at 15,229, not 4,999, because the
+       short cycle is a reload and not a period of the generator.
+     - wrong result
+     - Every step or load computes the absolute position (c + d) mod S and
+       jumps from the initial state.
+     - ``jump_unit``: random taps and lengths, c = 0, S - 1 and mid-period, both directions across the reload, against a generator stepped from its initial state. ``lane_unit``: L2C steps both ways across the CM period end and the CL reload. ``top`` test ``l2c_start_steps``: records equal to the model's after steps of both signs.
    * - T3
      - A CL job correlates a 10,230-chip CL segment circularly over 20 ms.
        With the true chip 8,000 past the segment start, the job sees 2,230
@@ -199,3 +216,11 @@ Where no test covers a row yet, the row says so.
        follows the buffer energies, can saturate, and the saturated
        components are counted in ``EV_ACQ_RESULT``.
      - ``fft_unit``: full-scale jobs, bit-exact against the model with the saturation count. ``acq_accuracy``: strong-signal captures.
+   * - T6
+     - Blanking ahead of the histogram hides every level at or above the
+       blanking threshold from the external AGC and counts blanked samples
+       as zeros.
+     - wrong result, minor
+     - The histogram and the saturation counts see the raw samples, and
+       blanking follows them.
+     - ``fe_unit``: pulses inside and across histogram windows. ``top`` tests in ``tests_host.cpp`` (see below).
