@@ -54,7 +54,8 @@ module mls_timebase
 
   // FRAME AND TIME
   logic         [FRAME_W-1:0] frame_r;
-  logic                       frame_last;
+  logic                       frame_last_r;
+  logic                       tick_r;
   stime_t                     time_r;
   stime_t                     time_next_r;
 
@@ -93,21 +94,28 @@ module mls_timebase
   logic                       event_load;
   logic         [       31:0] events_dropped_r;
   logic         [       31:0] drop_total;
+  logic         [SOURCES-1:0] dropped_r;
 
   // SNAPSHOT
   logic                       snap_drop;
   logic         [       31:0] snap_drop_number;
 
   // FRAME COUNTER
-  assign frame_last = (frame_r == FRAME_W'(FRAME_CYCLES - 1));
-
+  // The last-cycle strobe and the tick are decoded a cycle early and held in
+  // flops, because both fan out to every band, the snapshot and the time.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_r <= '0;
-    end else if (frame_last) begin
-      frame_r <= '0;
+      frame_r      <= '0;
+      frame_last_r <= 1'b0;
+      tick_r       <= 1'b1;
     end else begin
-      frame_r <= frame_r + FRAME_W'(1);
+      frame_last_r <= (frame_r == FRAME_W'(FRAME_CYCLES - 2));
+      tick_r       <= frame_last_r;
+      if (frame_last_r) begin
+        frame_r <= '0;
+      end else begin
+        frame_r <= frame_r + FRAME_W'(1);
+      end
     end
   end
 
@@ -119,13 +127,13 @@ module mls_timebase
       time_next_r <= stime_t'(1);
     end else begin
       time_next_r <= time_r + stime_t'(1);
-      if (frame_last) begin
+      if (frame_last_r) begin
         time_r <= time_next_r;
       end
     end
   end
 
-  assign o_tick        = (frame_r == '0);
+  assign o_tick        = tick_r;
   assign o_frame_cycle = frame_r;
   assign o_time        = time_r;
 
@@ -156,7 +164,7 @@ module mls_timebase
             end
           end
           BAND_RUN: begin
-            if (frame_last) begin
+            if (frame_last_r) begin
               if (ovf_seen[band]) begin
                 state_nxt[band]     = BAND_TRIM;
                 slip[band]          = 1'b1;
@@ -172,7 +180,7 @@ module mls_timebase
           end
           BAND_TRIM: begin
             if (i_fe_fill[band] > PRIME_FILL) begin
-              o_fe_pop[band] = !frame_last;
+              o_fe_pop[band] = !frame_last_r;
             end else begin
               state_nxt[band] = BAND_RUN;
             end
@@ -209,7 +217,7 @@ module mls_timebase
         state_r[band] <= state_nxt[band];
         down_r[band]  <= i_fe_down[band];
 
-        if (frame_last) begin
+        if (frame_last_r) begin
           ovf_pending_r[band] <= 1'b0;
           sample_r[band]      <= sample_nxt[band];
           prev_bad_r[band]    <= sample_nxt[band].bad;
@@ -244,7 +252,7 @@ module mls_timebase
   ) u_snapshot (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_frame_last   (frame_last),
+      .i_frame_last   (frame_last_r),
       .i_time_next    (time_next_r),
       .i_snap_enable  (i_glb_cfg.snap_enable),
       .i_snap_epoch   (i_glb_cfg.snap_epoch),
@@ -279,12 +287,16 @@ module mls_timebase
   end
 
   // EVENT ARBITER
-  assign out_free = !event_valid_r || i_event_ready;
+  assign out_free   = !event_valid_r || i_event_ready;
+
+  // Drops are counted a cycle late from a registered vector. The event
+  // takes the sum with that vector, so its count is the same as if the adder
+  // had been fed directly.
+  assign drop_total = events_dropped_r + 32'($countones(dropped_r));
 
   always_comb begin
     event_load = 1'b0;
     event_nxt  = '0;
-    drop_total = events_dropped_r;
     for (int source = 0; source < SOURCES; source++) begin
       pick[source] = 1'b0;
     end
@@ -300,13 +312,10 @@ module mls_timebase
 
     for (int source = 0; source < SOURCES; source++) begin
       slot_free[source] = !pend_valid_r[source] || pick[source];
-      if (fire[source] && !slot_free[source]) begin
-        drop_total = drop_total + 32'd1;
-      end
       if (pick[source]) begin
         event_nxt.channel = 8'hFF;
         event_nxt.sample  = pend_time_r[source];
-        event_nxt.args[3] = events_dropped_r;
+        event_nxt.args[3] = drop_total;
         if (source == SRC_SNAP_DROP) begin
           event_nxt.code    = EV_SNAP_DROP;
           event_nxt.args[0] = pend_arg_r[source];
@@ -329,9 +338,11 @@ module mls_timebase
       end
       event_valid_r    <= 1'b0;
       events_dropped_r <= '0;
+      dropped_r        <= '0;
     end else begin
       events_dropped_r <= drop_total;
       for (int source = 0; source < SOURCES; source++) begin
+        dropped_r[source] <= fire[source] && !slot_free[source];
         if (fire[source] && slot_free[source]) begin
           pend_valid_r[source] <= 1'b1;
         end else if (pick[source]) begin
@@ -368,6 +379,13 @@ module mls_timebase
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  property p_frame_strobes;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (frame_last_r == (frame_r == FRAME_W'(FRAME_CYCLES - 1))) && (tick_r == (frame_r == '0));
+  endproperty
+  a_frame_strobes :
+  assert property (p_frame_strobes);
+
   property p_frame_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(frame_r) < FRAME_CYCLES;
   endproperty
@@ -392,7 +410,7 @@ module mls_timebase
 
     // Discarding after an overflow ends well inside the frame of the slip.
     property p_trim_done_by_tick;
-      @(posedge i_clk) disable iff (!i_rst_n) frame_last |-> (state_r[band] != BAND_TRIM);
+      @(posedge i_clk) disable iff (!i_rst_n) frame_last_r |-> (state_r[band] != BAND_TRIM);
     endproperty
     a_trim_done_by_tick :
     assert property (p_trim_done_by_tick);
@@ -402,7 +420,7 @@ module mls_timebase
     @(posedge i_clk) disable iff (!i_rst_n) o_tick && $past(
         i_rst_n
     ) && $past(
-        frame_last
+        frame_last_r
     ) |-> (o_time == $past(
         o_time
     ) + stime_t'(1));
