@@ -148,7 +148,10 @@ module mls_dma_axi_rd
   cw_entry_t cw_buf_r[2];
   logic cw_head_r;
   logic [1:0] cw_count_r;
+  logic [1:0] cw_count_nxt;
+  logic cw_push;
   logic cw_pop;
+  logic r_ready_r;
   cw_entry_t cw_head;
 
   // EVENT
@@ -388,6 +391,9 @@ module mls_dma_axi_rd
   end
 
   // READ ADDRESS CHANNEL
+  // Every bus output comes from a register. Valid and ready are also gated by
+  // the reset pin, because the synchronous reset clears nothing before the
+  // first clock edge and they must be low for the whole reset.
   assign o_m_arvalid = i_rst_n && ar_valid_r;
   assign o_m_arid    = READ_ID;
   assign o_m_araddr  = ar_addr_r;
@@ -399,21 +405,23 @@ module mls_dma_axi_rd
 
   // READ DATA TO CODE MEMORY
   // Beats after an error response are drained and dropped, never written.
-  assign o_m_rready  = i_rst_n && (cw_count_r < 2'd2);
-  assign cw_head     = cw_buf_r[cw_head_r];
-  assign cw_pop      = (cw_count_r != '0) && i_cw_ready[cw_head.lane];
+  assign o_m_rready = i_rst_n && r_ready_r;
+  assign cw_head = cw_buf_r[cw_head_r];
+  assign cw_pop = (cw_count_r != '0) && i_cw_ready[cw_head.lane];
+  assign cw_push = r_take && (i_m_rresp == RESP_OKAY) && !failed_r && (state_r == LD_RUN);
+  assign cw_count_nxt = cw_count_r + 2'(cw_push) - 2'(cw_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cw_head_r  <= 1'b0;
       cw_count_r <= '0;
+      r_ready_r  <= 1'b1;
     end else begin
-      logic push;
-      push = r_take && (i_m_rresp == RESP_OKAY) && !failed_r && (state_r == LD_RUN);
       if (cw_pop) begin
         cw_head_r <= !cw_head_r;
       end
-      cw_count_r <= cw_count_r + 2'(push) - 2'(cw_pop);
+      cw_count_r <= cw_count_nxt;
+      r_ready_r  <= (cw_count_nxt < 2'd2);
     end
   end
 
@@ -505,6 +513,8 @@ module mls_dma_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_r <= READ_W'(MAX_READS));
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_rvalid |-> reads_r != '0);
+  a_r_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_rready |-> cw_count_r < 2'd2);
   a_cw_buffer_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_count_r <= 2'd2);
   a_one_busy :

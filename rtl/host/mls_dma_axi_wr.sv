@@ -90,10 +90,18 @@ module mls_dma_axi_wr
   logic                        buf_head_r;
   logic   [        1:0]        buf_count_r;
   logic                        rd_issue;
-  logic                        w_take;
-  logic                        w_last;
+  logic                        beat_ready;
+  logic                        beat_last;
+  logic                        beat_move;
   logic                        buf_pop;
   logic   [      255:0]        buf_word;
+
+  // BUS REGISTERS
+  logic                        w_valid_r;
+  logic   [ DATA_W-1:0]        w_data_r;
+  logic                        w_last_r;
+  logic   [        1:0]        w_ring_r;
+  logic                        w_take;
 
   // ADDRESS CHANNEL
   assign o_req_ready = i_rst_n && !aw_valid_r && (outstanding_r < COUNT_W'(MAX_WRITES));
@@ -124,6 +132,9 @@ module mls_dma_axi_wr
     end
   end
 
+  // Every bus output comes from a register. Valid and ready are also gated by
+  // the reset pin, because the synchronous reset clears nothing before the
+  // first clock edge and they must be low for the whole reset.
   assign o_m_awvalid = i_rst_n && aw_valid_r;
   assign o_m_awid    = ID_W'(aw_burst_r.ring);
   assign o_m_awaddr  = aw_addr_r;
@@ -169,14 +180,14 @@ module mls_dma_axi_wr
   end
 
   // BEAT STREAM
-  assign buf_word  = buf_r[buf_head_r];
-  assign o_m_wvalid = i_rst_n && w_active_r && (buf_count_r != '0);
-  assign o_m_wdata = buf_word[64*w_beat_r[1:0]+:64];
-  assign o_m_wstrb = '1;
-  assign o_m_wlast = (w_beat_r == w_burst_r.len);
-  assign w_take    = o_m_wvalid && i_m_wready;
-  assign w_last    = w_take && o_m_wlast;
-  assign buf_pop   = w_take && (w_beat_r[1:0] == 2'd3);
+  // Beats move from the word buffer into the bus register whenever it is
+  // empty or being taken, so the bus still sees one beat per cycle.
+  assign buf_word   = buf_r[buf_head_r];
+  assign beat_ready = w_active_r && (buf_count_r != '0);
+  assign beat_last  = (w_beat_r == w_burst_r.len);
+  assign w_take     = w_valid_r && i_m_wready;
+  assign beat_move  = beat_ready && (!w_valid_r || i_m_wready);
+  assign buf_pop    = beat_move && (w_beat_r[1:0] == 2'd3);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,14 +205,14 @@ module mls_dma_axi_wr
         w_beat_r    <= '0;
         w_rd_word_r <= '0;
         w_rd_all_r  <= 1'b0;
-      end else if (w_last) begin
+      end else if (beat_move && beat_last) begin
         w_active_r <= 1'b0;
       end
       if (rd_issue) begin
         w_rd_word_r <= w_rd_word_r + 1'b1;
         w_rd_all_r  <= (w_rd_word_r == w_burst_r.len[3:2]);
       end
-      if (w_take) begin
+      if (beat_move) begin
         w_beat_r <= w_beat_r + 1'b1;
       end
       if (buf_pop) begin
@@ -230,8 +241,31 @@ module mls_dma_axi_wr
     end
   end
 
-  assign o_w_done   = w_last;
-  assign o_w_ring   = w_burst_r.ring;
+  // W CHANNEL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else if (beat_move) begin
+      w_valid_r <= 1'b1;
+    end else if (i_m_wready) begin
+      w_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_move) begin
+      w_data_r <= buf_word[64*w_beat_r[1:0]+:64];
+      w_last_r <= beat_last;
+      w_ring_r <= w_burst_r.ring;
+    end
+  end
+
+  assign o_m_wvalid = i_rst_n && w_valid_r;
+  assign o_m_wdata  = w_data_r;
+  assign o_m_wstrb  = '1;
+  assign o_m_wlast  = w_last_r;
+  assign o_w_done   = w_take && w_last_r;
+  assign o_w_ring   = w_ring_r;
 
   // RESPONSES
   assign o_m_bready = i_rst_n;
