@@ -208,8 +208,10 @@ module mls_snapshot
     );
   end
 
-  // The accepted half is never the one being written, so clearing its
-  // flags cannot collide with a lane write.
+  // The written flags are kept in flops rather than in the store, because an
+  // accepted snapshot clears a whole half in one cycle and the store words
+  // hold no reset. The accepted half is never the one being written, so
+  // clearing its flags cannot collide with a lane write.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int buffer = 0; buffer < BUFFERS; buffer++) begin
