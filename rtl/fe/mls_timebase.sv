@@ -51,6 +51,7 @@ module mls_timebase
   localparam logic [FILL_W-1:0] PRIME_FILL = FILL_W'(FIFO_PRIME);
   localparam logic [31:0] SLIP_UNDERFLOW = 32'd0;
   localparam logic [31:0] SLIP_OVERFLOW = 32'd1;
+  localparam int unsigned TIME_LOW_W = TIME_W / 2;
 
   // FRAME AND TIME
   logic         [FRAME_W-1:0] frame_r;
@@ -58,35 +59,36 @@ module mls_timebase
   logic                       tick_r;
   stime_t                     time_r;
   stime_t                     time_next_r;
+  logic                       time_carry_r;  // low half of time_r is all ones
 
   // BAND STATE
-  band_state_e                state_r          [  BANDS];
-  band_state_e                state_nxt        [  BANDS];
-  logic                       band_on          [  BANDS];
-  logic                       fill_empty       [  BANDS];
-  logic                       ovf_pending_r    [  BANDS];
-  logic                       ovf_seen         [  BANDS];
-  logic                       deliver          [  BANDS];
-  logic                       slip             [  BANDS];
-  logic                       slip_overflow    [  BANDS];
-  logic                       went_down        [  BANDS];
-  logic                       down_r           [  BANDS];
-  band_sample_t               sample_r         [  BANDS];
-  band_sample_t               sample_nxt       [  BANDS];
-  logic                       prev_bad_r       [  BANDS];
-  stime_t                     gap_end_r        [  BANDS];
-  logic         [       31:0] slip_count_r     [  BANDS];
-  logic                       band_slip_r      [  BANDS];
+  band_state_e                state_r                                         [  BANDS];
+  band_state_e                state_nxt                                       [  BANDS];
+  logic                       band_on                                         [  BANDS];
+  logic                       fill_empty                                      [  BANDS];
+  logic                       ovf_pending_r                                   [  BANDS];
+  logic                       ovf_seen                                        [  BANDS];
+  logic                       deliver                                         [  BANDS];
+  logic                       slip                                            [  BANDS];
+  logic                       slip_overflow                                   [  BANDS];
+  logic                       went_down                                       [  BANDS];
+  logic                       down_r                                          [  BANDS];
+  band_sample_t               sample_r                                        [  BANDS];
+  band_sample_t               sample_nxt                                      [  BANDS];
+  logic                       prev_bad_r                                      [  BANDS];
+  stime_t                     gap_end_r                                       [  BANDS];
+  logic         [       31:0] slip_count_r                                    [  BANDS];
+  logic                       band_slip_r                                     [  BANDS];
 
   // EVENTS
-  logic                       fire             [SOURCES];
-  logic         [       31:0] fire_arg         [SOURCES];
-  stime_t                     fire_time        [SOURCES];
-  logic                       pend_valid_r     [SOURCES];
-  logic         [       31:0] pend_arg_r       [SOURCES];
-  stime_t                     pend_time_r      [SOURCES];
-  logic                       pick             [SOURCES];
-  logic                       slot_free        [SOURCES];
+  logic                       fire                                            [SOURCES];
+  logic         [       31:0] fire_arg                                        [SOURCES];
+  stime_t                     fire_time                                       [SOURCES];
+  logic                       pend_valid_r                                    [SOURCES];
+  logic         [       31:0] pend_arg_r                                      [SOURCES];
+  stime_t                     pend_time_r                                     [SOURCES];
+  logic                       pick                                            [SOURCES];
+  logic                       slot_free                                       [SOURCES];
   logic                       out_free;
   logic                       event_valid_r;
   event_t                     event_r;
@@ -119,14 +121,19 @@ module mls_timebase
     end
   end
 
-  // The increment is registered and only loaded on the last frame cycle, so
-  // the 64-bit carry chain has a whole cycle of its own.
+  // The increment is split in two halves with a registered carry, so the next
+  // time settles two cycles after the time steps. It is only read from the
+  // third frame cycle on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      time_r      <= '0;
-      time_next_r <= stime_t'(1);
+      time_r       <= '0;
+      time_next_r  <= stime_t'(1);
+      time_carry_r <= 1'b0;
     end else begin
-      time_next_r <= time_r + stime_t'(1);
+      time_carry_r <= &time_r[TIME_LOW_W-1:0];
+      time_next_r[TIME_LOW_W-1:0] <= time_r[TIME_LOW_W-1:0] + TIME_LOW_W'(1);
+      time_next_r[TIME_W-1:TIME_LOW_W] <= time_r[TIME_W-1:TIME_LOW_W]
+                                          + (TIME_W - TIME_LOW_W)'(time_carry_r);
       if (frame_last_r) begin
         time_r <= time_next_r;
       end
@@ -385,6 +392,12 @@ module mls_timebase
   endproperty
   a_frame_strobes :
   assert property (p_frame_strobes);
+
+  property p_time_next_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) (frame_r >= FRAME_W'(2)) |-> (time_next_r == time_r + stime_t'(1));
+  endproperty
+  a_time_next_settled :
+  assert property (p_time_next_settled);
 
   property p_frame_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(frame_r) < FRAME_CYCLES;
