@@ -90,18 +90,25 @@ module mls_dma_axi_wr
   logic                        buf_head_r;
   logic   [        1:0]        buf_count_r;
   logic                        rd_issue;
-  logic                        beat_ready;
-  logic                        beat_last;
-  logic                        beat_move;
+  logic                        w_start;
+  logic                        w_take;
+  logic                        w_last;
   logic                        buf_pop;
   logic   [      255:0]        buf_word;
+
+  // NEXT STREAM STATE
+  logic                        w_active_nxt;
+  logic   [        3:0]        w_beat_nxt;
+  logic   [        3:0]        w_len_nxt;
+  logic                        buf_head_nxt;
+  logic   [        1:0]        buf_count_nxt;
+  logic                        buf_fill;
+  logic   [      255:0]        word_nxt;
 
   // BUS REGISTERS
   logic                        w_valid_r;
   logic   [ DATA_W-1:0]        w_data_r;
   logic                        w_last_r;
-  logic   [        1:0]        w_ring_r;
-  logic                        w_take;
 
   // ADDRESS CHANNEL
   assign o_req_ready = i_rst_n && !aw_valid_r && (outstanding_r < COUNT_W'(MAX_WRITES));
@@ -180,14 +187,40 @@ module mls_dma_axi_wr
   end
 
   // BEAT STREAM
-  // Beats move from the word buffer into the bus register whenever it is
-  // empty or being taken, so the bus still sees one beat per cycle.
-  assign buf_word   = buf_r[buf_head_r];
-  assign beat_ready = w_active_r && (buf_count_r != '0);
-  assign beat_last  = (w_beat_r == w_burst_r.len);
-  assign w_take     = w_valid_r && i_m_wready;
-  assign beat_move  = beat_ready && (!w_valid_r || i_m_wready);
-  assign buf_pop    = beat_move && (w_beat_r[1:0] == 2'd3);
+  assign buf_word = buf_r[buf_head_r];
+  assign w_start  = !w_active_r && !q_empty;
+  assign w_take   = w_valid_r && i_m_wready;
+  assign w_last   = w_take && w_last_r;
+  assign buf_pop  = w_take && (w_beat_r[1:0] == 2'd3);
+
+  // The bus registers take the beat that the stream state will present in the
+  // next cycle, with the word being read in bypassed. W then keeps the
+  // cycle timing it had as a decode of the buffer.
+  always_comb begin
+    w_active_nxt = w_active_r;
+    w_beat_nxt   = w_beat_r;
+    w_len_nxt    = w_burst_r.len;
+    if (w_start) begin
+      w_active_nxt = 1'b1;
+      w_beat_nxt   = '0;
+      w_len_nxt    = queue_r[q_head_r[QUEUE_W-1:0]].len;
+    end else begin
+      if (w_last) begin
+        w_active_nxt = 1'b0;
+      end
+      if (w_take) begin
+        w_beat_nxt = w_beat_r + 1'b1;
+      end
+    end
+
+    buf_head_nxt  = buf_head_r ^ buf_pop;
+    buf_count_nxt = buf_count_r + 2'(rd_pending_r) - 2'(buf_pop);
+    buf_fill      = buf_head_r ^ buf_count_r[0];
+    word_nxt      = buf_r[buf_head_nxt];
+    if (rd_pending_r && (buf_fill == buf_head_nxt)) begin
+      word_nxt = rd_view[rd_ring_r];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,25 +233,18 @@ module mls_dma_axi_wr
       buf_count_r  <= '0;
     end else begin
       rd_pending_r <= rd_issue;
-      if (!w_active_r && !q_empty) begin
-        w_active_r  <= 1'b1;
-        w_beat_r    <= '0;
+      w_active_r   <= w_active_nxt;
+      w_beat_r     <= w_beat_nxt;
+      buf_head_r   <= buf_head_nxt;
+      buf_count_r  <= buf_count_nxt;
+      if (w_start) begin
         w_rd_word_r <= '0;
         w_rd_all_r  <= 1'b0;
-      end else if (beat_move && beat_last) begin
-        w_active_r <= 1'b0;
       end
       if (rd_issue) begin
         w_rd_word_r <= w_rd_word_r + 1'b1;
         w_rd_all_r  <= (w_rd_word_r == w_burst_r.len[3:2]);
       end
-      if (beat_move) begin
-        w_beat_r <= w_beat_r + 1'b1;
-      end
-      if (buf_pop) begin
-        buf_head_r <= !buf_head_r;
-      end
-      buf_count_r <= buf_count_r + 2'(rd_pending_r) - 2'(buf_pop);
     end
   end
 
@@ -232,7 +258,7 @@ module mls_dma_axi_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (!w_active_r && !q_empty) begin
+    if (w_start) begin
       w_burst_r <= queue_r[q_head_r[QUEUE_W-1:0]];
     end
     rd_ring_r <= w_burst_r.ring;
@@ -245,27 +271,22 @@ module mls_dma_axi_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
-    end else if (beat_move) begin
-      w_valid_r <= 1'b1;
-    end else if (i_m_wready) begin
-      w_valid_r <= 1'b0;
+    end else begin
+      w_valid_r <= w_active_nxt && (buf_count_nxt != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_move) begin
-      w_data_r <= buf_word[64*w_beat_r[1:0]+:64];
-      w_last_r <= beat_last;
-      w_ring_r <= w_burst_r.ring;
-    end
+    w_data_r <= word_nxt[64*w_beat_nxt[1:0]+:64];
+    w_last_r <= (w_beat_nxt == w_len_nxt);
   end
 
   assign o_m_wvalid = i_rst_n && w_valid_r;
   assign o_m_wdata  = w_data_r;
   assign o_m_wstrb  = '1;
   assign o_m_wlast  = w_last_r;
-  assign o_w_done   = w_take && w_last_r;
-  assign o_w_ring   = w_ring_r;
+  assign o_w_done   = w_last;
+  assign o_w_ring   = w_burst_r.ring;
 
   // RESPONSES
   assign o_m_bready = i_rst_n;
@@ -293,6 +314,11 @@ module mls_dma_axi_wr
   ) && $stable(
       o_m_wlast
   ));
+  a_w_matches_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (w_valid_r == (w_active_r && (buf_count_r != '0))) &&
+    (!w_valid_r || ((w_last_r == (w_beat_r == w_burst_r.len)) &&
+                    (w_data_r == buf_word[64*w_beat_r[1:0]+:64]))));
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= COUNT_W'(MAX_WRITES));
   a_no_4k_cross :
