@@ -51,41 +51,44 @@ module mls_timebase
   localparam logic [FILL_W-1:0] PRIME_FILL = FILL_W'(FIFO_PRIME);
   localparam logic [31:0] SLIP_UNDERFLOW = 32'd0;
   localparam logic [31:0] SLIP_OVERFLOW = 32'd1;
+  localparam int unsigned TIME_LOW_W = TIME_W / 2;
 
   // FRAME AND TIME
   logic         [FRAME_W-1:0] frame_r;
-  logic                       frame_last;
+  logic                       frame_last_r;
+  logic                       tick_r;
   stime_t                     time_r;
   stime_t                     time_next_r;
+  logic                       time_carry_r;  // low half of time_r is all ones
 
   // BAND STATE
-  band_state_e                state_r          [  BANDS];
-  band_state_e                state_nxt        [  BANDS];
-  logic                       band_on          [  BANDS];
-  logic                       fill_empty       [  BANDS];
-  logic                       ovf_pending_r    [  BANDS];
-  logic                       ovf_seen         [  BANDS];
-  logic                       deliver          [  BANDS];
-  logic                       slip             [  BANDS];
-  logic                       slip_overflow    [  BANDS];
-  logic                       went_down        [  BANDS];
-  logic                       down_r           [  BANDS];
-  band_sample_t               sample_r         [  BANDS];
-  band_sample_t               sample_nxt       [  BANDS];
-  logic                       prev_bad_r       [  BANDS];
-  stime_t                     gap_end_r        [  BANDS];
-  logic         [       31:0] slip_count_r     [  BANDS];
-  logic                       band_slip_r      [  BANDS];
+  band_state_e                state_r                                         [  BANDS];
+  band_state_e                state_nxt                                       [  BANDS];
+  logic                       band_on                                         [  BANDS];
+  logic                       fill_empty                                      [  BANDS];
+  logic                       ovf_pending_r                                   [  BANDS];
+  logic                       ovf_seen                                        [  BANDS];
+  logic                       deliver                                         [  BANDS];
+  logic                       slip                                            [  BANDS];
+  logic                       slip_overflow                                   [  BANDS];
+  logic                       went_down                                       [  BANDS];
+  logic                       down_r                                          [  BANDS];
+  band_sample_t               sample_r                                        [  BANDS];
+  band_sample_t               sample_nxt                                      [  BANDS];
+  logic                       prev_bad_r                                      [  BANDS];
+  stime_t                     gap_end_r                                       [  BANDS];
+  logic         [       31:0] slip_count_r                                    [  BANDS];
+  logic                       band_slip_r                                     [  BANDS];
 
   // EVENTS
-  logic                       fire             [SOURCES];
-  logic         [       31:0] fire_arg         [SOURCES];
-  stime_t                     fire_time        [SOURCES];
-  logic                       pend_valid_r     [SOURCES];
-  logic         [       31:0] pend_arg_r       [SOURCES];
-  stime_t                     pend_time_r      [SOURCES];
-  logic                       pick             [SOURCES];
-  logic                       slot_free        [SOURCES];
+  logic                       fire                                            [SOURCES];
+  logic         [       31:0] fire_arg                                        [SOURCES];
+  stime_t                     fire_time                                       [SOURCES];
+  logic                       pend_valid_r                                    [SOURCES];
+  logic         [       31:0] pend_arg_r                                      [SOURCES];
+  stime_t                     pend_time_r                                     [SOURCES];
+  logic                       pick                                            [SOURCES];
+  logic                       slot_free                                       [SOURCES];
   logic                       out_free;
   logic                       event_valid_r;
   event_t                     event_r;
@@ -93,39 +96,51 @@ module mls_timebase
   logic                       event_load;
   logic         [       31:0] events_dropped_r;
   logic         [       31:0] drop_total;
+  logic         [SOURCES-1:0] dropped_r;
 
   // SNAPSHOT
   logic                       snap_drop;
   logic         [       31:0] snap_drop_number;
 
   // FRAME COUNTER
-  assign frame_last = (frame_r == FRAME_W'(FRAME_CYCLES - 1));
-
+  // The last-cycle strobe and the tick are decoded a cycle early and held in
+  // flops, because both fan out to every band, the snapshot and the time.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_r <= '0;
-    end else if (frame_last) begin
-      frame_r <= '0;
+      frame_r      <= '0;
+      frame_last_r <= 1'b0;
+      tick_r       <= 1'b1;
     end else begin
-      frame_r <= frame_r + FRAME_W'(1);
+      frame_last_r <= (frame_r == FRAME_W'(FRAME_CYCLES - 2));
+      tick_r       <= frame_last_r;
+      if (frame_last_r) begin
+        frame_r <= '0;
+      end else begin
+        frame_r <= frame_r + FRAME_W'(1);
+      end
     end
   end
 
-  // The increment is registered and only loaded on the last frame cycle, so
-  // the 64-bit carry chain has a whole cycle of its own.
+  // The increment is split in two halves with a registered carry, so the next
+  // time settles two cycles after the time steps. It is only read from the
+  // third frame cycle on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      time_r      <= '0;
-      time_next_r <= stime_t'(1);
+      time_r       <= '0;
+      time_next_r  <= stime_t'(1);
+      time_carry_r <= 1'b0;
     end else begin
-      time_next_r <= time_r + stime_t'(1);
-      if (frame_last) begin
+      time_carry_r <= &time_r[TIME_LOW_W-1:0];
+      time_next_r[TIME_LOW_W-1:0] <= time_r[TIME_LOW_W-1:0] + TIME_LOW_W'(1);
+      time_next_r[TIME_W-1:TIME_LOW_W] <= time_r[TIME_W-1:TIME_LOW_W]
+                                          + (TIME_W - TIME_LOW_W)'(time_carry_r);
+      if (frame_last_r) begin
         time_r <= time_next_r;
       end
     end
   end
 
-  assign o_tick        = (frame_r == '0);
+  assign o_tick        = tick_r;
   assign o_frame_cycle = frame_r;
   assign o_time        = time_r;
 
@@ -156,7 +171,7 @@ module mls_timebase
             end
           end
           BAND_RUN: begin
-            if (frame_last) begin
+            if (frame_last_r) begin
               if (ovf_seen[band]) begin
                 state_nxt[band]     = BAND_TRIM;
                 slip[band]          = 1'b1;
@@ -172,7 +187,7 @@ module mls_timebase
           end
           BAND_TRIM: begin
             if (i_fe_fill[band] > PRIME_FILL) begin
-              o_fe_pop[band] = !frame_last;
+              o_fe_pop[band] = !frame_last_r;
             end else begin
               state_nxt[band] = BAND_RUN;
             end
@@ -209,7 +224,7 @@ module mls_timebase
         state_r[band] <= state_nxt[band];
         down_r[band]  <= i_fe_down[band];
 
-        if (frame_last) begin
+        if (frame_last_r) begin
           ovf_pending_r[band] <= 1'b0;
           sample_r[band]      <= sample_nxt[band];
           prev_bad_r[band]    <= sample_nxt[band].bad;
@@ -244,7 +259,7 @@ module mls_timebase
   ) u_snapshot (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_frame_last   (frame_last),
+      .i_frame_last   (frame_last_r),
       .i_time_next    (time_next_r),
       .i_snap_enable  (i_glb_cfg.snap_enable),
       .i_snap_epoch   (i_glb_cfg.snap_epoch),
@@ -279,12 +294,16 @@ module mls_timebase
   end
 
   // EVENT ARBITER
-  assign out_free = !event_valid_r || i_event_ready;
+  assign out_free   = !event_valid_r || i_event_ready;
+
+  // Drops are counted a cycle late from a registered vector. The event
+  // takes the sum with that vector, so its count is the same as if the adder
+  // had been fed directly.
+  assign drop_total = events_dropped_r + 32'($countones(dropped_r));
 
   always_comb begin
     event_load = 1'b0;
     event_nxt  = '0;
-    drop_total = events_dropped_r;
     for (int source = 0; source < SOURCES; source++) begin
       pick[source] = 1'b0;
     end
@@ -300,13 +319,10 @@ module mls_timebase
 
     for (int source = 0; source < SOURCES; source++) begin
       slot_free[source] = !pend_valid_r[source] || pick[source];
-      if (fire[source] && !slot_free[source]) begin
-        drop_total = drop_total + 32'd1;
-      end
       if (pick[source]) begin
         event_nxt.channel = 8'hFF;
         event_nxt.sample  = pend_time_r[source];
-        event_nxt.args[3] = events_dropped_r;
+        event_nxt.args[3] = drop_total;
         if (source == SRC_SNAP_DROP) begin
           event_nxt.code    = EV_SNAP_DROP;
           event_nxt.args[0] = pend_arg_r[source];
@@ -329,9 +345,11 @@ module mls_timebase
       end
       event_valid_r    <= 1'b0;
       events_dropped_r <= '0;
+      dropped_r        <= '0;
     end else begin
       events_dropped_r <= drop_total;
       for (int source = 0; source < SOURCES; source++) begin
+        dropped_r[source] <= fire[source] && !slot_free[source];
         if (fire[source] && slot_free[source]) begin
           pend_valid_r[source] <= 1'b1;
         end else if (pick[source]) begin
@@ -368,6 +386,19 @@ module mls_timebase
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  property p_frame_strobes;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (frame_last_r == (frame_r == FRAME_W'(FRAME_CYCLES - 1))) && (tick_r == (frame_r == '0));
+  endproperty
+  a_frame_strobes :
+  assert property (p_frame_strobes);
+
+  property p_time_next_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) (frame_r >= FRAME_W'(2)) |-> (time_next_r == time_r + stime_t'(1));
+  endproperty
+  a_time_next_settled :
+  assert property (p_time_next_settled);
+
   property p_frame_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(frame_r) < FRAME_CYCLES;
   endproperty
@@ -392,7 +423,7 @@ module mls_timebase
 
     // Discarding after an overflow ends well inside the frame of the slip.
     property p_trim_done_by_tick;
-      @(posedge i_clk) disable iff (!i_rst_n) frame_last |-> (state_r[band] != BAND_TRIM);
+      @(posedge i_clk) disable iff (!i_rst_n) frame_last_r |-> (state_r[band] != BAND_TRIM);
     endproperty
     a_trim_done_by_tick :
     assert property (p_trim_done_by_tick);
@@ -402,7 +433,7 @@ module mls_timebase
     @(posedge i_clk) disable iff (!i_rst_n) o_tick && $past(
         i_rst_n
     ) && $past(
-        frame_last
+        frame_last_r
     ) |-> (o_time == $past(
         o_time
     ) + stime_t'(1));
