@@ -44,6 +44,20 @@ on an L1C channel must therefore reach the lane at least 10 samples before
 its apply sample. One that is not ready at its apply sample is refused like
 a late one.
 
+Secondary sync shift
+~~~~~~~~~~~~~~~~~~~~
+
+The secondary bits of the shifted index are fetched while the update that
+raises ``sync`` is pending, in the slot's spare passes, for the index that
+the slot holds at the time. When an epoch boundary moves that index before
+the apply sample, the bits are fetched again. Such an update must therefore
+reach the lane at least 10 samples before its apply sample, as a state load
+must. The loop engine posts it from a dump that ends an epoch, so the next
+boundary is far away. An epoch boundary in the last few samples before the
+apply sample can still leave a bit missing. A missing bit is fetched in the
+slot's next pass, and until it arrives it zeroes the pilot arms and flags the
+integration as a parity error.
+
 L2C code positions
 ~~~~~~~~~~~~~~~~~~
 

@@ -32,7 +32,8 @@ Replica values, as signs of +1, -1 or 0:
 * L1C pilot arms: pilot chip times the TMBOC subcarrier at the arm's phase
   (see Replica), times the secondary bit of the current epoch once the
   channel is synchronized (bit 0 +1, bit 1 -1, inverted when the
-  synchronization found the inverted polarity).
+  synchronization found the inverted polarity). The secondary bit is table
+  bit ``sec_index``.
 * L1C data arm: data chip times the BOC(1,1) subcarrier.
 * L2C pilot arms: the CL chip at odd composite chips, 0 at even chips.
 * L2C data arm: the CM chip at even composite chips, 0 at odd chips.
@@ -50,8 +51,19 @@ advance. Twelve accumulators, the flags and the phase go into the lane's
 
 Pending update. The loop engine posts at most one update per channel per
 dump, stated for an apply sample ``A``. Before the slot processes sample
-``A`` it applies, in this order, the state load, the rates and the code step
-(``d`` sixteenths of a chip, signed), and copies the status bits.
+``A`` it applies, in this order, the state load, the sync shift, the rates and
+the code step (``d`` sixteenths of a chip, signed), and copies the status
+bits.
+
+* The update that raises ``sync`` on an L1C channel (no state load, ``sync``
+  1 in the update and 0 in the channel) carries the sync shift ``h`` in
+  ``phase.sec_index``. The lane sets the channel's secondary index to
+  ``(sec_index + h) mod SEC_LEN`` and uses the table bits of the new index
+  from sample ``A`` on. The other phase fields of such an update are
+  ignored, and every later update takes no shift.
+* The inverted polarity is applied as a replica inversion only. The carrier
+  NCO is not stepped at the sync, so the carrier phase of the snapshots keeps
+  the half cycle while ``sec_invert`` is 1.
 
 * An update whose apply sample has already been processed is late. A late
   rate update or code step is applied before the next sample the slot
@@ -89,7 +101,7 @@ A measurement is valid when the channel's applied state is TRACK, its last
 dump was good, and its band has not slipped since the channel last entered
 PULL_IN. Its carrier phase is discontinuous when, since the previous
 measurement of that channel, the channel saw a bad sample, a cycle slip, a
-state load or a half-cycle correction at secondary synchronization.
+state load or the rise of ``sync``.
 
 Snapshots are double-buffered. One half of the buffer collects a snapshot
 while the records of the other half are written, so a snapshot sample that

@@ -117,6 +117,7 @@ module mls_lane
   logic         [CHIP_W-1:0] pend_dump_pos;
   cache_word_t  [WINDOW-1:0] pend_words;
   sec_bit_t     [WINDOW-1:0] pend_sec;
+  sec_bit_t     [WINDOW-1:0] pend_shift_sec;
   logic                      pend_fetch_need;
   code_addr_t                pend_fetch_addr;
   logic                      fill_valid;
@@ -124,40 +125,48 @@ module mls_lane
   logic                      mem_pilot_ok;
   logic                      mem_data_ok;
   logic                      s1_consume;
+  logic                      s2_valid_r;
   logic         [SLOT_W-1:0] s2_slot_r;
+  chan_status_t              s2_status_r;
+  slot_state_t               s2_next;
   logic         [SLOT_W-1:0] s3_slot_r;
   code_addr_t                s3_fetch_addr_r;
 
   mls_lane_pending #(
       .CODE_WORDS(CODE_WORDS)
   ) u_pending (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_chan_cfg     (i_chan_cfg),
-      .i_upd_valid    (i_upd_valid),
-      .i_upd_slot     (i_upd_slot),
-      .i_upd          (i_upd),
-      .i_early_slot   (p0_slot),
-      .i_time         (i_time),
-      .o_early_due    (p0_due),
-      .o_early_late   (p0_late),
-      .i_read_slot    (s1_slot_r),
-      .i_consume      (s1_consume),
-      .o_pending      (pend_valid),
-      .o_update       (pend_update),
-      .o_load_ready   (pend_load_ready),
-      .o_load_dump_pos(pend_dump_pos),
-      .o_load_words   (pend_words),
-      .o_load_sec     (pend_sec),
-      .i_fetch_slot   (s2_slot_r),
-      .o_fetch_need   (pend_fetch_need),
-      .o_fetch_addr   (pend_fetch_addr),
-      .i_fill_valid   (fill_valid),
-      .i_fill_slot    (s3_slot_r),
-      .i_fill_addr    (s3_fetch_addr_r),
-      .i_fill_word    (mem_word),
-      .i_fill_pilot_ok(mem_pilot_ok),
-      .i_fill_data_ok (mem_data_ok)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_chan_cfg       (i_chan_cfg),
+      .i_upd_valid      (i_upd_valid),
+      .i_upd_slot       (i_upd_slot),
+      .i_upd            (i_upd),
+      .i_early_slot     (p0_slot),
+      .i_time           (i_time),
+      .o_early_due      (p0_due),
+      .o_early_late     (p0_late),
+      .i_read_slot      (s1_slot_r),
+      .i_consume        (s1_consume),
+      .o_pending        (pend_valid),
+      .o_update         (pend_update),
+      .o_load_ready     (pend_load_ready),
+      .o_load_dump_pos  (pend_dump_pos),
+      .o_load_words     (pend_words),
+      .o_load_sec       (pend_sec),
+      .i_read_sec_index (rd_state.phase.sec_index),
+      .o_shift_sec      (pend_shift_sec),
+      .i_fetch_valid    (s2_valid_r),
+      .i_fetch_slot     (s2_slot_r),
+      .i_fetch_sec_index(s2_next.phase.sec_index),
+      .i_fetch_synced   (s2_status_r.sync),
+      .o_fetch_need     (pend_fetch_need),
+      .o_fetch_addr     (pend_fetch_addr),
+      .i_fill_valid     (fill_valid),
+      .i_fill_slot      (s3_slot_r),
+      .i_fill_addr      (s3_fetch_addr_r),
+      .i_fill_word      (mem_word),
+      .i_fill_pilot_ok  (mem_pilot_ok),
+      .i_fill_data_ok   (mem_data_ok)
   );
 
   // L2C GENERATOR PLACEMENT
@@ -220,6 +229,7 @@ module mls_lane
       .i_load_dump_pos(pend_dump_pos),
       .i_load_words   (pend_words),
       .i_load_sec     (pend_sec),
+      .i_shift_sec    (pend_shift_sec),
       .o_state        (s1_state),
       .o_status       (s1_status),
       .o_consume      (s1_apply_consume),
@@ -274,10 +284,8 @@ module mls_lane
   end
 
   // STAGE 2: NCO ADVANCE AND CODE FETCH
-  logic         s2_valid_r;
-  stime_t       s2_time_r;
-  slot_state_t  s2_state_r;
-  chan_status_t s2_status_r;
+  stime_t      s2_time_r;
+  slot_state_t s2_state_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,21 +302,20 @@ module mls_lane
     s2_status_r <= s1_status;
   end
 
-  slot_state_t                        s2_next;
-  logic                               s2_dump;
-  logic        [           4:0]       s2_carr_index;
-  logic        [PILOT_ARMS-1:0][31:0] s2_arm_frac;
-  logic        [PILOT_ARMS-1:0][ 5:0] s2_arm_mod33;
-  logic        [      ARMS-1:0]       s2_code_nonzero;
-  logic        [      ARMS-1:0]       s2_code_bit;
-  logic        [      ARMS-1:0]       s2_code_ok;
-  logic                               s2_sec_bit;
-  logic                               s2_sec_ok;
-  logic                               s2_fetch_valid;
-  code_addr_t                         s2_fetch_addr;
-  logic                               s2_fetch_own;
-  logic                               s2_fetch_sec;
-  logic        [           1:0]       s2_fetch_index;
+  logic                              s2_dump;
+  logic       [           4:0]       s2_carr_index;
+  logic       [PILOT_ARMS-1:0][31:0] s2_arm_frac;
+  logic       [PILOT_ARMS-1:0][ 5:0] s2_arm_mod33;
+  logic       [      ARMS-1:0]       s2_code_nonzero;
+  logic       [      ARMS-1:0]       s2_code_bit;
+  logic       [      ARMS-1:0]       s2_code_ok;
+  logic                              s2_sec_bit;
+  logic                              s2_sec_ok;
+  logic                              s2_fetch_valid;
+  code_addr_t                        s2_fetch_addr;
+  logic                              s2_fetch_own;
+  logic                              s2_fetch_sec;
+  logic       [           1:0]       s2_fetch_index;
 
   mls_lane_nco #(
       .CODE_WORDS(CODE_WORDS)

@@ -17,6 +17,7 @@ module mls_lane_apply
     input  logic         [CHIP_W-1:0] i_load_dump_pos,
     input  cache_word_t  [WINDOW-1:0] i_load_words,
     input  sec_bit_t     [WINDOW-1:0] i_load_sec,
+    input  sec_bit_t     [WINDOW-1:0] i_shift_sec,
     output slot_state_t               o_state,
     output chan_status_t              o_status,
     output logic                      o_consume,
@@ -38,8 +39,12 @@ module mls_lane_apply
   assign o_loaded    = use_update && i_update.load;
   assign o_late      = use_update && (i_late || step_missed);
 
-  // STATE LOAD AND RATES
+  // STATE LOAD, SYNC SHIFT AND RATES
   slot_state_t loaded;
+  logic        sync_shift;
+
+  assign sync_shift = use_update && !i_update.load && i_update.status.sync && !i_status.sync
+                   && (i_cfg.signal_type == SIG_L1C);
 
   always_comb begin
     loaded = i_state;
@@ -54,6 +59,11 @@ module mls_lane_apply
       loaded.bad           = 1'b0;
       loaded.parity        = 1'b0;
       loaded.saturated     = 1'b0;
+    end
+    if (sync_shift) begin
+      loaded.phase.sec_index =
+          sec_add(i_state.phase.sec_index, i_update.phase.sec_index, i_cfg.sec_len);
+      loaded.sec = i_shift_sec;
     end
     if (use_update && i_update.set_rates) begin
       loaded.phase.carr_rate = i_update.carr_rate;

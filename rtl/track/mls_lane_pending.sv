@@ -5,51 +5,58 @@ module mls_lane_pending
 #(
     parameter int unsigned CODE_WORDS = 32
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  chan_cfg_t                 i_chan_cfg     [SLOTS],
-    input  logic                      i_upd_valid,
-    input  logic         [SLOT_W-1:0] i_upd_slot,
-    input  pend_update_t              i_upd,
-    input  logic         [SLOT_W-1:0] i_early_slot,
-    input  stime_t                    i_time,
-    output logic                      o_early_due,
-    output logic                      o_early_late,
-    input  logic         [SLOT_W-1:0] i_read_slot,
-    input  logic                      i_consume,
-    output logic                      o_pending,
-    output pend_update_t              o_update,
-    output logic                      o_load_ready,
-    output logic         [CHIP_W-1:0] o_load_dump_pos,
-    output cache_word_t  [WINDOW-1:0] o_load_words,
-    output sec_bit_t     [WINDOW-1:0] o_load_sec,
-    input  logic         [SLOT_W-1:0] i_fetch_slot,
-    output logic                      o_fetch_need,
-    output code_addr_t                o_fetch_addr,
-    input  logic                      i_fill_valid,
-    input  logic         [SLOT_W-1:0] i_fill_slot,
-    input  code_addr_t                i_fill_addr,
-    input  code_word_t                i_fill_word,
-    input  logic                      i_fill_pilot_ok,
-    input  logic                      i_fill_data_ok
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  chan_cfg_t                      i_chan_cfg       [SLOTS],
+    input  logic                           i_upd_valid,
+    input  logic         [     SLOT_W-1:0] i_upd_slot,
+    input  pend_update_t                   i_upd,
+    input  logic         [     SLOT_W-1:0] i_early_slot,
+    input  stime_t                         i_time,
+    output logic                           o_early_due,
+    output logic                           o_early_late,
+    input  logic         [     SLOT_W-1:0] i_read_slot,
+    input  logic                           i_consume,
+    output logic                           o_pending,
+    output pend_update_t                   o_update,
+    output logic                           o_load_ready,
+    output logic         [     CHIP_W-1:0] o_load_dump_pos,
+    output cache_word_t  [     WINDOW-1:0] o_load_words,
+    output sec_bit_t     [     WINDOW-1:0] o_load_sec,
+    input  logic         [SEC_INDEX_W-1:0] i_read_sec_index,
+    output sec_bit_t     [     WINDOW-1:0] o_shift_sec,
+    input  logic                           i_fetch_valid,
+    input  logic         [     SLOT_W-1:0] i_fetch_slot,
+    input  logic         [SEC_INDEX_W-1:0] i_fetch_sec_index,
+    input  logic                           i_fetch_synced,
+    output logic                           o_fetch_need,
+    output code_addr_t                     o_fetch_addr,
+    input  logic                           i_fill_valid,
+    input  logic         [     SLOT_W-1:0] i_fill_slot,
+    input  code_addr_t                     i_fill_addr,
+    input  code_word_t                     i_fill_word,
+    input  logic                           i_fill_pilot_ok,
+    input  logic                           i_fill_data_ok
 );
 
   localparam int unsigned REM_W = 2 * CHIP_W;
   localparam int unsigned COUNT_W = $clog2(CHIP_W + 1);
 
   // PER-SLOT REGISTERS, PACKED SO THAT THEY STAY FLOPS
-  logic         [SLOTS-1:0]              valid_r;
-  pend_update_t [SLOTS-1:0]              update_r;
-  cache_word_t  [SLOTS-1:0][ WINDOW-1:0] words_r;
-  sec_bit_t     [SLOTS-1:0][ WINDOW-1:0] sec_r;
-  logic         [SLOTS-1:0][ CHIP_W-1:0] rem_r;
-  logic         [SLOTS-1:0][COUNT_W-1:0] count_r;  // remainder steps still to run
+  logic         [SLOTS-1:0]                  valid_r;
+  pend_update_t [SLOTS-1:0]                  update_r;
+  cache_word_t  [SLOTS-1:0][     WINDOW-1:0] words_r;
+  sec_bit_t     [SLOTS-1:0][     WINDOW-1:0] sec_r;
+  logic         [SLOTS-1:0][     CHIP_W-1:0] rem_r;
+  logic         [SLOTS-1:0][    COUNT_W-1:0] count_r;  // remainder steps still to run
+  sec_bit_t     [SLOTS-1:0][     WINDOW-1:0] shift_sec_r;  // secondary bits after the sync shift
+  logic         [SLOTS-1:0][SEC_INDEX_W-1:0] shift_base_r;  // lane index they were fetched for
 
   // WINDOWS OF THE FETCH AND FILL SLOTS
-  window_addr_t                          fetch_window;
-  window_addr_t                          fill_window;
-  pend_update_t                          fetch_update;
-  pend_update_t                          fill_update;
+  window_addr_t                              fetch_window;
+  window_addr_t                              fill_window;
+  pend_update_t                              fetch_update;
+  pend_update_t                              fill_update;
 
   assign fetch_update = update_r[i_fetch_slot];
   assign fill_update = update_r[i_fill_slot];
@@ -69,6 +76,49 @@ module mls_lane_pending
   function automatic logic [WORD_INDEX_W-1:0] sec_word(input logic [SEC_INDEX_W-1:0] index);
     return WORD_INDEX_W'(CODE_WORDS) + WORD_INDEX_W'(index >> 6);
   endfunction
+
+  // SYNC SHIFT PREFETCH
+  // The bits for the shifted index are fetched against the slot's own index, and fetched again
+  // when an epoch boundary moves that index before the update applies.
+  logic                           fetch_shift;
+  logic                           fill_shift;
+  logic                           shift_current;
+  logic         [SEC_INDEX_W-1:0] fill_shift_base;
+  window_addr_t                   shift_window;
+  window_addr_t                   fill_shift_window;
+  logic         [     WINDOW-1:0] shift_have;
+
+  assign fetch_shift = i_fetch_valid && valid_r[i_fetch_slot] && !i_fetch_synced
+                    && !fetch_update.load && fetch_update.status.sync
+                    && (i_chan_cfg[i_fetch_slot].signal_type == SIG_L1C)
+                    && (i_chan_cfg[i_fetch_slot].sec_len != '0);
+  assign fill_shift = valid_r[i_fill_slot] && !fill_update.load && fill_update.status.sync
+                   && (i_chan_cfg[i_fill_slot].signal_type == SIG_L1C)
+                   && (i_chan_cfg[i_fill_slot].sec_len != '0);
+  assign shift_current = shift_base_r[i_fetch_slot] == i_fetch_sec_index;
+  assign fill_shift_base = shift_base_r[i_fill_slot];
+  assign shift_window = window_of(
+      '0,
+      sec_add(
+          i_fetch_sec_index, fetch_update.phase.sec_index, i_chan_cfg[i_fetch_slot].sec_len
+      ),
+      i_chan_cfg[i_fetch_slot].code_len,
+      i_chan_cfg[i_fetch_slot].sec_len
+  );
+  assign fill_shift_window = window_of(
+      '0,
+      sec_add(
+          fill_shift_base, fill_update.phase.sec_index, i_chan_cfg[i_fill_slot].sec_len
+      ),
+      i_chan_cfg[i_fill_slot].code_len,
+      i_chan_cfg[i_fill_slot].sec_len
+  );
+
+  always_comb begin
+    for (int k = 0; k < int'(WINDOW); k++) begin
+      shift_have[k] = shift_current && shift_sec_r[i_fetch_slot][k].valid;
+    end
+  end
 
   // PREFETCH REQUEST
   logic fetch_load;
@@ -101,6 +151,18 @@ module mls_lane_pending
         o_fetch_addr.word = sec_word(fetch_window.sec[WIN_PREV]);
       end
     end
+    if (fetch_shift) begin
+      if (!shift_have[WIN_CUR]) begin
+        o_fetch_need = 1'b1;
+        o_fetch_addr.word = sec_word(shift_window.sec[WIN_CUR]);
+      end else if (!shift_have[WIN_NEXT]) begin
+        o_fetch_need = 1'b1;
+        o_fetch_addr.word = sec_word(shift_window.sec[WIN_NEXT]);
+      end else if (!shift_have[WIN_PREV]) begin
+        o_fetch_need = 1'b1;
+        o_fetch_addr.word = sec_word(shift_window.sec[WIN_PREV]);
+      end
+    end
   end
 
   // REGISTER UPDATE
@@ -110,7 +172,9 @@ module mls_lane_pending
       for (int s = 0; s < int'(SLOTS); s++) begin
         count_r[s] <= '0;
         words_r[s] <= '0;
-        sec_r[s]   <= '0;
+        sec_r[s] <= '0;
+        shift_sec_r[s] <= '0;
+        shift_base_r[s] <= '0;
       end
     end else begin
       // remainder of the load chip, one restoring step per cycle
@@ -149,6 +213,26 @@ module mls_lane_pending
         end
       end
 
+      // shifted bits, matched on the word address
+      if (i_fill_valid && fill_shift && (i_fill_addr.slot == i_fill_slot)) begin
+        for (int k = 0; k < int'(WINDOW); k++) begin
+          if (!shift_sec_r[i_fill_slot][k].valid && (i_fill_addr.word == sec_word(
+                  fill_shift_window.sec[k]
+              ))) begin
+            shift_sec_r[i_fill_slot][k] <= '{
+                valid: 1'b1,
+                ok: sec_ok(i_fill_pilot_ok, i_fill_data_ok, fill_shift_window.sec[k][5]),
+                value: sec_value(i_fill_word, fill_shift_window.sec[k][5:0])
+            };
+          end
+        end
+      end
+
+      if (fetch_shift && !shift_current) begin
+        shift_base_r[i_fetch_slot] <= i_fetch_sec_index;
+        shift_sec_r[i_fetch_slot]  <= '0;
+      end
+
       if (i_consume) begin
         valid_r[i_read_slot] <= 1'b0;
       end
@@ -159,6 +243,7 @@ module mls_lane_pending
         update_r[i_upd_slot] <= i_upd;
         words_r[i_upd_slot]  <= '0;
         sec_r[i_upd_slot]    <= '0;
+        shift_sec_r[i_upd_slot] <= '0;
         rem_r[i_upd_slot]    <= i_upd.phase.chip;
         count_r[i_upd_slot]  <= i_upd.load ? COUNT_W'(CHIP_W) : '0;
       end
@@ -194,8 +279,16 @@ module mls_lane_pending
   assign o_load_words = words_r[i_read_slot];
   assign o_load_sec = sec_r[i_read_slot];
 
+  always_comb begin
+    for (int k = 0; k < int'(WINDOW); k++) begin
+      o_shift_sec[k] = shift_sec_r[i_read_slot][k];
+      o_shift_sec[k].valid = shift_sec_r[i_read_slot][k].valid
+                          && (shift_base_r[i_read_slot] == i_read_sec_index);
+    end
+  end
+
   logic unused_bits;
-  assign unused_bits = ^{fetch_update, fill_update};
+  assign unused_bits = ^{fetch_update, fill_update, shift_window.word, fill_shift_window.word};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

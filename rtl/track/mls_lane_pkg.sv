@@ -90,6 +90,19 @@ package mls_lane_pkg;
     return result;
   endfunction
 
+  function automatic logic [SEC_INDEX_W-1:0] sec_add(input logic [SEC_INDEX_W-1:0] index,
+                                                     input logic [SEC_INDEX_W-1:0] shift,
+                                                     input logic [SEC_INDEX_W-1:0] sec_len);
+    logic [SEC_INDEX_W:0] sum;
+    sum = {1'b0, index} + {1'b0, shift};
+    if (sec_len == '0) begin
+      sum = '0;
+    end else if (sum >= {1'b0, sec_len}) begin
+      sum = sum - {1'b0, sec_len};
+    end
+    return SEC_INDEX_W'(sum);
+  endfunction
+
   function automatic window_addr_t window_of(
       input logic [CHIP_W-1:0] chip, input logic [SEC_INDEX_W-1:0] sec_index,
       input logic [CHIP_W-1:0] code_len, input logic [SEC_INDEX_W-1:0] sec_len);

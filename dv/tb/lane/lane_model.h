@@ -113,6 +113,7 @@ struct Channel {
   int l2c_steps = 0;
   int l2c_loads = 0;
   int l2c_steps_dropped = 0;
+  int sync_shifts = 0;
 };
 
 class Lane {
@@ -253,6 +254,11 @@ class Lane {
         place_generators(s);
         c.l2c_loads++;
       }
+    }
+    // the update that raises sync carries the secondary shift
+    if (!u.load && u.status.sync && !old.sync && !c.cfg.l2c && c.cfg.sec_len) {
+      c.ph.sec_index = (c.ph.sec_index + u.phase.sec_index) % c.cfg.sec_len;
+      c.sync_shifts++;
     }
     if (u.set_rates) {
       c.ph.carr_rate = u.carr_rate;

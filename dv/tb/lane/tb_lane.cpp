@@ -203,6 +203,7 @@ class Bench {
   } readers[3];
 
   int parity_slot = 1;
+  int sync_shift = 0;
   uint32_t parity_word = 10;
   int reload_state = 0;  // 0 planted, 1 requested, 2 rewritten, 3 done
   uint64_t reload_request_sample = 0;
@@ -430,6 +431,12 @@ class Bench {
     // a directed L2C update in flight is left alone
     if (c.cfg.l2c && (c.pending || queued(slot))) return;
     u.status = c.status;
+    // a later post repeats a sync shift that has not been applied
+    if (slot == 0 && sync_shift > 0 && !c.status.sync) {
+      u.status.sync = true;
+      u.status.sec_invert = true;
+      u.phase.sec_index = static_cast<uint32_t>(sync_shift);
+    }
     post_update(slot, u);
     // walk through every arm spacing
     if (ok) arm_pairs.insert({c.cfg.s1, c.cfg.s2});
@@ -805,6 +812,20 @@ int main(int argc, char** argv) {
       b.post_update(0, u);
       check("state load").hits++;
     }
+    // secondary sync on slot 0 with an epoch boundary while the update is pending
+    Channel& synced = b.model.ch[0];
+    if (b.t > reload_load_at + 100 && b.sync_shift == 0 && !b.queued(0) && !synced.pending &&
+        synced.ph.chip >= 1000 && synced.ph.chip < 1010) {
+      b.sync_shift = 1 + static_cast<int>(b.rand(synced.cfg.sec_len - 1));
+      Update u;
+      u.apply = b.t + 100;
+      u.status = synced.status;
+      u.status.sync = true;
+      u.status.sec_invert = true;
+      u.phase.sec_index = static_cast<uint32_t>(b.sync_shift);
+      b.post_update(0, u);
+    }
+
     // steps across the code boundary, forward on slot 2 and backward on slot 5
     for (int s : {2, 5}) {
       Channel& c = b.model.ch[s];
@@ -859,6 +880,7 @@ int main(int argc, char** argv) {
   check("L2C code steps").hits = l2c.l2c_steps;
   check("L2C state loads").hits = l2c.l2c_loads;
   check("late L2C step dropped").hits = l2c.l2c_steps_dropped;
+  check("secondary sync shift").hits = b.model.ch[0].sync_shifts;
   check("late rate update").hits = b.late_seen;
   check("late state load").hits = b.refused_seen;
   if (!b.model.late_events.empty()) fail("late rate update", "late report missing", b.t);
