@@ -132,11 +132,14 @@ Flags
 ~~~~~
 
 * A parity error on any word read for tracking, including the words fetched
-  for a pending load, raises the slot's reload request. A chip from a bad
-  half reads zero, and a bad secondary bit zeroes the pilot arms while the
-  channel is synchronized. The word is read again after ``i_reload_done``.
-* A dump is bad when its integration holds a bad sample or a zeroed chip, or
-  when the slot's reload request is raised at the dump.
+  for a pending load, raises the slot's reload request and sets the parity
+  flag of the integration that holds the read. A chip from a bad half reads
+  zero, and a bad secondary bit zeroes the pilot arms while the channel is
+  synchronized. Both also set the parity flag. The word is read again after
+  ``i_reload_done``.
+* A dump is bad when its integration holds a bad sample, a zeroed chip or a
+  read with a parity error, or when the slot's reload request is raised at
+  the dump.
 * ``discontinuous`` is set by a bad sample while the channel is not IDLE, a
   state load, an applied ``slip`` bit and the rise of ``sync``. The snapshot
   reports and clears it, and the events of the snapshot sample's own update

@@ -84,8 +84,10 @@ its primary words (word ``w`` holds pilot chips ``32w .. 32w+31`` in the
 pilot half and data chips in the data half, bit ``j`` for chip ``32w+j``)
 followed by 32 words of secondary table (word ``v`` holds bits
 ``64v .. 64v+63``, pilot half high). A parity error on a word read for
-tracking zeroes that chip, marks the dump bad and requests a reload, which
-repeats the channel's last code load. The NCOs keep running. Dumps stay bad
+tracking sets the parity flag of the integration that holds the read, so
+that dump is bad, and requests a reload, which repeats the channel's last
+code load. Chips of the bad word that are used before the reload read
+zero. The NCOs keep running. Dumps stay bad
 until the reload completes. A failed reload puts the channel in ERROR with
 an ``EV_RELOAD_FAIL`` event.
 

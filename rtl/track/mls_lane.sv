@@ -421,7 +421,10 @@ module mls_lane
     s3_fetch_index_r  <= s2_fetch_index;
   end
 
-  assign fill_valid = s3_fetch_valid_r && !s3_fetch_own_r;
+  logic s3_read_error;
+
+  assign fill_valid    = s3_fetch_valid_r && !s3_fetch_own_r;
+  assign s3_read_error = s3_valid_r && s3_fetch_valid_r && !(mem_pilot_ok && mem_data_ok);
 
   chan_cfg_t                 s3_cfg;
   band_sample_t              s3_sample;
@@ -463,6 +466,7 @@ module mls_lane
   logic signed  [WIPE_W-1:0] s4_wipe_i_r;
   logic signed  [WIPE_W-1:0] s4_wipe_q_r;
   logic                      s4_parity_r;
+  logic                      s4_read_error_r;
   logic                      s4_bad_r;
   logic                      s4_fill_r;
   logic                      s4_fill_sec_r;
@@ -474,10 +478,12 @@ module mls_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
-      s4_fill_r  <= 1'b0;
+      s4_fill_r <= 1'b0;
+      s4_read_error_r <= 1'b0;
     end else begin
       s4_valid_r <= s3_valid_r;
-      s4_fill_r  <= s3_fetch_valid_r && s3_fetch_own_r;
+      s4_fill_r <= s3_fetch_valid_r && s3_fetch_own_r;
+      s4_read_error_r <= s3_read_error;
     end
   end
 
@@ -540,7 +546,7 @@ module mls_lane
   logic s4_dump_bad;
 
   assign s4_int_bad       = s4_state_r.bad || (s4_active && s4_bad_r);
-  assign s4_int_parity    = s4_state_r.parity || (s4_active && s4_parity_r);
+  assign s4_int_parity    = s4_state_r.parity || (s4_active && s4_parity_r) || s4_read_error_r;
   assign s4_int_saturated = s4_state_r.saturated || (s4_active && s4_saturated);
   assign s4_dump_bad      = s4_int_bad || s4_int_parity || reload_req_r[s4_slot_r];
 
@@ -648,7 +654,7 @@ module mls_lane
       if (i_reload_done) begin
         reload_req_r[i_reload_slot] <= 1'b0;
       end
-      if (s3_valid_r && s3_fetch_valid_r && !(mem_pilot_ok && mem_data_ok)) begin
+      if (s3_read_error) begin
         reload_req_r[s3_slot_r] <= 1'b1;
       end
     end

@@ -586,6 +586,8 @@ class Bench {
       reload_state = 1;
       reload_request_sample = t;
       model.reload_pending[parity_slot] = true;
+      // the integration that holds the read carries the parity flag
+      model.ch[parity_slot].parity = true;
     }
     tick();
   }
