@@ -53,11 +53,12 @@ module mls_lane
   localparam int unsigned STATE_W = $bits(slot_state_t);
 
   // PER-SLOT CONTROL STATE
-  chan_status_t              status_r        [SLOTS];
+  chan_status_t              status_r                                            [SLOTS];
   logic         [ SLOTS-1:0] band_slip_r;
   logic         [ SLOTS-1:0] discontinuous_r;
   logic         [ SLOTS-1:0] last_dump_bad_r;
   logic         [ SLOTS-1:0] reload_req_r;
+  logic         [ SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
 
   // SLOT SEQUENCER
   logic                      p0_valid;
@@ -324,7 +325,7 @@ module mls_lane
       .i_status         (s2_status_r),
       .i_cfg            (i_chan_cfg[s2_slot_r]),
       .i_slot           (s2_slot_r),
-      .i_reload_req     (reload_req_r[s2_slot_r]),
+      .i_reload_req     (reload_req_r[s2_slot_r] || reload_failed_r[s2_slot_r]),
       .i_load_fetch_need(pend_fetch_need),
       .i_load_fetch_addr(pend_fetch_addr),
       .o_state          (s2_next),
@@ -545,10 +546,11 @@ module mls_lane
   logic s4_int_saturated;
   logic s4_dump_bad;
 
-  assign s4_int_bad       = s4_state_r.bad || (s4_active && s4_bad_r);
-  assign s4_int_parity    = s4_state_r.parity || (s4_active && s4_parity_r) || s4_read_error_r;
+  assign s4_int_bad = s4_state_r.bad || (s4_active && s4_bad_r);
+  assign s4_int_parity = s4_state_r.parity || (s4_active && s4_parity_r) || s4_read_error_r;
   assign s4_int_saturated = s4_state_r.saturated || (s4_active && s4_saturated);
-  assign s4_dump_bad      = s4_int_bad || s4_int_parity || reload_req_r[s4_slot_r];
+  assign s4_dump_bad      = s4_int_bad || s4_int_parity || reload_req_r[s4_slot_r]
+                         || reload_failed_r[s4_slot_r];
 
   always_comb begin
     wb_state = s4_state_r;
@@ -633,6 +635,7 @@ module mls_lane
       discontinuous_r <= '0;
       last_dump_bad_r <= '0;
       reload_req_r    <= '0;
+      reload_failed_r <= '0;
       for (int s = 0; s < int'(SLOTS); s++) begin
         status_r[s] <= '{state: ST_IDLE, slip: 1'b0, sync: 1'b0, sec_invert: 1'b0};
       end
@@ -650,11 +653,19 @@ module mls_lane
         last_dump_bad_r[s4_slot_r] <= s4_dump_bad;
       end
 
-      // A failed reload clears the request too. The channel then goes to ERROR, which stops the refetch.
+      // A failed reload clears the request too. The ERROR state of the channel applies only
+      // UPDATE_DELAY samples later, so the bad words are not fetched again until a state load or
+      // IDLE, to avoid a request and a failed reload on every pass.
+      if (s1_valid_r && (s1_loaded || (s1_status.state == ST_IDLE))) begin
+        reload_failed_r[s1_slot_r] <= 1'b0;
+      end
       if (i_reload_done) begin
         reload_req_r[i_reload_slot] <= 1'b0;
+        if (!i_reload_ok) begin
+          reload_failed_r[i_reload_slot] <= 1'b1;
+        end
       end
-      if (s3_read_error) begin
+      if (s3_read_error && !reload_failed_r[s3_slot_r]) begin
         reload_req_r[s3_slot_r] <= 1'b1;
       end
     end
@@ -663,7 +674,7 @@ module mls_lane
   assign o_reload_req = reload_req_r;
 
   logic unused_bits;
-  assign unused_bits = ^{i_reload_ok, i_glb_cfg, i_tick, s4_sec_index[SEC_INDEX_W-1:6]};
+  assign unused_bits = ^{i_glb_cfg, i_tick, s4_sec_index[SEC_INDEX_W-1:6]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
