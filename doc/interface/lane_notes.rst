@@ -147,8 +147,12 @@ Flags
 * ``band_slip`` is set on every sample at which ``i_band_slip`` of the
   channel's band is high.
 * An IDLE channel neither accumulates, dumps nor raises a boundary pulse.
-* A channel in ERROR fetches no code words, so a failed reload does not
-  raise a new request.
+* A failed reload (``i_reload_ok`` 0) stops the slot from fetching its bad
+  words and from raising a new request until a state load or an IDLE status
+  applies, and its dumps stay bad. The ERROR state that the loop engine
+  posts applies only ``UPDATE_DELAY`` samples later, and without the hold
+  every pass would raise another request and another failed reload.
+* A channel in ERROR fetches no code words.
 
 Bounds
 ~~~~~~
