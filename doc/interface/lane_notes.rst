@@ -44,6 +44,20 @@ on an L1C channel must therefore reach the lane at least 10 samples before
 its apply sample. One that is not ready at its apply sample is refused like
 a late one.
 
+Secondary sync shift
+~~~~~~~~~~~~~~~~~~~~
+
+The secondary bits of the shifted index are fetched while the update that
+raises ``sync`` is pending, in the slot's spare passes, for the index that
+the slot holds at the time. When an epoch boundary moves that index before
+the apply sample, the bits are fetched again. Such an update must therefore
+reach the lane at least 10 samples before its apply sample, as a state load
+must. The loop engine posts it from a dump that ends an epoch, so the next
+boundary is far away. An epoch boundary in the last few samples before the
+apply sample can still leave a bit missing. A missing bit is fetched in the
+slot's next pass, and until it arrives it zeroes the pilot arms and flags the
+integration as a parity error.
+
 L2C code positions
 ~~~~~~~~~~~~~~~~~~
 
@@ -118,11 +132,14 @@ Flags
 ~~~~~
 
 * A parity error on any word read for tracking, including the words fetched
-  for a pending load, raises the slot's reload request. A chip from a bad
-  half reads zero, and a bad secondary bit zeroes the pilot arms while the
-  channel is synchronized. The word is read again after ``i_reload_done``.
-* A dump is bad when its integration holds a bad sample or a zeroed chip, or
-  when the slot's reload request is raised at the dump.
+  for a pending load, raises the slot's reload request and sets the parity
+  flag of the integration that holds the read. A chip from a bad half reads
+  zero, and a bad secondary bit zeroes the pilot arms while the channel is
+  synchronized. Both also set the parity flag. The word is read again after
+  ``i_reload_done``.
+* A dump is bad when its integration holds a bad sample, a zeroed chip or a
+  read with a parity error, or when the slot's reload request is raised at
+  the dump.
 * ``discontinuous`` is set by a bad sample while the channel is not IDLE, a
   state load, an applied ``slip`` bit and the rise of ``sync``. The snapshot
   reports and clears it, and the events of the snapshot sample's own update
@@ -130,8 +147,12 @@ Flags
 * ``band_slip`` is set on every sample at which ``i_band_slip`` of the
   channel's band is high.
 * An IDLE channel neither accumulates, dumps nor raises a boundary pulse.
-* A channel in ERROR fetches no code words, so a failed reload does not
-  raise a new request.
+* A failed reload (``i_reload_ok`` 0) stops the slot from fetching its bad
+  words and from raising a new request until a state load or an IDLE status
+  applies, and its dumps stay bad. The ERROR state that the loop engine
+  posts applies only ``UPDATE_DELAY`` samples later, and without the hold
+  every pass would raise another request and another failed reload.
+* A channel in ERROR fetches no code words.
 
 Bounds
 ~~~~~~

@@ -53,11 +53,12 @@ module mls_lane
   localparam int unsigned STATE_W = $bits(slot_state_t);
 
   // PER-SLOT CONTROL STATE
-  chan_status_t              status_r        [SLOTS];
+  chan_status_t              status_r                                            [SLOTS];
   logic         [ SLOTS-1:0] band_slip_r;
   logic         [ SLOTS-1:0] discontinuous_r;
   logic         [ SLOTS-1:0] last_dump_bad_r;
   logic         [ SLOTS-1:0] reload_req_r;
+  logic         [ SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
 
   // SLOT SEQUENCER
   logic                      p0_valid;
@@ -117,6 +118,7 @@ module mls_lane
   logic         [CHIP_W-1:0] pend_dump_pos;
   cache_word_t  [WINDOW-1:0] pend_words;
   sec_bit_t     [WINDOW-1:0] pend_sec;
+  sec_bit_t     [WINDOW-1:0] pend_shift_sec;
   logic                      pend_fetch_need;
   code_addr_t                pend_fetch_addr;
   logic                      fill_valid;
@@ -124,40 +126,48 @@ module mls_lane
   logic                      mem_pilot_ok;
   logic                      mem_data_ok;
   logic                      s1_consume;
+  logic                      s2_valid_r;
   logic         [SLOT_W-1:0] s2_slot_r;
+  chan_status_t              s2_status_r;
+  slot_state_t               s2_next;
   logic         [SLOT_W-1:0] s3_slot_r;
   code_addr_t                s3_fetch_addr_r;
 
   mls_lane_pending #(
       .CODE_WORDS(CODE_WORDS)
   ) u_pending (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_chan_cfg     (i_chan_cfg),
-      .i_upd_valid    (i_upd_valid),
-      .i_upd_slot     (i_upd_slot),
-      .i_upd          (i_upd),
-      .i_early_slot   (p0_slot),
-      .i_time         (i_time),
-      .o_early_due    (p0_due),
-      .o_early_late   (p0_late),
-      .i_read_slot    (s1_slot_r),
-      .i_consume      (s1_consume),
-      .o_pending      (pend_valid),
-      .o_update       (pend_update),
-      .o_load_ready   (pend_load_ready),
-      .o_load_dump_pos(pend_dump_pos),
-      .o_load_words   (pend_words),
-      .o_load_sec     (pend_sec),
-      .i_fetch_slot   (s2_slot_r),
-      .o_fetch_need   (pend_fetch_need),
-      .o_fetch_addr   (pend_fetch_addr),
-      .i_fill_valid   (fill_valid),
-      .i_fill_slot    (s3_slot_r),
-      .i_fill_addr    (s3_fetch_addr_r),
-      .i_fill_word    (mem_word),
-      .i_fill_pilot_ok(mem_pilot_ok),
-      .i_fill_data_ok (mem_data_ok)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_chan_cfg       (i_chan_cfg),
+      .i_upd_valid      (i_upd_valid),
+      .i_upd_slot       (i_upd_slot),
+      .i_upd            (i_upd),
+      .i_early_slot     (p0_slot),
+      .i_time           (i_time),
+      .o_early_due      (p0_due),
+      .o_early_late     (p0_late),
+      .i_read_slot      (s1_slot_r),
+      .i_consume        (s1_consume),
+      .o_pending        (pend_valid),
+      .o_update         (pend_update),
+      .o_load_ready     (pend_load_ready),
+      .o_load_dump_pos  (pend_dump_pos),
+      .o_load_words     (pend_words),
+      .o_load_sec       (pend_sec),
+      .i_read_sec_index (rd_state.phase.sec_index),
+      .o_shift_sec      (pend_shift_sec),
+      .i_fetch_valid    (s2_valid_r),
+      .i_fetch_slot     (s2_slot_r),
+      .i_fetch_sec_index(s2_next.phase.sec_index),
+      .i_fetch_synced   (s2_status_r.sync),
+      .o_fetch_need     (pend_fetch_need),
+      .o_fetch_addr     (pend_fetch_addr),
+      .i_fill_valid     (fill_valid),
+      .i_fill_slot      (s3_slot_r),
+      .i_fill_addr      (s3_fetch_addr_r),
+      .i_fill_word      (mem_word),
+      .i_fill_pilot_ok  (mem_pilot_ok),
+      .i_fill_data_ok   (mem_data_ok)
   );
 
   // L2C GENERATOR PLACEMENT
@@ -220,6 +230,7 @@ module mls_lane
       .i_load_dump_pos(pend_dump_pos),
       .i_load_words   (pend_words),
       .i_load_sec     (pend_sec),
+      .i_shift_sec    (pend_shift_sec),
       .o_state        (s1_state),
       .o_status       (s1_status),
       .o_consume      (s1_apply_consume),
@@ -274,10 +285,8 @@ module mls_lane
   end
 
   // STAGE 2: NCO ADVANCE AND CODE FETCH
-  logic         s2_valid_r;
-  stime_t       s2_time_r;
-  slot_state_t  s2_state_r;
-  chan_status_t s2_status_r;
+  stime_t      s2_time_r;
+  slot_state_t s2_state_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,21 +303,20 @@ module mls_lane
     s2_status_r <= s1_status;
   end
 
-  slot_state_t                        s2_next;
-  logic                               s2_dump;
-  logic        [           4:0]       s2_carr_index;
-  logic        [PILOT_ARMS-1:0][31:0] s2_arm_frac;
-  logic        [PILOT_ARMS-1:0][ 5:0] s2_arm_mod33;
-  logic        [      ARMS-1:0]       s2_code_nonzero;
-  logic        [      ARMS-1:0]       s2_code_bit;
-  logic        [      ARMS-1:0]       s2_code_ok;
-  logic                               s2_sec_bit;
-  logic                               s2_sec_ok;
-  logic                               s2_fetch_valid;
-  code_addr_t                         s2_fetch_addr;
-  logic                               s2_fetch_own;
-  logic                               s2_fetch_sec;
-  logic        [           1:0]       s2_fetch_index;
+  logic                              s2_dump;
+  logic       [           4:0]       s2_carr_index;
+  logic       [PILOT_ARMS-1:0][31:0] s2_arm_frac;
+  logic       [PILOT_ARMS-1:0][ 5:0] s2_arm_mod33;
+  logic       [      ARMS-1:0]       s2_code_nonzero;
+  logic       [      ARMS-1:0]       s2_code_bit;
+  logic       [      ARMS-1:0]       s2_code_ok;
+  logic                              s2_sec_bit;
+  logic                              s2_sec_ok;
+  logic                              s2_fetch_valid;
+  code_addr_t                        s2_fetch_addr;
+  logic                              s2_fetch_own;
+  logic                              s2_fetch_sec;
+  logic       [           1:0]       s2_fetch_index;
 
   mls_lane_nco #(
       .CODE_WORDS(CODE_WORDS)
@@ -317,7 +325,7 @@ module mls_lane
       .i_status         (s2_status_r),
       .i_cfg            (i_chan_cfg[s2_slot_r]),
       .i_slot           (s2_slot_r),
-      .i_reload_req     (reload_req_r[s2_slot_r]),
+      .i_reload_req     (reload_req_r[s2_slot_r] || reload_failed_r[s2_slot_r]),
       .i_load_fetch_need(pend_fetch_need),
       .i_load_fetch_addr(pend_fetch_addr),
       .o_state          (s2_next),
@@ -414,7 +422,10 @@ module mls_lane
     s3_fetch_index_r  <= s2_fetch_index;
   end
 
-  assign fill_valid = s3_fetch_valid_r && !s3_fetch_own_r;
+  logic s3_read_error;
+
+  assign fill_valid    = s3_fetch_valid_r && !s3_fetch_own_r;
+  assign s3_read_error = s3_valid_r && s3_fetch_valid_r && !(mem_pilot_ok && mem_data_ok);
 
   chan_cfg_t                 s3_cfg;
   band_sample_t              s3_sample;
@@ -456,6 +467,7 @@ module mls_lane
   logic signed  [WIPE_W-1:0] s4_wipe_i_r;
   logic signed  [WIPE_W-1:0] s4_wipe_q_r;
   logic                      s4_parity_r;
+  logic                      s4_read_error_r;
   logic                      s4_bad_r;
   logic                      s4_fill_r;
   logic                      s4_fill_sec_r;
@@ -467,10 +479,12 @@ module mls_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
-      s4_fill_r  <= 1'b0;
+      s4_fill_r <= 1'b0;
+      s4_read_error_r <= 1'b0;
     end else begin
       s4_valid_r <= s3_valid_r;
-      s4_fill_r  <= s3_fetch_valid_r && s3_fetch_own_r;
+      s4_fill_r <= s3_fetch_valid_r && s3_fetch_own_r;
+      s4_read_error_r <= s3_read_error;
     end
   end
 
@@ -532,10 +546,11 @@ module mls_lane
   logic s4_int_saturated;
   logic s4_dump_bad;
 
-  assign s4_int_bad       = s4_state_r.bad || (s4_active && s4_bad_r);
-  assign s4_int_parity    = s4_state_r.parity || (s4_active && s4_parity_r);
+  assign s4_int_bad = s4_state_r.bad || (s4_active && s4_bad_r);
+  assign s4_int_parity = s4_state_r.parity || (s4_active && s4_parity_r) || s4_read_error_r;
   assign s4_int_saturated = s4_state_r.saturated || (s4_active && s4_saturated);
-  assign s4_dump_bad      = s4_int_bad || s4_int_parity || reload_req_r[s4_slot_r];
+  assign s4_dump_bad      = s4_int_bad || s4_int_parity || reload_req_r[s4_slot_r]
+                         || reload_failed_r[s4_slot_r];
 
   always_comb begin
     wb_state = s4_state_r;
@@ -620,6 +635,7 @@ module mls_lane
       discontinuous_r <= '0;
       last_dump_bad_r <= '0;
       reload_req_r    <= '0;
+      reload_failed_r <= '0;
       for (int s = 0; s < int'(SLOTS); s++) begin
         status_r[s] <= '{state: ST_IDLE, slip: 1'b0, sync: 1'b0, sec_invert: 1'b0};
       end
@@ -637,11 +653,19 @@ module mls_lane
         last_dump_bad_r[s4_slot_r] <= s4_dump_bad;
       end
 
-      // A failed reload clears the request too. The channel then goes to ERROR, which stops the refetch.
+      // A failed reload clears the request too. The ERROR state of the channel applies only
+      // UPDATE_DELAY samples later, so the bad words are not fetched again until a state load or
+      // IDLE, to avoid a request and a failed reload on every pass.
+      if (s1_valid_r && (s1_loaded || (s1_status.state == ST_IDLE))) begin
+        reload_failed_r[s1_slot_r] <= 1'b0;
+      end
       if (i_reload_done) begin
         reload_req_r[i_reload_slot] <= 1'b0;
+        if (!i_reload_ok) begin
+          reload_failed_r[i_reload_slot] <= 1'b1;
+        end
       end
-      if (s3_valid_r && s3_fetch_valid_r && !(mem_pilot_ok && mem_data_ok)) begin
+      if (s3_read_error && !reload_failed_r[s3_slot_r]) begin
         reload_req_r[s3_slot_r] <= 1'b1;
       end
     end
@@ -650,7 +674,7 @@ module mls_lane
   assign o_reload_req = reload_req_r;
 
   logic unused_bits;
-  assign unused_bits = ^{i_reload_ok, i_glb_cfg, i_tick, s4_sec_index[SEC_INDEX_W-1:6]};
+  assign unused_bits = ^{i_glb_cfg, i_tick, s4_sec_index[SEC_INDEX_W-1:6]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
