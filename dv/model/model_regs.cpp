@@ -12,7 +12,7 @@ struct Field {
 
 // GLOBAL READ-WRITE REGISTERS
 constexpr Field kGlobalRw[] = {
-    {0x010, 0x0000000Fu, 0},          {0x024, 0x000003FFu, 0},
+    {0x010, 0x0000000Fu, 0},          {0x024, 0x0000FFFFu, 0},
     {0x030, 0xFFFFFFFFu, 400},        {0x034, 0xFFFFFFFFu, 0x20000051u},
     {0x038, 0x00000001u, 0},          {0x03C, 0xFFFFFFFFu, 13120},
     {0x040, 0xFFFFFFFFu, 0},          {0x044, 0xFFFFFFFFu, 0},
@@ -24,7 +24,12 @@ constexpr Field kChannelRw[] = {
     {0x00, 0x0007FFFFu, 0}, {0x04, 0x00007FFFu, 0}, {0x08, 0x00007FFFu, 0}, {0x0C, 0x000007FFu, 0},
     {0x10, 0xFFFFFFFFu, 0}, {0x14, 0xFFFFFFFFu, 0}, {0x18, 0xFFFFFFFFu, 0}, {0x1C, 0xFFFFFFFFu, 0},
     {0x20, 0x000FFFFFu, 0}, {0x40, 0xFFFFFFFFu, 0}, {0x44, 0xFFFFFFFFu, 0}, {0x48, 0x00007FFFu, 0},
-    {0x4C, 0xFFFFFFFFu, 0}, {0x50, 0x0000FFFFu, 0}, {0x54, 0xFFFFFFFFu, 0},
+    {0x4C, 0xFFFFFFFFu, 0}, {0x50, 0x0000FFFFu, 0}, {0x54, 0xFFFFFFFFu, 0}, {0x58, 0x000FFFFFu, 0},
+};
+
+// FRONT-END READ-WRITE REGISTERS
+constexpr Field kBandRw[] = {
+    {0x20, 0x00FFFFFFu, 0}, {0x28, 0x0000003Fu, 0}, {0x38, 0x00001F01u, 0}, {0x3C, 0x0000FFFFu, 0},
 };
 
 constexpr uint16_t kGlobalRo[] = {0x000, 0x004, 0x008, 0x014, 0x018, 0x01C, 0x020, 0x028, 0x050, 0x054};
@@ -57,6 +62,9 @@ void RegModel::reset() {
   for (unsigned c = 0; c < build_.channels; c++) {
     for (const Field& field : kChannelRw) rw_[static_cast<uint16_t>(0x1000 + 0x80 * c + field.offset)] = field.reset;
   }
+  for (unsigned band = 0; band < 2; band++) {
+    for (const Field& field : kBandRw) rw_[static_cast<uint16_t>(0x100 + 0x40 * band + field.offset)] = field.reset;
+  }
 }
 
 uint32_t RegModel::params() const {
@@ -74,10 +82,7 @@ bool RegModel::mapped(uint16_t address) const {
     }
     return false;
   }
-  if (address < 0x200) {
-    const unsigned offset = address & 0x3Fu;
-    return (address < 0x180) && offset <= 0x18;
-  }
+  if (address < 0x200) return address < 0x180;
   if (address < 0x300) return address <= 0x230;
   if (address < 0x400) return address < 0x360 || address <= 0x370;
   if (address >= 0x1000 && address < 0x1000 + 0x80 * build_.channels) {
@@ -163,6 +168,11 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
   if (address >= 0x1000) {
     for (const Field& field : kChannelRw) {
       if (field.offset == (address & 0x7Fu)) mask = field.mask;
+    }
+  }
+  if (address >= 0x100 && address < 0x180) {
+    for (const Field& field : kBandRw) {
+      if (field.offset == (address & 0x3Fu)) mask = field.mask;
     }
   }
   if (mask != 0) {

@@ -97,7 +97,7 @@ void test_unmapped_slverr(Harness& h) {
     h.expect_eq(h.lite_read(address).resp, 2, "read SLVERR at " + hex(address));
     h.expect_eq(h.lite_write(address, 0xFFFFFFFFu), 2, "write SLVERR at " + hex(address));
   }
-  const uint16_t edges[] = {0x00C, 0x02C, 0x058, 0x11C, 0x180, 0x234, 0x374, 0x3FC, 0x1024, 0x1058};
+  const uint16_t edges[] = {0x00C, 0x02C, 0x058, 0x180, 0x1FC, 0x234, 0x374, 0x3FC, 0x1024, 0x105C};
   for (uint16_t address : edges) h.expect_eq(h.lite_read(address).resp, 2, "read SLVERR at " + hex(address));
   check_reads_against_model(h);
 }
