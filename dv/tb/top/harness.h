@@ -85,6 +85,7 @@ class Harness {
   LiteResult core_reset_then_read(unsigned length, uint16_t address);
   void set_fe_reset(unsigned band, bool asserted);
   uint64_t now() const { return cycle_; }
+  bool irq() const { return top_->o_irq; }
   void set_watchdog(uint64_t limit) { watchdog_ = limit; }
 
   // Host register accesses, blocking

@@ -582,6 +582,7 @@ void run_tracking(Harness& h, unsigned channels, const CommitPlan& plan, const T
   const uint64_t stream_end = gap_end + scenario.samples.size();
   auto sample_at = [&](uint64_t time) {
     if (time < gap_end || time >= stream_end) return mls::Sample{0, 0, true};
+    if (track.delivered) return track.delivered->at(time - gap_end);
     return mls::to_level(scenario.samples[time - gap_end], width, format);
   };
   auto run_model = [&](mls::TrackModel& target, uint64_t end) {

@@ -106,6 +106,7 @@ struct TrackPlan {
   uint32_t prompt_min = 0;
   unsigned loss_dumps = 20;
   bool same_sample = true;  // every channel dumps on the same sample
+  const std::vector<mls::Sample>* delivered = nullptr;  // conditioned stream in scenario order
 };
 
 constexpr unsigned kEventConfirm = 0x02;
