@@ -86,6 +86,8 @@ class Harness {
   void set_fe_reset(unsigned band, bool asserted);
   uint64_t now() const { return cycle_; }
   bool irq() const { return top_->o_irq; }
+  unsigned outstanding_writes() const { return outstanding_writes_; }
+  unsigned outstanding_reads() const { return outstanding_reads_; }
   void set_watchdog(uint64_t limit) { watchdog_ = limit; }
 
   // Host register accesses, blocking

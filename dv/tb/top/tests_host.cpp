@@ -511,6 +511,134 @@ void test_irq_sources(Harness& h) {
   h.expect(h.lite_read_ok(fe_register(0, kFeSamples)) > 0, "L1 delivered samples before the fault");
 }
 
+// RESETS IN MID-TRAFFIC
+
+// A reset of one sample domain while both bands stream, histograms count and the event ring is live.
+void test_fe_reset_each_band(Harness& h) {
+  Ring events;
+  ring_program(h, events, 2, kEventRingBase, 6);
+  h.fe[0].set_random(true, h.build.sample_width);
+  h.fe[1].set_random(true, h.build.sample_width);
+  h.lite_write_ok(kCtrl, 0x3);
+  h.cycles(22 * 300);
+  h.expect_eq(h.lite_read_ok(kStatus) & 0x3u, 0x3, "both bands primed");
+  for (unsigned band = 0; band < 2; band++) {
+    h.lite_write_ok(fe_register(band, kHistLen), 200);
+    h.lite_write_ok(fe_register(band, kFeFault), 0x7);
+  }
+  h.lite_write_ok(kErrStatus, 0xFF);
+  h.lite_write_ok(kIrqStatus, 0xFFFF);
+
+  for (unsigned band = 0; band < 2; band++) {
+    const unsigned other = 1 - band;
+    const std::string name = band == 0 ? "L1" : "L2";
+    for (unsigned b = 0; b < 2; b++) h.lite_write_ok(fe_register(b, kHistStatus), 1);
+    const uint32_t other_before = h.lite_read_ok(fe_register(other, kFeSamples));
+    const uint64_t time_before = h.read_time();
+
+    h.set_fe_reset(band, true);
+    h.cycles(22 * 64 + h.random() % 22);
+    const uint32_t status = h.lite_read_ok(kStatus);
+    h.expect((status >> (2 + band)) & 1u, name + " down during its reset");
+    h.expect(!((status >> (2 + other)) & 1u), "the other band not down");
+    h.expect((status >> other) & 1u, "the other band still primed");
+    h.expect_eq(h.lite_read_ok(fe_register(other, kFeFault)), 0, "the other band's FAULT clean");
+    h.expect((h.lite_read_ok(kIrqStatus) >> 8) & 1u, "IRQ_STATUS front-end fault");
+    h.expect((h.lite_read_ok(kErrStatus) >> 7) & 1u, "ERR_STATUS band down");
+    const auto record = ring_wait_event(h, events, kEventFeDown, h.now() + 22 * 200);
+    h.expect_eq(record[2] & 0xFFFFFFFFu, band, "EV_FE_DOWN argument 0 is the band");
+
+    // First access after the release
+    h.set_fe_reset(band, false);
+    const LiteResult fault = h.lite_read(fe_register(band, kFeFault));
+    h.expect_eq(fault.resp, 0, "access right after the " + name + " reset is OKAY");
+    h.expect((fault.data >> 2) & 1u, name + " FAULT band down");
+
+    h.cycles(22 * 200);
+    h.expect_eq(h.lite_read_ok(kStatus) & 0xFu, 0x3, name + " primed again and no band down");
+    const uint64_t ticks = h.read_time() - time_before;
+    const uint64_t delivered = h.lite_read_ok(fe_register(other, kFeSamples)) - other_before;
+    h.expect(delivered + 4 >= ticks && delivered <= ticks + 4, "the other band delivered a good sample on every tick");
+    for (unsigned b = 0; b < 2; b++) {
+      h.expect(h.lite_read_ok(fe_register(b, kHistStatus)) & 1u, "histogram of band " + std::to_string(b) + " loaded");
+    }
+    h.expect_eq(h.lite_read_ok(fe_register(other, kFeFault)), 0, "the other band's FAULT still clean");
+    h.lite_write_ok(fe_register(band, kFeFault), 0x7);
+    h.lite_write_ok(kErrStatus, 0xFF);
+    h.lite_write_ok(kIrqStatus, 0xFFFF);
+  }
+}
+
+// Core resets with record writes and a code load in flight, each followed by an access in the
+// first cycle after the reset.
+void test_core_reset_bursts(Harness& h) {
+  mls::ChannelCode code;
+  for (unsigned k = 0; k < h.build.code_chips; k++) {
+    code.pilot.push_back(h.random() & 1u);
+    code.data.push_back(h.random() & 1u);
+  }
+  write_image(h, kImageBase, code);
+  const std::vector<uint16_t> addresses = mapped_registers(h);
+
+  for (unsigned round = 0; round < 3; round++) {
+    // Measurement records on every few samples and a load of channel 1
+    Ring meas;
+    Ring events;
+    ring_program(h, meas, 0, kMeasRingBase, 4);
+    ring_program(h, events, 2, kEventRingBase, 6);
+    const uint64_t epoch = h.read_time() + 4;
+    h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(epoch));
+    h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(epoch >> 32));
+    h.lite_write_ok(kSnapPeriod, 2 + static_cast<uint32_t>(h.random() % 3));
+    h.lite_write_ok(kSnapCtrl, 1);
+    h.lite_write_ok(kLoadAddrLo, static_cast<uint32_t>(kImageBase));
+    h.lite_write_ok(kLoadAddrHi, static_cast<uint32_t>(kImageBase >> 32) & 0xFFu);
+    h.lite_write_ok(kLoadWords, primary_words(h));
+    h.lite_write_ok(kLoadCmd, 1);
+
+    unsigned waited = 0;
+    const unsigned skip = static_cast<unsigned>(h.random() % 4);
+    unsigned seen_both = 0;
+    while (seen_both <= skip) {
+      h.cycle();
+      h.expect(++waited < 20000, "reads and writes in flight together");
+      if (h.outstanding_reads() > 0 && h.outstanding_writes() > 0) seen_both++;
+    }
+    std::printf("round %u: reset with %u writes and %u reads in flight after %u cycles\n", round,
+                h.outstanding_writes(), h.outstanding_reads(), waited);
+
+    const uint16_t address = addresses[h.random() % addresses.size()];
+    const LiteResult first = h.core_reset_then_read(4 + static_cast<unsigned>(h.random() % 12), address);
+    const mls::RegResult expected = h.regs.read(address);
+    h.expect_eq(first.resp, expected.error ? 2 : 0, "response of the first access after reset at " + hex(address));
+    if (expected.known) h.expect_eq(first.data, expected.data, "first access after reset at " + hex(address));
+    check_reads_against_model(h);
+
+    // The fabric carries on from a clean state
+    ring_program(h, meas, 0, kMeasRingBase, 4);
+    ring_program(h, events, 2, kEventRingBase, 6);
+    load_code(h, events, 1, code);
+    const uint64_t again = h.read_time() + 4;
+    h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(again));
+    h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(again >> 32));
+    h.lite_write_ok(kSnapPeriod, 0);
+    h.lite_write_ok(kSnapCtrl, 1);
+    h.cycles(22 * 40);
+    const auto records = ring_drain(h, meas);
+    h.expect_eq(records.size(), h.build.channels, "one measurement record per channel after the reset");
+    for (size_t k = 0; k < records.size(); k++) {
+      h.expect_eq((records[k][0] >> 8) & 0xFF, k, "measurement record channel");
+      h.expect_eq(records[k][0] >> 32, 0, "snapshot number restarts from 0");
+      h.expect_eq(records[k][1], again, "snapshot sample");
+    }
+    h.lite_write_ok(kSnapCtrl, 0);
+    h.expect_eq(h.lite_read_ok(ring_register(0, kRingDrops)), 0, "no measurement record dropped");
+    h.lite_write_ok(ring_register(0, kRingCtrl), 4u << 8);
+    h.lite_write_ok(ring_register(2, kRingCtrl), 6u << 8);
+    h.cycles(200);
+  }
+}
+
 namespace {
 
 const TestRegistrar kHistWindows("hist_windows", test_hist_windows);
@@ -518,6 +646,8 @@ const TestRegistrar kBlankAcq("blank_acq", test_blank_acq);
 const TestRegistrar kBlankTrack("blank_track", test_blank_track);
 const TestRegistrar kLoadWhileTracking("load_while_tracking", test_load_while_tracking);
 const TestRegistrar kIrqSources("irq_sources", test_irq_sources);
+const TestRegistrar kFeResetEachBand("fe_reset_each_band", test_fe_reset_each_band);
+const TestRegistrar kCoreResetBursts("core_reset_bursts", test_core_reset_bursts);
 
 }  // namespace
 
