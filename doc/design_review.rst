@@ -82,7 +82,7 @@ Where no test covers a row yet, the row says so.
      - data corruption
      - ``i_rst_n`` is ARESETn of both AXI ports, and the interconnect is reset
        with the core.
-     - ``top`` test ``core_reset_midstream``: an access in the first cycle after a core reset. A reset in mid-burst is not yet driven.
+     - ``top`` test ``core_reset_midstream``: an access in the first cycle after a core reset. ``top`` test ``core_reset_bursts``: core resets with record writes and a code load in flight, then a load and records from a clean state.
    * - R10
      - All 32 channels lose lock together and their requests, events and
        records meet full queues with no rule, so the engine waits or drops a
@@ -130,7 +130,7 @@ Where no test covers a row yet, the row says so.
      - data corruption
      - A load into a channel that is not IDLE is refused, and a job or task
        waits for a load in progress.
-     - ``host_unit``: loads into a channel that is not IDLE, or whose code a job needs, are refused. ``replica_unit``: the replica waits while a load is in progress.
+     - ``host_unit``: loads into a channel that is not IDLE, or whose code a job needs, are refused. ``top`` test ``load_while_tracking``: a load into a tracking channel is refused and one into an idle channel is accepted while the others track. ``replica_unit``: the replica waits while a load is in progress.
    * - S1
      - A secondary-code flip inside the dwell splits the peak into the two
        neighbouring bins, and confirmation, which varies only code offset,
