@@ -481,6 +481,22 @@ void test_irq_sources(Harness& h) {
     });
   }
 
+  // Snapshots on every sample outrun the measurement ring
+  Ring meas;
+  ring_program(h, meas, 0, kMeasRingBase, 4);
+  check_source(9, 1u << 0 | 1u << 1 | 1u << 3, "snapshot dropped", [&]() {
+    const uint64_t epoch = h.read_time() + 4;
+    h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(epoch));
+    h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(epoch >> 32));
+    h.lite_write_ok(kSnapPeriod, 1);
+    h.lite_write_ok(kSnapCtrl, 1);
+    h.cycles(22 * 100);
+    h.lite_write_ok(kSnapCtrl, 0);
+    h.cycles(22 * 20);
+    h.expect(h.lite_read_ok(0x050) > 0, "SNAP_DROPS counts");
+  });
+  h.lite_write_ok(ring_register(0, kRingCtrl), 4u << 8);
+
   // Acquisition job done
   mls::ChannelConfig config;
   config.signal = 1;
