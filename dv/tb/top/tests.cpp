@@ -97,7 +97,7 @@ void test_unmapped_slverr(Harness& h) {
     h.expect_eq(h.lite_read(address).resp, 2, "read SLVERR at " + hex(address));
     h.expect_eq(h.lite_write(address, 0xFFFFFFFFu), 2, "write SLVERR at " + hex(address));
   }
-  const uint16_t edges[] = {0x00C, 0x02C, 0x058, 0x11C, 0x180, 0x238, 0x374, 0x3FC, 0x1024, 0x1058};
+  const uint16_t edges[] = {0x00C, 0x02C, 0x058, 0x180, 0x1FC, 0x238, 0x374, 0x3FC, 0x1024, 0x105C};
   for (uint16_t address : edges) h.expect_eq(h.lite_read(address).resp, 2, "read SLVERR at " + hex(address));
   check_reads_against_model(h);
 }
@@ -582,6 +582,7 @@ void run_tracking(Harness& h, unsigned channels, const CommitPlan& plan, const T
   const uint64_t stream_end = gap_end + scenario.samples.size();
   auto sample_at = [&](uint64_t time) {
     if (time < gap_end || time >= stream_end) return mls::Sample{0, 0, true};
+    if (track.delivered) return track.delivered->at(time - gap_end);
     return mls::to_level(scenario.samples[time - gap_end], width, format);
   };
   auto run_model = [&](mls::TrackModel& target, uint64_t end) {
