@@ -265,7 +265,7 @@ module mls_regs
   assign aligned   = (acc_addr[1:0] == 2'b00);
   assign in_global = aligned && (acc_addr[15:8] == 8'h00);
   assign in_fe     = aligned && (acc_addr[15:8] == 8'h01);
-  assign in_acq    = aligned && (acc_addr[15:8] == 8'h02);
+  assign in_acq    = aligned && (acc_addr[15:8] == 8'h02) && (acc_addr[7:6] == 2'b00);
   assign in_dma    = aligned && (acc_addr[15:8] == 8'h03);
   assign in_loop   = aligned && (acc_addr[15:8] == 8'h04);
   assign in_verify = aligned && (acc_addr[15:8] == 8'h05);

@@ -503,7 +503,7 @@ module mls_loop
   always_comb begin
     start_load = (cmd_run && (cmd.op == CMD_START)) || vload_run;
     skip_write = decide_step && discard && !idle_drop;
-    ram_en     = first_step || start_load || skip_write || commit;
+    ram_en     = i_rst_n && (first_step || start_load || skip_write || commit);
     ram_we     = start_load || skip_write || commit;
     ram_addr   = INDEX_W'(start_load ? load_channel : dump_r.channel);
     if (start_load) begin
