@@ -886,7 +886,9 @@ void run_parity(Harness& h, bool fail_reload) {
   compare_records(h, masked, expected, "correlator record");
   size_t expected_count = 0;
   for (const auto& record : expected) expected_count += record[1] + 50 < last_time;
-  h.expect(masked.size() >= expected_count && expected_count > 20, "every dump of the model has a correlator record");
+  // A failing reload ends the channel's dumps within a few dumps of the start.
+  h.expect(masked.size() >= expected_count && expected_count > (fail_reload ? 2u : 20u),
+           "every dump of the model has a correlator record");
   const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, kEventChanError});
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");

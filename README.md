@@ -36,7 +36,7 @@ are specified in `doc/interface.rst`. The design review is in
 | folder | contents |
 | --- | --- |
 | `rtl/` | RTL, one module per file; `mls_gnss.f` lists the sources, `builds/` the parameters of each shipped build, `macros/` behavioural models of the SRAM macros for simulation |
-| `dv/` | unit testbenches (`dv/tb/<unit>/`), the top-level harness and tests, the C++ reference model, the scenario generator, mutants |
+| `dv/` | unit testbenches (`dv/tb/<unit>/`), the top-level harness and tests (`dv/tb/top/`), the full-size search bench (`dv/tb/search/`), the C++ reference model (`dv/model/`), the scenario generator, test inputs (`dv/tests/cases/`), mutants |
 | `doc/` | specification and design notes (reStructuredText) |
 | `sw/` | C register header for software |
 | `formal/` | SymbiYosys proofs |
@@ -44,61 +44,96 @@ are specified in `doc/interface.rst`. The design review is in
 
 ## Builds
 
-| build | `FFT_POINTS` | `CHANNELS` | `SAMPLE_WIDTH` | `CODE_CHIPS` | `ACC_WIDTH` |
-| --- | --- | --- | --- | --- | --- |
-| default | 65,536 | 32 | 4 | 10,230 | 28 |
-| r1k | 1,024 | 4 | 4 | 1,023 | 28 |
-| r2k | 2,048 | 4 | 2 | 1,023 | 24 |
-| r4k | 4,096 | 4 | 4 | 1,023 | 28 |
-| r16k | 16,384 | 8 | 4 | 1,023 | 32 |
+| build | `FFT_POINTS` | `CHANNELS` | `SAMPLE_WIDTH` | `CODE_CHIPS` | `ACC_WIDTH` | used for |
+| --- | --- | --- | --- | --- | --- | --- |
+| default | 65,536 | 32 | 4 | 10,230 | 28 | the product; synthesis; one short top-level job |
+| r1k | 1,024 | 4 | 4 | 1,023 | 28 | most top-level tests |
+| r2k | 2,048 | 4 | 2 | 1,023 | 24 | 2-bit samples |
+| r4k | 4,096 | 4 | 4 | 1,023 | 28 | acquisition tests |
+| r16k | 16,384 | 8 | 4 | 1,023 | 32 | accuracy target, tracking |
+| c32 | 1,024 | 32 | 4 | 1,023 | 28 | 32 channels dumping together |
+| c12 | 2,048 | 12 | 2 | 1,023 | 24 | a channel count that is not a power of two |
+| l10k | 1,024 | 4 | 4 | 10,230 | 28 | the recovery target on the real code |
+
+Every build is linted and elaborated in CI.
 
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on every build
-make elab     # synthesis reader: no latch, loop, undriven or multiply driven net
-make test     # unit and top-level tests; ends with "N passed, N failed"
+make lint          # Verilator -Wall and slang on every build
+make elab          # synthesis reader: no latch, loop, undriven or multiply driven net
+make formal        # unbounded proofs; make formal-sim runs the same properties in the simulator
+make mutants       # the 30 deliberate test bugs of dv/mutants/table.tsv
+make test          # unit and top-level tests; ends with "N passed, N failed"
+make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 minutes)
+make fft-full      # the FFT unit test at 65,536 points (outside CI)
+make recovery      # the recovery target on the l10k build (outside CI, hours)
+make recovery-model  # the same ten scenarios on the reference model only
+make synth         # synthesis and timing of the default build (see syn/README.rst)
 ```
 
-`.ci/run` installs what the tests need and runs `make lint elab test`.
-The tests need Verilator, a C++ compiler, Python 3 with NumPy and SciPy,
-slang and the synthesis reader.
+`.ci/run` installs what the tests need and runs `make tools-check lint elab
+formal formal-sim mutants test`. The tests need Verilator, a C++ compiler,
+Python 3 with NumPy and SciPy, slang, SymbiYosys and the synthesis reader.
 
 ## Features
 
-Every unit of the plan is built in its final microarchitecture and runs in
-the top level. What works, by unit:
+Every unit of the plan is built and runs in the top level. What works, by
+unit:
 
 - Front-end ports: 2- and 4-bit offset-binary or sign-magnitude samples mapped
   to odd levels, one FIFO entry per sample clock, gaps marked bad, 16-entry
-  asynchronous FIFO whose two sides survive each other's reset, sample,
-  saturation and gap counts, fault flags.
+  asynchronous FIFO whose two sides survive each other's reset, sample, gap
+  and saturation counts, fault flags (a disabled band is never down),
+  double-buffered level histograms on the raw samples, and pulse blanking
+  after the histogram with a blanked-sample count.
 - Time base: 22-cycle frame, priming to 8 entries, underflow and overflow
   slips with re-priming and events, 64-bit sample time, gap-end register,
   double-buffered snapshots with whole-snapshot drops.
 - Acquisition: capture with band select, mixer NCO and half-bin offset onto
-  an exact point grid (accumulate and fill), replica builder for the L1C
-  pilot (TMBOC) and zero-filled CM and CL, FFT engine with four buffers of
-  four banks, radix-4 passes with a first radix-2 pass at odd sizes, block
-  floating point, fused conjugate product and bin rotation, peak search with
-  four candidate lists, exclusion window, exact floor and ratio tests.
+  an exact point grid, replica builder for the L1C pilot (TMBOC), zero-filled
+  CM, and CL segments placed by jump-ahead and zero-padded over half the
+  dwell (CL jobs), FFT engine with four buffers of four banks, radix-4 passes
+  with a first radix-2 pass at odd sizes, block floating point with rounding
+  half to even, block shifts from the largest `|I| + |Q|`, the first inverse
+  shift from the two buffers' energies and a saturation count in the result,
+  fused conjugate product and bin rotation, peak search with four candidate
+  lists, exclusion window, exact floor and ratio tests. A finished result is
+  held until it is taken, and the next job's streamed pass waits for it. A
+  channel's code is in use from the push of a job that names it until its
+  result and candidates are taken, and while a verification task reads it.
+- LFSR jump engine: companion-matrix powers 2^0 to 2^19 built from the taps by
+  repeated squaring into RAM, one matrix per bit of the position, at most 512
+  cycles per jump whatever the position, matrices of the two latest tap words
+  held.
 - Verification: 64 correlators in four pipelines, M-of-N confirmation at the
   candidate's bin and both neighbours, 1/16-chip cells for the pilot and
-  half-chip cells for CM and CL, reacquisition around a channel's propagated
-  estimate, exact state loads, re-runs of refused loads.
+  half-chip cells for CM and CL, the 75-candidate CL stage after every
+  confirmed CM candidate, L2C handover from a tracked L1C channel (carrier
+  scaled by 60/77, two CM candidates per L1C epoch, then the CL stage, abort
+  when the L1C channel leaves TRACK), reacquisition around a channel's
+  propagated estimate, exact state loads, re-runs of refused loads that
+  repeat the task that made them.
 - Correlator lanes: 16 slots per lane, carrier and code NCOs, five pilot arms
-  and a data arm, L1C TMBOC and BOC(1,1), L2C CL and CM with zero fill,
-  secondary wipe once synchronized, saturating accumulators, dump FIFO, code
-  memory with parity and reload, pending updates with late handling,
-  snapshot capture.
+  and a data arm, L1C TMBOC and BOC(1,1), L2C CL and CM with zero fill, L2C
+  code steps both ways and state loads at any CM and CL position through a
+  jump engine per lane, secondary wipe and sync shift once synchronized,
+  saturating accumulators, dump FIFO, code memory with parity, reload and a
+  parity flag on the dump that holds a bad read, pending updates with late
+  handling, snapshot capture.
 - Loop engine: CORDIC datapath, PLL, FLL and DLL, loop filters from four
   profiles, carrier aiding, C/N0, phase-lock indicator, cycle-slip flag,
-  loss of lock with COAST, REACQ and LOST recovery, bump-jump, correlator
-  records and events.
-- DMA and registers: AXI4 master with bursts that never cross 4 KB, code
-  loads and reloads, three record rings with issue and write indices,
-  AXI4-Lite register block, job queue, shadow sets applied at dump
-  boundaries, interrupts and error status.
+  secondary-code sync in a background task with either polarity, loss of
+  lock with COAST, REACQ and LOST recovery inside a stated bound, bump-jump,
+  handover requests and aborts, ERROR on a failed reload or a persistent
+  parity error, correlator records and events, and assertions that each loss
+  episode has one event and leaves REACQ within its bound.
+- DMA and registers: AXI4 master with bursts that never cross 4 KB and
+  registered data outputs, code loads and reloads, three record rings with
+  issue and write indices, AXI4-Lite register block, job queue, shadow sets
+  applied at dump boundaries (two banks below the 4,096-bit register-array
+  limit), host start commands for L1C and L2C channels, sixteen interrupt
+  sources with enable and write-one-to-clear, error status.
 
 ## Measured results
 
@@ -106,82 +141,38 @@ Each figure names the make target that measured it.
 
 | target | required | measured | make target |
 | --- | --- | --- | --- |
-| cycles per Doppler bin, 65,536 points | at most 140,000 | 131,201 | `make fft-full` |
-| cycles per Doppler bin, 16,384 points | (scales with N) | 28,784 | `make test` (`fft_unit`) |
-| 161-bin search of one satellite, 65,536 points | at most 23 million cycles | not simulated; 161 bins at the measured per-bin figure plus the forward transforms come to about 21.4 million | none yet |
-| NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 1,792 cycles from dump to posted update in the loop engine's unit test; 280 cycles in `UPDATE_LATENCY` with all 8 channels of the r16k build dumping together at the top level. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`loop_unit`, `top`) |
-| peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 0 of 50, mean 3.71 dB low | `make test` (`acq_accuracy`, a known issue) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured | none yet |
+| cycles per Doppler bin, 65,536 points | at most 140,000 | 131,201 in every one of 161 bins | `make search-full` |
+| 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
+| NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 1,792 cycles from dump to posted update with 32 channels dumping and syncing together in the loop engine's unit test; the update applies 400 samples (8,800 cycles) after the dump | `make test` (`loop_unit`) |
+| peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | worst -1,033 ps by the layout estimate (lane apply stage) | `make synth` |
 
-The top-level tests (`make test`, `top`) compare the block's records with
-the reference model exactly: acquisition results at 1,024, 2,048 (2-bit
-samples) and 4,096 points for the L1C pilot and CM, a gap inside a dwell, correlator, event and
-measurement records of every channel tracking at once on the r1k and r16k
-builds, a host commit on a dump sample, an acquisition confirmed into TRACK,
-and a blockage with loss of lock, coast and return to TRACK.
+The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
+compare the block's records with the reference model exactly. They cover
+acquisition at 1,024 to 65,536 points (a peak across the code-phase wrap, a
+half-bin pass, a CM data flip at mid-dwell, CL jobs across their window,
+refused code loads during a job), tracking of every channel at once on the
+r1k, r16k and c32 builds, L2C tracking after a CM job and its CL stage, host
+L2C starts with code steps both ways, handover, handover abort and retry, an
+L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
+burst, secondary sync with data bits, a loss episode through REACQ, a
+setting satellite ending in LOST, parity errors with good and failing
+reloads, histograms, blanking in a dwell and in tracking, interrupt sources,
+code loads while channels track, each reset alone in mid-traffic and a core
+reset with bursts in flight.
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
 engine's input queue and the register slave's response bound. The mutant
-table (`make mutants`) holds 30 deliberate one-line faults; its result is
-in the known-issues list.
+table (`make mutants`) holds 30 deliberate one-line faults. M24 and M18 are
+proved equivalent, M04 and M07 are waived with their reasons in
+`dv/mutants/survivors.tsv`, and the other 26 are killed.
 
 ## Known issues
 
 Every item is a line and a reason. Tests marked as known issues in
-`dv/tests.txt` run in `make test` and are reported, but do not fail it.
+`dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
+but do not fail it.
 
-- Acquisition accuracy target missed: 0 of 50 captures within 0.5 dB, mean
-  3.71 dB low (`acq_accuracy`). The loss is in the specified 8-bit
-  arithmetic, mostly the worst-case shift of the first inverse pass. A
-  modelled change that keeps 8-bit words (round half to even, headroom 2,
-  replica words scaled by 64, first inverse shift from the buffer energies)
-  reaches 50 of 50 in `dv/tb/accuracy/explore.py`, but is not yet in the
-  specification or the RTL.
-- Timing of the default build is not met: worst slack -1,042 ps at the slow
-  corner (`make synth`), in the lane's apply stage and the verification
-  unit's task selection. The r16k build meets it with 71 ps to spare
-  (`make synth-reduced`). The channel shadow bank in the register block
-  exceeds the 4,096-bit memory limit and passes only with a raised limit.
-  Place and route (`make pnr`), equivalence of the netlists and the
-  gate-level reset test are not built.
-- The 161-bin full-size search time is computed from the per-bin figure, not
-  simulated.
-- The recovery target (side-peak correction and 50 ms blockage in 9 of 10
-  scenarios at 40 dB-Hz) is not measured: one blockage scenario runs at the
-  top level (`track_blockage`), but not the ten seeded scenarios, and there
-  is no side-peak scenario. Bump-jump is off in every top-level test.
-- Secondary-code synchronization runs in the loop engine and its unit test,
-  but the lane does not yet add the sync shift to its secondary index, and no
-  top-level test runs the 32 epochs a window needs. The half-cycle correction
-  is the inversion of the pilot replica. The carrier NCO is not stepped, so
-  the carrier phase of a channel synchronized with inverted polarity keeps a
-  half-cycle offset.
-- L2C handover is not built, and the 75-candidate CL stage after a confirmed
-  CM job is not built, so a CM search cannot yet lead to L2C tracking.
-- A host start command carries zero LFSR states, so it starts L1C channels
-  only.
-- Reacquisition tasks run in the verification unit and its unit test, but
-  no top-level test drives an episode through REACQ yet. A re-run after a
-  refused reacquisition load repeats the channel's last confirmation, not
-  the reacquisition. A handover request ends at once with an event marked
-  unsupported.
-- Confirmation tasks do not hold their channel's code busy, so a host code
-  load can be accepted while a confirmation reads that channel's code.
-- Front-end level histograms and pulse blanking are not built.
-- The next job's capture does not start until the previous search ends.
-- The FFT engine does not wait for the peak search's result hand-off; a
-  stalled event ring that holds a result past the next job's forward
-  transforms trips an assertion in the peak search.
-- The lane ignores code steps on L2C channels, because the LFSRs cannot step
-  back, and needs a state load at least 10 samples ahead of its sample.
-- On the full build, catching the CL generator up to a confirmation's load
-  can take longer than `UPDATE_DELAY`, so such a load arrives late and is
-  re-run.
-- Mutants: 30 drawn, M24 proved equivalent, M04 and M07 waived, and M02,
-  M05, M18 and M29 survive without a test or a proof
-  (`dv/mutants/survivors.tsv`). The table was committed after its first
-  run, which was made on scratch copies.
-- Line and branch coverage (`make coverage`) is not built.
-- The FAULT down bit is also set for a disabled band whose sample domain is
-  reset after it was up.
+KNOWN_ISSUES
