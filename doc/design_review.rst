@@ -223,4 +223,4 @@ Where no test covers a row yet, the row says so.
      - wrong result, minor
      - The histogram and the saturation counts see the raw samples, and
        blanking follows them.
-     - ``fe_unit``: pulses inside and across histogram windows. ``top`` tests in ``tests_host.cpp`` (see below).
+     - ``fe_unit``: pulses inside and across histogram windows. ``top`` tests ``blank_acq`` and ``blank_track``: the held histogram counts the raw levels, ``BLANKED`` counts the blanked samples, and the job result and correlator records equal the model's with blanked samples as zeros. ``top`` test ``hist_windows``: windows and the double buffer across a window boundary.

@@ -153,7 +153,7 @@ compare the block's records with the reference model exactly. They cover
 acquisition at 1,024 to 65,536 points (a peak across the code-phase wrap, a
 half-bin pass, a CM data flip at mid-dwell, CL jobs across their window,
 refused code loads during a job), tracking of every channel at once on the
-r1k, r16k and c32 builds, L2C tracking after a CM job and its CL stage, host
+r1k and r16k builds, L2C tracking after a CM job and its CL stage, host
 L2C starts with code steps both ways, handover, handover abort and retry, an
 L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
 burst, secondary sync with data bits, a loss episode through REACQ, a
@@ -175,4 +175,71 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-KNOWN_ISSUES
+- Recovery target not measured on the design. One scenario of `make
+  recovery` is about 100 million cycles on the l10k build and the simulator
+  runs about 22,000 cycles a second, so the ten scenarios take about six hours
+  at two jobs and were not run to their end. The reference model alone gives
+  10 of 10 with a worst return of 70.8 ms (`make recovery-model`).
+- `sync_all` (c32 build, known): every channel of 32 syncs as the model does,
+  but in an earlier run one channel used the opposite secondary bit four
+  epochs after sync, while the lanes fetch secondary bits for 16 slots on the
+  same epoch. The cause has not been found. The latest run stopped earlier,
+  because the harness could not place a start command inside its sample.
+- `reacq_rerun` (known): the harness could not place the start command inside
+  its sample on this seed. The AXI4-Lite write latency has no stated bound,
+  so a test that must hit one sample can miss it. The re-run of a refused
+  reacquisition load is covered by `verify_unit` only.
+- `reload_error` (known): the test was corrected to the specification (the
+  dumps after ERROR are dropped) and has not passed a full run yet.
+- `acq_ring_held` (known): a host that holds the read index of a full event
+  ring loses job results. The DMA drops a record that reaches the head of the
+  event ring's staging buffer without room, and the peak search's hold only
+  covers a full staging buffer. The event ring needs a staging buffer per
+  waiting source before results can wait for room.
+- Timing of the default build is not met: worst slack -1,033 ps by the layout
+  estimate (`make synth`, run before the last merges), from the lane's
+  `s2_state_r` to `s3_state_r`. The pipelining of the lanes, the
+  verification unit's task selection and the replica, a registered frame
+  strobe into the lanes, a registered code-memory ready to the DMA (-633 ps)
+  and a split of the snapshot's 64-bit epoch add (-748 ps) are not done. The
+  design holds 125,784 registers. The AXI valid and ready outputs are gated
+  by `i_rst_n` and so depend on an input combinationally. The synthesis
+  make fragment still raises the memory limit to 8,192 bits, although the
+  shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
+  the c32 build only).
+- Place and route (`make pnr`), equivalence of the netlists, the gate-level
+  reset test and line and branch coverage (`make coverage`) are not built.
+- At inverted secondary polarity the lane inverts the pilot replica and does
+  not step the carrier NCO, so the reported carrier phase keeps a half cycle
+  while `sec_invert` is set. No top-level test syncs at inverted polarity.
+- A reacquisition estimate is the phase after the dump's last sample but is
+  used as the phase at it, so the reacquisition search sits one sample of
+  code off (a quarter chip on the reduced builds). `recovery_episode` needs
+  eighth-chip arms and a longer pull-in limit to return to TRACK on r1k.
+- A failed handover is tried again only at the paired L1C channel's next
+  entry into TRACK, so its L2C channel stays IDLE while the L1C channel
+  tracks.
+- CL jobs on 1,024 points at 56 dB-Hz find the CL peak only near the middle
+  of their window. The replica scale reaches its clamp when a dwell holds 128
+  or more samples per point (for example a 20 ms CM dwell on 1,024 points),
+  which the specification says cannot happen.
+- CL-job and CL-reacquisition correlators in the verification unit step
+  their generators one chip a cycle to their start position. Only the CL
+  stage and the loads use the jump engine.
+- The half-bin test runs on the 4,092-sample dwell of the reduced builds,
+  where a half bin is 2 kHz, not 50 Hz. The short job on the default build
+  uses a 0.25 ms dwell.
+- Interrupt bits 7, 14 and 15 are not driven at the top level. 2-bit samples
+  and the 10,230-chip code are not yet tracked in a top-level test of CI
+  (the c12 build runs histograms and blanking, the l10k build only the
+  recovery target).
+- A lane whose L2C channels use more than two tap words is not covered by the
+  jump leads: loads are then refused or steps dropped with an event. The
+  jump engine's 512-cycle bound is 3 cycles above its worst case by
+  analysis, and about 768 bits of per-slot jump requests are still in flops.
+- `mls_verify_task.sv` is about 1,140 lines, past the 600-line split that the
+  style asks for.
+- The rule that drops a reacquisition load for a channel that has left REACQ
+  has no stimulus of its own in the loop engine's unit test.
+- Mutant M11 left the table because its line is gone from the time base, and
+  M31 was drawn in its place.
