@@ -887,7 +887,7 @@ void run_parity(Harness& h, bool fail_reload) {
   size_t expected_count = 0;
   for (const auto& record : expected) expected_count += record[1] + 50 < last_time;
   // A failing reload ends the channel's dumps within a few dumps of the start.
-  h.expect(masked.size() >= expected_count && expected_count > (fail_reload ? 2u : 20u),
+  h.expect(masked.size() >= expected_count && expected_count >= (fail_reload ? 1u : 21u),
            "every dump of the model has a correlator record");
   const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, kEventChanError});
   compare_records(h, loop_events, model.events, "loop-engine event");

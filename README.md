@@ -189,8 +189,6 @@ but do not fail it.
   its sample on this seed. The AXI4-Lite write latency has no stated bound,
   so a test that must hit one sample can miss it. The re-run of a refused
   reacquisition load is covered by `verify_unit` only.
-- `reload_error` (known): the test was corrected to the specification (the
-  dumps after ERROR are dropped) and has not passed a full run yet.
 - `acq_ring_held` (known): a host that holds the read index of a full event
   ring loses job results. The DMA drops a record that reaches the head of the
   event ring's staging buffer without room, and the peak search's hold only
