@@ -540,10 +540,10 @@ module mls_loop
       .WIDTH(32)
   ) u_reload_samples (
       .i_clk  (i_clk),
-      .i_we   (report_arm),
+      .i_we   (i_rst_n && report_arm),
       .i_waddr(INDEX_W'(report.channel)),
       .i_wdata(report.sample[31:0]),
-      .i_re   (first_step),
+      .i_re   (i_rst_n && first_step),
       .i_raddr(INDEX_W'(dump_r.channel)),
       .o_rdata(reload_sample)
   );

@@ -123,10 +123,10 @@ module mls_loop_sync
       .WIDTH(QUEUE_W)
   ) u_queue (
       .i_clk  (i_clk),
-      .i_we   (i_commit && push),
+      .i_we   (i_rst_n && i_commit && push),
       .i_waddr(queue_tail_r),
       .i_wdata(push_entry),
-      .i_re   (queue_read),
+      .i_re   (i_rst_n && queue_read),
       .i_raddr(queue_head_r),
       .o_rdata(queue_entry)
   );
@@ -410,10 +410,10 @@ module mls_loop_sync
       .WIDTH($bits(sync_result_t))
   ) u_results (
       .i_clk  (i_clk),
-      .i_we   (write_result),
+      .i_we   (i_rst_n && write_result),
       .i_waddr(INDEX_W'(channel_r)),
       .i_wdata(result_in),
-      .i_re   (i_first),
+      .i_re   (i_rst_n && i_first),
       .i_raddr(INDEX_W'(i_dump.channel)),
       .o_rdata(o_result)
   );

@@ -307,10 +307,10 @@ module mls_verify
       .WIDTH($bits(confirm_task_t))
   ) u_task_store (
       .i_clk  (i_clk),
-      .i_we   (queue_pop && !head_skip),
+      .i_we   (i_rst_n && queue_pop && !head_skip),
       .i_waddr(INDEX_W'(head.channel)),
       .i_wdata(head),
-      .i_re   (serve_rerun),
+      .i_re   (i_rst_n && serve_rerun),
       .i_raddr(rerun_index),
       .o_rdata(stored_task)
   );
@@ -323,10 +323,10 @@ module mls_verify
       .WIDTH($bits(estimate_t))
   ) u_estimate_store (
       .i_clk  (i_clk),
-      .i_we   (req_store),
+      .i_we   (i_rst_n && req_store),
       .i_waddr(INDEX_W'(i_req.channel)),
       .i_wdata(i_req),
-      .i_re   (serve_request),
+      .i_re   (i_rst_n && serve_request),
       .i_raddr(request_index),
       .o_rdata(stored_estimate)
   );

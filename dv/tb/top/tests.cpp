@@ -441,7 +441,9 @@ void program_loop(Harness& h, const mls::LoopSettings& settings) {
 
 
 void calibrate(Harness& h, FrameClock& clock) {
-  for (unsigned k = 0; k < 48; k++) {
+  // Reads go on past the first 48 while the bound is wider than 2 cycles, because a start
+  // command must land inside one sample.
+  for (unsigned k = 0; k < 48 || (k < 512 && clock.high - clock.low > 2); k++) {
     const int64_t before = static_cast<int64_t>(h.now());
     const int64_t time = h.lite_read_ok(kTimeLo);
     const int64_t after = static_cast<int64_t>(h.now());
@@ -675,7 +677,8 @@ void run_tracking(Harness& h, unsigned channels, const CommitPlan& plan, const T
   h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
   compare_records(h, loop_events, expected_events, "loop-engine event");
   for (unsigned c = 0; c < channels; c++) {
-    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), 2, "channel " + std::to_string(c) + " in TRACK");
+    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), model.state(c),
+                "channel " + std::to_string(c) + " state equal to the model's");
   }
 
   // MEASUREMENT RECORDS
