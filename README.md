@@ -189,6 +189,14 @@ but do not fail it.
   its sample on this seed. The AXI4-Lite write latency has no stated bound,
   so a test that must hit one sample can miss it. The re-run of a refused
   reacquisition load is covered by `verify_unit` only.
+- `l2c_handover` seed 43 (known): no handover load, in the design and in the
+  model alike. The L1C start samples moved with the code-load timing of this
+  build, and the CL stage then misses the CL candidate on this seed. The CL
+  stage reuses the CM stage's cell on a half-chip grid, so it is marginal
+  (the other L2C tests pass).
+- `recovery_episode` (known): records, loop events and reacquisitions equal
+  the model's, but channel 1 does not get back to TRACK within the run in
+  either. See the reacquisition-estimate item below.
 - `acq_ring_held` (known): a host that holds the read index of a full event
   ring loses job results. The DMA drops a record that reaches the head of the
   event ring's staging buffer without room, and the peak search's hold only
@@ -240,4 +248,6 @@ but do not fail it.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
 - Mutant M11 left the table because its line is gone from the time base, and
-  M31 was drawn in its place.
+  M31 was drawn in its place. M02 and M14 were pointed back at their drawn
+  statements after edits moved them below other lines of the same text
+  (`dv/mutants/README.rst`).
