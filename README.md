@@ -143,7 +143,7 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | cycles per Doppler bin, 65,536 points | at most 140,000 | 131,201 in every one of 161 bins | `make search-full` |
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
-| NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 1,792 cycles from dump to posted update with 32 channels dumping and syncing together in the loop engine's unit test; the update applies 400 samples (8,800 cycles) after the dump | `make test` (`loop_unit`) |
+| NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | worst -1,033 ps by the layout estimate (lane apply stage) | `make synth` |
@@ -194,9 +194,6 @@ but do not fail it.
   build, and the CL stage then misses the CL candidate on this seed. The CL
   stage reuses the CM stage's cell on a half-chip grid, so it is marginal
   (the other L2C tests pass).
-- `recovery_episode` (known): records, loop events and reacquisitions equal
-  the model's, but channel 1 does not get back to TRACK within the run in
-  either. See the reacquisition-estimate item below.
 - `acq_ring_held` (known): a host that holds the read index of a full event
   ring loses job results. The DMA drops a record that reaches the head of the
   event ring's staging buffer without room, and the peak search's hold only
@@ -222,6 +219,9 @@ but do not fail it.
   used as the phase at it, so the reacquisition search sits one sample of
   code off (a quarter chip on the reduced builds). `recovery_episode` needs
   eighth-chip arms and a longer pull-in limit to return to TRACK on r1k.
+- In one earlier run of `sync_all` one channel of 32 used the opposite
+  secondary bit four epochs after sync. The run on the final tree passes,
+  and the cause of the earlier failure was not found.
 - A failed handover is tried again only at the paired L1C channel's next
   entry into TRACK, so its L2C channel stays IDLE while the L1C channel
   tracks.
