@@ -180,15 +180,13 @@ but do not fail it.
   runs about 22,000 cycles a second, so the ten scenarios take about six hours
   at two jobs and were not run to their end. The reference model alone gives
   10 of 10 with a worst return of 70.8 ms (`make recovery-model`).
-- `sync_all` (c32 build, known): every channel of 32 syncs as the model does,
-  but in an earlier run one channel used the opposite secondary bit four
-  epochs after sync, while the lanes fetch secondary bits for 16 slots on the
-  same epoch. The cause has not been found. The latest run stopped earlier,
-  because the harness could not place a start command inside its sample.
-- `reacq_rerun` (known): the harness could not place the start command inside
-  its sample on this seed. The AXI4-Lite write latency has no stated bound,
-  so a test that must hit one sample can miss it. The re-run of a refused
-  reacquisition load is covered by `verify_unit` only.
+- `reacq_rerun` (known): the refused reacquisition load is re-run, but the
+  verification unit's `SERVED` count reads 3 where the model expects 2 (the
+  request and its re-run). Whether a re-run that raises the request again
+  counts as served once or twice is not settled between the specification,
+  the model and the design. The AXI4-Lite write latency has no stated bound
+  either, so tests that must place a command in one sample can miss it on
+  some seeds.
 - `l2c_handover` seed 43 (known): no handover load, in the design and in the
   model alike. The L1C start samples moved with the code-load timing of this
   build, and the CL stage then misses the CL candidate on this seed. The CL
