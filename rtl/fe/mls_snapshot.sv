@@ -38,9 +38,12 @@ module mls_snapshot
   localparam int unsigned OUT_DEPTH = 2;  // record register and skid
   localparam int unsigned OUT_COUNT_W = 2;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(LANE_CHANNELS - 1);
+  localparam int unsigned TIME_HALF = TIME_W / 2;
 
   // SCHEDULE STATE
   stime_t                       next_snap_r;
+  logic                         carry_r;
+  logic      [     TIME_HALF:0] period_sum;
   logic                         match_r;
   logic                         snap_r;
   logic      [            31:0] number_r;
@@ -99,17 +102,30 @@ module mls_snapshot
 
   // SCHEDULE
   // The comparison is registered one frame cycle ahead of its use, since the
-  // next sample time is stable for the whole frame.
+  // next sample time is stable for the whole frame. The period is added to the
+  // low half in the last frame cycle and its carry to the high half in the
+  // cycle after. The match taken in between is never used, because only the
+  // last frame cycle reads it.
+  assign period_sum = {1'b0, next_snap_r[TIME_HALF-1:0]} + (TIME_HALF + 1)'(i_snap_period);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_snap_r <= '0;
+      carry_r     <= 1'b0;
       match_r     <= 1'b0;
     end else begin
       match_r <= i_snap_enable && (i_time_next == next_snap_r);
+      carry_r <= 1'b0;
       if (!i_snap_enable) begin
         next_snap_r <= i_snap_epoch;
-      end else if (i_frame_last && match_r) begin
-        next_snap_r <= next_snap_r + stime_t'(i_snap_period);
+      end else begin
+        if (i_frame_last && match_r) begin
+          next_snap_r[TIME_HALF-1:0] <= period_sum[TIME_HALF-1:0];
+          carry_r                    <= period_sum[TIME_HALF];
+        end
+        if (carry_r) begin
+          next_snap_r[TIME_W-1:TIME_HALF] <= next_snap_r[TIME_W-1:TIME_HALF] + 1'b1;
+        end
       end
     end
   end
@@ -352,6 +368,8 @@ module mls_snapshot
   initial begin
     assert (CHANNELS % LANES == 0 && LANE_CHANNELS <= SLOTS)
     else $fatal(1, "CHANNELS must be even and at most 32");
+    assert (TIME_HALF >= 32)
+    else $fatal(1, "the snapshot period must fit the low half of the time");
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
@@ -378,6 +396,12 @@ module mls_snapshot
   endproperty
   a_meas_stable :
   assert property (p_meas_stable);
+
+  property p_carry_not_last;
+    @(posedge i_clk) disable iff (!i_rst_n) carry_r |-> !i_frame_last;
+  endproperty
+  a_carry_not_last :
+  assert property (p_carry_not_last);
 
   property p_skid_lands_free;
     @(posedge i_clk) disable iff (!i_rst_n) read_pending_r && skid_valid_r |-> head_free;

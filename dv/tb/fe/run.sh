@@ -48,5 +48,27 @@ for config in "4 8" "2 32"; do
   fi
 done
 
+# Snapshot schedule across the 2^32 boundary of the sample time
+dir="$build/schedule"
+mkdir -p "$dir"
+if ! verilator --binary --timing -j "$jobs" --assert -Wno-fatal -Wno-lint -Wno-style \
+    --top-module mls_snap_sched_tb --Mdir "$dir" -o schedule_test \
+    "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/common/mls_ram_1r1w.sv" \
+    "$root/rtl/macros/fakeregfile_32x46.sv" "$root/rtl/macros/fakeregfile_64x64.sv" \
+    "$root/rtl/macros/fakeregfile_128x64.sv" "$root/rtl/fe/mls_snapshot.sv" \
+    "$here/mls_snap_sched_tb.sv" > "$dir/build.log" 2>&1; then
+  tail -n 30 "$dir/build.log"
+  echo "build schedule failed"
+  failed=$((failed + 1))
+else
+  "$dir/schedule_test" +verilator+seed+"$seed" | tee "$dir/run.log"
+  passed=$((passed + $(grep -c '^PASS' "$dir/run.log")))
+  failed=$((failed + $(grep -c '^FAIL' "$dir/run.log")))
+  if ! grep -q 'passed, .* failed' "$dir/run.log"; then
+    echo "schedule stopped early"
+    failed=$((failed + 1))
+  fi
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
