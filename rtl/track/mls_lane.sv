@@ -242,15 +242,21 @@ module mls_lane
   assign s1_consume = s1_valid_r && s1_apply_consume;
 
   // discontinuity and band slip
-  logic s1_enter_pull_in;
+  logic s1_enter_track;
   logic s1_sync_found;
+  logic s1_band_bad;
   logic s1_band_slip;
   logic s1_discontinuous;
 
-  assign s1_enter_pull_in = (s1_status.state == ST_PULL_IN)
-                         && (status_r[s1_slot_r].state != ST_PULL_IN);
+  assign s1_enter_track = (s1_status.state == ST_TRACK) && (status_r[s1_slot_r].state != ST_TRACK);
   assign s1_sync_found = s1_status.sync && !status_r[s1_slot_r].sync;
-  assign s1_band_slip = (band_slip_r[s1_slot_r] && !s1_enter_pull_in) || i_band_slip[s1_cfg.band];
+  assign s1_band_bad = ((s1_cfg.band == BAND_L1) ? i_sample.l1.bad : i_sample.l2.bad)
+                    || i_band_slip[s1_cfg.band];
+
+  // Any bad sample of the band marks the channel until it enters TRACK again. The entry restarts
+  // the mark from the bad flag of the integration in progress, so a fault after the dump that
+  // decided the entry still counts.
+  assign s1_band_slip = (s1_enter_track ? s1_state.bad : band_slip_r[s1_slot_r]) || s1_band_bad;
   assign s1_discontinuous = discontinuous_r[s1_slot_r] || s1_loaded || s1_status.slip
                          || s1_sync_found;
 

@@ -269,6 +269,7 @@ module mls_loop
   // CHANNEL STATE MACHINE
   logic                        fsm_eval;
   logic                        fsm_good;
+  logic                        fsm_fault;
   logic                        fsm_error;
   logic                        fsm_set;
   chan_t                       fsm_set_channel;
@@ -304,6 +305,7 @@ module mls_loop
       .i_eval            (fsm_eval),
       .i_channel         (dump_r.channel),
       .i_good            (fsm_good),
+      .i_fault           (fsm_fault),
       .i_error           (fsm_error),
       .i_pli             (pli),
       .i_envelope        (envelope),
@@ -413,6 +415,7 @@ module mls_loop
     commit                   = last_step;
     fsm_eval                 = commit;
     fsm_good                 = !dump_r.bad && !dump_r.parity;
+    fsm_fault                = dump_r.bad && !dump_r.parity;
     cn0_count_inc            = 9'(word.cn0_count) + 9'd1;
     window_end               = fsm_good && (cn0_count_inc >= (9'd1 << lock_cfg.cn0_log2));
     rates_now                = post_update && set_rates;

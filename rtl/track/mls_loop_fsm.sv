@@ -12,6 +12,7 @@ module mls_loop_fsm
     input  logic                         i_eval,
     input  chan_t                        i_channel,
     input  logic                         i_good,
+    input  logic                         i_fault,             // bad without a parity error
     input  logic                         i_error,             // memory fault, the dump enters ERROR
     input  logic signed  [         15:0] i_pli,
     input  logic         [         31:0] i_envelope,
@@ -139,6 +140,8 @@ module mls_loop_fsm
           end else begin
             o_next_count = count_inc;
           end
+        end else if (i_fault) begin
+          o_next_count = '0;
         end
         if (episode && (o_next_state == ST_PULL_IN)) begin
           o_next_state_dumps = dumps_inc;
@@ -162,6 +165,12 @@ module mls_loop_fsm
             o_next_count = count_inc;
             o_set_rates  = 1'b1;
           end
+        end else if (i_fault) begin
+          // A front-end fault takes the channel through pull-in again, so that its measurements
+          // stay invalid until it has locked on samples after the fault.
+          o_next_state = ST_PULL_IN;
+          o_next_count = '0;
+          o_post       = 1'b1;
         end
       end
       ST_COAST: begin
@@ -301,6 +310,12 @@ module mls_loop_fsm
   endproperty
   a_episode_in_recovery :
   assert property (p_episode_in_recovery);
+
+  property p_fault_not_good;
+    @(posedge i_clk) disable iff (!i_rst_n) i_eval |-> !(i_fault && i_good);
+  endproperty
+  a_fault_not_good :
+  assert property (p_fault_not_good);
 
   property p_step_with_rates;
     @(posedge i_clk) disable iff (!i_rst_n) i_eval && o_step |-> (o_post && o_set_rates);
