@@ -143,9 +143,13 @@ Where no test covers a row yet, the row says so.
      - A FIFO slip shifts the stream by one sample while a channel tracks,
        and measurements before the next dump are still reported valid.
      - wrong result
-     - A slip sets a sticky per-channel flag that makes measurements invalid
-       until the channel has passed pull-in again.
-     - ``lane_unit`` (sticky band-slip flag) and ``fe_unit``. No top-level test yet.
+     - Every bad sample of a band (a gap, a slip, the band down) sets a
+       sticky per-channel mark that makes measurements invalid. The mark
+       restarts only at the entry into TRACK, from the integration that holds
+       it, and a dump with a bad sample takes a tracking channel back to
+       PULL_IN, so measurements stay invalid until the channel has passed
+       pull-in on dumps after the fault.
+     - ``lane_unit`` (mark set by bad samples and slips, restarted at the entry into TRACK) and ``fe_unit``. No top-level test yet.
    * - S3
      - A dump's update overwrites a pending state load in the single pending
        register before its sample.

@@ -154,9 +154,12 @@ reported C/N0 holds its value between windows and is 0 after a state load.
 Channel state machine
 ~~~~~~~~~~~~~~~~~~~~~
 
-A dump is good when neither its bad nor its parity flag is set. A bad dump
-changes no state or counter, posts no update and clears the previous prompt,
-so the next FLL value is 0.
+A dump is good when neither its bad nor its parity flag is set. A faulted
+dump has its bad flag set and its parity flag clear, so its integration holds
+a bad sample or its channel's code reload is still pending or has failed.
+Every dump that is not good clears the previous prompt, so the next FLL value
+is 0. Apart from the faulted-dump rows below, it changes no state or counter
+and posts no update.
 
 A good dump passes the lock test when ``PLI >= LOCK_PLI`` and
 ``m >= PROMPT_MIN``. It fails the loss test when ``PLI < LOSS_PLI`` or
@@ -175,6 +178,20 @@ TRACK       fails, below the target (counter + 1)         TRACK                 
 TRACK       does not fail (counter to 0)                  TRACK                              rates
 IDLE, LOST  any                                           unchanged                          none
 ==========  ============================================  ==========  =====================  ===========
+
+==========  ============================================  ==========  =====================  ===========
+State       Faulted dump                                  Next        Event                  Update
+==========  ============================================  ==========  =====================  ===========
+PULL_IN     counter to 0                                  PULL_IN                            none
+TRACK       counter to 0                                  PULL_IN                            status only
+==========  ============================================  ==========  =====================  ===========
+
+A channel that tracks when its band has a gap, a slip or goes down is thus
+pulled in again, and it reaches TRACK only on ``LOCK_DUMPS`` passing dumps
+that follow the fault. The rates stay as they were, because the update has
+``set_rates`` at 0. The TRACK row raises no event and opens no loss
+episode, because the front end reports the fault itself. In the PULL_IN of an
+episode a faulted dump still adds one to ``n`` (see Loss recovery).
 
 COAST and REACQ, and PULL_IN during a loss episode, follow the rules of Loss
 recovery below.
@@ -203,6 +220,7 @@ Field           Dump update                Start or state load      Stop
 ``apply``       dump sample + delay        stamp + delay, or the    stamp + delay
                                            load's own sample
 ``set_rates``   1 with rates, 0 at loss    1                        0
+                or fault
 rates           filter outputs, or 0       loaded rates             0
 ``load``        0                          1                        0
 ``phase``       0, or the sync shift       command or load phase    0

@@ -100,10 +100,20 @@ carrier phase (integer cycles, top 16 fraction bits), the rates and the
 applied status bits. All channels are captured on the same sample.
 
 A measurement is valid when the channel's applied state is TRACK, its last
-dump was good, and its band has not slipped since the channel last entered
-PULL_IN. Its carrier phase is discontinuous when, since the previous
+dump was good, and its band delivered no bad sample (a gap, a slip, or the
+band down or disabled) since the channel last entered TRACK. The entry counts
+from the first sample of the integration that holds the apply sample of the
+update that changed the applied state to TRACK, so a bad sample anywhere from
+there up to and including the snapshot sample makes the measurement invalid.
+Its carrier phase is discontinuous when, since the previous
 measurement of that channel, the channel saw a bad sample, a cycle slip, a
 state load or the rise of ``sync``.
+
+Because the loop engine takes a tracking channel back to PULL_IN on a dump
+that holds a bad sample (see Channel state machine), every measurement from a
+bad sample on is invalid until the channel has passed pull-in on dumps that
+all come after it. This needs each update to apply before the next dump of
+its channel, which holds while ``UPDATE_DELAY`` is shorter than a dump.
 
 Snapshots are double-buffered. One half of the buffer collects a snapshot
 while the records of the other half are written, so a snapshot sample that

@@ -220,7 +220,7 @@ package mls_pkg;
     chan_status_t       status;
     logic               last_dump_bad;
     logic               discontinuous;
-    logic               band_slip;      // band slipped since the channel last passed pull-in
+    logic               band_slip;      // bad band sample since the integration that entered TRACK
   } snap_t;
 
   // ACQUISITION JOB
