@@ -307,14 +307,14 @@ class Lane {
     }
     c.status = u.status;
     if (c.status.sync && !old.sync) c.discontinuous = true;
-    if (c.status.state == kPullIn && old.state != kPullIn) c.band_slip = false;
+    if (c.status.state == kTrack && old.state != kTrack) c.band_slip = c.bad;
   }
 
   void process(uint64_t t, const Sample samples[2], const bool band_slip[2], bool snap) {
     for (int s = 0; s < slots_used; s++) {
       Channel& c = ch[s];
       apply_pending(s, t);
-      if (band_slip[c.cfg.band]) c.band_slip = true;
+      if (band_slip[c.cfg.band] || samples[c.cfg.band].bad) c.band_slip = true;
       if (c.status.slip) c.discontinuous = true;
       if (snap) {
         Snap r;

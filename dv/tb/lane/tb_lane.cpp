@@ -783,7 +783,7 @@ int main(int argc, char** argv) {
 
   uint64_t late_rate_at = start + 3000, late_load_at = start + 5000, reload_load_at = start + 9000;
   std::set<uint64_t> snaps = {start + 2000, start + 7001, samples - 500};
-  uint64_t slip_at = start + 1500;
+  uint64_t slip_at = start + 1500, track_entry_at = start + 4000;
   while (b.t < samples) {
     b.snap = snaps.count(b.t) > 0;
     b.band_slip[0] = b.t == slip_at;
@@ -795,6 +795,15 @@ int main(int argc, char** argv) {
       u.code_rate = b.model.ch[2].ph.code_rate - 99;
       u.status = b.model.ch[2].status;
       b.post_update(2, u);
+    }
+    if (b.t == track_entry_at) {
+      // slot 3 enters TRACK, which restarts its band mark from the integration in progress
+      Update u;
+      u.apply = b.t + 60;
+      u.status = b.model.ch[3].status;
+      u.status.state = kTrack;
+      b.post_update(3, u);
+      check("band mark at TRACK entry").hits++;
     }
     if (b.t == late_load_at) {
       Update u;

@@ -519,6 +519,8 @@ struct Model {
         } else {
           count = inc;
         }
+      } else if (d.bad && !d.parity) {
+        count = 0;
       }
       if (ch.episode && next == PULL_IN) {
         dumps = dumps_inc;
@@ -541,6 +543,11 @@ struct Model {
         count = inc;
         rates = true;
       }
+    } else if (cur == TRACK && d.bad && !d.parity) {
+      // a faulted dump pulls the channel in again
+      next = PULL_IN;
+      count = 0;
+      post = true;
     } else if (cur == COAST) {
       dumps = dumps_inc;
       if (good) count = strong ? inc : 0;
