@@ -331,6 +331,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.integration_bad = false;
       c.integration_saturated = false;
       c.discontinuous = true;
+      c.band_slip = false;
     }
     if (update.set_rates) {
       c.phase.carr_rate = update.carr_rate;
@@ -348,17 +349,9 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
     }
-    // The band mark restarts at the entry into TRACK, from the integration in progress
-    if (update.state == kTrack && c.applied_state != kTrack) c.band_slip = c.integration_bad;
+    if (update.state == kPullIn && c.applied_state != kPullIn) c.band_slip = false;
     c.applied_state = update.state;
     c.applied_slip = update.slip;
-  }
-
-  // BAND MARKS
-  for (auto& entry : channels_) {
-    if (!entry || entry->applied_state == kIdle) continue;
-    const Sample& sample = entry->config.band == 0 ? l1 : l2;
-    if (sample.bad) entry->band_slip = true;
   }
 
   if (snap_enable_ && time == snap_next_) {
@@ -564,11 +557,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
         c.counter = std::min(c.counter + 1, 255u);
       }
     }
-    if (!good && dump.bad && !dump.parity) c.counter = 0;
     if (recovering && !locked && c.steps >= std::max(1u, settings_.pullin_limit)) give_up_or_ask();
-  } else if (before == kTrack && !good && dump.bad && !dump.parity) {
-    // a dump with a bad sample pulls the channel in again
-    change(kPullIn);
   } else if (before == kTrack && good) {
     post = set_rates = true;
     if (!fails) {
