@@ -197,17 +197,22 @@ but do not fail it.
   event ring's staging buffer without room, and the peak search's hold only
   covers a full staging buffer. The event ring needs a staging buffer per
   waiting source before results can wait for room.
-- Timing of the default build is not met: worst slack -1,033 ps by the layout
-  estimate (`make synth`, run before the last merges), from the lane's
-  `s2_state_r` to `s3_state_r`. The pipelining of the lanes, the
-  verification unit's task selection and the replica, a registered frame
-  strobe into the lanes, a registered code-memory ready to the DMA (-633 ps)
-  and a split of the snapshot's 64-bit epoch add (-748 ps) are not done. The
-  design holds 125,784 registers. The AXI valid and ready outputs are gated
+- Timing of the default build is not met: worst slack -1,402 ps by the
+  layout estimate (`make synth`, see `syn/README.rst` for the run), from the
+  verification unit's task channel to its abort report. The pipelining of the
+  lanes, the verification unit's task selection and the replica, a
+  registered frame strobe into the lanes and a registered code-memory ready
+  to the DMA (-633 ps) are not done. The design holds 154,855 registers,
+  counted by unit in `syn/README.rst`. The AXI valid and ready outputs are gated
   by `i_rst_n` and so depend on an input combinationally. The synthesis
   make fragment still raises the memory limit to 8,192 bits, although the
   shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
   the c32 build only).
+- No top-level test yet covers the rule that a gap, a slip or a band going
+  down makes the measurements of that band's channels invalid until they have
+  passed pull-in again, and the tracking model does not follow it yet. The
+  lane and loop-engine unit tests do. A dump that is bad because a code reload is still pending
+  counts as faulted too, so it also takes a tracking channel back to PULL_IN.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does
