@@ -190,7 +190,8 @@ A channel that tracks when its band has a gap, a slip or goes down is thus
 pulled in again, and it reaches TRACK only on ``LOCK_DUMPS`` passing dumps
 that follow the fault. The rates stay as they were, because the update has
 ``set_rates`` at 0. The TRACK row raises no event and opens no loss
-episode, because the front end reports the fault itself. In the PULL_IN of an
+episode, because the front end reports the fault itself, so a channel that
+does not lock again stays in PULL_IN as after a start command. In the PULL_IN of an
 episode a faulted dump still adds one to ``n`` (see Loss recovery).
 
 COAST and REACQ, and PULL_IN during a loss episode, follow the rules of Loss
