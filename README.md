@@ -213,6 +213,12 @@ but do not fail it.
   passed pull-in again, and the tracking model does not follow it yet. The
   lane and loop-engine unit tests do. A dump that is bad because a code reload is still pending
   counts as faulted too, so it also takes a tracking channel back to PULL_IN.
+- A sample-clock stop shorter than the FIFO fill (about 8 sample clocks) is
+  not detected. The FIFO absorbs it and the band delivers the later samples
+  early, every one of them good, so no slip is raised and tracking channels
+  keep valid measurements. The time base slips only on an empty FIFO. It
+  should also slip when the fill seen in the last frame cycle falls below
+  the level it had when the band entered RUN.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does
