@@ -365,6 +365,12 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     Channel& c = *entry;
     const Sample& sample = c.config.band == 0 ? l1 : l2;
 
+    // BAND SLIP
+    // Set after the sample's update and after the snapshot, which captures the state before the sample.
+    for (auto [slip, last] = band_slips_.equal_range(c.config.band); slip != last; ++slip) {
+      if (slip->second == time) c.band_slip = true;
+    }
+
     // WIPE AND ACCUMULATE
     if (sample.bad) {
       c.integration_bad = true;
