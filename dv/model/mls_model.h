@@ -516,8 +516,6 @@ class TrackModel {
   }
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
-  // A slip of the band in sample T (o_band_slip high in its frame).
-  void band_slip(unsigned band, uint64_t time) { band_slips_.emplace(band, time); }
   // Sample T of both bands.
   void step(const Sample& l1, const Sample& l2, uint64_t time);
 
@@ -558,7 +556,6 @@ class TrackModel {
   };
   std::vector<Commit> commits_;
   std::multimap<unsigned, std::tuple<uint64_t, bool, bool>> marked_dumps_;
-  std::multimap<unsigned, uint64_t> band_slips_;
   bool snap_enable_ = false;
   uint64_t snap_next_ = 0;
   uint32_t snap_period_ = 0;

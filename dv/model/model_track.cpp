@@ -120,7 +120,7 @@ struct TrackModel::Channel {
   bool last_dump_good = false;
   bool discontinuous = false;
   bool slip_since_measurement = false;
-  bool band_slip = false;
+  bool band_mark = false;
 
   struct Update {
     uint64_t apply = 0;
@@ -289,7 +289,7 @@ void TrackModel::snapshot(uint64_t time) {
     record[1] = time;
     Channel* c = channels_[index].get();
     if (c != nullptr && c->applied_state != kIdle) {
-      const bool valid = c->applied_state == kTrack && c->last_dump_good && !c->band_slip;
+      const bool valid = c->applied_state == kTrack && c->last_dump_good && !c->band_mark;
       record[0] |= uint64_t{c->applied_state} << 16 | uint64_t{valid} << 24 | uint64_t{c->discontinuous} << 25 |
                    uint64_t{c->phase.sync} << 26 | uint64_t{c->slip_since_measurement} << 27;
       record[2] = (c->phase.code_frac >> 16) | uint64_t{c->phase.chip & 0x7FFFu} << 16 | uint64_t{c->phase.epoch} << 32;
@@ -331,7 +331,6 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.integration_bad = false;
       c.integration_saturated = false;
       c.discontinuous = true;
-      c.band_slip = false;
     }
     if (update.set_rates) {
       c.phase.carr_rate = update.carr_rate;
@@ -349,9 +348,18 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
     }
-    if (update.state == kPullIn && c.applied_state != kPullIn) c.band_slip = false;
+    // The band mark restarts at the entry into TRACK, from the first sample of the integration
+    if (update.state == kTrack && c.applied_state != kTrack) c.band_mark = c.integration_bad;
     c.applied_state = update.state;
     c.applied_slip = update.slip;
+  }
+
+  // BAND MARKS
+  // A bad sample counts for the measurement of its own snapshot sample.
+  for (auto& entry : channels_) {
+    if (!entry || entry->applied_state == kIdle) continue;
+    const Sample& sample = entry->config.band == 0 ? l1 : l2;
+    if (sample.bad) entry->band_mark = true;
   }
 
   if (snap_enable_ && time == snap_next_) {
@@ -364,12 +372,6 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     if (!entry || entry->applied_state == kIdle) continue;
     Channel& c = *entry;
     const Sample& sample = c.config.band == 0 ? l1 : l2;
-
-    // BAND SLIP
-    // Set after the sample's update and after the snapshot, which captures the state before the sample.
-    for (auto [slip, last] = band_slips_.equal_range(c.config.band); slip != last; ++slip) {
-      if (slip->second == time) c.band_slip = true;
-    }
 
     // WIPE AND ACCUMULATE
     if (sample.bad) {
@@ -484,6 +486,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   d.pli = static_cast<int32_t>(std::min<int64_t>((int64_t{q} + (1 << 14)) >> 15, 32767));
 
   const bool good = !dump.bad && !dump.parity;
+  const bool faulted = dump.bad && !dump.parity;
   const unsigned before = c.state;
   bool post = false;
   bool set_rates = false;
@@ -563,7 +566,10 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
         c.counter = std::min(c.counter + 1, 255u);
       }
     }
+    if (faulted) c.counter = 0;
     if (recovering && !locked && c.steps >= std::max(1u, settings_.pullin_limit)) give_up_or_ask();
+  } else if (before == kTrack && faulted) {
+    change(kPullIn);
   } else if (before == kTrack && good) {
     post = set_rates = true;
     if (!fails) {

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <functional>
+#include <limits>
 #include <memory>
 #include <string>
 #include <vector>
@@ -85,12 +86,11 @@ struct TrackResult {
   std::unique_ptr<mls::TrackModel> model;
 };
 
-// The poll runs after every chunk of the run with the current T. It may add delivery segments,
-// holes and band slips before the model runs.
+// The poll runs after every chunk of the run with the current T. It may add delivery segments
+// and holes before the model runs.
 struct TrackHooks {
   std::function<void(Harness&, uint64_t, const TrackRun&)> poll;
   Delivery delivery;
-  std::vector<uint64_t> slips;
 };
 
 void program_track_channel(Harness& h, unsigned channel, const mls::ChannelConfig& config) {
@@ -195,7 +195,6 @@ TrackResult run_case(Harness& h, const TrackCase& plan, TrackHooks& hooks) {
     model.start(c, stamps[c], starts[c]);
   }
   model.set_snapshots(snap_epoch, plan.snap_period);
-  for (uint64_t slip : hooks.slips) model.band_slip(band, slip);
   for (uint64_t time = result.first_stamp; time <= result.last_time; time++) {
     const mls::Sample sample = hooks.delivery.at(scenario, time, width, format);
     model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
@@ -255,17 +254,16 @@ void compare_case(Harness& h, const TrackCase& plan, const TrackResult& result) 
 }
 
 // FRONT-END FAULTS WHILE TRACKING
-// A gap, then a stopped sample clock whose underflow slips the band, then a blockage that takes
-// every channel through COAST and PULL_IN back to TRACK.
+// A gap, then a stopped sample clock whose underflow slips the band. Each fault takes every
+// tracking channel back through PULL_IN, and its measurements are invalid until TRACK again.
 void test_track_fe_faults(Harness& h) {
   const std::string name = "track_slip";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
   const unsigned band = scenario.config.band;
   const uint64_t gap_first = 24000;
   const uint64_t gap_end_index = 24100;
-  const uint64_t stop_first = 30000;
-  const uint64_t stop_end_index = 30050;
-  const uint64_t block_first = 40000;
+  const uint64_t stop_first = 50000;
+  const uint64_t stop_end_index = 50050;
   h.expect(!scenario.samples[gap_first].valid && scenario.samples[gap_end_index].valid, "scenario gap where expected");
   h.expect(scenario.samples[stop_first].stopped && !scenario.samples[stop_end_index].stopped,
            "scenario stop where expected");
@@ -273,9 +271,6 @@ void test_track_fe_faults(Harness& h) {
   TrackCase plan;
   plan.scenario = name;
   plan.channels = h.build.channels;
-  plan.loop.prompt_min = 20000;
-  plan.loop.loss_dumps = 1;
-  plan.loop.return_dumps = 2;
   plan.length = 80000;
   plan.snap_avoid = static_cast<int64_t>(stop_first);
   plan.irq_enable = 1u << 8;
@@ -290,8 +285,8 @@ void test_track_fe_faults(Harness& h) {
   uint64_t resumed = 0;
   hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun&) {
     if (phase == 0) {
-      // Before the gap: the lead-in left gaps and the gap flag, which are cleared here.
-      gap_end = hooks.delivery.segments.empty() ? 0 : hooks.delivery.segments.front().from;
+      // The lead-in left gaps and the gap flag, which are cleared here.
+      gap_end = hooks.delivery.segments.front().from;
       bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the faults");
       bench.expect_eq(bench.lite_read_ok(kErrStatus) >> 6 & 3u, 0, "ERR_STATUS front-end bits clear before the faults");
       bench.lite_write_ok(fe_register(band, kFeFault), 0x7);
@@ -330,7 +325,6 @@ void test_track_fe_faults(Harness& h) {
       bench.expect(resumed > slip_time && resumed < slip_time + 200, "GAP_END after the stop");
       hooks.delivery.holes.emplace_back(slip_time, resumed);
       hooks.delivery.segments.push_back(Delivery::Segment{resumed, resumed - stop_end_index});
-      hooks.slips.push_back(slip_time);
 
       const uint64_t samples_after = bench.lite_read_ok(fe_register(band, kFeSamples));
       const uint64_t time_after = bench.read_time();
@@ -363,9 +357,7 @@ void test_track_fe_faults(Harness& h) {
       phase = 3;
       return;
     }
-    if (phase == 3 && time + 1000 < gap_end + block_first) {
-      bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 1, "no further slip");
-    }
+    if (phase == 3) bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 1, "no further slip");
   };
 
   TrackResult result = run_case(h, plan, hooks);
@@ -377,6 +369,7 @@ void test_track_fe_faults(Harness& h) {
   for (const auto& record : result.seen.events) {
     if (event_code(record) == kEventFeSlip) slips.push_back(record);
     h.expect(event_code(record) != kEventFeDown, "no EV_FE_DOWN");
+    h.expect(event_code(record) != kEventLossOfLock, "a front-end fault raises no EV_LOSS_OF_LOCK");
   }
   h.expect_eq(slips.size(), 1, "one EV_FE_SLIP");
   if (!slips.empty()) {
@@ -387,32 +380,35 @@ void test_track_fe_faults(Harness& h) {
     h.expect_eq(slip[3], 0, "EV_FE_SLIP arguments 2 and 3: no events dropped");
   }
 
-  // MEASUREMENT VALIDITY AROUND THE SLIP
-  // Every measurement after the slip is invalid until the channel has been in PULL_IN again,
-  // and valid ones follow once it is back in TRACK.
+  // MEASUREMENT VALIDITY AROUND EACH FAULT
+  // From the first bad sample of a fault, measurements stay invalid until the channel has been
+  // in PULL_IN, and valid ones follow once it is back in TRACK.
+  const uint64_t faults[] = {gap_end + gap_first, slip_time, std::numeric_limits<uint64_t>::max()};
   for (unsigned c = 0; c < plan.channels; c++) {
-    unsigned held = 0;
-    unsigned valid_before = 0;
-    unsigned valid_after = 0;
-    bool pulled_in = false;
-    for (const auto& record : result.seen.meas) {
-      if (record_channel(record) != c) continue;
-      if (record[1] <= slip_time) {
-        valid_before += record_valid(record);
-        continue;
+    for (unsigned f = 0; f < 2; f++) {
+      unsigned valid_before = 0;
+      unsigned held = 0;
+      unsigned valid_after = 0;
+      bool pulled_in = false;
+      for (const auto& record : result.seen.meas) {
+        if (record_channel(record) != c || record[1] >= faults[f + 1]) continue;
+        if (record[1] < faults[f]) {
+          valid_before += record_valid(record);
+          continue;
+        }
+        pulled_in = pulled_in || record_state(record) == kStatePullIn;
+        if (!pulled_in) {
+          held += record_state(record) == kStateTrack;
+          h.expect(!record_valid(record), "channel " + std::to_string(c) + " measurement at " + std::to_string(record[1]) +
+                                              " invalid after the fault");
+        }
+        valid_after += pulled_in && record_valid(record);
       }
-      pulled_in = pulled_in || record_state(record) == kStatePullIn;
-      if (!pulled_in && record_state(record) == kStateTrack) {
-        held++;
-        h.expect(!record_valid(record), "channel " + std::to_string(c) + " measurement at " + std::to_string(record[1]) +
-                                            " invalid after the slip");
-      }
-      if (pulled_in) valid_after += record_valid(record);
+      std::printf("channel %u, fault %u: %u valid measurements before, %u in TRACK held invalid, %u valid after PULL_IN\n",
+                  c, f, valid_before, held, valid_after);
+      h.expect(valid_before > 0 && pulled_in && valid_after > 0,
+               "channel " + std::to_string(c) + " measures before the fault, passes PULL_IN and measures again");
     }
-    std::printf("channel %u: %u valid measurements before the slip, %u held invalid in TRACK, %u valid after PULL_IN\n",
-                c, valid_before, held, valid_after);
-    h.expect(valid_before > 0 && held >= 2 && valid_after > 0,
-             "channel " + std::to_string(c) + " measures before the slip, is held invalid in TRACK, and measures again");
   }
 }
 
@@ -629,8 +625,8 @@ void test_sync_inverted(Harness& h) {
   TrackCase plan;
   plan.scenario = "track_sync";
   plan.channels = h.build.channels;
-  plan.length = 168000;
-  plan.snap_period = 8184;
+  plan.length = 176000;
+  plan.snap_period = 4092;
   plan.invert_secondary = true;
   TrackHooks hooks;
   const TrackResult result = run_case(h, plan, hooks);
