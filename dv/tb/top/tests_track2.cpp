@@ -412,6 +412,42 @@ void test_track_fe_faults(Harness& h) {
   }
 }
 
+// A stop of three sample clocks, shorter than the FIFO's priming level. The band must still
+// underflow at the tick of the first missing sample rather than shift the stream silently.
+void test_fe_short_stop(Harness& h) {
+  const std::string folder = case_folder("fe_short_stop");
+  const mls::Scenario scenario = mls::load_scenario(folder);
+  const unsigned band = scenario.config.band;
+  unsigned first_stopped = 0;
+  while (first_stopped < scenario.samples.size() && !scenario.samples[first_stopped].stopped) first_stopped++;
+  unsigned first_running = first_stopped;
+  while (first_running < scenario.samples.size() && scenario.samples[first_running].stopped) first_running++;
+  h.expect(first_stopped < scenario.samples.size() && first_running - first_stopped < 8, "scenario has a short stop");
+
+  Ring events;
+  ring_program(h, events, 2, kEventRingBase, 6);
+  const uint64_t lead_in = 200 + h.random() % 32;
+  h.fe[band].load_file(folder + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, 1u << band);
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = read_gap_end(h, band);
+  h.lite_write_ok(fe_register(band, kFeFault), 0x7);
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the stop");
+
+  h.cycles(22 * (gap_end + first_running + 300 - h.read_time()));
+  const uint64_t resumed = read_gap_end(h, band);
+  std::printf("stop of %u clocks at %llu: SLIPS %u, GAP_END %llu, FAULT 0x%x\n", first_running - first_stopped,
+              static_cast<unsigned long long>(gap_end + first_stopped), h.lite_read_ok(fe_register(band, kFeSlips)),
+              static_cast<unsigned long long>(resumed), h.lite_read_ok(fe_register(band, kFeFault)));
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), 1, "SLIPS counts the short stop");
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeFault)) >> 1 & 1u, 1, "FAULT slip flag");
+  h.expect(resumed > gap_end + first_stopped, "GAP_END moves past the stop");
+  const auto record = ring_wait_event(h, events, kEventFeSlip, h.now() + 22 * 400);
+  h.expect_eq(record[1], gap_end + first_stopped, "EV_FE_SLIP at the tick of the first missing sample");
+  h.expect_eq(record[2], band, "EV_FE_SLIP arguments 0 and 1: band, underflow");
+}
+
 // TRACKING ON OTHER BUILDS
 void test_track_2bit(Harness& h) {
   TrackCase plan;
@@ -658,6 +694,7 @@ void test_sync_inverted(Harness& h) {
 }
 
 const TestRegistrar kTrackFeFaults("track_fe_faults", test_track_fe_faults);
+const TestRegistrar kFeShortStop("fe_short_stop", test_fe_short_stop);
 const TestRegistrar kTrack2bit("track_2bit", test_track_2bit);
 const TestRegistrar kTrackL10k("track_l10k", test_track_l10k);
 const TestRegistrar kIrqLostLock("irq_lost_lock", test_irq_lost_lock);
