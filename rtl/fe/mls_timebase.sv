@@ -19,6 +19,7 @@ module mls_timebase
     // SAMPLE STREAM
     output logic                       o_tick,
     output logic         [FRAME_W-1:0] o_frame_cycle,
+    output logic         [FRAME_W-1:0] o_frame_next,
     output sample_pair_t               o_sample,
     output stime_t                     o_time,
     output logic                       o_snap,
@@ -55,6 +56,7 @@ module mls_timebase
 
   // FRAME AND TIME
   logic         [FRAME_W-1:0] frame_r;
+  logic         [FRAME_W-1:0] frame_nxt;
   logic                       frame_last_r;
   logic                       tick_r;
   stime_t                     time_r;
@@ -105,6 +107,8 @@ module mls_timebase
   // FRAME COUNTER
   // The last-cycle strobe and the tick are decoded a cycle early and held in
   // flops, because both fan out to every band, the snapshot and the time.
+  assign frame_nxt = frame_last_r ? '0 : frame_r + FRAME_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_r      <= '0;
@@ -113,11 +117,7 @@ module mls_timebase
     end else begin
       frame_last_r <= (frame_r == FRAME_W'(FRAME_CYCLES - 2));
       tick_r       <= frame_last_r;
-      if (frame_last_r) begin
-        frame_r <= '0;
-      end else begin
-        frame_r <= frame_r + FRAME_W'(1);
-      end
+      frame_r      <= frame_nxt;
     end
   end
 
@@ -142,6 +142,7 @@ module mls_timebase
 
   assign o_tick        = tick_r;
   assign o_frame_cycle = frame_r;
+  assign o_frame_next  = frame_nxt;
   assign o_time        = time_r;
 
   // BAND CONTROL

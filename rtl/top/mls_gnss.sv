@@ -96,6 +96,7 @@ module mls_gnss
   // SAMPLE STREAM
   logic                tick;
   logic [FRAME_W-1:0]  frame_cycle;
+  logic [FRAME_W-1:0]  frame_next;
   sample_pair_t        sample;
   stime_t              sample_time;
   logic                snap;
@@ -345,6 +346,7 @@ module mls_gnss
     .o_fe_pop        (fe_pop),
     .o_tick          (tick),
     .o_frame_cycle   (frame_cycle),
+    .o_frame_next    (frame_next),
     .o_sample        (sample),
     .o_time          (sample_time),
     .o_snap          (snap),
@@ -524,7 +526,7 @@ module mls_gnss
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_tick           (tick),
-      .i_frame_cycle    (frame_cycle),
+      .i_frame_next     (frame_next),
       .i_time           (sample_time),
       .i_sample         (sample),
       .i_snap           (snap),

@@ -12,7 +12,7 @@ module mls_lane
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_tick,
-    input  logic         [FRAME_W-1:0] i_frame_cycle,
+    input  logic         [FRAME_W-1:0] i_frame_next,
     input  stime_t                     i_time,
     input  sample_pair_t               i_sample,
     input  logic                       i_snap,
@@ -61,11 +61,29 @@ module mls_lane
   logic         [ SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
 
   // SLOT SEQUENCER
-  logic                      p0_valid;
-  logic         [SLOT_W-1:0] p0_slot;
+  // Each lane keeps its own copies of the frame cycle, one for the state RAM read and one for the
+  // due compare, so the time base's counter drives neither the macro pins nor the compare.
+  logic         [FRAME_W-1:0] frame_cycle_r;
+  logic         [FRAME_W-1:0] read_frame_r;
+  logic                       p0_valid;
+  logic         [ SLOT_W-1:0] p0_slot;
+  logic                       read_valid;
+  logic         [ SLOT_W-1:0] read_slot;
 
-  assign p0_valid = 32'(i_frame_cycle) < SLOTS_USED;
-  assign p0_slot  = SLOT_W'(i_frame_cycle);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_cycle_r <= '0;
+      read_frame_r  <= '0;
+    end else begin
+      frame_cycle_r <= i_frame_next;
+      read_frame_r  <= i_frame_next;
+    end
+  end
+
+  assign p0_valid   = 32'(frame_cycle_r) < SLOTS_USED;
+  assign p0_slot    = SLOT_W'(frame_cycle_r);
+  assign read_valid = 32'(read_frame_r) < SLOTS_USED;
+  assign read_slot  = SLOT_W'(read_frame_r);
 
   // STATE RAM
   logic                     wb_valid;
@@ -81,8 +99,8 @@ module mls_lane
       .i_we   (wb_valid),
       .i_waddr(wb_slot),
       .i_wdata(wb_state),
-      .i_re   (p0_valid),
-      .i_raddr(p0_slot),
+      .i_re   (read_valid),
+      .i_raddr(read_slot),
       .o_rdata(rd_state)
   );
 
@@ -304,6 +322,7 @@ module mls_lane
   end
 
   logic                              s2_dump;
+  logic                              s2_carr_carry;
   logic       [           4:0]       s2_carr_index;
   logic       [PILOT_ARMS-1:0][31:0] s2_arm_frac;
   logic       [PILOT_ARMS-1:0][ 5:0] s2_arm_mod33;
@@ -329,6 +348,7 @@ module mls_lane
       .i_load_fetch_need(pend_fetch_need),
       .i_load_fetch_addr(pend_fetch_addr),
       .o_state          (s2_next),
+      .o_carr_carry     (s2_carr_carry),
       .o_dump           (s2_dump),
       .o_carr_index     (s2_carr_index),
       .o_arm_frac       (s2_arm_frac),
@@ -377,6 +397,7 @@ module mls_lane
   logic                                s3_valid_r;
   stime_t                              s3_time_r;
   slot_state_t                         s3_state_r;
+  logic                                s3_carr_carry_r;
   chan_status_t                        s3_status_r;
   logic                                s3_dump_r;
   logic         [           4:0]       s3_carr_index_r;
@@ -406,6 +427,7 @@ module mls_lane
     s3_slot_r         <= s2_slot_r;
     s3_time_r         <= s2_time_r;
     s3_state_r        <= s2_next;
+    s3_carr_carry_r   <= s2_carr_carry;
     s3_status_r       <= s2_status_r;
     s3_dump_r         <= s2_dump;
     s3_carr_index_r   <= s2_carr_index;
@@ -420,6 +442,16 @@ module mls_lane
     s3_fetch_own_r    <= s2_fetch_own;
     s3_fetch_sec_r    <= s2_fetch_sec;
     s3_fetch_index_r  <= s2_fetch_index;
+  end
+
+  // CARRIER CYCLE COUNT
+  slot_state_t s3_advanced;
+
+  always_comb begin
+    s3_advanced = s3_state_r;
+    s3_advanced.phase.carr_cycles = s3_state_r.phase.carr_cycles
+                                  + {32{s3_state_r.phase.carr_rate[31]}}
+                                  + 32'(s3_carr_carry_r);
   end
 
   logic s3_read_error;
@@ -459,6 +491,7 @@ module mls_lane
   // STAGE 4: ACCUMULATE, DUMP AND WRITE BACK
   logic                      s4_valid_r;
   logic         [SLOT_W-1:0] s4_slot_r;
+  logic         [SLOT_W-1:0] s4_write_slot_r;  // copy for the state RAM address
   stime_t                    s4_time_r;
   slot_state_t               s4_state_r;
   chan_status_t              s4_status_r;
@@ -490,8 +523,9 @@ module mls_lane
 
   always_ff @(posedge i_clk) begin
     s4_slot_r          <= s3_slot_r;
+    s4_write_slot_r    <= s3_slot_r;
     s4_time_r          <= s3_time_r;
-    s4_state_r         <= s3_state_r;
+    s4_state_r         <= s3_advanced;
     s4_status_r        <= s3_status_r;
     s4_dump_r          <= s3_dump_r;
     s4_replica_r       <= s3_replica;
@@ -582,7 +616,7 @@ module mls_lane
   end
 
   assign wb_valid = s4_valid_r;
-  assign wb_slot  = s4_slot_r;
+  assign wb_slot  = s4_write_slot_r;
 
   // DUMP FIFO
   dump_t fifo_in;
@@ -713,7 +747,7 @@ module mls_lane
   assert property (p_every_slot_once);
 
   property p_tick_at_cycle_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) i_tick == (i_frame_cycle == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) i_tick == (frame_cycle_r == '0);
   endproperty
   a_tick_at_cycle_zero :
   assert property (p_tick_at_cycle_zero);
@@ -775,7 +809,7 @@ module mls_lane
   assert property (p_l2c_step_placed);
 
   property p_write_back_in_frame;
-    @(posedge i_clk) disable iff (!i_rst_n) wb_valid |-> (i_frame_cycle != '0);
+    @(posedge i_clk) disable iff (!i_rst_n) wb_valid |-> (frame_cycle_r != '0);
   endproperty
   a_write_back_in_frame :
   assert property (p_write_back_in_frame);

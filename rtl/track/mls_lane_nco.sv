@@ -13,6 +13,7 @@ module mls_lane_nco
     input  logic                                i_load_fetch_need,
     input  code_addr_t                          i_load_fetch_addr,
     output slot_state_t                         o_state,
+    output logic                                o_carr_carry,
     output logic                                o_dump,
     output logic         [           4:0]       o_carr_index,
     output logic         [PILOT_ARMS-1:0][31:0] o_arm_frac,
@@ -184,7 +185,7 @@ module mls_lane_nco
   );
 
   // ADVANCE
-  logic [      63:0] carr_sum;
+  logic [      32:0] carr_sum;
   logic [      32:0] code_sum;
   logic [  CHIP_W:0] code_span;
   logic [CHIP_W-1:0] chip_up;
@@ -192,7 +193,7 @@ module mls_lane_nco
   logic              wrap;
   logic              dump_wrap;
 
-  assign carr_sum  = {phase.carr_cycles, phase.carr_frac} + {{32{phase.carr_rate[31]}}, phase.carr_rate};
+  assign carr_sum  = {1'b0, phase.carr_frac} + {1'b0, phase.carr_rate};
   assign code_sum = {1'b0, phase.code_frac} + {1'b0, phase.code_rate};
   assign carry = code_sum[32];
   assign code_span = is_l1c ? {1'b0, i_cfg.code_len} : {i_cfg.code_len, 1'b0};
@@ -200,10 +201,11 @@ module mls_lane_nco
   assign wrap = {1'b0, chip_up} == code_span;
   assign dump_wrap = (i_state.dump_pos + CHIP_W'(1)) == i_cfg.dump_chips;
   assign o_dump = carry && dump_wrap && active;
+  assign o_carr_carry = carr_sum[32];
 
   always_comb begin
+    // The cycle count is left for the next stage, which adds the registered carry.
     o_state = i_state;
-    o_state.phase.carr_cycles = carr_sum[63:32];
     o_state.phase.carr_frac = carr_sum[31:0];
     o_state.phase.code_frac = code_sum[31:0];
     if (carry) begin
@@ -292,6 +294,6 @@ module mls_lane_nco
   logic unused_bits;
   assign unused_bits = ^{unused_cm_chip, unused_cl_chip, unused_cm_pilot, unused_cm_data,
                          unused_cl_pilot, unused_cl_data, i_status.slip, i_status.sync,
-                         i_status.sec_invert, source_unused, i_cfg};
+                         i_status.sec_invert, source_unused, phase.carr_cycles, i_cfg};
 
 endmodule

@@ -487,7 +487,7 @@ class Bench {
   void cycle() {
     // inputs of this cycle
     dut->i_tick = frame_cycle == 0;
-    dut->i_frame_cycle = frame_cycle;
+    dut->i_frame_next = (frame_cycle + 1) % kFrame;
     dut->i_time = t;
     dut->i_snap = snap;
     dut->i_band_slip[0] = band_slip[0];
