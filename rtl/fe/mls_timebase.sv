@@ -96,9 +96,14 @@ module mls_timebase
   event_t                     event_r;
   event_t                     event_nxt;
   logic                       event_load;
-  logic         [       31:0] events_dropped_r;
+  logic         [       15:0] drops_low_r;
+  logic         [       15:0] drops_high_r;
+  logic                       drops_carry_r;  // carry of the low half not yet in the high half
+  logic         [       16:0] drops_low_sum;
+  logic         [       15:0] drops_high_sum;
   logic         [       31:0] drop_total;
   logic         [SOURCES-1:0] dropped_r;
+  logic                       count_rst_n_r;
 
   // SNAPSHOT
   logic                       snap_drop;
@@ -297,10 +302,13 @@ module mls_timebase
   // EVENT ARBITER
   assign out_free   = !event_valid_r || i_event_ready;
 
-  // Drops are counted a cycle late from a registered vector. The event
-  // takes the sum with that vector, so its count is the same as if the adder
-  // had been fed directly.
-  assign drop_total = events_dropped_r + 32'($countones(dropped_r));
+  // Drops are counted a cycle late from a registered vector, and the carry
+  // between the two halves of the count is registered. The event adds the
+  // vector and the carry that is still pending, so its count is the same as if
+  // one adder had been fed directly.
+  assign drops_low_sum  = {1'b0, drops_low_r} + 17'($countones(dropped_r));
+  assign drops_high_sum = drops_high_r + 16'(drops_carry_r) + 16'(drops_low_sum[16]);
+  assign drop_total     = {drops_high_sum, drops_low_sum[15:0]};
 
   always_comb begin
     event_load = 1'b0;
@@ -345,10 +353,8 @@ module mls_timebase
         pend_valid_r[source] <= 1'b0;
       end
       event_valid_r    <= 1'b0;
-      events_dropped_r <= '0;
       dropped_r        <= '0;
     end else begin
-      events_dropped_r <= drop_total;
       for (int source = 0; source < SOURCES; source++) begin
         dropped_r[source] <= fire[source] && !slot_free[source];
         if (fire[source] && slot_free[source]) begin
@@ -374,6 +380,25 @@ module mls_timebase
     end
     if (event_load) begin
       event_r <= event_nxt;
+    end
+  end
+
+  // DROP COUNT
+  // The count takes its reset from a local flop, so the reset port does not
+  // meet the count's adders.
+  always_ff @(posedge i_clk) begin
+    count_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!count_rst_n_r) begin
+      drops_low_r   <= '0;
+      drops_high_r  <= '0;
+      drops_carry_r <= 1'b0;
+    end else begin
+      drops_low_r   <= drops_low_sum[15:0];
+      drops_high_r  <= drops_high_r + 16'(drops_carry_r);
+      drops_carry_r <= drops_low_sum[16];
     end
   end
 
@@ -429,6 +454,23 @@ module mls_timebase
     a_trim_done_by_tick :
     assert property (p_trim_done_by_tick);
   end
+
+  logic [31:0] drops_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drops_check_r <= '0;
+    end else begin
+      drops_check_r <= drops_check_r + 32'($countones(dropped_r));
+    end
+  end
+
+  property p_drop_count_exact;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> (drop_total == drops_check_r + 32'($countones(dropped_r)));
+  endproperty
+  a_drop_count_exact :
+  assert property (p_drop_count_exact);
 
   property p_time_steps_once;
     @(posedge i_clk) disable iff (!i_rst_n) o_tick && $past(
