@@ -98,7 +98,7 @@ module mls_timebase
   logic                       event_load;
   logic         [       15:0] drops_low_r;
   logic         [       15:0] drops_high_r;
-  logic                       drops_carry_r;  // carry of the low half not yet in the high half
+  logic                       drops_carry_r;
   logic         [       16:0] drops_low_sum;
   logic         [       15:0] drops_high_sum;
   logic         [       31:0] drop_total;
@@ -300,7 +300,7 @@ module mls_timebase
   end
 
   // EVENT ARBITER
-  assign out_free   = !event_valid_r || i_event_ready;
+  assign out_free       = !event_valid_r || i_event_ready;
 
   // Drops are counted a cycle late from a registered vector, and the carry
   // between the two halves of the count is registered. The event adds the
@@ -352,8 +352,8 @@ module mls_timebase
       for (int source = 0; source < SOURCES; source++) begin
         pend_valid_r[source] <= 1'b0;
       end
-      event_valid_r    <= 1'b0;
-      dropped_r        <= '0;
+      event_valid_r <= 1'b0;
+      dropped_r     <= '0;
     end else begin
       for (int source = 0; source < SOURCES; source++) begin
         dropped_r[source] <= fire[source] && !slot_free[source];
@@ -466,8 +466,11 @@ module mls_timebase
   end
 
   property p_drop_count_exact;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) |-> (drop_total == drops_check_r + 32'($countones(dropped_r)));
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (drop_total == drops_check_r + 32'($countones(
+        dropped_r
+    )));
   endproperty
   a_drop_count_exact :
   assert property (p_drop_count_exact);

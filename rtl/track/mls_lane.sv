@@ -53,12 +53,12 @@ module mls_lane
   localparam int unsigned STATE_W = $bits(slot_state_t);
 
   // PER-SLOT CONTROL STATE
-  chan_status_t              status_r                                            [SLOTS];
-  logic         [ SLOTS-1:0] band_slip_r;
-  logic         [ SLOTS-1:0] discontinuous_r;
-  logic         [ SLOTS-1:0] last_dump_bad_r;
-  logic         [ SLOTS-1:0] reload_req_r;
-  logic         [ SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
+  chan_status_t               status_r                                            [SLOTS];
+  logic         [  SLOTS-1:0] band_slip_r;
+  logic         [  SLOTS-1:0] discontinuous_r;
+  logic         [  SLOTS-1:0] last_dump_bad_r;
+  logic         [  SLOTS-1:0] reload_req_r;
+  logic         [  SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
 
   // SLOT SEQUENCER
   // Each lane keeps its own copies of the frame cycle, one for the state RAM read and one for the

@@ -32,6 +32,23 @@ module mls_lane_codemem
   localparam int unsigned MEM_WIDTH = $bits(code_word_t) + PARITY_W;
   localparam int unsigned REQUESTERS = CODE_READERS + 1;  // the DMA write port is requester 0
   localparam int unsigned REQ_W = $clog2(REQUESTERS);
+  localparam int unsigned HOLD = 2;  // words the DMA can hand over ahead of a spare cycle
+
+  // WRITE HOLD
+  // The ready to the DMA comes from a register, so an accepted word waits here when the port is
+  // taken. Two entries keep one word a cycle flowing. A read of a waiting word's address returns
+  // the waiting word, so readers never see the word the DMA has already handed over as missing.
+  logic [MEM_ADDR_W-1:0] hold_addr_r    [HOLD];
+  logic [ MEM_WIDTH-1:0] hold_data_r    [HOLD];
+  logic [           1:0] hold_count_r;
+  logic [           1:0] hold_count_nxt;
+  logic                  hold_head_r;
+  logic                  hold_tail;
+  logic                  from_hold;
+  logic                  cw_ready_r;
+  logic                  accept;
+  logic                  push;
+  logic                  pop;
 
   // REQUEST VECTOR
   logic [REQUESTERS-1:0] request;
@@ -41,7 +58,7 @@ module mls_lane_codemem
   logic                  spare;
 
   always_comb begin
-    request[0] = i_cw_valid;
+    request[0] = from_hold || accept;
     for (int r = 0; r < int'(CODE_READERS); r++) begin
       request[r+1] = i_cr_valid[r];
     end
@@ -102,11 +119,87 @@ module mls_lane_codemem
     end
   end
 
+  logic [MEM_ADDR_W-1:0] write_addr;
+
   assign write_parity = {^i_cw_data.pilot, ^i_cw_data.data} ^ {PARITY_W{i_cw_corrupt}};
+  assign write_addr   = from_hold ? hold_addr_r[hold_head_r] : flat_addr(i_cw_addr);
   assign mem_en       = i_lane_valid || (grant != '0);
   assign mem_we       = grant[0];
-  assign mem_addr     = i_lane_valid ? flat_addr(i_lane_addr) : flat_addr(reader_addr);
-  assign mem_wdata    = {write_parity, i_cw_data};
+  assign mem_wdata    = from_hold ? hold_data_r[hold_head_r] : {write_parity, i_cw_data};
+
+  always_comb begin
+    if (i_lane_valid) begin
+      mem_addr = flat_addr(i_lane_addr);
+    end else if (grant[0]) begin
+      mem_addr = write_addr;
+    end else begin
+      mem_addr = flat_addr(reader_addr);
+    end
+  end
+
+  // HOLD CONTROL
+  assign from_hold      = hold_count_r != '0;
+  assign accept         = i_cw_valid && cw_ready_r;
+  assign pop            = grant[0] && from_hold;
+  assign push           = accept && (from_hold || !grant[0]);
+  assign hold_tail      = hold_head_r ^ hold_count_r[0];
+  assign hold_count_nxt = hold_count_r + 2'(push) - 2'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_count_r <= '0;
+      hold_head_r  <= 1'b0;
+      cw_ready_r   <= 1'b0;
+    end else begin
+      hold_count_r <= hold_count_nxt;
+      cw_ready_r   <= hold_count_nxt < 2'(HOLD);
+      if (pop) begin
+        hold_head_r <= !hold_head_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      hold_addr_r[hold_tail] <= flat_addr(i_cw_addr);
+      hold_data_r[hold_tail] <= {write_parity, i_cw_data};
+    end
+  end
+
+  // READS OF WAITING WORDS
+  logic                 read_now;
+  logic [     HOLD-1:0] hold_match;
+  logic                 forward_r;
+  logic [MEM_WIDTH-1:0] forward_data_r;
+  logic [MEM_WIDTH-1:0] read_data;
+
+  assign read_now = mem_en && !mem_we;
+
+  always_comb begin
+    for (int k = 0; k < int'(HOLD); k++) begin
+      hold_match[k] = (hold_addr_r[k] == mem_addr)
+                   && ((hold_count_r == 2'(HOLD)) || ((hold_count_r == 2'd1) && (1'(k) == hold_head_r)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_r <= 1'b0;
+    end else begin
+      forward_r <= read_now && (hold_match != '0);
+    end
+  end
+
+  // the newer of two matching words is the tail
+  always_ff @(posedge i_clk) begin
+    if (hold_match[!hold_head_r] && (hold_count_r == 2'(HOLD))) begin
+      forward_data_r <= hold_data_r[!hold_head_r];
+    end else begin
+      forward_data_r <= hold_data_r[hold_head_r];
+    end
+  end
+
+  assign read_data = forward_r ? forward_data_r : mem_rdata;
 
   mls_ram_1p #(
       .WORDS(MEM_WORDS),
@@ -138,11 +231,11 @@ module mls_lane_codemem
     end
   end
 
-  assign o_cw_ready      = grant[0];
-  assign o_cr_rdata      = mem_rdata[$bits(code_word_t)-1:0];
-  assign o_lane_word     = mem_rdata[$bits(code_word_t)-1:0];
-  assign o_lane_pilot_ok = ~^{mem_rdata[MEM_WIDTH-1], o_lane_word.pilot};
-  assign o_lane_data_ok  = ~^{mem_rdata[MEM_WIDTH-2], o_lane_word.data};
+  assign o_cw_ready      = cw_ready_r;
+  assign o_cr_rdata      = read_data[$bits(code_word_t)-1:0];
+  assign o_lane_word     = read_data[$bits(code_word_t)-1:0];
+  assign o_lane_pilot_ok = ~^{read_data[MEM_WIDTH-1], o_lane_word.pilot};
+  assign o_lane_data_ok  = ~^{read_data[MEM_WIDTH-2], o_lane_word.data};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -179,6 +272,18 @@ module mls_lane_codemem
   endproperty
   a_read_data_follows :
   assert property (p_read_data_follows);
+
+  property p_hold_room;
+    @(posedge i_clk) disable iff (!i_rst_n) accept |-> (hold_count_r < 2'(HOLD));
+  endproperty
+  a_hold_room :
+  assert property (p_hold_room);
+
+  property p_hold_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) hold_count_r <= 2'(HOLD);
+  endproperty
+  a_hold_bound :
+  assert property (p_hold_bound);
 
   property p_write_addr_in_area;
     @(posedge i_clk) disable iff (!i_rst_n)

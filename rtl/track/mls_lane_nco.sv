@@ -193,7 +193,7 @@ module mls_lane_nco
   logic              wrap;
   logic              dump_wrap;
 
-  assign carr_sum  = {1'b0, phase.carr_frac} + {1'b0, phase.carr_rate};
+  assign carr_sum = {1'b0, phase.carr_frac} + {1'b0, phase.carr_rate};
   assign code_sum = {1'b0, phase.code_frac} + {1'b0, phase.code_rate};
   assign carry = code_sum[32];
   assign code_span = is_l1c ? {1'b0, i_cfg.code_len} : {i_cfg.code_len, 1'b0};
