@@ -28,6 +28,18 @@ three readers share them round robin, one grant per cycle. A reader sees
 ``o_cr_rvalid`` exactly one cycle after ``o_cr_ready``, with the word on
 ``o_cr_rdata``.
 
+The lane keeps the frame cycle in its own registers, which are loaded from the
+time base's next frame cycle (``o_frame_next``). They hold the same value as
+the time base's counter, so the schedule above is unchanged.
+
+The write ready ``o_cw_ready`` comes from a register. A word that is accepted
+while the port is taken waits in a hold of two words and is written in the
+next spare cycle that the write port wins, oldest first. The ready is low
+while both entries are full, so the DMA can still hand over one word a cycle.
+A read of an address whose word is waiting returns the waiting word, so every
+reader sees a word from the cycle after its acceptance, as if it had been
+written then.
+
 Code words
 ~~~~~~~~~~
 
