@@ -22,6 +22,7 @@ module mls_timebase
     output logic         [FRAME_W-1:0] o_frame_next,
     output sample_pair_t               o_sample,
     output stime_t                     o_time,
+    output stime_t                     o_time_next,
     output logic                       o_snap,
 
     // SNAPSHOTS AND MEASUREMENTS
@@ -149,6 +150,7 @@ module mls_timebase
   assign o_frame_cycle = frame_r;
   assign o_frame_next  = frame_nxt;
   assign o_time        = time_r;
+  assign o_time_next   = time_next_r;
 
   // BAND CONTROL
   always_comb begin

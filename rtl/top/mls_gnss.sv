@@ -99,6 +99,7 @@ module mls_gnss
   logic [FRAME_W-1:0]  frame_next;
   sample_pair_t        sample;
   stime_t              sample_time;
+  stime_t              sample_time_next;
   logic                snap;
 
   // FRONT-END PORTS TO TIME BASE
@@ -349,6 +350,7 @@ module mls_gnss
     .o_frame_next    (frame_next),
     .o_sample        (sample),
     .o_time          (sample_time),
+    .o_time_next     (sample_time_next),
     .o_snap          (snap),
     .i_snap_wr_valid (snap_wr_valid),
     .i_snap_wr       (snap_wr),
@@ -528,6 +530,7 @@ module mls_gnss
       .i_tick           (tick),
       .i_frame_next     (frame_next),
       .i_time           (sample_time),
+      .i_time_next      (sample_time_next),
       .i_sample         (sample),
       .i_snap           (snap),
       .i_band_slip      (tb_band_slip),

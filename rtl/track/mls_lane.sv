@@ -14,6 +14,7 @@ module mls_lane
     input  logic                       i_tick,
     input  logic         [FRAME_W-1:0] i_frame_next,
     input  stime_t                     i_time,
+    input  stime_t                     i_time_next,
     input  sample_pair_t               i_sample,
     input  logic                       i_snap,
     input  logic                       i_band_slip      [           2],
@@ -61,29 +62,28 @@ module mls_lane
   logic         [  SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
 
   // SLOT SEQUENCER
-  // Each lane keeps its own copies of the frame cycle, one for the state RAM read and one for the
-  // due compare, so the time base's counter drives neither the macro pins nor the compare.
+  // The lane keeps the frame cycle of the next cycle and of this one in its own registers, so the
+  // time base's counter drives neither the state RAM nor the due compare. The next cycle's slot
+  // selects its pending update one cycle early.
+  logic         [FRAME_W-1:0] ahead_r;
   logic         [FRAME_W-1:0] frame_cycle_r;
-  logic         [FRAME_W-1:0] read_frame_r;
   logic                       p0_valid;
   logic         [ SLOT_W-1:0] p0_slot;
-  logic                       read_valid;
-  logic         [ SLOT_W-1:0] read_slot;
+  stime_t                     ahead_time;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ahead_r       <= FRAME_W'(1);
       frame_cycle_r <= '0;
-      read_frame_r  <= '0;
     end else begin
-      frame_cycle_r <= i_frame_next;
-      read_frame_r  <= i_frame_next;
+      ahead_r       <= (32'(i_frame_next) == FRAME_CYCLES - 1) ? '0 : i_frame_next + FRAME_W'(1);
+      frame_cycle_r <= ahead_r;
     end
   end
 
   assign p0_valid   = 32'(frame_cycle_r) < SLOTS_USED;
   assign p0_slot    = SLOT_W'(frame_cycle_r);
-  assign read_valid = 32'(read_frame_r) < SLOTS_USED;
-  assign read_slot  = SLOT_W'(read_frame_r);
+  assign ahead_time = (ahead_r == '0) ? i_time_next : i_time;
 
   // STATE RAM
   logic                     wb_valid;
@@ -99,20 +99,21 @@ module mls_lane
       .i_we   (wb_valid),
       .i_waddr(wb_slot),
       .i_wdata(wb_state),
-      .i_re   (read_valid),
-      .i_raddr(read_slot),
+      .i_re   (p0_valid),
+      .i_raddr(p0_slot),
       .o_rdata(rd_state)
   );
 
   // STAGE 1: PENDING UPDATE
-  logic                s1_valid_r;
-  logic   [SLOT_W-1:0] s1_slot_r;
-  stime_t              s1_time_r;
-  logic                s1_snap_r;
-  logic                s1_due_r;
-  logic                s1_late_r;
-  logic                p0_due;
-  logic                p0_late;
+  logic                   s1_valid_r;
+  logic      [SLOT_W-1:0] s1_slot_r;
+  stime_t                 s1_time_r;
+  logic                   s1_snap_r;
+  chan_cfg_t              s1_cfg_r;  // taken in the read cycle, out of the apply path
+  logic                   s1_due_r;
+  logic                   s1_late_r;
+  logic                   p0_due;
+  logic                   p0_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,6 +125,7 @@ module mls_lane
 
   always_ff @(posedge i_clk) begin
     s1_slot_r <= p0_slot;
+    s1_cfg_r  <= i_chan_cfg[p0_slot];
     s1_time_r <= i_time;
     s1_snap_r <= i_snap;
     s1_due_r  <= p0_due;
@@ -160,6 +162,8 @@ module mls_lane
       .i_upd_valid      (i_upd_valid),
       .i_upd_slot       (i_upd_slot),
       .i_upd            (i_upd),
+      .i_ahead_slot     (SLOT_W'(ahead_r)),
+      .i_ahead_time     (ahead_time),
       .i_early_slot     (p0_slot),
       .i_time           (i_time),
       .o_early_due      (p0_due),
@@ -198,7 +202,7 @@ module mls_lane
   logic [19:0] jump_cm_position;
   logic        s1_load_ready;
 
-  assign s1_l2c = i_chan_cfg[s1_slot_r].signal_type == SIG_L2C;
+  assign s1_l2c = s1_cfg_r.signal_type == SIG_L2C;
   assign s1_step_due = s1_valid_r && s1_l2c && pend_valid && pend_update.step && !pend_update.load
                     && (s1_time_r + stime_t'(L2C_STEP_LEAD) == pend_update.apply);
   assign s1_load_ready = pend_load_ready && (!s1_l2c || jump_ready);
@@ -229,14 +233,10 @@ module mls_lane
   logic         s1_loaded;
   logic         s1_late;
   logic         s1_refused;
-  chan_cfg_t    s1_cfg;
-
-  assign s1_cfg = i_chan_cfg[s1_slot_r];
-
   mls_lane_apply u_apply (
       .i_state        (rd_state),
       .i_status       (status_r[s1_slot_r]),
-      .i_cfg          (s1_cfg),
+      .i_cfg          (s1_cfg_r),
       .i_due          (s1_due_r),
       .i_late         (s1_late_r),
       .i_update       (pend_update),
@@ -268,7 +268,7 @@ module mls_lane
   assign s1_enter_pull_in = (s1_status.state == ST_PULL_IN)
                          && (status_r[s1_slot_r].state != ST_PULL_IN);
   assign s1_sync_found = s1_status.sync && !status_r[s1_slot_r].sync;
-  assign s1_band_slip = (band_slip_r[s1_slot_r] && !s1_enter_pull_in) || i_band_slip[s1_cfg.band];
+  assign s1_band_slip = (band_slip_r[s1_slot_r] && !s1_enter_pull_in) || i_band_slip[s1_cfg_r.band];
   assign s1_discontinuous = discontinuous_r[s1_slot_r] || s1_loaded || s1_status.slip
                          || s1_sync_found;
 
@@ -502,6 +502,7 @@ module mls_lane
   logic                      s4_parity_r;
   logic                      s4_read_error_r;
   logic                      s4_bad_r;
+  logic                      s4_add_r;
   logic                      s4_fill_r;
   logic                      s4_fill_sec_r;
   logic         [       1:0] s4_fill_index_r;
@@ -533,6 +534,7 @@ module mls_lane
     s4_wipe_q_r        <= s3_wipe_q;
     s4_parity_r        <= s3_parity;
     s4_bad_r           <= s3_sample.bad;
+    s4_add_r           <= (s3_status_r.state != ST_IDLE) && !s3_sample.bad;
     s4_fill_sec_r      <= s3_fetch_sec_r;
     s4_fill_index_r    <= s3_fetch_index_r;
     s4_fill_word_r     <= mem_word;
@@ -541,7 +543,6 @@ module mls_lane
   end
 
   logic                                    s4_active;
-  logic                                    s4_add;
   logic [       ACCS-1:0][ACC_STORE_W-1:0] s4_acc;
   logic                                    s4_saturated;
   logic [            5:0]                  s4_sec_position;
@@ -549,8 +550,7 @@ module mls_lane
   logic [SEC_INDEX_W-1:0]                  s4_sec_len;
 
   assign s4_sec_len = i_chan_cfg[s4_slot_r].sec_len;
-  assign s4_active = s4_status_r.state != ST_IDLE;
-  assign s4_add    = s4_active && !s4_bad_r;
+  assign s4_active  = s4_status_r.state != ST_IDLE;
 
   mls_lane_acc #(
       .ACC_WIDTH(ACC_WIDTH)
@@ -559,7 +559,7 @@ module mls_lane
       .i_replica  (s4_replica_r),
       .i_wipe_i   (s4_wipe_i_r),
       .i_wipe_q   (s4_wipe_q_r),
-      .i_enable   (s4_add),
+      .i_enable   (s4_add_r),
       .o_acc      (s4_acc),
       .o_saturated(s4_saturated)
   );
@@ -807,6 +807,13 @@ module mls_lane
   endproperty
   a_l2c_step_placed :
   assert property (p_l2c_step_placed);
+
+  property p_ahead_in_step;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      32'(ahead_r) == ((32'(frame_cycle_r) == FRAME_CYCLES - 1) ? 0 : 32'(frame_cycle_r) + 1);
+  endproperty
+  a_ahead_in_step :
+  assert property (p_ahead_in_step);
 
   property p_write_back_in_frame;
     @(posedge i_clk) disable iff (!i_rst_n) wb_valid |-> (frame_cycle_r != '0);

@@ -167,39 +167,50 @@ module mls_lane_codemem
   end
 
   // READS OF WAITING WORDS
-  logic                 read_now;
-  logic [     HOLD-1:0] hold_match;
-  logic                 forward_r;
-  logic [MEM_WIDTH-1:0] forward_data_r;
-  logic [MEM_WIDTH-1:0] read_data;
+  // The read address is compared in the cycle after the read, beside the macro's access. The
+  // entries that held a word in the read cycle still hold it, because a read cycle writes no word
+  // out of the hold and a new word goes to a free entry.
+  logic                  read_now;
+  logic                  read_r;
+  logic [MEM_ADDR_W-1:0] read_addr_r;
+  logic [      HOLD-1:0] read_live_r;
+  logic [      HOLD-1:0] hold_live;
+  logic [      HOLD-1:0] forward_match;
+  logic                  forward_index;
+  logic [ MEM_WIDTH-1:0] read_data;
 
   assign read_now = mem_en && !mem_we;
 
   always_comb begin
     for (int k = 0; k < int'(HOLD); k++) begin
-      hold_match[k] = (hold_addr_r[k] == mem_addr)
-                   && ((hold_count_r == 2'(HOLD)) || ((hold_count_r == 2'd1) && (1'(k) == hold_head_r)));
+      hold_live[k] = (hold_count_r == 2'(HOLD)) || ((hold_count_r == 2'd1) && (1'(k) == hold_head_r));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      forward_r <= 1'b0;
+      read_r      <= 1'b0;
+      read_live_r <= '0;
     end else begin
-      forward_r <= read_now && (hold_match != '0);
+      read_r      <= read_now;
+      read_live_r <= hold_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= mem_addr;
+  end
+
+  always_comb begin
+    for (int k = 0; k < int'(HOLD); k++) begin
+      forward_match[k] = read_r && read_live_r[k] && (hold_addr_r[k] == read_addr_r);
     end
   end
 
   // the newer of two matching words is the tail
-  always_ff @(posedge i_clk) begin
-    if (hold_match[!hold_head_r] && (hold_count_r == 2'(HOLD))) begin
-      forward_data_r <= hold_data_r[!hold_head_r];
-    end else begin
-      forward_data_r <= hold_data_r[hold_head_r];
-    end
-  end
-
-  assign read_data = forward_r ? forward_data_r : mem_rdata;
+  assign forward_index = (forward_match[!hold_head_r] && (read_live_r == '1)) ? !hold_head_r
+                                                                                : hold_head_r;
+  assign read_data = (forward_match != '0) ? hold_data_r[forward_index] : mem_rdata;
 
   mls_ram_1p #(
       .WORDS(MEM_WORDS),

@@ -11,6 +11,8 @@ module mls_lane_pending
     input  logic                           i_upd_valid,
     input  logic         [     SLOT_W-1:0] i_upd_slot,
     input  pend_update_t                   i_upd,
+    input  logic         [     SLOT_W-1:0] i_ahead_slot,
+    input  stime_t                         i_ahead_time,
     input  logic         [     SLOT_W-1:0] i_early_slot,
     input  stime_t                         i_time,
     output logic                           o_early_due,
@@ -250,16 +252,34 @@ module mls_lane_pending
     end
   end
 
-  // APPLY TIME, COMPARED ONE CYCLE AHEAD OF THE READ
+  // APPLY TIME
+  // The slot of the next cycle is compared with that cycle's time one cycle ahead, so the select
+  // and the compare take a cycle of their own. An update that arrives in the cycle of the early read
+  // is compared directly.
+  logic   ahead_bypass;
+  logic   ahead_valid;
+  stime_t ahead_apply;
+  logic   ahead_due_r;
+  logic   ahead_late_r;
   logic   early_bypass;
-  logic   early_valid;
-  stime_t early_apply;
+
+  assign ahead_bypass = i_upd_valid && (i_upd_slot == i_ahead_slot);
+  assign ahead_valid  = ahead_bypass || valid_r[i_ahead_slot];
+  assign ahead_apply  = ahead_bypass ? i_upd.apply : update_r[i_ahead_slot].apply;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_due_r  <= 1'b0;
+      ahead_late_r <= 1'b0;
+    end else begin
+      ahead_due_r  <= ahead_valid && (ahead_apply <= i_ahead_time);
+      ahead_late_r <= ahead_valid && (ahead_apply < i_ahead_time);
+    end
+  end
 
   assign early_bypass = i_upd_valid && (i_upd_slot == i_early_slot);
-  assign early_valid  = early_bypass || valid_r[i_early_slot];
-  assign early_apply  = early_bypass ? i_upd.apply : update_r[i_early_slot].apply;
-  assign o_early_due  = early_valid && (early_apply <= i_time);
-  assign o_early_late = early_valid && (early_apply < i_time);
+  assign o_early_due  = early_bypass ? (i_upd.apply <= i_time) : ahead_due_r;
+  assign o_early_late = early_bypass ? (i_upd.apply < i_time) : ahead_late_r;
 
   // READ PORT
   logic read_words_ready;

@@ -489,6 +489,7 @@ class Bench {
     dut->i_tick = frame_cycle == 0;
     dut->i_frame_next = (frame_cycle + 1) % kFrame;
     dut->i_time = t;
+    dut->i_time_next = t + 1;
     dut->i_snap = snap;
     dut->i_band_slip[0] = band_slip[0];
     dut->i_band_slip[1] = band_slip[1];
