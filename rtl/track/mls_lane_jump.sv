@@ -35,7 +35,7 @@ module mls_lane_jump
   } result_t;
 
   typedef struct packed {
-    logic [19:0]               cm_base;
+    logic [CHIP_W-2:0]         cm_base;  // composite chip over two
     logic [19:0]               cl_base;
     logic signed [DELTA_W-1:0] delta;
   } plan_t;
@@ -67,7 +67,7 @@ module mls_lane_jump
           $signed({{(SUM_W - 36) {sixteenths[k][7]}}, sixteenths[k], 28'd0});
       doubled = $signed({sum[k][SUM_W-1], sum[k][SUM_W-1:32]}) +
           $signed({{(SUM_W - 32) {1'b0}}, source[k].chip[0]});
-      plan[k].cm_base = 20'(source[k].chip >> 1);
+      plan[k].cm_base = (CHIP_W - 1)'(source[k].chip >> 1);
       plan[k].cl_base = source[k].cl_count;
       plan[k].delta = DELTA_W'(doubled >>> 1);
     end
@@ -121,7 +121,7 @@ module mls_lane_jump
       .i_req_taps    (req_which ? req_cfg.cl_taps : req_cfg.cm_taps),
       .i_req_init    (req_which ? req_cfg.cl_init : req_cfg.cm_init),
       .i_req_length  (req_which ? req_cfg.cl_len : 20'(req_cfg.code_len)),
-      .i_req_base    (req_which ? req_plan.cl_base : req_plan.cm_base),
+      .i_req_base    (req_which ? req_plan.cl_base : 20'(req_plan.cm_base)),
       .i_req_delta   (21'(req_plan.delta)),
       .i_req_tag     ({gen_r[req_slot], req_which, req_slot}),
       .o_rsp_valid   (rsp_valid),
