@@ -28,9 +28,13 @@ three readers share them round robin, one grant per cycle. A reader sees
 ``o_cr_rvalid`` exactly one cycle after ``o_cr_ready``, with the word on
 ``o_cr_rdata``.
 
-The lane keeps the frame cycle in its own registers, which are loaded from the
-time base's next frame cycle (``o_frame_next``). They hold the same value as
-the time base's counter, so the schedule above is unchanged.
+The lane keeps the frame cycle of this cycle and of the next one in its own
+registers, which are loaded from the time base's next frame cycle
+(``o_frame_next``). The pending update of the next cycle's slot is selected,
+and its apply sample compared, one cycle ahead. When the next cycle starts a
+frame, the compare takes the time base's next sample (``o_time_next``). An
+update that arrives in the read cycle of its slot is compared in that cycle.
+The schedule above is unchanged.
 
 The write ready ``o_cw_ready`` comes from a register. A word that is accepted
 while the port is taken waits in a hold of two words and is written in the
