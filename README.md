@@ -245,7 +245,7 @@ but do not fail it.
   style asks for.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
-- Mutant M11 left the table because its line is gone from the time base, and
-  M31 was drawn in its place. M02 and M14 were pointed back at their drawn
+- Mutants M11 and M12 left the table because their lines are gone from the
+  time base, and M31 and M32 were drawn in their places. M02 and M14 were pointed back at their drawn
   statements after edits moved them below other lines of the same text
   (`dv/mutants/README.rst`).
