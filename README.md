@@ -246,6 +246,6 @@ but do not fail it.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
 - Mutants M11 and M12 left the table because their lines are gone from the
-  time base, and M31 and M32 were drawn in their places. M02 and M14 were pointed back at their drawn
-  statements after edits moved them below other lines of the same text
-  (`dv/mutants/README.rst`).
+  time base, and M31 and M32 were drawn in their places. M02 and M14 were
+  pointed back at their drawn statements after edits moved them below other
+  lines of the same text (`dv/mutants/README.rst`).
