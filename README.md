@@ -197,13 +197,15 @@ but do not fail it.
   event ring's staging buffer without room, and the peak search's hold only
   covers a full staging buffer. The event ring needs a staging buffer per
   waiting source before results can wait for room.
-- Timing of the default build is not met: worst slack -1,033 ps by the layout
-  estimate (`make synth`, run before the last merges), from the lane's
-  `s2_state_r` to `s3_state_r`. The pipelining of the lanes, the
-  verification unit's task selection and the replica, a registered frame
-  strobe into the lanes, a registered code-memory ready to the DMA (-633 ps)
-  and a split of the snapshot's 64-bit epoch add (-748 ps) are not done. The
-  design holds 125,784 registers. The AXI valid and ready outputs are gated
+- Timing of the default build is not met: worst slack -1,335 ps by the layout
+  estimate (`make synth`), from the verification unit's `queue_read_r` to
+  `req_pending_r`. No lane or time-base path is among the four worst
+  register paths of the estimate. The synthesis aims only at what is in
+  reach, so the netlist timing of the other units is loose while this path
+  fails (the lane's apply stage reads -1,730 ps there, before repair). The
+  pipelining of the verification unit's task selection and the replica and a
+  split of the snapshot's 64-bit epoch add (-748 ps) are not done. The design
+  holds 155,319 registers. The AXI valid and ready outputs are gated
   by `i_rst_n` and so depend on an input combinationally. The synthesis
   make fragment still raises the memory limit to 8,192 bits, although the
   shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
