@@ -28,6 +28,22 @@ three readers share them round robin, one grant per cycle. A reader sees
 ``o_cr_rvalid`` exactly one cycle after ``o_cr_ready``, with the word on
 ``o_cr_rdata``.
 
+The lane keeps the frame cycle of this cycle and of the next one in its own
+registers, which are loaded from the time base's next frame cycle
+(``o_frame_next``). The pending update of the next cycle's slot is selected,
+and its apply sample compared, one cycle ahead. When the next cycle starts a
+frame, the compare takes the time base's next sample (``o_time_next``). An
+update that arrives in the read cycle of its slot is compared in that cycle.
+The schedule above is unchanged.
+
+The write ready ``o_cw_ready`` comes from a register. A word that is accepted
+while the port is taken waits in a hold of two words and is written in the
+next spare cycle that the write port wins, oldest first. The ready is low
+while both entries are full, so the DMA can still hand over one word a cycle.
+A read of an address whose word is waiting returns the waiting word, so every
+reader sees a word from the cycle after its acceptance, as if it had been
+written then.
+
 Code words
 ~~~~~~~~~~
 

@@ -19,8 +19,10 @@ module mls_timebase
     // SAMPLE STREAM
     output logic                       o_tick,
     output logic         [FRAME_W-1:0] o_frame_cycle,
+    output logic         [FRAME_W-1:0] o_frame_next,
     output sample_pair_t               o_sample,
     output stime_t                     o_time,
+    output stime_t                     o_time_next,
     output logic                       o_snap,
 
     // SNAPSHOTS AND MEASUREMENTS
@@ -55,6 +57,7 @@ module mls_timebase
 
   // FRAME AND TIME
   logic         [FRAME_W-1:0] frame_r;
+  logic         [FRAME_W-1:0] frame_nxt;
   logic                       frame_last_r;
   logic                       tick_r;
   stime_t                     time_r;
@@ -94,9 +97,14 @@ module mls_timebase
   event_t                     event_r;
   event_t                     event_nxt;
   logic                       event_load;
-  logic         [       31:0] events_dropped_r;
+  logic         [       15:0] drops_low_r;
+  logic         [       15:0] drops_high_r;
+  logic                       drops_carry_r;
+  logic         [       16:0] drops_low_sum;
+  logic         [       15:0] drops_high_sum;
   logic         [       31:0] drop_total;
   logic         [SOURCES-1:0] dropped_r;
+  logic                       count_rst_n_r;
 
   // SNAPSHOT
   logic                       snap_drop;
@@ -105,6 +113,8 @@ module mls_timebase
   // FRAME COUNTER
   // The last-cycle strobe and the tick are decoded a cycle early and held in
   // flops, because both fan out to every band, the snapshot and the time.
+  assign frame_nxt = frame_last_r ? '0 : frame_r + FRAME_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_r      <= '0;
@@ -113,11 +123,7 @@ module mls_timebase
     end else begin
       frame_last_r <= (frame_r == FRAME_W'(FRAME_CYCLES - 2));
       tick_r       <= frame_last_r;
-      if (frame_last_r) begin
-        frame_r <= '0;
-      end else begin
-        frame_r <= frame_r + FRAME_W'(1);
-      end
+      frame_r      <= frame_nxt;
     end
   end
 
@@ -142,7 +148,9 @@ module mls_timebase
 
   assign o_tick        = tick_r;
   assign o_frame_cycle = frame_r;
+  assign o_frame_next  = frame_nxt;
   assign o_time        = time_r;
+  assign o_time_next   = time_next_r;
 
   // BAND CONTROL
   always_comb begin
@@ -294,12 +302,15 @@ module mls_timebase
   end
 
   // EVENT ARBITER
-  assign out_free   = !event_valid_r || i_event_ready;
+  assign out_free       = !event_valid_r || i_event_ready;
 
-  // Drops are counted a cycle late from a registered vector. The event
-  // takes the sum with that vector, so its count is the same as if the adder
-  // had been fed directly.
-  assign drop_total = events_dropped_r + 32'($countones(dropped_r));
+  // Drops are counted a cycle late from a registered vector, and the carry
+  // between the two halves of the count is registered. The event adds the
+  // vector and the carry that is still pending, so its count is the same as if
+  // one adder had been fed directly.
+  assign drops_low_sum  = {1'b0, drops_low_r} + 17'($countones(dropped_r));
+  assign drops_high_sum = drops_high_r + 16'(drops_carry_r) + 16'(drops_low_sum[16]);
+  assign drop_total     = {drops_high_sum, drops_low_sum[15:0]};
 
   always_comb begin
     event_load = 1'b0;
@@ -343,11 +354,9 @@ module mls_timebase
       for (int source = 0; source < SOURCES; source++) begin
         pend_valid_r[source] <= 1'b0;
       end
-      event_valid_r    <= 1'b0;
-      events_dropped_r <= '0;
-      dropped_r        <= '0;
+      event_valid_r <= 1'b0;
+      dropped_r     <= '0;
     end else begin
-      events_dropped_r <= drop_total;
       for (int source = 0; source < SOURCES; source++) begin
         dropped_r[source] <= fire[source] && !slot_free[source];
         if (fire[source] && slot_free[source]) begin
@@ -373,6 +382,25 @@ module mls_timebase
     end
     if (event_load) begin
       event_r <= event_nxt;
+    end
+  end
+
+  // DROP COUNT
+  // The count takes its reset from a local flop, so the reset port does not
+  // meet the count's adders.
+  always_ff @(posedge i_clk) begin
+    count_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!count_rst_n_r) begin
+      drops_low_r   <= '0;
+      drops_high_r  <= '0;
+      drops_carry_r <= 1'b0;
+    end else begin
+      drops_low_r   <= drops_low_sum[15:0];
+      drops_high_r  <= drops_high_r + 16'(drops_carry_r);
+      drops_carry_r <= drops_low_sum[16];
     end
   end
 
@@ -428,6 +456,26 @@ module mls_timebase
     a_trim_done_by_tick :
     assert property (p_trim_done_by_tick);
   end
+
+  logic [31:0] drops_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drops_check_r <= '0;
+    end else begin
+      drops_check_r <= drops_check_r + 32'($countones(dropped_r));
+    end
+  end
+
+  property p_drop_count_exact;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (drop_total == drops_check_r + 32'($countones(
+        dropped_r
+    )));
+  endproperty
+  a_drop_count_exact :
+  assert property (p_drop_count_exact);
 
   property p_time_steps_once;
     @(posedge i_clk) disable iff (!i_rst_n) o_tick && $past(

@@ -96,8 +96,10 @@ module mls_gnss
   // SAMPLE STREAM
   logic                tick;
   logic [FRAME_W-1:0]  frame_cycle;
+  logic [FRAME_W-1:0]  frame_next;
   sample_pair_t        sample;
   stime_t              sample_time;
+  stime_t              sample_time_next;
   logic                snap;
 
   // FRONT-END PORTS TO TIME BASE
@@ -345,8 +347,10 @@ module mls_gnss
     .o_fe_pop        (fe_pop),
     .o_tick          (tick),
     .o_frame_cycle   (frame_cycle),
+    .o_frame_next    (frame_next),
     .o_sample        (sample),
     .o_time          (sample_time),
+    .o_time_next     (sample_time_next),
     .o_snap          (snap),
     .i_snap_wr_valid (snap_wr_valid),
     .i_snap_wr       (snap_wr),
@@ -524,8 +528,9 @@ module mls_gnss
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_tick           (tick),
-      .i_frame_cycle    (frame_cycle),
+      .i_frame_next     (frame_next),
       .i_time           (sample_time),
+      .i_time_next      (sample_time_next),
       .i_sample         (sample),
       .i_snap           (snap),
       .i_band_slip      (tb_band_slip),

@@ -12,8 +12,9 @@ module mls_lane
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_tick,
-    input  logic         [FRAME_W-1:0] i_frame_cycle,
+    input  logic         [FRAME_W-1:0] i_frame_next,
     input  stime_t                     i_time,
+    input  stime_t                     i_time_next,
     input  sample_pair_t               i_sample,
     input  logic                       i_snap,
     input  logic                       i_band_slip      [           2],
@@ -53,19 +54,36 @@ module mls_lane
   localparam int unsigned STATE_W = $bits(slot_state_t);
 
   // PER-SLOT CONTROL STATE
-  chan_status_t              status_r                                            [SLOTS];
-  logic         [ SLOTS-1:0] band_slip_r;
-  logic         [ SLOTS-1:0] discontinuous_r;
-  logic         [ SLOTS-1:0] last_dump_bad_r;
-  logic         [ SLOTS-1:0] reload_req_r;
-  logic         [ SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
+  chan_status_t               status_r                                            [SLOTS];
+  logic         [  SLOTS-1:0] band_slip_r;
+  logic         [  SLOTS-1:0] discontinuous_r;
+  logic         [  SLOTS-1:0] last_dump_bad_r;
+  logic         [  SLOTS-1:0] reload_req_r;
+  logic         [  SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
 
   // SLOT SEQUENCER
-  logic                      p0_valid;
-  logic         [SLOT_W-1:0] p0_slot;
+  // The lane keeps the frame cycle of the next cycle and of this one in its own registers, so the
+  // time base's counter drives neither the state RAM nor the due compare. The next cycle's slot
+  // selects its pending update one cycle early.
+  logic         [FRAME_W-1:0] ahead_r;
+  logic         [FRAME_W-1:0] frame_cycle_r;
+  logic                       p0_valid;
+  logic         [ SLOT_W-1:0] p0_slot;
+  stime_t                     ahead_time;
 
-  assign p0_valid = 32'(i_frame_cycle) < SLOTS_USED;
-  assign p0_slot  = SLOT_W'(i_frame_cycle);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r       <= FRAME_W'(1);
+      frame_cycle_r <= '0;
+    end else begin
+      ahead_r       <= (32'(i_frame_next) == FRAME_CYCLES - 1) ? '0 : i_frame_next + FRAME_W'(1);
+      frame_cycle_r <= ahead_r;
+    end
+  end
+
+  assign p0_valid   = 32'(frame_cycle_r) < SLOTS_USED;
+  assign p0_slot    = SLOT_W'(frame_cycle_r);
+  assign ahead_time = (ahead_r == '0) ? i_time_next : i_time;
 
   // STATE RAM
   logic                     wb_valid;
@@ -87,14 +105,15 @@ module mls_lane
   );
 
   // STAGE 1: PENDING UPDATE
-  logic                s1_valid_r;
-  logic   [SLOT_W-1:0] s1_slot_r;
-  stime_t              s1_time_r;
-  logic                s1_snap_r;
-  logic                s1_due_r;
-  logic                s1_late_r;
-  logic                p0_due;
-  logic                p0_late;
+  logic                   s1_valid_r;
+  logic      [SLOT_W-1:0] s1_slot_r;
+  stime_t                 s1_time_r;
+  logic                   s1_snap_r;
+  chan_cfg_t              s1_cfg_r;  // taken in the read cycle, out of the apply path
+  logic                   s1_due_r;
+  logic                   s1_late_r;
+  logic                   p0_due;
+  logic                   p0_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,6 +125,7 @@ module mls_lane
 
   always_ff @(posedge i_clk) begin
     s1_slot_r <= p0_slot;
+    s1_cfg_r  <= i_chan_cfg[p0_slot];
     s1_time_r <= i_time;
     s1_snap_r <= i_snap;
     s1_due_r  <= p0_due;
@@ -142,6 +162,8 @@ module mls_lane
       .i_upd_valid      (i_upd_valid),
       .i_upd_slot       (i_upd_slot),
       .i_upd            (i_upd),
+      .i_ahead_slot     (SLOT_W'(ahead_r)),
+      .i_ahead_time     (ahead_time),
       .i_early_slot     (p0_slot),
       .i_time           (i_time),
       .o_early_due      (p0_due),
@@ -180,7 +202,7 @@ module mls_lane
   logic [19:0] jump_cm_position;
   logic        s1_load_ready;
 
-  assign s1_l2c = i_chan_cfg[s1_slot_r].signal_type == SIG_L2C;
+  assign s1_l2c = s1_cfg_r.signal_type == SIG_L2C;
   assign s1_step_due = s1_valid_r && s1_l2c && pend_valid && pend_update.step && !pend_update.load
                     && (s1_time_r + stime_t'(L2C_STEP_LEAD) == pend_update.apply);
   assign s1_load_ready = pend_load_ready && (!s1_l2c || jump_ready);
@@ -211,14 +233,10 @@ module mls_lane
   logic         s1_loaded;
   logic         s1_late;
   logic         s1_refused;
-  chan_cfg_t    s1_cfg;
-
-  assign s1_cfg = i_chan_cfg[s1_slot_r];
-
   mls_lane_apply u_apply (
       .i_state        (rd_state),
       .i_status       (status_r[s1_slot_r]),
-      .i_cfg          (s1_cfg),
+      .i_cfg          (s1_cfg_r),
       .i_due          (s1_due_r),
       .i_late         (s1_late_r),
       .i_update       (pend_update),
@@ -250,8 +268,8 @@ module mls_lane
 
   assign s1_enter_track = (s1_status.state == ST_TRACK) && (status_r[s1_slot_r].state != ST_TRACK);
   assign s1_sync_found = s1_status.sync && !status_r[s1_slot_r].sync;
-  assign s1_band_bad = ((s1_cfg.band == BAND_L1) ? i_sample.l1.bad : i_sample.l2.bad)
-                    || i_band_slip[s1_cfg.band];
+  assign s1_band_bad = ((s1_cfg_r.band == BAND_L1) ? i_sample.l1.bad : i_sample.l2.bad)
+                    || i_band_slip[s1_cfg_r.band];
 
   // Any bad sample of the band marks the channel until it enters TRACK again. The entry restarts
   // the mark from the bad flag of the integration in progress, so a fault after the dump that
@@ -310,6 +328,7 @@ module mls_lane
   end
 
   logic                              s2_dump;
+  logic                              s2_carr_carry;
   logic       [           4:0]       s2_carr_index;
   logic       [PILOT_ARMS-1:0][31:0] s2_arm_frac;
   logic       [PILOT_ARMS-1:0][ 5:0] s2_arm_mod33;
@@ -335,6 +354,7 @@ module mls_lane
       .i_load_fetch_need(pend_fetch_need),
       .i_load_fetch_addr(pend_fetch_addr),
       .o_state          (s2_next),
+      .o_carr_carry     (s2_carr_carry),
       .o_dump           (s2_dump),
       .o_carr_index     (s2_carr_index),
       .o_arm_frac       (s2_arm_frac),
@@ -383,6 +403,7 @@ module mls_lane
   logic                                s3_valid_r;
   stime_t                              s3_time_r;
   slot_state_t                         s3_state_r;
+  logic                                s3_carr_carry_r;
   chan_status_t                        s3_status_r;
   logic                                s3_dump_r;
   logic         [           4:0]       s3_carr_index_r;
@@ -412,6 +433,7 @@ module mls_lane
     s3_slot_r         <= s2_slot_r;
     s3_time_r         <= s2_time_r;
     s3_state_r        <= s2_next;
+    s3_carr_carry_r   <= s2_carr_carry;
     s3_status_r       <= s2_status_r;
     s3_dump_r         <= s2_dump;
     s3_carr_index_r   <= s2_carr_index;
@@ -426,6 +448,16 @@ module mls_lane
     s3_fetch_own_r    <= s2_fetch_own;
     s3_fetch_sec_r    <= s2_fetch_sec;
     s3_fetch_index_r  <= s2_fetch_index;
+  end
+
+  // CARRIER CYCLE COUNT
+  slot_state_t s3_advanced;
+
+  always_comb begin
+    s3_advanced = s3_state_r;
+    s3_advanced.phase.carr_cycles = s3_state_r.phase.carr_cycles
+                                  + {32{s3_state_r.phase.carr_rate[31]}}
+                                  + 32'(s3_carr_carry_r);
   end
 
   logic s3_read_error;
@@ -465,6 +497,7 @@ module mls_lane
   // STAGE 4: ACCUMULATE, DUMP AND WRITE BACK
   logic                      s4_valid_r;
   logic         [SLOT_W-1:0] s4_slot_r;
+  logic         [SLOT_W-1:0] s4_write_slot_r;  // copy for the state RAM address
   stime_t                    s4_time_r;
   slot_state_t               s4_state_r;
   chan_status_t              s4_status_r;
@@ -475,6 +508,7 @@ module mls_lane
   logic                      s4_parity_r;
   logic                      s4_read_error_r;
   logic                      s4_bad_r;
+  logic                      s4_add_r;
   logic                      s4_fill_r;
   logic                      s4_fill_sec_r;
   logic         [       1:0] s4_fill_index_r;
@@ -496,8 +530,9 @@ module mls_lane
 
   always_ff @(posedge i_clk) begin
     s4_slot_r          <= s3_slot_r;
+    s4_write_slot_r    <= s3_slot_r;
     s4_time_r          <= s3_time_r;
-    s4_state_r         <= s3_state_r;
+    s4_state_r         <= s3_advanced;
     s4_status_r        <= s3_status_r;
     s4_dump_r          <= s3_dump_r;
     s4_replica_r       <= s3_replica;
@@ -505,6 +540,7 @@ module mls_lane
     s4_wipe_q_r        <= s3_wipe_q;
     s4_parity_r        <= s3_parity;
     s4_bad_r           <= s3_sample.bad;
+    s4_add_r           <= (s3_status_r.state != ST_IDLE) && !s3_sample.bad;
     s4_fill_sec_r      <= s3_fetch_sec_r;
     s4_fill_index_r    <= s3_fetch_index_r;
     s4_fill_word_r     <= mem_word;
@@ -513,7 +549,6 @@ module mls_lane
   end
 
   logic                                    s4_active;
-  logic                                    s4_add;
   logic [       ACCS-1:0][ACC_STORE_W-1:0] s4_acc;
   logic                                    s4_saturated;
   logic [            5:0]                  s4_sec_position;
@@ -521,8 +556,7 @@ module mls_lane
   logic [SEC_INDEX_W-1:0]                  s4_sec_len;
 
   assign s4_sec_len = i_chan_cfg[s4_slot_r].sec_len;
-  assign s4_active = s4_status_r.state != ST_IDLE;
-  assign s4_add    = s4_active && !s4_bad_r;
+  assign s4_active  = s4_status_r.state != ST_IDLE;
 
   mls_lane_acc #(
       .ACC_WIDTH(ACC_WIDTH)
@@ -531,7 +565,7 @@ module mls_lane
       .i_replica  (s4_replica_r),
       .i_wipe_i   (s4_wipe_i_r),
       .i_wipe_q   (s4_wipe_q_r),
-      .i_enable   (s4_add),
+      .i_enable   (s4_add_r),
       .o_acc      (s4_acc),
       .o_saturated(s4_saturated)
   );
@@ -588,7 +622,7 @@ module mls_lane
   end
 
   assign wb_valid = s4_valid_r;
-  assign wb_slot  = s4_slot_r;
+  assign wb_slot  = s4_write_slot_r;
 
   // DUMP FIFO
   dump_t fifo_in;
@@ -719,7 +753,7 @@ module mls_lane
   assert property (p_every_slot_once);
 
   property p_tick_at_cycle_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) i_tick == (i_frame_cycle == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) i_tick == (frame_cycle_r == '0);
   endproperty
   a_tick_at_cycle_zero :
   assert property (p_tick_at_cycle_zero);
@@ -780,8 +814,15 @@ module mls_lane
   a_l2c_step_placed :
   assert property (p_l2c_step_placed);
 
+  property p_ahead_in_step;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      32'(ahead_r) == ((32'(frame_cycle_r) == FRAME_CYCLES - 1) ? 0 : 32'(frame_cycle_r) + 1);
+  endproperty
+  a_ahead_in_step :
+  assert property (p_ahead_in_step);
+
   property p_write_back_in_frame;
-    @(posedge i_clk) disable iff (!i_rst_n) wb_valid |-> (i_frame_cycle != '0);
+    @(posedge i_clk) disable iff (!i_rst_n) wb_valid |-> (frame_cycle_r != '0);
   endproperty
   a_write_back_in_frame :
   assert property (p_write_back_in_frame);

@@ -197,13 +197,15 @@ but do not fail it.
   event ring's staging buffer without room, and the peak search's hold only
   covers a full staging buffer. The event ring needs a staging buffer per
   waiting source before results can wait for room.
-- Timing of the default build is not met: worst slack -1,402 ps by the
-  layout estimate (`make synth`, see `syn/README.rst` for the run), from the
-  verification unit's task channel to its abort report. The pipelining of the
-  lanes, the verification unit's task selection and the replica, a
-  registered frame strobe into the lanes and a registered code-memory ready
-  to the DMA (-633 ps) are not done. The design holds 154,855 registers,
-  counted by unit in `syn/README.rst`. The AXI valid and ready outputs are gated
+- Timing of the default build is not met: worst slack -1,335 ps by the layout
+  estimate (`make synth`), from the verification unit's `queue_read_r` to
+  `req_pending_r`. No lane or time-base path is among the four worst
+  register paths of the estimate. The synthesis aims only at what is in
+  reach, so the netlist timing of the other units is loose while this path
+  fails (the lane's apply stage reads -1,730 ps there, before repair). The
+  pipelining of the verification unit's task selection and the replica are not
+  done. The design
+  holds 155,319 registers. The AXI valid and ready outputs are gated
   by `i_rst_n` and so depend on an input combinationally. The synthesis
   make fragment still raises the memory limit to 8,192 bits, although the
   shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
@@ -256,7 +258,7 @@ but do not fail it.
   style asks for.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
-- Mutant M11 left the table because its line is gone from the time base, and
-  M31 was drawn in its place. M02 and M14 were pointed back at their drawn
-  statements after edits moved them below other lines of the same text
-  (`dv/mutants/README.rst`).
+- Mutants M11 and M12 left the table because their lines are gone from the
+  time base, and M31 and M32 were drawn in their places. M02 and M14 were
+  pointed back at their drawn statements after edits moved them below other
+  lines of the same text (`dv/mutants/README.rst`).
