@@ -35,16 +35,29 @@ of ``2^k`` records is written at ``BASE + (i mod 2^k) * B``, where ``B`` is
 reads records from ``RD_INDEX`` up to ``WR_INDEX`` and then writes the new
 ``RD_INDEX``.
 
-Each ring has its own staging buffer of eight records inside the block.
-Records leave a staging buffer in the order they entered it. When a record
-reaches the head of its buffer the ring decides its fate:
+The measurement and correlator rings each have one staging buffer of eight
+records inside the block. The event ring has two of them: the drop buffer
+takes the events of the loop engine, the code loads and the time base, and
+the wait buffer takes the events of verification and the peak-search
+results. Records leave a staging buffer in the order they entered it. When a
+record reaches the head of its buffer the ring decides its fate:
 
 * It is issued when the ring is enabled, not stopped and has room, which is
   when ``ISSUE_INDEX - RD_INDEX < 2^k``. Issuing assigns it index
   ``ISSUE_INDEX`` and increments ``ISSUE_INDEX``, so records in flight count
   against the room and a record never overwrites one the host has not read.
+* A record of the wait buffer stays at the head while the ring is enabled
+  and not stopped but has no room. It is issued once the host frees a
+  record, and it is neither dropped nor counted.
 * Otherwise it is dropped. ``DROPS`` increments and ``IRQ_STATUS`` bit 3 is
   set.
+
+The event ring issues the older of its two head records first, by the order
+in which the buffers took them. A record taken by both buffers in the same
+cycle counts as taken after the drop buffer's. A drop-buffer record that
+meets no room is dropped even while an older record waits in the wait
+buffer. A dropped record is never issued, so the records written to the
+event ring keep the order in which they were taken.
 
 An issued record is written whole as one burst. ``WR_INDEX`` increments when
 the record's write response is OKAY, in index order, and ``IRQ_STATUS`` bit 0,
@@ -68,26 +81,30 @@ writes in flight complete and drops the records that reach its head.
 Record sources
 ~~~~~~~~~~~~~~
 
-================  ===========  ===========  ==========================================
-Source            Ring         Handshake    When the staging buffer is full
-================  ===========  ===========  ==========================================
-time base         measurement  valid/ready  waits
-loop engine       correlator   push         dropped and counted
-loop engine       event        push         dropped and counted
-code loads        event        valid/ready  waits
-verification      event        valid/ready  waits
-time base         event        valid/ready  waits
-peak search       event        valid/ready  waits
-================  ===========  ===========  ==========================================
+================  ===========  ===========  ===========  ===================  ===================
+Source            Ring         Buffer       Handshake    Buffer full          Ring without room
+================  ===========  ===========  ===========  ===================  ===================
+time base         measurement  measurement  valid/ready  waits                dropped and counted
+loop engine       correlator   correlator   push         dropped and counted  dropped and counted
+loop engine       event        drop         push         dropped and counted  dropped and counted
+code loads        event        drop         valid/ready  waits                dropped and counted
+time base         event        drop         valid/ready  waits                dropped and counted
+verification      event        wait         valid/ready  waits                waits at the head
+peak search       event        wait         valid/ready  waits                waits at the head
+================  ===========  ===========  ===========  ===================  ===================
 
 A push source offers a record for one cycle and never waits. A push seen
-with ``ready`` low is a drop that counts in ``DROPS`` of its ring. The event
-ring takes one event per cycle. When several event sources are valid in the
-same cycle they are taken in this order: loop engine, code loads,
-verification, time base, peak search. The measurement record
-and the correlator record are written as delivered. The event record is
-built from the event as the Event record section states, and a peak-search result
-becomes an ``EV_ACQ_RESULT`` record.
+with ``ready`` low is a drop that counts in ``DROPS`` of its ring. Each buffer
+of the event ring takes one event per cycle. When several sources of the
+same buffer are valid in the same cycle they are taken in this order: loop
+engine, code loads, time base for the drop buffer, and verification before
+the peak search for the wait buffer. While the wait buffer is full its
+sources are held, so the peak search keeps its result until the host frees
+room in the event ring. Loop-engine events are dropped and counted
+meanwhile. The measurement record and the correlator
+record are written as delivered. The event record is built from the event
+as the Event record section states, and a peak-search result becomes an
+``EV_ACQ_RESULT`` record.
 
 Code loads
 ~~~~~~~~~~

@@ -95,7 +95,7 @@ module mls_dma
 
   localparam int unsigned RINGS = 3;
   localparam int unsigned STAGE_DEPTH = 8;
-  localparam int unsigned STAGE_SLOT_W = $clog2(STAGE_DEPTH);
+  localparam int unsigned REQ_SLOT_W = $clog2(STAGE_DEPTH) + 1;
 
   // IRQ_STATUS AND ERR_STATUS BITS
   localparam int unsigned IRQ_LOAD_DONE = 5;
@@ -109,58 +109,59 @@ module mls_dma
   localparam int unsigned ERR_LOAD_LATE = 5;
 
   // RING SETTINGS AND STATUS
-  logic   [      ADDR_W-1:0] ring_base          [RINGS];
-  logic   [            31:0] ring_mask          [RINGS];
-  logic                      ring_enable        [RINGS];
-  logic   [            31:0] ring_rd_index      [RINGS];
-  logic                      ring_restart       [RINGS];
-  logic   [            31:0] ring_wr_index      [RINGS];
-  logic   [            31:0] ring_issue_index   [RINGS];
-  logic   [            31:0] ring_drops         [RINGS];
-  logic                      ring_stopped       [RINGS];
-  logic                      ring_busy          [RINGS];
+  logic   [    ADDR_W-1:0] ring_base          [RINGS];
+  logic   [          31:0] ring_mask          [RINGS];
+  logic                    ring_enable        [RINGS];
+  logic   [          31:0] ring_rd_index      [RINGS];
+  logic                    ring_restart       [RINGS];
+  logic   [          31:0] ring_wr_index      [RINGS];
+  logic   [          31:0] ring_issue_index   [RINGS];
+  logic   [          31:0] ring_drops         [RINGS];
+  logic                    ring_stopped       [RINGS];
+  logic                    ring_busy          [RINGS];
 
   // CODE LOAD COMMAND
-  logic                      load_start;
-  logic   [      ADDR_W-1:0] load_addr;
-  logic   [             8:0] load_words;
-  chan_t                     load_channel;
-  logic                      load_inject;
-  logic   [             8:0] load_inject_word;
-  logic                      load_pending;
-  logic                      load_result_valid;
-  logic   [             1:0] load_result;
+  logic                    load_start;
+  logic   [    ADDR_W-1:0] load_addr;
+  logic   [           8:0] load_words;
+  chan_t                   load_channel;
+  logic                    load_inject;
+  logic   [           8:0] load_inject_word;
+  logic                    load_pending;
+  logic                    load_result_valid;
+  logic   [           1:0] load_result;
 
   // LOAD EVENTS AND FLAGS
-  logic                      load_ev_valid;
-  logic                      load_ev_ready;
-  event_t                    load_ev;
-  logic                      flag_load_done;
-  logic                      flag_load_failed;
-  logic                      flag_reload_failed;
-  logic                      err_code_read;
-  logic                      err_load_refused;
+  logic                    load_ev_valid;
+  logic                    load_ev_ready;
+  event_t                  load_ev;
+  logic                    flag_load_done;
+  logic                    flag_load_failed;
+  logic                    flag_reload_failed;
+  logic                    err_code_read;
+  logic                    err_load_refused;
 
   // WRITE PATH
-  logic                      req_valid;
-  logic                      req_ready;
-  logic   [             1:0] req_ring;
-  logic   [      ADDR_W-1:0] req_addr;
-  logic   [STAGE_SLOT_W-1:0] req_slot;
-  logic   [             3:0] req_len;
-  logic   [       RINGS-1:0] rd_en;
-  logic   [STAGE_SLOT_W-1:0] rd_slot;
-  logic   [             1:0] rd_word;
-  logic   [           255:0] rd_data            [RINGS];
-  logic                      w_done;
-  logic   [             1:0] w_ring;
-  logic                      b_valid;
-  logic   [             1:0] b_ring;
-  logic                      b_ok;
-  logic   [             4:0] ring_irq;
-  logic                      err_record;
-  logic                      err_parity;
-  logic                      err_load_late;
+  logic                    req_valid;
+  logic                    req_ready;
+  logic   [           1:0] req_ring;
+  logic   [    ADDR_W-1:0] req_addr;
+  logic   [REQ_SLOT_W-1:0] req_slot;
+  logic   [           3:0] req_len;
+  logic   [     RINGS-1:0] rd_en;
+  logic   [REQ_SLOT_W-1:0] rd_slot;
+  logic   [           1:0] rd_word;
+  logic   [         255:0] rd_data            [RINGS];
+  logic                    w_done;
+  logic   [           1:0] w_ring;
+  logic   [REQ_SLOT_W-1:0] w_slot;
+  logic                    b_valid;
+  logic   [           1:0] b_ring;
+  logic                    b_ok;
+  logic   [           4:0] ring_irq;
+  logic                    err_record;
+  logic                    err_parity;
+  logic                    err_load_late;
 
   // REGISTER WINDOW
   mls_dma_regs #(
@@ -241,6 +242,7 @@ module mls_dma
       .o_rd_data      (rd_data),
       .i_w_done       (w_done),
       .i_w_ring       (w_ring),
+      .i_w_slot       (w_slot),
       .i_b_valid      (b_valid),
       .i_b_ring       (b_ring),
       .i_b_ok         (b_ok),
@@ -253,7 +255,7 @@ module mls_dma
   // WRITE ENGINE
   mls_dma_axi_wr #(
       .RINGS (RINGS),
-      .SLOT_W(STAGE_SLOT_W)
+      .SLOT_W(REQ_SLOT_W)
   ) u_axi_wr (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -269,6 +271,7 @@ module mls_dma
       .i_rd_data  (rd_data),
       .o_w_done   (w_done),
       .o_w_ring   (w_ring),
+      .o_w_slot   (w_slot),
       .o_b_valid  (b_valid),
       .o_b_ring   (b_ring),
       .o_b_ok     (b_ok),

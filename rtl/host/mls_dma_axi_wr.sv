@@ -23,11 +23,12 @@ module mls_dma_axi_wr
     input  logic [     255:0] i_rd_data[RINGS],
 
     // COMPLETION
-    output logic       o_w_done,   // last beat of a record sent
-    output logic [1:0] o_w_ring,
-    output logic       o_b_valid,
-    output logic [1:0] o_b_ring,
-    output logic       o_b_ok,
+    output logic              o_w_done,   // last beat of a record sent
+    output logic [       1:0] o_w_ring,
+    output logic [SLOT_W-1:0] o_w_slot,
+    output logic              o_b_valid,
+    output logic [       1:0] o_b_ring,
+    output logic              o_b_ok,
 
     // AXI4 WRITE CHANNELS
     output logic                o_m_awvalid,
@@ -287,6 +288,7 @@ module mls_dma_axi_wr
   assign o_m_wlast  = w_last_r;
   assign o_w_done   = w_last;
   assign o_w_ring   = w_burst_r.ring;
+  assign o_w_slot   = w_burst_r.slot;
 
   // RESPONSES
   assign o_m_bready = i_rst_n;

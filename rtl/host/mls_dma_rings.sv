@@ -5,7 +5,8 @@ module mls_dma_rings
 #(
     parameter int unsigned RINGS = 3,
     parameter int unsigned STAGE_DEPTH = 8,
-    localparam int unsigned STAGE_SLOT_W = $clog2(STAGE_DEPTH)
+    localparam int unsigned STAGE_SLOT_W = $clog2(STAGE_DEPTH),
+    localparam int unsigned REQ_SLOT_W = STAGE_SLOT_W + 1  // top bit picks the event wait stage
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -48,21 +49,22 @@ module mls_dma_rings
     input  event_t      i_load_ev,
 
     // WRITE ENGINE
-    output logic                    o_req_valid,
-    input  logic                    i_req_ready,
-    output logic [             1:0] o_req_ring,
-    output logic [      ADDR_W-1:0] o_req_addr,
-    output logic [STAGE_SLOT_W-1:0] o_req_slot,
-    output logic [             3:0] o_req_len,
-    input  logic [       RINGS-1:0] i_rd_en,
-    input  logic [STAGE_SLOT_W-1:0] i_rd_slot,
-    input  logic [             1:0] i_rd_word,
-    output logic [           255:0] o_rd_data  [RINGS],
-    input  logic                    i_w_done,
-    input  logic [             1:0] i_w_ring,
-    input  logic                    i_b_valid,
-    input  logic [             1:0] i_b_ring,
-    input  logic                    i_b_ok,
+    output logic                  o_req_valid,
+    input  logic                  i_req_ready,
+    output logic [           1:0] o_req_ring,
+    output logic [    ADDR_W-1:0] o_req_addr,
+    output logic [REQ_SLOT_W-1:0] o_req_slot,
+    output logic [           3:0] o_req_len,
+    input  logic [     RINGS-1:0] i_rd_en,
+    input  logic [REQ_SLOT_W-1:0] i_rd_slot,
+    input  logic [           1:0] i_rd_word,
+    output logic [         255:0] o_rd_data  [RINGS],
+    input  logic                  i_w_done,
+    input  logic [           1:0] i_w_ring,
+    input  logic [REQ_SLOT_W-1:0] i_w_slot,
+    input  logic                  i_b_valid,
+    input  logic [           1:0] i_b_ring,
+    input  logic                  i_b_ok,
 
     // FLAGS
     output logic [4:0] o_irq_flags,     // IRQ_STATUS bits 4:0
@@ -77,6 +79,7 @@ module mls_dma_rings
   localparam int unsigned MEAS_SHIFT = 6;  // 64-byte records
   localparam int unsigned WIDE_SHIFT = 7;  // 128-byte records
   localparam int unsigned OUT_W = $clog2(MAX_WRITES + 1);
+  localparam int unsigned TAG_W = STAGE_SLOT_W + 2;  // twice the records of both event stages
 
   // STAGES
   logic stage_push[RINGS];
@@ -86,13 +89,38 @@ module mls_dma_rings
   logic head_alone[RINGS];
   logic head_pop[RINGS];
   logic stage_free[RINGS];
+  logic [TAG_W-1:0] drop_tag;
+  logic drop_next_valid;
+  logic [255:0] drop_rd_data;
+  logic meas_next_valid;
+  logic meas_next_tag;
+  logic corr_next_valid;
+  logic corr_next_tag;
+
+  // EVENT WAIT STAGE
+  logic wait_push;
+  logic wait_ready;
+  logic [3:0][255:0] wait_rec;
+  logic [2:0] wait_used;
+  logic [TAG_W-1:0] wait_tag;
+  logic wait_head_valid;
+  logic [STAGE_SLOT_W-1:0] wait_head_slot;
+  logic wait_head_alone;
+  logic wait_next_valid;
+  logic [TAG_W-1:0] wait_next_tag;
+  logic wait_pop;
+  logic wait_free;
+  logic wait_drop;
+  logic [255:0] wait_rd_data;
+  logic wait_read_r;  // last event-ring read was from the wait stage
 
   // EVENT PATH
-  logic event_push;
   logic [3:0][255:0] event_rec;
-  logic [2:0] event_used;
   logic loop_drop;
   logic corr_drop;
+  logic [TAG_W-1:0] tag_r;  // entry order across both event stages
+  logic wait_first;
+  logic [REQ_SLOT_W-1:0] event_slot;
 
   // RING STATE
   logic [31:0] issue_r[RINGS];
@@ -121,14 +149,17 @@ module mls_dma_rings
       .i_push      (stage_push[MEAS]),
       .i_rec       (i_meas),
       .i_used      (2'd2),
+      .i_tag       (1'b0),
       .o_ready     (stage_ready[MEAS]),
       .o_head_valid(head_valid[MEAS]),
       .o_head_slot (head_slot[MEAS]),
       .o_head_alone(head_alone[MEAS]),
+      .o_next_valid(meas_next_valid),
+      .o_next_tag  (meas_next_tag),
       .i_head_pop  (head_pop[MEAS]),
       .i_free      (stage_free[MEAS]),
       .i_rd_en     (i_rd_en[MEAS]),
-      .i_rd_slot   (i_rd_slot),
+      .i_rd_slot   (i_rd_slot[STAGE_SLOT_W-1:0]),
       .i_rd_word   (i_rd_word[0]),
       .o_rd_data   (o_rd_data[MEAS])
   );
@@ -146,14 +177,17 @@ module mls_dma_rings
       .i_push      (stage_push[CORR]),
       .i_rec       (i_corr),
       .i_used      (3'd4),
+      .i_tag       (1'b0),
       .o_ready     (stage_ready[CORR]),
       .o_head_valid(head_valid[CORR]),
       .o_head_slot (head_slot[CORR]),
       .o_head_alone(head_alone[CORR]),
+      .o_next_valid(corr_next_valid),
+      .o_next_tag  (corr_next_tag),
       .i_head_pop  (head_pop[CORR]),
       .i_free      (stage_free[CORR]),
       .i_rd_en     (i_rd_en[CORR]),
-      .i_rd_slot   (i_rd_slot),
+      .i_rd_slot   (i_rd_slot[STAGE_SLOT_W-1:0]),
       .i_rd_word   (i_rd_word),
       .o_rd_data   (o_rd_data[CORR])
   );
@@ -162,54 +196,112 @@ module mls_dma_rings
   assign o_corr_ready     = stage_ready[CORR];
   assign corr_drop        = i_corr_valid && !stage_ready[CORR];
 
-  // EVENT STAGE
+  // EVENT STAGES
+  // The loop engine, code loads and the time base share the drop stage. Verification and the
+  // peak search use the wait stage, whose head stays while its running ring has no room.
   mls_dma_events u_events (
-      .i_loop_valid (i_loop_ev_valid),
-      .o_loop_ready (o_loop_ev_ready),
-      .i_loop       (i_loop_ev),
-      .i_load_valid (i_load_ev_valid),
-      .o_load_ready (o_load_ev_ready),
-      .i_load       (i_load_ev),
-      .i_ver_valid  (i_ver_ev_valid),
-      .o_ver_ready  (o_ver_ev_ready),
-      .i_ver        (i_ver_ev),
-      .i_tb_valid   (i_tb_ev_valid),
-      .o_tb_ready   (o_tb_ev_ready),
-      .i_tb         (i_tb_ev),
-      .i_acq_valid  (i_acq_valid),
-      .o_acq_ready  (o_acq_ready),
-      .i_acq        (i_acq),
-      .i_stage_ready(stage_ready[EVENT]),
-      .o_push       (event_push),
-      .o_rec        (event_rec),
-      .o_used       (event_used),
-      .o_loop_drop  (loop_drop),
-      .o_parity     (o_err_parity),
-      .o_load_late  (o_err_load_late)
+      .i_loop_valid(i_loop_ev_valid),
+      .o_loop_ready(o_loop_ev_ready),
+      .i_loop      (i_loop_ev),
+      .i_load_valid(i_load_ev_valid),
+      .o_load_ready(o_load_ev_ready),
+      .i_load      (i_load_ev),
+      .i_tb_valid  (i_tb_ev_valid),
+      .o_tb_ready  (o_tb_ev_ready),
+      .i_tb        (i_tb_ev),
+      .i_ver_valid (i_ver_ev_valid),
+      .o_ver_ready (o_ver_ev_ready),
+      .i_ver       (i_ver_ev),
+      .i_acq_valid (i_acq_valid),
+      .o_acq_ready (o_acq_ready),
+      .i_acq       (i_acq),
+      .i_drop_ready(stage_ready[EVENT]),
+      .o_drop_push (stage_push[EVENT]),
+      .o_drop_rec  (event_rec),
+      .i_wait_ready(wait_ready),
+      .o_wait_push (wait_push),
+      .o_wait_rec  (wait_rec),
+      .o_wait_used (wait_used),
+      .o_loop_drop (loop_drop),
+      .o_parity    (o_err_parity),
+      .o_load_late (o_err_load_late)
   );
+
+  // ENTRY ORDER
+  // A record taken by both stages in one cycle is placed after the drop stage's.
+  assign wait_tag = tag_r + TAG_W'(stage_push[EVENT]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r <= '0;
+    end else begin
+      tag_r <= tag_r + TAG_W'(stage_push[EVENT]) + TAG_W'(wait_push);
+    end
+  end
 
   mls_dma_stage #(
       .REC_WORDS(4),
-      .DEPTH    (STAGE_DEPTH)
+      .DEPTH    (STAGE_DEPTH),
+      .TAG_W    (TAG_W)
   ) u_event_stage (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (stage_push[EVENT]),
       .i_rec       (event_rec),
-      .i_used      (event_used),
+      .i_used      (3'd1),
+      .i_tag       (tag_r),
       .o_ready     (stage_ready[EVENT]),
       .o_head_valid(head_valid[EVENT]),
       .o_head_slot (head_slot[EVENT]),
       .o_head_alone(head_alone[EVENT]),
+      .o_next_valid(drop_next_valid),
+      .o_next_tag  (drop_tag),
       .i_head_pop  (head_pop[EVENT]),
       .i_free      (stage_free[EVENT]),
-      .i_rd_en     (i_rd_en[EVENT]),
-      .i_rd_slot   (i_rd_slot),
+      .i_rd_en     (i_rd_en[EVENT] && !i_rd_slot[STAGE_SLOT_W]),
+      .i_rd_slot   (i_rd_slot[STAGE_SLOT_W-1:0]),
       .i_rd_word   (i_rd_word),
-      .o_rd_data   (o_rd_data[EVENT])
+      .o_rd_data   (drop_rd_data)
   );
 
-  assign stage_push[EVENT] = event_push;
+  mls_dma_stage #(
+      .REC_WORDS(4),
+      .DEPTH    (STAGE_DEPTH),
+      .TAG_W    (TAG_W)
+  ) u_wait_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (wait_push),
+      .i_rec       (wait_rec),
+      .i_used      (wait_used),
+      .i_tag       (wait_tag),
+      .o_ready     (wait_ready),
+      .o_head_valid(wait_head_valid),
+      .o_head_slot (wait_head_slot),
+      .o_head_alone(wait_head_alone),
+      .o_next_valid(wait_next_valid),
+      .o_next_tag  (wait_next_tag),
+      .i_head_pop  (wait_pop),
+      .i_free      (wait_free),
+      .i_rd_en     (i_rd_en[EVENT] && i_rd_slot[STAGE_SLOT_W]),
+      .i_rd_slot   (i_rd_slot[STAGE_SLOT_W-1:0]),
+      .i_rd_word   (i_rd_word),
+      .o_rd_data   (wait_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en[EVENT]) begin
+      wait_read_r <= i_rd_slot[STAGE_SLOT_W];
+    end
+  end
+
+  assign o_rd_data[EVENT] = wait_read_r ? wait_rd_data : drop_rd_data;
+
+  // The older of the two next records goes first. A wait-stage record still being written
+  // holds back younger drop-stage records, so issued records keep their entry order.
+  assign wait_first = wait_next_valid &&
+                      (!drop_next_valid || wait_next_tag - drop_tag >= TAG_W'(1 << (TAG_W - 1)));
+  assign event_slot = wait_first ? {1'b1, wait_head_slot} : {1'b0, head_slot[EVENT]};
 
   // ROOM AND SLOT ADDRESS
   // Both are registered off the critical path, so a ring waits one cycle after its issue
@@ -235,16 +327,25 @@ module mls_dma_rings
 
   // ISSUE OR DROP AT THE HEAD
   // A record that must be dropped waits until the records ahead of it have left the stage,
-  // because stage slots are freed in order.
+  // because stage slots are freed in order. The wait stage drops only on a ring that is
+  // disabled or stopped.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       logic runs;
-      runs           = i_enable[r] && !stopped_r[r];
-      can_issue[r]   = head_valid[r] && !stale_r[r] && runs && room_r[r];
+      logic ready;
+      runs  = i_enable[r] && !stopped_r[r];
+      ready = head_valid[r];
+      if (r == EVENT) begin
+        ready = wait_first ? wait_head_valid : head_valid[r];
+      end
+      can_issue[r]   = ready && !stale_r[r] && runs && room_r[r];
       drop_head[r]   = head_valid[r] && !stale_r[r] && !(runs && room_r[r]) && head_alone[r];
       issue_moves[r] = (grant[r] && i_req_ready) || i_restart[r] || b_error[r];
     end
   end
+
+  assign wait_drop = wait_head_valid && !stale_r[EVENT] && wait_head_alone &&
+                     !(i_enable[EVENT] && !stopped_r[EVENT]);
 
   // ROUND ROBIN
   // Each value of the last grant gets its own constant search order, so no ring is picked by a
@@ -275,7 +376,7 @@ module mls_dma_rings
     for (int r = 0; r < RINGS; r++) begin
       if (grant[r]) begin
         o_req_ring = 2'(r);
-        o_req_slot = head_slot[r];
+        o_req_slot = (r == EVENT) ? event_slot : {1'b0, head_slot[r]};
         o_req_addr = slot_addr_r[r];
         o_req_len  = (r == MEAS) ? 4'(MEAS_BEATS - 1) : 4'(CORR_BEATS - 1);
       end
@@ -284,12 +385,23 @@ module mls_dma_rings
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      head_pop[r]   = (grant[r] && i_req_ready) || drop_head[r];
-      stage_free[r] = (i_w_done && (32'(i_w_ring) == r)) || drop_head[r];
+      logic pop;
+      logic done;
+      pop  = grant[r] && i_req_ready;
+      done = i_w_done && (32'(i_w_ring) == r);
+      if (r == EVENT) begin
+        pop  = pop && !wait_first;
+        done = done && !i_w_slot[STAGE_SLOT_W];
+      end
+      head_pop[r]   = pop || drop_head[r];
+      stage_free[r] = done || drop_head[r];
       b_ok[r]       = i_b_valid && (32'(i_b_ring) == r) && i_b_ok && !stopped_r[r];
       b_error[r]    = i_b_valid && (32'(i_b_ring) == r) && !i_b_ok && !stopped_r[r];
     end
   end
+
+  assign wait_pop  = (grant[EVENT] && i_req_ready && wait_first) || wait_drop;
+  assign wait_free = (i_w_done && (32'(i_w_ring) == EVENT) && i_w_slot[STAGE_SLOT_W]) || wait_drop;
 
   // RING STATE
   always_ff @(posedge i_clk) begin
@@ -312,7 +424,8 @@ module mls_dma_rings
         logic [1:0] dropped;
         accepted = grant[r] && i_req_ready;
         answered = i_b_valid && (32'(i_b_ring) == r);
-        dropped  = 2'(drop_head[r]) + 2'((r == CORR) && corr_drop) + 2'((r == EVENT) && loop_drop);
+        dropped  = 2'(drop_head[r]) + 2'((r == CORR) && corr_drop) +
+                   2'((r == EVENT) && loop_drop) + 2'((r == EVENT) && wait_drop);
         outstanding_r[r] <= outstanding_r[r] + OUT_W'(accepted) - OUT_W'(answered);
         drops_r[r]       <= drops_r[r] + 32'(dropped);
         if (i_restart[r]) begin
@@ -349,9 +462,13 @@ module mls_dma_rings
   assign o_irq_flags[0] = b_ok[EVENT];
   assign o_irq_flags[1] = b_ok[MEAS];
   assign o_irq_flags[2] = b_ok[CORR];
-  assign o_irq_flags[3] = (drop_head != '0) || corr_drop || loop_drop;
+  assign o_irq_flags[3] = (drop_head != '0) || corr_drop || loop_drop || wait_drop;
   assign o_irq_flags[4] = (b_error != '0);
   assign o_err_record   = (b_error != '0);
+
+  // UNUSED OUTPUTS
+  logic unused;
+  assign unused = ^{meas_next_valid, meas_next_tag, corr_next_valid, corr_next_tag};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -371,6 +488,17 @@ module mls_dma_rings
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restart[r] |-> outstanding_r[r] == '0);
   end
+  a_wait_kept_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_drop |-> !(i_enable[EVENT] && !stopped_r[EVENT]));
+  a_event_older_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant[EVENT] && drop_next_valid && wait_next_valid |->
+    ((wait_first ? wait_next_tag - drop_tag : drop_tag - wait_next_tag) >=
+     TAG_W'(1 << (TAG_W - 1))));
+  a_event_tags_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_next_valid && wait_next_valid |-> (wait_next_tag != drop_tag));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
 `endif

@@ -2,6 +2,7 @@
 module mls_dma_stage #(
     parameter int unsigned REC_WORDS = 4,  // RAM words per record, a power of two
     parameter int unsigned DEPTH = 8,  // records, a power of two
+    parameter int unsigned TAG_W = 1,  // entry order tag
     localparam int unsigned WORD_W = (REC_WORDS > 1) ? $clog2(REC_WORDS) : 1,
     localparam int unsigned SLOT_W = $clog2(DEPTH)
 ) (
@@ -12,12 +13,15 @@ module mls_dma_stage #(
     input  logic                        i_push,
     input  logic [REC_WORDS-1:0][255:0] i_rec,
     input  logic [     WORD_W:0]        i_used,  // words that carry data, the rest read as zero
+    input  logic [    TAG_W-1:0]        i_tag,
     output logic                        o_ready,
 
     // HEAD RECORD
     output logic              o_head_valid,
     output logic [SLOT_W-1:0] o_head_slot,
     output logic              o_head_alone,  // no earlier record still to be read
+    output logic              o_next_valid,  // a record is at the head or still being written
+    output logic [ TAG_W-1:0] o_next_tag,
     input  logic              i_head_pop,
     input  logic              i_free,
 
@@ -43,6 +47,7 @@ module mls_dma_stage #(
   logic [    WORD_W-1:0]        hold_word_r;
   logic [      WORD_W:0]        hold_used_r;
   logic [      WORD_W:0]        used_r       [DEPTH];
+  logic [     TAG_W-1:0]        tag_r        [DEPTH];
 
   // RAM PORTS
   logic                         ram_we;
@@ -98,6 +103,7 @@ module mls_dma_stage #(
     if (!hold_valid_r && i_push) begin
       hold_r                     <= i_rec;
       used_r[tail_r[SLOT_W-1:0]] <= i_used;
+      tag_r[tail_r[SLOT_W-1:0]]  <= i_tag;
     end
   end
 
@@ -123,6 +129,11 @@ module mls_dma_stage #(
   assign o_head_valid = (head_r != tail_r);
   assign o_head_slot = head_r[SLOT_W-1:0];
   assign o_head_alone = (free_r == head_r);
+
+  // A record in the hold register sits in the tail slot, which is the head slot when the stage
+  // holds nothing else.
+  assign o_next_valid = o_head_valid || hold_valid_r;
+  assign o_next_tag = tag_r[head_r[SLOT_W-1:0]];
 
   // STORAGE
   assign ram_raddr = RAM_ADDR_W'({i_rd_slot, i_rd_word});

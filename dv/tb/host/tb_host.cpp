@@ -419,22 +419,26 @@ class Bench {
     }
   }
 
-  // One event is taken per cycle, in the order loop engine, verification, time base, peak search.
+  // The drop stage takes one of loop engine and time base per cycle, in that order, and the wait
+  // stage one of verification and peak search. A record taken by both stages in the same cycle
+  // is placed drop stage first.
   void sample_events() {
     bool loop_valid = dut_->i_loop_ev_valid;
     bool ver_valid = dut_->i_ver_ev_valid;
     bool tb_valid = dut_->i_tb_ev_valid;
     bool loop_taken = loop_valid && dut_->o_loop_ev_ready;
     int taken = int(loop_taken) + int(ver_fire_) + int(tb_fire_) + int(acq_fire_);
-    if (taken > 1) protocol_errors_.push_back("more than one event taken in a cycle");
-    if (ver_fire_ && loop_valid) {
-      protocol_errors_.push_back("verification event taken ahead of a loop-engine push");
+    if (int(loop_taken) + int(tb_fire_) > 1) {
+      protocol_errors_.push_back("more than one event taken by the drop stage");
     }
-    if (tb_fire_ && (loop_valid || ver_valid)) {
-      protocol_errors_.push_back("time-base event taken ahead of a higher source");
+    if (int(ver_fire_) + int(acq_fire_) > 1) {
+      protocol_errors_.push_back("more than one record taken by the wait stage");
     }
-    if (acq_fire_ && (loop_valid || ver_valid || tb_valid)) {
-      protocol_errors_.push_back("acquisition result taken ahead of a higher source");
+    if (tb_fire_ && loop_valid) {
+      protocol_errors_.push_back("time-base event taken ahead of a loop-engine push");
+    }
+    if (acq_fire_ && ver_valid) {
+      protocol_errors_.push_back("acquisition result taken ahead of a verification event");
     }
     if (!log_events_) return;
 
@@ -444,8 +448,8 @@ class Bench {
     if (loop_valid) {
       event_log_.push_back({kFromLoop, loop_taken, wide(&dut_->i_loop_ev[0], 7)});
     }
-    if (ver_fire_) event_log_.push_back({kFromVerify, true, wide(&dut_->i_ver_ev[0], 7)});
     if (tb_fire_) event_log_.push_back({kFromTimeBase, true, wide(&dut_->i_tb_ev[0], 7)});
+    if (ver_fire_) event_log_.push_back({kFromVerify, true, wide(&dut_->i_ver_ev[0], 7)});
   }
 
   static std::vector<uint32_t> wide(const uint32_t* src, int words) {
@@ -1751,6 +1755,106 @@ bool test_event_sources_mixed(Bench& bench) {
 }
 
 
+// A full ring that the host holds keeps the records of the waiting sources and drops the others.
+bool test_wait_for_room(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const uint64_t base = 0x2800000;
+  bench.wait_for([&] { return bench.writes_out_ == 0; }, 2000);
+  setup_ring(bench, ring, base, 2);  // four records
+  bench.write(kIrqStatus, 0xFFFFFFFF);
+  const uint32_t drops_before = bench.rd(ring_reg(ring, kRingDrops));
+
+  // Fill the ring from the time base.
+  for (int i = 0; i < 4; i++) bench.tb_events_.push_back(make_event(bench.rng_, 0x12, i));
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 1000);
+  bench.run(200);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 4, "ring filled");
+
+  // A result and two verification events are taken and held.
+  std::vector<std::vector<uint64_t>> held;
+  std::vector<uint32_t> result = random_bits(bench.rng_, kAcq.total);
+  held.push_back(acq_beats(result));
+  bench.acq_recs_.push_back(result);
+  check(bench.wait_for([&] { return bench.acq_recs_.empty(); }, 500), "result taken");
+  for (int i = 0; i < 2; i++) {
+    std::vector<uint32_t> ev = make_event(bench.rng_, kEvConfirm, 0x20 + i);
+    held.push_back(event_beats(ev));
+    bench.ver_events_.push_back(ev);
+  }
+  check(bench.wait_for([&] { return bench.ver_events_.empty(); }, 500), "verification taken");
+  bench.run(200);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)), 4, "nothing issued without room");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), drops_before, "nothing dropped");
+
+  // Loop-engine pushes and time-base events meet no room and are dropped.
+  int loop_taken = 0;
+  for (int i = 0; i < 3; i++) {
+    bench.dut_->i_loop_ev_valid = 1;
+    Bench::copy_wide(&bench.dut_->i_loop_ev[0], make_event(bench.rng_, 0x11, i), 7);
+    bench.dut_->eval();
+    loop_taken += bench.dut_->o_loop_ev_ready;
+    bench.tick();
+    bench.run(20);
+  }
+  bench.tb_events_.push_back(make_event(bench.rng_, 0x12, 9));
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 500);
+  bench.run(50);
+  check.eq(loop_taken, 3, "loop-engine pushes taken by the drop stage");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)) - drops_before, 4,
+                     "loop-engine and time-base records dropped");
+  check(bench.rd(kIrqStatus) & 8, "IRQ ring dropped a record");
+
+  // Five more verification events fill the wait stage, so the next result waits.
+  for (int i = 0; i < 5; i++) {
+    std::vector<uint32_t> ev = make_event(bench.rng_, kEvConfirm, 0x30 + i);
+    held.push_back(event_beats(ev));
+    bench.ver_events_.push_back(ev);
+  }
+  check(bench.wait_for([&] { return bench.ver_events_.empty(); }, 500), "stage takes eight");
+  std::vector<uint32_t> late = random_bits(bench.rng_, kAcq.total);
+  bench.acq_recs_.push_back(late);
+  bench.run(300);
+  check.eq<size_t>(bench.acq_recs_.size(), 1, "peak search holds its result");
+  held.push_back(acq_beats(late));
+
+  // The host reads four at a time and the held records follow in the order they were taken.
+  size_t next = 0;
+  for (uint32_t read = 4; next < held.size(); read += 4) {
+    check.eq(bench.write(ring_reg(ring, kRingRd), read), 0, "host frees the ring");
+    bench.wait_for([&] { return bench.acq_recs_.empty() && bench.writes_out_ == 0; }, 2000);
+    bench.run(300);
+    size_t written = std::min<size_t>(held.size(), next + 4);
+    check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), uint32_t(4 + written), "WR_INDEX");
+    for (; next < written; next++) {
+      check(record_matches(bench, base + 128 * ((4 + next) % 4), held[next]),
+            "held record written in order");
+    }
+  }
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)) - drops_before, 4,
+                     "no held record dropped");
+
+  // Disabling the ring drops a held record.
+  uint32_t wr = bench.rd(ring_reg(ring, kRingWr));
+  uint32_t room = 4 - (wr - bench.rd(ring_reg(ring, kRingRd)));
+  for (uint32_t i = 0; i < room; i++) {
+    bench.tb_events_.push_back(make_event(bench.rng_, 0x12, 0x40 + i));
+  }
+  bench.wait_for([&] { return bench.tb_events_.empty() && bench.writes_out_ == 0; }, 1000);
+  bench.run(100);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)) - bench.rd(ring_reg(ring, kRingRd)), 4,
+                     "ring full again");
+  bench.ver_events_.push_back(make_event(bench.rng_, kEvConfirm, 0x50));
+  bench.wait_for([&] { return bench.ver_events_.empty(); }, 500);
+  bench.run(100);
+  uint32_t drops = bench.rd(ring_reg(ring, kRingDrops));
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), 2 << 8), 0, "disable the ring");
+  bench.run(50);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), drops + 1, "held record dropped");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)), wr + room, "nothing issued");
+  return check.fails == 0;
+}
+
 // FRONT-END WINDOW
 bool test_fe_window(Bench& bench) {
   Checker check;
@@ -1986,6 +2090,7 @@ int main(int argc, char** argv) {
       {"verify_event_record", test_verify_event_record},
       {"verify_parity", test_verify_parity},
       {"event_sources_mixed", test_event_sources_mixed},
+      {"wait_for_room", test_wait_for_room},
       {"fe_window", test_fe_window},
       {"irq_sources", test_irq_sources},
       {"shadow_banks", test_shadow_banks},

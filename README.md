@@ -192,11 +192,6 @@ but do not fail it.
   build, and the CL stage then misses the CL candidate on this seed. The CL
   stage reuses the CM stage's cell on a half-chip grid, so it is marginal
   (the other L2C tests pass).
-- `acq_ring_held` (known): a host that holds the read index of a full event
-  ring loses job results. The DMA drops a record that reaches the head of the
-  event ring's staging buffer without room, and the peak search's hold only
-  covers a full staging buffer. The event ring needs a staging buffer per
-  waiting source before results can wait for room.
 - Timing of the default build is not met: worst slack -1,033 ps by the layout
   estimate (`make synth`, run before the last merges), from the lane's
   `s2_state_r` to `s3_state_r`. The pipelining of the lanes, the
