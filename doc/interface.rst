@@ -61,12 +61,17 @@ Resets
 All resets are synchronous and active low, each in its own clock domain.
 
 * A core reset clears every control register, queue, ring index, channel and
-  job. While ``i_rst_n`` is low ``o_s_awready``, ``o_s_wready``,
-  ``o_s_arready``, ``o_m_*valid`` and ``o_m_bready``/``o_m_rready`` are low.
-  The sample domains see the core reset through a synchronized flag and hold
-  their FIFO write pointers cleared until the core is out of reset, so
-  samples offered during a core reset are dropped. The first AXI4-Lite access
-  in the first cycle after the reset ends is accepted and served.
+  job. Every AXI output is driven from a register, so ``o_s_awready``,
+  ``o_s_wready``, ``o_s_arready``, ``o_s_bvalid``, ``o_s_rvalid``,
+  ``o_m_*valid``, ``o_m_bready`` and ``o_m_rready`` are low from the first
+  clock edge at which ``i_rst_n`` is low until the reset ends. Before that
+  edge they are undefined, because the reset is synchronous. The slave's
+  ready outputs rise at the first edge at which ``i_rst_n`` is high, so an
+  AXI4-Lite access offered in the first cycle after the reset is accepted at
+  the edge after that and served. The sample domains see the core reset
+  through a synchronized flag and hold their FIFO write pointers cleared
+  until the core is out of reset, so samples offered during a core reset are
+  dropped.
 * A reset of one sample domain alone stops that band's writes. The core sees
   the band as down: the band delivers bad samples, its fault count and the
   ``down`` fault flag are set, and an ``EV_FE_DOWN`` event is recorded. When

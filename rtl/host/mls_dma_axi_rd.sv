@@ -391,10 +391,7 @@ module mls_dma_axi_rd
   end
 
   // READ ADDRESS CHANNEL
-  // Every bus output comes from a register. Valid and ready are also gated by
-  // the reset pin, because the synchronous reset clears nothing before the
-  // first clock edge and they must be low for the whole reset.
-  assign o_m_arvalid = i_rst_n && ar_valid_r;
+  assign o_m_arvalid = ar_valid_r;
   assign o_m_arid    = READ_ID;
   assign o_m_araddr  = ar_addr_r;
   assign o_m_arlen   = ar_len_r;
@@ -405,7 +402,7 @@ module mls_dma_axi_rd
 
   // READ DATA TO CODE MEMORY
   // Beats after an error response are drained and dropped, never written.
-  assign o_m_rready = i_rst_n && r_ready_r;
+  assign o_m_rready = r_ready_r;
   assign cw_head = cw_buf_r[cw_head_r];
   assign cw_pop = (cw_count_r != '0) && i_cw_ready[cw_head.lane];
   assign cw_push = r_take && (i_m_rresp == RESP_OKAY) && !failed_r && (state_r == LD_RUN);
@@ -415,7 +412,7 @@ module mls_dma_axi_rd
     if (!i_rst_n) begin
       cw_head_r  <= 1'b0;
       cw_count_r <= '0;
-      r_ready_r  <= 1'b1;
+      r_ready_r  <= 1'b0;
     end else begin
       if (cw_pop) begin
         cw_head_r <= !cw_head_r;
@@ -499,6 +496,15 @@ module mls_dma_axi_rd
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Simulation only: the flag starts low so the first clock edge checks nothing.
+  logic in_reset_r;
+  initial in_reset_r = 1'b0;
+  always @(posedge i_clk) in_reset_r <= !i_rst_n;
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) in_reset_r |-> !o_m_arvalid && !o_m_rready);
+  a_rready_follows_buffer :
+  assert property (@(posedge i_clk) disable iff (in_reset_r || !i_rst_n)
+    o_m_rready == (cw_count_r < 2'd2));
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(

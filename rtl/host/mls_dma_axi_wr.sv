@@ -110,6 +110,7 @@ module mls_dma_axi_wr
   logic                        w_valid_r;
   logic   [ DATA_W-1:0]        w_data_r;
   logic                        w_last_r;
+  logic                        b_ready_r;
 
   // ADDRESS CHANNEL
   assign o_req_ready = i_rst_n && !aw_valid_r && (outstanding_r < COUNT_W'(MAX_WRITES));
@@ -140,10 +141,7 @@ module mls_dma_axi_wr
     end
   end
 
-  // Every bus output comes from a register. Valid and ready are also gated by
-  // the reset pin, because the synchronous reset clears nothing before the
-  // first clock edge and they must be low for the whole reset.
-  assign o_m_awvalid = i_rst_n && aw_valid_r;
+  assign o_m_awvalid = aw_valid_r;
   assign o_m_awid    = ID_W'(aw_burst_r.ring);
   assign o_m_awaddr  = aw_addr_r;
   assign o_m_awlen   = 8'(aw_burst_r.len);
@@ -282,7 +280,7 @@ module mls_dma_axi_wr
     w_last_r <= (w_beat_nxt == w_len_nxt);
   end
 
-  assign o_m_wvalid = i_rst_n && w_valid_r;
+  assign o_m_wvalid = w_valid_r;
   assign o_m_wdata  = w_data_r;
   assign o_m_wstrb  = '1;
   assign o_m_wlast  = w_last_r;
@@ -291,7 +289,15 @@ module mls_dma_axi_wr
   assign o_w_slot   = w_burst_r.slot;
 
   // RESPONSES
-  assign o_m_bready = i_rst_n;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_ready_r <= 1'b0;
+    end else begin
+      b_ready_r <= 1'b1;
+    end
+  end
+
+  assign o_m_bready = b_ready_r;
   assign o_b_valid  = b_take;
   assign o_b_ring   = i_m_bid[1:0];
   assign o_b_ok     = (i_m_bresp == RESP_OKAY);
@@ -302,6 +308,14 @@ module mls_dma_axi_wr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Simulation only: the flag starts low so the first clock edge checks nothing.
+  logic in_reset_r;
+  initial in_reset_r = 1'b0;
+  always @(posedge i_clk) in_reset_r <= !i_rst_n;
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) in_reset_r |-> !o_m_awvalid && !o_m_wvalid && !o_m_bready);
+  a_bready_after_reset :
+  assert property (@(posedge i_clk) disable iff (in_reset_r || !i_rst_n) o_m_bready);
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(

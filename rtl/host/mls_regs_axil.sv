@@ -46,6 +46,9 @@ module mls_regs_axil
   logic                   ar_full_r;
   logic                   ar_full_nxt;
   logic [LITE_ADDR_W-1:0] ar_addr_r;
+  logic                   aw_ready_r;
+  logic                   w_ready_r;
+  logic                   ar_ready_r;
 
   // ACCESS IN PROGRESS
   logic                   busy_r;
@@ -72,9 +75,11 @@ module mls_regs_axil
   logic                   start_read;
 
   // HANDSHAKES
-  assign o_s_awready = i_rst_n && !aw_full_r;
-  assign o_s_wready = i_rst_n && !w_full_r;
-  assign o_s_arready = i_rst_n && !ar_full_r;
+  // The ready outputs are registered copies of the empty captures, so they stay low through
+  // reset and rise in the first cycle after it.
+  assign o_s_awready = aw_ready_r;
+  assign o_s_wready = w_ready_r;
+  assign o_s_arready = ar_ready_r;
   assign o_s_bvalid = bvalid_r;
   assign o_s_bresp = bresp_r;
   assign o_s_rvalid = rvalid_r;
@@ -147,6 +152,9 @@ module mls_regs_axil
       aw_full_r    <= 1'b0;
       w_full_r     <= 1'b0;
       ar_full_r    <= 1'b0;
+      aw_ready_r   <= 1'b0;
+      w_ready_r    <= 1'b0;
+      ar_ready_r   <= 1'b0;
       busy_r       <= 1'b0;
       busy_write_r <= 1'b0;
       last_write_r <= 1'b0;
@@ -159,6 +167,9 @@ module mls_regs_axil
       aw_full_r    <= aw_full_nxt;
       w_full_r     <= w_full_nxt;
       ar_full_r    <= ar_full_nxt;
+      aw_ready_r   <= !aw_full_nxt;
+      w_ready_r    <= !w_full_nxt;
+      ar_ready_r   <= !ar_full_nxt;
       busy_r       <= busy_nxt;
       last_write_r <= last_write_nxt;
       bvalid_r     <= bvalid_nxt;
@@ -193,6 +204,16 @@ module mls_regs_axil
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Simulation only: the flag starts low so the first clock edge checks nothing.
+  logic in_reset_r;
+  initial in_reset_r = 1'b0;
+  always @(posedge i_clk) in_reset_r <= !i_rst_n;
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) in_reset_r |->
+    !o_s_awready && !o_s_wready && !o_s_arready && !o_s_bvalid && !o_s_rvalid);
+  a_ready_matches_capture :
+  assert property (@(posedge i_clk) disable iff (in_reset_r || !i_rst_n)
+    (o_s_awready == !aw_full_r) && (o_s_wready == !w_full_r) && (o_s_arready == !ar_full_r));
   a_bvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bvalid_r && !i_s_bready |=> bvalid_r && $stable(

@@ -316,14 +316,18 @@ class Bench {
   bool cw_fire_[2] = {};
   bool tb_fire_ = false, ver_fire_ = false, meas_fire_ = false, acq_fire_ = false;
   bool in_reset_violation_ = false;
+  bool reset_edge_seen_ = false;  // the previous edge saw the reset
 
+  // The outputs are registers cleared by the synchronous reset, so they are low from the first
+  // edge in reset on.
   void sample_edge() {
-    if (!dut_->i_rst_n) {
-      if (dut_->o_s_awready || dut_->o_s_wready || dut_->o_s_arready || dut_->o_m_awvalid ||
+    if (!dut_->i_rst_n && reset_edge_seen_) {
+      if (dut_->o_s_bvalid || dut_->o_s_rvalid || dut_->o_s_awready || dut_->o_s_wready || dut_->o_s_arready || dut_->o_m_awvalid ||
           dut_->o_m_wvalid || dut_->o_m_arvalid || dut_->o_m_bready || dut_->o_m_rready) {
         in_reset_violation_ = true;
       }
     }
+    reset_edge_seen_ = !dut_->i_rst_n;
     aw_fire_ = dut_->o_m_awvalid && dut_->i_m_awready;
     w_fire_ = dut_->o_m_wvalid && dut_->i_m_wready;
     b_fire_ = dut_->i_m_bvalid && dut_->o_m_bready;
@@ -721,7 +725,9 @@ bool test_reset_and_identity(Bench& bench) {
   check(!bench.in_reset_violation_, "ready and valid outputs low during reset");
   bench.dut_->i_rst_n = 1;
   bench.dut_->eval();
-  check(bench.dut_->o_s_arready, "first cycle after reset accepts a read");
+  check(!bench.dut_->o_s_arready, "ready still low in the first cycle after reset");
+  bench.tick();
+  check(bench.dut_->o_s_arready, "second cycle after reset accepts a read");
   bench.tick();
   bench.dut_->i_s_arvalid = 0;
   bench.dut_->i_s_rready = 1;

@@ -198,8 +198,7 @@ but do not fail it.
   verification unit's task selection and the replica, a registered frame
   strobe into the lanes, a registered code-memory ready to the DMA (-633 ps)
   and a split of the snapshot's 64-bit epoch add (-748 ps) are not done. The
-  design holds 125,784 registers. The AXI valid and ready outputs are gated
-  by `i_rst_n` and so depend on an input combinationally. The synthesis
+  design holds 125,784 registers. The synthesis
   make fragment still raises the memory limit to 8,192 bits, although the
   shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
   the c32 build only).
