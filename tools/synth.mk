@@ -4,10 +4,8 @@
 
 SYNTH_THREADS ?= $(JOBS)
 
-# The channel shadow bank in the register block is 32 x 208 reset bits with an
-# all-channel copy, so it is a register bank and no RAM. The limit is raised to
-# let it pass. Any other array over 4,096 bits must go through a RAM wrapper.
-SYNTH_MEMORY_BITS ?= 8192
+# Any array over 4,096 bits must go through a RAM wrapper.
+SYNTH_MEMORY_BITS ?= 4096
 
 SYNTH_DIR = $(abspath $(BUILD))/synth
 
