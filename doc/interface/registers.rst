@@ -16,6 +16,16 @@ loop-engine window and the verification window are served by their units.
 An access to one of them that its unit has not answered 64 cycles after the
 request returns SLVERR, so a unit that never answers cannot hang the bus.
 
+Access timing. The slave starts an access at the first clock edge after it
+has taken the access's AW and W (or AR), provided no earlier access is in
+progress and the response of the previous access of the same kind has been
+accepted. When a read and a write both wait, they are started in turn, so a
+write waits for at most one read. A write takes effect at its start edge,
+and a ``COMMIT`` or ``CMD`` write is stamped with the ``T`` of that edge. For
+the global, front-end and acquisition windows the response is valid from
+the edge after the start. The channel window and the unit windows answer
+later.
+
 ================  =================  ========================================
 Window            Address range      Contents
 ================  =================  ========================================

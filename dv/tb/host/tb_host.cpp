@@ -1021,6 +1021,70 @@ bool test_commands(Bench& bench) {
   return check.fails == 0;
 }
 
+// A write starts at the edge after the later of its AW and W handshakes, and a command is
+// stamped with T of that edge. T counts edges here.
+struct TimedWrite {
+  bool answered = false;
+  uint64_t last_take = 0;  // edge of the later handshake
+  uint64_t response = 0;   // first edge with BVALID high before it
+};
+
+TimedWrite timed_write(Bench& bench, uint32_t addr, uint32_t data) {
+  TimedWrite result;
+  int aw_wait = int(bench.rng_() % 4), w_wait = int(bench.rng_() % 4);
+  bool aw_done = false, w_done = false;
+  bench.dut_->i_s_awaddr = addr;
+  bench.dut_->i_s_wdata = data;
+  bench.dut_->i_s_wstrb = 0xF;
+  bench.dut_->i_s_bready = 1;
+  int guard = 0;
+  while (!result.answered && ++guard < 200) {
+    bench.dut_->i_s_awvalid = !aw_done && aw_wait-- <= 0;
+    bench.dut_->i_s_wvalid = !w_done && w_wait-- <= 0;
+    bench.dut_->eval();
+    bool aw = bench.dut_->i_s_awvalid && bench.dut_->o_s_awready;
+    bool w = bench.dut_->i_s_wvalid && bench.dut_->o_s_wready;
+    bench.time_ = 100000 + bench.cycle_;
+    if (aw || w) result.last_take = bench.time_;
+    if (bench.dut_->o_s_bvalid) {
+      result.answered = true;
+      result.response = bench.time_;
+    }
+    bench.tick();
+    aw_done |= aw;
+    w_done |= w;
+  }
+  bench.dut_->i_s_awvalid = 0;
+  bench.dut_->i_s_wvalid = 0;
+  bench.dut_->i_s_bready = 0;
+  return result;
+}
+
+bool test_write_timing(Bench& bench) {
+  Checker check;
+  const uint32_t window = 0x1000 + 0x80 * 3;
+  for (int w = 0; w < 7; w++) bench.write(window + 0x40 + 4 * w, uint32_t(bench.rng_()));
+  for (int trial = 0; trial < 12; trial++) {
+    size_t before = bench.cmds_.size();
+    TimedWrite cmd = timed_write(bench, window + 0x34, 2);
+    check(cmd.answered, "CMD answered");
+    check.eq<size_t>(bench.cmds_.size(), before + 1, "one command");
+    if (bench.cmds_.size() != before + 1) continue;
+    uint64_t stamp = get_bits(bench.cmds_.back().data(), kCmd.lsb("stamp"), 64);
+    check.eq<uint64_t>(stamp, cmd.last_take + 1, "stamped at the edge after the later handshake");
+  }
+
+  // A global register answers from the edge after the start.
+  for (int trial = 0; trial < 12; trial++) {
+    TimedWrite global = timed_write(bench, 0x030, 100 + trial);
+    check(global.answered, "UPDATE_DELAY answered");
+    check.eq<uint64_t>(global.response, global.last_take + 3, "response edge");
+    check.eq<uint32_t>(bench.rd(0x030), 100 + trial, "UPDATE_DELAY written");
+  }
+  bench.write(0x030, 400);
+  return check.fails == 0;
+}
+
 bool test_interrupts(Bench& bench) {
   Checker check;
   bench.write(0x020, 0xFFFFFFFF);
@@ -2085,6 +2149,7 @@ int main(int argc, char** argv) {
       {"commit_and_freeze", test_commit_and_freeze},
       {"channel_commands", test_commands},
       {"interrupts", test_interrupts},
+      {"write_timing", test_write_timing},
       {"ring_in_flight", test_ring_in_flight},
       {"meas_and_corr_rings", test_meas_and_corr},
       {"acq_and_loop_events", test_acq_and_loop_events},
