@@ -184,9 +184,9 @@ but do not fail it.
   verification unit's `SERVED` count reads 3 where the model expects 2 (the
   request and its re-run). Whether a re-run that raises the request again
   counts as served once or twice is not settled between the specification,
-  the model and the design. The test does not place its command by the
-  AXI4-Lite access timing of the register map, so it can miss the sample it
-  aims at on some seeds.
+  the model and the design. Tests that must place a command in one sample
+  do not yet use the AXI4-Lite access timing of the register map, so they
+  can miss it on some seeds.
 - `l2c_handover` seed 43 (known): no handover load, in the design and in the
   model alike. The L1C start samples moved with the code-load timing of this
   build, and the CL stage then misses the CL candidate on this seed. The CL
