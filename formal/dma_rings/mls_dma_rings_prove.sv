@@ -40,39 +40,40 @@ module mls_dma_rings_prove
   // HOST MODEL
   // A ring is enabled only by a restart, and its size is taken at the restart. The host
   // moves its read index forward, never past the write index.
-  logic [      ADDR_W-1:0]       base           [RINGS];
-  logic [       RINGS-1:0][31:0] mask_r;
-  logic [       RINGS-1:0]       enable_r;
-  logic [       RINGS-1:0][31:0] rd_index_r;
-  logic [            31:0]       mask           [RINGS];
-  logic                          enable         [RINGS];
-  logic [            31:0]       rd_index       [RINGS];
-  logic                          restart        [RINGS];
+  logic [    ADDR_W-1:0]       base                                            [RINGS];
+  logic [     RINGS-1:0][31:0] mask_r;
+  logic [     RINGS-1:0]       enable_r;
+  logic [     RINGS-1:0][31:0] rd_index_r;
+  logic [          31:0]       mask                                            [RINGS];
+  logic                        enable                                          [RINGS];
+  logic [          31:0]       rd_index                                        [RINGS];
+  logic                        restart                                         [RINGS];
 
   // UNIT OUTPUTS
-  logic [            31:0]       wr_out         [RINGS];
-  logic [            31:0]       issue_out      [RINGS];
-  logic [            31:0]       drops          [RINGS];
-  logic                          stopped_out    [RINGS];
-  logic                          busy           [RINGS];
-  logic [           255:0]       rd_data        [RINGS];
-  logic                          meas_ready;
-  logic                          corr_ready;
-  logic                          acq_ready;
-  logic                          loop_ev_ready;
-  logic                          ver_ev_ready;
-  logic                          tb_ev_ready;
-  logic                          load_ev_ready;
-  logic                          req_valid;
-  logic [             1:0]       req_ring;
-  logic [      ADDR_W-1:0]       req_addr;
-  logic [STAGE_SLOT_W-1:0]       req_slot;
-  logic [             3:0]       req_len;
-  logic [             4:0]       irq_flags;
-  logic                          err_record;
-  logic                          err_parity;
-  logic                          err_load_late;
-  logic                          unused_outputs;
+  logic [          31:0]       wr_out                                          [RINGS];
+  logic [          31:0]       issue_out                                       [RINGS];
+  logic [          31:0]       drops                                           [RINGS];
+  logic                        stopped_out                                     [RINGS];
+  logic                        busy                                            [RINGS];
+  logic [         255:0]       rd_data                                         [RINGS];
+  logic                        meas_ready;
+  logic                        corr_ready;
+  logic                        acq_ready;
+  logic                        loop_ev_ready;
+  logic                        ver_ev_ready;
+  logic                        tb_ev_ready;
+  logic                        load_ev_ready;
+  logic                        req_valid;
+  logic [           1:0]       req_ring;
+  logic [    ADDR_W-1:0]       req_addr;
+  logic [STAGE_SLOT_W:0]       req_slot;  // top bit picks the event wait stage
+  logic [STAGE_SLOT_W:0]       w_slot;
+  logic [           3:0]       req_len;
+  logic [           4:0]       irq_flags;
+  logic                        err_record;
+  logic                        err_parity;
+  logic                        err_load_late;
+  logic                        unused_outputs;
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
@@ -152,6 +153,7 @@ module mls_dma_rings_prove
       .o_rd_data      (rd_data),
       .i_w_done       (i_w_done),
       .i_w_ring       (i_w_ring),
+      .i_w_slot       (w_slot),
       .i_b_valid      (i_b_valid),
       .i_b_ring       (i_b_ring),
       .i_b_ok         (i_b_ok),
@@ -184,6 +186,7 @@ module mls_dma_rings_prove
   // Data bursts complete in issue order across rings, and responses come in issue order
   // within a ring, because the ring number is the burst ID.
   logic [MAX_WRITES-1:0][      1:0] w_order_r;
+  logic [MAX_WRITES-1:0]            w_stage_r;
   logic [   ORDER_W-1:0]            w_head_r;
   logic [     ORDER_W:0]            w_count_r;
   logic [     RINGS-1:0][OUT_W-1:0] in_flight_r;
@@ -213,6 +216,7 @@ module mls_dma_rings_prove
     end else begin
       if (accept) begin
         w_order_r[w_head_r+ORDER_W'(w_count_r)] <= req_ring;
+        w_stage_r[w_head_r+ORDER_W'(w_count_r)] <= req_slot[STAGE_SLOT_W];
       end
       if (i_w_done) begin
         w_head_r <= w_head_r + 1'b1;
@@ -235,6 +239,9 @@ module mls_dma_rings_prove
       end
     end
   end
+
+  // The slot of a finished burst names its stage, and the rings use only that bit.
+  assign w_slot = {w_stage_r[w_head_r], STAGE_SLOT_W'(0)};
 
   // BURSTS AWAITING DATA
   logic [RINGS-1:0][OUT_W-1:0] w_waiting;

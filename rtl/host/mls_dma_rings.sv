@@ -79,7 +79,7 @@ module mls_dma_rings
   localparam int unsigned MEAS_SHIFT = 6;  // 64-byte records
   localparam int unsigned WIDE_SHIFT = 7;  // 128-byte records
   localparam int unsigned OUT_W = $clog2(MAX_WRITES + 1);
-  localparam int unsigned TAG_W = STAGE_SLOT_W + 2;  // twice the records of both event stages
+  localparam int unsigned COUNT_W = STAGE_SLOT_W + 1;
 
   // STAGES
   logic stage_push[RINGS];
@@ -89,25 +89,24 @@ module mls_dma_rings
   logic head_alone[RINGS];
   logic head_pop[RINGS];
   logic stage_free[RINGS];
-  logic [TAG_W-1:0] drop_tag;
   logic drop_next_valid;
+  logic [COUNT_W-1:0] drop_unpopped;
   logic [255:0] drop_rd_data;
   logic meas_next_valid;
-  logic meas_next_tag;
   logic corr_next_valid;
-  logic corr_next_tag;
+  logic [STAGE_SLOT_W-1:0] unused_tail[3];
+  logic [COUNT_W-1:0] unused_unpopped[3];
 
   // EVENT WAIT STAGE
   logic wait_push;
   logic wait_ready;
   logic [3:0][255:0] wait_rec;
   logic [2:0] wait_used;
-  logic [TAG_W-1:0] wait_tag;
+  logic [STAGE_SLOT_W-1:0] wait_tail_slot;
   logic wait_head_valid;
   logic [STAGE_SLOT_W-1:0] wait_head_slot;
   logic wait_head_alone;
   logic wait_next_valid;
-  logic [TAG_W-1:0] wait_next_tag;
   logic wait_pop;
   logic wait_free;
   logic wait_drop;
@@ -118,7 +117,9 @@ module mls_dma_rings
   logic [3:0][255:0] event_rec;
   logic loop_drop;
   logic corr_drop;
-  logic [TAG_W-1:0] tag_r;  // entry order across both event stages
+  logic [COUNT_W-1:0] ahead_r[STAGE_DEPTH];  // drop-stage records taken before each wait record
+  logic [COUNT_W-1:0] ahead_nxt;
+  logic drop_pop;
   logic wait_first;
   logic [REQ_SLOT_W-1:0] event_slot;
 
@@ -149,13 +150,13 @@ module mls_dma_rings
       .i_push      (stage_push[MEAS]),
       .i_rec       (i_meas),
       .i_used      (2'd2),
-      .i_tag       (1'b0),
       .o_ready     (stage_ready[MEAS]),
       .o_head_valid(head_valid[MEAS]),
       .o_head_slot (head_slot[MEAS]),
       .o_head_alone(head_alone[MEAS]),
       .o_next_valid(meas_next_valid),
-      .o_next_tag  (meas_next_tag),
+      .o_tail_slot (unused_tail[0]),
+      .o_unpopped  (unused_unpopped[0]),
       .i_head_pop  (head_pop[MEAS]),
       .i_free      (stage_free[MEAS]),
       .i_rd_en     (i_rd_en[MEAS]),
@@ -177,13 +178,13 @@ module mls_dma_rings
       .i_push      (stage_push[CORR]),
       .i_rec       (i_corr),
       .i_used      (3'd4),
-      .i_tag       (1'b0),
       .o_ready     (stage_ready[CORR]),
       .o_head_valid(head_valid[CORR]),
       .o_head_slot (head_slot[CORR]),
       .o_head_alone(head_alone[CORR]),
       .o_next_valid(corr_next_valid),
-      .o_next_tag  (corr_next_tag),
+      .o_tail_slot (unused_tail[1]),
+      .o_unpopped  (unused_unpopped[1]),
       .i_head_pop  (head_pop[CORR]),
       .i_free      (stage_free[CORR]),
       .i_rd_en     (i_rd_en[CORR]),
@@ -227,35 +228,22 @@ module mls_dma_rings
       .o_load_late (o_err_load_late)
   );
 
-  // ENTRY ORDER
-  // A record taken by both stages in one cycle is placed after the drop stage's.
-  assign wait_tag = tag_r + TAG_W'(stage_push[EVENT]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_r <= '0;
-    end else begin
-      tag_r <= tag_r + TAG_W'(stage_push[EVENT]) + TAG_W'(wait_push);
-    end
-  end
-
   mls_dma_stage #(
       .REC_WORDS(4),
-      .DEPTH    (STAGE_DEPTH),
-      .TAG_W    (TAG_W)
+      .DEPTH    (STAGE_DEPTH)
   ) u_event_stage (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (stage_push[EVENT]),
       .i_rec       (event_rec),
       .i_used      (3'd1),
-      .i_tag       (tag_r),
       .o_ready     (stage_ready[EVENT]),
       .o_head_valid(head_valid[EVENT]),
       .o_head_slot (head_slot[EVENT]),
       .o_head_alone(head_alone[EVENT]),
       .o_next_valid(drop_next_valid),
-      .o_next_tag  (drop_tag),
+      .o_tail_slot (unused_tail[2]),
+      .o_unpopped  (drop_unpopped),
       .i_head_pop  (head_pop[EVENT]),
       .i_free      (stage_free[EVENT]),
       .i_rd_en     (i_rd_en[EVENT] && !i_rd_slot[STAGE_SLOT_W]),
@@ -266,21 +254,20 @@ module mls_dma_rings
 
   mls_dma_stage #(
       .REC_WORDS(4),
-      .DEPTH    (STAGE_DEPTH),
-      .TAG_W    (TAG_W)
+      .DEPTH    (STAGE_DEPTH)
   ) u_wait_stage (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (wait_push),
       .i_rec       (wait_rec),
       .i_used      (wait_used),
-      .i_tag       (wait_tag),
       .o_ready     (wait_ready),
       .o_head_valid(wait_head_valid),
       .o_head_slot (wait_head_slot),
       .o_head_alone(wait_head_alone),
       .o_next_valid(wait_next_valid),
-      .o_next_tag  (wait_next_tag),
+      .o_tail_slot (wait_tail_slot),
+      .o_unpopped  (unused_unpopped[2]),
       .i_head_pop  (wait_pop),
       .i_free      (wait_free),
       .i_rd_en     (i_rd_en[EVENT] && i_rd_slot[STAGE_SLOT_W]),
@@ -297,10 +284,30 @@ module mls_dma_rings
 
   assign o_rd_data[EVENT] = wait_read_r ? wait_rd_data : drop_rd_data;
 
-  // The older of the two next records goes first. A wait-stage record still being written
-  // holds back younger drop-stage records, so issued records keep their entry order.
-  assign wait_first = wait_next_valid &&
-                      (!drop_next_valid || wait_next_tag - drop_tag >= TAG_W'(1 << (TAG_W - 1)));
+  // ENTRY ORDER
+  // Each wait record counts the drop-stage records taken before it, a record taken by both
+  // stages in one cycle included, and the count falls with every drop-stage pop. A wait record
+  // goes first once its count is zero, so issued records keep the order in which they were taken.
+  assign drop_pop = head_pop[EVENT];
+  assign ahead_nxt = drop_unpopped + COUNT_W'(stage_push[EVENT]) - COUNT_W'(drop_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < STAGE_DEPTH; s++) begin
+        ahead_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < STAGE_DEPTH; s++) begin
+        if (wait_push && (32'(wait_tail_slot) == s)) begin
+          ahead_r[s] <= ahead_nxt;
+        end else if (drop_pop && (ahead_r[s] != '0)) begin
+          ahead_r[s] <= ahead_r[s] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wait_first = wait_next_valid && (ahead_r[wait_head_slot] == '0);
   assign event_slot = wait_first ? {1'b1, wait_head_slot} : {1'b0, head_slot[EVENT]};
 
   // ROOM AND SLOT ADDRESS
@@ -468,7 +475,17 @@ module mls_dma_rings
 
   // UNUSED OUTPUTS
   logic unused;
-  assign unused = ^{meas_next_valid, meas_next_tag, corr_next_valid, corr_next_tag};
+  assign unused = ^{
+    meas_next_valid,
+    corr_next_valid,
+    drop_next_valid,
+    unused_tail[0],
+    unused_tail[1],
+    unused_tail[2],
+    unused_unpopped[0],
+    unused_unpopped[1],
+    unused_unpopped[2]
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -491,14 +508,12 @@ module mls_dma_rings
   a_wait_kept_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wait_drop |-> !(i_enable[EVENT] && !stopped_r[EVENT]));
-  a_event_older_first :
+  a_ahead_still_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant[EVENT] && drop_next_valid && wait_next_valid |->
-    ((wait_first ? wait_next_tag - drop_tag : drop_tag - wait_next_tag) >=
-     TAG_W'(1 << (TAG_W - 1))));
-  a_event_tags_apart :
+    wait_next_valid |-> ahead_r[wait_head_slot] <= drop_unpopped);
+  a_drop_waits_for_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drop_next_valid && wait_next_valid |-> (wait_next_tag != drop_tag));
+    grant[EVENT] && !wait_first |-> !wait_next_valid || (ahead_r[wait_head_slot] != '0));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
 `endif

@@ -2,7 +2,6 @@
 module mls_dma_stage #(
     parameter int unsigned REC_WORDS = 4,  // RAM words per record, a power of two
     parameter int unsigned DEPTH = 8,  // records, a power of two
-    parameter int unsigned TAG_W = 1,  // entry order tag
     localparam int unsigned WORD_W = (REC_WORDS > 1) ? $clog2(REC_WORDS) : 1,
     localparam int unsigned SLOT_W = $clog2(DEPTH)
 ) (
@@ -13,7 +12,6 @@ module mls_dma_stage #(
     input  logic                        i_push,
     input  logic [REC_WORDS-1:0][255:0] i_rec,
     input  logic [     WORD_W:0]        i_used,  // words that carry data, the rest read as zero
-    input  logic [    TAG_W-1:0]        i_tag,
     output logic                        o_ready,
 
     // HEAD RECORD
@@ -21,7 +19,8 @@ module mls_dma_stage #(
     output logic [SLOT_W-1:0] o_head_slot,
     output logic              o_head_alone,  // no earlier record still to be read
     output logic              o_next_valid,  // a record is at the head or still being written
-    output logic [ TAG_W-1:0] o_next_tag,
+    output logic [SLOT_W-1:0] o_tail_slot,   // slot of the record being taken
+    output logic [  SLOT_W:0] o_unpopped,    // records taken and not yet issued or dropped
     input  logic              i_head_pop,
     input  logic              i_free,
 
@@ -47,7 +46,6 @@ module mls_dma_stage #(
   logic [    WORD_W-1:0]        hold_word_r;
   logic [      WORD_W:0]        hold_used_r;
   logic [      WORD_W:0]        used_r       [DEPTH];
-  logic [     TAG_W-1:0]        tag_r        [DEPTH];
 
   // RAM PORTS
   logic                         ram_we;
@@ -103,7 +101,6 @@ module mls_dma_stage #(
     if (!hold_valid_r && i_push) begin
       hold_r                     <= i_rec;
       used_r[tail_r[SLOT_W-1:0]] <= i_used;
-      tag_r[tail_r[SLOT_W-1:0]]  <= i_tag;
     end
   end
 
@@ -133,7 +130,8 @@ module mls_dma_stage #(
   // A record in the hold register sits in the tail slot, which is the head slot when the stage
   // holds nothing else.
   assign o_next_valid = o_head_valid || hold_valid_r;
-  assign o_next_tag = tag_r[head_r[SLOT_W-1:0]];
+  assign o_tail_slot = tail_r[SLOT_W-1:0];
+  assign o_unpopped = tail_r - head_r;
 
   // STORAGE
   assign ram_raddr = RAM_ADDR_W'({i_rd_slot, i_rd_word});
