@@ -163,6 +163,14 @@ module mls_regs_axil_prove
   assert property (@(posedge i_clk) !started_r || !i_rst_n || ar_held_r == u_dut.ar_full_r);
   a_busy_open :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || u_dut.busy_r == access_open_r);
+  a_ready_from_capture :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || !$past(
+      i_rst_n
+  ) || (awready == !u_dut.aw_full_r && wready == !u_dut.w_full_r && arready == !u_dut.ar_full_r));
+  a_ready_low_after_reset :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || $past(
+      i_rst_n
+  ) || (!awready && !wready && !arready));
 
   // The bound is tight for reads
   c_read_waits_bound :
@@ -186,6 +194,14 @@ module mls_regs_axil_prove
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_held_r == u_dut.ar_full_r);
   a_busy_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.busy_r == access_open_r);
+  a_ready_from_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> awready == !u_dut.aw_full_r && wready == !u_dut.w_full_r && arready == !u_dut.ar_full_r);
+  a_ready_low_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_rst_n
+  ) |-> !awready && !wready && !arready);
 `endif
 
 endmodule

@@ -308,10 +308,11 @@ module mls_dma_axi_wr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Simulation only: the flag starts low so the first clock edge checks nothing.
-  logic in_reset_r;
-  initial in_reset_r = 1'b0;
-  always @(posedge i_clk) in_reset_r <= !i_rst_n;
+  // The flag starts low so the first clock edge checks nothing.
+  // verilator lint_off PROCASSINIT
+  logic in_reset_r = 1'b0;
+  // verilator lint_on PROCASSINIT
+  always_ff @(posedge i_clk) in_reset_r <= !i_rst_n;
   a_quiet_in_reset :
   assert property (@(posedge i_clk) in_reset_r |-> !o_m_awvalid && !o_m_wvalid && !o_m_bready);
   a_bready_after_reset :

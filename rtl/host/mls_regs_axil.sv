@@ -204,10 +204,11 @@ module mls_regs_axil
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Simulation only: the flag starts low so the first clock edge checks nothing.
-  logic in_reset_r;
-  initial in_reset_r = 1'b0;
-  always @(posedge i_clk) in_reset_r <= !i_rst_n;
+  // The flag starts low so the first clock edge checks nothing.
+  // verilator lint_off PROCASSINIT
+  logic in_reset_r = 1'b0;
+  // verilator lint_on PROCASSINIT
+  always_ff @(posedge i_clk) in_reset_r <= !i_rst_n;
   a_quiet_in_reset :
   assert property (@(posedge i_clk) in_reset_r |->
     !o_s_awready && !o_s_wready && !o_s_arready && !o_s_bvalid && !o_s_rvalid);
