@@ -224,10 +224,9 @@ but do not fail it.
 - The half-bin test runs on the 4,092-sample dwell of the reduced builds,
   where a half bin is 2 kHz, not 50 Hz. The short job on the default build
   uses a 0.25 ms dwell.
-- Interrupt bits 7, 14 and 15 are not driven at the top level. 2-bit samples
-  and the 10,230-chip code are not yet tracked in a top-level test of CI
-  (the c12 build runs histograms and blanking, the l10k build only the
-  recovery target).
+- 2-bit samples and the 10,230-chip code are not yet tracked in a top-level
+  test of CI (the c12 build runs histograms and blanking, the l10k build
+  only the recovery target).
 - A lane whose L2C channels use more than two tap words is not covered by the
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 3 cycles above its worst case by
