@@ -146,7 +146,7 @@ Each figure names the make target that measured it.
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | worst -1,263 ps by the layout estimate (verification unit's request select) | `make synth` |
+| timing at 2,777 ps, slow corner, default build | no negative slack | worst -749 ps by the layout estimate (verification unit's request select) | `make synth` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -192,13 +192,13 @@ but do not fail it.
   build, and the CL stage then misses the CL candidate on this seed. The CL
   stage reuses the CM stage's cell on a half-chip grid, so it is marginal
   (the other L2C tests pass).
-- Timing of the default build is not met: worst slack -1,263 ps by the
-  layout estimate (`make synth`), from the verification unit's
-  `queue_read_r` to `req_pending_r`. The pipelining of the lanes, the
+- Timing of the default build is not met: worst slack -749 ps by the layout
+  estimate (`make synth`), from a verification task's `channel_r` to the
+  verification unit's `req_pending_r`. The pipelining of the lanes, the
   verification unit's task selection and the replica, a registered frame
   strobe into the lanes, a registered code-memory ready to the DMA (whose
   read-data count and `r_ready_r` end the worst host paths) and a split of
-  the snapshot's 64-bit epoch add are not done. The design holds 154,965 registers.
+  the snapshot's 64-bit epoch add are not done. The design holds 154,912 registers.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does
