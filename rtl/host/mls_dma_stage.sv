@@ -18,6 +18,9 @@ module mls_dma_stage #(
     output logic              o_head_valid,
     output logic [SLOT_W-1:0] o_head_slot,
     output logic              o_head_alone,  // no earlier record still to be read
+    output logic              o_next_valid,  // a record is at the head or still being written
+    output logic [SLOT_W-1:0] o_tail_slot,   // slot of the record being taken
+    output logic [  SLOT_W:0] o_unpopped,    // records taken and not yet issued or dropped
     input  logic              i_head_pop,
     input  logic              i_free,
 
@@ -123,6 +126,12 @@ module mls_dma_stage #(
   assign o_head_valid = (head_r != tail_r);
   assign o_head_slot = head_r[SLOT_W-1:0];
   assign o_head_alone = (free_r == head_r);
+
+  // A record in the hold register sits in the tail slot, which is the head slot when the stage
+  // holds nothing else.
+  assign o_next_valid = o_head_valid || hold_valid_r;
+  assign o_tail_slot = tail_r[SLOT_W-1:0];
+  assign o_unpopped = tail_r - head_r;
 
   // STORAGE
   assign ram_raddr = RAM_ADDR_W'({i_rd_slot, i_rd_word});

@@ -316,14 +316,18 @@ class Bench {
   bool cw_fire_[2] = {};
   bool tb_fire_ = false, ver_fire_ = false, meas_fire_ = false, acq_fire_ = false;
   bool in_reset_violation_ = false;
+  bool reset_edge_seen_ = false;  // the previous edge saw the reset
 
+  // The outputs are registers cleared by the synchronous reset, so they are low from the first
+  // edge in reset on.
   void sample_edge() {
-    if (!dut_->i_rst_n) {
-      if (dut_->o_s_awready || dut_->o_s_wready || dut_->o_s_arready || dut_->o_m_awvalid ||
+    if (!dut_->i_rst_n && reset_edge_seen_) {
+      if (dut_->o_s_bvalid || dut_->o_s_rvalid || dut_->o_s_awready || dut_->o_s_wready || dut_->o_s_arready || dut_->o_m_awvalid ||
           dut_->o_m_wvalid || dut_->o_m_arvalid || dut_->o_m_bready || dut_->o_m_rready) {
         in_reset_violation_ = true;
       }
     }
+    reset_edge_seen_ = !dut_->i_rst_n;
     aw_fire_ = dut_->o_m_awvalid && dut_->i_m_awready;
     w_fire_ = dut_->o_m_wvalid && dut_->i_m_wready;
     b_fire_ = dut_->i_m_bvalid && dut_->o_m_bready;
@@ -419,22 +423,26 @@ class Bench {
     }
   }
 
-  // One event is taken per cycle, in the order loop engine, verification, time base, peak search.
+  // The drop stage takes one of loop engine and time base per cycle, in that order, and the wait
+  // stage one of verification and peak search. A record taken by both stages in the same cycle
+  // is placed drop stage first.
   void sample_events() {
     bool loop_valid = dut_->i_loop_ev_valid;
     bool ver_valid = dut_->i_ver_ev_valid;
     bool tb_valid = dut_->i_tb_ev_valid;
     bool loop_taken = loop_valid && dut_->o_loop_ev_ready;
     int taken = int(loop_taken) + int(ver_fire_) + int(tb_fire_) + int(acq_fire_);
-    if (taken > 1) protocol_errors_.push_back("more than one event taken in a cycle");
-    if (ver_fire_ && loop_valid) {
-      protocol_errors_.push_back("verification event taken ahead of a loop-engine push");
+    if (int(loop_taken) + int(tb_fire_) > 1) {
+      protocol_errors_.push_back("more than one event taken by the drop stage");
     }
-    if (tb_fire_ && (loop_valid || ver_valid)) {
-      protocol_errors_.push_back("time-base event taken ahead of a higher source");
+    if (int(ver_fire_) + int(acq_fire_) > 1) {
+      protocol_errors_.push_back("more than one record taken by the wait stage");
     }
-    if (acq_fire_ && (loop_valid || ver_valid || tb_valid)) {
-      protocol_errors_.push_back("acquisition result taken ahead of a higher source");
+    if (tb_fire_ && loop_valid) {
+      protocol_errors_.push_back("time-base event taken ahead of a loop-engine push");
+    }
+    if (acq_fire_ && ver_valid) {
+      protocol_errors_.push_back("acquisition result taken ahead of a verification event");
     }
     if (!log_events_) return;
 
@@ -444,8 +452,8 @@ class Bench {
     if (loop_valid) {
       event_log_.push_back({kFromLoop, loop_taken, wide(&dut_->i_loop_ev[0], 7)});
     }
-    if (ver_fire_) event_log_.push_back({kFromVerify, true, wide(&dut_->i_ver_ev[0], 7)});
     if (tb_fire_) event_log_.push_back({kFromTimeBase, true, wide(&dut_->i_tb_ev[0], 7)});
+    if (ver_fire_) event_log_.push_back({kFromVerify, true, wide(&dut_->i_ver_ev[0], 7)});
   }
 
   static std::vector<uint32_t> wide(const uint32_t* src, int words) {
@@ -717,7 +725,9 @@ bool test_reset_and_identity(Bench& bench) {
   check(!bench.in_reset_violation_, "ready and valid outputs low during reset");
   bench.dut_->i_rst_n = 1;
   bench.dut_->eval();
-  check(bench.dut_->o_s_arready, "first cycle after reset accepts a read");
+  check(!bench.dut_->o_s_arready, "ready still low in the first cycle after reset");
+  bench.tick();
+  check(bench.dut_->o_s_arready, "second cycle after reset accepts a read");
   bench.tick();
   bench.dut_->i_s_arvalid = 0;
   bench.dut_->i_s_rready = 1;
@@ -1008,6 +1018,70 @@ bool test_commands(Bench& bench) {
     check.eq<uint64_t>(get_bits(cmd, kCmd.lsb("op"), 2), 1, "stop op");
     check.eq<uint64_t>(get_bits(cmd, kCmd.lsb("stamp"), 64), 77, "stop stamp");
   }
+  return check.fails == 0;
+}
+
+// A write starts at the edge after the later of its AW and W handshakes, and a command is
+// stamped with T of that edge. T counts edges here.
+struct TimedWrite {
+  bool answered = false;
+  uint64_t last_take = 0;  // edge of the later handshake
+  uint64_t response = 0;   // first edge with BVALID high before it
+};
+
+TimedWrite timed_write(Bench& bench, uint32_t addr, uint32_t data) {
+  TimedWrite result;
+  int aw_wait = int(bench.rng_() % 4), w_wait = int(bench.rng_() % 4);
+  bool aw_done = false, w_done = false;
+  bench.dut_->i_s_awaddr = addr;
+  bench.dut_->i_s_wdata = data;
+  bench.dut_->i_s_wstrb = 0xF;
+  bench.dut_->i_s_bready = 1;
+  int guard = 0;
+  while (!result.answered && ++guard < 200) {
+    bench.dut_->i_s_awvalid = !aw_done && aw_wait-- <= 0;
+    bench.dut_->i_s_wvalid = !w_done && w_wait-- <= 0;
+    bench.dut_->eval();
+    bool aw = bench.dut_->i_s_awvalid && bench.dut_->o_s_awready;
+    bool w = bench.dut_->i_s_wvalid && bench.dut_->o_s_wready;
+    bench.time_ = 100000 + bench.cycle_;
+    if (aw || w) result.last_take = bench.time_;
+    if (bench.dut_->o_s_bvalid) {
+      result.answered = true;
+      result.response = bench.time_;
+    }
+    bench.tick();
+    aw_done |= aw;
+    w_done |= w;
+  }
+  bench.dut_->i_s_awvalid = 0;
+  bench.dut_->i_s_wvalid = 0;
+  bench.dut_->i_s_bready = 0;
+  return result;
+}
+
+bool test_write_timing(Bench& bench) {
+  Checker check;
+  const uint32_t window = 0x1000 + 0x80 * 3;
+  for (int w = 0; w < 7; w++) bench.write(window + 0x40 + 4 * w, uint32_t(bench.rng_()));
+  for (int trial = 0; trial < 12; trial++) {
+    size_t before = bench.cmds_.size();
+    TimedWrite cmd = timed_write(bench, window + 0x34, 2);
+    check(cmd.answered, "CMD answered");
+    check.eq<size_t>(bench.cmds_.size(), before + 1, "one command");
+    if (bench.cmds_.size() != before + 1) continue;
+    uint64_t stamp = get_bits(bench.cmds_.back().data(), kCmd.lsb("stamp"), 64);
+    check.eq<uint64_t>(stamp, cmd.last_take + 1, "stamped at the edge after the later handshake");
+  }
+
+  // A global register answers from the edge after the start.
+  for (int trial = 0; trial < 12; trial++) {
+    TimedWrite global = timed_write(bench, 0x030, 100 + trial);
+    check(global.answered, "UPDATE_DELAY answered");
+    check.eq<uint64_t>(global.response, global.last_take + 3, "response edge");
+    check.eq<uint32_t>(bench.rd(0x030), 100 + trial, "UPDATE_DELAY written");
+  }
+  bench.write(0x030, 400);
   return check.fails == 0;
 }
 
@@ -1751,6 +1825,106 @@ bool test_event_sources_mixed(Bench& bench) {
 }
 
 
+// A full ring that the host holds keeps the records of the waiting sources and drops the others.
+bool test_wait_for_room(Bench& bench) {
+  Checker check;
+  const int ring = 2;
+  const uint64_t base = 0x2800000;
+  bench.wait_for([&] { return bench.writes_out_ == 0; }, 2000);
+  setup_ring(bench, ring, base, 2);  // four records
+  bench.write(kIrqStatus, 0xFFFFFFFF);
+  const uint32_t drops_before = bench.rd(ring_reg(ring, kRingDrops));
+
+  // Fill the ring from the time base.
+  for (int i = 0; i < 4; i++) bench.tb_events_.push_back(make_event(bench.rng_, 0x12, i));
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 1000);
+  bench.run(200);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), 4, "ring filled");
+
+  // A result and two verification events are taken and held.
+  std::vector<std::vector<uint64_t>> held;
+  std::vector<uint32_t> result = random_bits(bench.rng_, kAcq.total);
+  held.push_back(acq_beats(result));
+  bench.acq_recs_.push_back(result);
+  check(bench.wait_for([&] { return bench.acq_recs_.empty(); }, 500), "result taken");
+  for (int i = 0; i < 2; i++) {
+    std::vector<uint32_t> ev = make_event(bench.rng_, kEvConfirm, 0x20 + i);
+    held.push_back(event_beats(ev));
+    bench.ver_events_.push_back(ev);
+  }
+  check(bench.wait_for([&] { return bench.ver_events_.empty(); }, 500), "verification taken");
+  bench.run(200);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)), 4, "nothing issued without room");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), drops_before, "nothing dropped");
+
+  // Loop-engine pushes and time-base events meet no room and are dropped.
+  int loop_taken = 0;
+  for (int i = 0; i < 3; i++) {
+    bench.dut_->i_loop_ev_valid = 1;
+    Bench::copy_wide(&bench.dut_->i_loop_ev[0], make_event(bench.rng_, 0x11, i), 7);
+    bench.dut_->eval();
+    loop_taken += bench.dut_->o_loop_ev_ready;
+    bench.tick();
+    bench.run(20);
+  }
+  bench.tb_events_.push_back(make_event(bench.rng_, 0x12, 9));
+  bench.wait_for([&] { return bench.tb_events_.empty(); }, 500);
+  bench.run(50);
+  check.eq(loop_taken, 3, "loop-engine pushes taken by the drop stage");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)) - drops_before, 4,
+                     "loop-engine and time-base records dropped");
+  check(bench.rd(kIrqStatus) & 8, "IRQ ring dropped a record");
+
+  // Five more verification events fill the wait stage, so the next result waits.
+  for (int i = 0; i < 5; i++) {
+    std::vector<uint32_t> ev = make_event(bench.rng_, kEvConfirm, 0x30 + i);
+    held.push_back(event_beats(ev));
+    bench.ver_events_.push_back(ev);
+  }
+  check(bench.wait_for([&] { return bench.ver_events_.empty(); }, 500), "stage takes eight");
+  std::vector<uint32_t> late = random_bits(bench.rng_, kAcq.total);
+  bench.acq_recs_.push_back(late);
+  bench.run(300);
+  check.eq<size_t>(bench.acq_recs_.size(), 1, "peak search holds its result");
+  held.push_back(acq_beats(late));
+
+  // The host reads four at a time and the held records follow in the order they were taken.
+  size_t next = 0;
+  for (uint32_t read = 4; next < held.size(); read += 4) {
+    check.eq(bench.write(ring_reg(ring, kRingRd), read), 0, "host frees the ring");
+    bench.wait_for([&] { return bench.acq_recs_.empty() && bench.writes_out_ == 0; }, 2000);
+    bench.run(300);
+    size_t written = std::min<size_t>(held.size(), next + 4);
+    check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingWr)), uint32_t(4 + written), "WR_INDEX");
+    for (; next < written; next++) {
+      check(record_matches(bench, base + 128 * ((4 + next) % 4), held[next]),
+            "held record written in order");
+    }
+  }
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)) - drops_before, 4,
+                     "no held record dropped");
+
+  // Disabling the ring drops a held record.
+  uint32_t wr = bench.rd(ring_reg(ring, kRingWr));
+  uint32_t room = 4 - (wr - bench.rd(ring_reg(ring, kRingRd)));
+  for (uint32_t i = 0; i < room; i++) {
+    bench.tb_events_.push_back(make_event(bench.rng_, 0x12, 0x40 + i));
+  }
+  bench.wait_for([&] { return bench.tb_events_.empty() && bench.writes_out_ == 0; }, 1000);
+  bench.run(100);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)) - bench.rd(ring_reg(ring, kRingRd)), 4,
+                     "ring full again");
+  bench.ver_events_.push_back(make_event(bench.rng_, kEvConfirm, 0x50));
+  bench.wait_for([&] { return bench.ver_events_.empty(); }, 500);
+  bench.run(100);
+  uint32_t drops = bench.rd(ring_reg(ring, kRingDrops));
+  check.eq(bench.write(ring_reg(ring, kRingCtrl), 2 << 8), 0, "disable the ring");
+  bench.run(50);
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingDrops)), drops + 1, "held record dropped");
+  check.eq<uint32_t>(bench.rd(ring_reg(ring, kRingIssue)), wr + room, "nothing issued");
+  return check.fails == 0;
+}
+
 // FRONT-END WINDOW
 bool test_fe_window(Bench& bench) {
   Checker check;
@@ -1975,6 +2149,7 @@ int main(int argc, char** argv) {
       {"commit_and_freeze", test_commit_and_freeze},
       {"channel_commands", test_commands},
       {"interrupts", test_interrupts},
+      {"write_timing", test_write_timing},
       {"ring_in_flight", test_ring_in_flight},
       {"meas_and_corr_rings", test_meas_and_corr},
       {"acq_and_loop_events", test_acq_and_loop_events},
@@ -1986,6 +2161,7 @@ int main(int argc, char** argv) {
       {"verify_event_record", test_verify_event_record},
       {"verify_parity", test_verify_parity},
       {"event_sources_mixed", test_event_sources_mixed},
+      {"wait_for_room", test_wait_for_room},
       {"fe_window", test_fe_window},
       {"irq_sources", test_irq_sources},
       {"shadow_banks", test_shadow_banks},

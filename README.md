@@ -146,7 +146,7 @@ Each figure names the make target that measured it.
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | worst -1,033 ps by the layout estimate (lane apply stage) | `make synth` |
+| timing at 2,777 ps, slow corner, default build | no negative slack | worst -749 ps by the layout estimate (verification unit's request select) | `make synth` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -184,43 +184,26 @@ but do not fail it.
   verification unit's `SERVED` count reads 3 where the model expects 2 (the
   request and its re-run). Whether a re-run that raises the request again
   counts as served once or twice is not settled between the specification,
-  the model and the design. The AXI4-Lite write latency has no stated bound
-  either, so tests that must place a command in one sample can miss it on
-  some seeds.
+  the model and the design. Tests that must place a command in one sample
+  do not yet use the AXI4-Lite access timing of the register map, so they
+  can miss it on some seeds.
 - `l2c_handover` seed 43 (known): no handover load, in the design and in the
   model alike. The L1C start samples moved with the code-load timing of this
   build, and the CL stage then misses the CL candidate on this seed. The CL
   stage reuses the CM stage's cell on a half-chip grid, so it is marginal
   (the other L2C tests pass).
-- `acq_ring_held` (known): a host that holds the read index of a full event
-  ring loses job results. The DMA drops a record that reaches the head of the
-  event ring's staging buffer without room, and the peak search's hold only
-  covers a full staging buffer. The event ring needs a staging buffer per
-  waiting source before results can wait for room.
-- Timing of the default build is not met: worst slack -1,335 ps by the layout
-  estimate (`make synth`), from the verification unit's `queue_read_r` to
-  `req_pending_r`. No lane or time-base path is among the four worst
-  register paths of the estimate. The synthesis aims only at what is in
-  reach, so the netlist timing of the other units is loose while this path
-  fails (the lane's apply stage reads -1,730 ps there, before repair). The
-  pipelining of the verification unit's task selection and the replica are not
-  done. The design
-  holds 155,319 registers. The AXI valid and ready outputs are gated
-  by `i_rst_n` and so depend on an input combinationally. The synthesis
-  make fragment still raises the memory limit to 8,192 bits, although the
-  shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
-  the c32 build only).
-- No top-level test yet covers the rule that a gap, a slip or a band going
-  down makes the measurements of that band's channels invalid until they have
-  passed pull-in again, and the tracking model does not follow it yet. The
-  lane and loop-engine unit tests do. A dump that is bad because a code reload is still pending
-  counts as faulted too, so it also takes a tracking channel back to PULL_IN.
+- Timing of the default build is not met: worst slack -749 ps by the layout
+  estimate (`make synth`), from a verification task's `channel_r` to the
+  verification unit's `req_pending_r`. The design holds 154,912 registers.
+- A dump that is bad because a code reload is still pending counts as
+  faulted, so it takes a tracking channel back to PULL_IN like a front-end
+  fault. A channel pulled in again after a fault has no give-up limit and
+  stays in PULL_IN if it never locks.
 - A sample-clock stop shorter than the FIFO fill (about 8 sample clocks) is
-  not detected. The FIFO absorbs it and the band delivers the later samples
-  early, every one of them good, so no slip is raised and tracking channels
-  keep valid measurements. The time base slips only on an empty FIFO. It
-  should also slip when the fill seen in the last frame cycle falls below
-  the level it had when the band entered RUN.
+  not detected (`fe_short_stop`, known). The FIFO absorbs it and the band
+  delivers the later samples early, every one of them good, so no slip is
+  raised and tracking channels keep valid measurements. The time base slips
+  only on an empty FIFO.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does
@@ -246,10 +229,9 @@ but do not fail it.
 - The half-bin test runs on the 4,092-sample dwell of the reduced builds,
   where a half bin is 2 kHz, not 50 Hz. The short job on the default build
   uses a 0.25 ms dwell.
-- Interrupt bits 7, 14 and 15 are not driven at the top level. 2-bit samples
-  and the 10,230-chip code are not yet tracked in a top-level test of CI
-  (the c12 build runs histograms and blanking, the l10k build only the
-  recovery target).
+- 2-bit samples and the 10,230-chip code are not yet tracked in a top-level
+  test of CI (the c12 build runs histograms and blanking, the l10k build
+  only the recovery target).
 - A lane whose L2C channels use more than two tap words is not covered by the
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 3 cycles above its worst case by
