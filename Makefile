@@ -46,10 +46,10 @@ fft-full:
 
 # RECOVERY TARGET
 recovery:
-	DV_OUT=$(abspath $(BUILD))/recovery JOBS=2 dv/tb/top/recovery.sh
+	DV_OUT=$(abspath $(BUILD))/recovery JOBS=$(JOBS) dv/tb/top/recovery.sh
 
 recovery-model:
-	DV_OUT=$(abspath $(BUILD))/recovery-model JOBS=2 RECOVERY_MODEL=1 dv/tb/top/recovery.sh
+	DV_OUT=$(abspath $(BUILD))/recovery-model JOBS=$(JOBS) RECOVERY_MODEL=1 dv/tb/top/recovery.sh
 
 # FULL-SIZE SEARCH TIMING
 search-full:

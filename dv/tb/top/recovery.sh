@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Usage: recovery.sh [SCENARIOS]. DV_OUT names the output folder, JOBS the parallel runs.
+# SEEDS lists the seeds to run instead of 1 to SCENARIOS.
 # RECOVERY_MODEL=1 runs the scenarios through the tracking model instead of the block.
 set -u
 
@@ -7,16 +8,36 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 out="${DV_OUT:-/tmp/dv}"
 jobs="${JOBS:-2}"
-count="${1:-10}"
+seeds="${SEEDS:-$(seq -s ' ' 1 "${1:-10}")}"
+count=$(echo "$seeds" | wc -w)
 case_file="$root/dv/tests/cases/recovery/recovery_l10k.json"
 started=$(date +%s)
+
+# The testbench of the l10k build with faster simulator and compiler settings than the test
+# builds. Assertions stay on, and X values at reset stay randomized.
+build_recovery() {
+  local folder="$out/build_recovery" defines="" params
+  params="$(tr '\n' ' ' < "$root/rtl/builds/l10k.f")"
+  for p in $params; do defines="$defines -CFLAGS -D${p#-G}"; done
+  mkdir -p "$folder"
+  # shellcheck disable=SC2046,SC2086
+  verilator --cc --exe --build -j "${DV_JOBS:-$jobs}" -O3 --assert --x-assign fast --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss \
+    -CFLAGS "-std=c++17 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
+    -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O2 OPT_SLOW=-O1" \
+    --Mdir "$folder" -o Vtb \
+    -F "$root/rtl/mls_gnss.f" -F "$root/rtl/macros/macros.f" -F "$root/rtl/builds/l10k.f" \
+    "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" $(ls "$here"/tests*.cpp) \
+    $(ls "$root"/dv/model/model_*.cpp | grep -v model_test.cpp) \
+    "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
+}
 
 mkdir -p "$out/logs" "$out/cases" "$out/model"
 if [ -n "${RECOVERY_MODEL:-}" ]; then
   g++ -std=c++17 -O2 -Wall -o "$out/model/recovery_check" "$root/dv/model/recovery_check.cpp" \
     $(ls "$root"/dv/model/model_*.cpp | grep -v model_test.cpp) "$root/dv/model/scenario_io.cpp" || exit 1
-elif [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_l10k/Vtb" ]; then
-  DV_JOBS="$jobs" DV_OUT="$out" "$here/run.sh" --build l10k || exit 1
+elif [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_recovery/Vtb" ]; then
+  build_recovery || { echo "recovery build failed, see $out/build_recovery/build.log"; exit 1; }
 fi
 
 # Scenario generation and simulation of one seed
@@ -26,7 +47,7 @@ run_seed() {
   if [ -n "${RECOVERY_MODEL:-}" ]; then
     "$out/model/recovery_check" "$folder" >> "$log" 2>&1
   else
-    RECOVERY_CASE="$folder" "$out/build_l10k/Vtb" recovery_l10k "$seed" +verilator+rand+reset+2 \
+    RECOVERY_CASE="$folder" "$out/build_recovery/Vtb" recovery_l10k "$seed" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" >> "$log" 2>&1
   fi
   local status=$?
@@ -36,12 +57,12 @@ run_seed() {
 export -f run_seed
 export out root case_file RECOVERY_MODEL
 
-seq 1 "$count" | xargs -P "$jobs" -I{} bash -c 'run_seed {}; echo "seed {} exit $?"' > "$out/logs/recovery_summary.txt"
+echo "$seeds" | tr ' ' '\n' | grep . | xargs -P "$jobs" -I{} bash -c 'run_seed {}; echo "seed {} exit $?"' > "$out/logs/recovery_summary.txt"
 
 # Summary
 passed=0
 worst=0
-for seed in $(seq 1 "$count"); do
+for seed in $seeds; do
   log="$out/logs/recovery_l10k_l10k_$seed.log"
   line="$(grep '^RECOVERY' "$log" 2>/dev/null | tail -n 1)"
   if grep -q "^PASS recovery" "$log" 2>/dev/null; then
@@ -52,6 +73,7 @@ for seed in $(seq 1 "$count"); do
     echo "seed $seed FAIL: ${line#RECOVERY } $(tail -n 1 "$log" 2>/dev/null)"
   fi
 done
+echo "seeds run: $seeds"
 echo "$passed of $count scenarios recovered, worst return to TRACK $worst ms after the signal came back"
 echo "wall time $(( $(date +%s) - started )) s"
 [ "$passed" -ge $(( (count * 9 + 9) / 10 )) ]

@@ -208,10 +208,17 @@ void test_recovery_l10k(Harness& h) {
 
   // NO HOST ACCESS UNTIL THE END
   // Records are watched in host memory, which the block writes without help from the host.
-  // The run ends 30 ms after a return to TRACK that holds, or 110 ms after the return.
+  // The run ends 30 ms after a return to TRACK that holds, or 110 ms after the return. It ends
+  // at the blockage when the side peak was not left before it, because that decides a fail.
+  // Progress is printed as it comes, so the log of a run that is stopped still tells its course.
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const uint64_t end_time = std::min<uint64_t>(stream_end - 2000, block_stop + 110 * 16368);
   uint64_t watched = 0;
+  uint64_t watched_meas = 0;
   uint64_t track_since = 0;
+  unsigned shown_state = 8;
+  bool side_live = false;
+  uint64_t corrected_live = 0;
   uint64_t time = static_cast<uint64_t>((static_cast<int64_t>(h.now()) - clock.low) / 22);
   while (time < end_time) {
     h.cycles(22 * 16368);
@@ -221,14 +228,37 @@ void test_recovery_l10k(Harness& h) {
       const uint64_t beat0 = h.memory.read64(base);
       if ((beat0 & 0xFFu) != 2) break;
       const uint64_t dump = h.memory.read64(base + 8);
-      if (((beat0 >> 8) & 0xFFu) != 0 || dump < block_stop) continue;
-      if (((beat0 >> 16) & 7u) != kStateTrack) {
+      if (((beat0 >> 8) & 0xFFu) != 0) continue;
+      const unsigned state = (beat0 >> 16) & 7u;
+      if (state != shown_state) {
+        std::printf("dump %9llu  %5.1f ms  state %u\n", static_cast<unsigned long long>(dump),
+                    (static_cast<double>(dump) - static_cast<double>(stamp)) / 16368.0, state);
+        shown_state = state;
+      }
+      if (dump < block_stop) continue;
+      if (state != kStateTrack) {
         track_since = 0;
       } else if (track_since == 0) {
         track_since = dump;
       }
     }
+    for (;; watched_meas++) {
+      const uint64_t base = kMeasRingBase + 64 * watched_meas;
+      const uint64_t beat0 = h.memory.read64(base);
+      if ((beat0 & 0xFFu) != 1 || h.memory.words.count(base + 56) == 0) break;
+      const uint64_t snap = h.memory.read64(base + 8);
+      if (((beat0 >> 8) & 0xFFu) != 0 || snap >= block_start) continue;
+      const double tracked = measured_chips({beat0, snap, h.memory.read64(base + 16)});
+      const double error = truth.error(static_cast<double>(snap - gap_end), tracked);
+      if (std::fabs(error) > 0.3) {
+        side_live = true;
+        corrected_live = 0;
+      } else if (std::fabs(error) < 0.15 && ((beat0 >> 16) & 7u) == kStateTrack && corrected_live == 0) {
+        corrected_live = snap;
+      }
+    }
     if (track_since != 0 && time > track_since + 30 * 16368) break;
+    if (time > block_start + 16368 && !(side_live && corrected_live != 0)) break;
   }
   std::vector<std::vector<uint64_t>> seen_corr = ring_drain(h, corr);
   std::vector<std::vector<uint64_t>> seen_meas = ring_drain(h, meas);
