@@ -211,7 +211,6 @@ void test_recovery_l10k(Harness& h) {
   // The run ends 30 ms after a return to TRACK that holds, or 110 ms after the return. It ends
   // at the blockage when the side peak was not left before it, because that decides a fail.
   // Progress is printed as it comes, so the log of a run that is stopped still tells its course.
-  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const uint64_t end_time = std::min<uint64_t>(stream_end - 2000, block_stop + 110 * 16368);
   uint64_t watched = 0;
   uint64_t watched_meas = 0;
@@ -233,6 +232,7 @@ void test_recovery_l10k(Harness& h) {
       if (state != shown_state) {
         std::printf("dump %9llu  %5.1f ms  state %u\n", static_cast<unsigned long long>(dump),
                     (static_cast<double>(dump) - static_cast<double>(stamp)) / 16368.0, state);
+        std::fflush(stdout);
         shown_state = state;
       }
       if (dump < block_stop) continue;
@@ -248,12 +248,16 @@ void test_recovery_l10k(Harness& h) {
       if ((beat0 & 0xFFu) != 1 || h.memory.words.count(base + 56) == 0) break;
       const uint64_t snap = h.memory.read64(base + 8);
       if (((beat0 >> 8) & 0xFFu) != 0 || snap >= block_start) continue;
+      const unsigned state = (beat0 >> 16) & 7u;
       const double tracked = measured_chips({beat0, snap, h.memory.read64(base + 16)});
       const double error = truth.error(static_cast<double>(snap - gap_end), tracked);
+      std::printf("snapshot %9llu  %5.1f ms  state %u  code error %+8.3f chip\n", static_cast<unsigned long long>(snap),
+                  (static_cast<double>(snap) - static_cast<double>(stamp)) / 16368.0, state, error);
+      std::fflush(stdout);
       if (std::fabs(error) > 0.3) {
         side_live = true;
         corrected_live = 0;
-      } else if (std::fabs(error) < 0.15 && ((beat0 >> 16) & 7u) == kStateTrack && corrected_live == 0) {
+      } else if (std::fabs(error) < 0.15 && state == kStateTrack && corrected_live == 0) {
         corrected_live = snap;
       }
     }
