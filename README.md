@@ -67,10 +67,15 @@ make mutants       # the 30 deliberate test bugs of dv/mutants/table.tsv
 make test          # unit and top-level tests; ends with "N passed, N failed"
 make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 minutes)
 make fft-full      # the FFT unit test at 65,536 points (outside CI)
-make recovery      # the recovery target on the l10k build (outside CI, hours)
+make recovery      # the recovery target on the l10k build (outside CI, CPU hours per scenario)
 make recovery-model  # the same ten scenarios on the reference model only
 make synth         # synthesis and timing of the default build (see syn/README.rst)
 ```
+
+`make recovery` runs its scenarios on `JOBS` processes (all cores by default)
+and takes a list of seeds in `SEEDS`, for example `make recovery JOBS=3
+SEEDS="1 2 3"`. It builds a testbench of its own with faster simulator and
+compiler settings than the test builds, with the assertions on.
 
 `.ci/run` installs what the tests need and runs `make tools-check lint elab
 formal formal-sim mutants test`. The tests need Verilator, a C++ compiler,
@@ -145,7 +150,7 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not measured on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not run to its end on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | worst -1,033 ps by the layout estimate (lane apply stage) | `make synth` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -175,11 +180,23 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-- Recovery target not measured on the design. One scenario of `make
-  recovery` is about 100 million cycles on the l10k build and the simulator
-  runs about 22,000 cycles a second, so the ten scenarios take about six hours
-  at two jobs and were not run to their end. The reference model alone gives
-  10 of 10 with a worst return of 70.8 ms (`make recovery-model`).
+- Recovery target not run to its end on the design. A scenario of `make
+  recovery` is about 100 million cycles on the l10k build, and nearly all of
+  the simulation time is spent in the design's clocked logic (by perf, the
+  testbench's own code takes about 1 %). The recovery build of the
+  testbench simulates about 15,900 cycles per CPU second, against 15,000
+  with the options of the test builds (seed 1, timed between 0.6 and 2
+  million cycles), so one scenario needs about 1.8 CPU hours and the ten
+  need about 18. Seeds 1, 2 and 3 of `recovery_l10k` were run in the
+  recovery build on the RTL of commit 956c11d on a shared machine and
+  stopped after 87 minutes (35 CPU minutes each, about 90 ms of each
+  scenario at that rate), before the blockage. Every state change in that
+  time (PULL_IN and TRACK in the three seeds, and in seed 2 a loss of lock at
+  52.5 ms and a return to PULL_IN at 72.5 ms) fell on the same dump as in
+  the model of `make recovery-model` started on the same sample, compared
+  from the run's progress lines. The
+  reference model alone gives 10 of 10 with a worst return of 70.8 ms
+  (`make recovery-model`).
 - `reacq_rerun` (known): the refused reacquisition load is re-run, but the
   verification unit's `SERVED` count reads 3 where the model expects 2 (the
   request and its re-run). Whether a re-run that raises the request again
