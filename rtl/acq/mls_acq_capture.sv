@@ -72,14 +72,16 @@ module mls_acq_capture
   level_t                    smp_i_r;
   level_t                    smp_q_r;
   logic        [        4:0] smp_index_r;
-  logic        [  POS_W-1:0] smp_pos_r;
+  logic        [INDEX_W-1:0] smp_point_r;
+  logic        [  POS_W-1:0] smp_end_r;
 
   // MIX STAGE
   logic                      mix_valid_r;
   logic                      mix_last_r;
   logic signed [  MIX_W-1:0] mix_i_r;
   logic signed [  MIX_W-1:0] mix_q_r;
-  logic        [  POS_W-1:0] mix_pos_r;
+  logic        [INDEX_W-1:0] mix_point_r;
+  logic        [INDEX_W-1:0] mix_ceil_end_r;
 
   // ACCUMULATE
   logic        [INDEX_W-1:0] cur_point_r;
@@ -152,7 +154,8 @@ module mls_acq_capture
       smp_i_r     <= band.i;
       smp_q_r     <= band.q;
       smp_index_r <= phase_r[31:27];
-      smp_pos_r   <= pos_r;
+      smp_point_r <= pos_r[POS_W-1:32];
+      smp_end_r   <= pos_r + POS_W'(i_job.step);
     end
   end
 
@@ -163,7 +166,8 @@ module mls_acq_capture
     c = carrier_cos(smp_index_r);
     s = carrier_sin(smp_index_r);
     mix_last_r <= smp_last_r;
-    mix_pos_r  <= smp_pos_r;
+    mix_point_r <= smp_point_r;
+    mix_ceil_end_r <= smp_end_r[POS_W-1:32] + INDEX_W'(smp_end_r[31:0] != '0);
     mix_i_r    <= MIX_W'(smp_i_r * c) + MIX_W'(smp_q_r * s);
     mix_q_r    <= MIX_W'(smp_q_r * c) - MIX_W'(smp_i_r * s);
   end
@@ -177,15 +181,9 @@ module mls_acq_capture
   end
 
   // GRID
-  logic [INDEX_W-1:0] mix_point;
-  logic [  POS_W-1:0] mix_pos_end;
-  logic [INDEX_W-1:0] mix_ceil_end;
-  logic               close_point;
+  logic close_point;
 
-  assign mix_point    = mix_pos_r[POS_W-1:32];
-  assign mix_pos_end  = mix_pos_r + POS_W'(i_job.step);
-  assign mix_ceil_end = mix_pos_end[POS_W-1:32] + INDEX_W'(mix_pos_end[31:0] != '0);
-  assign close_point  = mix_valid_r && !fill_mode_r && have_point_r && (mix_point != cur_point_r);
+  assign close_point = mix_valid_r && !fill_mode_r && have_point_r && (mix_point_r != cur_point_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -216,8 +214,8 @@ module mls_acq_capture
 
   always_ff @(posedge i_clk) begin
     if (mix_valid_r && !fill_mode_r) begin
-      cur_point_r <= mix_point;
-      if (have_point_r && (mix_point == cur_point_r)) begin
+      cur_point_r <= mix_point_r;
+      if (have_point_r && (mix_point_r == cur_point_r)) begin
         sum_i_r <= sum_i_r + SUM_W'(mix_i_r);
         sum_q_r <= sum_q_r + SUM_W'(mix_q_r);
       end else begin
@@ -226,7 +224,7 @@ module mls_acq_capture
       end
     end
     if (mix_valid_r && fill_mode_r) begin
-      fill_end_r <= mix_last_r ? INDEX_W'(FFT_POINTS) : mix_ceil_end;
+      fill_end_r <= mix_last_r ? INDEX_W'(FFT_POINTS) : mix_ceil_end_r;
       fill_word_r <= {
         point_word(SUM_W'(mix_i_r), i_job.cap_shift), point_word(SUM_W'(mix_q_r), i_job.cap_shift)
       };

@@ -131,7 +131,8 @@ module mls_replica
   logic [       32:0] tmboc_mask_r;
   logic               lane_r;
   logic [ SLOT_W-1:0] slot_r;
-  logic [  POS_W-1:0] step_three_r;
+  logic [  POS_W-1:0] step_r       [1:GROUP];  // k S
+  logic [  POS_W-1:0] step_ceil_r  [1:GROUP];  // k S + 2^32 - 1
   logic               fill_r;
   logic [SCALE_W-1:0] scale_r;
 
@@ -142,8 +143,11 @@ module mls_replica
       lane_r <= 32'(i_job.channel) >= LANE_CHANNELS;
       slot_r       <= (32'(i_job.channel) >= LANE_CHANNELS) ?
           SLOT_W'(32'(i_job.channel) - LANE_CHANNELS) : SLOT_W'(i_job.channel);
-      step_three_r <= POS_W'(i_job.step) + POS_W'({i_job.step, 1'b0});
-      fill_r <= i_job.dwell < 32'(FFT_POINTS);
+      for (int k = 1; k <= GROUP; k++) begin
+        step_r[k]      <= POS_W'(i_job.step) * POS_W'(k);
+        step_ceil_r[k] <= POS_W'(i_job.step) * POS_W'(k) + POS_W'(33'h0_FFFF_FFFF);
+      end
+      fill_r  <= i_job.dwell < 32'(FFT_POINTS);
       scale_r <= scale_of(i_job.dwell);
       if (i_job.signal_type == ACQ_CM) begin
         lfsr_taps_r <= chan_cfg.cm_taps;
@@ -275,15 +279,19 @@ module mls_replica
   logic [INDEX_W-1:0] prev_idx_r;
   logic               first_r;
 
-  assign pos[0] = pos_r;
-  assign pos[1] = pos_r + POS_W'(i_job.step);
-  assign pos[2] = pos_r + POS_W'({i_job.step, 1'b0});
-  assign pos[3] = pos_r + step_three_r;
-  assign pos[4] = pos_r + POS_W'({i_job.step, 2'b00});
+  // The ceiling index comes from its own adder, with 2^32 - 1 folded into the
+  // step, so no increment sits behind the position sum.
+  logic [  POS_W-1:0] pos_ceil   [1:GROUP];
 
-  for (genvar k = 0; k <= GROUP; k++) begin : g_index
+  assign pos[0]       = pos_r;
+  assign floor_idx[0] = pos_r[POS_W-1:32];
+  assign ceil_idx[0]  = '0;
+
+  for (genvar k = 1; k <= GROUP; k++) begin : g_index
+    assign pos[k]       = pos_r + step_r[k];
+    assign pos_ceil[k]  = pos_r + step_ceil_r[k];
     assign floor_idx[k] = pos[k][POS_W-1:32];
-    assign ceil_idx[k]  = pos[k][POS_W-1:32] + INDEX_W'(pos[k][31:0] != '0);
+    assign ceil_idx[k]  = pos_ceil[k][POS_W-1:32];
   end
 
   // Counts above GROUP never occur. The spare entries keep every index in range.

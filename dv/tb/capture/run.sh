@@ -21,7 +21,7 @@ for case in 1024:4092 4096:4092 1024:2560 16384:4092; do
   fi
   if [ ! -x "$dir/obj/sim" ]; then
     mkdir -p "$dir"
-    if ! verilator --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --assert \
+    if ! verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --assert \
         -GFFT_POINTS=$points --top-module tb_capture -Mdir "$dir/obj" -o sim \
         "$pkg" "$root/rtl/acq/mls_acq_pkg.sv" "$root/rtl/acq/mls_acq_capture.sv" \
         "$here/tb_capture.sv" > "$dir/build.log" 2>&1; then

@@ -12,7 +12,7 @@ build_sim() {
   local dir="$build/replica_$points"
   if [ ! -x "$dir/obj/sim" ]; then
     mkdir -p "$dir"
-    if ! verilator --binary --timing -j 4 -Wall -Wno-fatal --assert \
+    if ! verilator --binary --timing -j 2 -Wall -Wno-fatal --assert \
         -GFFT_POINTS="$points" --top-module tb_replica -Mdir "$dir/obj" -o sim \
         "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_acq_pkg.sv" \
         "$root"/rtl/macros/fakeram*.sv "$root/rtl/common/mls_ram_1p.sv" \
