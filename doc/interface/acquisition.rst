@@ -89,12 +89,14 @@ sample, and no carrier. Its value per sample is:
 
 The replica point word uses the full range of the word. With
 ``u = ceil(L / N)``, which bounds the number of replica samples in a point,
-the scale is ``rs = max(0, 7 - b(u))`` (``b`` is the bit length, as under
-Block scaling) and the word is ``sat8(sum * 2^rs)`` in the accumulate case or
-the filled value times ``2^rs`` in the fill case, with Q = 0. The sum never
-reaches the clamp when ``S`` follows the ceiling rule. The replica still
-starts with block exponent 0, so the powers of a result carry a factor of
-``4^rs``, which cancels in the ratio tests.
+the scale is ``rs = 7 - b(u)`` (``b`` is the bit length, as under Block
+scaling). The word is ``floor(sum * 2^rs)`` in the accumulate case and the
+filled value times ``2^rs`` in the fill case, with Q = 0. A dwell of 128 or
+more samples per point gives a negative ``rs``, so the sum is shifted right
+and rounded down. When ``S`` follows the ceiling rule, ``|sum| <= u < 2^b(u)``
+and the word lies in -128..127 for every dwell, so it is never clamped. The
+replica still starts with block exponent 0, so the powers of a result carry a
+factor of ``4^rs``, which cancels in the ratio tests.
 
 CL segment. A CL job does not search the whole CL code. Its replica starts
 at CL chip ``c0 = cl_chip``, placed by jump-ahead from ``CL_INIT``. The

@@ -39,38 +39,29 @@ module mls_replica
   localparam int unsigned CHAN_INDEX_W = $clog2(CHANNELS);
   localparam logic [INDEX_W-1:0] POINTS = INDEX_W'(FFT_POINTS);
 
-  localparam int unsigned SCALE_W = 3;
+  localparam int unsigned SHIFT_W = 5;  // bit length of ceil(L / N), up to 23
   localparam int unsigned WIDE_W = SUM_W + 7;
 
-  // Point word at full range, sum times 2^scale clamped to 8 bits.
+  // Point word sum * 2^7 / 2^b(ceil(L / N)), rounded down. A point holds at
+  // most ceil(L / N) samples, so the word always fits in 8 bits.
   function automatic logic [7:0] scaled_word(input logic signed [SUM_W-1:0] sum,
-                                             input logic [SCALE_W-1:0] scale);
+                                             input logic [SHIFT_W-1:0] shift);
     logic signed [WIDE_W-1:0] wide;
-    wide = WIDE_W'(sum) <<< scale;
-    if (wide > WIDE_W'(127)) begin
-      return 8'sd127;
-    end
-    if (wide < -WIDE_W'(128)) begin
-      return -8'sd128;
-    end
-    return wide[7:0];
+    wide = WIDE_W'(sum) <<< 7;
+    return 8'(wide >>> shift);
   endfunction
 
-  // Scale 7 - b(ceil(L / N)), the largest that keeps the fullest point in range.
-  function automatic logic [SCALE_W-1:0] scale_of(input logic [31:0] dwell);
+  function automatic logic [SHIFT_W-1:0] shift_of(input logic [31:0] dwell);
     logic [       32:0] per_point;
-    logic [SCALE_W-1:0] scale;
+    logic [SHIFT_W-1:0] length;
     per_point = (33'(dwell) + 33'(FFT_POINTS - 1)) >> $clog2(FFT_POINTS);
-    scale     = SCALE_W'(7);
-    for (int b = 0; b < 7; b++) begin
+    length    = '0;
+    for (int b = 0; b < 33; b++) begin
       if (per_point[b]) begin
-        scale = SCALE_W'(6 - b);
+        length = SHIFT_W'(b + 1);
       end
     end
-    if (per_point[32:7] != '0) begin
-      scale = '0;
-    end
-    return scale;
+    return length;
   endfunction
 
   function automatic logic signed [PART_W-1:0] sample_value(input logic nonzero,
@@ -134,7 +125,7 @@ module mls_replica
   logic [  POS_W-1:0] step_r       [1:GROUP];  // k S
   logic [  POS_W-1:0] step_ceil_r  [1:GROUP];  // k S + 2^32 - 1
   logic               fill_r;
-  logic [SCALE_W-1:0] scale_r;
+  logic [SHIFT_W-1:0] shift_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == REP_WAIT) begin
@@ -148,7 +139,7 @@ module mls_replica
         step_ceil_r[k] <= POS_W'(i_job.step) * POS_W'(k) + POS_W'(33'h0_FFFF_FFFF);
       end
       fill_r  <= i_job.dwell < 32'(FFT_POINTS);
-      scale_r <= scale_of(i_job.dwell);
+      shift_r <= shift_of(i_job.dwell);
       if (i_job.signal_type == ACQ_CM) begin
         lfsr_taps_r <= chan_cfg.cm_taps;
         lfsr_init_r <= chan_cfg.cm_init;
@@ -553,13 +544,13 @@ module mls_replica
   always_ff @(posedge i_clk) begin
     if (fill_r) begin
       wr_addr_r <= next_point_r[POINT_W-1:0];
-      wr_data_r <= {scaled_word(SUM_W'(head_value[offset_r]), scale_r), 8'h00};
+      wr_data_r <= {scaled_word(SUM_W'(head_value[offset_r]), shift_r), 8'h00};
     end else if (close_point) begin
       wr_addr_r <= cur_point_r[POINT_W-1:0];
-      wr_data_r <= {scaled_word(sum_closed, scale_r), 8'h00};
+      wr_data_r <= {scaled_word(sum_closed, shift_r), 8'h00};
     end else begin
       wr_addr_r <= cur_point_r[POINT_W-1:0];
-      wr_data_r <= {scaled_word(sum_r, scale_r), 8'h00};
+      wr_data_r <= {scaled_word(sum_r, shift_r), 8'h00};
     end
   end
 
@@ -599,6 +590,12 @@ module mls_replica
   a_code_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     code_start |-> (code_len_r != '0) && (32'(code_len_r) <= CODE_CHIPS));
+  a_word_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_point |-> ((WIDE_W'(sum_closed) <<< 7) >>> shift_r) ==
+        WIDE_W'($signed(
+      scaled_word(sum_closed, shift_r)
+  )));
   a_one_write_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(close_point && flush_r));
   a_addr_range :

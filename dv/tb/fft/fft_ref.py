@@ -190,7 +190,7 @@ def first_inverse_shift(energy_x, energy_r, points):
 
 
 def replica_scale(dwell, points):
-    return max(0, 7 - bit_length(-(-dwell // points)))
+    return 7 - bit_length(-(-dwell // points))
 
 
 def model_passes(re, im, exponent, first_shift=None, count=None):

@@ -54,9 +54,11 @@ def replica_values(signal, rate, dwell, code_len, code_bits, mask, taps, init, l
 
 
 def replica_scale(points, dwell):
-    """Shift that puts the fullest point at the top of the word, 7 - b(ceil(L / N))."""
+    """Shift that puts the fullest point at the top of the word, 7 - b(ceil(L / N)).
+
+    A negative scale shifts right and rounds down."""
     per_point = (dwell + points - 1) // points
-    return max(0, 7 - per_point.bit_length())
+    return 7 - per_point.bit_length()
 
 
 def grid(values, points, step):
@@ -76,7 +78,10 @@ def grid(values, points, step):
 
 
 def word(value, scale):
-    return (int(np.clip(int(value) << scale, -128, 127)) & 0xFF) << 8
+    scaled = int(value) << scale if scale >= 0 else int(value) >> -scale
+    if not -128 <= scaled <= 127:
+        raise ValueError(f"replica point {value} at scale {scale} does not fit the word")
+    return (scaled & 0xFF) << 8
 
 
 def main():

@@ -48,6 +48,9 @@ cases=(
   "cl 1024 8184 --cl-chip 1700 --lfsr-len 1800"
   "cl 4096 8184 --cl-chip 1799 --lfsr-len 1800 --abort 1 --busy 20"
   "cl 1024 4092 --cl-chip 40 --lfsr-len 97"
+  "cm 1024 327360"
+  "pilot 1024 261120 --rate 0x80000"
+  "cl 1024 262144 --cl-chip 500 --lfsr-len 1800"
 )
 
 for points in 1024 4096; do
