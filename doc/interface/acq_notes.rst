@@ -94,3 +94,62 @@ samples.
   request is in flight, because the top selects the response by that lane.
 * An aborted build gives no ``o_done`` and no further point writes.
   ``CODE_LEN`` must be between 1 and ``CODE_CHIPS``.
+
+CL jobs on a coarse grid
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CL chip fills every other composite chip. At two samples per composite
+chip, as on the 1,024-point builds with a 4,092-sample CM period, it is a
+pulse of two samples, and a point of about four samples holds one CL chip. A
+point whose boundary falls inside a pulse holds half of each of two CL chips,
+so its value is their sum, which is 0 for half of the chip pairs.
+
+With ``L = 4,092`` on 1,024 points the grid step is 3.996 samples, and the
+point boundaries move one sample against the chips every 256 points. The
+replica starts with code phase 0, so the pulses of its first 256 CL chips lie
+inside single points and those of the next 256 cross a boundary (points 255
+to 510), which is half of its non-zero part. The capture has a run of split
+points of the same length, at a place set by the code phase at its start.
+The gain at lag ``tau`` is lost in the points where only one of the two is
+split, so it changes with the lag and with the capture start. This is why CL
+jobs at 56 dB-Hz found the peak only in part of their window, near the middle
+for some code phases at the start and near the ends for others. The replica
+placement, the zero padding and the replica scale (4 for this dwell) are not
+the cause.
+
+When ``L`` is a whole multiple of ``N`` the boundaries keep their place
+against the chips, and the gain is the same at every lag. Only the code phase
+at the capture start then matters. A capture that starts in the second half
+of a CL chip splits every pulse and loses most of the peak. For CL jobs whose
+points are about one CL chip wide we therefore use:
+
+* ``L = 4N`` (4,096 samples on 1,024 points, one CM period and four samples
+  more), so that ``S = 2^30`` exactly and ``D/2 = N/2`` CL chips;
+* a new capture when the start reported with the result lies in the second
+  half of a CL chip, by the code phase that the CM stage found.
+
+``dv/tb/accuracy/cl_grid.sh`` runs CL jobs through the reference model on
+the ``acq_cl`` scenario at 56 dB-Hz, with 19 capture starts per row and one
+code phase per row. The first sample of a capture is the second sample of a
+CL chip in phase 0, the first and the second sample of a CM chip in phases 1
+and 2, and the first sample of a CL chip in phase 3. A job counts when its
+peak is in bin 0 and within one CL chip of the truth.
+
+=====  =====  ==================================================
+Dwell  Phase  Jobs found of 19, for ``c0`` minus the truth of 3,
+              128, 253, 378 and 503 CL chips
+=====  =====  ==================================================
+4,092  0      3, 6, 9, 9, 8
+4,092  1      7, 6, 2, 4, 6
+4,092  2      8, 10, 10, 5, 2
+4,092  3      9, 10, 10, 10, 9
+4,096  0      2, 3, 2, 3, 3
+4,096  1      10, 11, 15, 13, 14
+4,096  2      13, 12, 15, 15, 13
+4,096  3      14, 13, 11, 13, 15
+=====  =====  ==================================================
+
+At 66 dB-Hz (``dv/tb/accuracy/cl_grid.sh 66``) every job of the 4,096-sample
+rows finds the peak, while the 4,092-sample rows still miss 3 and 8 of 19 at
+one placement each. At 56 dB-Hz a CL job on 1,024 points stays marginal even
+at a good phase.

@@ -104,9 +104,11 @@ at CL chip ``c0 = cl_chip``, placed by jump-ahead from ``CL_INIT``. The
 ``(c0 + j) mod CL_LEN``, so the generator is reloaded only at its short cycle
 and runs on through the composite wrap. Only the replica samples
 ``n < floor(L/2)`` carry the code, and the later samples are 0. The host
-sets ``L`` to one CM period of samples (20 ms), so the segment covers
+sets ``L`` to about one CM period of samples (20 ms), so the segment covers
 ``D/2`` CL chips, where ``D = L code_rate / 2^33`` is the number of CL chips
-in the dwell (10,230 for 20 ms). ``c0`` must be below ``CL_LEN``.
+in the dwell (10,230 for 20 ms). When a point is about one CL chip wide,
+``L`` must be a whole multiple of ``N``, because otherwise the gain of a CL
+job changes across its window. ``c0`` must be below ``CL_LEN``.
 
 The zeros make the correlation linear for lags ``tau`` from 0 to ``N/2``.
 A peak at lag ``tau`` in that range puts the CL chip at the capture start at

@@ -223,10 +223,13 @@ but do not fail it.
 - A failed handover is tried again only at the paired L1C channel's next
   entry into TRACK, so its L2C channel stays IDLE while the L1C channel
   tracks.
-- CL jobs on 1,024 points at 56 dB-Hz find the CL peak only near the middle
-  of their window. The replica scale reaches its clamp when a dwell holds 128
-  or more samples per point (for example a 20 ms CM dwell on 1,024 points),
-  which the specification says cannot happen.
+- CL jobs whose points are about one CL chip wide (1,024 points and a
+  4,092-sample dwell) do not have the same gain over their window, because
+  the grid splits CL chips between points in runs that move with the lag and
+  the capture start (acquisition notes, CL jobs on a coarse grid). A dwell of
+  ``4N`` samples evens the gain, but a capture that starts in the second half
+  of a CL chip still misses most peaks, and at 56 dB-Hz such jobs stay
+  marginal. The top-level L2C tests still run CL jobs on 4,092 samples.
 - CL-job and CL-reacquisition correlators in the verification unit step
   their generators one chip a cycle to their start position. Only the CL
   stage and the loads use the jump engine.
