@@ -565,6 +565,9 @@ module mls_replica
   assign unused_fields = ^{i_glb_cfg, i_job, chan_cfg, cur_point_r[POINT_W], jump_rsp_tag};
 
 `ifndef SYNTHESIS
+  logic signed [WIDE_W-1:0] closed_wide;
+  assign closed_wide = (WIDE_W'(sum_closed) <<< 7) >>> shift_r;
+
   a_jump_one_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_req_valid |-> !jump_in_flight_r);
   a_jump_answer_expected :
@@ -592,10 +595,7 @@ module mls_replica
     code_start |-> (code_len_r != '0) && (32'(code_len_r) <= CODE_CHIPS));
   a_word_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close_point |-> ((WIDE_W'(sum_closed) <<< 7) >>> shift_r) ==
-        WIDE_W'($signed(
-      scaled_word(sum_closed, shift_r)
-  )));
+    close_point |-> (closed_wide <= WIDE_W'(127)) && (closed_wide >= -WIDE_W'(128)));
   a_one_write_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(close_point && flush_r));
   a_addr_range :

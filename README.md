@@ -199,15 +199,14 @@ but do not fail it.
   waiting source before results can wait for room.
 - Timing of the default build is not met: worst slack -1,033 ps by the layout
   estimate (`make synth`, run before the last merges), from the lane's
-  `s2_state_r` to `s3_state_r`. The pipelining of the lanes, the
-  verification unit's task selection and the replica, a registered frame
-  strobe into the lanes, a registered code-memory ready to the DMA (-633 ps)
-  and a split of the snapshot's 64-bit epoch add (-748 ps) are not done. The
-  design holds 125,784 registers. The AXI valid and ready outputs are gated
-  by `i_rst_n` and so depend on an input combinationally. The synthesis
-  make fragment still raises the memory limit to 8,192 bits, although the
-  shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
-  the c32 build only).
+  `s2_state_r` to `s3_state_r`. The pipelining of the lanes and the
+  verification unit's task selection, a registered frame strobe into the
+  lanes, a registered code-memory ready to the DMA (-633 ps) and a split of
+  the snapshot's 64-bit epoch add (-748 ps) are not done. The design holds
+  125,784 registers. The AXI valid and ready outputs are gated by `i_rst_n`
+  and so depend on an input combinationally. The synthesis make fragment still
+  raises the memory limit to 8,192 bits, although the shadow sets now sit in
+  two banks of 3,328 bits (checked by synthesis of the c32 build only).
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does
