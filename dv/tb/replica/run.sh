@@ -12,7 +12,7 @@ build_sim() {
   local dir="$build/replica_$points"
   if [ ! -x "$dir/obj/sim" ]; then
     mkdir -p "$dir"
-    if ! verilator --binary --timing -j 4 -Wall -Wno-fatal --assert \
+    if ! verilator --binary --timing -j 2 -Wall -Wno-fatal --assert \
         -GFFT_POINTS="$points" --top-module tb_replica -Mdir "$dir/obj" -o sim \
         "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_acq_pkg.sv" \
         "$root"/rtl/macros/fakeram*.sv "$root/rtl/common/mls_ram_1p.sv" \
@@ -48,6 +48,9 @@ cases=(
   "cl 1024 8184 --cl-chip 1700 --lfsr-len 1800"
   "cl 4096 8184 --cl-chip 1799 --lfsr-len 1800 --abort 1 --busy 20"
   "cl 1024 4092 --cl-chip 40 --lfsr-len 97"
+  "cm 1024 327360"
+  "pilot 1024 261120 --rate 0x80000"
+  "cl 1024 262144 --cl-chip 500 --lfsr-len 1800"
 )
 
 for points in 1024 4096; do
