@@ -38,8 +38,10 @@ The unit holds at most one task per channel, whatever its kind. The queue
 head, the per-channel request flags and the per-channel rerun flags (below)
 are served round robin, one per cycle, and a requester whose channel already
 has a task waits. Every requester also waits for a free group, except a queue
-head that starts no task. A granted rerun or request starts its group one
-cycle after the grant, and nothing is granted in that cycle.
+head that starts no task. A granted queue head starts its group one cycle
+after the grant. A granted rerun or request reads its store in that cycle and
+starts its group one cycle later. Nothing is granted until the task has
+started.
 
 Candidate
 ~~~~~~~~~
@@ -610,7 +612,7 @@ Code ownership
 A task reads its channel's code from the code memory or its generator
 settings. ``o_code_busy`` has one bit per channel, set while the channel is
 named by a running task, by a queue entry that will start a task, by a
-request flag or by a rerun flag, and in the cycle between a grant and the
+request flag or by a rerun flag, and in the cycles between a grant and the
 start of its task. The top level refuses a host code load into a channel
 whose bit is set, as it does for a channel whose code an acquisition job
 holds.

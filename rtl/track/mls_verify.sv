@@ -151,16 +151,20 @@ module mls_verify
 
   // GROUP STATUS
   logic  [  GROUPS-1:0] group_busy;
-  chan_t                group_channel[GROUPS];
+  chan_t                group_channel [GROUPS];
   logic  [CHANNELS-1:0] channel_busy;
   logic                 group_free;
   logic  [ GROUP_W-1:0] free_group;
+
+  // Each group keeps its channel as a one-hot select, registered at its start,
+  // so that no binary channel decode lies ahead of dispatch or the per-channel inputs.
+  logic  [CHANNELS-1:0] group_select_r[GROUPS];
 
   always_comb begin
     channel_busy = '0;
     for (int group = 0; group < GROUPS; group++) begin
       if (group_busy[group]) begin
-        channel_busy[INDEX_W'(group_channel[group])] = 1'b1;
+        channel_busy = channel_busy | group_select_r[group];
       end
     end
   end
@@ -194,20 +198,33 @@ module mls_verify
   logic                           rerun_handover;
 
   // DISPATCH
-  // A rerun or a request reads its task from a store in the cycle it is
-  // granted and starts its group one cycle later. Dispatch pauses for that
-  // cycle so the group and the channel stay free.
+  // A grant is registered before anything acts on it. A queue head starts its
+  // group one cycle after the grant. A rerun or a request reads its task from a
+  // store in that cycle and starts its group one cycle later. Dispatch pauses
+  // until the start, so the group and the channel stay free.
   logic          [REQUESTERS-1:0] requests;
   logic                           head_ready;
   logic          [  CHANNELS-1:0] rerun_ready;
   logic          [     REQ_W-1:0] rr_pointer_r;
   logic          [     REQ_W-1:0] grant;
   logic                           dispatch;
+  logic                           dispatch_pause;
   logic                           serve_request;
   logic                           serve_rerun;
   logic          [   INDEX_W-1:0] rerun_index;
   logic          [   INDEX_W-1:0] request_index;
   task_e                          request_kind;
+
+  logic                           pick_head_r;  // queue head that starts a task
+  logic                           pick_store_r;  // rerun or request reading its store
+  logic                           pick_request_r;
+  logic                           pick_repeat_r;
+  task_e                          pick_kind_r;
+  logic          [   INDEX_W-1:0] pick_index_r;
+  logic          [   GROUP_W-1:0] pick_group_r;
+  confirm_task_t                  head_r;
+  logic                           served_r;
+  logic                           rerun_started_r;
 
   logic                           launch_r;
   logic                           launch_request_r;  // a served request, not a rerun
@@ -220,14 +237,16 @@ module mls_verify
   confirm_task_t                  request_task;
   confirm_task_t                  start_task;
   task_e                          start_kind;
+  logic                           start_repeat;
   estimate_t                      stored_estimate;
   reacq_cfg_t                     reacq_cfg;
 
-  assign head_ready  = !launch_r && (queue_level_r != '0) &&
+  assign dispatch_pause = pick_head_r || pick_store_r || launch_r;
+  assign head_ready  = !dispatch_pause && (queue_level_r != '0) &&
                        (head_skip || (group_free && !channel_busy[INDEX_W'(head.channel)]));
-  assign rerun_ready = launch_r ? '0 : (group_free ? rerun_pending_r & ~channel_busy : '0);
+  assign rerun_ready = dispatch_pause ? '0 : (group_free ? rerun_pending_r & ~channel_busy : '0);
   assign requests = {
-    head_ready, rerun_ready, launch_r ? '0 : (group_free ? req_pending_r & ~channel_busy : '0)
+    head_ready, rerun_ready, dispatch_pause ? '0 : (group_free ? req_pending_r & ~channel_busy : '0)
   };
   assign grant = pick_requester(requests, rr_pointer_r);
   assign dispatch = |requests;
@@ -241,6 +260,36 @@ module mls_verify
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pick_head_r     <= 1'b0;
+      pick_store_r    <= 1'b0;
+      pick_request_r  <= 1'b0;
+      pick_repeat_r   <= 1'b0;
+      pick_kind_r     <= TASK_CONFIRM;
+      pick_index_r    <= '0;
+      pick_group_r    <= '0;
+      served_r        <= 1'b0;
+      rerun_started_r <= 1'b0;
+    end else begin
+      pick_head_r     <= queue_pop && !head_skip;
+      pick_store_r    <= serve_rerun || serve_request;
+      pick_request_r  <= serve_request;
+      pick_repeat_r   <= serve_request && req_repeat_r[request_index];
+      pick_kind_r     <= serve_request ? request_kind : TASK_CONFIRM;
+      pick_index_r    <= serve_request ? request_index : rerun_index;
+      pick_group_r    <= free_group;
+      served_r        <= serve_request;
+      rerun_started_r <= serve_rerun;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      head_r <= head;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       launch_r         <= 1'b0;
       launch_request_r <= 1'b0;
       launch_repeat_r  <= 1'b0;
@@ -248,27 +297,38 @@ module mls_verify
       launch_index_r   <= '0;
       launch_group_r   <= '0;
     end else begin
-      launch_r <= serve_rerun || serve_request;
-      launch_request_r <= serve_request;
-      launch_repeat_r <= serve_request && req_repeat_r[request_index];
-      launch_kind_r <= serve_request ? request_kind : TASK_CONFIRM;
-      launch_index_r <= serve_request ? request_index : rerun_index;
-      launch_group_r <= free_group;
+      launch_r         <= pick_store_r;
+      launch_request_r <= pick_request_r;
+      launch_repeat_r  <= pick_repeat_r;
+      launch_kind_r    <= pick_kind_r;
+      launch_index_r   <= pick_index_r;
+      launch_group_r   <= pick_group_r;
     end
   end
 
   always_comb begin
     group_start = '0;
-    if (queue_pop && !head_skip) begin
-      group_start[free_group] = 1'b1;
+    if (pick_head_r) begin
+      group_start[pick_group_r] = 1'b1;
     end
     if (launch_r) begin
       group_start[launch_group_r] = 1'b1;
     end
   end
 
-  assign start_task = !launch_r ? head : launch_request_r ? request_task : stored_task;
-  assign start_kind = launch_r ? launch_kind_r : TASK_CONFIRM;
+  assign start_task   = !launch_r ? head_r : launch_request_r ? request_task : stored_task;
+  assign start_kind   = launch_r ? launch_kind_r : TASK_CONFIRM;
+  assign start_repeat = launch_r && launch_repeat_r;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_select
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        group_select_r[group] <= '0;
+      end else if (group_start[group]) begin
+        group_select_r[group] <= CHANNELS'(1) << INDEX_W'(start_task.channel);
+      end
+    end
+  end
 
   // REQUESTED TASK
   // A request takes its search settings from the registers and its signal and
@@ -307,27 +367,45 @@ module mls_verify
       .WIDTH($bits(confirm_task_t))
   ) u_task_store (
       .i_clk  (i_clk),
-      .i_we   (i_rst_n && queue_pop && !head_skip),
-      .i_waddr(INDEX_W'(head.channel)),
-      .i_wdata(head),
-      .i_re   (i_rst_n && serve_rerun),
-      .i_raddr(rerun_index),
+      .i_we   (i_rst_n && pick_head_r),
+      .i_waddr(INDEX_W'(head_r.channel)),
+      .i_wdata(head_r),
+      .i_re   (i_rst_n && pick_store_r && !pick_request_r),
+      .i_raddr(pick_index_r),
       .o_rdata(stored_task)
   );
 
   // ESTIMATE STORE
-  logic req_store;
+  // The write lags the request by one cycle, as the read lags its grant, so a
+  // request in the cycle of its channel's grant still leaves the earlier estimate to the task.
+  logic      req_store;
+  logic      store_write_r;
+  estimate_t store_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_write_r <= 1'b0;
+    end else begin
+      store_write_r <= req_store;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_store) begin
+      store_data_r <= i_req;
+    end
+  end
 
   mls_ram_1r1w #(
       .WORDS(CHANNELS),
       .WIDTH($bits(estimate_t))
   ) u_estimate_store (
       .i_clk  (i_clk),
-      .i_we   (i_rst_n && req_store),
-      .i_waddr(INDEX_W'(i_req.channel)),
-      .i_wdata(i_req),
-      .i_re   (i_rst_n && serve_request),
-      .i_raddr(request_index),
+      .i_we   (i_rst_n && store_write_r),
+      .i_waddr(INDEX_W'(store_data_r.channel)),
+      .i_wdata(store_data_r),
+      .i_re   (i_rst_n && pick_store_r && pick_request_r),
+      .i_raddr(pick_index_r),
       .o_rdata(stored_estimate)
   );
 
@@ -488,6 +566,27 @@ module mls_verify
   end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    // CHANNEL INPUTS
+    chan_cfg_t         cfg;
+    logic              load_busy;
+    logic        [2:0] state_bits;
+    chan_state_e       target_state;
+
+    always_comb begin
+      cfg        = '0;
+      load_busy  = 1'b0;
+      state_bits = '0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (group_select_r[group][channel]) begin
+          cfg        = cfg | i_chan_cfg[channel];
+          load_busy  = load_busy | i_load_busy[channel];
+          state_bits = state_bits | 3'(i_chan_state[channel]);
+        end
+      end
+    end
+
+    assign target_state = chan_state_e'(state_bits);
+
     mls_verify_task #(
         .FFT_POINTS(FFT_POINTS)
     ) u_task (
@@ -498,14 +597,14 @@ module mls_verify
         .i_time          (i_time),
         .i_sample        (i_sample),
         .i_glb_cfg       (i_glb_cfg),
-        .i_code_len      (i_chan_cfg[INDEX_W'(group_channel[group])].code_len),
-        .i_cm_taps       (i_chan_cfg[INDEX_W'(group_channel[group])].cm_taps),
-        .i_cm_init       (i_chan_cfg[INDEX_W'(group_channel[group])].cm_init),
-        .i_cl_taps       (i_chan_cfg[INDEX_W'(group_channel[group])].cl_taps),
-        .i_cl_init       (i_chan_cfg[INDEX_W'(group_channel[group])].cl_init),
-        .i_cl_len        (i_chan_cfg[INDEX_W'(group_channel[group])].cl_len),
-        .i_load_busy     (i_load_busy[INDEX_W'(group_channel[group])]),
-        .i_target_state  (i_chan_state[INDEX_W'(group_channel[group])]),
+        .i_code_len      (cfg.code_len),
+        .i_cm_taps       (cfg.cm_taps),
+        .i_cm_init       (cfg.cm_init),
+        .i_cl_taps       (cfg.cl_taps),
+        .i_cl_init       (cfg.cl_init),
+        .i_cl_len        (cfg.cl_len),
+        .i_load_busy     (load_busy),
+        .i_target_state  (target_state),
         .i_start_lead    (start_lead),
         .i_if_l1         (if_l1),
         .i_if_l2         (if_l2),
@@ -513,7 +612,7 @@ module mls_verify
         .i_task          (start_task),
         .i_kind          (start_kind),
         .i_estimate      (stored_estimate),
-        .i_repeat        (launch_repeat_r),
+        .i_repeat        (start_repeat),
         .i_abort         (group_abort[group]),
         .o_busy          (group_busy[group]),
         .o_channel       (group_channel[group]),
@@ -807,6 +906,12 @@ module mls_verify
 
   always_comb begin
     o_code_busy = channel_busy | req_pending_r | rerun_pending_r;
+    if (pick_head_r) begin
+      o_code_busy[INDEX_W'(head_r.channel)] = 1'b1;
+    end
+    if (pick_store_r) begin
+      o_code_busy[pick_index_r] = 1'b1;
+    end
     if (launch_r) begin
       o_code_busy[launch_index_r] = 1'b1;
     end
@@ -858,9 +963,9 @@ module mls_verify
       .i_count_rejected  (count_rejected),
       .i_count_bad_dwells(event_take ? picked_event.args[0][11:8] : 4'd0),
       .i_count_skipped   (queue_pop && head_skip),
-      .i_count_served    (serve_request),
+      .i_count_served    (served_r),
       .i_rerun_pending   (rerun_pending_r),
-      .i_count_rerun     (2'(launch_r && !launch_request_r) + 2'(rerun_request)),
+      .i_count_rerun     (2'(rerun_started_r) + 2'(rerun_request)),
       .i_count_found     (count_found),
       .i_count_failed    (count_failed)
   );
@@ -901,7 +1006,8 @@ module mls_verify
 
   property p_launch_channel_idle;
     @(posedge i_clk) disable iff (!i_rst_n)
-      launch_r |-> !channel_busy[INDEX_W'(start_task.channel)] && !group_busy[launch_group_r];
+      (|group_start) |-> !channel_busy[INDEX_W'(start_task.channel)] &&
+                         !(|(group_busy & group_start));
   endproperty
   a_launch_channel_idle :
   assert property (p_launch_channel_idle);
@@ -914,7 +1020,7 @@ module mls_verify
   assert property (p_estimate_of_channel);
 
   property p_request_has_group;
-    @(posedge i_clk) disable iff (!i_rst_n) serve_request |-> group_free && !launch_r;
+    @(posedge i_clk) disable iff (!i_rst_n) serve_request |-> group_free && !dispatch_pause;
   endproperty
   a_request_has_group :
   assert property (p_request_has_group);
