@@ -63,12 +63,16 @@ track/mls_loop_sync.sv
 track/mls_verify.sv
 track/mls_verify_cache.sv
 track/mls_verify_decide.sv
+track/mls_verify_frame.sv
 track/mls_verify_jump.sv
 track/mls_verify_lfsr.sv
 track/mls_verify_place.sv
 track/mls_verify_pipe.sv
 track/mls_verify_prop.sv
 track/mls_verify_regs.sv
+track/mls_verify_report.sv
+track/mls_verify_seq.sv
+track/mls_verify_setup.sv
 track/mls_verify_tally.sv
 track/mls_verify_task.sv
 top/mls_gnss.sv

@@ -180,4 +180,18 @@ package mls_verify_pkg;
   localparam int unsigned FLAG_BIN_BELOW = 3;
   localparam int unsigned FLAG_BIN_ABOVE = 7;
 
+  // BIN RATE
+  // A two-bit bin index can name a fourth bin, which never occurs. It reads the
+  // last bin so that no read passes the end of the array.
+  function automatic logic [31:0] bin_rate(input logic [BINS-1:0][31:0] rates,
+                                           input logic [BIN_W-1:0] bin);
+    logic [31:0] rate;
+    case (bin)
+      2'd0:    rate = rates[0];
+      2'd1:    rate = rates[1];
+      default: rate = rates[2];
+    endcase
+    return rate;
+  endfunction
+
 endpackage

@@ -23,6 +23,10 @@ rtl=(
   "$root/rtl/track/mls_verify_decide.sv"
   "$root/rtl/track/mls_verify_cache.sv"
   "$root/rtl/track/mls_verify_tally.sv"
+  "$root/rtl/track/mls_verify_frame.sv"
+  "$root/rtl/track/mls_verify_setup.sv"
+  "$root/rtl/track/mls_verify_report.sv"
+  "$root/rtl/track/mls_verify_seq.sv"
   "$root/rtl/track/mls_verify_task.sv"
   "$root/rtl/track/mls_verify_pipe.sv"
   "$root/rtl/track/mls_verify_regs.sv"
@@ -30,7 +34,7 @@ rtl=(
   "$here/tb_verify.sv"
 )
 
-if ! verilator --cc --exe --build -j 0 --assert -Wall -Wno-fatal \
+if ! verilator --cc --exe --build -j "${JOBS:-2}" --assert -Wall -Wno-fatal \
     --top-module tb_verify -Mdir "$build/obj" -o tb_verify \
     -CFLAGS "-O2 -std=c++17 -I$here" \
     "${rtl[@]}" "$here/tb_verify.cpp" > "$build/build.log" 2>&1; then
