@@ -197,13 +197,16 @@ but do not fail it.
   event ring's staging buffer without room, and the peak search's hold only
   covers a full staging buffer. The event ring needs a staging buffer per
   waiting source before results can wait for room.
-- Timing of the default build is not met: worst slack -1,033 ps by the layout
-  estimate (`make synth`, run before the last merges), from the lane's
-  `s2_state_r` to `s3_state_r`. The pipelining of the lanes, the
-  verification unit's task selection and the replica, a registered frame
-  strobe into the lanes, a registered code-memory ready to the DMA (-633 ps)
-  and a split of the snapshot's 64-bit epoch add (-748 ps) are not done. The
-  design holds 125,784 registers. The AXI valid and ready outputs are gated
+- Timing of the default build is not met (`make synth`, run after the
+  verification unit's dispatch was registered): worst slack -23 ps by the
+  layout estimate, from the lane's `s2_state_r` to the read address of its
+  code memory, and -1,288 ps by netlist timing, from the time base's
+  `frame_r` into the lane's dump FIFO. No verification-unit endpoint is
+  among the 200 worst of that run. The pipelining of the lanes and the
+  replica, a registered frame strobe into the lanes, a registered
+  code-memory ready to the DMA (-633 ps) and a split of the snapshot's
+  64-bit epoch add (-748 ps) are not done. That run counted 155,954
+  registers. The AXI valid and ready outputs are gated
   by `i_rst_n` and so depend on an input combinationally. The synthesis
   make fragment still raises the memory limit to 8,192 bits, although the
   shadow sets now sit in two banks of 3,328 bits (checked by synthesis of
@@ -241,8 +244,6 @@ but do not fail it.
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 3 cycles above its worst case by
   analysis, and about 768 bits of per-slot jump requests are still in flops.
-- `mls_verify_task.sv` is about 1,140 lines, past the 600-line split that the
-  style asks for.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
 - Mutant M11 left the table because its line is gone from the time base, and
