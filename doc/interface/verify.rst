@@ -600,8 +600,12 @@ It is counted in ``RERUNS`` when it starts.
 When the last task was a reacquisition or a handover, the pulse acts as a
 new request of that kind for the channel that carries the estimate stored
 last for it, under the rules of Requests from the loop engine. It is applied
-after the served flag clears and before the requests of the same cycle. It is counted
-in ``RERUNS`` in the cycle of the pulse, and in ``SERVED`` when served.
+after the served flag clears and before the requests of the same cycle. It is
+counted in ``RERUNS`` in the cycle of the pulse. ``SERVED`` counts the flag
+once when it is served, as for any flag. A pulse or a request that finds the
+flag already set adds nothing to ``SERVED``, and a request that sets the flag
+again after it was served (for example the loop engine's next attempt after
+``REACQ_TIMEOUT``) is counted once more when it is served.
 
 A repeated task produces its own events and load exactly like the first
 run.
@@ -634,7 +638,7 @@ Offset   Name                Access  Reset   Fields
 0x14     ``REJECTED``        RO      0       candidates rejected after their dwells
 0x18     ``BAD_DWELLS``      RO      0       rounds that contained a bad sample
 0x1C     ``SKIPPED``         RO      0       results that started no task
-0x20     ``SERVED``          RO      0       loop-engine requests served
+0x20     ``SERVED``          RO      0       request flags served, one for each task started from a flag
 0x24     ``RERUN_PENDING``   RO      0       bit ``c`` set while channel ``c`` has a rerun flag
 0x28     ``RERUNS``          RO      0       reruns started
 0x2C     ``REACQ_DWELL``     RW      163680  31:0 samples in a reacquisition dwell

@@ -181,17 +181,22 @@ but do not fail it.
   at two jobs and were not run to their end. The reference model alone gives
   10 of 10 with a worst return of 70.8 ms (`make recovery-model`).
 - `reacq_rerun` (known): the refused reacquisition load is re-run, but the
-  verification unit's `SERVED` count reads 3 where the model expects 2 (the
-  request and its re-run). Whether a re-run that raises the request again
-  counts as served once or twice is not settled between the specification,
-  the model and the design. The AXI4-Lite write latency has no stated bound
-  either, so tests that must place a command in one sample can miss it on
-  some seeds.
+  verification unit's `SERVED` count reads 3 where the test expects 2 (the
+  request and its re-run). The specification now says that `SERVED` counts
+  every flag served once, including a flag set by a re-run pulse, so the
+  third count is a third flag served. The loop engine's second attempt after
+  `REACQ_TIMEOUT` falls where the re-run task ends, but that third task had
+  not reported its `EV_REACQ_DONE` by the end of the run, which is not
+  explained. The AXI4-Lite write latency has no stated bound either, so
+  tests that must place a command in one sample can miss it on some seeds.
 - `l2c_handover` seed 43 (known): no handover load, in the design and in the
-  model alike. The L1C start samples moved with the code-load timing of this
-  build, and the CL stage then misses the CL candidate on this seed. The CL
-  stage reuses the CM stage's cell on a half-chip grid, so it is marginal
-  (the other L2C tests pass).
+  model alike. The CL stage reuses the CM stage's cell on a half-chip grid.
+  On this seed its cells start 0.30 composite chip early, and the dwell that
+  holds the true candidate reaches a power of 96,674,344 against at most
+  29,656,052 in the other nine, but stays below the threshold. A stage that
+  moves a quarter chip toward the stronger neighbour of the CM cell finds the
+  candidate in the design. It waits for the model to follow, because every
+  test with a CL stage compares against the model's offset.
 - `acq_ring_held` (known): a host that holds the read index of a full event
   ring loses job results. The DMA drops a record that reaches the head of the
   event ring's staging buffer without room, and the peak search's hold only
