@@ -277,11 +277,20 @@ does not meet it, or whose ``L`` is below 256, tests no candidate and ends
 with one event that has the ``bad setting`` flag set and no dwells.
 
 Cells. We write ``b`` for the strongest cell and ``s`` for the bin step of
-the strongest dwell of the CM stage's last round. Every cell of the stage
-sits at the offset ``d`` of cell ``b`` and uses the carrier rate ``F_s``,
-and every phase is stated from the same reference as in the CM stage, so
-the stage continues the CM search's phase model. A cell's known flag is
-always set. Its replica is the CL chip at odd composite chips and 0 at even
+the strongest dwell of the CM stage's last round, and ``P_k`` for the powers
+of that dwell. The CM cells are half a composite chip apart, so the signal
+can lie a quarter chip from cell ``b`` and lose a quarter of its CL
+amplitude there. The stage therefore moves a quarter chip toward the
+stronger neighbour of ``b``. Every cell of the stage sits at
+
+``d_cl = 8 (b - 4) + 4`` when ``P_(b+1) > P_(b-1)``, and
+``d_cl = 8 (b - 4) - 4`` otherwise,
+
+where a neighbour outside the group (``P_(-1)`` or ``P_8``) counts as 0, so
+equal neighbours move the stage down. Every cell uses the carrier rate
+``F_s``, and every phase is stated from the same reference as in the CM
+stage, so the stage continues the CM search's phase model. A cell's known
+flag is always set. Its replica is the CL chip at odd composite chips and 0 at even
 ones, and its generator steps and reloads as in Correlator arithmetic.
 
 Start. When the CM stage's event has been taken the task takes
@@ -304,7 +313,7 @@ position
 ``p = ((c + e_j - e_cl) mod 75) CODE_LEN + floor(chip_j / 2)``
 
 with ``chip_j`` and ``e_j`` the chip and epoch at ``T_cl + j L`` with offset
-``d``, ``e_cl`` the epoch at ``T_cl``, and the epoch difference taken modulo
+``d_cl``, ``e_cl`` the epoch at ``T_cl``, and the epoch difference taken modulo
 2^16. Its state is ``CL_INIT`` stepped ``p`` times and its count is ``p``.
 Candidate ``c`` therefore claims that the CM period holding the cells at
 ``T_cl`` is CL period ``c``. The unit places the generators of a dwell
@@ -323,8 +332,8 @@ strongest dwell of the last sweep.
 
 Load. When the stage confirms after ``D`` sweeps it hands one state load to
 the loop engine before its event. The load is that of the CM stage, stated
-at ``A = T_cl + 10 D L - 1 + UPDATE_DELAY`` with the offset ``d`` and rate
-``F_s`` above, with these fields:
+at ``A = T_cl + 10 D L - 1 + UPDATE_DELAY`` with the offset ``d_cl`` and
+rate ``F_s`` above, with these fields:
 
 * ``kind`` is ``TASK_CONFIRM`` after a job and ``TASK_HANDOVER`` after a
   handover;

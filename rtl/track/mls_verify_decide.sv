@@ -3,18 +3,19 @@ module mls_verify_decide
   import mls_pkg::*;
   import mls_verify_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_result_valid,
-    input  cell_result_t                i_result,
-    input  logic         [ENERGY_W-1:0] i_energy,
-    input  logic         [         7:0] i_threshold,     // Q4.4
-    output logic                        o_done,
-    output logic                        o_pass,
-    output logic         [  CELL_W-1:0] o_best_index,
-    output logic         [   ACC_W-1:0] o_best_i,
-    output logic         [   ACC_W-1:0] o_best_q,
-    output logic         [ POWER_W-1:0] o_best_power
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_result_valid,
+    input cell_result_t i_result,
+    input logic [ENERGY_W-1:0] i_energy,
+    input logic [7:0] i_threshold,  // Q4.4
+    output logic o_done,
+    output logic o_pass,
+    output logic [CELL_W-1:0] o_best_index,
+    output logic [ACC_W-1:0] o_best_i,
+    output logic [ACC_W-1:0] o_best_q,
+    output logic [POWER_W-1:0] o_best_power,
+    output logic o_best_lean  // cell above the best is the stronger neighbour
 );
 
   localparam int unsigned HALF_W = 14;
@@ -86,14 +87,31 @@ module mls_verify_decide
   end
 
   // BEST CELL
-  // Strictly greater replaces, so the lowest index wins a tie.
+  // Strictly greater replaces, so the lowest index wins a tie. The cells come
+  // in order, so the neighbour below the best is the cell before it and the
+  // neighbour above is the next cell that does not replace it.
   logic               best_last_r;
   logic [POWER_W-1:0] best_power_r;
   logic [ CELL_W-1:0] best_index_r;
   logic [2*ACC_W-1:0] best_acc_r;
+  logic [POWER_W-1:0] prev_power_r;
+  logic [POWER_W-1:0] below_power_r;
+  logic [POWER_W-1:0] above_power_r;
   logic               take;
 
   assign take = (power_index_r == '0) || (power_r > best_power_r);
+
+  always_ff @(posedge i_clk) begin
+    if (power_valid_r) begin
+      prev_power_r <= power_r;
+      if (take) begin
+        below_power_r <= (power_index_r == '0) ? '0 : prev_power_r;
+        above_power_r <= '0;
+      end else if (power_index_r == best_index_r + 1'b1) begin
+        above_power_r <= power_r;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -119,6 +137,7 @@ module mls_verify_decide
   logic [       POWER_W-1:0] floor_best_r;
   logic [        CELL_W-1:0] floor_index_r;
   logic [       2*ACC_W-1:0] floor_acc_r;
+  logic                      floor_lean_r;
 
   assign scale = 16'(i_threshold) * 16'(FLOOR_GAIN);
 
@@ -138,6 +157,7 @@ module mls_verify_decide
     floor_best_r <= best_power_r;
     floor_index_r <= best_index_r;
     floor_acc_r <= best_acc_r;
+    floor_lean_r <= above_power_r > below_power_r;
   end
 
   // TEST
@@ -148,6 +168,7 @@ module mls_verify_decide
   logic [ CELL_W-1:0] index_r;
   logic [2*ACC_W-1:0] acc_r;
   logic [POWER_W-1:0] best_r;
+  logic               lean_r;
 
   assign floor_total = (FLOOR_W'(floor_high_r) << ENERGY_HALF_W) + FLOOR_W'(floor_low_r);
   assign best_scaled = FLOOR_W'(floor_best_r) << 4;
@@ -166,6 +187,7 @@ module mls_verify_decide
       index_r <= floor_index_r;
       acc_r   <= floor_acc_r;
       best_r  <= floor_best_r;
+      lean_r  <= floor_lean_r;
     end
   end
 
@@ -175,6 +197,7 @@ module mls_verify_decide
   assign o_best_i     = acc_r[ACC_W+:ACC_W];
   assign o_best_q     = acc_r[ACC_W-1:0];
   assign o_best_power = best_r;
+  assign o_best_lean  = lean_r;
 
 `ifndef SYNTHESIS
   property p_cells_in_order;

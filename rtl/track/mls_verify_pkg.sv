@@ -27,7 +27,7 @@ package mls_verify_pkg;
   localparam int unsigned BINS = 3;  // candidate bin and its two neighbours
   localparam int unsigned BIN_W = 2;
   localparam int unsigned ALIGN_W = 47;  // samples to the next code period, quotient width
-  localparam int unsigned OFFSET_W = 7;  // cell offset in sixteenths, -32 to +24
+  localparam int unsigned OFFSET_W = 7;  // cell offset in sixteenths, -36 to +28
   localparam int unsigned ROUND_W = 4;  // dwells in a round or a sweep
 
   // CL STAGE
@@ -36,6 +36,7 @@ package mls_verify_pkg;
   localparam int unsigned SWEEP_DWELLS = 10;  // dwells that test every CL candidate once
   localparam int unsigned CL_DWELL_MIN = 256;
   localparam int unsigned CL_START_LEAD = 128;  // samples added to START_LEAD for the placements
+  localparam int unsigned CL_LEAN = 4;  // sixteenths from the CM cell toward its stronger neighbour
   localparam logic [31:0] L2_PER_L1 = 32'd3346727763;  // 60/77 in units of 2^-32
   localparam int unsigned JUMP_TAG_W = GROUP_W + CELL_W;
 

@@ -14,6 +14,7 @@ module mls_verify_tally
     input  logic [      ACC_W-1:0] i_acc_i,
     input  logic [      ACC_W-1:0] i_acc_q,
     input  logic [    POWER_W-1:0] i_power,
+    input  logic                   i_lean,
     input  logic [            3:0] i_m,
     input  logic [            3:0] i_n,
     output logic                   o_round_done,
@@ -28,6 +29,7 @@ module mls_verify_tally
     output logic [  DWELL_MAX-1:0] o_bad_bits,
     output logic                   o_confirmed,
     output logic [     CELL_W-1:0] o_best_index,
+    output logic                   o_best_lean,
     output logic [      BIN_W-1:0] o_best_bin,
     output logic [CL_PERIOD_W-1:0] o_best_cand,
     output logic [      ACC_W-1:0] o_best_i,
@@ -41,6 +43,8 @@ module mls_verify_tally
   logic               round_pass_r;
   logic               round_bad_r;
   logic [ CELL_W-1:0] round_index_r;
+  logic               round_lean_r;
+  logic               final_lean;
   logic [ROUND_W-1:0] round_best_r;
   logic [  ACC_W-1:0] round_i_r;
   logic [  ACC_W-1:0] round_q_r;
@@ -56,6 +60,7 @@ module mls_verify_tally
   assign final_pass    = round_take ? i_pass : round_pass_r;
   assign o_final_index = round_take ? i_index : round_index_r;
   assign o_final_bin   = round_take ? round_bin_r : round_best_r;
+  assign final_lean    = round_take ? i_lean : round_lean_r;
   assign final_i       = round_take ? i_acc_i : round_i_r;
   assign final_q       = round_take ? i_acc_q : round_q_r;
   assign final_bad     = ((round_bin_r != '0) && round_bad_r) || i_dwell_bad;
@@ -76,6 +81,7 @@ module mls_verify_tally
       round_pass_r  <= final_pass;
       round_bad_r   <= final_bad;
       round_index_r <= o_final_index;
+      round_lean_r  <= final_lean;
       round_best_r  <= o_final_bin;
       round_i_r     <= final_i;
       round_q_r     <= final_q;
@@ -90,6 +96,7 @@ module mls_verify_tally
   logic [  DWELL_MAX-1:0] bad_bits_r;
   logic                   confirmed_r;
   logic [     CELL_W-1:0] best_index_r;
+  logic                   best_lean_r;
   logic [      BIN_W-1:0] best_bin_r;
   logic [      ACC_W-1:0] best_i_r;
   logic [      ACC_W-1:0] best_q_r;
@@ -119,6 +126,7 @@ module mls_verify_tally
       bad_bits_r    <= '0;
       confirmed_r   <= 1'b0;
       best_index_r  <= '0;
+      best_lean_r   <= 1'b0;
       best_bin_r    <= BIN_W'(1);
       best_i_r      <= '0;
       best_q_r      <= '0;
@@ -131,6 +139,7 @@ module mls_verify_tally
       bad_bits_r    <= '0;
       confirmed_r   <= 1'b0;
       best_index_r  <= '0;
+      best_lean_r   <= 1'b0;
       best_bin_r    <= BIN_W'(1);
       best_i_r      <= '0;
       best_q_r      <= '0;
@@ -143,6 +152,7 @@ module mls_verify_tally
       bad_bits_r[dwells_r]    <= final_bad;
       confirmed_r             <= o_success;
       best_index_r            <= o_final_index;
+      best_lean_r             <= final_lean;
       best_bin_r              <= BIN_W'(o_final_bin);
       best_cand_r             <= final_cand;
       best_i_r                <= final_i;
@@ -157,6 +167,7 @@ module mls_verify_tally
   assign o_bad_bits    = bad_bits_r;
   assign o_confirmed   = confirmed_r;
   assign o_best_index  = best_index_r;
+  assign o_best_lean   = best_lean_r;
   assign o_best_bin    = best_bin_r;
   assign o_best_cand   = best_cand_r;
   assign o_best_i      = best_i_r;

@@ -199,6 +199,8 @@ module mls_verify_task
   stime_t                           prop_span;
   stime_t                           load_target;
   logic        [  CELL_W-1:0]       best_index;
+  logic                             best_lean;
+  logic                             decide_lean;
   stime_t                           dwell_end_r;
   logic                             decide_done;
   logic                             decide_pass;
@@ -213,6 +215,7 @@ module mls_verify_task
   // Every cell of the stage sits at the CM stage's load cell and rate.
   logic                             cl_stage_r;
   logic        [  CELL_W-1:0]       cm_cell_r;
+  logic                             cm_lean_r;
   logic        [   BIN_W-1:0]       cm_bin_r;
   logic signed [OFFSET_W-1:0]       cm_offset;
   logic                             place_prop_start;
@@ -221,7 +224,11 @@ module mls_verify_task
   logic        [   CELLS-1:0][31:0] bank_state;  // generators placed for the next dwell
   logic        [   CELLS-1:0][19:0] bank_count;
 
-  assign cm_offset = OFFSET_W'($signed({~cm_cell_r[2], cm_cell_r[1:0]})) <<< SPACING_COMPOSITE;
+  // The stage sits a quarter composite chip from the CM cell, toward its stronger
+  // neighbour, so that a signal between two CM cells loses less of its CL power.
+  assign cm_offset = (OFFSET_W'($signed(
+      {~cm_cell_r[2], cm_cell_r[1:0]}
+  )) <<< SPACING_COMPOSITE) + (cm_lean_r ? OFFSET_W'(CL_LEAN) : -OFFSET_W'(CL_LEAN));
 
   // A round that completes the count is itself a detection, so its best cell is the load cell.
   assign load_target = dwell_end_r + stime_t'(i_glb_cfg.update_delay);
@@ -359,7 +366,8 @@ module mls_verify_task
       .o_best_index  (decide_index),
       .o_best_i      (decide_i),
       .o_best_q      (decide_q),
-      .o_best_power  (decide_power)
+      .o_best_power  (decide_power),
+      .o_best_lean   (decide_lean)
   );
 
   // ROUND OF THREE BINS OR SWEEP OF TEN DWELLS
@@ -394,6 +402,7 @@ module mls_verify_task
       .i_acc_i      (decide_i),
       .i_acc_q      (decide_q),
       .i_power      (decide_power),
+      .i_lean       (decide_lean),
       .i_m          (confirm_m_r),
       .i_n          (confirm_n_r),
       .o_round_done (round_done),
@@ -408,6 +417,7 @@ module mls_verify_task
       .o_bad_bits   (bad_bits),
       .o_confirmed  (confirmed),
       .o_best_index (best_index),
+      .o_best_lean  (best_lean),
       .o_best_bin   (best_bin),
       .o_best_cand  (best_cand),
       .o_best_i     (best_i),
@@ -586,6 +596,7 @@ module mls_verify_task
   always_ff @(posedge i_clk) begin
     if (state_r == TASK_CL_ENTER) begin
       cm_cell_r <= best_index;
+      cm_lean_r <= best_lean;
       cm_bin_r  <= best_bin;
     end
   end

@@ -68,6 +68,7 @@ struct Outcome {
   unsigned bad_dwells = 0;
   unsigned best = 0;  // strongest cell of the strongest dwell of the last round
   int best_step = 0;  // its bin, -1, 0 or +1 from the candidate's
+  bool best_lean = false;  // its neighbour above is stronger than the one below
   int64_t best_i = 0;
   int64_t best_q = 0;
   uint32_t detect_bits = 0;
@@ -259,6 +260,7 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
     bool round_pass = false;
     bool round_bad = false;
     unsigned round_cell = 0;
+    bool round_lean = false;
     int round_step = 0;
     int64_t round_i = 0, round_q = 0;
     for (int b = 0; b < bins; b++) {
@@ -315,19 +317,25 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
       }
       u128 best_power = 0;
       unsigned best = 0;
+      u128 powers[cells];
       for (int k = 0; k < cells; k++) {
         u128 power = u128(acc_i[k] * acc_i[k]) + u128(acc_q[k] * acc_q[k]);
+        powers[k] = power;
         if (k == 0 || power > best_power) {
           best_power = power;
           best = k;
         }
       }
+      // A missing neighbour counts as zero power, and a tie leans below.
+      u128 below = best > 0 ? powers[best - 1] : 0;
+      u128 above = best + 1 < unsigned(cells) ? powers[best + 1] : 0;
       bool pass = best_power * 16 >= u128(job.threshold) * 225u * energy;
       round_bad = round_bad || bad;
       if (b == 0 || best_power > round_power) {
         round_power = best_power;
         round_pass = pass;
         round_cell = best;
+        round_lean = above > below;
         round_step = b - 1;
         round_i = acc_i[best];
         round_q = acc_q[best];
@@ -340,6 +348,7 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
     out.bad_dwells += round_bad;
     out.best = round_cell;
     out.best_step = round_step;
+    out.best_lean = round_lean;
     out.best_i = round_i;
     out.best_q = round_q;
     if (detect) {
@@ -460,7 +469,7 @@ inline ClOutcome run_cl_stage(const Settings& s, const Search& cm, const Outcome
   const int cells = 8;
   const Job& job = cm.job;
   const Settings n_s = nco_settings(s, job);
-  const int d = (int(cm_out.best) - 4) * cm.spacing;
+  const int d = (int(cm_out.best) - 4) * cm.spacing + (cm_out.best_lean ? 4 : -4);
   const int step = cm_out.best_step;
   const uint32_t rate = cm.rates[step + 1];
   const int64_t acc_max = (int64_t(1) << 27) - 1;

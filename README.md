@@ -189,14 +189,20 @@ but do not fail it.
   not reported its `EV_REACQ_DONE` by the end of the run, which is not
   explained. The AXI4-Lite write latency has no stated bound either, so
   tests that must place a command in one sample can miss it on some seeds.
-- `l2c_handover` seed 43 (known): no handover load, in the design and in the
-  model alike. The CL stage reuses the CM stage's cell on a half-chip grid.
-  On this seed its cells start 0.30 composite chip early, and the dwell that
-  holds the true candidate reaches a power of 96,674,344 against at most
-  29,656,052 in the other nine, but stays below the threshold. A stage that
-  moves a quarter chip toward the stronger neighbour of the CM cell finds the
-  candidate in the design. It waits for the model to follow, because every
-  test with a CL stage compares against the model's offset.
+- `l2c_handover` seed 43 (known): before the CL stage moved off the CM cell,
+  there was no handover load, in the design and in the model alike. On this
+  seed the CL cells started 0.30 composite chip early, and the dwell that
+  holds the true candidate reached a power of 96,674,344 against at most
+  29,656,052 in the other nine, but stayed below the threshold. The stage
+  now moves a quarter chip toward the stronger neighbour of the CM cell, and
+  the design then finds the candidate. The test has not yet run against a
+  model that follows this rule.
+- The reference model in this tree still places the CL stage at the CM
+  cell, so every top-level test with a CL stage (`l2c_cm_confirm_cl`,
+  `l2c_handover`, `l2c_handover_abort`, `l2c_l1_blockage`,
+  `l2c_handover_burst`, `acq_cm_flip_confirm`) can differ from it until the
+  model follows the rule of the CL stage's cells. The verification unit's
+  own bench follows it.
 - `acq_ring_held` (known): a host that holds the read index of a full event
   ring loses job results. The DMA drops a record that reaches the head of the
   event ring's staging buffer without room, and the peak search's hold only
