@@ -196,8 +196,9 @@ but do not fail it.
   29,656,052 in the other nine, but stayed below the threshold. The stage
   now moves a quarter chip toward the stronger neighbour of the CM cell, and
   the design then finds the candidate. With the model that follows this
-  rule (not yet in this tree), `l2c_handover` seed 43 and
-  `l2c_cm_confirm_cl` seed 41 pass on r1k.
+  rule (not yet in this tree), `l2c_handover` seed 43,
+  `l2c_cm_confirm_cl` seed 41, `l2c_handover_abort` seed 44 and
+  `l2c_l1_blockage` seed 45 pass on r1k.
 - The reference model in this tree still places the CL stage at the CM
   cell, so every top-level test with a CL stage (`l2c_cm_confirm_cl`,
   `l2c_handover`, `l2c_handover_abort`, `l2c_l1_blockage`,
