@@ -38,8 +38,10 @@ The unit holds at most one task per channel, whatever its kind. The queue
 head, the per-channel request flags and the per-channel rerun flags (below)
 are served round robin, one per cycle, and a requester whose channel already
 has a task waits. Every requester also waits for a free group, except a queue
-head that starts no task. A granted rerun or request starts its group one
-cycle after the grant, and nothing is granted in that cycle.
+head that starts no task. A granted queue head starts its group one cycle
+after the grant. A granted rerun or request reads its store in that cycle and
+starts its group one cycle later. Nothing is granted until the task has
+started.
 
 Candidate
 ~~~~~~~~~
@@ -275,11 +277,20 @@ does not meet it, or whose ``L`` is below 256, tests no candidate and ends
 with one event that has the ``bad setting`` flag set and no dwells.
 
 Cells. We write ``b`` for the strongest cell and ``s`` for the bin step of
-the strongest dwell of the CM stage's last round. Every cell of the stage
-sits at the offset ``d`` of cell ``b`` and uses the carrier rate ``F_s``,
-and every phase is stated from the same reference as in the CM stage, so
-the stage continues the CM search's phase model. A cell's known flag is
-always set. Its replica is the CL chip at odd composite chips and 0 at even
+the strongest dwell of the CM stage's last round, and ``P_k`` for the powers
+of that dwell. The CM cells are half a composite chip apart, so the signal
+can lie a quarter chip from cell ``b`` and lose a quarter of its CL
+amplitude there. The stage therefore moves a quarter chip toward the
+stronger neighbour of ``b``. Every cell of the stage sits at
+
+``d_cl = 8 (b - 4) + 4`` when ``P_(b+1) > P_(b-1)``, and
+``d_cl = 8 (b - 4) - 4`` otherwise,
+
+where a neighbour outside the group (``P_(-1)`` or ``P_8``) counts as 0, so
+equal neighbours move the stage down. Every cell uses the carrier rate
+``F_s``, and every phase is stated from the same reference as in the CM
+stage, so the stage continues the CM search's phase model. A cell's known
+flag is always set. Its replica is the CL chip at odd composite chips and 0 at even
 ones, and its generator steps and reloads as in Correlator arithmetic.
 
 Start. When the CM stage's event has been taken the task takes
@@ -302,7 +313,7 @@ position
 ``p = ((c + e_j - e_cl) mod 75) CODE_LEN + floor(chip_j / 2)``
 
 with ``chip_j`` and ``e_j`` the chip and epoch at ``T_cl + j L`` with offset
-``d``, ``e_cl`` the epoch at ``T_cl``, and the epoch difference taken modulo
+``d_cl``, ``e_cl`` the epoch at ``T_cl``, and the epoch difference taken modulo
 2^16. Its state is ``CL_INIT`` stepped ``p`` times and its count is ``p``.
 Candidate ``c`` therefore claims that the CM period holding the cells at
 ``T_cl`` is CL period ``c``. The unit places the generators of a dwell
@@ -321,8 +332,8 @@ strongest dwell of the last sweep.
 
 Load. When the stage confirms after ``D`` sweeps it hands one state load to
 the loop engine before its event. The load is that of the CM stage, stated
-at ``A = T_cl + 10 D L - 1 + UPDATE_DELAY`` with the offset ``d`` and rate
-``F_s`` above, with these fields:
+at ``A = T_cl + 10 D L - 1 + UPDATE_DELAY`` with the offset ``d_cl`` and
+rate ``F_s`` above, with these fields:
 
 * ``kind`` is ``TASK_CONFIRM`` after a job and ``TASK_HANDOVER`` after a
   handover;
@@ -598,8 +609,12 @@ It is counted in ``RERUNS`` when it starts.
 When the last task was a reacquisition or a handover, the pulse acts as a
 new request of that kind for the channel that carries the estimate stored
 last for it, under the rules of Requests from the loop engine. It is applied
-after the served flag clears and before the requests of the same cycle. It is counted
-in ``RERUNS`` in the cycle of the pulse, and in ``SERVED`` when served.
+after the served flag clears and before the requests of the same cycle. It is
+counted in ``RERUNS`` in the cycle of the pulse. ``SERVED`` counts the flag
+once when it is served, as for any flag. A pulse or a request that finds the
+flag already set adds nothing to ``SERVED``, and a request that sets the flag
+again after it was served (for example the loop engine's next attempt after
+``REACQ_TIMEOUT``) is counted once more when it is served.
 
 A repeated task produces its own events and load exactly like the first
 run.
@@ -610,7 +625,7 @@ Code ownership
 A task reads its channel's code from the code memory or its generator
 settings. ``o_code_busy`` has one bit per channel, set while the channel is
 named by a running task, by a queue entry that will start a task, by a
-request flag or by a rerun flag, and in the cycle between a grant and the
+request flag or by a rerun flag, and in the cycles between a grant and the
 start of its task. The top level refuses a host code load into a channel
 whose bit is set, as it does for a channel whose code an acquisition job
 holds.
@@ -632,7 +647,7 @@ Offset   Name                Access  Reset   Fields
 0x14     ``REJECTED``        RO      0       candidates rejected after their dwells
 0x18     ``BAD_DWELLS``      RO      0       rounds that contained a bad sample
 0x1C     ``SKIPPED``         RO      0       results that started no task
-0x20     ``SERVED``          RO      0       loop-engine requests served
+0x20     ``SERVED``          RO      0       request flags served, one for each task started from a flag
 0x24     ``RERUN_PENDING``   RO      0       bit ``c`` set while channel ``c`` has a rerun flag
 0x28     ``RERUNS``          RO      0       reruns started
 0x2C     ``REACQ_DWELL``     RW      163680  31:0 samples in a reacquisition dwell

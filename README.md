@@ -198,17 +198,14 @@ but do not fail it.
   reference model alone gives 10 of 10 with a worst return of 70.8 ms
   (`make recovery-model`).
 - `reacq_rerun` (known): the refused reacquisition load is re-run, but the
-  verification unit's `SERVED` count reads 3 where the model expects 2 (the
-  request and its re-run). Whether a re-run that raises the request again
-  counts as served once or twice is not settled between the specification,
-  the model and the design. Tests that must place a command in one sample
-  do not yet use the AXI4-Lite access timing of the register map, so they
-  can miss it on some seeds.
-- `l2c_handover` seed 43 (known): no handover load, in the design and in the
-  model alike. The L1C start samples moved with the code-load timing of this
-  build, and the CL stage then misses the CL candidate on this seed. The CL
-  stage reuses the CM stage's cell on a half-chip grid, so it is marginal
-  (the other L2C tests pass).
+  verification unit's `SERVED` count reads 3 where the test expects 2 (the
+  request and its re-run). The specification now says that `SERVED` counts
+  every flag served once, including a flag set by a re-run pulse, so the
+  third count is a third flag served. The loop engine's second attempt after
+  `REACQ_TIMEOUT` falls where the re-run task ends, but that third task had
+  not reported its `EV_REACQ_DONE` by the end of the run, which is not
+  explained. The AXI4-Lite write latency has no stated bound either, so
+  tests that must place a command in one sample can miss it on some seeds.
 - Timing of the default build is not met: worst slack -749 ps by the layout
   estimate (`make synth`), from a verification task's `channel_r` to the
   verification unit's `req_pending_r`. The design holds 154,912 registers.
@@ -256,11 +253,12 @@ but do not fail it.
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 3 cycles above its worst case by
   analysis, and about 768 bits of per-slot jump requests are still in flops.
-- `mls_verify_task.sv` is about 1,140 lines, past the 600-line split that the
-  style asks for.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
-- Mutants M11 and M12 left the table because their lines are gone from the
-  time base, and M31 and M32 were drawn in their places. M02 and M14 were
-  pointed back at their drawn statements after edits moved them below other
-  lines of the same text (`dv/mutants/README.rst`).
+- Mutants M11, M12 and M31 left the table because their lines are gone (M11
+  and M12 from the time base, M31 from the verification unit's group select).
+  M31, M32 and M33 were drawn in their places, in that order. M02
+  and M14 were pointed back at their drawn statements after edits moved them
+  below other lines of the same text, and the verification rows follow their
+  statements into the modules split from the task sequencer
+  (`dv/mutants/README.rst`).
