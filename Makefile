@@ -10,7 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model search-full clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model search-full half-bin-full clean
 
 all: lint test elab
 
@@ -54,6 +54,11 @@ recovery-model:
 # FULL-SIZE SEARCH TIMING
 search-full:
 	BUILD_DIR=$(abspath $(BUILD))/search-full dv/tb/search/run.sh
+
+# HALF-BIN PASS ON THE FULL GRID
+# A 10 ms dwell on 65,536 points is about 4.2 million cycles, so it runs outside make test.
+half-bin-full:
+	DV_OUT=$(abspath $(BUILD))/half-bin-full DV_JOBS=2 dv/tb/top/run.sh acq_half_bin_10ms 33 default
 
 # MUTANTS
 mutants:
