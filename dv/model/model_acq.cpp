@@ -372,13 +372,17 @@ Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode
   const int scale = replica_scale(job.dwell, points);
   Buffer buffer;
   buffer.words.resize(points);
-  for (unsigned p = 0; p < points; p++) buffer.words[p] = Word{sat8(sums[p].i * (int64_t{1} << scale)), 0};
+  // A negative scale shifts right and rounds down, so no word needs a clamp
+  for (unsigned p = 0; p < points; p++) {
+    const int64_t sum = sums[p].i;
+    buffer.words[p] = Word{static_cast<int>(scale >= 0 ? sum * (int64_t{1} << scale) : sum >> -scale), 0};
+  }
   return buffer;
 }
 
 int replica_scale(uint32_t dwell, unsigned points) {
   const uint64_t most = (uint64_t{dwell} + points - 1) / points;
-  return std::max(0, 7 - bit_length(most));
+  return 7 - bit_length(most);
 }
 
 // TWIDDLES
