@@ -631,7 +631,9 @@ void test_recovery_setting(Harness& h) {
 // RERUN OF A REFUSED REACQUISITION LOAD
 // A two-sample UPDATE_DELAY makes the lane refuse the first reacquisition load as late. The
 // rerun pulse must repeat the reacquisition with the stored estimate, and the repeated task,
-// decided with the restored delay, must equal the model's.
+// decided with the restored delay, must equal the model's. The loop engine moved the channel to
+// PULL_IN when it posted the refused load, so it raises its next request PULLIN_LIMIT dumps
+// later, and SERVED is read when the repeated task ends, before that request.
 constexpr uint16_t kReruns = 0x4AC;
 constexpr uint16_t kServed = 0x520;
 
@@ -669,6 +671,8 @@ void test_reacq_rerun(Harness& h) {
   const uint64_t limit = stamp + 110000;
   bool shortened = false;
   bool restored = false;
+  unsigned tasks = 0;
+  uint32_t served = 0;
   while (h.read_time() < limit) {
     h.cycles(22 * 500);
     for (auto& record : ring_drain(h, events)) {
@@ -677,6 +681,9 @@ void test_reacq_rerun(Harness& h) {
         restored = true;
         std::printf("EV_LOAD_LATE at %llu, UPDATE_DELAY restored\n", static_cast<unsigned long long>(record[1]));
       }
+      if (event_code(record) == kEventReacqDone && ++tasks == 2) served = h.lite_read_ok(kServed);
+      std::printf("event 0x%02x flags 0x%02x at %llu\n", event_code(record),
+                  static_cast<unsigned>((record[0] >> 32) & 0xFFu), static_cast<unsigned long long>(record[1]));
       seen.push_back(record);
     }
     if (!shortened && h.lite_read_ok(channel_register(0, kChannelState)) == 4) {
@@ -684,12 +691,14 @@ void test_reacq_rerun(Harness& h) {
       shortened = true;
     }
   }
-  const std::vector<std::vector<uint64_t>> reacq_events = events_with(seen, {kEventReacqDone});
+  std::vector<std::vector<uint64_t>> reacq_events = events_with(seen, {kEventReacqDone});
+  std::printf("at the end: SERVED %u, CMD_DROPS %u\n", h.lite_read_ok(kServed), h.lite_read_ok(0x49C));
   h.expect(shortened, "the channel reaches REACQ");
   h.expect(restored, "the first reacquisition load is refused as late");
-  h.expect_eq(reacq_events.size(), 2, "two reacquisition tasks");
+  h.expect(reacq_events.size() >= 2, "the reacquisition task and its rerun end");
+  reacq_events.resize(2);
   h.expect_eq(h.lite_read_ok(kReruns), 1, "RERUNS counts one rerun pulse");
-  h.expect_eq(h.lite_read_ok(kServed), 2, "SERVED counts the request and the rerun");
+  h.expect_eq(served, 2, "SERVED counts the request and the rerun when the rerun ends");
 
   // MODEL ESTIMATE AND BOTH TASKS
   mls::TrackModel model(h.build, 0x20000051u, plan.loop);
