@@ -137,12 +137,12 @@ specification says otherwise.
     leaves the target IDLE, and the loop engine asks again only at the next
     `EV_TRACK` of the paired channel, so a target stays IDLE for as long as
     that channel keeps tracking.
-39. **CL jobs at 56 dB-Hz on 1,024 points.** With the specified FFT
-    arithmetic the model finds the CL peak only near the middle of the
-    window at 56 dB-Hz and one CM period of 4,092 samples, and everywhere in
-    the window at 66 dB-Hz, which the CL job test uses.
 
 ## Closed
+
+* CL jobs at 56 dB-Hz on 1,024 points: the acquisition notes (CL jobs on a
+  coarse grid) give the cause, point boundaries that split the two-sample CL
+  pulses, and the dwell rule for such jobs. The model and the design agree.
 
 * Grid step wider than 32 bits: the job descriptor now carries `step[39:32]`
   in word 5, so the 4,096-point tests use the 4,092-sample dwell.
