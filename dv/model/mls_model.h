@@ -360,6 +360,7 @@ struct CmStageResult {
   unsigned detections = 0;
   unsigned bad_rounds = 0;
   unsigned cell = 0;
+  bool lean = false;  // cell + 1 stronger than cell - 1 in the dwell of cell
   int bin_step = 0;
   uint32_t detection_mask = 0;
   uint32_t bad_mask = 0;

@@ -172,10 +172,11 @@ ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uin
       // DWELL DECISION
       unsigned cell = 0;
       uint64_t power = 0;
+      std::array<uint64_t, 8> powers{};
       for (unsigned k = 0; k < 8; k++) {
-        const uint64_t p = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
-        if (k == 0 || p > power) {
-          power = p;
+        powers[k] = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
+        if (k == 0 || powers[k] > power) {
+          power = powers[k];
           cell = k;
         }
       }
@@ -295,10 +296,11 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
       }
       unsigned cell = 0;
       uint64_t power = 0;
+      std::array<uint64_t, 8> powers{};
       for (unsigned k = 0; k < 8; k++) {
-        const uint64_t p = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
-        if (k == 0 || p > power) {
-          power = p;
+        powers[k] = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
+        if (k == 0 || powers[k] > power) {
+          power = powers[k];
           cell = k;
         }
       }
@@ -307,6 +309,7 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
         first = false;
         best_power = power;
         result.cell = cell;
+        result.lean = (cell < 7 ? powers[cell + 1] : 0) > (cell > 0 ? powers[cell - 1] : 0);
         result.bin_step = static_cast<int>(j % 3) - 1;
         result.acc_i = acc_i[cell];
         result.acc_q = acc_q[cell];
