@@ -272,6 +272,10 @@ mls::ChannelConfig l1c_config(const mls::Scenario& scenario, unsigned dump_chips
   return config;
 }
 
+// Offset of every CL stage cell: a quarter chip from the strongest CM cell toward its stronger
+// neighbour, which no event reports, so it comes from the model's CM stage.
+int cl_offset(const mls::CmStageResult& cm) { return 8 * (static_cast<int>(cm.cell) - 4) + (cm.lean ? 4 : -4); }
+
 // Compares an EV_CL_DONE or EV_HANDOVER_DONE with the model's CL stage.
 void check_cl_event(Harness& h, const std::vector<uint64_t>& event, const mls::ClStageResult& result, unsigned rank) {
   const uint32_t arg0 = result.sweeps | result.detections << 4 | result.bad_sweeps << 8 | result.cell << 12 |
@@ -408,10 +412,11 @@ void test_l2c_cm_confirm_cl(Harness& h) {
     return setup;
   };
   std::vector<uint64_t> confirm;
+  mls::CmStageResult cm;
   do {
     confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
     const unsigned tested = (flags_of(confirm) >> 4) & 7u;
-    const mls::CmStageResult cm = mls::cm_stage(cm_setup(tested, confirm[1]), sample_at);
+    cm = mls::cm_stage(cm_setup(tested, confirm[1]), sample_at);
     check_cm_event(h, confirm, cm, tested, static_cast<uint32_t>((result.at(4 + tested) >> 32) & 0xFFFFu));
   } while (!(flags_of(confirm) & 1u));
   const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, limit, cursor);
@@ -427,7 +432,7 @@ void test_l2c_cm_confirm_cl(Harness& h) {
   setup.reference = result.at(1);
   setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
   setup.code_rate = job.code_rate;
-  setup.offset = 8 * (static_cast<int>((arg(confirm, 0) >> 12) & 7u) - 4);
+  setup.offset = cl_offset(cm);
   setup.carr_rate = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
   setup.start = done[1];
   setup.dwell = job.dwell;
@@ -600,6 +605,7 @@ struct HandoverPlan {
   uint32_t prompt_min = 20000;  // for 4,092-sample dumps
   uint32_t start_lead = 16;
   bool expect_abort = false;
+  bool expect_failure = false;  // a handover whose two CM candidates are rejected
   bool expect_track = true;
   bool l1_loss_while_tracking = false;
 };
@@ -610,25 +616,17 @@ struct HandoverOutcome {
   mls::ChannelState load;
 };
 
-// Verification of one handover from its events: the CL stage is modelled sample by sample from
-// the model's estimate and the CM decision and start samples that the events report.
-HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& request,
-                               const std::vector<std::vector<uint64_t>>& cms, const std::vector<uint64_t>& done,
-                               const mls::ChannelConfig& config, uint32_t dwell, uint32_t reacq_step, unsigned reacq_ctrl) {
+// CM stage of every candidate of a handover against its EV_HANDOVER_CM. Returns the L2 carrier
+// rate of bin 0.
+uint32_t check_cm_stage(Bench& bench, const mls::TrackModel::Handover& request,
+                        const std::vector<std::vector<uint64_t>>& cms, const mls::ChannelConfig& config, uint32_t dwell,
+                        uint32_t reacq_step, unsigned reacq_ctrl, mls::CmStageResult* last = nullptr) {
   Harness& h = bench.h;
   const mls::ChannelState& estimate = request.estimate;
-  const std::vector<uint64_t>& cm = cms.back();
-  const unsigned h_candidate = (flags_of(cm) >> 4) & 7u;
-  h.expect(flags_of(cm) & 1u, "CM candidate confirmed");
-  h.expect_eq(channel_of(done), request.target, "EV_HANDOVER_DONE names the target");
-  h.expect_eq((flags_of(done) >> 4) & 7u, h_candidate, "EV_HANDOVER_DONE carries h");
-
   const int32_t l1_rate = static_cast<int32_t>(estimate.carr_rate);
   const int64_t scaled = (static_cast<int64_t>(l1_rate) * int64_t{kL2Ratio} + (int64_t{1} << 31)) >> 32;
   const uint32_t centre = static_cast<uint32_t>(scaled);
   auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
-
-  // CM STAGE OF EACH CANDIDATE
   for (const auto& event : cms) {
     const unsigned candidate = (flags_of(event) >> 4) & 7u;
     h.expect_eq(channel_of(event), request.target, "EV_HANDOVER_CM names the target");
@@ -643,15 +641,36 @@ HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& re
     cm_setup.confirm_m = reacq_ctrl & 0xFu;
     cm_setup.confirm_n = (reacq_ctrl >> 4) & 0xFu;
     cm_setup.threshold = (reacq_ctrl >> 8) & 0xFFu;
-    check_cm_event(h, event, mls::cm_stage(cm_setup, sample_at), candidate, 0);
+    const mls::CmStageResult result = mls::cm_stage(cm_setup, sample_at);
+    check_cm_event(h, event, result, candidate, 0);
+    if (last != nullptr) *last = result;
   }
+  return centre;
+}
+
+// Verification of one handover from its events: the CL stage is modelled sample by sample from
+// the model's estimate and the CM decision and start samples that the events report.
+HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& request,
+                               const std::vector<std::vector<uint64_t>>& cms, const std::vector<uint64_t>& done,
+                               const mls::ChannelConfig& config, uint32_t dwell, uint32_t reacq_step, unsigned reacq_ctrl) {
+  Harness& h = bench.h;
+  const mls::ChannelState& estimate = request.estimate;
+  const std::vector<uint64_t>& cm = cms.back();
+  const unsigned h_candidate = (flags_of(cm) >> 4) & 7u;
+  h.expect(flags_of(cm) & 1u, "CM candidate confirmed");
+  h.expect_eq(channel_of(done), request.target, "EV_HANDOVER_DONE names the target");
+  h.expect_eq((flags_of(done) >> 4) & 7u, h_candidate, "EV_HANDOVER_DONE carries h");
+
+  mls::CmStageResult confirmed;
+  const uint32_t centre = check_cm_stage(bench, request, cms, config, dwell, reacq_step, reacq_ctrl, &confirmed);
+  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
 
   mls::ClStageSetup setup;
   setup.config = config;
   setup.reference = request.sample;
   setup.base = (static_cast<unsigned __int128>(h_candidate * config.code_len + estimate.chip) << 32) + estimate.code_frac;
   setup.code_rate = estimate.code_rate;
-  setup.offset = 8 * (static_cast<int>((arg(cm, 0) >> 12) & 7u) - 4);
+  setup.offset = cl_offset(confirmed);
   setup.carr_rate = centre + static_cast<uint32_t>(bin_step_of(flags_of(cm))) * reacq_step;
   setup.start = done[1];
   setup.dwell = dwell;
@@ -759,6 +778,7 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   size_t cursor = 0;
   std::vector<HandoverOutcome> loads;
   unsigned aborts = 0;
+  unsigned failures = 0;
   unsigned requests = 0;
   for (;;) {
     auto preview = build_model();
@@ -775,13 +795,30 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
                 static_cast<unsigned long long>(request.sample));
     requests++;
     const bool abort_follows = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort;
+    // A task ends with EV_HANDOVER_DONE, EV_HANDOVER_ABORT or a rejected candidate 1
     size_t end = cursor;
+    bool failed = false;
     for (; end < bench.seen.events.size(); end++) {
       const auto& record = bench.seen.events[end];
       if (channel_of(record) != plan.l2_channel) continue;
       if (code_of(record) == kEventHandoverAbort || code_of(record) == kEventHandoverDone) break;
+      failed = code_of(record) == kEventHandoverCm && (flags_of(record) & 0x71u) == 0x10;
+      if (failed) break;
     }
     h.expect(end < bench.seen.events.size(), "every handover request ends with an event");
+    if (failed) {
+      std::vector<std::vector<uint64_t>> cms;
+      for (size_t k = cursor; k <= end; k++) {
+        const auto& record = bench.seen.events[k];
+        if (channel_of(record) == plan.l2_channel && code_of(record) == kEventHandoverCm) cms.push_back(record);
+      }
+      h.expect_eq(cms.size(), 2, "a failed handover tests both CM candidates");
+      h.expect_eq(flags_of(cms[0]) & 0x71u, 0, "candidate 0 rejected first");
+      check_cm_stage(bench, request, cms, l2_config, dwell, reacq_step, reacq_ctrl);
+      failures++;
+      cursor = end + 1;
+      continue;
+    }
     if (code_of(bench.seen.events[end]) == kEventHandoverAbort) {
       const auto& event = bench.seen.events[end];
       h.expect(abort_follows, "an abort event only after an abort of the model");
@@ -802,6 +839,7 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   }
   auto model = build_model();
   h.expect_eq(aborts > 0, plan.expect_abort, "handover aborted as planned");
+  h.expect_eq(failures > 0, plan.expect_failure, "handover failed as planned");
   h.expect(!loads.empty(), "the model hands over");
   for (const auto& load : loads) model->load(plan.l2_channel, load.apply, load.load);
 
@@ -810,7 +848,7 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   for (const auto& record : bench.seen.events) {
     handover_ends += code_of(record) == kEventHandoverDone || code_of(record) == kEventHandoverAbort;
   }
-  h.expect_eq(handover_ends, requests, "handover tasks ended");
+  h.expect_eq(handover_ends + failures, requests, "handover tasks ended");
 
   bench.model_run(*model, first, last_time);
   // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
@@ -876,6 +914,17 @@ void test_l2c_l1_blockage(Harness& h) {
   run_handover(h, plan);
 }
 
+// The L2 signal is blocked through the first handover, so both CM candidates are rejected. A
+// short L1 blockage after it takes the L1C channel through COAST back to TRACK, which retries
+// the handover on the returned signal.
+void test_l2c_handover_retry(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_retry";
+  plan.length = 175000;
+  plan.expect_failure = true;
+  run_handover(h, plan);
+}
+
 void test_l2c_handover_burst(Harness& h) {
   HandoverPlan plan;
   plan.l1_channel = 0;
@@ -897,6 +946,7 @@ const TestRegistrar kHandover("l2c_handover", test_l2c_handover);
 const TestRegistrar kHandoverAbort("l2c_handover_abort", test_l2c_handover_abort);
 const TestRegistrar kL1Blockage("l2c_l1_blockage", test_l2c_l1_blockage);
 const TestRegistrar kHandoverBurst("l2c_handover_burst", test_l2c_handover_burst);
+const TestRegistrar kHandoverRetry("l2c_handover_retry", test_l2c_handover_retry);
 
 }  // namespace
 
