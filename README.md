@@ -67,6 +67,7 @@ make mutants       # the 30 deliberate test bugs of dv/mutants/table.tsv
 make test          # unit and top-level tests; ends with "N passed, N failed"
 make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 minutes)
 make fft-full      # the FFT unit test at 65,536 points (outside CI)
+make half-bin-full # a half-bin pass on a 10 ms dwell of the default build (outside CI, about 6 minutes)
 make recovery      # the recovery target on the l10k build (outside CI, hours)
 make recovery-model  # the same ten scenarios on the reference model only
 make synth         # synthesis and timing of the default build (see syn/README.rst)
@@ -180,13 +181,13 @@ but do not fail it.
   runs about 22,000 cycles a second, so the ten scenarios take about six hours
   at two jobs and were not run to their end. The reference model alone gives
   10 of 10 with a worst return of 70.8 ms (`make recovery-model`).
-- `reacq_rerun` (known): the refused reacquisition load is re-run, but the
-  verification unit's `SERVED` count reads 3 where the model expects 2 (the
-  request and its re-run). Whether a re-run that raises the request again
-  counts as served once or twice is not settled between the specification,
-  the model and the design. The AXI4-Lite write latency has no stated bound
-  either, so tests that must place a command in one sample can miss it on
-  some seeds.
+- A re-run of a refused reacquisition load cannot load its channel. The loop
+  engine puts the channel in PULL_IN when it posts the load, the lane refuses
+  it as late, and the re-run's load then finds the channel outside REACQ and
+  is dropped (`CMD_DROPS`). The channel waits for the PULL_IN limit and a new
+  request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
+- Tests that must place a command in one sample do not yet use the AXI4-Lite
+  access timing of the register map, so they can miss it on some seeds.
 - `l2c_handover` seed 43 (known): no handover load, in the design and in the
   model alike. The L1C start samples moved with the code-load timing of this
   build, and the CL stage then misses the CL candidate on this seed. The CL
@@ -230,9 +231,10 @@ but do not fail it.
 - CL-job and CL-reacquisition correlators in the verification unit step
   their generators one chip a cycle to their start position. Only the CL
   stage and the loads use the jump engine.
-- The half-bin test runs on the 4,092-sample dwell of the reduced builds,
-  where a half bin is 2 kHz, not 50 Hz. The short job on the default build
-  uses a 0.25 ms dwell.
+- The half-bin pass with a 50 Hz half bin (a 10 ms dwell on 65,536 points)
+  runs only in `make half-bin-full`, because its capture alone is 3.6 million
+  cycles. The half-bin test of `make test` uses the 4,092-sample dwell of the
+  reduced builds, where a half bin is 2 kHz.
 - Interrupt bits 7, 14 and 15 are not driven at the top level. 2-bit samples
   and the 10,230-chip code are not yet tracked in a top-level test of CI
   (the c12 build runs histograms and blanking, the l10k build only the
