@@ -10,7 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model search-full half-bin-full clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full clean
 
 all: lint test elab
 
@@ -59,6 +59,11 @@ search-full:
 # A 10 ms dwell on 65,536 points is about 4.2 million cycles, so it runs outside make test.
 half-bin-full:
 	DV_OUT=$(abspath $(BUILD))/half-bin-full DV_JOBS=2 dv/tb/top/run.sh acq_half_bin_10ms 33 default
+
+# CL JOBS ON A 20 MS DWELL
+# Four CL jobs on one 20 ms capture on 1,024 points, about 7.5 million cycles.
+cl-window-full:
+	DV_OUT=$(abspath $(BUILD))/cl-window-full DV_JOBS=2 dv/tb/top/run.sh acq_cl_window_20ms 38 l10k
 
 # MUTANTS
 mutants:

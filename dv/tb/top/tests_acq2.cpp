@@ -176,7 +176,107 @@ void test_acq_half_bin_10ms(Harness& h) {
   h.expect(gain > 2.0, "the half-bin pass gains at least 2 dB over a plain pass in the model");
 }
 
+// CL jobs with the shipped 20 ms CM dwell on 1,024 points, each lag about ten CL chips. The first
+// job captures, and the jobs that reuse its capture put the true CL position at the middle, the
+// start and the end of the window of c0 - D/2 to c0, and just past its end.
+void test_acq_cl_window_20ms(Harness& h) {
+  Stream stream = start_stream(h, "acq_cl_20ms");
+  Ring events;
+  program_channel(h, 0, stream.scenario.config);
+  ring_program(h, events, 2, kEventRingBase, 6);
+
+  const unsigned points = h.build.fft_points;
+  const double cl_len = stream.scenario.config.cl_len;
+  mls::AcqJob job;
+  job.id = 0x38;
+  job.channel = 0;
+  job.band = stream.band;
+  job.signal = 2;
+  job.cap_shift = 5;
+  job.dwell = static_cast<uint32_t>(std::llround(stream.period() / 0.0625));
+  job.code_rate = static_cast<uint32_t>(std::llround(stream.period() / job.dwell * kTwo32));
+  job.step = mls::grid_step(points, job.dwell);
+  job.carr_word = static_cast<uint32_t>(
+      static_cast<int64_t>(std::llround(stream.scenario.value("doppler_cycles_per_sample") * kTwo32)));
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 2;
+  const double chips = static_cast<double>(job.dwell) * job.code_rate / (2 * kTwo32);
+  const double per_lag = chips / points;
+  h.expect_eq(job.dwell, 327360, "dwell of one 20 ms CM period");
+  auto position = [&](uint64_t time) {
+    const double composite = stream.scenario.value("chip_at_sample0") +
+                             stream.scenario.value("code_rate") * static_cast<double>(time - stream.gap_end);
+    return std::fmod(composite / 2, cl_len);
+  };
+
+  struct Placement {
+    const char* name;
+    double ahead;  // c0 minus the true position, in CL chips
+    bool inside;
+  };
+  const Placement placements[] = {{"middle", chips / 4, true},
+                                  {"start", chips / 2 - 1.5 * per_lag, true},
+                                  {"end", 1.5 * per_lag, true},
+                                  {"outside", -3 * per_lag, false}};
+  std::vector<mls::Sample> dwell;
+  mls::Buffer capture;
+  uint64_t start = 0;
+  double truth = 0;
+  for (const Placement& placement : placements) {
+    const bool first = &placement == &placements[0];
+    job.id++;
+    job.reuse = !first;
+    const double target = first ? position(h.read_time() + 40) : truth;
+    job.cl_chip = static_cast<uint32_t>(std::llround(std::fmod(target + placement.ahead + cl_len, cl_len)));
+    stage_job(h, job);
+    h.lite_write_ok(0x234, job.cl_chip);
+    h.expect_eq(h.lite_write(kJobPush, 1), 0, "job push");
+    const uint64_t budget = (first ? 22ull * job.dwell : 0) + 22ull * job.dwell / 4 + 400'000;
+    const std::vector<uint64_t> seen = ring_wait_event(h, events, kEventAcqResult, h.now() + budget);
+    h.expect(seen.size() >= 16, "EV_ACQ_RESULT has 16 beats");
+    std::array<uint64_t, 16> record{};
+    std::copy(seen.begin(), seen.begin() + 16, record.begin());
+    if (first) {
+      start = record[1];
+      truth = position(start);
+      dwell = stream.dwell(start, job.dwell);
+    }
+    h.expect_eq(record[1], start, "capture start of the reused capture");
+    const mls::AcqRun run = mls::run_job(dwell, first ? nullptr : &capture, job, stream.scenario.config,
+                                         stream.scenario.code, kTmbocMask, kHalfBinReset, points, start);
+    if (first) capture = run.capture;
+    const auto expected = run.result.record();
+    if (record != expected) {
+      std::printf("seen:\n%sexpected:\n%s", mls::describe_record(record).c_str(), mls::describe_record(expected).c_str());
+    }
+
+    const unsigned point = candidate_point(record, 0);
+    const unsigned lag = (points - point) % points;
+    const double found = std::fmod(job.cl_chip - lag * per_lag + cl_len, cl_len);
+    const double error = std::fabs(std::remainder(found - truth, cl_len));
+    std::printf("%s: c0 %u, true CL position %.2f, peak at point %u bin %d, position %.2f (%.2f chips off), "
+                "cycle %llu\n",
+                placement.name, job.cl_chip, truth, point, candidate_bin(record, 0), found, error,
+                static_cast<unsigned long long>(h.now()));
+    h.expect(record == expected, std::string("CL job equals the model's EV_ACQ_RESULT (") + placement.name + ")");
+    const double ahead = std::fmod(job.cl_chip - truth + cl_len, cl_len);
+    if (placement.inside) {
+      h.expect(ahead <= chips / 2, std::string("true position inside the window (") + placement.name + ")");
+      h.expect(lag <= points / 2, std::string("peak in the linear lags (") + placement.name + ")");
+      h.expect(error <= per_lag, std::string("peak within a lag of the true CL position (") + placement.name + ")");
+      h.expect(candidate_bin(record, 0) == 0, std::string("peak at the true bin (") + placement.name + ")");
+    } else {
+      h.expect(ahead > chips / 2, "true position outside the window");
+      h.expect(point >= 1 && point < points / 2, "peak in the lags that the host discards");
+    }
+  }
+}
+
 TestRegistrar half_bin_10ms("acq_half_bin_10ms", test_acq_half_bin_10ms);
+TestRegistrar cl_window_20ms("acq_cl_window_20ms", test_acq_cl_window_20ms);
 
 }  // namespace
 

@@ -68,6 +68,7 @@ make test          # unit and top-level tests; ends with "N passed, N failed"
 make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 minutes)
 make fft-full      # the FFT unit test at 65,536 points (outside CI)
 make half-bin-full # a half-bin pass on a 10 ms dwell of the default build (outside CI, about 6 minutes)
+make cl-window-full  # CL jobs across their window on a 20 ms dwell, l10k build (outside CI, about 9 minutes)
 make recovery      # the recovery target on the l10k build (outside CI, hours)
 make recovery-model  # the same ten scenarios on the reference model only
 make synth         # synthesis and timing of the default build (see syn/README.rst)
