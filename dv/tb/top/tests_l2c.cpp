@@ -920,7 +920,7 @@ void test_l2c_l1_blockage(Harness& h) {
 void test_l2c_handover_retry(Harness& h) {
   HandoverPlan plan;
   plan.scenario = "l1c_l2c_retry";
-  plan.length = 190000;
+  plan.length = 215000;
   plan.expect_failure = true;
   run_handover(h, plan);
 }
