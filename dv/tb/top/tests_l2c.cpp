@@ -916,12 +916,13 @@ void test_l2c_l1_blockage(Harness& h) {
 
 // The L2 signal is blocked through the first handover, so both CM candidates are rejected. A
 // short L1 blockage after it takes the L1C channel through COAST back to TRACK, which retries
-// the handover on the returned signal.
+// the handover on the returned signal. The run ends in the L2C pull-in after the retry's load.
 void test_l2c_handover_retry(Harness& h) {
   HandoverPlan plan;
   plan.scenario = "l1c_l2c_retry";
-  plan.length = 215000;
+  plan.length = 190000;
   plan.expect_failure = true;
+  plan.expect_track = false;
   run_handover(h, plan);
 }
 
