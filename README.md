@@ -67,6 +67,8 @@ make mutants       # the 30 deliberate test bugs of dv/mutants/table.tsv
 make test          # unit and top-level tests; ends with "N passed, N failed"
 make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 minutes)
 make fft-full      # the FFT unit test at 65,536 points (outside CI)
+make half-bin-full # a half-bin pass on a 10 ms dwell of the default build (outside CI, about 6 minutes)
+make cl-window-full  # CL jobs across their window on a 20 ms dwell, l10k build (outside CI, about 9 minutes)
 make recovery      # the recovery target on the l10k build (outside CI, CPU hours per scenario)
 make recovery-model  # the same ten scenarios on the reference model only
 make synth         # synthesis and timing of the default build (see syn/README.rst)
@@ -197,15 +199,13 @@ but do not fail it.
   from the run's progress lines. The
   reference model alone gives 10 of 10 with a worst return of 70.8 ms
   (`make recovery-model`).
-- `reacq_rerun` (known): the refused reacquisition load is re-run, but the
-  verification unit's `SERVED` count reads 3 where the test expects 2 (the
-  request and its re-run). The specification now says that `SERVED` counts
-  every flag served once, including a flag set by a re-run pulse, so the
-  third count is a third flag served. The loop engine's second attempt after
-  `REACQ_TIMEOUT` falls where the re-run task ends, but that third task had
-  not reported its `EV_REACQ_DONE` by the end of the run, which is not
-  explained. The AXI4-Lite write latency has no stated bound either, so
-  tests that must place a command in one sample can miss it on some seeds.
+- A re-run of a refused reacquisition load cannot load its channel. The loop
+  engine puts the channel in PULL_IN when it posts the load, the lane refuses
+  it as late, and the re-run's load then finds the channel outside REACQ and
+  is dropped (`CMD_DROPS`). The channel waits for the PULL_IN limit and a new
+  request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
+- Tests that must place a command in one sample do not yet use the AXI4-Lite
+  access timing of the register map, so they can miss it on some seeds.
 - Timing of the default build is not met: worst slack -749 ps by the layout
   estimate (`make synth`), from a verification task's `channel_r` to the
   verification unit's `req_pending_r`. The design holds 154,912 registers.
@@ -243,12 +243,10 @@ but do not fail it.
 - CL-job and CL-reacquisition correlators in the verification unit step
   their generators one chip a cycle to their start position. Only the CL
   stage and the loads use the jump engine.
-- The half-bin test runs on the 4,092-sample dwell of the reduced builds,
-  where a half bin is 2 kHz, not 50 Hz. The short job on the default build
-  uses a 0.25 ms dwell.
-- 2-bit samples and the 10,230-chip code are not yet tracked in a top-level
-  test of CI (the c12 build runs histograms and blanking, the l10k build
-  only the recovery target).
+- The half-bin pass with a 50 Hz half bin (a 10 ms dwell on 65,536 points)
+  runs only in `make half-bin-full`, because its capture alone is 3.6 million
+  cycles. The half-bin test of `make test` uses the 4,092-sample dwell of the
+  reduced builds, where a half bin is 2 kHz.
 - A lane whose L2C channels use more than two tap words is not covered by the
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 3 cycles above its worst case by
