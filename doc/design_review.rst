@@ -149,7 +149,7 @@ Where no test covers a row yet, the row says so.
        it, and a dump with a bad sample takes a tracking channel back to
        PULL_IN, so measurements stay invalid until the channel has passed
        pull-in on dumps after the fault.
-     - ``lane_unit`` (mark set by bad samples and slips, restarted at the entry into TRACK), ``loop_unit`` (bad dumps against its bench model, which has the faulted-dump rows) and ``fe_unit``. No top-level test yet.
+     - ``lane_unit`` (mark set by bad samples and slips, restarted at the entry into TRACK), ``loop_unit`` (bad dumps against its bench model, which has the faulted-dump rows) and ``fe_unit``. Top-level: ``track_fe_faults`` (a gap and a stopped sample clock while four channels track, every state and measurement record against the model) and ``fe_short_stop`` (a stop shorter than the FIFO fill, a known failure).
    * - S3
      - A dump's update overwrites a pending state load in the single pending
        register before its sample.

@@ -116,7 +116,8 @@ unit:
 - Verification: 64 correlators in four pipelines, M-of-N confirmation at the
   candidate's bin and both neighbours, 1/16-chip cells for the pilot and
   half-chip cells for CM and CL, the 75-candidate CL stage after every
-  confirmed CM candidate, L2C handover from a tracked L1C channel (carrier
+  confirmed CM candidate (its cells a quarter chip from the CM stage's best
+  cell, toward the stronger neighbour), L2C handover from a tracked L1C channel (carrier
   scaled by 60/77, two CM candidates per L1C epoch, then the CL stage, abort
   when the L1C channel leaves TRACK), reacquisition around a channel's
   propagated estimate, exact state loads, re-runs of refused loads that
@@ -127,7 +128,8 @@ unit:
   jump engine per lane, secondary wipe and sync shift once synchronized,
   saturating accumulators, dump FIFO, code memory with parity, reload and a
   parity flag on the dump that holds a bad read, pending updates with late
-  handling, snapshot capture.
+  handling, snapshot capture. Every bad sample of a band marks its channels'
+  measurements invalid until they have passed pull-in again.
 - Loop engine: CORDIC datapath, PLL, FLL and DLL, loop filters from four
   profiles, carrier aiding, C/N0, phase-lock indicator, cycle-slip flag,
   secondary-code sync in a background task with either polarity, loss of
@@ -140,7 +142,10 @@ unit:
   issue and write indices, AXI4-Lite register block, job queue, shadow sets
   applied at dump boundaries (two banks below the 4,096-bit register-array
   limit), host start commands for L1C and L2C channels, sixteen interrupt
-  sources with enable and write-one-to-clear, error status.
+  sources with enable and write-one-to-clear, error status. Verification
+  events and job results wait in a buffer of their own for room in the event
+  ring, while loop-engine, code-load and time-base events are dropped and
+  counted when it is full. Every AXI output comes from a register.
 
 ## Measured results
 
@@ -160,12 +165,15 @@ compare the block's records with the reference model exactly. They cover
 acquisition at 1,024 to 65,536 points (a peak across the code-phase wrap, a
 half-bin pass, a CM data flip at mid-dwell, CL jobs across their window,
 refused code loads during a job), tracking of every channel at once on the
-r1k and r16k builds, L2C tracking after a CM job and its CL stage, host
+r1k and r16k builds, with 2-bit samples (r2k) and on the 10,230-chip code
+(l10k), a gap and a stopped sample clock while channels track, L2C tracking after a CM job and its CL stage, host
 L2C starts with code steps both ways, handover, handover abort and retry, an
 L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
-burst, secondary sync with data bits, a loss episode through REACQ, a
+burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ, a
 setting satellite ending in LOST, parity errors with good and failing
-reloads, histograms, blanking in a dwell and in tracking, interrupt sources,
+reloads, histograms, blanking in a dwell and in tracking, interrupt sources
+(reload failed, lost lock and verification task finished among them), a
+held event ring across two jobs and a confirmation,
 code loads while channels track, each reset alone in mid-traffic and a core
 reset with bursts in flight.
 
