@@ -259,6 +259,11 @@ but do not fail it.
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 3 cycles above its worst case by
   analysis, and about 768 bits of per-slot jump requests are still in flops.
+- Several modules are past the style's split at about 600 lines of logic
+  (counting lines that are neither blank nor comments): `mls_verify.sv`
+  (908), `mls_loop.sv` (839), `mls_fft.sv` (783), `mls_lane.sv` (722) and
+  `mls_verify_task.sv` (696). The task sequencer was split once and still
+  holds its datapath.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
 - Mutants M11, M12 and M31 left the table because their lines are gone (M11
