@@ -504,8 +504,8 @@ module mls_dma_axi_rd
   a_quiet_in_reset :
   assert property (@(posedge i_clk) in_reset_r |-> !o_m_arvalid && !o_m_rready);
   a_rready_follows_buffer :
-  assert property (@(posedge i_clk) disable iff (in_reset_r || !i_rst_n)
-    o_m_rready == (cw_count_r < 2'd2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !in_reset_r |-> o_m_rready == (cw_count_r < 2'd2));
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(

@@ -316,7 +316,7 @@ module mls_dma_axi_wr
   a_quiet_in_reset :
   assert property (@(posedge i_clk) in_reset_r |-> !o_m_awvalid && !o_m_wvalid && !o_m_bready);
   a_bready_after_reset :
-  assert property (@(posedge i_clk) disable iff (in_reset_r || !i_rst_n) o_m_bready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_reset_r |-> o_m_bready);
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(

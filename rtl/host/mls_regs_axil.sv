@@ -212,9 +212,11 @@ module mls_regs_axil
   a_quiet_in_reset :
   assert property (@(posedge i_clk) in_reset_r |->
     !o_s_awready && !o_s_wready && !o_s_arready && !o_s_bvalid && !o_s_rvalid);
+  // The readies leave reset one edge late, so the first edge after reset is not checked.
   a_ready_matches_capture :
-  assert property (@(posedge i_clk) disable iff (in_reset_r || !i_rst_n)
-    (o_s_awready == !aw_full_r) && (o_s_wready == !w_full_r) && (o_s_arready == !ar_full_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !in_reset_r |-> (o_s_awready == !aw_full_r) && (o_s_wready == !w_full_r)
+      && (o_s_arready == !ar_full_r));
   a_bvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bvalid_r && !i_s_bready |=> bvalid_r && $stable(
