@@ -219,7 +219,8 @@ but do not fail it.
   `s2_state_r` through the code window to the read address of its code
   memory, and -886 ps by netlist timing before buffering, on the write data
   of the lanes' state RAMs (see `syn/README.rst`). The design holds 157,994
-  registers. The r16k figures of `make synth-reduced` are from an earlier run.
+  registers. The r16k build meets the clock with 0 ps to spare by the
+  layout estimate (`make synth-reduced`).
 - A dump that is bad because a code reload is still pending counts as
   faulted, so it takes a tracking channel back to PULL_IN like a front-end
   fault. A channel pulled in again after a fault has no give-up limit and
