@@ -190,7 +190,8 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-- Recovery target not run to its end on the design. A scenario of `make
+- Recovery target not run to its end on the design, after two attempts
+  at making the run fit. A scenario of `make
   recovery` is about 100 million cycles on the l10k build, and nearly all of
   the simulation time is spent in the design's clocked logic (by perf, the
   testbench's own code takes about 1 %). The recovery build of the
