@@ -189,6 +189,7 @@ package mls_pkg;
     logic [ACCS-1:0][31:0] acc;        // I of VE, E, P, L, VL, D at 0..5, their Q at 6..11
     logic                  bad;
     logic                  parity;
+    logic                  reload;     // code reload pending or failed during the integration
     logic                  saturated;
     chan_phase_t           phase;      // state after the last sample
     chan_status_t          status;
@@ -283,6 +284,12 @@ package mls_pkg;
     stime_t      apply;
     chan_phase_t phase;
   } state_load_t;
+
+  // end of a handover task, with or without a posted load
+  typedef struct packed {
+    chan_t target;
+    logic  loaded;
+  } handover_end_t;
 
   typedef struct packed {
     chan_t          channel;

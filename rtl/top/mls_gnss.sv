@@ -215,6 +215,7 @@ module mls_gnss
   pend_update_t        upd [LANES];
   logic                upd_late [LANES];
   logic                load_refused [LANES];
+  logic                load_applied [LANES];
   logic [SLOT_W-1:0]   late_slot [LANES];
   logic                dump_valid [LANES];
   logic                dump_pop [LANES];
@@ -237,6 +238,8 @@ module mls_gnss
   chan_t               vabort_channel;
   logic                vload_valid;
   state_load_t         vload;
+  logic                hend_valid;
+  handover_end_t       hend;
   logic                vrerun_valid;
   chan_t               vrerun_channel;
 
@@ -541,6 +544,7 @@ module mls_gnss
       .i_upd            (upd[lane]),
       .o_upd_late       (upd_late[lane]),
       .o_load_refused   (load_refused[lane]),
+      .o_load_applied   (load_applied[lane]),
       .o_late_slot      (late_slot[lane]),
       .o_dump_valid     (dump_valid[lane]),
       .i_dump_pop       (dump_pop[lane]),
@@ -591,6 +595,7 @@ module mls_gnss
     .o_upd             (upd),
     .i_upd_late        (upd_late),
     .i_load_refused    (load_refused),
+    .i_load_applied    (load_applied),
     .i_late_slot       (late_slot),
     .o_cr_valid        (loop_cr_valid),
     .i_cr_ready        (loop_cr_ready),
@@ -611,6 +616,8 @@ module mls_gnss
     .o_vrerun_channel  (vrerun_channel),
     .i_vload_valid     (vload_valid),
     .i_vload           (vload),
+    .i_hend_valid      (hend_valid),
+    .i_hend            (hend),
     .o_corr_valid      (corr_valid),
     .i_corr_ready      (corr_ready),
     .o_corr            (corr_rec),
@@ -653,6 +660,8 @@ module mls_gnss
     .i_rerun_channel (vrerun_channel),
     .o_load_valid    (vload_valid),
     .o_load          (vload),
+    .o_hend_valid    (hend_valid),
+    .o_hend          (hend),
     .o_cr_valid      (ver_cr_valid),
     .i_cr_ready      (ver_cr_ready),
     .o_cr_addr       (ver_cr_addr),

@@ -25,6 +25,7 @@ module mls_lane
     input  pend_update_t               i_upd,
     output logic                       o_upd_late,
     output logic                       o_load_refused,
+    output logic                       o_load_applied,
     output logic         [ SLOT_W-1:0] o_late_slot,
     output logic                       o_dump_valid,
     input  logic                       i_dump_pop,
@@ -284,11 +285,13 @@ module mls_lane
       o_snap_valid   <= 1'b0;
       o_upd_late     <= 1'b0;
       o_load_refused <= 1'b0;
+      o_load_applied <= 1'b0;
       o_late_slot    <= '0;
     end else begin
       o_snap_valid   <= s1_valid_r && s1_snap_r;
       o_upd_late     <= s1_valid_r && s1_late;
       o_load_refused <= s1_valid_r && s1_refused;
+      o_load_applied <= s1_valid_r && s1_loaded;
       o_late_slot    <= s1_slot_r;
     end
   end
@@ -634,6 +637,7 @@ module mls_lane
     fifo_in.sample    = s4_time_r;
     fifo_in.bad       = s4_dump_bad;
     fifo_in.parity    = s4_int_parity;
+    fifo_in.reload    = reload_req_r[s4_slot_r] || reload_failed_r[s4_slot_r];
     fifo_in.saturated = s4_int_saturated;
     fifo_in.phase     = s4_state_r.phase;
     fifo_in.status    = s4_status_r;

@@ -28,6 +28,7 @@ module mls_loop
     output pend_update_t              o_upd         [LANES],
     input  logic                      i_upd_late    [LANES],
     input  logic                      i_load_refused[LANES],
+    input  logic                      i_load_applied[LANES],
     input  logic         [SLOT_W-1:0] i_late_slot   [LANES],
 
     // SECONDARY TABLE READS
@@ -56,6 +57,8 @@ module mls_loop
     output chan_t       o_vrerun_channel,
     input  logic        i_vload_valid,
     input  state_load_t i_vload,
+    input  logic          i_hend_valid,
+    input  handover_end_t i_hend,
 
     // RECORDS AND EVENTS
     output logic      o_corr_valid,

@@ -33,6 +33,8 @@ module mls_verify
     input  chan_t                       i_rerun_channel,
     output logic                        o_load_valid,
     output state_load_t                 o_load,
+    output logic                        o_hend_valid,
+    output handover_end_t               o_hend,
     output logic                        o_cr_valid     [   LANES],
     input  logic                        i_cr_ready     [   LANES],
     output code_addr_t                  o_cr_addr      [   LANES],
@@ -820,6 +822,8 @@ module mls_verify
   end
 
   assign o_load_valid = load_valid_r;
+  assign o_hend_valid = 1'b0;
+  assign o_hend       = '0;
   assign o_load       = load_r;
 
   // EVENTS
