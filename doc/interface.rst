@@ -118,9 +118,78 @@ entries. A full FIFO at a write (overflow) drops the incoming sample, and at
 the next tick the time base discards entries until 8 remain. Both shift the
 stream by whole samples, add one to the band's slip count, set the sticky
 fault flag and record an ``EV_FE_SLIP`` event whose sample is the ``T`` of
-the tick that saw the slip. A stopped sample clock writes nothing, so the
-band delivers every sample written before the stop and underflows at the
-next tick, where the first missing sample would have been delivered.
+the tick that saw the slip.
+
+Stalls. A stopped sample clock writes nothing. The read side therefore
+watches the band's write pointer as the core sees it through the
+synchronizer, where it moves once every sample period of 22 core cycles, and
+puts a bad sample in the stream for every sample that the port missed, so
+every later sample keeps its true ``T``. The rule works per band, in core
+cycles:
+
+* Activity is a move of the synchronized write pointer, or a sample that the
+  write side dropped on a full FIFO. The write side reports its drops as a
+  count synchronized into the core, and every change of that count is one
+  drop. A drop is handled by the overflow rule alone, so a pointer that is
+  frozen by a full FIFO is never a stall.
+* The watch is armed in the cycle after a pointer move that the core sees
+  while the band is enabled, up and primed. It is disarmed in every cycle in
+  which the band is disabled, down or not primed, and by a core reset. An
+  underflow re-primes the band, so it disarms the watch until the band is
+  primed again and its pointer moves.
+* A cycle without activity is quiet. While the watch is armed, the 34th
+  consecutive quiet cycle counts one missing sample, and so does every 22nd
+  quiet cycle after it (the 56th, the 78th and so on), provided the fill in
+  that cycle is at most the priming level of 8. The fill is the read
+  side's own, the synchronized write pointer less the read pointer. The
+  first missing sample counted starts a stall. A stop that leaves the
+  pointer still for ``E`` cycles between two moves (``E - 1`` quiet cycles)
+  thus counts no sample for ``E`` up to 34, and ``floor((E - 13) / 22)``
+  samples from 35 on. A stop of ``k`` whole sample periods gives
+  ``E = 22 (k + 1)`` and counts exactly ``k``. Activity clears the quiet count, and the count of
+  missing samples saturates at 15.
+* The count of a stall ends at the move that ends it, and it belongs to the
+  entry whose write made that move, which is the first sample after the
+  stop. The watch counts afresh from that move.
+* At a tick where the next entry of a primed band still carries missing
+  samples, the fill is at most 8 and no overflow is pending, the time base
+  delivers a bad sample instead of popping, and the entry carries one
+  missing sample less. The entry is popped at the first tick after its
+  count is used up. The bad samples therefore take the ``T`` of the
+  samples that were missed, after every entry that was in the FIFO when the
+  stop began, and the fill is back where it was before the stop.
+* The first bad sample of a stall is a slip with the effects of an
+  underflow: ``SLIPS`` goes up by one, the slip flag of ``FAULT`` is set,
+  and ``EV_FE_SLIP`` carries argument 1 at 0 and the ``T`` of that sample,
+  the first missing one. The bad samples are not FIFO entries, so they do
+  not count in ``GAPS``, and they mark every capture, dump and measurement
+  that holds them as any bad sample does.
+* At a tick where the next entry carries missing samples but the fill is
+  above 8, the entry is popped and delivered, and its count is dropped.
+  This happens only when the sample clock has run fast as well, and the
+  band raises no slip for those samples.
+* A stop that outlasts the entries in the FIFO leaves it empty at the tick
+  where the first missing sample is due, before the pointer moves again.
+  That is an underflow as above, and it clears the count. The band primes
+  again from the first sample after the stop. When the clock comes back in
+  the phase that it stopped in (every stop of whole sample periods), priming
+  to 8 entries restores the fill of the steady stream, so the delivered
+  stream is the same as the insertion would have given: one slip at the
+  ``T`` of the first missing sample, a bad sample at every missing ``T``,
+  and the later samples at their true ``T``. Only the primed bit of
+  ``STATUS`` tells the two apart.
+
+The priority at a tick of a primed band is: a pending overflow, an empty
+FIFO, missing samples due, and then the pop of the next entry.
+
+A band that goes down is not a stall. The watch disarms, and the band
+returns as stated under Resets and primes afresh. A reset of a sample
+domain whose clock runs takes effect at the next sample edge, so the band is
+down one sample period after its last write and no stall is counted. A reset
+applied while the clock is stopped takes effect only when the clock runs
+again, because the reset is synchronous, and the stop before it is a stall
+or an underflow like any other. Enabling a band raises no slip, because the
+watch arms only at the first pointer move after the band has primed.
 
 Gap end. Each band keeps ``GAP_END``, the ``T`` of the first good sample
 after the most recent bad one. A testbench or a host that starts driving

@@ -36,6 +36,11 @@ Slips
 
 * The sample of the frame that sees a slip is bad, and ``o_band_slip`` is
   high for that frame. ``EV_FE_SLIP`` carries the frame's ``T``.
+* A stall is reported as an underflow (argument 1 at 0), at its first
+  inserted bad sample. Its later bad samples raise nothing more.
+* The drop count of the write side is a single bit that toggles on every
+  dropped sample, which is a one-bit Gray count. Drops come at most once per
+  sample period, so the core sees every change through the synchronizer.
 * An overflow loses the incoming sample. At the next tick the oldest entries
   above the priming level are discarded. The delivered stream can therefore
   show two breaks for one overflow slip: one where the newest sample was
@@ -57,7 +62,7 @@ Counters
 ``SAMPLES``, ``SATURATED`` and ``GAPS`` count entries read from the FIFO.
 Entries discarded after an overflow and entries drained from a disabled band
 are counted too, because they are read like any other entry. Bad samples
-that the time base inserts (band not primed, slip, down or disabled) are not
+that the time base inserts (band not primed, slip, stall, down or disabled) are not
 FIFO entries and are not counted in ``GAPS``. ``GAP_END`` is 0 after a core
 reset, and the first good sample after the reset sets it.
 

@@ -100,8 +100,8 @@ carrier phase (integer cycles, top 16 fraction bits), the rates and the
 applied status bits. All channels are captured on the same sample.
 
 A measurement is valid when the channel's applied state is TRACK, its last
-dump was good, and its band delivered no bad sample (a gap, a slip, or the
-band down or disabled) since the channel last entered TRACK. The entry counts
+dump was good, and its band delivered no bad sample (a gap, a slip or
+stall, or the band down or disabled) since the channel last entered TRACK. The entry counts
 from the first sample of the integration that holds the apply sample of the
 update that changed the applied state to TRACK, so a bad sample anywhere from
 there up to and including the snapshot sample makes the measurement invalid.
