@@ -54,6 +54,13 @@ module mls_timebase
   localparam logic [31:0] SLIP_UNDERFLOW = 32'd0;
   localparam logic [31:0] SLIP_OVERFLOW = 32'd1;
   localparam int unsigned TIME_LOW_W = TIME_W / 2;
+  localparam int unsigned FIFO_ADDR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned MISS_W = 4;
+  localparam int unsigned QUIET_W = 6;
+  // The first missing sample is counted at the 34th quiet cycle, past one and
+  // a half sample periods, and each further one a sample period later.
+  localparam logic [QUIET_W-1:0] QUIET_LAST = QUIET_W'(33);
+  localparam logic [QUIET_W-1:0] QUIET_AGAIN = QUIET_W'(34 - FRAME_CYCLES);
 
   // FRAME AND TIME
   logic         [FRAME_W-1:0] frame_r;
@@ -82,6 +89,12 @@ module mls_timebase
   stime_t                     gap_end_r                                       [  BANDS];
   logic         [       31:0] slip_count_r                                    [  BANDS];
   logic                       band_slip_r                                     [  BANDS];
+
+  // STALL WATCH
+  logic                       watch_ok                                        [  BANDS];
+  logic                       stall_due                                       [  BANDS];
+  logic                       stall_first                                     [  BANDS];
+  logic                       insert                                          [  BANDS];
 
   // EVENTS
   logic                       fire                                            [SOURCES];
@@ -163,6 +176,7 @@ module mls_timebase
       deliver[band]       = 1'b0;
       slip[band]          = 1'b0;
       slip_overflow[band] = 1'b0;
+      insert[band]        = 1'b0;
 
       if (!band_on[band]) begin
         // Drain whatever a disabled band left behind so that it primes afresh.
@@ -187,6 +201,9 @@ module mls_timebase
               end else if (fill_empty[band]) begin
                 state_nxt[band] = BAND_PRIME;
                 slip[band]      = 1'b1;
+              end else if (stall_due[band]) begin
+                insert[band] = 1'b1;
+                slip[band]   = stall_first[band];
               end else begin
                 o_fe_pop[band] = 1'b1;
                 deliver[band]  = 1'b1;
@@ -259,6 +276,95 @@ module mls_timebase
     assign o_slip_count[band] = slip_count_r[band];
     assign o_gap_end[band]    = gap_end_r[band];
     assign o_band_slip[band]  = band_slip_r[band];
+  end
+
+  // STALL WATCH
+  // Each band watches its write pointer through the fill, because the pointer
+  // itself stays inside the port. A fill above what the last pops left is an
+  // arrival. Missing samples counted while the pointer is still go with the
+  // entry that ends the stop, in a side table indexed like the FIFO, and are
+  // delivered as bad samples ahead of it.
+  for (genvar band = 0; band < BANDS; band++) begin : g_stall
+    logic [     FILL_W-1:0] fill_expect_r;  // fill if the pointer does not move
+    logic [FIFO_ADDR_W-1:0] head_r;  // slot of the entry at the head
+    logic [FIFO_ADDR_W-1:0] next_slot_r;  // slot of the next entry to arrive
+    logic                   arrive;
+    logic                   move;
+    logic                   activity;
+    logic                   miss;
+    logic                   armed_r;
+    logic [    QUIET_W-1:0] quiet_r;
+    logic [     MISS_W-1:0] missing_r;
+    logic [     MISS_W-1:0] owed_r                                              [FIFO_DEPTH];
+    logic [     MISS_W-1:0] head_owed;
+    logic                   inserting_r;
+
+    assign watch_ok[band] = band_on[band] && o_primed[band];
+    assign arrive = (i_fe_fill[band] != fill_expect_r);
+    assign move = watch_ok[band] && arrive;
+    assign activity = move || i_fe_overflow[band];
+    assign miss = watch_ok[band] && armed_r && !activity && (quiet_r == QUIET_LAST)
+               && (i_fe_fill[band] <= PRIME_FILL);
+
+    // An entry that arrives into an empty FIFO is at the head in the same
+    // cycle, before its count is in the table.
+    assign head_owed = (fill_expect_r == '0) ? missing_r : owed_r[head_r];
+    assign stall_due[band] = (head_owed != '0) && (i_fe_fill[band] <= PRIME_FILL);
+    assign stall_first[band] = !inserting_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fill_expect_r <= '0;
+        head_r        <= '0;
+        next_slot_r   <= '0;
+        armed_r       <= 1'b0;
+        quiet_r       <= '0;
+        missing_r     <= '0;
+        inserting_r   <= 1'b0;
+      end else begin
+        fill_expect_r <= i_fe_fill[band] - FILL_W'(o_fe_pop[band]);
+        head_r        <= head_r + FIFO_ADDR_W'(o_fe_pop[band]);
+        next_slot_r   <= head_r + i_fe_fill[band][FIFO_ADDR_W-1:0];
+
+        if (!watch_ok[band]) begin
+          armed_r <= 1'b0;
+        end else if (move) begin
+          armed_r <= 1'b1;
+        end
+
+        if (!watch_ok[band] || !armed_r || activity) begin
+          quiet_r <= '0;
+        end else if (quiet_r == QUIET_LAST) begin
+          quiet_r <= QUIET_AGAIN;
+        end else begin
+          quiet_r <= quiet_r + QUIET_W'(1);
+        end
+
+        if (!watch_ok[band] || !armed_r || move) begin
+          missing_r <= '0;
+        end else if (miss && (missing_r != '1)) begin
+          missing_r <= missing_r + MISS_W'(1);
+        end
+
+        if (!watch_ok[band] || o_fe_pop[band]) begin
+          inserting_r <= 1'b0;
+        end else if (insert[band]) begin
+          inserting_r <= 1'b1;
+        end
+      end
+    end
+
+    // Every entry gets its count as it arrives, primed or not, so the table
+    // needs no reset. A band that is not watched arrives with a count of 0.
+    always_ff @(posedge i_clk) begin
+      if (arrive) begin
+        owed_r[next_slot_r] <= missing_r;
+      end
+      if (insert[band]) begin
+        owed_r[head_r] <= head_owed - MISS_W'(1);
+      end
+    end
+
   end
 
   // SNAPSHOT
@@ -455,6 +561,61 @@ module mls_timebase
     endproperty
     a_trim_done_by_tick :
     assert property (p_trim_done_by_tick);
+  end
+
+  for (genvar band = 0; band < BANDS; band++) begin : g_stall_check
+    logic [MISS_W-1:0] given_r   [FIFO_DEPTH];
+    logic [MISS_W-1:0] inserted_r;
+
+    always_ff @(posedge i_clk) begin
+      if (g_stall[band].arrive) begin
+        given_r[g_stall[band].next_slot_r] <= g_stall[band].missing_r;
+      end
+      if (!i_rst_n || o_fe_pop[band] || !watch_ok[band]) begin
+        inserted_r <= '0;
+      end else if (insert[band]) begin
+        inserted_r <= inserted_r + MISS_W'(1);
+      end
+    end
+
+    property p_insert_at_or_below_prime;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        insert[band] |-> frame_last_r && (i_fe_fill[band] != '0) && (i_fe_fill[band] <= PRIME_FILL);
+    endproperty
+    a_insert_at_or_below_prime :
+    assert property (p_insert_at_or_below_prime);
+
+    // An entry that leaves with its count used up had exactly that many bad
+    // samples put ahead of it.
+    property p_inserted_equals_missing;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        deliver[band] && (g_stall[band].head_owed == '0) && (g_stall[band].fill_expect_r != '0)
+        |-> (inserted_r == given_r[g_stall[band].head_r]);
+    endproperty
+    a_inserted_equals_missing :
+    assert property (p_inserted_equals_missing);
+
+    property p_pointer_steps_by_one;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        watch_ok[band] |-> (i_fe_fill[band] == g_stall[band].fill_expect_r)
+                        || (i_fe_fill[band] == g_stall[band].fill_expect_r + FILL_W'(1));
+    endproperty
+    a_pointer_steps_by_one :
+    assert property (p_pointer_steps_by_one);
+
+    // A stop empties the FIFO and disarms the watch before the count can
+    // reach its ceiling.
+    property p_missing_bounded;
+      @(posedge i_clk) disable iff (!i_rst_n) g_stall[band].missing_r != '1;
+    endproperty
+    a_missing_bounded :
+    assert property (p_missing_bounded);
+
+    property p_no_count_when_disarmed;
+      @(posedge i_clk) disable iff (!i_rst_n) !g_stall[band].armed_r |=> (g_stall[band].missing_r == '0);
+    endproperty
+    a_no_count_when_disarmed :
+    assert property (p_no_count_when_disarmed);
   end
 
   logic [31:0] drops_check_r;
