@@ -102,6 +102,9 @@ struct Tick {
   bool from_fifo;
   uint32_t missed;
   uint32_t blanked;
+  uint32_t samples = 0;  // SAMPLES and GAPS as seen in the tick's first cycle
+  uint32_t gaps = 0;
+  bool primed = false;
 };
 
 struct Capture {
@@ -115,6 +118,25 @@ struct SnapExpect {
   std::vector<SnapEntry> entries;
   int next_channel;
 };
+
+// A driven sample, or one that the stall rule counts as missing.
+struct StallSlot {
+  Level level;
+  bool missing = false;
+};
+
+struct StallResult {
+  int stalls = 0;
+  int missing = 0;
+  int mismatches = 0;
+  int unprimed = 0;  // ticks checked while the band was not primed
+};
+
+// Samples that the stall rule counts missing for a still pointer between two moves `cycles` apart.
+int missing_for_pause(uint64_t cycles) {
+  if (cycles < 35) return 0;
+  return static_cast<int>((cycles - 13) / 22);
+}
 
 int sign_extend(unsigned value, int bits) {
   const int shift = 32 - bits;
@@ -180,6 +202,7 @@ class Bench {
 
   // OBSERVED
   std::vector<Driven> driven[kBands];
+  std::vector<uint64_t> edge_times[kBands];  // rising edge of each driven sample
   std::vector<Delivered> fifo_samples[kBands];
   std::vector<Event> events;
   std::vector<uint64_t> slip_frames[kBands];
@@ -235,6 +258,14 @@ class Bench {
 
   // Sets the sample clock period from the next edge on.
   void set_period(int band, uint64_t period) { period_[band] = period; }
+
+  // Holds the sample clock for `delay` time units from its next edge. A
+  // multiple of the sample period keeps the clock's phase. Other values must
+  // keep the edges off the core edges.
+  void delay_clock(int band, uint64_t delay) {
+    next_rise_[band] += delay;
+    next_fall_[band] += delay;
+  }
 
   void snapshot_config(uint64_t epoch, uint32_t period) {
     snap_model = true;
@@ -339,6 +370,7 @@ class Bench {
         (band == 0 ? dut_->i_l1_clk : dut_->i_l2_clk) = 1;
         dut_->eval();
         driven[band].push_back(pending_[band]);
+        edge_times[band].push_back(when);
         next_rise_[band] = when + period_[band];
       } else {
         (band == 0 ? dut_->i_l1_clk : dut_->i_l2_clk) = 0;
@@ -447,7 +479,9 @@ class Bench {
       if (!from_fifo) check(level.bad && level.i == 0 && level.q == 0,
                             "sample outside a primed band is not a bad zero", band, time);
       if (level.bad) check(level.i == 0 && level.q == 0, "bad sample with a level", band);
-      tick_log[band].push_back(Tick{time, level, from_fifo, hist_missed(band), blanked(band)});
+      tick_log[band].push_back(Tick{time, level, from_fifo, hist_missed(band), blanked(band),
+                                    half(dut_->o_sample_count, band), half(dut_->o_gap_count, band),
+                                    primed_now[band]});
       if (from_fifo) {
         fifo_samples[band].push_back(Delivered{level, time});
         if (level.bad) {
@@ -711,6 +745,109 @@ class Bench {
       total++;
     }
     return total;
+  }
+
+  // Runs until the band has driven `count` more samples.
+  void run_edges(int band, size_t count) {
+    const size_t target = driven[band].size() + count;
+    while (driven[band].size() < target) step();
+  }
+
+  // Ticks delivered from `from_time` on against the stall rule, with slips, events and counts.
+  StallResult check_stall_stream(int band, uint64_t from_time) {
+    StallResult result;
+    std::vector<StallSlot> slots;
+    for (size_t index = 0; index < driven[band].size(); index++) {
+      if (index > 0) {
+        // A write is seen from the first core edge after its sample edge.
+        const uint64_t pause = edge_times[band][index] / kCorePeriod -
+                               edge_times[band][index - 1] / kCorePeriod;
+        for (int k = 0; k < missing_for_pause(pause); k++) slots.push_back(StallSlot{Level{}, true});
+      }
+      slots.push_back(StallSlot{expect_level(driven[band][index], band), false});
+    }
+
+    const std::vector<Tick>& log = tick_log[band];
+    size_t first = 0;
+    while (first < log.size() && log[first].time < from_time) first++;
+    constexpr size_t kWindow = 12;
+    size_t position = slots.size();
+    for (size_t start = 0; first + kWindow <= log.size() && start + kWindow <= slots.size(); start++) {
+      bool same = true;
+      for (size_t k = 0; k < kWindow && same; k++) {
+        same = !slots[start + k].missing && slots[start + k].level == log[first + k].level;
+      }
+      if (same) {
+        position = start;
+        break;
+      }
+    }
+    if (position == slots.size()) {
+      fail("stream could not be lined up with the stall rule", band, from_time);
+      return result;
+    }
+
+    std::vector<uint64_t> expected_slips;
+    uint32_t good = 0;
+    uint32_t bad = 0;
+    size_t last = 0;
+    for (size_t k = 0; first + k < log.size() && position + k < slots.size(); k++) {
+      const StallSlot& slot = slots[position + k];
+      const Tick& tick = log[first + k];
+      if (!(slot.level == tick.level)) {
+        if (result.mismatches == 0) {
+          fail("delivered sample differs from the stall rule", band, tick.time);
+        }
+        result.mismatches++;
+      }
+      if (slot.missing) {
+        result.missing++;
+        if (!slots[position + k - 1].missing) expected_slips.push_back(tick.time);
+      } else if (k > 0) {
+        (slot.level.bad ? bad : good)++;
+      }
+      if (!tick.primed) result.unprimed++;
+      last = first + k;
+    }
+    result.stalls = static_cast<int>(expected_slips.size());
+    check(log[last].samples - log[first].samples == good, "SAMPLES against the stall rule", band, good);
+    check(log[last].gaps - log[first].gaps == bad, "GAPS against the stall rule", band, bad);
+
+    std::vector<uint64_t> seen_slips;
+    for (uint64_t time : slip_frames[band]) {
+      if (time >= from_time) seen_slips.push_back(time);
+    }
+    check(seen_slips == expected_slips, "slip frames against the stall rule", seen_slips.size(),
+          expected_slips.size());
+    int slip_events = 0;
+    for (const Event& event : events) {
+      if (event.code != kEvFeSlip || static_cast<int>(event.args[0]) != band || event.sample < from_time) continue;
+      bool listed = false;
+      for (uint64_t time : expected_slips) listed = listed || time == event.sample;
+      check(listed && event.args[1] == 0, "stall slip event", event.sample, event.args[1]);
+      slip_events++;
+    }
+    check(slip_events == result.stalls, "stall slip events", slip_events, result.stalls);
+    return result;
+  }
+
+  // Sample times between a driven sample's edge and its tick, from a run of delivered samples
+  // lined up with the driven stream.
+  bool latency(int band, size_t delivered_index, double& value) {
+    const std::vector<Delivered>& got = fifo_samples[band];
+    constexpr size_t kWindow = 12;
+    if (delivered_index + kWindow > got.size()) return false;
+    for (size_t start = 0; start + kWindow <= driven[band].size(); start++) {
+      bool same = true;
+      for (size_t k = 0; k < kWindow && same; k++) {
+        same = expect_level(driven[band][start + k], band) == got[delivered_index + k].level;
+      }
+      if (!same) continue;
+      value = static_cast<double>(got[delivered_index].time) -
+              static_cast<double>(edge_times[band][start]) / static_cast<double>(kSamplePeriod);
+      return true;
+    }
+    return false;
   }
 
   // Every slip event names a frame in which the band's slip flag was high.
@@ -1488,6 +1625,183 @@ int disabled_band_reset(uint32_t seed) {
   return finish(bench);
 }
 
+
+// STALLS
+// Stops of whole sample periods keep the clock's phase and are counted exactly. The short ones are
+// filled in while the band stays primed, and the long ones end in an underflow with the same
+// stream.
+int stall_stops(uint32_t seed, const std::vector<int>& lengths, bool stays_primed) {
+  Bench bench("stall", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  // The line-up window of 12 ticks must end before the first stop reaches the output.
+  const uint64_t from_time = bench.now_time() - 40;
+  int total = 0;
+  for (int length : lengths) {
+    bench.run_cycles(seed % kFrame);
+    bench.delay_clock(0, static_cast<uint64_t>(length) * kSamplePeriod);
+    bench.run_samples(length + 60 + seed % 7);
+    total += length;
+  }
+  bench.run_samples(100);
+  const StallResult result = bench.check_stall_stream(0, from_time);
+  bench.check(result.stalls == static_cast<int>(lengths.size()), "stalls", result.stalls, lengths.size());
+  bench.check(result.missing == total, "missing samples", result.missing, total);
+  bench.check(bench.slip_count(0) == lengths.size(), "SLIPS", bench.slip_count(0), lengths.size());
+  if (stays_primed) bench.check(result.unprimed == 0, "band left primed in a short stop", result.unprimed);
+  if (!stays_primed) bench.check(result.unprimed > 0, "band stayed primed through a long stop");
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  bench.check_slip_events();
+  return finish(bench);
+}
+
+int stall_short(uint32_t seed) { return stall_stops(seed, {1, 2, 7}, true); }
+int stall_long(uint32_t seed) { return stall_stops(seed, {8, 20}, false); }
+
+// Three stops one and two samples apart are all in the FIFO at once.
+int stall_close(uint32_t seed) {
+  Bench bench("close stalls", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 1);
+  bench.run_samples(300);
+  // The line-up window of 12 ticks must end before the first stop reaches the output.
+  const uint64_t from_time = bench.now_time() - 40;
+  bench.delay_clock(0, kSamplePeriod);
+  bench.run_edges(0, 3);
+  bench.delay_clock(0, 2 * kSamplePeriod);
+  bench.run_edges(0, 2);
+  bench.delay_clock(0, kSamplePeriod);
+  bench.run_samples(100);
+  const StallResult result = bench.check_stall_stream(0, from_time);
+  bench.check(result.stalls == 3 && result.missing == 4, "close stalls", result.stalls, result.missing);
+  bench.check(result.unprimed == 0, "band left primed", result.unprimed);
+  return finish(bench);
+}
+
+// Stops that end off the clock's phase are rounded to whole samples at one and a half periods.
+int stall_fraction(uint32_t seed) {
+  Bench bench("stall fraction", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  // The line-up window of 12 ticks must end before the first stop reaches the output.
+  const uint64_t from_time = bench.now_time() - 40;
+  // Pauses of about 1.3, 2.05 and 2.75 sample periods from one write to the next
+  const uint64_t delays[] = {kSamplePeriod * 3 / 10, kSamplePeriod + kCorePeriod, kSamplePeriod * 7 / 4};
+  for (uint64_t delay : delays) {
+    // Whole core half periods keep the sample edges off the core edges.
+    bench.delay_clock(0, delay / kCoreHalf * kCoreHalf);
+    bench.run_samples(80);
+  }
+  const StallResult result = bench.check_stall_stream(0, from_time);
+  bench.check(result.stalls == 2 && result.missing == 3, "rounded stalls", result.stalls, result.missing);
+  return finish(bench);
+}
+
+// At 21 core cycles a sample the FIFO fills and drops samples. Those are overflow slips only, and
+// no bad sample is put in the stream.
+int overrun_21(uint32_t seed) {
+  Bench bench("overrun at 21", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  // The line-up window of 12 ticks must end before the first stop reaches the output.
+  const uint64_t from_time = bench.now_time() - 40;
+  bench.set_period(1, 21 * kCorePeriod);
+  bench.run_samples(700);
+  bench.set_period(1, kSamplePeriod);
+  bench.run_samples(300);
+  const int overflows = bench.count_events(kEvFeSlip, 1, 1);
+  bench.check(overflows >= 2, "overflow slips at 21 cycles", overflows);
+  bench.check(bench.count_events(kEvFeSlip, 1, 0) == 0, "underflow or stall slip at 21 cycles");
+  bench.check(static_cast<int>(bench.slip_count(1)) == overflows, "SLIPS against overflow events",
+              bench.slip_count(1), overflows);
+  int stray = 0;
+  for (const Tick& tick : bench.tick_log[1]) {
+    if (tick.time < from_time || !tick.level.bad) continue;
+    bool slip = false;
+    for (uint64_t time : bench.slip_frames[1]) slip = slip || time == tick.time;
+    if (!slip) stray++;
+  }
+  bench.check(stray == 0, "bad samples outside overflow slips", stray);
+  const int breaks = bench.breaks(1);
+  bench.check(breaks >= overflows && breaks <= 2 * overflows, "breaks against overflow slips", breaks, overflows);
+  bench.check(bench.primed_now[1], "band not primed after the overrun");
+  bench.check(bench.breaks(0) == 0 && bench.slip_count(0) == 0, "other band disturbed");
+  bench.check_slip_events();
+  return finish(bench);
+}
+
+// A reset of a running sample domain in mid-stream is a band down, not a stall, and the band
+// returns with the latency it primed to before.
+int sample_reset_stream(uint32_t seed) {
+  Bench bench("sample-domain reset", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  const size_t before = bench.fifo_samples[0].size() - 20;
+  bench.run_cycles(seed % kFrame);
+  bench.fe_rst[0] = true;
+  bench.run_samples(1000);
+  bench.fe_rst[0] = false;
+  bench.run_samples(300);
+  bench.check(bench.slip_count(0) == 0 && bench.count_events(kEvFeSlip, 0) == 0, "slip on a band reset");
+  bench.check(bench.count_events(kEvFeDown, 0) == 1, "down event", bench.count_events(kEvFeDown, 0));
+  bench.check(bench.breaks(0) == 1, "stream after the band reset");
+  double early = 0.0;
+  double late = 0.0;
+  const bool found = bench.latency(0, before, early) && bench.latency(0, bench.fifo_samples[0].size() - 30, late);
+  bench.check(found, "latency not found");
+  if (found) {
+    bench.check(late - early < 1.5 && early - late < 1.5, "latency after the band reset",
+                static_cast<uint64_t>(late * 100), static_cast<uint64_t>(early * 100));
+  }
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  return finish(bench);
+}
+
+// Enabling a band at any frame cycle raises no slip.
+int enable_no_slip(uint32_t seed) {
+  Bench bench("enable without slip", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 1, 0);
+  bench.run_samples(50);
+  for (int round = 0; round < 6; round++) {
+    bench.run_cycles((seed + 5 * round) % kFrame);
+    bench.enable = 3;
+    bench.run_samples(60 + round);
+    bench.enable = 1;
+    bench.run_samples(20);
+  }
+  bench.check(bench.slip_count(1) == 0, "slip on enable", bench.slip_count(1));
+  bench.check(bench.events.empty(), "event on enable", bench.events.size());
+  bench.check(bench.slip_frames[1].empty(), "slip flag on enable", bench.slip_frames[1].size());
+  bench.check(bench.breaks(0) == 0, "other band has a break");
+  return finish(bench);
+}
+
+// A stop while the band primes is no stall, because the watch arms only once the band is primed.
+int stop_while_priming(uint32_t seed) {
+  Bench bench("stop while priming", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 1, 0);
+  bench.run_samples(50);
+  bench.run_cycles(seed % kFrame);
+  bench.enable = 3;
+  bench.run_samples(5);
+  bench.delay_clock(1, 3 * kSamplePeriod);
+  bench.run_samples(200);
+  bench.check(bench.slip_count(1) == 0 && bench.slip_frames[1].empty(), "slip for a stop while priming");
+  bench.check(bench.events.empty(), "event for a stop while priming", bench.events.size());
+  bench.check(bench.breaks(1) == 0, "stream after a stop while priming");
+  int bad = 0;
+  for (const Delivered& delivered : bench.fifo_samples[1]) bad += delivered.level.bad ? 1 : 0;
+  bench.check(bad == 0, "bad sample put in while priming", bad);
+  bench.check(bench.primed_now[1], "band not primed");
+  return finish(bench);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1513,6 +1827,14 @@ int main(int argc, char** argv) {
       {"hist_double_buffer", hist_double_buffer},
       {"blank_pulses", blank_pulses},
       {"disabled_band_reset", disabled_band_reset},
+      {"stall_short", stall_short},
+      {"stall_long", stall_long},
+      {"stall_close", stall_close},
+      {"stall_fraction", stall_fraction},
+      {"overrun_21", overrun_21},
+      {"sample_reset_stream", sample_reset_stream},
+      {"enable_no_slip", enable_no_slip},
+      {"stop_while_priming", stop_while_priming},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
