@@ -228,3 +228,18 @@ Where no test covers a row yet, the row says so.
      - The histogram and the saturation counts see the raw samples, and
        blanking follows them.
      - ``fe_unit``: pulses inside and across histogram windows. ``top`` tests ``blank_acq`` and ``blank_track``: the held histogram counts the raw levels, ``BLANKED`` counts the blanked samples, and the job result and correlator records equal the model's with blanked samples as zeros. ``top`` test ``hist_windows``: windows and the double buffer across a window boundary.
+   * - U1
+     - A stall watch on the write pointer alone misreads a full FIFO. At 21
+       core cycles a sample the writer drops samples, the frozen pointer
+       reads as a stall, and each inserted bad sample causes the next drop.
+       A reset of a sample domain for 1,000 samples inserts 1,000 bad
+       samples and shifts every later ``T``, and every band enable raises a
+       slip.
+     - wrong result, lost band
+     - A drop on a full FIFO counts as pointer activity and stays with the
+       overflow rule, and a missing sample is counted only while the fill is
+       at or below the priming level. The watch arms at the first pointer
+       move of an enabled band that is up and primed, and it disarms when
+       the band goes down, is disabled or the core is reset. No bad sample
+       is inserted while the fill is above the priming level.
+     - ``fe_unit``: ``stall_short`` (stops of 1, 2 and 7 samples), ``stall_long`` (8 and 20), ``stall_close``, ``stall_fraction``, ``overrun_21``, ``sample_reset_stream``, ``enable_no_slip`` and ``stop_while_priming``, each against the stall rule computed in the bench from the driven edge times. ``top`` tests ``fe_stall_track``, ``fe_stall_dwell``, ``fe_overrun_21``, ``fe_sample_reset_track`` and ``fe_enable_no_slip``.
