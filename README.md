@@ -95,7 +95,8 @@ unit:
   double-buffered level histograms on the raw samples, and pulse blanking
   after the histogram with a blanked-sample count.
 - Time base: 22-cycle frame, priming to 8 entries, underflow and overflow
-  slips with re-priming and events, 64-bit sample time, gap-end register,
+  slips with re-priming and events, sample-clock stalls filled with bad
+  samples at their true sample times, 64-bit sample time, gap-end register,
   double-buffered snapshots with whole-snapshot drops.
 - Acquisition: capture with band select, mixer NCO and half-bin offset onto
   an exact point grid, replica builder for the L1C pilot (TMBOC), zero-filled
@@ -226,11 +227,14 @@ but do not fail it.
   faulted, so it takes a tracking channel back to PULL_IN like a front-end
   fault. A channel pulled in again after a fault has no give-up limit and
   stays in PULL_IN if it never locks.
-- A sample-clock stop shorter than the FIFO fill (about 8 sample clocks) is
-  not detected (`fe_short_stop`, known). The FIFO absorbs it and the band
-  delivers the later samples early, every one of them good, so no slip is
-  raised and tracking channels keep valid measurements. The time base slips
-  only on an empty FIFO.
+- A sample-clock stop that ends while the band's FIFO holds more than the
+  priming level of 8 entries is not filled in. Its missing samples are lost
+  without a slip, and the later samples are delivered early. This needs the
+  sample clock to have run fast before the stop, and no test drives it.
+- The stall watch counts a sample dropped on a full FIFO as activity, but no
+  test can tell whether it does. Such a drop needs a fill well above the
+  priming level, where no missing sample is counted anyway, so the front-end
+  bench passes with the drops left out of the watch.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does
