@@ -36,8 +36,6 @@ Slips
 
 * The sample of the frame that sees a slip is bad, and ``o_band_slip`` is
   high for that frame. ``EV_FE_SLIP`` carries the frame's ``T``.
-* A stall is reported as an underflow (argument 1 at 0), at its first
-  inserted bad sample. Its later bad samples raise nothing more.
 * The drop count of the write side is a single bit that toggles on every
   dropped sample, which is a one-bit Gray count. Drops come at most once per
   sample period, so the core sees every change through the synchronizer.
