@@ -2,7 +2,7 @@
 # Each proof folder holds NAME.sby with the tasks prove and cover. A proof passes only
 # when every task has left its PASS marker, so an undecided or missing run fails.
 
-FORMAL_PROOFS ?= cdc_fifo jobq dma_rings lane_fifo loop_queue regs_axil
+FORMAL_PROOFS ?= cdc_fifo jobq dma_rings lane_fifo loop_queue regs_axil lane_slots snapshot loop_fsm code_busy
 FORMAL_TASKS  := prove cover
 FORMAL_BUILD   = $(abspath $(BUILD))/formal
 SBY           ?= sby
