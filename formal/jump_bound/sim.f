@@ -1,0 +1,12 @@
+../../rtl/pkg/mls_pkg.sv
+../../rtl/common/mls_ram_1p.sv
+../../rtl/macros/fakeram7_2048x39.sv
+../../rtl/macros/fakeram7_256x256.sv
+../../rtl/macros/fakeram7_256x32.sv
+../../rtl/macros/fakeram7_64x256.sv
+../../rtl/macros/fakeregfile_128x64.sv
+../../rtl/macros/fakeregfile_32x46.sv
+../../rtl/macros/fakeregfile_64x64.sv
+../../rtl/common/mls_lfsr_jump.sv
+mls_lfsr_jump_prove.sv
+mls_lfsr_jump_prove_tb.sv
