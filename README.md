@@ -180,7 +180,11 @@ reset with bursts in flight.
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
-engine's input queue and the register slave's response bound. The mutant
+engine's input queue and the register slave's response bound, the lane's
+slot service (every used slot once per frame), the snapshot (every channel
+in the frame of the strobe), the channel state machine (one loss event per
+episode, recovery within its bound) and host code loads (never into a code
+in use). The mutant
 table (`make mutants`) holds 30 deliberate one-line faults. M24 and M18 are
 proved equivalent, M04 and M07 are waived with their reasons in
 `dv/mutants/survivors.tsv`, and the other 26 are killed.
@@ -275,6 +279,19 @@ but do not fail it.
   holds its datapath.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
+- The jump engine's latency bound has no passing proof. The harness in
+  `formal/jump_bound` (one request tracked, responses in order, at most 512
+  cycles) passes in the simulator, but the PDR engine did not decide it
+  within the proof time of the other proofs, so it is left out of `make
+  formal` (`formal/README.rst`).
+- The verification unit's dispatch (one task per target channel, a handover
+  replacing a pending reacquisition and never a tracking channel) has no
+  proof. The request flags sit inside `mls_verify`, whose groups and
+  pipelines would all be in the proof, and no smaller module holds them.
+- The RAM wrappers check their addresses on every edge, reset or not, so a
+  four-state simulation of a harness that holds the lane fails at the first
+  edge, where the slot counters are still unknown. The lane harnesses turn
+  assertions on after that edge.
 - Mutants M11, M12 and M31 left the table because their lines are gone (M11
   and M12 from the time base, M31 from the verification unit's group select).
   M31, M32 and M33 were drawn in their places, in that order. M02
