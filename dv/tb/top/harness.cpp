@@ -9,6 +9,7 @@ namespace tb {
 namespace {
 
 constexpr unsigned kHalfStepsPerSample = 44;  // 22 core cycles
+constexpr unsigned kStartEdgeInFrame = 11;
 constexpr uint64_t kLiteTimeout = 20000;
 constexpr unsigned kMaxWrites = 4;
 constexpr unsigned kMaxReads = 2;
@@ -32,6 +33,17 @@ void FeDriver::load_file(const std::string& path) {
   }
 }
 
+void FeDriver::add_period(uint64_t first, uint64_t count, unsigned cycles) {
+  periods_.emplace_back(FeStretch{first, count}, cycles);
+}
+
+bool FeDriver::inside(const std::vector<FeStretch>& stretches, uint64_t index) {
+  for (const FeStretch& stretch : stretches) {
+    if (index >= stretch.first && index < stretch.first + stretch.count) return true;
+  }
+  return false;
+}
+
 FeSample FeDriver::next(std::mt19937_64& random) {
   FeSample sample;
   if (offered_ >= lead_in_) {
@@ -42,6 +54,11 @@ FeSample FeDriver::next(std::mt19937_64& random) {
       sample.i = random() & ((1u << width_) - 1);
       sample.q = random() & ((1u << width_) - 1);
       sample.valid = true;
+    }
+    sample.stopped = sample.stopped || inside(stops_, index);
+    sample.reset = inside(resets_, index);
+    for (const auto& [stretch, cycles] : periods_) {
+      if (index >= stretch.first && index < stretch.first + stretch.count) sample.period = cycles;
     }
   }
   offered_++;
@@ -72,6 +89,8 @@ Harness::Harness(const mls::Build& build_in, uint64_t seed, int argc, char** arg
   top_.reset(new Vmls_gnss(context_.get()));
   phase_[0] = random() % kHalfStepsPerSample;
   phase_[1] = random() % kHalfStepsPerSample;
+  position_[0] = phase_[0];
+  position_[1] = phase_[1];
   std::printf("seed %llu: sample clock phases %u and %u half cycles\n", static_cast<unsigned long long>(seed),
               phase_[0], phase_[1]);
 
@@ -120,6 +139,7 @@ void Harness::core_reset(unsigned length) {
   lite_kind_ = LiteKind::kNone;
   top_->i_rst_n = 1;
   top_->eval();
+  frame_zero_ = cycle_;
 }
 
 // The read is on the bus in the first cycle with the reset released.
@@ -143,10 +163,12 @@ LiteResult Harness::core_reset_then_read(unsigned length, uint16_t address) {
 }
 
 void Harness::set_fe_reset(unsigned band, bool asserted) {
+  fe_reset_[band] = asserted;
+  const bool level = !(fe_reset_[band] || held_reset_[band]);
   if (band == 0) {
-    top_->i_l1_rst_n = !asserted;
+    top_->i_l1_rst_n = level;
   } else {
-    top_->i_l2_rst_n = !asserted;
+    top_->i_l2_rst_n = level;
   }
 }
 
@@ -157,12 +179,14 @@ void Harness::half_step(bool core_high) {
   bool period_start[2] = {false, false};
   bool level[2] = {false, false};
   for (unsigned band = 0; band < 2; band++) {
-    const unsigned position = (half_ + phase_[band]) % kHalfStepsPerSample;
-    if (position == 0) {
+    position_[band]++;
+    if (position_[band] >= length_[band]) position_[band] = 0;
+    if (position_[band] == 0) {
       period_start[band] = true;
       skipped_[band] = stopped_[band];
+      if (record_edges_[band] && !skipped_[band]) edges_[band].push_back(cycle_);
     }
-    level[band] = position < kHalfStepsPerSample / 2 && !skipped_[band];
+    level[band] = position_[band] < length_[band] / 2 && !skipped_[band];
   }
   top_->i_l1_clk = level[0];
   top_->i_l2_clk = level[1];
@@ -175,10 +199,14 @@ void Harness::half_step(bool core_high) {
   }
 }
 
-// A stopped sample consumes one period with no rising edge.
+// A stopped sample consumes one period with no rising edge. The period and the reset of a
+// sample apply from the edge that loads it, so the reset is seen at the next rising edge.
 void Harness::load_sample(unsigned band) {
   const FeSample sample = fe[band].next(random);
   stopped_[band] = sample.stopped;
+  length_[band] = 2 * sample.period;
+  held_reset_[band] = sample.reset;
+  set_fe_reset(band, fe_reset_[band]);
   if (band == 0) {
     top_->i_l1_valid = sample.valid;
     top_->i_l1_i = sample.i;
@@ -227,6 +255,7 @@ void Harness::drive_lite() {
     return;
   }
   if (lite_kind_ == LiteKind::kWrite) {
+    if (!(aw_done_ && w_done_) && (aw_done_ || fire_aw_) && (w_done_ || fire_w_)) start_edge_ = cycle_;
     aw_done_ = aw_done_ || fire_aw_;
     w_done_ = w_done_ || fire_w_;
     if (fire_b_) {
@@ -285,6 +314,35 @@ unsigned Harness::lite_write(uint16_t address, uint32_t data, unsigned strobe) {
     if (cycle_ - start > kLiteTimeout) throw Failure("AXI4-Lite write hung at " + std::to_string(address));
   }
   return lite_result_.resp;
+}
+
+// The write starts at the edge after its AW and W are both taken, and a stamped write takes the
+// T of that edge. One channel is offered in the cycle before frame cycle 11 of the sample and the
+// other up to three cycles earlier, so the start edge sits mid-frame. Returns the stamp taken.
+uint64_t Harness::write_at_time(uint64_t time, uint16_t address, uint32_t data) {
+  const uint64_t edge = frame_zero_ + 22 * time + kStartEdgeInFrame;
+  expect(edge >= cycle_ + 8, "stamped write target still ahead");
+  const uint64_t early = edge - 1 - random() % 4;
+  const bool address_first = random() % 2 != 0;
+  lite_kind_ = LiteKind::kWrite;
+  lite_address_ = address;
+  lite_data_ = data;
+  lite_strobe_ = 0xF;
+  aw_done_ = false;
+  w_done_ = false;
+  lite_done_ = false;
+  aw_at_ = address_first ? early : edge - 1;
+  w_at_ = address_first ? edge - 1 : early;
+  const uint64_t begin = cycle_;
+  while (!lite_done_) {
+    cycle();
+    if (cycle_ - begin > kLiteTimeout) throw Failure("AXI4-Lite write hung at " + std::to_string(address));
+  }
+  char text[80];
+  std::snprintf(text, sizeof(text), "write 0x%04x OKAY", address);
+  expect_eq(lite_result_.resp, 0, text);
+  regs.write(address, data, 0xF);
+  return time_of_edge(start_edge_);
 }
 
 void Harness::lite_write_ok(uint16_t address, uint32_t data) {

@@ -27,6 +27,14 @@ struct FeSample {
   uint8_t q = 0;
   bool valid = false;
   bool stopped = false;  // the clock does not rise for this sample
+  bool reset = false;    // the sample domain is held in reset for this period
+  unsigned period = 22;  // core cycles of this sample period
+};
+
+// A stretch of sample periods, counted in stream samples after the lead-in.
+struct FeStretch {
+  uint64_t first = 0;
+  uint64_t count = 0;
 };
 
 class FeDriver {
@@ -37,12 +45,21 @@ class FeDriver {
     random_ = on;
     width_ = width;
   }
+  void add_stop(uint64_t first, uint64_t count) { stops_.push_back(FeStretch{first, count}); }
+  void add_reset(uint64_t first, uint64_t count) { resets_.push_back(FeStretch{first, count}); }
+  void add_period(uint64_t first, uint64_t count, unsigned cycles);
   FeSample next(std::mt19937_64& random);
   const std::vector<FeSample>& stream() const { return stream_; }
   uint64_t offered() const { return offered_; }
+  uint64_t lead_in() const { return lead_in_; }
 
  private:
+  static bool inside(const std::vector<FeStretch>& stretches, uint64_t index);
+
   std::vector<FeSample> stream_;
+  std::vector<FeStretch> stops_;
+  std::vector<FeStretch> resets_;
+  std::vector<std::pair<FeStretch, unsigned>> periods_;
   uint64_t lead_in_ = 0;
   uint64_t offered_ = 0;
   bool random_ = false;
@@ -85,6 +102,10 @@ class Harness {
   LiteResult core_reset_then_read(unsigned length, uint16_t address);
   void set_fe_reset(unsigned band, bool asserted);
   uint64_t now() const { return cycle_; }
+  uint64_t frame_zero() const { return frame_zero_; }
+  uint64_t time_of_edge(uint64_t edge) const { return (edge - frame_zero_) / 22; }
+  const std::vector<uint64_t>& fe_edges(unsigned band) const { return edges_[band]; }
+  void record_fe_edges(unsigned band, bool on) { record_edges_[band] = on; }
   bool irq() const { return top_->o_irq; }
   unsigned outstanding_writes() const { return outstanding_writes_; }
   unsigned outstanding_reads() const { return outstanding_reads_; }
@@ -94,6 +115,7 @@ class Harness {
   LiteResult lite_read(uint16_t address);
   unsigned lite_write(uint16_t address, uint32_t data, unsigned strobe = 0xF);
   void lite_write_ok(uint16_t address, uint32_t data);
+  uint64_t write_at_time(uint64_t time, uint16_t address, uint32_t data);
   uint32_t lite_read_ok(uint16_t address);
   uint64_t read_time();
 
@@ -120,7 +142,14 @@ class Harness {
   uint64_t cycle_ = 0;
   uint64_t half_ = 0;
   uint64_t watchdog_ = 50'000'000;
+  uint64_t frame_zero_ = 0;
   unsigned phase_[2] = {0, 0};
+  unsigned position_[2] = {0, 0};
+  unsigned length_[2] = {44, 44};
+  bool fe_reset_[2] = {false, false};
+  bool held_reset_[2] = {false, false};
+  bool record_edges_[2] = {false, false};
+  std::vector<uint64_t> edges_[2];
   bool skipped_[2] = {false, false};
   bool stopped_[2] = {false, false};
 
@@ -136,6 +165,7 @@ class Harness {
   bool w_done_ = false;
   bool lite_done_ = false;
   LiteResult lite_result_;
+  uint64_t start_edge_ = 0;
   bool fire_aw_ = false;
   bool fire_w_ = false;
   bool fire_b_ = false;
