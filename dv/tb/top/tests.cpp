@@ -452,18 +452,17 @@ void calibrate(Harness& h, FrameClock& clock) {
     h.cycles(h.random() % 22);
   }
   h.expect(clock.low <= clock.high, "TIME_LO advances once every 22 cycles");
+  const int64_t zero = static_cast<int64_t>(h.frame_zero());
+  h.expect(clock.low <= zero && zero <= clock.high, "frame 0 starts in the first cycle after the core reset");
   std::printf("frame clock: frame 0 starts between cycles %lld and %lld\n", static_cast<long long>(clock.low),
               static_cast<long long>(clock.high));
 }
 
-// Writes a register in sample T = time. False when the write may have landed in the next sample.
+// Writes a register in sample T = time by the access timing of the register map. False when the
+// slave took the write late and stamped a later sample.
 bool write_in_sample(Harness& h, const FrameClock& clock, uint64_t time, uint16_t address, uint32_t data) {
-  const int64_t first = clock.high + 22 * static_cast<int64_t>(time);
-  const int64_t last = clock.low + 22 * static_cast<int64_t>(time) + 21;
-  h.expect(static_cast<int64_t>(h.now()) <= first, "write target still ahead");
-  h.cycles(static_cast<uint64_t>(first - static_cast<int64_t>(h.now())));
-  h.lite_write_ok(address, data);
-  return static_cast<int64_t>(h.now()) <= last;
+  h.expect(clock.low <= clock.high, "frame clock calibrated");
+  return h.write_at_time(time, address, data) == time;
 }
 
 // Start state of the scenario signal at sample A of the block.
