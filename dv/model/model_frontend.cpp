@@ -1,5 +1,6 @@
 #include "model_frontend.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 namespace mls {
@@ -94,6 +95,92 @@ Sample Conditioner::step(const Sample& raw, uint64_t time) {
     blanked_++;
   }
   return delivered;
+}
+
+// DELIVERY
+Sample Delivery::at(const Scenario& scenario, uint64_t time, unsigned width, unsigned format) const {
+  for (const auto& [first, end] : holes) {
+    if (time >= first && time < end) return Sample{0, 0, true};
+  }
+  const Segment* segment = nullptr;
+  for (const Segment& candidate : segments) {
+    if (candidate.from <= time) segment = &candidate;
+  }
+  if (segment == nullptr || time < segment->shift || time - segment->shift >= scenario.samples.size()) {
+    return Sample{0, 0, true};
+  }
+  return to_level(scenario.samples[time - segment->shift], width, format);
+}
+
+// STALLS
+Delivery stall_delivery(uint64_t gap_end, const std::vector<Stop>& stops, std::vector<SlipRecord>& slips) {
+  Delivery delivery;
+  delivery.segments.push_back(Delivery::Segment{gap_end, gap_end});
+  for (const Stop& stop : stops) {
+    delivery.holes.emplace_back(gap_end + stop.first, gap_end + stop.first + stop.count);
+    slips.push_back(SlipRecord{gap_end + stop.first, 0});
+  }
+  return delivery;
+}
+
+// FIFO FILL
+FifoRun fifo_run(const std::vector<uint64_t>& edges, uint64_t frame_zero, uint64_t last_time,
+                 const FifoLatency& latency) {
+  constexpr uint64_t kPriming = 8;
+  constexpr uint64_t kDepth = 16;
+  FifoRun run;
+  std::vector<uint64_t> accepted;  // write cycles of entries in the FIFO or read from it
+  std::vector<uint64_t> reads;     // cycles of pops and discards
+  std::vector<uint64_t> drops;
+  size_t next_edge = 0;
+  size_t drops_handled = 0;
+  bool primed = false;
+
+  for (uint64_t time = 1; time <= last_time; time++) {
+    const uint64_t pop_cycle = frame_zero + 22 * time - 1;
+
+    // Writes before this tick
+    for (; next_edge < edges.size() && edges[next_edge] < pop_cycle; next_edge++) {
+      const uint64_t cycle = edges[next_edge];
+      const auto seen = std::upper_bound(reads.begin(), reads.end(), cycle >= latency.write ? cycle - latency.write : 0);
+      const uint64_t seen_reads = cycle >= latency.write ? static_cast<uint64_t>(seen - reads.begin()) : 0;
+      if (accepted.size() - seen_reads >= kDepth) {
+        drops.push_back(cycle);
+        run.dropped++;
+      } else {
+        accepted.push_back(cycle);
+      }
+    }
+
+    // Read side
+    uint64_t visible = 0;
+    while (visible < accepted.size() && accepted[visible] + latency.read <= pop_cycle) visible++;
+    const uint64_t fill = visible - reads.size();
+    bool drop_seen = false;
+    while (drops_handled < drops.size() && drops[drops_handled] + latency.drop <= pop_cycle) {
+      drops_handled++;
+      drop_seen = true;
+    }
+    if (!primed) {
+      if (fill < kPriming) continue;
+      primed = true;
+      run.first_pop = time;
+    }
+    if (drop_seen) {
+      run.slips.push_back(SlipRecord{time, 1});
+      for (uint64_t k = fill; k > kPriming; k--) {
+        reads.push_back(pop_cycle);
+        run.discarded++;
+      }
+    } else if (fill == 0) {
+      run.slips.push_back(SlipRecord{time, 0});
+      primed = false;
+    } else {
+      reads.push_back(pop_cycle);
+    }
+  }
+  run.entries_read = reads.size();
+  return run;
 }
 
 }  // namespace mls

@@ -3,8 +3,11 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <utility>
+#include <vector>
 
 #include "mls_model.h"
+#include "scenario_io.h"
 
 namespace mls {
 
@@ -63,5 +66,55 @@ class Conditioner {
   uint32_t tail_ = 0;
   uint32_t blanked_ = 0;
 };
+
+// SAMPLE DELIVERY OF ONE BAND
+// From each segment's first T on, sample T carries stream sample T - shift. Holes are bad.
+struct Delivery {
+  struct Segment {
+    uint64_t from = 0;
+    uint64_t shift = 0;
+  };
+  std::vector<Segment> segments;
+  std::vector<std::pair<uint64_t, uint64_t>> holes;  // first, end
+
+  Sample at(const Scenario& scenario, uint64_t time, unsigned width, unsigned format) const;
+};
+
+struct SlipRecord {
+  uint64_t time = 0;
+  unsigned kind = 0;  // 0 underflow or stall, 1 overflow
+};
+
+// STALLS
+// Every sample of a stop is missing from the stream. The time base puts a bad sample in its
+// place, so the stream keeps the alignment it primed with, and each stop is one slip at the T of
+// its first missing sample.
+struct Stop {
+  uint64_t first = 0;  // stream sample
+  uint64_t count = 0;
+};
+
+Delivery stall_delivery(uint64_t gap_end, const std::vector<Stop>& stops, std::vector<SlipRecord>& slips);
+
+// FIFO FILL OF A FAST SAMPLE CLOCK
+// Writes are given as the core cycles of the rising edges that wrote, and the time base reads in
+// the last cycle of each frame. The latencies of the pointer and drop-count synchronizers are not
+// stated, so they are parameters here and the overflow count is exact only to one slip.
+struct FifoLatency {
+  unsigned read = 3;   // core cycles from a write to the read side seeing it
+  unsigned write = 44; // core cycles from a read to the write side seeing it
+  unsigned drop = 25;  // core cycles from a drop to the read side counting it
+};
+
+struct FifoRun {
+  std::vector<SlipRecord> slips;
+  uint64_t dropped = 0;
+  uint64_t discarded = 0;
+  uint64_t entries_read = 0;  // popped and discarded
+  uint64_t first_pop = 0;     // T of the first delivered entry
+};
+
+FifoRun fifo_run(const std::vector<uint64_t>& edges, uint64_t frame_zero, uint64_t last_time,
+                 const FifoLatency& latency = FifoLatency{});
 
 }  // namespace mls
