@@ -4,10 +4,12 @@
 #include <cstdint>
 #include <functional>
 #include <limits>
+#include <memory>
 #include <string>
 #include <vector>
 
 #include "harness.h"
+#include "model_frontend.h"
 #include "rings.h"
 #include "scenario_io.h"
 
@@ -136,6 +138,36 @@ mls::TrackStart truth_at(const mls::Scenario& scenario, uint64_t gap_end, uint64
 uint64_t start_channel(Harness& h, const FrameClock& clock, const mls::Scenario& scenario, uint64_t gap_end,
                        unsigned channel, mls::TrackStart& start);
 void run_tracking(Harness& h, unsigned channels, const CommitPlan& plan, const TrackPlan& track = TrackPlan{});
+// TRACKING RUN AGAINST THE MODEL
+struct TrackCase {
+  std::string scenario;
+  unsigned channels = 4;
+  mls::LoopSettings loop = track_settings();
+  uint64_t length = 60000;  // samples after the first start
+  unsigned dump_chips = 0;  // 0 keeps one code period
+  bool invert_secondary = false;
+  uint32_t snap_period = 2046;
+  int64_t snap_avoid = -1;  // stream index kept halfway between two snapshots
+  unsigned irq_enable = 0;
+};
+
+struct TrackResult {
+  uint64_t gap_end = 0;
+  uint64_t first_stamp = 0;
+  uint64_t last_time = 0;
+  TrackRun seen;
+  std::unique_ptr<mls::TrackModel> model;
+};
+
+// The poll runs after every chunk of the run with the current T. It may add delivery segments
+// and holes before the model runs.
+struct TrackHooks {
+  std::function<void(Harness&, uint64_t, const TrackRun&)> poll;
+  mls::Delivery delivery;
+};
+
+TrackResult run_case(Harness& h, const TrackCase& plan, TrackHooks& hooks);
+void compare_case(Harness& h, const TrackCase& plan, const TrackResult& result);
 mls::ChannelState confirmed_load(const mls::AcqJob& job, const mls::ChannelConfig& config, unsigned points,
                                  const std::vector<uint64_t>& result, const std::vector<uint64_t>& confirm,
                                  uint64_t apply);

@@ -40,59 +40,6 @@ uint64_t read_gap_end(Harness& h, unsigned band) {
   return uint64_t{h.lite_read_ok(fe_register(band, kFeGapEndHi))} << 32 | h.lite_read_ok(fe_register(band, kFeGapEndLo));
 }
 
-// DELIVERED STREAM
-// From each segment's first sample on, sample T carries scenario sample T - shift. Holes are bad.
-struct Delivery {
-  struct Segment {
-    uint64_t from = 0;
-    uint64_t shift = 0;
-  };
-  std::vector<Segment> segments;
-  std::vector<std::pair<uint64_t, uint64_t>> holes;  // first, end
-
-  mls::Sample at(const mls::Scenario& scenario, uint64_t time, unsigned width, unsigned format) const {
-    for (const auto& [first, end] : holes) {
-      if (time >= first && time < end) return mls::Sample{0, 0, true};
-    }
-    const Segment* segment = nullptr;
-    for (const Segment& candidate : segments) {
-      if (candidate.from <= time) segment = &candidate;
-    }
-    if (segment == nullptr || time < segment->shift || time - segment->shift >= scenario.samples.size()) {
-      return mls::Sample{0, 0, true};
-    }
-    return mls::to_level(scenario.samples[time - segment->shift], width, format);
-  }
-};
-
-// TRACKING RUN AGAINST THE MODEL
-struct TrackCase {
-  std::string scenario;
-  unsigned channels = 4;
-  mls::LoopSettings loop = track_settings();
-  uint64_t length = 60000;  // samples after the first start
-  unsigned dump_chips = 0;  // 0 keeps one code period
-  bool invert_secondary = false;
-  uint32_t snap_period = 2046;
-  int64_t snap_avoid = -1;  // stream index kept halfway between two snapshots
-  unsigned irq_enable = 0;
-};
-
-struct TrackResult {
-  uint64_t gap_end = 0;
-  uint64_t first_stamp = 0;
-  uint64_t last_time = 0;
-  TrackRun seen;
-  std::unique_ptr<mls::TrackModel> model;
-};
-
-// The poll runs after every chunk of the run with the current T. It may add delivery segments
-// and holes before the model runs.
-struct TrackHooks {
-  std::function<void(Harness&, uint64_t, const TrackRun&)> poll;
-  Delivery delivery;
-};
-
 void program_track_channel(Harness& h, unsigned channel, const mls::ChannelConfig& config) {
   const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
   h.lite_write_ok(channel_register(channel, 0x00), cfg);
@@ -102,6 +49,8 @@ void program_track_channel(Harness& h, unsigned channel, const mls::ChannelConfi
   h.lite_write_ok(channel_register(channel, kCommit), 1);
   h.expect_eq(h.lite_read_ok(channel_register(channel, kCommit)), 0, "commit of an idle channel applies at once");
 }
+
+}  // namespace
 
 TrackResult run_case(Harness& h, const TrackCase& plan, TrackHooks& hooks) {
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
@@ -126,7 +75,7 @@ TrackResult run_case(Harness& h, const TrackCase& plan, TrackHooks& hooks) {
   h.cycles(22 * (lead_in + 100));
   result.gap_end = read_gap_end(h, band);
   h.expect(result.gap_end != 0, "GAP_END reports the first stream sample");
-  hooks.delivery.segments.insert(hooks.delivery.segments.begin(), Delivery::Segment{result.gap_end, result.gap_end});
+  hooks.delivery.segments.insert(hooks.delivery.segments.begin(), mls::Delivery::Segment{result.gap_end, result.gap_end});
 
   // RINGS, LOOP, CHANNELS AND CODES
   Ring events;
@@ -253,6 +202,8 @@ void compare_case(Harness& h, const TrackCase& plan, const TrackResult& result) 
   h.expect(valid > 0, "some measurements are valid");
 }
 
+namespace {
+
 // FRONT-END FAULTS WHILE TRACKING
 // A gap, then a stopped sample clock whose underflow slips the band. Each fault takes every
 // tracking channel back through PULL_IN, and its measurements are invalid until TRACK again.
@@ -324,7 +275,7 @@ void test_track_fe_faults(Harness& h) {
                   static_cast<long long>(resumed - (gap_end + stop_end_index)));
       bench.expect(resumed > slip_time && resumed < slip_time + 200, "GAP_END after the stop");
       hooks.delivery.holes.emplace_back(slip_time, resumed);
-      hooks.delivery.segments.push_back(Delivery::Segment{resumed, resumed - stop_end_index});
+      hooks.delivery.segments.push_back(mls::Delivery::Segment{resumed, resumed - stop_end_index});
 
       const uint64_t samples_after = bench.lite_read_ok(fe_register(band, kFeSamples));
       const uint64_t time_after = bench.read_time();
