@@ -138,6 +138,17 @@ specification says otherwise.
     `EV_TRACK` of the paired channel, so a target stays IDLE for as long as
     that channel keeps tracking.
 
+## Front end
+
+39. **Synchronizer latencies.** The overflow count of a fast sample clock
+    depends on how late the write side sees the read pointer and the read
+    side sees a drop, and the first is not stated. The model takes 44 core
+    cycles (two sample clocks) for the read pointer and 25 for a drop, and the
+    top-level test allows one slip either way.
+40. **Enable to first write.** "Two sample-clock cycles after its enable is
+    set" is read as: the first rising edge after the `CTRL` write writes
+    nothing and the second writes the first entry.
+
 ## Closed
 
 * CL jobs at 56 dB-Hz on 1,024 points: the acquisition notes (CL jobs on a
