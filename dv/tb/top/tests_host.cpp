@@ -485,11 +485,11 @@ void test_irq_sources(Harness& h) {
   Ring meas;
   ring_program(h, meas, 0, kMeasRingBase, 4);
   check_source(9, 1u << 0 | 1u << 1 | 1u << 3, "snapshot dropped", [&]() {
-    const uint64_t epoch = h.read_time() + 4;
+    const uint64_t epoch = h.read_time() + 8;
     h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(epoch));
     h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(epoch >> 32));
     h.lite_write_ok(kSnapPeriod, 1);
-    h.lite_write_ok(kSnapCtrl, 1);
+    h.write_at_time(epoch - 1, kSnapCtrl, 1);
     h.cycles(22 * 100);
     h.lite_write_ok(kSnapCtrl, 0);
     h.cycles(22 * 20);
@@ -602,11 +602,11 @@ void test_core_reset_bursts(Harness& h) {
     Ring events;
     ring_program(h, meas, 0, kMeasRingBase, 4);
     ring_program(h, events, 2, kEventRingBase, 6);
-    const uint64_t epoch = h.read_time() + 4;
+    const uint64_t epoch = h.read_time() + 8;
     h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(epoch));
     h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(epoch >> 32));
     h.lite_write_ok(kSnapPeriod, 2 + static_cast<uint32_t>(h.random() % 3));
-    h.lite_write_ok(kSnapCtrl, 1);
+    h.write_at_time(epoch - 1, kSnapCtrl, 1);
     h.lite_write_ok(kLoadAddrLo, static_cast<uint32_t>(kImageBase));
     h.lite_write_ok(kLoadAddrHi, static_cast<uint32_t>(kImageBase >> 32) & 0xFFu);
     h.lite_write_ok(kLoadWords, primary_words(h));
@@ -634,11 +634,11 @@ void test_core_reset_bursts(Harness& h) {
     ring_program(h, meas, 0, kMeasRingBase, 4);
     ring_program(h, events, 2, kEventRingBase, 6);
     load_code(h, events, 1, code);
-    const uint64_t again = h.read_time() + 4;
+    const uint64_t again = h.read_time() + 8;
     h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(again));
     h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(again >> 32));
     h.lite_write_ok(kSnapPeriod, 0);
-    h.lite_write_ok(kSnapCtrl, 1);
+    h.write_at_time(again - 1, kSnapCtrl, 1);
     h.cycles(22 * 40);
     const auto records = ring_drain(h, meas);
     h.expect_eq(records.size(), h.build.channels, "one measurement record per channel after the reset");
