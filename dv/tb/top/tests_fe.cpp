@@ -278,7 +278,7 @@ void test_fe_sample_reset_track(Harness& h) {
   unsigned phase = 0;
   uint64_t gap_end = 0;
   uint64_t reset_first = 0;
-  hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun&) {
+  hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
     if (phase == 0) {
       gap_end = hooks.delivery.segments.front().from;
       reset_first = time - gap_end + 6000 + h.random() % 100;
@@ -299,7 +299,17 @@ void test_fe_sample_reset_track(Harness& h) {
                   static_cast<unsigned long long>(resumed), static_cast<unsigned long long>(resumed_index));
       bench.expect(resumed_index >= reset_first + reset_length && resumed_index < reset_first + reset_length + 16,
                    "writes resume a few sample clocks after the reset, at their true T");
-      hooks.delivery.holes.emplace_back(gap_end + reset_first, resumed);
+      // The entries in the FIFO are lost with the write side, so the bad samples begin at the
+      // T that EV_FE_DOWN reports, some samples ahead of the reset.
+      const auto downs = events_of(seen.events, kEventFeDown);
+      bench.expect_eq(downs.size(), 1, "one EV_FE_DOWN by the end of the reset");
+      const uint64_t down = downs.front()[1];
+      std::printf("EV_FE_DOWN at %llu, %lld samples from the first sample of the reset\n",
+                  static_cast<unsigned long long>(down),
+                  static_cast<long long>(down) - static_cast<long long>(gap_end + reset_first));
+      bench.expect(down + 12 >= gap_end + reset_first && down <= gap_end + reset_first + 2,
+                   "the band is down within a FIFO fill of the reset");
+      hooks.delivery.holes.emplace_back(down, resumed);
       bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "a band going down is no slip");
       const uint32_t fault = bench.lite_read_ok(fe_register(band, kFeFault));
       bench.expect_eq(fault >> 1 & 3u, 2, "FAULT band down set, slip clear");
