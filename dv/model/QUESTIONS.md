@@ -148,6 +148,11 @@ specification says otherwise.
 40. **Enable to first write.** "Two sample-clock cycles after its enable is
     set" is read as: the first rising edge after the `CTRL` write writes
     nothing and the second writes the first entry.
+41. **First bad sample of a band going down.** The read side drops the
+    entries still in the FIFO when the write side goes down, and the
+    specification does not give the `T` of the first bad sample. The tests take
+    the `T` of `EV_FE_DOWN` as that sample, and the first good sample after the
+    band primes again is at its true `T`.
 
 ## Closed
 
