@@ -123,60 +123,110 @@ Delivery stall_delivery(uint64_t gap_end, const std::vector<Stop>& stops, std::v
   return delivery;
 }
 
-// FIFO FILL
-FifoRun fifo_run(const std::vector<uint64_t>& edges, uint64_t frame_zero, uint64_t last_time,
+// FIFO AND TIME BASE
+FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint64_t last_time,
                  const FifoLatency& latency) {
   constexpr uint64_t kPriming = 8;
   constexpr uint64_t kDepth = 16;
+  constexpr unsigned kFirstCount = 34;  // quiet cycles to the first missing sample
+  constexpr unsigned kCountMax = 15;
+  struct Entry {
+    uint64_t cycle = 0;
+    int64_t index = 0;
+    unsigned missing = 0;
+    bool slipped = false;
+  };
   FifoRun run;
-  std::vector<uint64_t> accepted;  // write cycles of entries in the FIFO or read from it
-  std::vector<uint64_t> reads;     // cycles of pops and discards
+  run.delivered.assign(last_time + 1, -1);
+  std::vector<Entry> entries;  // accepted writes in order
+  std::vector<uint64_t> reads;  // cycles of pops and discards
   std::vector<uint64_t> drops;
-  size_t next_edge = 0;
+  size_t next_write = 0;
+  size_t visible = 0;
+  size_t drops_seen = 0;
   size_t drops_handled = 0;
   bool primed = false;
+  bool armed = false;
+  unsigned quiet = 0;
+  unsigned pending = 0;
+  const uint64_t first_cycle = writes.empty() ? frame_zero : std::min(writes.front().cycle, frame_zero);
+  const uint64_t last_cycle = frame_zero + 22 * last_time;
 
-  for (uint64_t time = 1; time <= last_time; time++) {
-    const uint64_t pop_cycle = frame_zero + 22 * time - 1;
-
-    // Writes before this tick
-    for (; next_edge < edges.size() && edges[next_edge] < pop_cycle; next_edge++) {
-      const uint64_t cycle = edges[next_edge];
-      const auto seen = std::upper_bound(reads.begin(), reads.end(), cycle >= latency.write ? cycle - latency.write : 0);
-      const uint64_t seen_reads = cycle >= latency.write ? static_cast<uint64_t>(seen - reads.begin()) : 0;
-      if (accepted.size() - seen_reads >= kDepth) {
+  for (uint64_t cycle = first_cycle; cycle < last_cycle; cycle++) {
+    // Write side
+    for (; next_write < writes.size() && writes[next_write].cycle <= cycle; next_write++) {
+      const uint64_t horizon = cycle >= latency.write ? cycle - latency.write : 0;
+      const uint64_t seen_reads = static_cast<uint64_t>(std::upper_bound(reads.begin(), reads.end(), horizon) - reads.begin());
+      if (entries.size() - seen_reads >= kDepth) {
         drops.push_back(cycle);
         run.dropped++;
       } else {
-        accepted.push_back(cycle);
+        entries.push_back(Entry{cycle, writes[next_write].index, 0, false});
       }
     }
 
-    // Read side
-    uint64_t visible = 0;
-    while (visible < accepted.size() && accepted[visible] + latency.read <= pop_cycle) visible++;
+    // Read side view of the write pointer and the drops
+    bool moved = false;
+    while (visible < entries.size() && entries[visible].cycle + latency.read <= cycle) {
+      if (armed && pending != 0) entries[visible].missing = pending;
+      pending = 0;
+      visible++;
+      moved = true;
+    }
+    bool dropped = false;
+    while (drops_seen < drops.size() && drops[drops_seen] + latency.drop <= cycle) {
+      drops_seen++;
+      dropped = true;
+    }
     const uint64_t fill = visible - reads.size();
-    bool drop_seen = false;
-    while (drops_handled < drops.size() && drops[drops_handled] + latency.drop <= pop_cycle) {
-      drops_handled++;
-      drop_seen = true;
+
+    // Stall watch
+    if (moved || dropped) {
+      quiet = 0;
+    } else if (armed) {
+      quiet++;
+      const bool due = quiet == kFirstCount || (quiet > kFirstCount && (quiet - kFirstCount) % 22 == 0);
+      if (due && fill <= kPriming) pending = std::min(pending + 1, kCountMax);
     }
-    if (!primed) {
-      if (fill < kPriming) continue;
-      primed = true;
-      run.first_pop = time;
-    }
-    if (drop_seen) {
-      run.slips.push_back(SlipRecord{time, 1});
-      for (uint64_t k = fill; k > kPriming; k--) {
-        reads.push_back(pop_cycle);
-        run.discarded++;
+
+    // Tick
+    const bool tick = cycle >= frame_zero && (cycle - frame_zero) % 22 == 21;
+    if (tick) {
+      const uint64_t time = (cycle - frame_zero) / 22 + 1;
+      const bool overflow = drops_handled < drops_seen;
+      drops_handled = drops_seen;
+      if (!primed && fill >= kPriming) {
+        primed = true;
+        if (run.first_pop == 0) run.first_pop = time;
       }
-    } else if (fill == 0) {
-      run.slips.push_back(SlipRecord{time, 0});
-      primed = false;
-    } else {
-      reads.push_back(pop_cycle);
+      if (primed && overflow) {
+        run.slips.push_back(SlipRecord{time, 1});
+        for (uint64_t k = fill; k > kPriming; k--) {
+          reads.push_back(cycle);
+          run.discarded++;
+        }
+      } else if (primed && fill == 0) {
+        run.slips.push_back(SlipRecord{time, 0});
+        primed = false;
+        pending = 0;
+      } else if (primed && entries[reads.size()].missing != 0 && fill <= kPriming) {
+        Entry& head = entries[reads.size()];
+        if (!head.slipped) run.slips.push_back(SlipRecord{time, 0});
+        head.slipped = true;
+        head.missing--;
+      } else if (primed) {
+        run.delivered[time] = entries[reads.size()].index;
+        reads.push_back(cycle);
+      }
+    }
+
+    // The watch arms in the cycle after a move of a primed band.
+    if (!primed) {
+      armed = false;
+      quiet = 0;
+      pending = 0;
+    } else if (moved) {
+      armed = true;
     }
   }
   run.entries_read = reads.size();

@@ -96,25 +96,32 @@ struct Stop {
 
 Delivery stall_delivery(uint64_t gap_end, const std::vector<Stop>& stops, std::vector<SlipRecord>& slips);
 
-// FIFO FILL OF A FAST SAMPLE CLOCK
-// Writes are given as the core cycles of the rising edges that wrote, and the time base reads in
-// the last cycle of each frame. The latencies of the pointer and drop-count synchronizers are not
-// stated, so they are parameters here and the overflow count is exact only to one slip.
+// FIFO AND TIME BASE OF ONE BAND, CYCLE BY CYCLE
+// Each write is given as the core cycle of the rising edge that made it and the stream index of
+// its sample. The time base reads in the last cycle of each frame and follows the underflow,
+// overflow and stall rules. The latencies of the pointer and drop synchronizers are not stated,
+// so they are parameters here, and an overflow count is exact only to one slip.
+struct FifoWrite {
+  uint64_t cycle = 0;
+  int64_t index = 0;  // stream sample
+};
+
 struct FifoLatency {
-  unsigned read = 3;   // core cycles from a write to the read side seeing it
-  unsigned write = 44; // core cycles from a read to the write side seeing it
-  unsigned drop = 25;  // core cycles from a drop to the read side counting it
+  unsigned read = 3;    // core cycles from a write to the read side seeing it
+  unsigned write = 44;  // core cycles from a read to the write side seeing it
+  unsigned drop = 25;   // core cycles from a drop to the read side seeing it
 };
 
 struct FifoRun {
   std::vector<SlipRecord> slips;
+  std::vector<int64_t> delivered;  // stream index delivered at each T, -1 for a bad sample
   uint64_t dropped = 0;
   uint64_t discarded = 0;
   uint64_t entries_read = 0;  // popped and discarded
   uint64_t first_pop = 0;     // T of the first delivered entry
 };
 
-FifoRun fifo_run(const std::vector<uint64_t>& edges, uint64_t frame_zero, uint64_t last_time,
+FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint64_t last_time,
                  const FifoLatency& latency = FifoLatency{});
 
 }  // namespace mls
