@@ -184,7 +184,7 @@ void Harness::half_step(bool core_high) {
     if (position_[band] == 0) {
       period_start[band] = true;
       skipped_[band] = stopped_[band];
-      if (record_edges_[band] && !skipped_[band]) edges_[band].push_back(cycle_);
+      if (record_edges_[band] && !skipped_[band]) edges_[band].push_back(FeEdge{cycle_, fe[band].offered() - 1});
     }
     level[band] = position_[band] < length_[band] / 2 && !skipped_[band];
   }

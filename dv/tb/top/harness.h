@@ -31,6 +31,12 @@ struct FeSample {
   unsigned period = 22;  // core cycles of this sample period
 };
 
+// A rising edge of a sample clock and the offered sample that it takes.
+struct FeEdge {
+  uint64_t cycle = 0;
+  uint64_t offered = 0;
+};
+
 // A stretch of sample periods, counted in stream samples after the lead-in.
 struct FeStretch {
   uint64_t first = 0;
@@ -104,7 +110,7 @@ class Harness {
   uint64_t now() const { return cycle_; }
   uint64_t frame_zero() const { return frame_zero_; }
   uint64_t time_of_edge(uint64_t edge) const { return (edge - frame_zero_) / 22; }
-  const std::vector<uint64_t>& fe_edges(unsigned band) const { return edges_[band]; }
+  const std::vector<FeEdge>& fe_edges(unsigned band) const { return edges_[band]; }
   void record_fe_edges(unsigned band, bool on) { record_edges_[band] = on; }
   bool irq() const { return top_->o_irq; }
   unsigned outstanding_writes() const { return outstanding_writes_; }
@@ -149,7 +155,7 @@ class Harness {
   bool fe_reset_[2] = {false, false};
   bool held_reset_[2] = {false, false};
   bool record_edges_[2] = {false, false};
-  std::vector<uint64_t> edges_[2];
+  std::vector<FeEdge> edges_[2];
   bool skipped_[2] = {false, false};
   bool stopped_[2] = {false, false};
 
