@@ -55,6 +55,56 @@ void compare_slips(Harness& h, unsigned band, const std::vector<std::vector<uint
   }
 }
 
+// The model's run of a band from the edges that the harness recorded, moved onto the design's
+// alignment by the reported T of the first stream sample. The synchronizer latencies of the
+// model are not the design's, so its alignment may differ by a sample.
+struct BandModel {
+  mls::FifoRun run;
+  int64_t offset = 0;
+
+  int64_t at(uint64_t time) const {
+    const int64_t own = static_cast<int64_t>(time) - offset;
+    return own < 0 || own >= static_cast<int64_t>(run.delivered.size()) ? -1 : run.delivered[own];
+  }
+  std::vector<mls::SlipRecord> slips() const {
+    std::vector<mls::SlipRecord> moved = run.slips;
+    for (auto& slip : moved) slip.time = static_cast<uint64_t>(static_cast<int64_t>(slip.time) + offset);
+    return moved;
+  }
+};
+
+BandModel band_model(Harness& h, unsigned band, uint64_t gap_end, uint64_t last_time, uint64_t enable_cycle = 0) {
+  std::vector<mls::FifoWrite> writes;
+  const int64_t lead_in = static_cast<int64_t>(h.fe[band].lead_in());
+  for (const FeEdge& edge : h.fe_edges(band)) {
+    if (edge.cycle > enable_cycle + 22) {
+      writes.push_back(mls::FifoWrite{edge.cycle, static_cast<int64_t>(edge.offered) - lead_in});
+    }
+  }
+  BandModel model;
+  model.run = mls::fifo_run(writes, h.frame_zero(), last_time);
+  const auto first = std::find(model.run.delivered.begin(), model.run.delivered.end(), 0);
+  h.expect(first != model.run.delivered.end(), "the model delivers the first stream sample");
+  model.offset = static_cast<int64_t>(gap_end) - (first - model.run.delivered.begin());
+  std::printf("model of band %u: first stream sample %lld samples from the design's\n", band,
+              static_cast<long long>(model.offset));
+  h.expect(model.offset >= -1 && model.offset <= 1, "model alignment within a sample of the design's");
+  return model;
+}
+
+// The rule-level model must give the outcome that the specification states for stops of whole
+// sample periods: a bad sample at every missing T and every other sample at its own T.
+void check_model_outcome(Harness& h, const BandModel& model, const mls::Delivery& stated, uint64_t from,
+                         uint64_t to) {
+  for (uint64_t time = from; time < to; time++) {
+    bool hole = false;
+    for (const auto& [first, end] : stated.holes) hole = hole || (time >= first && time < end);
+    const int64_t expected = hole ? -1 : static_cast<int64_t>(time - stated.segments.front().shift);
+    h.expect_eq(static_cast<uint64_t>(model.at(time)), static_cast<uint64_t>(expected),
+                "model delivery at T " + std::to_string(time) + " equal to the stated outcome");
+  }
+}
+
 // Valid measurements are seen in TRACK after the last fault, so the code phase and T that the
 // record comparison checks are those of a locked channel.
 void expect_valid_after(Harness& h, const TrackRun& seen, unsigned channels, uint64_t time) {
@@ -99,12 +149,14 @@ void test_fe_stall_track(Harness& h) {
     std::vector<mls::SlipRecord> slips;
     hooks.delivery.holes = mls::stall_delivery(gap_end, stops, slips).holes;
   };
+  h.record_fe_edges(band, true);
   TrackResult result = run_case(h, plan, hooks);
   h.expect_eq(stops.size(), lengths.size(), "stops placed during the run");
   h.expect(result.last_time > gap_end + stops.back().first + 8000, "the run outlasts the last stop");
 
-  std::vector<mls::SlipRecord> slips;
-  mls::stall_delivery(gap_end, stops, slips);
+  const BandModel model = band_model(h, band, gap_end, result.last_time);
+  check_model_outcome(h, model, hooks.delivery, gap_end, result.last_time);
+  const std::vector<mls::SlipRecord> slips = model.slips();
   std::printf("SLIPS %u, GAPS %u, FAULT 0x%x\n", h.lite_read_ok(fe_register(band, kFeSlips)),
               h.lite_read_ok(fe_register(band, kFeGaps)), h.lite_read_ok(fe_register(band, kFeFault)));
   compare_slips(h, band, result.seen.events, slips);
@@ -129,6 +181,7 @@ void test_fe_stall_dwell(Harness& h) {
   h.expect_eq(width, h.build.sample_width, "scenario sample width matches the build");
 
   const uint64_t lead_in = 300 + h.random() % 64;
+  h.record_fe_edges(band, true);
   h.fe[band].load_file(folder + "/samples.bin");
   h.fe[band].set_lead_in(lead_in);
   h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
@@ -167,8 +220,8 @@ void test_fe_stall_dwell(Harness& h) {
   h.expect_eq(push_job(h, job), 0, "job push");
   const std::vector<uint64_t> record = ring_wait_event(h, events, kEventAcqResult, h.now() + 40'000'000);
 
-  std::vector<mls::SlipRecord> slips;
-  const mls::Delivery delivery = mls::stall_delivery(gap_end, stops, slips);
+  std::vector<mls::SlipRecord> stated;
+  const mls::Delivery delivery = mls::stall_delivery(gap_end, stops, stated);
   const uint64_t start = record.at(1);
   std::printf("capture from %llu, stops from %llu\n", static_cast<unsigned long long>(start),
               static_cast<unsigned long long>(gap_end + first));
@@ -189,6 +242,10 @@ void test_fe_stall_dwell(Harness& h) {
   }
 
   h.cycles(22 * 200);
+  const uint64_t last_time = h.read_time();
+  const BandModel model = band_model(h, band, gap_end, last_time);
+  check_model_outcome(h, model, delivery, gap_end, last_time);
+  const std::vector<mls::SlipRecord> slips = model.slips();
   std::vector<std::vector<uint64_t>> seen_events;
   for (auto& event : ring_drain(h, events)) seen_events.push_back(event);
   compare_slips(h, band, seen_events, slips);
@@ -215,6 +272,7 @@ void test_fe_overrun_21(Harness& h) {
   const uint64_t enabled = h.write_at_time(h.read_time() + 4, kCtrl, 1u << band);
   h.cycles(22 * (lead_in + 200));
   h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the fast stretch");
+  const uint64_t gap_end = read_gap_end(h, band);
   const uint64_t samples_before = h.lite_read_ok(fe_register(band, kFeSamples));
   const uint64_t gaps_before = h.lite_read_ok(fe_register(band, kFeGaps));
   const size_t edges_before = h.fe_edges(band).size();
@@ -225,13 +283,8 @@ void test_fe_overrun_21(Harness& h) {
   std::vector<std::vector<uint64_t>> seen;
   for (auto& event : ring_drain(h, events)) seen.push_back(event);
 
-  // The enable is synchronized into the sample domain, so the first edge after it writes nothing.
-  std::vector<uint64_t> edges;
-  const uint64_t enable_cycle = h.frame_zero() + 22 * enabled + 11;
-  for (uint64_t edge : h.fe_edges(band)) {
-    if (edge > enable_cycle + 22) edges.push_back(edge);
-  }
-  const mls::FifoRun model = mls::fifo_run(edges, h.frame_zero(), last_time);
+  const BandModel fifo = band_model(h, band, gap_end, last_time, h.frame_zero() + 22 * enabled + 11);
+  const mls::FifoRun& model = fifo.run;
   const auto slips = events_of(seen, kEventFeSlip);
   unsigned overflows = 0;
   for (const auto& record : slips) {
