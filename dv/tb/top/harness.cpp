@@ -95,8 +95,8 @@ Harness::Harness(const mls::Build& build_in, uint64_t seed, int argc, char** arg
               phase_[0], phase_[1]);
 
   top_->i_rst_n = 0;
-  top_->i_l1_rst_n = 0;
-  top_->i_l2_rst_n = 0;
+  set_fe_reset(0, true);
+  set_fe_reset(1, true);
   top_->i_l1_valid = 0;
   top_->i_l2_valid = 0;
   top_->i_s_awvalid = 0;
@@ -113,8 +113,8 @@ Harness::Harness(const mls::Build& build_in, uint64_t seed, int argc, char** arg
   top_->i_m_rvalid = 0;
   top_->eval();
   cycles(4 * 22);
-  top_->i_l1_rst_n = 1;
-  top_->i_l2_rst_n = 1;
+  set_fe_reset(0, false);
+  set_fe_reset(1, false);
   core_reset(16);
 }
 
