@@ -119,6 +119,21 @@ void expect_valid_after(Harness& h, const TrackRun& seen, unsigned channels, uin
   }
 }
 
+// Lists the T of every correlator record that differs from the model's, so a failure shows
+// whether the records after a fault agree again.
+void list_differences(const TrackResult& result) {
+  std::string text;
+  unsigned differ = 0;
+  const auto& expected = result.model->corr_records;
+  for (size_t k = 0; k < result.seen.corr.size() && k < expected.size(); k++) {
+    if (!std::equal(expected[k].begin(), expected[k].end(), result.seen.corr[k].begin())) {
+      differ++;
+      if (differ <= 24) text += " " + std::to_string(result.seen.corr[k][1]);
+    }
+  }
+  std::printf("%u correlator records differ from the model's, at T%s\n", differ, differ != 0 ? text.c_str() : " (none)");
+}
+
 // STOPS WHILE TRACKING
 // Stops of 1, 2, 7, 8 and 20 sample clocks, 8,000 samples apart. Each missing sample is delivered
 // bad at its own T, so the model runs on the stream with holes at the stops and one alignment.
@@ -164,6 +179,7 @@ void test_fe_stall_track(Harness& h) {
   h.expect_eq(h.lite_read_ok(fe_register(band, kFeFault)) >> 1 & 3u, 1, "FAULT slip set, band down clear");
   h.expect_eq(h.lite_read_ok(kIrqStatus) >> 8 & 1u, 1, "IRQ_STATUS bit 8 set by the stops");
   h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
+  list_differences(result);
   compare_case(h, plan, result);
   expect_valid_after(h, result.seen, plan.channels, gap_end + stops.back().first);
 }
@@ -375,6 +391,7 @@ void test_fe_sample_reset_track(Harness& h) {
   h.expect(events_of(result.seen.events, kEventFeSlip).empty(), "no EV_FE_SLIP");
   const auto downs = events_of(result.seen.events, kEventFeDown);
   h.expect_eq(downs.size(), 1, "one EV_FE_DOWN");
+  list_differences(result);
   compare_case(h, plan, result);
   expect_valid_after(h, result.seen, plan.channels, hooks.delivery.holes.front().second);
 }
