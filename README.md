@@ -166,7 +166,10 @@ acquisition at 1,024 to 65,536 points (a peak across the code-phase wrap, a
 half-bin pass, a CM data flip at mid-dwell, CL jobs across their window,
 refused code loads during a job), tracking of every channel at once on the
 r1k and r16k builds, with 2-bit samples (r2k) and on the 10,230-chip code
-(l10k), a gap and a stopped sample clock while channels track, L2C tracking after a CM job and its CL stage, host
+(l10k), a gap and a stopped sample clock while channels track, sample-clock
+stops of 1 to 20 samples while channels track and inside a dwell, a sample
+clock at 21 core cycles, a sample-domain reset in mid-track and a band enable
+while the other band tracks, L2C tracking after a CM job and its CL stage, host
 L2C starts with code steps both ways, handover, handover abort and retry, an
 L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
 burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ, a
