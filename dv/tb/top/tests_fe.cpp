@@ -234,7 +234,17 @@ void test_fe_stall_dwell(Harness& h) {
     h.fe[band].add_stop(stops.back().first, stops.back().count);
   }
   h.expect_eq(push_job(h, job), 0, "job push");
-  const std::vector<uint64_t> record = ring_wait_event(h, events, kEventAcqResult, h.now() + 40'000'000);
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<uint64_t> record;
+  const uint64_t deadline = h.now() + 40'000'000;
+  while (record.empty()) {
+    h.expect(h.now() < deadline, "EV_ACQ_RESULT before the deadline");
+    h.cycles(2000);
+    for (auto& event : ring_drain(h, events)) {
+      if (event_code(event) == kEventAcqResult) record = event;
+      seen_events.push_back(event);
+    }
+  }
 
   std::vector<mls::SlipRecord> stated;
   const mls::Delivery delivery = mls::stall_delivery(gap_end, stops, stated);
@@ -262,7 +272,6 @@ void test_fe_stall_dwell(Harness& h) {
   const BandModel model = band_model(h, band, gap_end, last_time);
   check_model_outcome(h, model, delivery, gap_end, last_time);
   const std::vector<mls::SlipRecord> slips = model.slips();
-  std::vector<std::vector<uint64_t>> seen_events;
   for (auto& event : ring_drain(h, events)) seen_events.push_back(event);
   compare_slips(h, band, seen_events, slips);
   h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), slips.size(), "SLIPS counts one slip per stop");
