@@ -229,11 +229,12 @@ but do not fail it.
   faulted, so it takes a tracking channel back to PULL_IN like a front-end
   fault. A channel pulled in again after a fault has no give-up limit and
   stays in PULL_IN if it never locks.
-- A sample-clock stop shorter than the FIFO fill (about 8 sample clocks) is
-  not detected (`fe_short_stop`, known). The FIFO absorbs it and the band
-  delivers the later samples early, every one of them good, so no slip is
-  raised and tracking channels keep valid measurements. The time base slips
-  only on an empty FIFO.
+- `fe_sample_reset_track` (known): when a band goes down, its first bad
+  sample is the one after the `T` that `EV_FE_DOWN` carries, while a slip's
+  event carries its first bad sample. The specification does not state the
+  sample, and the test takes the event's `T`. Every record after the dumps
+  that hold that sample equals the model's, so the band keeps its alignment
+  through the reset.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does
