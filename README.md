@@ -216,8 +216,10 @@ but do not fail it.
   it as late, and the re-run's load then finds the channel outside REACQ and
   is dropped (`CMD_DROPS`). The channel waits for the PULL_IN limit and a new
   request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
-- Tests that must place a command in one sample do not yet use the AXI4-Lite
-  access timing of the register map, so they can miss it on some seeds.
+- `fe_overrun_21` allows the overflow count to differ from the model's by
+  one slip, because the specification does not state how late the write side
+  sees the read pointer. The model takes two sample clocks. The stall tests
+  run on one seed each.
 - Timing of the default build is not met after two rounds of RTL fixes:
   worst slack -132 ps by the layout estimate (`make synth`), from the lane's
   `s2_state_r` through the code window to the read address of its code
