@@ -347,11 +347,13 @@ void test_fe_sample_reset_track(Harness& h) {
   TrackCase plan;
   plan.scenario = "track_l1c";
   plan.channels = h.build.channels;
-  plan.length = 48000;
+  plan.length = 64000;
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
   const unsigned band = scenario.config.band;
   const uint64_t reset_length = 1000;
 
+  // The reset comes once the channels track, and the poll before it runs on to its middle,
+  // because polls are about 1,000 samples apart.
   TrackHooks hooks;
   unsigned phase = 0;
   uint64_t gap_end = 0;
@@ -359,13 +361,14 @@ void test_fe_sample_reset_track(Harness& h) {
   hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
     if (phase == 0) {
       gap_end = hooks.delivery.segments.front().from;
-      reset_first = time - gap_end + 6000 + h.random() % 100;
+      reset_first = time - gap_end + 28000 + h.random() % 100;
       bench.fe[band].add_reset(reset_first, reset_length);
-      bench.lite_write_ok(fe_register(band, kFeFault), 0x7);
       std::printf("sample-domain reset of %llu clocks from stream sample %llu\n",
                   static_cast<unsigned long long>(reset_length), static_cast<unsigned long long>(reset_first));
       phase = 1;
-    } else if (phase == 1 && time > gap_end + reset_first + 300 && time < gap_end + reset_first + reset_length) {
+    } else if (phase == 1 && time + 1500 >= gap_end + reset_first) {
+      bench.lite_write_ok(fe_register(band, kFeFault), 0x7);
+      bench.cycles(22 * (gap_end + reset_first + reset_length / 2 - time));
       const uint32_t status = bench.lite_read_ok(kStatus);
       bench.expect_eq(status >> (2 + band) & 1u, 1, "STATUS band down during its reset");
       phase = 2;
