@@ -218,8 +218,11 @@ but do not fail it.
   request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
 - `fe_overrun_21` allows the overflow count to differ from the model's by
   one slip, because the specification does not state how late the write side
-  sees the read pointer. The model takes two sample clocks. The stall tests
-  run on one seed each.
+  sees the read pointer. The model takes two sample clocks.
+- `fe_stall_track` seed 69 (known): a stop of 8 sample clocks raises two
+  `EV_FE_SLIP` events, at the first missing sample (`T` 29998) and 8 samples
+  later (`T` 30006), so `SLIPS` counts 6 for 5 stops. The specification gives
+  one slip at the first missing sample for a stop of any length. Seed 61 passes.
 - Timing of the default build is not met after two rounds of RTL fixes:
   worst slack -132 ps by the layout estimate (`make synth`), from the lane's
   `s2_state_r` through the code window to the read address of its code
