@@ -1,5 +1,6 @@
 #include "model_frontend.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 namespace mls {
@@ -94,6 +95,142 @@ Sample Conditioner::step(const Sample& raw, uint64_t time) {
     blanked_++;
   }
   return delivered;
+}
+
+// DELIVERY
+Sample Delivery::at(const Scenario& scenario, uint64_t time, unsigned width, unsigned format) const {
+  for (const auto& [first, end] : holes) {
+    if (time >= first && time < end) return Sample{0, 0, true};
+  }
+  const Segment* segment = nullptr;
+  for (const Segment& candidate : segments) {
+    if (candidate.from <= time) segment = &candidate;
+  }
+  if (segment == nullptr || time < segment->shift || time - segment->shift >= scenario.samples.size()) {
+    return Sample{0, 0, true};
+  }
+  return to_level(scenario.samples[time - segment->shift], width, format);
+}
+
+// STALLS
+Delivery stall_delivery(uint64_t gap_end, const std::vector<Stop>& stops, std::vector<SlipRecord>& slips) {
+  Delivery delivery;
+  delivery.segments.push_back(Delivery::Segment{gap_end, gap_end});
+  for (const Stop& stop : stops) {
+    delivery.holes.emplace_back(gap_end + stop.first, gap_end + stop.first + stop.count);
+    slips.push_back(SlipRecord{gap_end + stop.first, 0});
+  }
+  return delivery;
+}
+
+// FIFO AND TIME BASE
+FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint64_t last_time,
+                 const FifoLatency& latency) {
+  constexpr uint64_t kPriming = 8;
+  constexpr uint64_t kDepth = 16;
+  constexpr unsigned kFirstCount = 34;  // quiet cycles to the first missing sample
+  constexpr unsigned kCountMax = 15;
+  struct Entry {
+    uint64_t cycle = 0;
+    int64_t index = 0;
+    unsigned missing = 0;
+    bool slipped = false;
+  };
+  FifoRun run;
+  run.delivered.assign(last_time + 1, -1);
+  std::vector<Entry> entries;  // accepted writes in order
+  std::vector<uint64_t> reads;  // cycles of pops and discards
+  std::vector<uint64_t> drops;
+  size_t next_write = 0;
+  size_t visible = 0;
+  size_t drops_seen = 0;
+  size_t drops_handled = 0;
+  bool primed = false;
+  bool armed = false;
+  unsigned quiet = 0;
+  unsigned pending = 0;
+  const uint64_t first_cycle = writes.empty() ? frame_zero : std::min(writes.front().cycle, frame_zero);
+  const uint64_t last_cycle = frame_zero + 22 * last_time;
+
+  for (uint64_t cycle = first_cycle; cycle < last_cycle; cycle++) {
+    // Write side
+    for (; next_write < writes.size() && writes[next_write].cycle <= cycle; next_write++) {
+      const uint64_t horizon = cycle >= latency.write ? cycle - latency.write : 0;
+      const uint64_t seen_reads = static_cast<uint64_t>(std::upper_bound(reads.begin(), reads.end(), horizon) - reads.begin());
+      if (entries.size() - seen_reads >= kDepth) {
+        drops.push_back(cycle);
+        run.dropped++;
+      } else {
+        entries.push_back(Entry{cycle, writes[next_write].index, 0, false});
+      }
+    }
+
+    // Read side view of the write pointer and the drops
+    bool moved = false;
+    while (visible < entries.size() && entries[visible].cycle + latency.read <= cycle) {
+      if (armed && pending != 0) entries[visible].missing = pending;
+      pending = 0;
+      visible++;
+      moved = true;
+    }
+    bool dropped = false;
+    while (drops_seen < drops.size() && drops[drops_seen] + latency.drop <= cycle) {
+      drops_seen++;
+      dropped = true;
+    }
+    const uint64_t fill = visible - reads.size();
+
+    // Stall watch
+    if (moved || dropped) {
+      quiet = 0;
+    } else if (armed) {
+      quiet++;
+      const bool due = quiet == kFirstCount || (quiet > kFirstCount && (quiet - kFirstCount) % 22 == 0);
+      if (due && fill <= kPriming) pending = std::min(pending + 1, kCountMax);
+    }
+
+    // Tick
+    const bool tick = cycle >= frame_zero && (cycle - frame_zero) % 22 == 21;
+    if (tick) {
+      const uint64_t time = (cycle - frame_zero) / 22 + 1;
+      const bool overflow = drops_handled < drops_seen;
+      drops_handled = drops_seen;
+      if (!primed && fill >= kPriming) {
+        primed = true;
+        if (run.first_pop == 0) run.first_pop = time;
+      }
+      if (primed && overflow) {
+        run.slips.push_back(SlipRecord{time, 1});
+        for (uint64_t k = fill; k > kPriming; k--) {
+          reads.push_back(cycle);
+          run.discarded++;
+        }
+      } else if (primed && fill == 0) {
+        run.slips.push_back(SlipRecord{time, 0});
+        primed = false;
+        pending = 0;
+      } else if (primed && entries[reads.size()].missing != 0 && fill <= kPriming) {
+        Entry& head = entries[reads.size()];
+        if (!head.slipped) run.slips.push_back(SlipRecord{time, 0});
+        head.slipped = true;
+        head.missing--;
+      } else if (primed) {
+        run.delivered[time] = entries[reads.size()].index;
+        reads.push_back(cycle);
+      }
+    }
+
+    // The watch arms in the cycle after a move of a primed band.
+    if (!primed) {
+      armed = false;
+      quiet = 0;
+      pending = 0;
+    } else if (moved) {
+      armed = true;
+    }
+  }
+  run.entries_read = reads.size();
+  return run;
 }
 
 }  // namespace mls

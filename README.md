@@ -167,7 +167,10 @@ acquisition at 1,024 to 65,536 points (a peak across the code-phase wrap, a
 half-bin pass, a CM data flip at mid-dwell, CL jobs across their window,
 refused code loads during a job), tracking of every channel at once on the
 r1k and r16k builds, with 2-bit samples (r2k) and on the 10,230-chip code
-(l10k), a gap and a stopped sample clock while channels track, L2C tracking after a CM job and its CL stage, host
+(l10k), a gap and a stopped sample clock while channels track, sample-clock
+stops of 1 to 20 samples while channels track and inside a dwell, a sample
+clock at 21 core cycles, a sample-domain reset in mid-track and a band enable
+while the other band tracks, L2C tracking after a CM job and its CL stage, host
 L2C starts with code steps both ways, handover, handover abort and retry, an
 L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
 burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ, a
@@ -218,8 +221,13 @@ but do not fail it.
   it as late, and the re-run's load then finds the channel outside REACQ and
   is dropped (`CMD_DROPS`). The channel waits for the PULL_IN limit and a new
   request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
-- Tests that must place a command in one sample do not yet use the AXI4-Lite
-  access timing of the register map, so they can miss it on some seeds.
+- `fe_overrun_21` allows the overflow count to differ from the model's by
+  one slip, because the specification does not state how late the write side
+  sees the read pointer. The model takes two sample clocks.
+- `fe_stall_track` seed 69 (known): a stop of 8 sample clocks raises two
+  `EV_FE_SLIP` events, at the first missing sample (`T` 29998) and 8 samples
+  later (`T` 30006), so `SLIPS` counts 6 for 5 stops. The specification gives
+  one slip at the first missing sample for a stop of any length. Seed 61 passes.
 - Timing of the default build is not met after two rounds of RTL fixes:
   worst slack -132 ps by the layout estimate (`make synth`), from the lane's
   `s2_state_r` through the code window to the read address of its code
@@ -239,6 +247,12 @@ but do not fail it.
   test can tell whether it does. Such a drop needs a fill well above the
   priming level, where no missing sample is counted anyway, so the front-end
   bench passes with the drops left out of the watch.
+- `fe_sample_reset_track` (known): when a band goes down, its first bad
+  sample is the one after the `T` that `EV_FE_DOWN` carries, while a slip's
+  event carries its first bad sample. The specification does not state the
+  sample, and the test takes the event's `T`. Every record after the dumps
+  that hold that sample equals the model's, so the band keeps its alignment
+  through the reset.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
 - At inverted secondary polarity the lane inverts the pilot replica and does

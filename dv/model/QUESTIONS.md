@@ -138,6 +138,22 @@ specification says otherwise.
     `EV_TRACK` of the paired channel, so a target stays IDLE for as long as
     that channel keeps tracking.
 
+## Front end
+
+39. **Synchronizer latencies.** The overflow count of a fast sample clock
+    depends on how late the write side sees the read pointer and the read
+    side sees a drop, and the first is not stated. The model takes 44 core
+    cycles (two sample clocks) for the read pointer and 25 for a drop, and the
+    top-level test allows one slip either way.
+40. **Enable to first write.** "Two sample-clock cycles after its enable is
+    set" is read as: the first rising edge after the `CTRL` write writes
+    nothing and the second writes the first entry.
+41. **First bad sample of a band going down.** The read side drops the
+    entries still in the FIFO when the write side goes down, and the
+    specification does not give the `T` of the first bad sample. The tests take
+    the `T` of `EV_FE_DOWN` as that sample, and the first good sample after the
+    band primes again is at its true `T`.
+
 ## Closed
 
 * CL jobs at 56 dB-Hz on 1,024 points: the acquisition notes (CL jobs on a
