@@ -8,20 +8,28 @@ agreed.
 Frame schedule
 ~~~~~~~~~~~~~~
 
-Slot ``s`` is read from the state RAM in frame cycle ``s`` and written back
-in cycle ``s+4``, so a slot is always written long before its next read. From
-a slot's state read to its write-back landing in the RAM a slot may take at
-most 21 cycles, RAM latency included, and an assertion checks it.
+Lane ``L`` reads slot ``s`` from the state RAM in frame cycle ``s+L`` and
+writes it back four cycles later, so a slot is always written long before its
+next read. Lane 1 runs one cycle behind lane 0 so that no pipeline register of
+one lane equals the same register of the other. Synthesis would otherwise merge
+the two lanes' slot registers into one and load it with both lanes' state RAMs.
+From a slot's state read to its write-back landing in the RAM a slot may take
+at most 21 cycles, RAM latency included, and an assertion checks it.
 
 =======================  ===========================  ==============================
 Event                    Frame cycle                  Notes
 =======================  ===========================  ==============================
-state read, slot ``s``   ``s``                        populated slots only
-update applied           ``s+1``                      compared with ``T`` in ``s``
-snapshot record          ``s+2``                      ``o_snap_valid``, slot order
-lane code read           ``s+2``                      at most one per slot and sample
-boundary pulse           ``s+5``                      dump at the FIFO head in ``s+6``
+state read, slot ``s``   ``s+L``                      populated slots only
+update applied           ``s+L+1``                    compared with ``T`` in ``s+L``
+snapshot record          ``s+L+2``                    ``o_snap_valid``, slot order
+lane code read           ``s+L+3``                    at most one per slot and sample
+state write-back         ``s+L+4``                    dump into the FIFO
+boundary pulse           ``s+L+5``                    dump at the FIFO head in ``s+L+6``
 =======================  ===========================  ==============================
+
+The lane decides the word to fetch in cycle ``s+L+2`` and registers its
+address, so the code memory is read a cycle later from a register. The word
+reaches the slot's window, and the pending load, in the write-back cycle.
 
 The other cycles of the code memory are spare. The DMA write port and the
 three readers share them round robin, one grant per cycle. A reader sees
@@ -153,11 +161,21 @@ Flags
   zero, and a bad secondary bit zeroes the pilot arms while the channel is
   synchronized. Both also set the parity flag. The word is read again after
   ``i_reload_done``.
-* A dump is bad when its integration holds a bad sample, a zeroed chip or a
-  read with a parity error, or when the slot's reload request is raised at
-  the dump.
+* The reload flag of an integration is set by every sample of it that the
+  slot processes while its reload request is raised or a failed reload holds
+  it. The request is raised from the sample after the read that found the
+  error, so that read sets only the parity flag. The request stays raised
+  until ``i_reload_done``, and every sample processed in between sets the
+  flag.
+* A dump is bad when its integration holds a bad sample or its parity or
+  reload flag is set. A dump that is bad with both parity and reload clear
+  therefore holds a bad sample of its band, and a dump with parity or reload
+  set was spoiled by the code memory. When a bad sample and a code fault fall
+  into one integration, the dump shows the code fault, and only the
+  channel's band-slip mark (``band_slip``) keeps the bad sample.
 * ``discontinuous`` is set by a bad sample while the channel is not IDLE, a
-  state load, an applied ``slip`` bit and the rise of ``sync``. The snapshot
+  state load, an applied ``slip`` bit, the rise of ``sync`` and a change of
+  the half-cycle correction of the carrier phase. The snapshot
   reports and clears it, and the events of the snapshot sample's own update
   are included.
 * ``band_slip`` is set on every sample at which ``i_band_slip`` of the
@@ -169,6 +187,19 @@ Flags
   posts applies only ``UPDATE_DELAY`` samples later, and without the hold
   every pass would raise another request and another failed reload.
 * A channel in ERROR fetches no code words.
+
+Load reports
+~~~~~~~~~~~~
+
+The lane reports every state load in the cycle after the slot's update
+cycle, with the slot on ``o_late_slot``. ``o_load_applied`` is asserted when
+the load was applied and ``o_load_refused`` when it was refused as late or not
+ready. Each state load gets exactly one of the two, once, and no other update
+gets either. ``o_upd_late`` can come with ``o_load_applied`` in the same cycle
+when the load also carries a late L2C step. A new update replaces a pending
+one of its slot, and a replaced load gets no report. The loop engine therefore
+posts no other update to a channel while its load is pending, and an
+assertion in the lane checks it.
 
 Bounds
 ~~~~~~

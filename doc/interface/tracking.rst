@@ -61,9 +61,10 @@ bits.
   ``(sec_index + h) mod SEC_LEN`` and uses the table bits of the new index
   from sample ``A`` on. The other phase fields of such an update are
   ignored, and every later update takes no shift.
-* The inverted polarity is applied as a replica inversion only. The carrier
-  NCO is not stepped at the sync, so the carrier phase of the snapshots keeps
-  the half cycle while ``sec_invert`` is 1.
+* The inverted polarity is applied as an inversion of the pilot replica. The
+  carrier NCO is not stepped at the sync, so it runs half a cycle from the
+  true carrier while ``sec_invert`` is 1. The snapshots take the half cycle
+  out of the reported carrier phase (see Snapshots and measurements).
 
 * An update whose apply sample has already been processed is late. A late
   rate update or code step is applied before the next sample the slot
@@ -87,8 +88,11 @@ followed by 32 words of secondary table (word ``v`` holds bits
 tracking sets the parity flag of the integration that holds the read, so
 that dump is bad, and requests a reload, which repeats the channel's last
 code load. Chips of the bad word that are used before the reload read
-zero. The NCOs keep running. Dumps stay bad
-until the reload completes. A failed reload puts the channel in ERROR with
+zero. The NCOs keep running. Every integration that holds a sample processed
+while the reload is pending sets the reload flag of its dump, so dumps stay
+bad until the reload completes. The dump's bad flag is the union of a bad
+sample, the parity flag and the reload flag, and the dump carries the parity
+and reload flags beside it (see the lane notes under Flags). A failed reload puts the channel in ERROR with
 an ``EV_RELOAD_FAIL`` event.
 
 Snapshots and measurements
@@ -99,6 +103,14 @@ sample's advance: the code phase (epoch, chip, top 16 fraction bits), the
 carrier phase (integer cycles, top 16 fraction bits), the rates and the
 applied status bits. All channels are captured on the same sample.
 
+The reported carrier phase is that of the true carrier. While the applied
+status of an L1C channel has both ``sync`` and ``sec_invert`` set, the pilot
+replica is inverted, and the report is the NCO phase minus half a cycle:
+2^31 is subtracted from the 64-bit phase (the signed cycle count above the
+32-bit fraction), with a borrow from the cycle count, before the top 16
+fraction bits are taken. Otherwise the report is the NCO phase. The NCO itself
+and the phase fields of the dumps are never corrected.
+
 A measurement is valid when the channel's applied state is TRACK, its last
 dump was good, and its band delivered no bad sample (a gap, a slip, or the
 band down or disabled) since the channel last entered TRACK. The entry counts
@@ -107,7 +119,8 @@ update that changed the applied state to TRACK, so a bad sample anywhere from
 there up to and including the snapshot sample makes the measurement invalid.
 Its carrier phase is discontinuous when, since the previous
 measurement of that channel, the channel saw a bad sample, a cycle slip, a
-state load or the rise of ``sync``.
+state load, the rise of ``sync`` or a change of the half-cycle correction
+(the correction is on while ``sync`` and ``sec_invert`` are both 1).
 
 Because the loop engine takes a tracking channel back to PULL_IN on a dump
 that holds a bad sample (see Channel state machine), every measurement from a
