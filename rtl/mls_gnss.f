@@ -48,6 +48,8 @@ track/mls_lane_apply.sv
 track/mls_lane_arms.sv
 track/mls_lane_codemem.sv
 track/mls_lane_fifo.sv
+track/mls_lane_writeback.sv
+track/mls_lane_control.sv
 track/mls_lane_nco.sv
 track/mls_lane_pending.sv
 track/mls_lane_jump.sv

@@ -1,4 +1,4 @@
-// Correlator lane: slot sequencer, per-slot pipeline, dump FIFO and snapshot capture.
+// Correlator lane: slot sequencer, per-slot pipeline and snapshot capture.
 module mls_lane
   import mls_pkg::*;
   import mls_lane_pkg::*;
@@ -54,23 +54,17 @@ module mls_lane
   localparam int unsigned CODE_WORDS = (CODE_CHIPS + CODE_WORD_CHIPS - 1) / CODE_WORD_CHIPS;
   localparam int unsigned STATE_W = $bits(slot_state_t);
 
-  // PER-SLOT CONTROL STATE
-  chan_status_t               status_r                                            [SLOTS];
-  logic         [  SLOTS-1:0] band_slip_r;
-  logic         [  SLOTS-1:0] discontinuous_r;
-  logic         [  SLOTS-1:0] last_dump_bad_r;
-  logic         [  SLOTS-1:0] reload_req_r;
-  logic         [  SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
-
   // SLOT SEQUENCER
   // The lane keeps the frame cycle of the next cycle and of this one in its own registers, so the
   // time base's counter drives neither the state RAM nor the due compare. The next cycle's slot
-  // selects its pending update one cycle early.
-  logic         [FRAME_W-1:0] ahead_r;
-  logic         [FRAME_W-1:0] frame_cycle_r;
-  logic                       p0_valid;
-  logic         [ SLOT_W-1:0] p0_slot;
-  stime_t                     ahead_time;
+  // selects its pending update one cycle early. Lane L serves slot s in frame cycle s + L, so the
+  // two lanes' pipeline registers never hold equal values and synthesis keeps one set per lane.
+  logic   [FRAME_W-1:0] ahead_r;
+  logic   [FRAME_W-1:0] frame_cycle_r;
+  logic   [       31:0] p0_position;  // wraps below lane 1's first cycle
+  logic                 p0_valid;
+  logic   [ SLOT_W-1:0] p0_slot;
+  stime_t               ahead_time;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,9 +76,10 @@ module mls_lane
     end
   end
 
-  assign p0_valid   = 32'(frame_cycle_r) < SLOTS_USED;
-  assign p0_slot    = SLOT_W'(frame_cycle_r);
-  assign ahead_time = (ahead_r == '0) ? i_time_next : i_time;
+  assign p0_position = 32'(frame_cycle_r) - LANE;
+  assign p0_valid    = p0_position < SLOTS_USED;
+  assign p0_slot     = SLOT_W'(p0_position);
+  assign ahead_time  = (ahead_r == '0) ? i_time_next : i_time;
 
   // STATE RAM
   logic                     wb_valid;
@@ -153,6 +148,11 @@ module mls_lane
   slot_state_t               s2_next;
   logic         [SLOT_W-1:0] s3_slot_r;
   code_addr_t                s3_fetch_addr_r;
+  logic         [SLOT_W-1:0] s4_slot;
+  code_addr_t                s4_fill_addr;
+  logic         [ SLOTS-1:0] reload_req;
+  logic         [ SLOTS-1:0] reload_failed;
+  logic                      s2_reload;
 
   mls_lane_pending #(
       .CODE_WORDS(CODE_WORDS)
@@ -163,7 +163,7 @@ module mls_lane
       .i_upd_valid      (i_upd_valid),
       .i_upd_slot       (i_upd_slot),
       .i_upd            (i_upd),
-      .i_ahead_slot     (SLOT_W'(ahead_r)),
+      .i_ahead_slot     (SLOT_W'(ahead_r - FRAME_W'(LANE))),
       .i_ahead_time     (ahead_time),
       .i_early_slot     (p0_slot),
       .i_time           (i_time),
@@ -186,8 +186,8 @@ module mls_lane
       .o_fetch_need     (pend_fetch_need),
       .o_fetch_addr     (pend_fetch_addr),
       .i_fill_valid     (fill_valid),
-      .i_fill_slot      (s3_slot_r),
-      .i_fill_addr      (s3_fetch_addr_r),
+      .i_fill_slot      (s4_slot),
+      .i_fill_addr      (s4_fill_addr),
       .i_fill_word      (mem_word),
       .i_fill_pilot_ok  (mem_pilot_ok),
       .i_fill_data_ok   (mem_data_ok)
@@ -230,13 +230,14 @@ module mls_lane
 
   slot_state_t  s1_state;
   chan_status_t s1_status;
+  chan_status_t s1_status_before;  // applied status before this pass
   logic         s1_apply_consume;
   logic         s1_loaded;
   logic         s1_late;
   logic         s1_refused;
   mls_lane_apply u_apply (
       .i_state        (rd_state),
-      .i_status       (status_r[s1_slot_r]),
+      .i_status       (s1_status_before),
       .i_cfg          (s1_cfg_r),
       .i_due          (s1_due_r),
       .i_late         (s1_late_r),
@@ -260,55 +261,19 @@ module mls_lane
 
   assign s1_consume = s1_valid_r && s1_apply_consume;
 
-  // discontinuity and band slip
-  logic s1_enter_track;
-  logic s1_sync_found;
-  logic s1_band_bad;
-  logic s1_band_slip;
-  logic s1_discontinuous;
-
-  assign s1_enter_track = (s1_status.state == ST_TRACK) && (status_r[s1_slot_r].state != ST_TRACK);
-  assign s1_sync_found = s1_status.sync && !status_r[s1_slot_r].sync;
-  assign s1_band_bad = ((s1_cfg_r.band == BAND_L1) ? i_sample.l1.bad : i_sample.l2.bad)
-                    || i_band_slip[s1_cfg_r.band];
-
-  // Any bad sample of the band marks the channel until it enters TRACK again. The entry restarts
-  // the mark from the bad flag of the integration in progress, so a fault after the dump that
-  // decided the entry still counts.
-  assign s1_band_slip = (s1_enter_track ? s1_state.bad : band_slip_r[s1_slot_r]) || s1_band_bad;
-  assign s1_discontinuous = discontinuous_r[s1_slot_r] || s1_loaded || s1_status.slip
-                         || s1_sync_found;
-
-  // SNAPSHOT AND LATE REPORTS
+  // LATE AND LOAD REPORTS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_snap_valid   <= 1'b0;
       o_upd_late     <= 1'b0;
       o_load_refused <= 1'b0;
       o_load_applied <= 1'b0;
       o_late_slot    <= '0;
     end else begin
-      o_snap_valid   <= s1_valid_r && s1_snap_r;
       o_upd_late     <= s1_valid_r && s1_late;
       o_load_refused <= s1_valid_r && s1_refused;
       o_load_applied <= s1_valid_r && s1_loaded;
       o_late_slot    <= s1_slot_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_snap.channel       <= chan_t'(LANE * SLOTS_USED) + chan_t'(s1_slot_r);
-    o_snap.epoch         <= s1_state.phase.epoch;
-    o_snap.chip          <= s1_state.phase.chip;
-    o_snap.chip_frac     <= s1_state.phase.code_frac[31:16];
-    o_snap.carr_cycles   <= s1_state.phase.carr_cycles;
-    o_snap.carr_frac     <= s1_state.phase.carr_frac[31:16];
-    o_snap.carr_rate     <= s1_state.phase.carr_rate;
-    o_snap.code_rate     <= s1_state.phase.code_rate;
-    o_snap.status        <= s1_status;
-    o_snap.last_dump_bad <= last_dump_bad_r[s1_slot_r];
-    o_snap.discontinuous <= s1_discontinuous;
-    o_snap.band_slip     <= s1_band_slip;
   end
 
   // STAGE 2: NCO ADVANCE AND CODE FETCH
@@ -353,7 +318,7 @@ module mls_lane
       .i_status         (s2_status_r),
       .i_cfg            (i_chan_cfg[s2_slot_r]),
       .i_slot           (s2_slot_r),
-      .i_reload_req     (reload_req_r[s2_slot_r] || reload_failed_r[s2_slot_r]),
+      .i_reload_req     (s2_reload),
       .i_load_fetch_need(pend_fetch_need),
       .i_load_fetch_addr(pend_fetch_addr),
       .o_state          (s2_next),
@@ -374,33 +339,9 @@ module mls_lane
       .o_fetch_index    (s2_fetch_index)
   );
 
-  // CODE MEMORY
   logic lane_read;
 
   assign lane_read = s2_valid_r && s2_fetch_valid;
-
-  mls_lane_codemem #(
-      .CODE_WORDS  (CODE_WORDS),
-      .CODE_READERS(CODE_READERS)
-  ) u_codemem (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_lane_valid   (lane_read),
-      .i_lane_addr    (s2_fetch_addr),
-      .o_lane_word    (mem_word),
-      .o_lane_pilot_ok(mem_pilot_ok),
-      .o_lane_data_ok (mem_data_ok),
-      .i_cw_valid     (i_cw_valid),
-      .o_cw_ready     (o_cw_ready),
-      .i_cw_addr      (i_cw_addr),
-      .i_cw_data      (i_cw_data),
-      .i_cw_corrupt   (i_cw_corrupt),
-      .i_cr_valid     (i_cr_valid),
-      .o_cr_ready     (o_cr_ready),
-      .i_cr_addr      (i_cr_addr),
-      .o_cr_rvalid    (o_cr_rvalid),
-      .o_cr_rdata     (o_cr_rdata)
-  );
 
   // STAGE 3: REPLICA AND CARRIER WIPE
   logic                                s3_valid_r;
@@ -453,6 +394,32 @@ module mls_lane
     s3_fetch_index_r  <= s2_fetch_index;
   end
 
+  // CODE MEMORY
+  // The fetch is decided behind the NCO advance, so its address is registered and the memory is
+  // read a cycle later. The word lands in the write-back stage.
+  mls_lane_codemem #(
+      .CODE_WORDS  (CODE_WORDS),
+      .CODE_READERS(CODE_READERS)
+  ) u_codemem (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lane_valid   (s3_fetch_valid_r),
+      .i_lane_addr    (s3_fetch_addr_r),
+      .o_lane_word    (mem_word),
+      .o_lane_pilot_ok(mem_pilot_ok),
+      .o_lane_data_ok (mem_data_ok),
+      .i_cw_valid     (i_cw_valid),
+      .o_cw_ready     (o_cw_ready),
+      .i_cw_addr      (i_cw_addr),
+      .i_cw_data      (i_cw_data),
+      .i_cw_corrupt   (i_cw_corrupt),
+      .i_cr_valid     (i_cr_valid),
+      .o_cr_ready     (o_cr_ready),
+      .i_cr_addr      (i_cr_addr),
+      .o_cr_rvalid    (o_cr_rvalid),
+      .o_cr_rdata     (o_cr_rdata)
+  );
+
   // CARRIER CYCLE COUNT
   slot_state_t s3_advanced;
 
@@ -462,11 +429,6 @@ module mls_lane
                                   + {32{s3_state_r.phase.carr_rate[31]}}
                                   + 32'(s3_carr_carry_r);
   end
-
-  logic s3_read_error;
-
-  assign fill_valid    = s3_fetch_valid_r && !s3_fetch_own_r;
-  assign s3_read_error = s3_valid_r && s3_fetch_valid_r && !(mem_pilot_ok && mem_data_ok);
 
   chan_cfg_t                 s3_cfg;
   band_sample_t              s3_sample;
@@ -498,227 +460,95 @@ module mls_lane
   );
 
   // STAGE 4: ACCUMULATE, DUMP AND WRITE BACK
-  logic                      s4_valid_r;
-  logic         [SLOT_W-1:0] s4_slot_r;
-  logic         [SLOT_W-1:0] s4_write_slot_r;  // copy for the state RAM address
-  stime_t                    s4_time_r;
-  slot_state_t               s4_state_r;
-  chan_status_t              s4_status_r;
-  logic                      s4_dump_r;
-  replica_t     [  ARMS-1:0] s4_replica_r;
-  logic signed  [WIPE_W-1:0] s4_wipe_i_r;
-  logic signed  [WIPE_W-1:0] s4_wipe_q_r;
-  logic                      s4_parity_r;
-  logic                      s4_read_error_r;
-  logic                      s4_bad_r;
-  logic                      s4_add_r;
-  logic                      s4_fill_r;
-  logic                      s4_fill_sec_r;
-  logic         [       1:0] s4_fill_index_r;
-  code_word_t                s4_fill_word_r;
-  logic                      s4_fill_pilot_ok_r;
-  logic                      s4_fill_data_ok_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
-      s4_fill_r <= 1'b0;
-      s4_read_error_r <= 1'b0;
-    end else begin
-      s4_valid_r <= s3_valid_r;
-      s4_fill_r <= s3_fetch_valid_r && s3_fetch_own_r;
-      s4_read_error_r <= s3_read_error;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s4_slot_r          <= s3_slot_r;
-    s4_write_slot_r    <= s3_slot_r;
-    s4_time_r          <= s3_time_r;
-    s4_state_r         <= s3_advanced;
-    s4_status_r        <= s3_status_r;
-    s4_dump_r          <= s3_dump_r;
-    s4_replica_r       <= s3_replica;
-    s4_wipe_i_r        <= s3_wipe_i;
-    s4_wipe_q_r        <= s3_wipe_q;
-    s4_parity_r        <= s3_parity;
-    s4_bad_r           <= s3_sample.bad;
-    s4_add_r           <= (s3_status_r.state != ST_IDLE) && !s3_sample.bad;
-    s4_fill_sec_r      <= s3_fetch_sec_r;
-    s4_fill_index_r    <= s3_fetch_index_r;
-    s4_fill_word_r     <= mem_word;
-    s4_fill_pilot_ok_r <= mem_pilot_ok;
-    s4_fill_data_ok_r  <= mem_data_ok;
-  end
-
-  logic                                    s4_active;
-  logic [       ACCS-1:0][ACC_STORE_W-1:0] s4_acc;
-  logic                                    s4_saturated;
-  logic [            5:0]                  s4_sec_position;
-  logic [SEC_INDEX_W-1:0]                  s4_sec_index;
-  logic [SEC_INDEX_W-1:0]                  s4_sec_len;
-
-  assign s4_sec_len = i_chan_cfg[s4_slot_r].sec_len;
-  assign s4_active  = s4_status_r.state != ST_IDLE;
-
-  mls_lane_acc #(
-      .ACC_WIDTH(ACC_WIDTH)
-  ) u_acc (
-      .i_acc      (s4_state_r.acc),
-      .i_replica  (s4_replica_r),
-      .i_wipe_i   (s4_wipe_i_r),
-      .i_wipe_q   (s4_wipe_q_r),
-      .i_enable   (s4_add_r),
-      .o_acc      (s4_acc),
-      .o_saturated(s4_saturated)
-  );
-
-  // secondary entry k holds index + k - 1
-  always_comb begin
-    case (s4_fill_index_r)
-      2'(WIN_PREV): s4_sec_index = sec_prev(s4_state_r.phase.sec_index, s4_sec_len);
-      2'(WIN_NEXT): s4_sec_index = sec_next(s4_state_r.phase.sec_index, s4_sec_len);
-      default: s4_sec_index = s4_state_r.phase.sec_index;
-    endcase
-  end
-
-  assign s4_sec_position = s4_sec_index[5:0];
-
-  logic s4_int_bad;
-  logic s4_int_parity;
-  logic s4_int_saturated;
+  logic s4_read_error;
+  logic s4_sample_bad;
+  logic s4_push;
   logic s4_dump_bad;
 
-  assign s4_int_bad = s4_state_r.bad || (s4_active && s4_bad_r);
-  assign s4_int_parity = s4_state_r.parity || (s4_active && s4_parity_r) || s4_read_error_r;
-  assign s4_int_saturated = s4_state_r.saturated || (s4_active && s4_saturated);
-  assign s4_dump_bad      = s4_int_bad || s4_int_parity || reload_req_r[s4_slot_r]
-                         || reload_failed_r[s4_slot_r];
-
-  always_comb begin
-    wb_state = s4_state_r;
-    wb_state.acc = s4_acc;
-    wb_state.bad = s4_int_bad;
-    wb_state.parity = s4_int_parity;
-    wb_state.saturated = s4_int_saturated;
-    if (s4_dump_r) begin
-      wb_state.acc = '0;
-      wb_state.bad = 1'b0;
-      wb_state.parity = 1'b0;
-      wb_state.saturated = 1'b0;
-    end
-    if (s4_fill_r && !s4_fill_sec_r) begin
-      wb_state.words[s4_fill_index_r] = '{
-          valid: 1'b1,
-          pilot_ok: s4_fill_pilot_ok_r,
-          data_ok: s4_fill_data_ok_r,
-          word: s4_fill_word_r
-      };
-    end
-    if (s4_fill_r && s4_fill_sec_r) begin
-      wb_state.sec[s4_fill_index_r] = '{
-          valid: 1'b1,
-          ok: sec_ok(s4_fill_pilot_ok_r, s4_fill_data_ok_r, s4_sec_position[5]),
-          value: sec_value(s4_fill_word_r, s4_sec_position)
-      };
-    end
-  end
-
-  assign wb_valid = s4_valid_r;
-  assign wb_slot  = s4_write_slot_r;
-
-  // DUMP FIFO
-  dump_t fifo_in;
-  logic  fifo_push;
-  logic  fifo_full;
-
-  always_comb begin
-    fifo_in.channel   = chan_t'(LANE * SLOTS_USED) + chan_t'(s4_slot_r);
-    fifo_in.sample    = s4_time_r;
-    fifo_in.bad       = s4_dump_bad;
-    fifo_in.parity    = s4_int_parity;
-    fifo_in.reload    = reload_req_r[s4_slot_r] || reload_failed_r[s4_slot_r];
-    fifo_in.saturated = s4_int_saturated;
-    fifo_in.phase     = s4_state_r.phase;
-    fifo_in.status    = s4_status_r;
-    for (int k = 0; k < int'(ACCS); k++) begin
-      fifo_in.acc[k] = s4_acc[k];
-    end
-  end
-
-  assign fifo_push = s4_valid_r && s4_dump_r;
-
-  mls_lane_fifo u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (fifo_push),
-      .i_dump (fifo_in),
-      .o_valid(o_dump_valid),
-      .i_pop  (i_dump_pop),
-      .o_dump (o_dump),
-      .o_full (fifo_full)
+  mls_lane_writeback #(
+      .LANE      (LANE),
+      .SLOTS_USED(SLOTS_USED),
+      .ACC_WIDTH (ACC_WIDTH)
+  ) u_writeback (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (s3_valid_r),
+      .i_slot           (s3_slot_r),
+      .i_time           (s3_time_r),
+      .i_state          (s3_advanced),
+      .i_status         (s3_status_r),
+      .i_dump           (s3_dump_r),
+      .i_replica        (s3_replica),
+      .i_wipe_i         (s3_wipe_i),
+      .i_wipe_q         (s3_wipe_q),
+      .i_parity         (s3_parity),
+      .i_sample_bad     (s3_sample.bad),
+      .i_sec_len        (s3_cfg.sec_len),
+      .i_fetch_valid    (s3_fetch_valid_r),
+      .i_fetch_own      (s3_fetch_own_r),
+      .i_fetch_sec      (s3_fetch_sec_r),
+      .i_fetch_index    (s3_fetch_index_r),
+      .i_fetch_addr     (s3_fetch_addr_r),
+      .i_mem_word       (mem_word),
+      .i_mem_pilot_ok   (mem_pilot_ok),
+      .i_mem_data_ok    (mem_data_ok),
+      .i_reload_req     (reload_req),
+      .i_reload_failed  (reload_failed),
+      .o_wb_valid       (wb_valid),
+      .o_wb_slot        (wb_slot),
+      .o_wb_state       (wb_state),
+      .o_slot           (s4_slot),
+      .o_fill_valid     (fill_valid),
+      .o_fill_addr      (s4_fill_addr),
+      .o_read_error     (s4_read_error),
+      .o_sample_bad     (s4_sample_bad),
+      .o_push           (s4_push),
+      .o_dump_bad       (s4_dump_bad),
+      .o_dump_valid     (o_dump_valid),
+      .i_dump_pop       (i_dump_pop),
+      .o_dump           (o_dump),
+      .o_boundary_valid (o_boundary_valid),
+      .o_boundary_slot  (o_boundary_slot),
+      .o_boundary_sample(o_boundary_sample)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_boundary_valid <= 1'b0;
-    end else begin
-      o_boundary_valid <= fifo_push;
-    end
-  end
+  // CONTROL STATE AND SNAPSHOTS
+  mls_lane_control #(
+      .LANE      (LANE),
+      .SLOTS_USED(SLOTS_USED)
+  ) u_control (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (s1_valid_r),
+      .i_slot         (s1_slot_r),
+      .i_snap         (s1_snap_r),
+      .i_cfg          (s1_cfg_r),
+      .i_state        (s1_state),
+      .i_status       (s1_status),
+      .i_loaded       (s1_loaded),
+      .i_sample       (i_sample),
+      .i_band_slip    (i_band_slip),
+      .o_status       (s1_status_before),
+      .i_fetch_slot   (s2_slot_r),
+      .o_fetch_reload (s2_reload),
+      .i_wb_slot      (s4_slot),
+      .i_sample_bad   (s4_sample_bad),
+      .i_push         (s4_push),
+      .i_dump_bad     (s4_dump_bad),
+      .i_read_error   (s4_read_error),
+      .o_reload_req   (reload_req),
+      .o_reload_failed(reload_failed),
+      .i_reload_done  (i_reload_done),
+      .i_reload_slot  (i_reload_slot),
+      .i_reload_ok    (i_reload_ok),
+      .o_snap_valid   (o_snap_valid),
+      .o_snap         (o_snap)
+  );
 
-  always_ff @(posedge i_clk) begin
-    o_boundary_slot   <= s4_slot_r;
-    o_boundary_sample <= s4_time_r;
-  end
-
-  // CONTROL STATE UPDATE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      band_slip_r     <= '0;
-      discontinuous_r <= '0;
-      last_dump_bad_r <= '0;
-      reload_req_r    <= '0;
-      reload_failed_r <= '0;
-      for (int s = 0; s < int'(SLOTS); s++) begin
-        status_r[s] <= '{state: ST_IDLE, slip: 1'b0, sync: 1'b0, sec_invert: 1'b0};
-      end
-    end else begin
-      if (s1_valid_r) begin
-        status_r[s1_slot_r]        <= s1_status;
-        band_slip_r[s1_slot_r]     <= s1_band_slip;
-        discontinuous_r[s1_slot_r] <= s1_discontinuous && !s1_snap_r;
-      end
-
-      if (s4_valid_r && s4_active && s4_bad_r) begin
-        discontinuous_r[s4_slot_r] <= 1'b1;
-      end
-      if (fifo_push) begin
-        last_dump_bad_r[s4_slot_r] <= s4_dump_bad;
-      end
-
-      // A failed reload clears the request too. The ERROR state of the channel applies only
-      // UPDATE_DELAY samples later, so the bad words are not fetched again until a state load or
-      // IDLE, to avoid a request and a failed reload on every pass.
-      if (s1_valid_r && (s1_loaded || (s1_status.state == ST_IDLE))) begin
-        reload_failed_r[s1_slot_r] <= 1'b0;
-      end
-      if (i_reload_done) begin
-        reload_req_r[i_reload_slot] <= 1'b0;
-        if (!i_reload_ok) begin
-          reload_failed_r[i_reload_slot] <= 1'b1;
-        end
-      end
-      if (s3_read_error && !reload_failed_r[s3_slot_r]) begin
-        reload_req_r[s3_slot_r] <= 1'b1;
-      end
-    end
-  end
-
-  assign o_reload_req = reload_req_r;
+  assign o_reload_req = reload_req;
 
   logic unused_bits;
-  assign unused_bits = ^{i_glb_cfg, i_tick, s4_sec_index[SEC_INDEX_W-1:6]};
+  assign unused_bits = ^{i_glb_cfg, i_tick};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -768,20 +598,6 @@ module mls_lane
   a_update_slot_populated :
   assert property (p_update_slot_populated);
 
-  property p_reload_done_requested;
-    @(posedge i_clk) disable iff (!i_rst_n) i_reload_done |-> reload_req_r[i_reload_slot];
-  endproperty
-  a_reload_done_requested :
-  assert property (p_reload_done_requested);
-
-  // All slots dumping in one frame fit without a pop, and the loop engine drains them long before
-  // the slots dump again.
-  property p_dump_fifo_room;
-    @(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> !fifo_full;
-  endproperty
-  a_dump_fifo_room :
-  assert property (p_dump_fifo_room);
-
   property p_due_update_pending;
     @(posedge i_clk) disable iff (!i_rst_n) (s1_valid_r && s1_due_r) |-> pend_valid;
   endproperty
@@ -830,6 +646,55 @@ module mls_lane
   endproperty
   a_write_back_in_frame :
   assert property (p_write_back_in_frame);
+
+  // LOAD REPORTS
+  logic [SLOTS-1:0] load_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_pending_r <= '0;
+    end else begin
+      if (s1_consume) begin
+        load_pending_r[s1_slot_r] <= 1'b0;
+      end
+      if (i_upd_valid) begin
+        load_pending_r[i_upd_slot] <= i_upd.load;
+      end
+    end
+  end
+
+  property p_load_report_pending;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && (s1_loaded || s1_refused)) |-> load_pending_r[s1_slot_r];
+  endproperty
+  a_load_report_pending :
+  assert property (p_load_report_pending);
+
+  property p_load_reported;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (s1_consume && load_pending_r[s1_slot_r]) |-> (s1_loaded != s1_refused);
+  endproperty
+  a_load_reported :
+  assert property (p_load_reported);
+
+  property p_load_applied_or_refused;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_load_applied && o_load_refused);
+  endproperty
+  a_load_applied_or_refused :
+  assert property (p_load_applied_or_refused);
+
+  // A replaced load would never be reported.
+  property p_load_not_replaced;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> (!load_pending_r[i_upd_slot] || (s1_consume && (s1_slot_r == i_upd_slot)));
+  endproperty
+  a_load_not_replaced :
+  assert property (p_load_not_replaced);
+
+  initial begin
+    assert (LANE + SLOTS_USED + 4 < FRAME_CYCLES)
+    else $error("the last slot must be written back inside its frame");
+  end
 `endif
 
 endmodule

@@ -58,6 +58,7 @@ module mls_lane_apply
       loaded.acc           = '0;
       loaded.bad           = 1'b0;
       loaded.parity        = 1'b0;
+      loaded.reload        = 1'b0;
       loaded.saturated     = 1'b0;
     end
     if (sync_shift) begin

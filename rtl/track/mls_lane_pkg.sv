@@ -46,6 +46,7 @@ package mls_lane_pkg;
     logic [ACCS-1:0][ACC_STORE_W-1:0] acc;
     logic                             bad;
     logic                             parity;
+    logic                             reload;         // reload pending at a sample of it
     logic                             saturated;
   } slot_state_t;
 

@@ -1,0 +1,154 @@
+// Per-slot control state of a lane: applied status, measurement marks, reload requests and snapshots.
+module mls_lane_control
+  import mls_pkg::*;
+  import mls_lane_pkg::*;
+#(
+    parameter int unsigned LANE = 0,
+    parameter int unsigned SLOTS_USED = 16
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_valid,
+    input  logic         [SLOT_W-1:0] i_slot,
+    input  logic                      i_snap,
+    input  chan_cfg_t                 i_cfg,
+    input  slot_state_t               i_state,
+    input  chan_status_t              i_status,
+    input  logic                      i_loaded,
+    input  sample_pair_t              i_sample,
+    input  logic                      i_band_slip    [2],
+    output chan_status_t              o_status,
+    input  logic         [SLOT_W-1:0] i_fetch_slot,
+    output logic                      o_fetch_reload,
+    input  logic         [SLOT_W-1:0] i_wb_slot,
+    input  logic                      i_sample_bad,
+    input  logic                      i_push,
+    input  logic                      i_dump_bad,
+    input  logic                      i_read_error,
+    output logic         [ SLOTS-1:0] o_reload_req,
+    output logic         [ SLOTS-1:0] o_reload_failed,
+    input  logic                      i_reload_done,
+    input  logic         [SLOT_W-1:0] i_reload_slot,
+    input  logic                      i_reload_ok,
+    output logic                      o_snap_valid,
+    output snap_t                     o_snap
+);
+
+  // PER-SLOT STATE
+  chan_status_t             status_r                                            [SLOTS];
+  logic         [SLOTS-1:0] band_slip_r;
+  logic         [SLOTS-1:0] discontinuous_r;
+  logic         [SLOTS-1:0] last_dump_bad_r;
+  logic         [SLOTS-1:0] reload_req_r;
+  logic         [SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
+
+  assign o_status        = status_r[i_slot];
+  assign o_fetch_reload  = reload_req_r[i_fetch_slot] || reload_failed_r[i_fetch_slot];
+  assign o_reload_req    = reload_req_r;
+  assign o_reload_failed = reload_failed_r;
+
+  // DISCONTINUITY AND BAND SLIP
+  logic enter_track;
+  logic sync_found;
+  logic band_bad;
+  logic band_slip;
+  logic discontinuous;
+  logic half_cycle;
+  logic half_cycle_before;
+
+  assign enter_track = (i_status.state == ST_TRACK) && (o_status.state != ST_TRACK);
+  assign sync_found = i_status.sync && !o_status.sync;
+  assign band_bad = ((i_cfg.band == BAND_L1) ? i_sample.l1.bad : i_sample.l2.bad)
+                 || i_band_slip[i_cfg.band];
+
+  // Any bad sample of the band marks the channel until it enters TRACK again. The entry restarts
+  // the mark from the bad flag of the integration in progress, so a fault after the dump that
+  // decided the entry still counts.
+  assign band_slip = (enter_track ? i_state.bad : band_slip_r[i_slot]) || band_bad;
+  assign discontinuous = discontinuous_r[i_slot] || i_loaded || i_status.slip || sync_found
+                      || (half_cycle != half_cycle_before);
+
+  // inverted pilot replica, reported half a cycle back
+  assign half_cycle = (i_cfg.signal_type == SIG_L1C) && i_status.sync && i_status.sec_invert;
+  assign half_cycle_before = (i_cfg.signal_type == SIG_L1C) && o_status.sync && o_status.sec_invert;
+
+  // SNAPSHOT RECORD
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_snap_valid <= 1'b0;
+    end else begin
+      o_snap_valid <= i_valid && i_snap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_snap.channel <= chan_t'(LANE * SLOTS_USED) + chan_t'(i_slot);
+    o_snap.epoch <= i_state.phase.epoch;
+    o_snap.chip <= i_state.phase.chip;
+    o_snap.chip_frac <= i_state.phase.code_frac[31:16];
+    o_snap.carr_cycles   <= i_state.phase.carr_cycles - 32'(half_cycle && !i_state.phase.carr_frac[31]);
+    o_snap.carr_frac <= {i_state.phase.carr_frac[31] ^ half_cycle, i_state.phase.carr_frac[30:16]};
+    o_snap.carr_rate <= i_state.phase.carr_rate;
+    o_snap.code_rate <= i_state.phase.code_rate;
+    o_snap.status <= i_status;
+    o_snap.last_dump_bad <= last_dump_bad_r[i_slot];
+    o_snap.discontinuous <= discontinuous;
+    o_snap.band_slip <= band_slip;
+  end
+
+  // STATE UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      band_slip_r     <= '0;
+      discontinuous_r <= '0;
+      last_dump_bad_r <= '0;
+      reload_req_r    <= '0;
+      reload_failed_r <= '0;
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        status_r[s] <= '{state: ST_IDLE, slip: 1'b0, sync: 1'b0, sec_invert: 1'b0};
+      end
+    end else begin
+      if (i_valid) begin
+        status_r[i_slot]        <= i_status;
+        band_slip_r[i_slot]     <= band_slip;
+        discontinuous_r[i_slot] <= discontinuous && !i_snap;
+      end
+
+      if (i_sample_bad) begin
+        discontinuous_r[i_wb_slot] <= 1'b1;
+      end
+      if (i_push) begin
+        last_dump_bad_r[i_wb_slot] <= i_dump_bad;
+      end
+
+      // A failed reload clears the request too. The ERROR state of the channel applies only
+      // UPDATE_DELAY samples later, so the bad words are not fetched again until a state load or
+      // IDLE, to avoid a request and a failed reload on every pass.
+      if (i_valid && (i_loaded || (i_status.state == ST_IDLE))) begin
+        reload_failed_r[i_slot] <= 1'b0;
+      end
+      if (i_reload_done) begin
+        reload_req_r[i_reload_slot] <= 1'b0;
+        if (!i_reload_ok) begin
+          reload_failed_r[i_reload_slot] <= 1'b1;
+        end
+      end
+      if (i_read_error && !reload_failed_r[i_wb_slot]) begin
+        reload_req_r[i_wb_slot] <= 1'b1;
+      end
+    end
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{i_cfg, i_state};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_reload_done_requested;
+    @(posedge i_clk) disable iff (!i_rst_n) i_reload_done |-> reload_req_r[i_reload_slot];
+  endproperty
+  a_reload_done_requested :
+  assert property (p_reload_done_requested);
+`endif
+
+endmodule
