@@ -64,7 +64,7 @@ struct Dump {
   int slot = 0;
   uint64_t sample = 0;
   int64_t acc[kAccs] = {};
-  bool bad = false, parity = false, saturated = false;
+  bool bad = false, parity = false, reload = false, saturated = false;
   Phase phase;
   Status status;
 };
@@ -97,7 +97,7 @@ struct Channel {
   bool pending = false;
   Update upd;
   int64_t acc[kAccs] = {};
-  bool bad = false, parity = false, saturated = false;
+  bool bad = false, parity = false, reload = false, saturated = false;
   bool cl_prev_known = false;
   bool last_dump_bad = false;
   bool discontinuous = false;
@@ -129,7 +129,7 @@ class Lane {
   std::vector<std::vector<uint32_t>> cm_seq, cl_seq;
   std::deque<Dump> dumps;
   std::deque<Snap> snaps;
-  std::deque<int> late_events, refused_events;
+  std::deque<int> late_events, refused_events, applied_events;
   std::vector<bool> reload_pending;
 
   Lane(int slots, int acc_w) : slots_used(slots), acc_width(acc_w) {
@@ -245,9 +245,10 @@ class Lane {
     if (late) late_events.push_back(s);
     Status old = c.status;
     if (u.load) {
+      applied_events.push_back(s);
       c.ph = u.phase;
       for (auto& a : c.acc) a = 0;
-      c.bad = c.parity = c.saturated = false;
+      c.bad = c.parity = c.reload = c.saturated = false;
       c.cl_prev_known = false;
       c.discontinuous = true;
       if (c.cfg.l2c) {
@@ -307,7 +308,25 @@ class Lane {
     }
     c.status = u.status;
     if (c.status.sync && !old.sync) c.discontinuous = true;
+    if (half_cycle(c.cfg, c.status) != half_cycle(c.cfg, old)) c.discontinuous = true;
     if (c.status.state == kTrack && old.state != kTrack) c.band_slip = c.bad;
+  }
+
+  // The pilot replica is inverted at inverted polarity, and the snapshot reports the carrier half a
+  // cycle back.
+  static bool half_cycle(const Config& cfg, const Status& status) {
+    return !cfg.l2c && status.sync && status.sec_invert;
+  }
+
+  static Phase reported(const Channel& c) {
+    Phase p = c.ph;
+    if (half_cycle(c.cfg, c.status)) {
+      uint64_t carr = (static_cast<uint64_t>(static_cast<uint32_t>(p.carr_cycles)) << 32) | p.carr_frac;
+      carr -= uint64_t{1} << 31;
+      p.carr_cycles = static_cast<int32_t>(carr >> 32);
+      p.carr_frac = static_cast<uint32_t>(carr);
+    }
+    return p;
   }
 
   void process(uint64_t t, const Sample samples[2], const bool band_slip[2], bool snap) {
@@ -319,7 +338,7 @@ class Lane {
       if (snap) {
         Snap r;
         r.slot = s;
-        r.phase = c.ph;
+        r.phase = reported(c);
         r.status = c.status;
         r.last_dump_bad = c.last_dump_bad;
         r.discontinuous = c.discontinuous;
@@ -330,6 +349,7 @@ class Lane {
       bool active = c.status.state != kIdle;
       const Sample& x = samples[c.cfg.band];
       if (active) {
+        if (reload_pending[s]) c.reload = true;
         int k = c.ph.carr_frac >> 27;
         int cs = carrier_cos(k), sn = carrier_sin(k);
         int wi = x.i * cs + x.q * sn;
@@ -383,15 +403,16 @@ class Lane {
       d.slot = s;
       d.sample = t;
       for (int k = 0; k < kAccs; k++) d.acc[k] = c.acc[k];
-      d.bad = c.bad || c.parity || reload_pending[s];
+      d.bad = c.bad || c.parity || c.reload;
       d.parity = c.parity;
+      d.reload = c.reload;
       d.saturated = c.saturated;
       d.phase = c.ph;
       d.status = c.status;
       dumps.push_back(d);
       c.last_dump_bad = d.bad;
       for (auto& a : c.acc) a = 0;
-      c.bad = c.parity = c.saturated = false;
+      c.bad = c.parity = c.reload = c.saturated = false;
     }
   }
 };

@@ -23,6 +23,8 @@ sources=(
   "$root/rtl/track/mls_lane_arms.sv"
   "$root/rtl/track/mls_lane_acc.sv"
   "$root/rtl/track/mls_lane_fifo.sv"
+  "$root/rtl/track/mls_lane_writeback.sv"
+  "$root/rtl/track/mls_lane_control.sv"
   "$root/rtl/track/mls_lane.sv"
 )
 

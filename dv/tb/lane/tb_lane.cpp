@@ -80,7 +80,8 @@ const Layout kPhase{{{"carr_cycles", 32}, {"carr_frac", 32}, {"carr_rate", 32}, 
 const Layout kStatus{{{"state", 3}, {"slip", 1}, {"sync", 1}, {"sec_invert", 1}}};
 const Layout kUpd{{{"apply", 64}, {"set_rates", 1}, {"carr_rate", 32}, {"code_rate", 32}, {"step", 1},
                    {"step_sixteenths", 8}, {"load", 1}, {"phase", 292}, {"status", 6}}};
-const Layout kDump{{{"channel", 5}, {"sample", 64}, {"acc", 384}, {"bad", 1}, {"parity", 1}, {"saturated", 1},
+const Layout kDump{{{"channel", 5}, {"sample", 64}, {"acc", 384}, {"bad", 1}, {"parity", 1}, {"reload", 1},
+                    {"saturated", 1},
                     {"phase", 292}, {"status", 6}}};
 const Layout kSnap{{{"channel", 5}, {"epoch", 16}, {"chip", 15}, {"chip_frac", 16}, {"carr_cycles", 32},
                     {"carr_frac", 16}, {"carr_rate", 32}, {"code_rate", 32}, {"status", 6}, {"last_dump_bad", 1},
@@ -211,7 +212,7 @@ class Bench {
   std::vector<uint64_t> dump_log;
   std::set<std::pair<int, int>> arm_pairs;
   size_t next_pair = 0;
-  int late_seen = 0, refused_seen = 0;
+  int late_seen = 0, refused_seen = 0, applied_seen = 0;
 
   uint64_t rand(uint64_t n) { return rng() % n; }
 
@@ -382,14 +383,14 @@ class Bench {
       ok = ok && v == d.acc[k];
     }
     ok = ok && get(w, kDump.lsb("bad"), 1) == d.bad && get(w, kDump.lsb("parity"), 1) == d.parity &&
-         get(w, kDump.lsb("saturated"), 1) == d.saturated;
+         get(w, kDump.lsb("reload"), 1) == d.reload && get(w, kDump.lsb("saturated"), 1) == d.saturated;
     ok = ok && same_phase(get_phase(w, kDump.lsb("phase")), d.phase);
     ok = ok && get(w, kDump.lsb("status"), 6) == pack_status(d.status);
     check("dump records").hits++;
     if (!ok) {
-      std::printf("  slot %d sample %llu/%llu bad %d/%d parity %d/%d P %d/%lld\n", slot,
+      std::printf("  slot %d sample %llu/%llu bad %d/%d parity %d/%d reload %d/%d P %d/%lld\n", slot,
                   (unsigned long long)sample, (unsigned long long)d.sample, (int)get(w, kDump.lsb("bad"), 1), d.bad,
-                  (int)get(w, kDump.lsb("parity"), 1), d.parity,
+                  (int)get(w, kDump.lsb("parity"), 1), d.parity, (int)get(w, kDump.lsb("reload"), 1), d.reload,
                   (int)(int32_t)get(w, kDump.lsb("acc") + 64, 32), (long long)d.acc[2]);
       Phase got = get_phase(w, kDump.lsb("phase"));
       std::printf("  chip %u/%u frac %08x/%08x cm %08x/%08x cl %08x/%08x count %u/%u mod33 %u/%u epoch %u/%u\n",
@@ -403,7 +404,7 @@ class Bench {
     if (ok) check(model.ch[slot].cfg.l2c ? "L2C dumps" : "L1C dumps").hits++;
     if (d.parity) check("parity zeroes chips").hits++;
     if (d.saturated) check("accumulator saturation").hits++;
-    if (slot == parity_slot && d.bad && !d.parity && reload_state >= 1) check("dumps bad during reload").hits++;
+    if (slot == parity_slot && d.bad && d.reload && !d.parity && reload_state >= 1) check("dumps bad during reload").hits++;
     if (slot == parity_slot && reload_state == 3 && !d.bad) check("dumps good after reload").hits++;
     if (crowded) return;
     // the next update, as the loop engine would post it
@@ -474,6 +475,8 @@ class Bench {
     ok = ok && get(w, kSnap.lsb("band_slip"), 1) == s.band_slip;
     check("snapshot records").hits++;
     if (s.band_slip) check("band slip sticky").hits++;
+    if (s.status.state != kIdle && s.status.sync && s.status.sec_invert && ok)
+      check("carrier phase at inverted polarity").hits++;
     if (!ok) fail("snapshot records", "snapshot differs from the model", t);
   }
 
@@ -579,6 +582,14 @@ class Bench {
         fail("late state load", "unexpected refusal", t);
       else
         model.refused_events.pop_front();
+    }
+    if (dut->o_load_applied) {
+      applied_seen++;
+      if (dut->o_load_refused) fail("state load reports", "applied and refused together", t);
+      if (model.applied_events.empty() || model.applied_events.front() != dut->o_late_slot)
+        fail("state load reports", "unexpected applied report", t);
+      else
+        model.applied_events.pop_front();
     }
     if (dut->o_boundary_valid) boundary_log.push_back((uint64_t(dut->o_boundary_slot) << 56) | dut->o_boundary_sample);
     bool requested = (dut->o_reload_req >> parity_slot) & 1u;
@@ -857,9 +868,10 @@ int main(int argc, char** argv) {
     // L2C code steps across the CM period end and the CL reload, and loads at any CL position
     if (b.t > late_load_at + 100) b.l2c_directed();
 
-    // rewrite the corrupt word once the channel is well inside the following word
+    // Rewrite the corrupt word near the end of the following word, past the dump at chip 372, so the
+    // reload spans a dump boundary and the next integration holds no zeroed chip.
     uint32_t chip = b.model.ch[b.parity_slot].ph.chip;
-    if (b.reload_state == 1 && chip >= 32 * (b.parity_word + 1) + 8 && chip < 32 * (b.parity_word + 1) + 20) {
+    if (b.reload_state == 1 && chip >= 32 * (b.parity_word + 1) + 28 && chip < 32 * (b.parity_word + 2)) {
       b.writes.push_back({b.parity_slot, static_cast<int>(b.parity_word), b.good_word, false});
       b.reload_state = 2;
     }
@@ -895,8 +907,10 @@ int main(int argc, char** argv) {
   check("secondary sync shift").hits = b.model.ch[0].sync_shifts;
   check("late rate update").hits = b.late_seen;
   check("late state load").hits = b.refused_seen;
+  check("state load reports").hits = b.applied_seen;
   if (!b.model.late_events.empty()) fail("late rate update", "late report missing", b.t);
   if (!b.model.refused_events.empty()) fail("late state load", "refusal missing", b.t);
+  if (!b.model.applied_events.empty()) fail("state load reports", "applied report missing", b.t);
   if (b.model.snaps.size() != 0) fail("snapshot records", "snapshot missing", b.t);
   size_t leftover = 0;
   for (auto& d : b.model.dumps)
@@ -914,6 +928,7 @@ int main(int argc, char** argv) {
   check("dumps good after reload");
   check("band slip sticky");
   check("accumulator saturation");
+  check("carrier phase at inverted polarity");
 
   int passed = 0, failed = 0;
   for (auto& name : g_order) {
