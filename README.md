@@ -233,9 +233,10 @@ but do not fail it.
   only on an empty FIFO.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
-- At inverted secondary polarity the lane inverts the pilot replica and does
-  not step the carrier NCO, so the reported carrier phase keeps a half cycle
-  while `sec_invert` is set. No top-level test syncs at inverted polarity.
+- A bad sample in an integration that also holds a parity-marked read or a
+  pending code reload gives a dump with the parity or reload flag set, so
+  the dump shows the code fault and not the band fault. The channel's
+  band-slip mark still keeps its measurements invalid.
 - A reacquisition estimate is the phase after the dump's last sample but is
   used as the phase at it, so the reacquisition search sits one sample of
   code off (a quarter chip on the reduced builds). `recovery_episode` needs
@@ -266,8 +267,8 @@ but do not fail it.
   analysis, and about 768 bits of per-slot jump requests are still in flops.
 - Several modules are past the style's split at about 600 lines of logic
   (counting lines that are neither blank nor comments): `mls_verify.sv`
-  (908), `mls_loop.sv` (839), `mls_fft.sv` (783), `mls_lane.sv` (722) and
-  `mls_verify_task.sv` (696). The task sequencer was split once and still
+  (908), `mls_loop.sv` (839), `mls_fft.sv` (783) and `mls_verify_task.sv`
+  (696). The task sequencer was split once and still
   holds its datapath.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
