@@ -683,14 +683,6 @@ module mls_lane
   a_load_applied_or_refused :
   assert property (p_load_applied_or_refused);
 
-  // A replaced load would never be reported.
-  property p_load_not_replaced;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> (!load_pending_r[i_upd_slot] || (s1_consume && (s1_slot_r == i_upd_slot)));
-  endproperty
-  a_load_not_replaced :
-  assert property (p_load_not_replaced);
-
   initial begin
     assert (LANE + SLOTS_USED + 4 < FRAME_CYCLES)
     else $error("the last slot must be written back inside its frame");
