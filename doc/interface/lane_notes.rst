@@ -197,9 +197,11 @@ the load was applied and ``o_load_refused`` when it was refused as late or not
 ready. Each state load gets exactly one of the two, once, and no other update
 gets either. ``o_upd_late`` can come with ``o_load_applied`` in the same cycle
 when the load also carries a late L2C step. A new update replaces a pending
-one of its slot, and a replaced load gets no report. The loop engine therefore
-posts no other update to a channel while its load is pending, and an
-assertion in the lane checks it.
+one of its slot, and a replaced load gets no report. Because the loop engine
+posts no update from a dump while a load is pending, only a command or an
+ERROR entry can replace a load. Assertions in the lane check that every report
+belongs to a pending load and that a load is never both applied and
+refused.
 
 Bounds
 ~~~~~~
