@@ -27,12 +27,9 @@ state write-back         ``s+L+4``                    dump into the FIFO
 boundary pulse           ``s+L+5``                    dump at the FIFO head in ``s+L+6``
 =======================  ===========================  ==============================
 
-The lane decides the word to fetch in cycle ``s+L+2`` from the window before
-the sample's advance and registers its address, so the code memory is read a
-cycle later from a register. The word reaches the slot's window, and the
-pending load, in the write-back cycle. When the advance moves the window, the
-fetched entry moves with it, and the entry that the move empties is fetched
-in the slot's next pass.
+The lane decides the word to fetch in cycle ``s+L+2`` and registers its
+address, so the code memory is read a cycle later from a register. The word
+reaches the slot's window, and the pending load, in the write-back cycle.
 
 The other cycles of the code memory are spare. The DMA write port and the
 three readers share them round robin, one grant per cycle. A reader sees
