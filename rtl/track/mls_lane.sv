@@ -311,8 +311,6 @@ module mls_lane
   logic                              s2_fetch_own;
   logic                              s2_fetch_sec;
   logic       [           1:0]       s2_fetch_index;
-  logic                              s2_words_shift;
-  logic                              s2_sec_shift;
 
   mls_lane_nco #(
       .CODE_WORDS(CODE_WORDS)
@@ -339,9 +337,7 @@ module mls_lane
       .o_fetch_addr     (s2_fetch_addr),
       .o_fetch_own      (s2_fetch_own),
       .o_fetch_sec      (s2_fetch_sec),
-      .o_fetch_index    (s2_fetch_index),
-      .o_words_shift    (s2_words_shift),
-      .o_sec_shift      (s2_sec_shift)
+      .o_fetch_index    (s2_fetch_index)
   );
 
   logic lane_read;
@@ -367,8 +363,6 @@ module mls_lane
   logic                                s3_fetch_own_r;
   logic                                s3_fetch_sec_r;
   logic         [           1:0]       s3_fetch_index_r;
-  logic                                s3_words_shift_r;
-  logic                                s3_sec_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -399,8 +393,6 @@ module mls_lane
     s3_fetch_own_r    <= s2_fetch_own;
     s3_fetch_sec_r    <= s2_fetch_sec;
     s3_fetch_index_r  <= s2_fetch_index;
-    s3_words_shift_r  <= s2_words_shift;
-    s3_sec_shift_r    <= s2_sec_shift;
   end
 
   // CODE MEMORY
@@ -497,8 +489,6 @@ module mls_lane
       .i_fetch_own      (s3_fetch_own_r),
       .i_fetch_sec      (s3_fetch_sec_r),
       .i_fetch_index    (s3_fetch_index_r),
-      .i_words_shift    (s3_words_shift_r),
-      .i_sec_shift      (s3_sec_shift_r),
       .i_fetch_addr     (s3_fetch_addr_r),
       .i_mem_word       (mem_word),
       .i_mem_pilot_ok   (mem_pilot_ok),

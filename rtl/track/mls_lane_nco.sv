@@ -27,9 +27,7 @@ module mls_lane_nco
     output code_addr_t                          o_fetch_addr,
     output logic                                o_fetch_own,
     output logic                                o_fetch_sec,
-    output logic         [           1:0]       o_fetch_index,
-    output logic                                o_words_shift,
-    output logic                                o_sec_shift
+    output logic         [           1:0]       o_fetch_index
 );
 
   localparam int unsigned OFFSET_W = 5;
@@ -241,10 +239,9 @@ module mls_lane_nco
     end
   end
 
-  // CODE FETCH
-  // The fetch is chosen from the window before this sample's advance, so the 32-bit code add is
-  // not in front of the choice. When the advance moves the window, the write-back moves the
-  // fetched entry with it, and an entry that the move empties is fetched in the next pass.
+  // CODE FETCH FOR THE ADVANCED WINDOW
+  // The choice is made for both outcomes of the code carry and selected by it at the end, because
+  // the carry comes out of a 32-bit add and the choice behind it did not fit the cycle.
   function automatic fetch_t fetch_choice(
       input logic [CHIP_W-1:0] chip, input logic [SEC_INDEX_W-1:0] sec_index,
       input cache_word_t [WINDOW-1:0] words, input sec_bit_t [WINDOW-1:0] sec);
@@ -292,16 +289,36 @@ module mls_lane_nco
     return choice;
   endfunction
 
-  fetch_t fetch;
+  // window after a sample with a code carry
+  logic        [     CHIP_W-1:0] carry_chip;
+  logic        [SEC_INDEX_W-1:0] carry_sec_index;
+  cache_word_t [     WINDOW-1:0] carry_words;
+  sec_bit_t    [     WINDOW-1:0] carry_sec;
+  fetch_t                        fetch_hold;
+  fetch_t                        fetch_carry;
+  fetch_t                        fetch;
 
-  assign fetch         = fetch_choice(phase.chip, phase.sec_index, i_state.words, i_state.sec);
+  always_comb begin
+    carry_chip      = wrap ? '0 : chip_up;
+    carry_sec_index = wrap ? sec_next(phase.sec_index, i_cfg.sec_len) : phase.sec_index;
+    carry_words     = i_state.words;
+    carry_sec       = i_state.sec;
+    if (wrap) begin
+      carry_sec = {sec_bit_t'('0), i_state.sec[WIN_NEXT], i_state.sec[WIN_CUR]};
+    end
+    if (is_l1c && (wrap || (chip_up[4:0] == 5'd0))) begin
+      carry_words = {cache_word_t'('0), i_state.words[WIN_NEXT], i_state.words[WIN_CUR]};
+    end
+  end
+
+  assign fetch_hold    = fetch_choice(phase.chip, phase.sec_index, i_state.words, i_state.sec);
+  assign fetch_carry   = fetch_choice(carry_chip, carry_sec_index, carry_words, carry_sec);
+  assign fetch         = carry ? fetch_carry : fetch_hold;
   assign o_fetch_valid = fetch.valid;
   assign o_fetch_own   = fetch.own;
   assign o_fetch_sec   = fetch.sec;
   assign o_fetch_index = fetch.index;
   assign o_fetch_addr  = fetch.addr;
-  assign o_words_shift = carry && is_l1c && (wrap || (chip_up[4:0] == 5'd0));
-  assign o_sec_shift   = carry && wrap;
 
   logic unused_bits;
   assign unused_bits = ^{unused_cm_chip, unused_cl_chip, unused_cm_pilot, unused_cm_data,

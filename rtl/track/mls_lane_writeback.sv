@@ -25,8 +25,6 @@ module mls_lane_writeback
     input  logic                           i_fetch_own,
     input  logic                           i_fetch_sec,
     input  logic         [            1:0] i_fetch_index,
-    input  logic                           i_words_shift,
-    input  logic                           i_sec_shift,
     input  code_addr_t                     i_fetch_addr,
     input  code_word_t                     i_mem_word,
     input  logic                           i_mem_pilot_ok,
@@ -51,17 +49,6 @@ module mls_lane_writeback
     output stime_t                         o_boundary_sample
 );
 
-  // FETCHED ENTRY IN THE ADVANCED WINDOW
-  // The fetch was chosen before the advance, so a window move takes the entry one place down, and
-  // the previous entry leaves the window.
-  logic       fill_moves;
-  logic       fill_leaves;
-  logic [1:0] fill_index;
-
-  assign fill_moves  = i_fetch_sec ? i_sec_shift : i_words_shift;
-  assign fill_leaves = fill_moves && (i_fetch_index == 2'(WIN_PREV));
-  assign fill_index  = fill_moves ? i_fetch_index - 2'd1 : i_fetch_index;
-
   // STAGE REGISTERS
   logic                           valid_r;
   logic         [     SLOT_W-1:0] slot_r;
@@ -78,7 +65,6 @@ module mls_lane_writeback
   logic                           add_r;
   logic                           fetch_valid_r;
   logic                           fill_r;
-  logic                           own_r;  // fetched for the slot's window, not its pending load
   logic                           fill_sec_r;
   logic         [            1:0] fill_index_r;
   code_addr_t                     fetch_addr_r;
@@ -89,12 +75,10 @@ module mls_lane_writeback
       valid_r       <= 1'b0;
       fetch_valid_r <= 1'b0;
       fill_r        <= 1'b0;
-      own_r         <= 1'b0;
     end else begin
       valid_r       <= i_valid;
       fetch_valid_r <= i_fetch_valid;
-      fill_r        <= i_fetch_valid && i_fetch_own && !fill_leaves;
-      own_r         <= i_fetch_own;
+      fill_r        <= i_fetch_valid && i_fetch_own;
     end
   end
 
@@ -112,7 +96,7 @@ module mls_lane_writeback
     bad_r        <= i_sample_bad;
     add_r        <= (i_status.state != ST_IDLE) && !i_sample_bad;
     fill_sec_r   <= i_fetch_sec;
-    fill_index_r <= fill_index;
+    fill_index_r <= i_fetch_index;
     fetch_addr_r <= i_fetch_addr;
     sec_len_r    <= i_sec_len;
   end
@@ -121,7 +105,7 @@ module mls_lane_writeback
   logic read_error;
 
   assign read_error   = valid_r && fetch_valid_r && !(i_mem_pilot_ok && i_mem_data_ok);
-  assign o_fill_valid = fetch_valid_r && !own_r;
+  assign o_fill_valid = fetch_valid_r && !fill_r;
   assign o_fill_addr  = fetch_addr_r;
 
   // ACCUMULATE
