@@ -240,85 +240,56 @@ module mls_lane_nco
   end
 
   // CODE FETCH FOR THE ADVANCED WINDOW
-  // The choice is made for both outcomes of the code carry and selected by it at the end, because
-  // the carry comes out of a 32-bit add and the choice behind it did not fit the cycle.
-  function automatic fetch_t fetch_choice(
-      input logic [CHIP_W-1:0] chip, input logic [SEC_INDEX_W-1:0] sec_index,
-      input cache_word_t [WINDOW-1:0] words, input sec_bit_t [WINDOW-1:0] sec);
-    fetch_t                    choice;
-    window_addr_t              window;
-    logic         [WINDOW-1:0] word_need;
-    logic         [WINDOW-1:0] sec_need;
-    window = window_of(chip, sec_index, i_cfg.code_len, i_cfg.sec_len);
-    for (int k = 0; k < int'(WINDOW); k++) begin
-      word_need[k] = !words[k].valid || (!(words[k].pilot_ok && words[k].data_ok) && !i_reload_req);
-      sec_need[k] = !sec[k].valid || (!sec[k].ok && !i_reload_req);
-    end
-    choice.valid = 1'b0;
-    choice.own = 1'b1;
-    choice.sec = 1'b0;
-    choice.index = 2'(WIN_CUR);
-    choice.addr.slot = i_slot;
-    choice.addr.word = window.word[WIN_CUR];
-    if (is_l1c && fetching && (word_need != '0)) begin
-      choice.valid = 1'b1;
-      if (word_need[WIN_CUR]) begin
-        choice.index = 2'(WIN_CUR);
-      end else if (word_need[WIN_NEXT]) begin
-        choice.index = 2'(WIN_NEXT);
-      end else begin
-        choice.index = 2'(WIN_PREV);
-      end
-      choice.addr.word = window.word[choice.index];
-    end else if (is_l1c && fetching && (sec_need != '0)) begin
-      choice.valid = 1'b1;
-      choice.sec   = 1'b1;
-      if (sec_need[WIN_CUR]) begin
-        choice.index = 2'(WIN_CUR);
-      end else if (sec_need[WIN_NEXT]) begin
-        choice.index = 2'(WIN_NEXT);
-      end else begin
-        choice.index = 2'(WIN_PREV);
-      end
-      choice.addr.word = WORD_INDEX_W'(CODE_WORDS) + WORD_INDEX_W'(window.sec[choice.index] >> 6);
-    end else if (i_load_fetch_need) begin
-      choice.valid = 1'b1;
-      choice.own   = 1'b0;
-      choice.addr  = i_load_fetch_addr;
-    end
-    return choice;
-  endfunction
+  window_addr_t              window;
+  logic         [WINDOW-1:0] word_need;
+  logic         [WINDOW-1:0] sec_need;
 
-  // window after a sample with a code carry
-  logic        [     CHIP_W-1:0] carry_chip;
-  logic        [SEC_INDEX_W-1:0] carry_sec_index;
-  cache_word_t [     WINDOW-1:0] carry_words;
-  sec_bit_t    [     WINDOW-1:0] carry_sec;
-  fetch_t                        fetch_hold;
-  fetch_t                        fetch_carry;
-  fetch_t                        fetch;
+  assign window = window_of(
+      o_state.phase.chip, o_state.phase.sec_index, i_cfg.code_len, i_cfg.sec_len
+  );
 
   always_comb begin
-    carry_chip      = wrap ? '0 : chip_up;
-    carry_sec_index = wrap ? sec_next(phase.sec_index, i_cfg.sec_len) : phase.sec_index;
-    carry_words     = i_state.words;
-    carry_sec       = i_state.sec;
-    if (wrap) begin
-      carry_sec = {sec_bit_t'('0), i_state.sec[WIN_NEXT], i_state.sec[WIN_CUR]};
-    end
-    if (is_l1c && (wrap || (chip_up[4:0] == 5'd0))) begin
-      carry_words = {cache_word_t'('0), i_state.words[WIN_NEXT], i_state.words[WIN_CUR]};
+    for (int k = 0; k < int'(WINDOW); k++) begin
+      word_need[k] = !o_state.words[k].valid
+                  || (!(o_state.words[k].pilot_ok && o_state.words[k].data_ok) && !i_reload_req);
+      sec_need[k] = !o_state.sec[k].valid || (!o_state.sec[k].ok && !i_reload_req);
     end
   end
 
-  assign fetch_hold    = fetch_choice(phase.chip, phase.sec_index, i_state.words, i_state.sec);
-  assign fetch_carry   = fetch_choice(carry_chip, carry_sec_index, carry_words, carry_sec);
-  assign fetch         = carry ? fetch_carry : fetch_hold;
-  assign o_fetch_valid = fetch.valid;
-  assign o_fetch_own   = fetch.own;
-  assign o_fetch_sec   = fetch.sec;
-  assign o_fetch_index = fetch.index;
-  assign o_fetch_addr  = fetch.addr;
+  always_comb begin
+    o_fetch_valid     = 1'b0;
+    o_fetch_own       = 1'b1;
+    o_fetch_sec       = 1'b0;
+    o_fetch_index     = 2'(WIN_CUR);
+    o_fetch_addr.slot = i_slot;
+    o_fetch_addr.word = window.word[WIN_CUR];
+    if (is_l1c && fetching && (word_need != '0)) begin
+      o_fetch_valid = 1'b1;
+      if (word_need[WIN_CUR]) begin
+        o_fetch_index = 2'(WIN_CUR);
+      end else if (word_need[WIN_NEXT]) begin
+        o_fetch_index = 2'(WIN_NEXT);
+      end else begin
+        o_fetch_index = 2'(WIN_PREV);
+      end
+      o_fetch_addr.word = window.word[o_fetch_index];
+    end else if (is_l1c && fetching && (sec_need != '0)) begin
+      o_fetch_valid = 1'b1;
+      o_fetch_sec   = 1'b1;
+      if (sec_need[WIN_CUR]) begin
+        o_fetch_index = 2'(WIN_CUR);
+      end else if (sec_need[WIN_NEXT]) begin
+        o_fetch_index = 2'(WIN_NEXT);
+      end else begin
+        o_fetch_index = 2'(WIN_PREV);
+      end
+      o_fetch_addr.word = WORD_INDEX_W'(CODE_WORDS) + WORD_INDEX_W'(window.sec[o_fetch_index] >> 6);
+    end else if (i_load_fetch_need) begin
+      o_fetch_valid = 1'b1;
+      o_fetch_own   = 1'b0;
+      o_fetch_addr  = i_load_fetch_addr;
+    end
+  end
 
   logic unused_bits;
   assign unused_bits = ^{unused_cm_chip, unused_cl_chip, unused_cm_pilot, unused_cm_data,

@@ -50,15 +50,6 @@ package mls_lane_pkg;
     logic                             saturated;
   } slot_state_t;
 
-  // CODE FETCH OF A SLOT PASS
-  typedef struct packed {
-    logic       valid;
-    logic       own;    // into the slot's window, else into its pending load
-    logic       sec;
-    logic [1:0] index;
-    code_addr_t addr;
-  } fetch_t;
-
   // REPLICA VALUE
   typedef struct packed {
     logic nonzero;
