@@ -57,9 +57,8 @@ module mls_lane
   // SLOT SEQUENCER
   // The lane keeps the frame cycle of the next cycle and of this one in its own registers, so the
   // time base's counter drives neither the state RAM nor the due compare. The next cycle's slot
-  // selects its pending update one cycle early. Lane L serves slot s in frame cycle s + L, and the
-  // slot is 0 outside the served cycles. No slot register of one lane is then a copy or an inverse
-  // of the other lane's, so synthesis keeps one set per lane.
+  // selects its pending update one cycle early. Lane L serves slot s in frame cycle s + L, so the
+  // two lanes' pipeline registers never hold equal values and synthesis keeps one set per lane.
   logic   [FRAME_W-1:0] ahead_r;
   logic   [FRAME_W-1:0] frame_cycle_r;
   logic   [       31:0] p0_position;  // wraps below lane 1's first cycle
@@ -79,7 +78,7 @@ module mls_lane
 
   assign p0_position = 32'(frame_cycle_r) - LANE;
   assign p0_valid    = p0_position < SLOTS_USED;
-  assign p0_slot     = p0_valid ? SLOT_W'(p0_position) : '0;
+  assign p0_slot     = SLOT_W'(p0_position);
   assign ahead_time  = (ahead_r == '0) ? i_time_next : i_time;
 
   // STATE RAM
