@@ -158,7 +158,7 @@ Each figure names the make target that measured it.
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not run to its end on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | worst -132 ps by the layout estimate (lane's code-memory fetch address) | `make synth` |
+| timing at 2,777 ps, slow corner, default build | no negative slack | worst +57 ps by the layout estimate (default build), +20 ps on the r16k build; -844 ps by netlist timing before buffering | `make synth`, `make synth-reduced` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -215,13 +215,13 @@ but do not fail it.
   request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
 - Tests that must place a command in one sample do not yet use the AXI4-Lite
   access timing of the register map, so they can miss it on some seeds.
-- Timing of the default build is not met after two rounds of RTL fixes:
-  worst slack -132 ps by the layout estimate (`make synth`), from the lane's
-  `s2_state_r` through the code window to the read address of its code
-  memory, and -886 ps by netlist timing before buffering, on the write data
-  of the lanes' state RAMs (see `syn/README.rst`). The design holds 157,994
-  registers. The r16k build meets the clock with 0 ps to spare by the
-  layout estimate (`make synth-reduced`).
+- The default build meets the clock by the layout estimate with only 57 ps
+  to spare (`make synth`), and the r16k build with 20 ps
+  (`make synth-reduced`). By netlist timing before buffering the worst path
+  is -844 ps, from the lane's write-back slot through the pending-load fill
+  select (see `syn/README.rst`). In the r16k build synthesis still drives
+  lane 1 from an inverted slot bit of lane 0. The design holds 158,034
+  registers.
 - A dump that is bad because a code reload is still pending counts as
   faulted, so it takes a tracking channel back to PULL_IN like a front-end
   fault. A channel pulled in again after a fault has no give-up limit and
