@@ -159,7 +159,7 @@ Each figure names the make target that measured it.
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not run to its end on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | worst -132 ps by the layout estimate (lane's code-memory fetch address) | `make synth` |
+| timing at 2,777 ps, slow corner, default build | no negative slack | worst +57 ps by the layout estimate (default build), +20 ps on the r16k build; -844 ps by netlist timing before buffering | `make synth`, `make synth-reduced` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -228,13 +228,13 @@ but do not fail it.
   `EV_FE_SLIP` events, at the first missing sample (`T` 29998) and 8 samples
   later (`T` 30006), so `SLIPS` counts 6 for 5 stops. The specification gives
   one slip at the first missing sample for a stop of any length. Seed 61 passes.
-- Timing of the default build is not met after two rounds of RTL fixes:
-  worst slack -132 ps by the layout estimate (`make synth`), from the lane's
-  `s2_state_r` through the code window to the read address of its code
-  memory, and -886 ps by netlist timing before buffering, on the write data
-  of the lanes' state RAMs (see `syn/README.rst`). The design holds 157,994
-  registers. The r16k build meets the clock with 0 ps to spare by the
-  layout estimate (`make synth-reduced`).
+- The default build meets the clock by the layout estimate with only 57 ps
+  to spare (`make synth`), and the r16k build with 20 ps
+  (`make synth-reduced`). By netlist timing before buffering the worst path
+  is -844 ps, from the lane's write-back slot through the pending-load fill
+  select (see `syn/README.rst`). In the r16k build synthesis still drives
+  lane 1 from an inverted slot bit of lane 0. The design holds 158,034
+  registers.
 - A dump that is bad because a code reload is still pending counts as
   faulted, so it takes a tracking channel back to PULL_IN like a front-end
   fault. A channel pulled in again after a fault has no give-up limit and
@@ -255,9 +255,10 @@ but do not fail it.
   through the reset.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
-- At inverted secondary polarity the lane inverts the pilot replica and does
-  not step the carrier NCO, so the reported carrier phase keeps a half cycle
-  while `sec_invert` is set. No top-level test syncs at inverted polarity.
+- A bad sample in an integration that also holds a parity-marked read or a
+  pending code reload gives a dump with the parity or reload flag set, so
+  the dump shows the code fault and not the band fault. The channel's
+  band-slip mark still keeps its measurements invalid.
 - A reacquisition estimate is the phase after the dump's last sample but is
   used as the phase at it, so the reacquisition search sits one sample of
   code off (a quarter chip on the reduced builds). `recovery_episode` needs
@@ -288,8 +289,8 @@ but do not fail it.
   analysis, and about 768 bits of per-slot jump requests are still in flops.
 - Several modules are past the style's split at about 600 lines of logic
   (counting lines that are neither blank nor comments): `mls_verify.sv`
-  (908), `mls_loop.sv` (839), `mls_fft.sv` (783), `mls_lane.sv` (722) and
-  `mls_verify_task.sv` (696). The task sequencer was split once and still
+  (908), `mls_loop.sv` (839), `mls_fft.sv` (783) and `mls_verify_task.sv`
+  (696). The task sequencer was split once and still
   holds its datapath.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
