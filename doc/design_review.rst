@@ -228,3 +228,41 @@ Where no test covers a row yet, the row says so.
      - The histogram and the saturation counts see the raw samples, and
        blanking follows them.
      - ``fe_unit``: pulses inside and across histogram windows. ``top`` tests ``blank_acq`` and ``blank_track``: the held histogram counts the raw levels, ``BLANKED`` counts the blanked samples, and the job result and correlator records equal the model's with blanked samples as zeros. ``top`` test ``hist_windows``: windows and the double buffer across a window boundary.
+   * - U2
+     - A handover load that the lane refuses as late. The engine has already
+       put the IDLE target in PULL_IN and cleared its mark, the slot never
+       dumps, the re-run's load is dropped for the cleared mark, and the
+       channel stays in PULL_IN with no limit. A refused confirmation load
+       hangs the same way.
+     - hang
+     - Serving a load only posts it. The state, marks, episode and counters
+       change at the lane's applied report, a refusal leaves the channel as
+       it was, and every entry into PULL_IN starts the pull-in limit.
+     - ``loop_unit``: a refused load of each kind and its re-run applied. ``top`` tests ``reacq_rerun``, ``l2c_handover``, ``track_l1c``.
+   * - U3
+     - A refused reacquisition load restarts the REACQ time-out at its post.
+       With refusals recurring the count never reaches the time-out and no
+       ``EV_LOST`` comes.
+     - hang, broken invariant
+     - Dumps in REACQ are never dropped for a posted load, and only an
+       applied report restarts the count.
+     - REACQ time-out and episode-bound assertions. ``loop_unit``: repeated refusals ending in LOST. ``top`` test ``reacq_rerun``.
+   * - U4
+     - A failed handover tells the engine nothing, so no retry comes while
+       the L1C channel tracks, or a retry queued behind a task in flight
+       starts twice.
+     - hang, duplicated task
+     - The verification unit reports the end of every handover task. The
+       engine keeps per target a handover in flight and a retry wait,
+       counts ``HANDOVER_RETRY`` dumps of the L1C channel from a failed end,
+       and drops the wait when that channel leaves TRACK.
+     - ``loop_unit``: two failed ends then a success, the wait dropped on a loss of lock. ``top`` tests ``l2c_handover_retry``, ``l2c_handover_abort``.
+   * - U5
+     - A dump spoiled by a pending code reload has bad set and parity clear,
+       which reads as a front-end fault, so a parity error in mid-track
+       sends the channel to PULL_IN.
+     - wrong result
+     - Dumps carry a reload flag, also in the correlator record. A dump with
+       its parity or reload flag set is set aside and the channel keeps its
+       state. The persistent-parity rule still ends in ERROR.
+     - ``loop_unit``: reload-flagged dumps in TRACK. ``top`` tests ``parity_reload``, ``reload_error``.

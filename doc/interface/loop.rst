@@ -18,9 +18,10 @@ ready is lost there (the DMA counts it).
 Dump order
 ~~~~~~~~~~
 
-When the sequencer is free it starts, in this order of priority, the oldest
-queued command, the oldest queued state load, or the dump at the head of one
-of the lane FIFOs. Between the two FIFO heads it takes the smaller dump
+When the sequencer is free it starts, in this order of priority, an applied
+report (see State loads), the oldest queued command, the oldest reload report
+(see Errors), the oldest queued state load, or the dump at the head of one of
+the lane FIFOs. Between the two FIFO heads it takes the smaller dump
 sample, and lane 0 on a tie. Each lane FIFO is already in slot order within a
 sample, so dumps are served by sample, then lane, then slot.
 
@@ -35,12 +36,14 @@ Accumulator ``a`` of a dump is the I and accumulator ``a+6`` the Q of arm
 ``a``, in the arm order VE, E, P, L, VL, D. We write ``IE``, ``QE`` and so on
 for the accumulators, as signed 32-bit values.
 
-A dump is dropped without a record when its channel is IDLE or ERROR. While a state
-load is pending for the channel, a dump whose integration began before the
-load sample is also dropped without a record. The integration of a dump is
-taken to begin one sample after the channel's previous dump, or at the load
-sample when no dump of the channel has arrived since the load was posted.
-The first dump that is kept ends the pending state.
+A dump is dropped without a record when its channel is IDLE or ERROR, or
+when its channel is in PULL_IN, TRACK or COAST while a state load of the
+channel is posted (see State loads). After an applied report, a dump whose sample is before the load's apply
+sample is also dropped without a record, because its integration ran on the
+state before the load. The first dump that is kept after the report ends
+this rule. Every other dump is kept. The integration of a kept dump is taken
+to begin one sample after the channel's previous dump, or at the load's
+apply sample for the first dump kept after an applied report.
 
 Notation
 ~~~~~~~~
@@ -154,12 +157,24 @@ reported C/N0 holds its value between windows and is 0 after a state load.
 Channel state machine
 ~~~~~~~~~~~~~~~~~~~~~
 
-A dump is good when neither its bad nor its parity flag is set. A faulted
-dump has its bad flag set and its parity flag clear, so its integration holds
-a bad sample or its channel's code reload is still pending or has failed.
+Every kept dump falls in one of three classes, by its flags:
+
+* good: bad, parity and reload all clear;
+* faulted: bad set, parity and reload clear, so its integration holds a bad
+  sample of its band (a front-end fault);
+* code fault: parity or reload set, whatever the bad flag. The integration
+  holds a word with a parity error, or its channel's code reload was pending
+  or had failed during it.
+
 Every dump that is not good clears the previous prompt, so the next FLL value
-is 0. Apart from the faulted-dump rows below, it changes no state or counter
-and posts no update.
+is 0. A code-fault dump is then set aside. It changes no state, no lock
+counter, no filter state, no C/N0 sum and no bump-jump counter, and posts no
+update, so the lane runs on with the last rates. The sign rules of
+Secondary-code synchronization treat it as any dump that is not good. It
+still pushes its correlator record, still adds one to ``n`` where Loss recovery
+counts it, and still meets the parity rule of Errors, which can take the
+channel to ERROR. A faulted dump follows the faulted-dump rows below and
+otherwise changes nothing either.
 
 A good dump passes the lock test when ``PLI >= LOCK_PLI`` and
 ``m >= PROMPT_MIN``. It fails the loss test when ``PLI < LOSS_PLI`` or
@@ -190,16 +205,24 @@ A channel that tracks when its band has a gap, a slip or goes down is thus
 pulled in again, and it reaches TRACK only on ``LOCK_DUMPS`` passing dumps
 that follow the fault. The rates stay as they were, because the update has
 ``set_rates`` at 0. The TRACK row raises no event and opens no loss
-episode, because the front end reports the fault itself, so a channel that
-does not lock again stays in PULL_IN as after a start command. In the PULL_IN of an
-episode a faulted dump still adds one to ``n`` (see Loss recovery).
+episode, because the front end reports the fault itself.
+
+Pull-in limit. Every entry into PULL_IN starts the pull-in limit, whatever
+its cause (an applied state load, a return from COAST or a faulted dump in
+TRACK). Every kept dump in PULL_IN that does not take the channel to TRACK
+adds one to ``n`` (see Loss recovery), so a channel that does not lock
+leaves PULL_IN when ``n`` reaches ``PULLIN_LIMIT``. Inside a loss episode it
+then gives up or asks, as Loss recovery states. Outside an episode it goes to
+LOST, raises one ``EV_LOST`` with argument 0 set to 0 and posts a status
+update, and no request is made.
 
 COAST and REACQ, and PULL_IN during a loss episode, follow the rules of Loss
 recovery below.
 
-A start command or a state load puts the channel in PULL_IN and a stop
-command in IDLE, when the command is served. A start command or a state load
-for a channel in ERROR is dropped and counted in ``CMD_DROPS``, so a channel
+A start command or a state load moves the channel to PULL_IN when the lane
+reports the load applied (see State loads), and a stop command moves it to
+IDLE when the command is served. A start command or a state load for a
+channel in ERROR is dropped and counted in ``CMD_DROPS``, so a channel
 leaves ERROR only through a stop command. ``o_chan_state`` shows the state
 at once. The lane sees it through the status bits of the posted update.
 
@@ -242,6 +265,58 @@ commit, plus one cycle to start, so 32 dumps that arrive together finish in
 ``UPDATE_LATENCY`` is the largest number of cycles from the first cycle in
 which a dump is at the head of its lane FIFO to the cycle its update is on
 ``o_upd_valid``.
+
+State loads
+~~~~~~~~~~~
+
+A start command and a state load from the verification unit, of any kind
+(confirmation, CL stage, handover or reacquisition), reach the channel in the
+same way: the engine serves the load, posts it to the lane, and changes the
+channel only when the lane reports that it applied the load.
+
+Serving. A load that passes its admission (see Channel state machine, Loss
+recovery and Handover requests) is posted as in the table above, and the
+channel's load is marked posted. The engine keeps the load's apply sample,
+rates and kind until the lane reports on it. Serving changes nothing else:
+the state, the lock counter, ``n``, the filter state, C/N0, the sync state,
+the parity check, the loss episode with its count ``A``, and the handover
+marks, requests and retries stay as they were. A load that fails its
+admission is dropped, counted in ``CMD_DROPS`` and not posted.
+
+While a load is posted, the channel's dumps in PULL_IN, TRACK or COAST are
+dropped (see Dump order), because their updates would replace the load in
+the lane. Dumps in REACQ and LOST are kept and run as usual. They post
+nothing unless they change the state or raise a request.
+
+Report. The lane reports every load it receives once, in the cycle after it
+applies or refuses it, on ``i_load_applied`` or ``i_load_refused`` with
+``i_late_slot``. A report for a channel whose load is not marked posted is
+ignored.
+
+* Applied. The report is served as a program of two cycles, ahead of every
+  other program, lowest channel first when several wait. It clears the posted
+  mark and does what serving a load did before: the channel goes to PULL_IN,
+  the lock counter, ``n`` and the bump-jump counters restart at 0, the filter
+  state takes the loaded rates (``w = C0`` = carrier rate, ``K0`` = code
+  rate, ``a = k = 0``), the C/N0 sums restart and C/N0 reads 0, the previous
+  prompt is cleared, the sync state is cleared with any queued match
+  discarded, the parity check is disarmed and the channel's handover mark is
+  cleared. A load of kind ``TASK_REACQ`` keeps an open loss episode with its
+  count ``A``, and every other load closes the episode. A channel that was in
+  TRACK leaves TRACK at the report (see Handover requests).
+* Refused. The report clears the posted mark and changes nothing else, so
+  the channel stays as it was (for example in REACQ, IDLE or LOST). When the
+  load came from the verification unit the task is run again (see Reruns of
+  refused loads), and the re-run's load passes the same admission.
+
+A later post for the channel clears the posted mark, because its update
+replaces the load in the lane. This is a stop command, an ERROR entry, or a
+REACQ or LOST dump that posts a status update. A second load served while
+one is posted replaces it in the lane and in the engine, and the next report
+refers to it.
+
+The REACQ time-out therefore restarts only at an applied report, never at a
+post, and a refused load leaves ``n`` running.
 
 Correlator record fields
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,19 +410,20 @@ Offset  Name              Access  Reset        Fields
 
 Recovery settings:
 
-======  ================  ======  ===========  ==============================================
-Offset  Name              Access  Reset        Fields
-======  ================  ======  ===========  ==============================================
-0x4A0   ``COAST_CTRL``    RW      0x00050032   15:0 ``COAST_WINDOW``, 23:16 ``RETURN_DUMPS``
-0x4A4   ``PULLIN_LIMIT``  RW      100          15:0 ``PULLIN_LIMIT``
-0x4A8   ``REACQ_CTRL``    RW      0x000301F4   15:0 ``REACQ_TIMEOUT``, 23:16 ``REACQ_ATTEMPTS``
-0x4AC   ``RERUNS``        RO      0            rerun pulses sent to the verification unit
-0x4B0   ``BUMP_CTRL``     RW      0            7:0 ``BUMP_LIMIT``, 0 for bump-jump off
-0x4B4   ``SYNC_CTRL``     RW      2            5:0 ``SYNC_MISMATCH``, largest mismatch count of a match
-======  ================  ======  ===========  ==============================================
+======  ==================  ======  ==========  =================================================================
+Offset  Name                Access  Reset       Fields
+======  ==================  ======  ==========  =================================================================
+0x4A0   ``COAST_CTRL``      RW      0x00050032  15:0 ``COAST_WINDOW``, 23:16 ``RETURN_DUMPS``
+0x4A4   ``PULLIN_LIMIT``    RW      100         15:0 ``PULLIN_LIMIT``
+0x4A8   ``REACQ_CTRL``      RW      0x000301F4  15:0 ``REACQ_TIMEOUT``, 23:16 ``REACQ_ATTEMPTS``
+0x4AC   ``RERUNS``          RO      0           rerun pulses sent to the verification unit
+0x4B0   ``BUMP_CTRL``       RW      0           7:0 ``BUMP_LIMIT``, 0 for bump-jump off
+0x4B4   ``SYNC_CTRL``       RW      2           5:0 ``SYNC_MISMATCH``, largest mismatch count of a match
+0x4B8   ``HANDOVER_RETRY``  RW      50          15:0 dumps of the L1C channel from a failed handover to its retry
+======  ==================  ======  ==========  =================================================================
 
-The window, the limit and the time-out count kept dumps. Each of them and
-``RETURN_DUMPS`` is read as 1 when programmed 0. ``REACQ_ATTEMPTS`` may be 0,
+The window, the limit, the time-out and the retry interval count kept dumps.
+Each of them and ``RETURN_DUMPS`` is read as 1 when programmed 0. ``REACQ_ATTEMPTS`` may be 0,
 in which case a loss episode goes to LOST without a request.
 
 Loss recovery
@@ -361,13 +437,14 @@ the signal's return. Reacquisition is left to the verification unit, which is
 asked for it with a request and answers with a state load.
 
 The engine keeps a second per-channel counter ``n`` of kept dumps. It
-restarts at 0 on every state change, every state load and every new request,
+restarts at 0 on every state change, every applied state load and every new
+request,
 and saturates at 65,535. Unlike the lock counter, ``n`` also counts bad dumps,
 so a recovery step ends even while the signal is blocked. The lock counter
 keeps its rules and, in COAST, counts returns.
 
-Every kept dump in COAST and REACQ, and every kept dump of an episode's
-PULL_IN that does not lock, first adds one to ``n``. A good dump returns
+Every kept dump in COAST and REACQ, and every kept dump in PULL_IN that does
+not lock, first adds one to ``n``. A good dump returns
 when ``m >= PROMPT_MIN``.
 
 ========  =========================================================  ==========  ==================
@@ -377,6 +454,7 @@ COAST     good, returns, lock counter + 1 reaches ``RETURN_DUMPS``   PULL_IN    
 COAST     otherwise, ``n`` reaches ``COAST_WINDOW``                  REACQ       give up or ask
 COAST     otherwise                                                  COAST       none
 PULL_IN   in an episode, not locked, ``n`` reaches ``PULLIN_LIMIT``  REACQ       give up or ask
+PULL_IN   no episode, not locked, ``n`` reaches ``PULLIN_LIMIT``     LOST        ``EV_LOST``
 REACQ     ``n`` reaches ``REACQ_TIMEOUT``                            REACQ       give up or ask
 REACQ     otherwise                                                  REACQ       none
 ========  =========================================================  ==========  ==================
@@ -386,7 +464,9 @@ that does not return sets it to 0. A bad dump leaves the lock counter alone.
 A PULL_IN dump in an episode otherwise follows the PULL_IN rows of the channel
 state machine, and the dump that reaches the lock target ends the episode in
 TRACK with ``EV_TRACK`` as before. A PULL_IN dump outside an episode (after a
-start command, or a state load while no episode is open) has no limit.
+start command, a state load while no episode is open, or a front-end fault in
+TRACK) has the same limit, and reaching it takes the channel to LOST with
+``EV_LOST`` (argument 0 is 0) and a status update, without a request.
 
 "Give up or ask" is decided on ``A``:
 
@@ -401,13 +481,16 @@ in ``status``, with the apply sample of a dump update. The filter state does
 not change on such a dump. The other dumps of COAST, REACQ and LOST post
 nothing.
 
-A state load of kind ``TASK_REACQ`` puts the channel in PULL_IN as any state
-load does and, when an episode is open, keeps it open with its count ``A``.
-A ``TASK_REACQ`` load that finds its channel in any state but REACQ (because
-the attempt timed out into LOST, or a command moved the channel) is dropped
-and counted in ``CMD_DROPS``, so a late answer never revives a channel
-outside its episode bound.
-Any other state load, a start command and a stop command close the episode.
+A state load of kind ``TASK_REACQ`` puts the channel in PULL_IN at its
+applied report, as any state load does, and, when an episode is open, keeps
+it open with its count ``A``. A ``TASK_REACQ`` load that finds its channel in
+any state but REACQ when it is served (because the attempt timed out into
+LOST, or a command moved the channel) is dropped and counted in
+``CMD_DROPS``, so a late answer never revives a channel outside its episode
+bound. A REACQ dump that times out while the load is posted replaces the load
+in the lane (see State loads), and the report that may still come for it is
+ignored. Any other applied state load, a start command at its applied report
+and a stop command close the episode.
 A state load of another kind is not an answer, and a channel in LOST leaves
 it only through a command or a state load.
 
@@ -420,9 +503,11 @@ ends within
 
 ``B = COAST_WINDOW + PULLIN_LIMIT + REACQ_ATTEMPTS (REACQ_TIMEOUT + PULLIN_LIMIT)``
 
-kept dumps, with every field read as above, and a channel leaves REACQ after
-at most ``REACQ_TIMEOUT`` kept dumps. Dumps dropped while a state load is
-pending are not counted. A load is accepted at most ``UPDATE_DELAY`` samples
+kept dumps, with every field read as above. A channel leaves REACQ after at
+most ``REACQ_TIMEOUT`` dumps. This holds through any number of refused loads,
+because dumps in REACQ are never dropped and only an applied report restarts
+``n``. Dumps dropped after an applied report, before the load's apply
+sample, are not counted. A load is accepted at most ``UPDATE_DELAY`` samples
 before its apply sample, and the first dump after it may be short, so in
 samples an episode ends within
 
@@ -439,9 +524,11 @@ Reacquisition requests
 
 A request goes out on ``o_vreq_valid`` for one cycle, one cycle after the
 commit of the dump that raised it, with ``o_vreq_kind`` set to
-``TASK_REACQ``. The estimate ``o_vreq`` holds the dump's channel, the dump
-sample and the dump's phase fields unchanged (the phase and rates after the
-dump's last sample). At most one request leaves per cycle, and the
+``TASK_REACQ``. The estimate ``o_vreq`` holds the dump's channel, the
+dump's phase fields unchanged, and the sample ``dump sample + 1``. The phase
+fields of a dump are the state after the advance of its last sample, which
+is the state that the next sample starts from, so the estimate is the phase
+at the sample boundary that follows the dump, with no sample between them. At most one request leaves per cycle, and the
 verification unit never refuses one.
 
 Reruns of refused loads
@@ -511,7 +598,7 @@ ends an epoch as follows:
 * Otherwise ``n`` restarts at 0.
 
 Bit ``i`` of ``W`` is therefore the sign of the ``i``-th of the last 32
-epochs, oldest first. A start command, a stop command, a state load and an
+epochs, oldest first. An applied start command or state load, a stop command and an
 ERROR entry set ``n`` to 0 and clear the sync state.
 
 Match. Every sign that leaves ``n = 32`` queues the window ``(W, r)`` for a
@@ -536,7 +623,7 @@ Result. The match of a window that was queued by a dump takes effect at the
 channel's next kept dump that ends an epoch, whatever its flags and state.
 When the match succeeded, that dump sets the channel's sync state with ``p``
 and ``h``, adds no sign, and raises ``EV_SYNC``. Otherwise the dump follows
-the sign rules above. A start command, a stop command, a state load or an
+the sign rules above. An applied start command or state load, a stop command or an
 ERROR entry between the two dumps discards the match.
 
 Updates. From the dump that sets the sync state on, every dump update of the
@@ -575,39 +662,65 @@ Handover requests
 
 A channel is a handover target of L1C channel ``q`` when its ``CFG`` has the
 signal L2C, automatic handover set and the paired channel ``q``. The engine
-keeps a handover mark per target, which is set while a handover request of
-that target may still be pending or running in the verification unit.
+keeps three things per target:
+
+* the mark, set while a handover of the target may still hand a load to the
+  engine;
+* in flight, set from the request until the verification unit reports the
+  end of that handover task;
+* the retry wait, with a count of dumps of ``q``.
 
 Request. The dump of ``q`` that raises ``EV_TRACK`` raises a handover request
-for every target of ``q`` that is IDLE or LOST at that commit. The requests
+for every target of ``q`` that is IDLE or LOST at that commit and has no
+handover in flight. A retry (below) raises one in the same way. The requests
 leave on ``o_vreq_valid`` with ``o_vreq_kind`` set to ``TASK_HANDOVER``, one
 per cycle in channel order, from the cycle after the commit. The estimate
 ``o_vreq`` holds the target as channel and the sample and phase fields of the
-dump of ``q``, as for a reacquisition request. Each request sets the target's
-mark. A target that is in any other state gets no request, so an L1C channel
-that comes back from a blockage never disturbs an L2C channel that still
-tracks.
+dump of ``q``, as for a reacquisition request (the sample is the dump sample
+plus 1). Each request sets the target's mark and its in-flight bit and ends
+its retry wait. A target that is in any other state gets no request, so an
+L1C channel that comes back from a blockage never disturbs an L2C channel
+that still tracks.
+
+End of a task. The verification unit reports the end of every handover task,
+whether it handed over a load or not, on ``i_hend_valid`` with the target and
+the ``loaded`` flag in ``i_hend``. The report clears the target's in-flight
+bit. With ``loaded`` 1 the mark stays set, so the load (and a re-run of it
+after a refusal) is admitted. With ``loaded`` 0 the handover failed or was
+aborted. The mark is cleared and, when ``q`` is in TRACK at the report and
+the target is IDLE or LOST, the target starts a retry wait with its count at
+0.
+
+Retry. Every kept dump of ``q`` that leaves ``q`` in TRACK adds one to the
+count of each waiting target of ``q``. The dump at which a count reaches
+``HANDOVER_RETRY`` ends that wait and raises a request for the target when it
+is still IDLE or LOST, and otherwise drops the wait. A retry that fails again
+waits again from its own end report, so a target is tried every
+``HANDOVER_RETRY`` dumps of ``q`` while ``q`` tracks. A target has at most one
+handover in flight, because a request is raised only for a target that has
+none, and the wait starts only at an end report.
 
 Abort. When ``q`` leaves TRACK, the engine raises ``o_vabort_valid`` with
 ``o_vabort_channel`` set to every target of ``q`` whose mark is set, one per
-cycle in channel order, and clears those marks. ``q`` leaves TRACK at the
-dump that raises its ``EV_LOSS_OF_LOCK``, at a start command, stop command or
-state load of ``q`` that is served while ``q`` is in TRACK, and at an ERROR
-entry of ``q`` from TRACK. Requests of ``q`` that have not left yet are
-dropped instead. The verification unit must end a pending or running
-handover of the aborted channel without a state load, and it ignores an abort
-of a channel that has none.
+cycle in channel order, clears those marks, and drops the retry wait of every
+target of ``q``. ``q`` leaves TRACK at a dump that takes it out of TRACK (a
+loss of lock or a faulted dump), at the applied report of a start command or
+state load of ``q`` made while ``q`` is in TRACK, at a stop command of ``q``
+served while ``q`` is in TRACK, and at an ERROR entry of ``q`` from TRACK.
+Requests of ``q`` that have not left yet are dropped instead. The
+verification unit must end a pending or running handover of the aborted
+channel without a state load, and report its end, and it ignores an abort of
+a channel that has none. The in-flight bit of an aborted target stays set
+until that end report, and its next entry of ``q`` into TRACK requests
+afresh only for targets with none in flight. A target whose handover is
+still in flight then waits for its end report, which starts a retry wait
+because ``q`` is in TRACK again.
 
-Marks and loads. A mark is also cleared by a start command, stop command,
-state load or ERROR entry of the target. A state load of kind
-``TASK_HANDOVER`` is served only while its channel's mark is set. Otherwise it
-is dropped and counted in ``CMD_DROPS``, so a load that crossed an abort never
-reaches the lane. A handover that ends without a load leaves the mark set
-until one of the events above, and the abort then sent is ignored.
-
-Retry. A target that was aborted, or whose handover failed, gets a new request
-at the next dump of ``q`` that raises ``EV_TRACK``, when it is still IDLE or
-LOST.
+Marks and loads. A mark and a retry wait are also cleared by a start command
+at its applied report, a stop command, an applied state load or an ERROR
+entry of the target. A state load of kind ``TASK_HANDOVER`` is admitted only
+while its channel's mark is set. Otherwise it is dropped and counted in
+``CMD_DROPS``, so a load that crossed an abort never reaches the lane.
 
 Errors
 ~~~~~~
@@ -633,7 +746,7 @@ Dump order, with the reload sample, as ``wrap32(start - T) > 16``. The margin
 covers the first passes after a reload, in which the lane fetches the bad
 words again and still reports their parity. The first
 kept dump that passes this comparison disarms the check after it is applied.
-A start command, stop command or state load also disarms it.
+An applied start command or state load, and a stop command, also disarm it.
 
 The sample of a cause 1 entry is the ``T`` of its report. A cause 2 entry is made by the dump itself, in place of the dump's own
 transition, and its sample is the dump sample. In both cases the channel goes

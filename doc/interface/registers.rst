@@ -33,7 +33,7 @@ global            0x0000 - 0x00FF    identity, control, interrupts, time
 front end         0x0100 - 0x01FF    per-band counters, histograms and blanking (L1 at 0x100, L2 at 0x140)
 acquisition       0x0200 - 0x02FF    job queue and measured cycles
 DMA               0x0300 - 0x03FF    rings and code loads (see DMA)
-loop engine       0x0400 - 0x04FF    loop profiles and lock thresholds (see Loop engine)
+loop engine       0x0400 - 0x04FF    loop profiles, lock, recovery and handover retry settings (see Loop engine)
 verification      0x0500 - 0x05FF    task settings (see Verification)
 channels          0x1000 - 0x1FFF    channel ``c`` at ``0x1000 + 0x80 c``
 ================  =================  ========================================

@@ -69,9 +69,11 @@ bits.
   rate update or code step is applied before the next sample the slot
   processes and raises ``EV_UPDATE_LATE``. A late state load is refused,
   raises ``EV_LOAD_LATE``, and the task that produced it runs again.
-* While a state load is pending, the loop engine posts no other update for
-  that channel, and it discards dumps whose integration began before the
-  load sample.
+* From the post of a state load to the lane's report on it, the loop engine
+  posts no other update for that channel, apart from a stop, an ERROR entry
+  or a REACQ time-out, which replace the load. After an applied report it
+  discards the channel's dumps whose sample is before the load's apply
+  sample.
 * On an L2C channel the state load and the code step also place the CM and
   CL generators, from the composite chip index and ``cl_count``. The
   ``cm_state`` and ``cl_state`` of a state load are ignored. An L2C code step
