@@ -48,15 +48,15 @@ module mls_loop
     input chan_cmd_t i_cmd,
 
     // VERIFICATION
-    output logic        o_vreq_valid,
-    output task_e       o_vreq_kind,
-    output estimate_t   o_vreq,
-    output logic        o_vabort_valid,
-    output chan_t       o_vabort_channel,
-    output logic        o_vrerun_valid,
-    output chan_t       o_vrerun_channel,
-    input  logic        i_vload_valid,
-    input  state_load_t i_vload,
+    output logic          o_vreq_valid,
+    output task_e         o_vreq_kind,
+    output estimate_t     o_vreq,
+    output logic          o_vabort_valid,
+    output chan_t         o_vabort_channel,
+    output logic          o_vrerun_valid,
+    output chan_t         o_vrerun_channel,
+    input  logic          i_vload_valid,
+    input  state_load_t   i_vload,
     input  logic          i_hend_valid,
     input  handover_end_t i_hend,
 
@@ -84,26 +84,28 @@ module mls_loop
   localparam int unsigned CODE_WORDS = (CODE_CHIPS + CODE_WORD_CHIPS - 1) / CODE_WORD_CHIPS;
 
   // REGISTER WINDOW
-  loop_profile_t                  profile       [PROFILES];
+  loop_profile_t                  profile        [PROFILES];
   lock_cfg_t                      lock_cfg;
   recover_cfg_t                   recover_cfg;
   logic          [          31:0] event_drops;
   logic          [          31:0] cmd_drops_r;
   logic          [          31:0] reruns;
   logic          [MISMATCH_W-1:0] sync_mismatch;
+  logic          [ RECOVER_W-1:0] handover_retry;
 
   mls_loop_regs u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_reg_req      (i_reg_req),
-      .o_reg_rsp      (o_reg_rsp),
-      .i_event_drops  (event_drops),
-      .i_cmd_drops    (cmd_drops_r),
-      .i_reruns       (reruns),
-      .o_profile      (profile),
-      .o_lock_cfg     (lock_cfg),
-      .o_recover_cfg  (recover_cfg),
-      .o_sync_mismatch(sync_mismatch)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reg_req       (i_reg_req),
+      .o_reg_rsp       (o_reg_rsp),
+      .i_event_drops   (event_drops),
+      .i_cmd_drops     (cmd_drops_r),
+      .i_reruns        (reruns),
+      .o_profile       (profile),
+      .o_lock_cfg      (lock_cfg),
+      .o_recover_cfg   (recover_cfg),
+      .o_sync_mismatch (sync_mismatch),
+      .o_handover_retry(handover_retry)
   );
 
   // COMMAND AND LOAD QUEUES
@@ -174,25 +176,33 @@ module mls_loop
   );
 
   // SEQUENCER STATE
-  logic                       busy_r;
-  logic          [STEP_W-1:0] step_r;
-  dump_t                      dump_r;
-  loop_profile_t              chan_profile_r;
-  logic          [      31:0] head_start_r;
-  logic          [      31:0] cycle_r;
-  logic          [      31:0] latency_r;
+  logic                         busy_r;
+  logic          [  STEP_W-1:0] step_r;
+  dump_t                        dump_r;
+  loop_profile_t                chan_profile_r;
+  logic          [        31:0] head_start_r;
+  logic          [        31:0] cycle_r;
+  logic          [        31:0] latency_r;
+  logic                         applied_any;
+  logic                         applied_run_r;  // second cycle of an applied-report program
+  chan_t                        applied_channel_r;
+  logic          [CHANNELS-1:0] posted_r;  // load posted, its lane report still to come
+  logic          [CHANNELS-1:0] posted_reacq_r;
+  posted_load_t                 posted_load;
 
   // DUMP INTAKE
-  logic                       head_seen_r    [LANES];
-  logic          [      31:0] head_time_r    [LANES];
-  logic                       take_dump;
-  logic                       take_lane;
-  logic                       hold_lane1;
-  logic                       lane1_ready;
-  logic                       start_cmd;
-  logic                       start_report;
-  logic                       start_vload;
-  logic                       error_free;
+  logic                         head_seen_r                                                 [LANES];
+  logic          [        31:0] head_time_r                                                 [LANES];
+  logic                         take_dump;
+  logic                         take_lane;
+  logic                         hold_lane1;
+  logic                         lane1_ready;
+  logic                         start_cmd;
+  logic                         start_report;
+  logic                         start_vload;
+  logic                         start_applied;
+  logic                         seq_free;
+  logic                         error_free;
 
   // Lane 0 can still deliver a dump of the current sample until its last populated slot has
   // reached the FIFO head, so a lane 1 dump of that sample waits for that cycle.
@@ -206,10 +216,12 @@ module mls_loop
       take_lane = !i_dump_valid[0];
     end
     lane1_ready = i_dump_valid[1] && !hold_lane1;
-    start_cmd = !busy_r && cmd_valid;
-    start_report = !busy_r && !cmd_valid && report_valid && error_free;
-    start_vload = !busy_r && !cmd_valid && !report_valid && vload_valid;
-    take_dump    = !busy_r && !cmd_valid && !report_valid && !vload_valid
+    seq_free = !busy_r && !applied_run_r;
+    start_cmd = seq_free && cmd_valid;
+    start_report = seq_free && !cmd_valid && report_valid && error_free;
+    start_applied = seq_free && !cmd_valid && !report_valid && applied_any;
+    start_vload = seq_free && !cmd_valid && !report_valid && !applied_any && vload_valid;
+    take_dump    = seq_free && !cmd_valid && !report_valid && !applied_any && !vload_valid
                 && (i_dump_valid[0] || lane1_ready);
     cmd_pop = start_cmd;
     report_pop = start_report;
@@ -384,20 +396,23 @@ module mls_loop
   );
 
   // DISCARD RULE
-  stime_t integration_start;
-  logic   discard;
-  logic   idle_drop;
-  logic   first_step;
-  logic   decide_step;
-  logic   last_step;
+  logic [31:0] integration_start;
+  logic discard;
+  logic idle_drop;
+  logic posted_drop;
+  logic first_step;
+  logic decide_step;
+  logic last_step;
 
   always_comb begin
-    first_step        = busy_r && (step_r == STEP_W'(0));
-    decide_step       = busy_r && (step_r == STEP_W'(S_DECIDE));
-    last_step         = busy_r && (step_r == STEP_W'(S_COMMIT));
-    integration_start = word.prev_sample + 1'b1;
-    idle_drop         = (cur_state == ST_IDLE) || (cur_state == ST_ERROR);
-    discard           = idle_drop || (word.load_pending && (integration_start < word.load_sample));
+    first_step = busy_r && (step_r == STEP_W'(0));
+    decide_step = busy_r && (step_r == STEP_W'(S_DECIDE));
+    last_step = busy_r && (step_r == STEP_W'(S_COMMIT));
+    integration_start = word.prev_sample[31:0] + 1'b1;
+    idle_drop = (cur_state == ST_IDLE) || (cur_state == ST_ERROR);
+    posted_drop       = posted_r[INDEX_W'(dump_r.channel)]
+                     && ((cur_state == ST_PULL_IN) || (cur_state == ST_TRACK) || (cur_state == ST_COAST));
+    discard = idle_drop || posted_drop || (word.load_pending && (dump_r.sample < word.load_sample));
   end
 
   // COMMIT
@@ -417,8 +432,8 @@ module mls_loop
   always_comb begin
     commit                   = last_step;
     fsm_eval                 = commit;
-    fsm_good                 = !dump_r.bad && !dump_r.parity;
-    fsm_fault                = dump_r.bad && !dump_r.parity;
+    fsm_good                 = !dump_r.bad && !dump_r.parity && !dump_r.reload;
+    fsm_fault                = dump_r.bad && !dump_r.parity && !dump_r.reload;
     cn0_count_inc            = 9'(word.cn0_count) + 9'd1;
     window_end               = fsm_good && (cn0_count_inc >= (9'd1 << lock_cfg.cn0_log2));
     rates_now                = post_update && set_rates;
@@ -469,11 +484,11 @@ module mls_loop
 
     load_word              = '0;
     load_word.load_pending = 1'b1;
-    load_word.load_sample  = load_apply;
-    load_word.prev_sample  = load_apply - 1'b1;
-    load_word.carr_freq    = load_phase.carr_rate;
-    load_word.carr_base    = load_phase.carr_rate;
-    load_word.code_base    = load_phase.code_rate;
+    load_word.load_sample  = posted_load.apply;
+    load_word.prev_sample  = posted_load.apply - 1'b1;
+    load_word.carr_freq    = posted_load.carr_rate;
+    load_word.carr_base    = posted_load.carr_rate;
+    load_word.code_base    = posted_load.code_rate;
   end
 
   // ADMISSION
@@ -487,6 +502,8 @@ module mls_loop
   logic cmd_refused;
   logic vload_refused;
   logic report_ignored;
+  logic start_load;
+  logic stop_run;
   logic handover_mark  [CHANNELS];
 
   always_comb begin
@@ -502,17 +519,102 @@ module mls_loop
     report_arm = start_report && !report_ignored && report.ok;
   end
 
+  // POSTED LOADS
+  // A served load changes nothing in the engine until its lane reports it applied, so a refused
+  // load leaves the channel as it was and the re-run of its task meets the same admission.
+  logic         [CHANNELS-1:0] applied_r;
+  logic         [CHANNELS-1:0] applied_set;
+  logic         [CHANNELS-1:0] refused_set;
+  logic         [ INDEX_W-1:0] applied_pick;
+  posted_load_t                posted_wdata;
+  logic                        post_clear;
+  logic         [ INDEX_W-1:0] post_clear_channel;
+
+  always_comb begin
+    posted_wdata.apply     = load_apply;
+    posted_wdata.carr_rate = load_phase.carr_rate;
+    posted_wdata.code_rate = load_phase.code_rate;
+    applied_set            = '0;
+    refused_set            = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_load_applied[lane]) begin
+        applied_set[lane*LANE_CHANNELS+32'(i_late_slot[lane])] = 1'b1;
+      end
+      if (i_load_refused[lane]) begin
+        refused_set[lane*LANE_CHANNELS+32'(i_late_slot[lane])] = 1'b1;
+      end
+    end
+    applied_any  = (applied_r != '0);
+    applied_pick = '0;
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (applied_r[c]) begin
+        applied_pick = INDEX_W'(c);
+      end
+    end
+
+    // Any other post for the channel replaces its load in the lane.
+    post_clear = report_error || stop_run || (commit && post_update);
+    if (report_error) begin
+      post_clear_channel = INDEX_W'(report.channel);
+    end else if (stop_run) begin
+      post_clear_channel = INDEX_W'(cmd.channel);
+    end else begin
+      post_clear_channel = INDEX_W'(dump_r.channel);
+    end
+  end
+
+  mls_ram_1r1w #(
+      .WORDS(CHANNELS),
+      .WIDTH($bits(posted_load_t))
+  ) u_posted_loads (
+      .i_clk  (i_clk),
+      .i_we   (i_rst_n && start_load),
+      .i_waddr(INDEX_W'(load_channel)),
+      .i_wdata(posted_wdata),
+      .i_re   (i_rst_n && start_applied),
+      .i_raddr(applied_pick),
+      .o_rdata(posted_load)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      posted_r          <= '0;
+      posted_reacq_r    <= '0;
+      applied_r         <= '0;
+      applied_run_r     <= 1'b0;
+      applied_channel_r <= '0;
+    end else begin
+      applied_run_r <= start_applied;
+      if (start_applied) begin
+        applied_channel_r <= chan_t'(applied_pick);
+      end
+      posted_r <= posted_r & ~refused_set;
+      applied_r <= (applied_r | (applied_set & posted_r & ~refused_set))
+                 & ~(start_applied ? (CHANNELS'(1) << applied_pick) : '0);
+      if (applied_run_r) begin
+        posted_r[INDEX_W'(applied_channel_r)] <= 1'b0;
+      end
+      if (post_clear) begin
+        posted_r[post_clear_channel]  <= 1'b0;
+        applied_r[post_clear_channel] <= 1'b0;
+      end
+      if (start_load) begin
+        posted_r[INDEX_W'(load_channel)]       <= 1'b1;
+        posted_reacq_r[INDEX_W'(load_channel)] <= vload_run && (vload.kind == TASK_REACQ);
+      end
+    end
+  end
+
   // RAM PORT
-  logic start_load;
   logic skip_write;
 
   always_comb begin
     start_load = (cmd_run && (cmd.op == CMD_START)) || vload_run;
     skip_write = decide_step && discard && !idle_drop;
-    ram_en     = i_rst_n && (first_step || start_load || skip_write || commit);
-    ram_we     = start_load || skip_write || commit;
-    ram_addr   = INDEX_W'(start_load ? load_channel : dump_r.channel);
-    if (start_load) begin
+    ram_en     = i_rst_n && (first_step || applied_run_r || skip_write || commit);
+    ram_we     = applied_run_r || skip_write || commit;
+    ram_addr   = INDEX_W'(applied_run_r ? applied_channel_r : dump_r.channel);
+    if (applied_run_r) begin
       ram_wdata  = load_word;
       sync_wdata = '0;
     end else if (skip_write) begin
@@ -522,15 +624,19 @@ module mls_loop
       ram_wdata  = commit_word;
       sync_wdata = sync_commit_word;
     end
-    fsm_set = cmd_run || vload_run || report_error;
+    stop_run = cmd_run && (cmd.op == CMD_STOP);
+    fsm_set  = stop_run || applied_run_r || report_error;
     if (report_error) begin
       fsm_set_channel = report.channel;
       fsm_set_state   = ST_ERROR;
+    end else if (applied_run_r) begin
+      fsm_set_channel = applied_channel_r;
+      fsm_set_state   = ST_PULL_IN;
     end else begin
-      fsm_set_channel = load_channel;
-      fsm_set_state   = (cmd_run && (cmd.op == CMD_STOP)) ? ST_IDLE : ST_PULL_IN;
+      fsm_set_channel = cmd.channel;
+      fsm_set_state   = ST_IDLE;
     end
-    fsm_set_keep = vload_run && (vload.kind == TASK_REACQ);
+    fsm_set_keep = applied_run_r && posted_reacq_r[INDEX_W'(applied_channel_r)];
   end
 
   // PARITY AFTER A RELOAD
@@ -555,7 +661,7 @@ module mls_loop
   );
 
   always_comb begin
-    reload_after = $signed(integration_start[31:0] - reload_sample) > $signed(32'(RELOAD_GUARD));
+    reload_after = $signed(integration_start - reload_sample) > $signed(32'(RELOAD_GUARD));
     parity_fault = armed_r[INDEX_W'(dump_r.channel)] && reload_after && dump_r.parity;
     fsm_error    = commit && parity_fault;
   end
@@ -711,6 +817,7 @@ module mls_loop
       corr_r[0][25]    <= dump_r.parity;
       corr_r[0][26]    <= dump_r.saturated;
       corr_r[0][27]    <= dump_r.status.sync;
+      corr_r[0][28]    <= dump_r.reload;
       corr_r[1]        <= dump_r.sample;
       for (int arm = 0; arm < ARMS; arm++) begin
         corr_r[2+arm] <= {dump_r.acc[arm+ARMS], dump_r.acc[arm]};
@@ -758,8 +865,8 @@ module mls_loop
       .i_upd_late     (i_upd_late),
       .i_load_refused (i_load_refused),
       .i_late_slot    (i_late_slot),
-      .i_load         (fsm_set),
-      .i_load_channel (fsm_set_channel),
+      .i_load         (cmd_run || vload_run || report_error),
+      .i_load_channel (report_error ? report.channel : load_channel),
       .i_load_verify  (vload_run),
       .o_event_valid  (o_event_valid),
       .o_event        (o_event),
@@ -794,7 +901,7 @@ module mls_loop
   always_ff @(posedge i_clk) begin
     if (commit && request) begin
       vreq_r.channel <= dump_r.channel;
-      vreq_r.sample  <= dump_r.sample;
+      vreq_r.sample  <= dump_r.sample + 1'b1;
       vreq_r.phase   <= dump_r.phase;
     end
   end
@@ -843,7 +950,7 @@ module mls_loop
     handover_track = commit && ev_track
                   && (i_chan_cfg[INDEX_W'(dump_r.channel)].signal_type == SIG_L1C);
     handover_estimate.channel = dump_r.channel;
-    handover_estimate.sample = dump_r.sample;
+    handover_estimate.sample = dump_r.sample + 1'b1;
     handover_estimate.phase = dump_r.phase;
     if (fsm_set) begin
       handover_leave         = (o_chan_state[INDEX_W'(fsm_set_channel)] == ST_TRACK);
@@ -862,9 +969,13 @@ module mls_loop
       .i_chan_cfg      (i_chan_cfg),
       .i_chan_state    (o_chan_state),
       .i_track         (handover_track),
+      .i_stay          (commit && (next_state == ST_TRACK)),
       .i_track_estimate(handover_estimate),
       .i_leave         (handover_leave),
       .i_leave_channel (handover_leave_channel),
+      .i_end_valid     (i_hend_valid),
+      .i_end           (i_hend),
+      .i_retry_interval(handover_retry),
       .i_clear         (fsm_set || fsm_error),
       .i_clear_channel (fsm_set ? fsm_set_channel : dump_r.channel),
       .o_req_valid     (handover_req_valid),
@@ -932,7 +1043,8 @@ module mls_loop
   assert property (p_program_bound);
 
   property p_no_cmd_while_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !(start_cmd || start_report || start_vload);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (busy_r || applied_run_r) |-> !(start_cmd || start_report || start_vload || start_applied);
   endproperty
   a_no_cmd_while_busy :
   assert property (p_no_cmd_while_busy);
@@ -960,6 +1072,31 @@ module mls_loop
   endproperty
   a_error_dump_dropped :
   assert property (p_error_dump_dropped);
+
+  // A refused load leaves its channel in the state it had when the load was posted.
+  chan_state_e posted_state_r[CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (start_load) begin
+      posted_state_r[INDEX_W'(load_channel)] <= o_chan_state[INDEX_W'(load_channel)];
+    end
+  end
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_refused_check
+    property p_refused_load_keeps_state;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (refused_set[c] && posted_r[c]) |-> (o_chan_state[c] == posted_state_r[c]);
+    endproperty
+    a_refused_load_keeps_state :
+    assert property (p_refused_load_keeps_state);
+  end
+
+  property p_applied_before_dump;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      take_dump |-> !applied_r[INDEX_W'(i_dump[take_lane].channel)];
+  endproperty
+  a_applied_before_dump :
+  assert property (p_applied_before_dump);
 
   initial begin
     assert (S_COMMIT < 200)

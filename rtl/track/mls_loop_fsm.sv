@@ -72,6 +72,7 @@ module mls_loop_fsm
   logic                        episode;
   logic        [  COUNT_W-1:0] attempts;
   logic                        to_reacq;
+  logic                        to_lost;
   logic                        next_episode;
   logic        [  COUNT_W-1:0] next_attempts;
   logic        [  COUNT_W-1:0] early_step;
@@ -123,6 +124,7 @@ module mls_loop_fsm
     o_ev_lost          = 1'b0;
     o_request          = 1'b0;
     to_reacq           = 1'b0;
+    to_lost            = 1'b0;
     next_episode       = episode;
     next_attempts      = attempts;
     unique case (o_state)
@@ -143,9 +145,10 @@ module mls_loop_fsm
         end else if (i_fault) begin
           o_next_count = '0;
         end
-        if (episode && (o_next_state == ST_PULL_IN)) begin
+        if (o_next_state == ST_PULL_IN) begin
           o_next_state_dumps = dumps_inc;
-          to_reacq           = (dumps_inc >= pullin_target);
+          to_reacq           = episode && (dumps_inc >= pullin_target);
+          to_lost            = !episode && (dumps_inc >= pullin_target);
         end
       end
       ST_TRACK: begin
@@ -209,10 +212,19 @@ module mls_loop_fsm
       end
     end
 
+    // A pull-in outside an episode that does not lock gives up without a request.
+    if (to_lost) begin
+      o_next_state = ST_LOST;
+      o_next_count = '0;
+      o_post       = 1'b1;
+      o_set_rates  = 1'b0;
+      o_ev_lost    = 1'b1;
+    end
+
     if (to_reacq || (o_next_state != o_state)) begin
       o_next_state_dumps = '0;
     end
-    o_attempts = attempts;
+    o_attempts = episode ? attempts : '0;
 
     // MEMORY FAULT
     if (i_error) begin
@@ -348,7 +360,8 @@ module mls_loop_fsm
 
   property p_lost_by_event;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_eval && (o_next_state == ST_LOST) && (o_state != ST_LOST) |-> o_ev_lost && episode;
+      i_eval && (o_next_state == ST_LOST) && (o_state != ST_LOST)
+        |-> o_ev_lost && (episode || (o_state == ST_PULL_IN));
   endproperty
   a_lost_by_event :
   assert property (p_lost_by_event);
@@ -366,6 +379,13 @@ module mls_loop_fsm
   endproperty
   a_reacq_timeout :
   assert property (p_reacq_timeout);
+
+  property p_pullin_limit;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_eval && (o_state == ST_PULL_IN) && (o_next_state == ST_PULL_IN) |-> (o_next_state_dumps < pullin_target);
+  endproperty
+  a_pullin_limit :
+  assert property (p_pullin_limit);
 
   int unsigned episode_dumps_r[CHANNELS];
   int unsigned episode_bound;

@@ -1,6 +1,7 @@
 // Handover requests and aborts of the loop engine for L2C channels paired with L1C channels.
 module mls_loop_handover
   import mls_pkg::*;
+  import mls_loop_pkg::*;
 #(
     parameter int unsigned CHANNELS = 32
 ) (
@@ -11,9 +12,15 @@ module mls_loop_handover
 
     // PAIRED L1C CHANNEL
     input logic      i_track,
+    input logic      i_stay,            // the dump leaves its channel in TRACK
     input estimate_t i_track_estimate,
     input logic      i_leave,
     input chan_t     i_leave_channel,
+
+    // END OF A HANDOVER TASK
+    input logic                          i_end_valid,
+    input handover_end_t                 i_end,
+    input logic          [RECOVER_W-1:0] i_retry_interval,
 
     // TARGET RESETS
     input logic  i_clear,
@@ -30,18 +37,32 @@ module mls_loop_handover
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
   // TARGETS OF THE DUMP'S CHANNEL
-  logic  [CHANNELS-1:0] targets;
-  logic  [CHANNELS-1:0] paired_marks;
-  logic  [CHANNELS-1:0] mark_r;
-  chan_t                pair_r       [CHANNELS];
+  logic  [ CHANNELS-1:0]                targets;
+  logic  [ CHANNELS-1:0]                free;
+  logic  [ CHANNELS-1:0]                paired_marks;
+  logic  [ CHANNELS-1:0]                paired_waits;
+  logic  [ CHANNELS-1:0]                due;
+  logic  [ CHANNELS-1:0]                mark_r;
+  logic  [ CHANNELS-1:0]                flight_r;
+  logic  [ CHANNELS-1:0]                wait_r;
+  logic  [ CHANNELS-1:0][RECOVER_W-1:0] wait_count_r;
+  logic  [ CHANNELS-1:0][RECOVER_W-1:0] wait_count_inc;
+  chan_t                                pair_r         [CHANNELS];
+  logic  [RECOVER_W-1:0]                retry_target;
 
   always_comb begin
+    retry_target = (i_retry_interval == '0) ? RECOVER_W'(1) : i_retry_interval;
     for (int c = 0; c < CHANNELS; c++) begin
+      free[c] = (i_chan_state[c] == ST_IDLE) || (i_chan_state[c] == ST_LOST);
       targets[c] = (i_chan_cfg[c].signal_type == SIG_L2C) && i_chan_cfg[c].auto_handover
                 && (i_chan_cfg[c].pair == i_track_estimate.channel)
                 && (32'(i_track_estimate.channel) != c)
-                && ((i_chan_state[c] == ST_IDLE) || (i_chan_state[c] == ST_LOST));
+                && free[c] && !flight_r[c];
       paired_marks[c] = mark_r[c] && (pair_r[c] == i_leave_channel);
+      paired_waits[c] = wait_r[c] && (pair_r[c] == i_leave_channel);
+      wait_count_inc[c] = wait_count_r[c] + 1'b1;
+      due[c] = i_stay && wait_r[c] && (pair_r[c] == i_track_estimate.channel)
+            && (wait_count_inc[c] >= retry_target);
     end
   end
 
@@ -59,9 +80,9 @@ module mls_loop_handover
   logic                     leave_pair;
 
   always_comb begin
-    estimate_now = i_track ? i_track_estimate : estimate_r;
+    estimate_now = (i_track || (due != '0)) ? i_track_estimate : estimate_r;
     leave_pair   = i_leave && (estimate_now.channel == i_leave_channel);
-    request_now  = request_r | (i_track ? targets : '0);
+    request_now  = request_r | (i_track ? targets : '0) | (due & free & ~flight_r);
     if (leave_pair) begin
       request_now = '0;
     end
@@ -89,34 +110,68 @@ module mls_loop_handover
     end
   end
 
-  // MARKS
+  // MARKS, TASKS IN FLIGHT AND RETRY WAITS
+  logic [CHANNELS-1:0] ended;
+  logic [CHANNELS-1:0] failed;
+  logic [CHANNELS-1:0] cleared;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      ended[c]   = i_end_valid && (32'(i_end.target) == c);
+      failed[c]  = ended[c] && !i_end.loaded;
+      cleared[c] = i_clear && (32'(i_clear_channel) == c);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      request_r <= '0;
-      abort_r   <= '0;
-      mark_r    <= '0;
+      request_r    <= '0;
+      abort_r      <= '0;
+      mark_r       <= '0;
+      flight_r     <= '0;
+      wait_r       <= '0;
+      wait_count_r <= '0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        pair_r[c] <= '0;
+      end
     end else begin
       request_r <= request_now & ~request_grant;
       abort_r   <= abort_now & ~abort_grant;
       for (int c = 0; c < CHANNELS; c++) begin
-        if (request_grant[c]) begin
-          mark_r[c] <= 1'b1;
+        if (ended[c]) begin
+          flight_r[c] <= 1'b0;
         end
-        if ((i_leave && paired_marks[c]) || (i_clear && (32'(i_clear_channel) == c))) begin
+        if (failed[c]) begin
           mark_r[c] <= 1'b0;
+          if ((i_chan_state[INDEX_W'(pair_r[c])] == ST_TRACK) && free[c]) begin
+            wait_r[c]       <= 1'b1;
+            wait_count_r[c] <= '0;
+          end
+        end else if (wait_r[c] && i_stay && (pair_r[c] == i_track_estimate.channel)) begin
+          wait_count_r[c] <= wait_count_inc[c];
+          if (due[c]) begin
+            wait_r[c] <= 1'b0;
+          end
+        end
+        if (request_grant[c]) begin
+          mark_r[c]   <= 1'b1;
+          flight_r[c] <= 1'b1;
+          wait_r[c]   <= 1'b0;
+          pair_r[c]   <= estimate_now.channel;
+        end
+        if ((i_leave && paired_marks[c]) || cleared[c]) begin
+          mark_r[c] <= 1'b0;
+        end
+        if ((i_leave && paired_waits[c]) || cleared[c]) begin
+          wait_r[c] <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_track) begin
+    if (i_track || (due != '0)) begin
       estimate_r <= i_track_estimate;
-    end
-    for (int c = 0; c < CHANNELS; c++) begin
-      if (request_grant[c]) begin
-        pair_r[c] <= estimate_now.channel;
-      end
     end
   end
 
@@ -164,10 +219,23 @@ module mls_loop_handover
   assert property (p_one_source);
 
   property p_track_drained;
-    @(posedge i_clk) disable iff (!i_rst_n) i_track |-> (request_r == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) (i_track || (due != '0)) |-> (request_r == '0);
   endproperty
   a_track_drained :
   assert property (p_track_drained);
+
+  // A target has at most one handover in flight, and a retry waits only while none is.
+  property p_one_in_flight;
+    @(posedge i_clk) disable iff (!i_rst_n) ((request_grant & flight_r) == '0);
+  endproperty
+  a_one_in_flight :
+  assert property (p_one_in_flight);
+
+  property p_wait_not_in_flight;
+    @(posedge i_clk) disable iff (!i_rst_n) ((wait_r & flight_r) == '0);
+  endproperty
+  a_wait_not_in_flight :
+  assert property (p_wait_not_in_flight);
 
 `endif
 

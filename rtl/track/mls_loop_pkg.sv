@@ -185,6 +185,13 @@ package mls_loop_pkg;
     logic [MISMATCH_W-1:0] mismatches;
   } sync_result_t;
 
+  // LOAD POSTED TO A LANE, KEPT UNTIL ITS REPORT
+  typedef struct packed {
+    stime_t      apply;
+    logic [31:0] carr_rate;
+    logic [31:0] code_rate;
+  } posted_load_t;
+
   // RELOAD REPORT OF THE DMA
   typedef struct packed {
     chan_t channel;

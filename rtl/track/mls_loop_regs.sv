@@ -10,10 +10,11 @@ module mls_loop_regs
     input  logic          [          31:0] i_event_drops,
     input  logic          [          31:0] i_cmd_drops,
     input  logic          [          31:0] i_reruns,
-    output loop_profile_t                  o_profile      [PROFILES],
+    output loop_profile_t                  o_profile       [PROFILES],
     output lock_cfg_t                      o_lock_cfg,
     output recover_cfg_t                   o_recover_cfg,
-    output logic          [MISMATCH_W-1:0] o_sync_mismatch
+    output logic          [MISMATCH_W-1:0] o_sync_mismatch,
+    output logic          [ RECOVER_W-1:0] o_handover_retry
 );
 
   // OFFSETS
@@ -32,6 +33,7 @@ module mls_loop_regs
   localparam logic [7:0] OFF_RERUNS = 8'hAC;
   localparam logic [7:0] OFF_BUMP_CTRL = 8'hB0;
   localparam logic [7:0] OFF_SYNC_CTRL = 8'hB4;
+  localparam logic [7:0] OFF_HANDOVER_RETRY = 8'hB8;
   localparam int unsigned PROFILE_WORDS = 8;
 
   // RESET VALUES
@@ -43,6 +45,7 @@ module mls_loop_regs
   localparam logic [31:0] PULLIN_LIMIT_RESET = 32'h0000_0064;  // 100
   localparam logic [31:0] REACQ_CTRL_RESET = 32'h0003_01F4;  // attempts 3, time-out 500
   localparam logic [31:0] SYNC_CTRL_RESET = 32'h0000_0002;
+  localparam logic [31:0] HANDOVER_RETRY_RESET = 32'd50;
 
   logic     [PROFILES-1:0][PROFILE_WORDS-1:0][31:0] profile_r;
   logic     [        31:0]                          lock_pli_r;
@@ -56,6 +59,7 @@ module mls_loop_regs
   logic     [        31:0]                          reacq_ctrl_r;
   logic     [        31:0]                          bump_ctrl_r;
   logic     [        31:0]                          sync_ctrl_r;
+  logic     [        31:0]                          handover_retry_r;
   reg_rsp_t                                         rsp_r;
 
   logic     [         7:0]                          offset;
@@ -135,6 +139,10 @@ module mls_loop_regs
           read_word  = sync_ctrl_r;
           write_mask = byte_mask & 32'h0000_003F;
         end
+        OFF_HANDOVER_RETRY: begin
+          read_word  = handover_retry_r;
+          write_mask = byte_mask & 32'h0000_FFFF;
+        end
         default:         mapped = 1'b0;
       endcase
     end
@@ -143,18 +151,19 @@ module mls_loop_regs
   // WRITES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      profile_r      <= '0;
-      lock_pli_r     <= LOCK_PLI_RESET;
-      loss_pli_r     <= LOSS_PLI_RESET;
-      prompt_min_r   <= '0;
-      lock_counts_r  <= LOCK_COUNTS_RESET;
-      cn0_ctrl_r     <= CN0_CTRL_RESET;
-      slip_thr_r     <= '0;
-      coast_ctrl_r   <= COAST_CTRL_RESET;
-      pullin_limit_r <= PULLIN_LIMIT_RESET;
-      reacq_ctrl_r   <= REACQ_CTRL_RESET;
-      bump_ctrl_r    <= '0;
-      sync_ctrl_r    <= SYNC_CTRL_RESET;
+      profile_r        <= '0;
+      lock_pli_r       <= LOCK_PLI_RESET;
+      loss_pli_r       <= LOSS_PLI_RESET;
+      prompt_min_r     <= '0;
+      lock_counts_r    <= LOCK_COUNTS_RESET;
+      cn0_ctrl_r       <= CN0_CTRL_RESET;
+      slip_thr_r       <= '0;
+      coast_ctrl_r     <= COAST_CTRL_RESET;
+      pullin_limit_r   <= PULLIN_LIMIT_RESET;
+      reacq_ctrl_r     <= REACQ_CTRL_RESET;
+      bump_ctrl_r      <= '0;
+      sync_ctrl_r      <= SYNC_CTRL_RESET;
+      handover_retry_r <= HANDOVER_RETRY_RESET;
     end else if (i_reg_req.valid && i_reg_req.write) begin
       if (hit_profile) begin
         profile_r[profile_index][profile_word] <=
@@ -181,6 +190,8 @@ module mls_loop_regs
           bump_ctrl_r <= (bump_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           OFF_SYNC_CTRL:
           sync_ctrl_r <= (sync_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
+          OFF_HANDOVER_RETRY:
+          handover_retry_r <= (handover_retry_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           default: ;
         endcase
       end
@@ -228,6 +239,7 @@ module mls_loop_regs
   assign o_recover_cfg.reacq_attempts = reacq_ctrl_r[23:16];
   assign o_recover_cfg.bump_limit     = bump_ctrl_r[7:0];
   assign o_sync_mismatch              = sync_ctrl_r[MISMATCH_W-1:0];
+  assign o_handover_retry             = handover_retry_r[RECOVER_W-1:0];
 
 `ifndef SYNTHESIS
   property p_one_response;

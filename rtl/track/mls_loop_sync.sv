@@ -364,18 +364,23 @@ module mls_loop_sync
     end
   end
 
+  logic upper_lane;
+
+  assign upper_lane = (32'(queue_entry.channel) >= LANE_CHANNELS);
+
   // A word advances the two-word buffer. The word after the last one is virtual and reads as zero.
   always_ff @(posedge i_clk) begin
     if (task_r == TASK_START) begin
       channel_r <= queue_entry.channel;
-      window_r  <= queue_entry.window;
-      index_r   <= queue_entry.index;
-      length_r  <= LEN_W'(start_cfg.sec_len);
-      words_r   <= TABLE_WORD_W'((LEN_W'(start_cfg.sec_len) + LEN_W'(63)) >> 6);
-      word_r    <= '0;
-      lane_r    <= (32'(queue_entry.channel) >= LANE_CHANNELS);
-      slot_r    <= SLOT_W'(32'(queue_entry.channel) % LANE_CHANNELS);
-      cur_r     <= '0;
+      window_r <= queue_entry.window;
+      index_r <= queue_entry.index;
+      length_r <= LEN_W'(start_cfg.sec_len);
+      words_r <= TABLE_WORD_W'((LEN_W'(start_cfg.sec_len) + LEN_W'(63)) >> 6);
+      word_r <= '0;
+      lane_r <= upper_lane;
+      slot_r    <= upper_lane ? SLOT_W'(32'(queue_entry.channel) - LANE_CHANNELS)
+                              : SLOT_W'(queue_entry.channel);
+      cur_r <= '0;
     end
     if (word_in) begin
       prev_r <= cur_r;
