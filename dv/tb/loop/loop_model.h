@@ -36,6 +36,7 @@ struct RecoverCfg {
   uint16_t reacq_timeout = 500;
   uint8_t reacq_attempts = 3;
   uint8_t bump_limit = 0;
+  uint16_t handover_retry = 50;
 };
 
 struct ChanCfg {
@@ -50,7 +51,7 @@ struct Dump {
   unsigned channel = 0;
   uint64_t sample = 0;
   int32_t acc[12] = {};
-  bool bad = false, parity = false, saturated = false;
+  bool bad = false, parity = false, reload = false, saturated = false;
   uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0;
   unsigned ph_sec = 0;
   bool status_sync = false, status_invert = false;  // as the lane applied them
@@ -199,6 +200,14 @@ struct Channel {
   uint32_t reload_sample = 0;
 };
 
+// A load posted to the lane and not yet reported on.
+struct Posted {
+  bool valid = false;
+  uint64_t apply = 0;
+  uint32_t carr_rate = 0, code_rate = 0;
+  bool reacq = false;
+};
+
 // Match of a sign window against a secondary table, as the sync task runs it.
 struct Match {
   unsigned candidates = 0, offset = 0, mismatches = 0;
@@ -239,7 +248,11 @@ struct Model {
   std::vector<Request> requests[32];
   std::vector<Request> request_order;
   std::vector<unsigned> aborts;
+  Posted posted[32];
   bool mark[32] = {};
+  bool flight[32] = {};
+  bool wait[32] = {};
+  unsigned wait_count[32] = {};
   unsigned mark_pair[32] = {};
   unsigned drops = 0;
   bool verify_load[32] = {};
@@ -254,35 +267,68 @@ struct Model {
         aborts.push_back(t);
         mark[t] = false;
       }
+      if (wait[t] && mark_pair[t] == p) wait[t] = false;
     }
+  }
+
+  bool free_target(unsigned t) const { return chan[t].state == IDLE || chan[t].state == LOST; }
+
+  void handover_request(unsigned t, const Dump &d) {
+    Request q;
+    q.kind = TASK_HANDOVER;
+    q.channel = t;
+    q.sample = d.sample + 1;
+    q.ph_carr = d.ph_carr;
+    q.ph_code = d.ph_code;
+    q.ph_chip = d.ph_chip;
+    q.ph_frac = d.ph_frac;
+    requests[t].push_back(q);
+    request_order.push_back(q);
+    mark[t] = true;
+    flight[t] = true;
+    wait[t] = false;
+    mark_pair[t] = d.channel;
   }
 
   void reached_track(const Dump &d) {
     if (cfg[d.channel].l2c) return;
     for (unsigned t = 0; t < channels; t++) {
       const ChanCfg &k = cfg[t];
-      const unsigned st = chan[t].state;
       if (t == d.channel || !k.l2c || !k.auto_handover || k.pair != d.channel) continue;
-      if (st != IDLE && st != LOST) continue;
-      Request q;
-      q.kind = TASK_HANDOVER;
-      q.channel = t;
-      q.sample = d.sample;
-      q.ph_carr = d.ph_carr;
-      q.ph_code = d.ph_code;
-      q.ph_chip = d.ph_chip;
-      q.ph_frac = d.ph_frac;
-      requests[t].push_back(q);
-      request_order.push_back(q);
-      mark[t] = true;
-      mark_pair[t] = d.channel;
+      if (!free_target(t) || flight[t]) continue;
+      handover_request(t, d);
     }
   }
 
-  // A command, load or ERROR entry of a channel: it leaves TRACK and its own mark clears.
+  // A kept dump that leaves its channel in TRACK counts the retry waits of its targets.
+  void count_retries(const Dump &d) {
+    const unsigned target = recover.handover_retry ? recover.handover_retry : 1;
+    for (unsigned t = 0; t < channels; t++) {
+      if (!wait[t] || mark_pair[t] != d.channel) continue;
+      wait_count[t] = std::min(wait_count[t] + 1, 65535u);
+      if (wait_count[t] < target) continue;
+      wait[t] = false;
+      if (free_target(t) && !flight[t]) handover_request(t, d);
+    }
+  }
+
+  // End of a handover task in the verification unit.
+  void handover_end(unsigned t, bool loaded) {
+    flight[t] = false;
+    if (loaded) return;
+    mark[t] = false;
+    if (chan[mark_pair[t]].state == TRACK && free_target(t)) {
+      wait[t] = true;
+      wait_count[t] = 0;
+    }
+  }
+
+  // A command, applied load or ERROR entry of a channel: it leaves TRACK and its own mark and
+  // retry wait clear.
   void reset_channel(unsigned c) {
     if (chan[c].state == TRACK) leave(c);
     mark[c] = false;
+    wait[c] = false;
   }
 
   void clear_sync(Channel &ch) {
@@ -296,6 +342,7 @@ struct Model {
   // ERRORS
   void enter_error(unsigned c, unsigned cause, uint64_t sample) {
     reset_channel(c);
+    posted[c].valid = false;
     Channel &ch = chan[c];
     ch.state = ERROR;
     ch.episode = false;
@@ -323,11 +370,11 @@ struct Model {
       ch.reload_sample = uint32_t(t);
     } else {
       enter_error(c, CAUSE_RELOAD_FAIL, t);
+      verify_load[c] = false;
     }
   }
 
-  // A reacquisition load goes on with the open loss episode; any other load or command ends it.
-  // Returns false when the load is dropped.
+  // Serving a load only posts it. Returns false when the load is dropped.
   bool load(unsigned c, uint64_t apply, const Phase &ph, bool reacq = false, bool from_verify = false,
             unsigned kind = TASK_CONFIRM) {
     if (reacq) kind = TASK_REACQ;
@@ -336,21 +383,12 @@ struct Model {
       drops++;
       return false;
     }
-    reset_channel(c);
-    Channel &ch = chan[c];
-    const bool keep = reacq && ch.episode;
-    const unsigned attempts = ch.attempts;
-    ch = Channel();
-    ch.episode = keep;
-    ch.attempts = keep ? attempts : 0;
     verify_load[c] = from_verify;
-    ch.state = PULL_IN;
-    ch.load_pending = true;
-    ch.load_sample = apply;
-    ch.prev_sample = apply - 1;
-    ch.w = static_cast<int32_t>(ph.carr_rate);
-    ch.c0 = static_cast<int32_t>(ph.carr_rate);
-    ch.k0 = static_cast<int32_t>(ph.code_rate);
+    posted[c].valid = true;
+    posted[c].apply = apply;
+    posted[c].carr_rate = ph.carr_rate;
+    posted[c].code_rate = ph.code_rate;
+    posted[c].reacq = from_verify && kind == TASK_REACQ;
     Update u;
     u.channel = c;
     u.apply = apply;
@@ -371,8 +409,33 @@ struct Model {
 
   void start(unsigned c, uint64_t stamp, const Phase &ph) { load(c, stamp + update_delay, ph); }
 
+  // The lane applied the posted load: a reacquisition load goes on with the open loss episode, and
+  // any other load ends it.
+  void applied(unsigned c) {
+    if (!posted[c].valid) return;
+    const Posted p = posted[c];
+    posted[c].valid = false;
+    reset_channel(c);
+    Channel &ch = chan[c];
+    const bool keep = p.reacq && ch.episode;
+    const unsigned attempts = ch.attempts;
+    ch = Channel();
+    ch.episode = keep;
+    ch.attempts = keep ? attempts : 0;
+    ch.state = PULL_IN;
+    ch.load_pending = true;
+    ch.load_sample = p.apply;
+    ch.prev_sample = p.apply - 1;
+    ch.w = static_cast<int32_t>(p.carr_rate);
+    ch.c0 = static_cast<int32_t>(p.carr_rate);
+    ch.k0 = static_cast<int32_t>(p.code_rate);
+  }
+
+  void refused(unsigned c) { posted[c].valid = false; }
+
   void stop(unsigned c, uint64_t stamp) {
     reset_channel(c);
+    posted[c].valid = false;
     clear_sync(chan[c]);
     chan[c].armed = false;
     chan[c].state = IDLE;
@@ -417,7 +480,8 @@ struct Model {
   bool dump(const Dump &d) {
     Channel &ch = chan[d.channel];
     if (ch.state == IDLE || ch.state == ERROR) return false;
-    if (ch.load_pending && ch.prev_sample + 1 < ch.load_sample) {
+    const bool posted_drop = posted[d.channel].valid && (ch.state == PULL_IN || ch.state == TRACK || ch.state == COAST);
+    if (posted_drop || (ch.load_pending && d.sample < ch.load_sample)) {
       ch.prev_sample = d.sample;
       return false;
     }
@@ -465,7 +529,8 @@ struct Model {
                                mul_word(dll, p.dll_k0, 32));
 
     // C/N0
-    const bool good = !d.bad && !d.parity;
+    const bool good = !d.bad && !d.parity && !d.reload;
+    const bool faulted = d.bad && !d.parity && !d.reload;
     const unsigned n = lock.cn0_log2;
     const uint64_t sm = ch.sum_mag + static_cast<uint64_t>(m);
     const uint64_t sp = ch.sum_pow + static_cast<uint64_t>(mul_wide(m, m, 8));
@@ -494,7 +559,7 @@ struct Model {
     bool episode = ch.episode;
     unsigned attempts = ch.attempts;
     bool post = false, rates = false, slip = false, ev_track = false, ev_loss = false;
-    bool ev_lost = false, request = false, to_reacq = false;
+    bool ev_lost = false, request = false, to_reacq = false, to_lost = false;
     const unsigned inc = (ch.count == 255) ? 255 : ch.count + 1;
     const unsigned dumps_inc = (ch.state_dumps == 65535) ? 65535 : ch.state_dumps + 1;
     const unsigned lock_target = lock.lock_dumps ? lock.lock_dumps : 1;
@@ -519,12 +584,13 @@ struct Model {
         } else {
           count = inc;
         }
-      } else if (d.bad && !d.parity) {
+      } else if (faulted) {
         count = 0;
       }
-      if (ch.episode && next == PULL_IN) {
+      if (next == PULL_IN) {
         dumps = dumps_inc;
-        to_reacq = dumps_inc >= pullin_limit;
+        to_reacq = ch.episode && dumps_inc >= pullin_limit;
+        to_lost = !ch.episode && dumps_inc >= pullin_limit;
       }
     } else if (good && cur == TRACK) {
       post = true;
@@ -543,7 +609,7 @@ struct Model {
         count = inc;
         rates = true;
       }
-    } else if (cur == TRACK && d.bad && !d.parity) {
+    } else if (cur == TRACK && faulted) {
       // a faulted dump pulls the channel in again
       next = PULL_IN;
       count = 0;
@@ -575,6 +641,13 @@ struct Model {
         ev_lost = true;
         episode = false;
       }
+    }
+    if (to_lost) {
+      next = LOST;
+      count = 0;
+      post = true;
+      rates = false;
+      ev_lost = true;
     }
     if (to_reacq || next != cur) dumps = 0;
 
@@ -672,7 +745,8 @@ struct Model {
     }
     Record r;
     r.beat[0] = 0x02 | (uint64_t(d.channel) << 8) | (uint64_t(next) << 16) | (uint64_t(d.bad) << 24) |
-                (uint64_t(d.parity) << 25) | (uint64_t(d.saturated) << 26) | (uint64_t(d.status_sync) << 27);
+                (uint64_t(d.parity) << 25) | (uint64_t(d.saturated) << 26) | (uint64_t(d.status_sync) << 27) |
+                (uint64_t(d.reload) << 28);
     r.beat[1] = d.sample;
     for (int arm = 0; arm < 6; arm++) {
       r.beat[2 + arm] = uint64_t(uint32_t(d.acc[arm])) | (uint64_t(uint32_t(d.acc[arm + 6])) << 32);
@@ -687,14 +761,14 @@ struct Model {
       e.code = ev_track ? EV_TRACK : ev_lost ? EV_LOST : EV_LOSS_OF_LOCK;
       e.channel = d.channel;
       e.sample = d.sample;
-      e.args[0] = ev_track ? cn0_now : ev_lost ? ch.attempts : uint32_t(int32_t(pli));
+      e.args[0] = ev_track ? cn0_now : ev_lost ? (ch.episode ? ch.attempts : 0) : uint32_t(int32_t(pli));
       e.args[1] = ev_track ? uint32_t(int32_t(pli)) : uint32_t(m);
       events[d.channel].push_back(e);
     }
     if (request) {
       Request q;
       q.channel = d.channel;
-      q.sample = d.sample;
+      q.sample = d.sample + 1;
       q.ph_carr = d.ph_carr;
       q.ph_code = d.ph_code;
       q.ph_chip = d.ph_chip;
@@ -730,8 +804,13 @@ struct Model {
       events[d.channel].push_back(e);
     }
     if (cur == TRACK && next != TRACK) leave(d.channel);
-    if (fault) mark[d.channel] = false;
+    if (fault) {
+      mark[d.channel] = false;
+      wait[d.channel] = false;
+    }
+    if (post) posted[d.channel].valid = false;
     if (ev_track) reached_track(d);
+    if (next == TRACK) count_retries(d);
 
     // STATE UPDATE
     ch.load_pending = false;

@@ -45,7 +45,6 @@ struct Harness {
   unsigned passed = 0, failed = 0;
   std::deque<Dump> fifo[2];
   std::deque<uint64_t> fifo_push[2];
-  std::deque<bool> fifo_kept[2];
   bool head_seen[2] = {false, false};
   uint64_t head_cycle[2] = {0, 0};
   std::deque<uint64_t> pending_head[32];
@@ -70,6 +69,15 @@ struct Harness {
   uint64_t reads = 0, first_read = 0, last_read = 0;
   bool reload_pulse = false;
 
+  // The lane's answer to each load it receives: applied or refused a few cycles after the post,
+  // or held until the test reports it.
+  enum LaneMode { kApply = 0, kRefuse = 1, kHold = 2 };
+  unsigned lane_mode[32] = {};
+  bool lane_load[32] = {};
+  uint64_t lane_due[32] = {};
+  bool lane_refuse[32] = {};
+  unsigned applied_reports = 0, refused_reports = 0;
+
   explicit Harness(Vtb_loop *t) : top(t) {}
 
   void check(bool ok, const std::string &what) {
@@ -92,6 +100,7 @@ struct Harness {
         for (int k = 0; k < 12; k++) top->i_dump_acc[lane][k] = uint32_t(d.acc[k]);
         top->i_dump_bad[lane] = d.bad;
         top->i_dump_parity[lane] = d.parity;
+        top->i_dump_reload[lane] = d.reload;
         top->i_dump_saturated[lane] = d.saturated;
         top->i_dump_ph_carr[lane] = d.ph_carr;
         top->i_dump_ph_code[lane] = d.ph_code;
@@ -168,41 +177,92 @@ struct Harness {
 
   bool pop_now[2] = {false, false};
 
+  // Drives the lane reports due in this cycle, at most one per lane.
+  void drive_lane_reports() {
+    bool used[2] = {top->i_load_refused[0] || top->i_load_applied[0] || top->i_upd_late[0],
+                    top->i_load_refused[1] || top->i_load_applied[1] || top->i_upd_late[1]};
+    for (unsigned c = 0; c < kChannels; c++) {
+      const unsigned lane = c / kLaneChannels;
+      if (!lane_load[c] || lane_due[c] > cycle || used[lane]) continue;
+      used[lane] = true;
+      lane_load[c] = false;
+      top->i_late_slot[lane] = c % kLaneChannels;
+      if (lane_refuse[c]) {
+        top->i_load_refused[lane] = 1;
+        model.late(lane, c % kLaneChannels, true, time, kLaneChannels);
+      } else {
+        top->i_load_applied[lane] = 1;
+      }
+    }
+  }
+
   void step() {
     top->i_time = time;
     top->i_frame_cycle = cycle % kFrameCycles;
     drive_dumps();
+    drive_lane_reports();
     clock();
     bool pop[2] = {pop_now[0], pop_now[1]};
-    std::vector<unsigned> refused;
+    std::vector<unsigned> refused, applied;
     for (unsigned lane = 0; lane < 2; lane++) {
-      if (top->i_load_refused[lane]) refused.push_back(lane * kLaneChannels + top->i_late_slot[lane]);
+      const unsigned c = lane * kLaneChannels + top->i_late_slot[lane];
+      if (top->i_load_refused[lane]) refused.push_back(c);
+      if (top->i_load_applied[lane]) applied.push_back(c);
     }
     model.rerun_cycle(refused, kChannels);
+    for (unsigned c : refused) {
+      if (model.posted[c].valid) refused_reports++;
+      model.refused(c);
+    }
     cycle++;
     if (cycle % kFrameCycles == 0) time++;
+
+    // A dump popped in this cycle runs before a load applied in this cycle, and the engine
+    // evaluates it when it pops, as the model does here.
     for (int lane = 0; lane < 2; lane++) {
       if (pop[lane]) {
         const Dump &d = fifo[lane].front();
-        if (fifo_kept[lane].front()) {
+        if (model.dump(d)) {
           pending_head[d.channel].push_back(head_cycle[lane]);
           pending_push[d.channel].push_back(fifo_push[lane].front());
         }
         fifo[lane].pop_front();
         fifo_push[lane].pop_front();
-        fifo_kept[lane].pop_front();
         head_seen[lane] = false;
       }
+    }
+    for (unsigned c : applied) {
+      if (model.posted[c].valid) applied_reports++;
+      model.applied(c);
     }
     collect();
     top->i_cmd_valid = 0;
     top->i_vload_valid = 0;
     top->i_reg_valid = 0;
+    top->i_hend_valid = 0;
     for (int lane = 0; lane < 2; lane++) {
       top->i_upd_late[lane] = 0;
       top->i_load_refused[lane] = 0;
+      top->i_load_applied[lane] = 0;
       top->i_reload_done[lane] = 0;
     }
+  }
+
+  // Reports a held load of channel c as applied or refused in the next cycle.
+  void lane_report(unsigned c, bool refuse) {
+    lane_load[c] = true;
+    lane_due[c] = cycle;
+    lane_refuse[c] = refuse;
+    step();
+  }
+
+  // End of a handover task in the verification unit.
+  void handover_end(unsigned target, bool loaded) {
+    top->i_hend_valid = 1;
+    top->i_hend_target = target;
+    top->i_hend_loaded = loaded;
+    model.handover_end(target, loaded);
+    step();
   }
 
   void collect() {
@@ -229,6 +289,10 @@ struct Harness {
       u.step = top->o_upd_step[lane];
       u.step16 = int8_t(top->o_upd_step16[lane]);
       got_updates[u.channel].push_back(u);
+      // The lane keeps one pending update per channel, so a later post replaces a load.
+      lane_load[u.channel] = u.load && lane_mode[u.channel] != kHold;
+      lane_due[u.channel] = cycle + 2;
+      lane_refuse[u.channel] = lane_mode[u.channel] == kRefuse;
       if (!u.load && (u.state != IDLE || u.set_rates) && !pending_head[u.channel].empty()) {
         const uint64_t head = pending_head[u.channel].front();
         const uint64_t push = pending_push[u.channel].front();
@@ -305,6 +369,18 @@ struct Harness {
     clock();
     model.rerun_cycle({}, kChannels);
     cycle++;
+    for (int lane = 0; lane < 2; lane++) {
+      if (pop_now[lane]) {
+        const Dump &d = fifo[lane].front();
+        if (model.dump(d)) {
+          pending_head[d.channel].push_back(head_cycle[lane]);
+          pending_push[d.channel].push_back(fifo_push[lane].front());
+        }
+        fifo[lane].pop_front();
+        fifo_push[lane].pop_front();
+        head_seen[lane] = false;
+      }
+    }
     collect();
     top->i_reg_valid = 0;
     top->i_clk = 0;
@@ -397,7 +473,6 @@ struct Harness {
     lane_status(d);
     fifo[lane].push_back(d);
     fifo_push[lane].push_back(cycle);
-    fifo_kept[lane].push_back(model.dump(d));
   }
 
   void push(Dump d) {
@@ -408,7 +483,6 @@ struct Harness {
     d.ph_frac = uint32_t(d.sample * 40503u) << 8;
     fifo[lane].push_back(d);
     fifo_push[lane].push_back(cycle);
-    fifo_kept[lane].push_back(model.dump(d));
   }
 };
 
@@ -612,8 +686,12 @@ void test_registers(Harness &h) {
   h.write(0xB4, 0xFFFFFFFF);
   h.check(h.read(0xB4) == 0x3F, "SYNC_CTRL keeps bits 5:0");
   h.write(0xB4, 2);
-  h.reg_access(true, 0xB8, 1, 0xF, error);
-  h.check(error, "unmapped offset 0xB8 returns an error");
+  h.check(h.read(0xB8) == 50, "HANDOVER_RETRY reset");
+  h.write(0xB8, 0xFFFFFFFF);
+  h.check(h.read(0xB8) == 0xFFFF, "HANDOVER_RETRY keeps bits 15:0");
+  h.write(0xB8, 50);
+  h.reg_access(true, 0xBC, 1, 0xF, error);
+  h.check(error, "unmapped offset 0xBC returns an error");
 }
 
 void configure(Harness &h) {
@@ -686,8 +764,7 @@ void test_tracking(Harness &h, std::mt19937_64 &rng) {
   h.run(30);
   const uint64_t base = h.time;
   const uint64_t period = 40;
-  // The first dump of every channel ends before its load sample and is still kept, because the
-  // first dump after a load is taken to begin at the load sample.
+  // The first dump of every channel ends before its load sample, so it is dropped.
   for (unsigned k = 0; k < 60; k++) {
     for (unsigned c : chans) {
       Signal &s = sig[c];
@@ -930,6 +1007,7 @@ void test_recovery(Harness &h, std::mt19937_64 &rng) {
 // Refused state loads: those from the verification unit come back as reruns, round robin.
 void test_rerun(Harness &h) {
   const unsigned lc = kLaneChannels;
+  for (unsigned c : {1u, 2u, 3u, lc, lc + 1}) h.lane_mode[c] = Harness::kHold;
   for (unsigned c : {1u, 2u, lc, lc + 1}) h.vload(c, h.time + 600, start_phase(c));
   h.command(3, 2, start_phase(3));
   h.run(5);
@@ -954,6 +1032,7 @@ void test_rerun(Harness &h) {
   const std::vector<unsigned> wanted = {1, 2, lc, lc + 1, 1};
   h.check(expected == wanted, "the model serves the reruns round robin");
   h.check(h.read(0xAC) == h.got_reruns.size(), "RERUNS counts the pulses");
+  for (unsigned c : {1u, 2u, 3u, lc, lc + 1}) h.lane_mode[c] = Harness::kApply;
   compare_all(h, "rerun");
 }
 
@@ -1221,9 +1300,11 @@ void test_handover(Harness &h, std::mt19937_64 &rng) {
 
   // One partner is loaded, then the L1C channel loses lock: only the other is aborted, and its
   // late load is dropped.
+  h.handover_end(loaded, true);
   h.vload(loaded, h.time + 300, start_phase(loaded), false, TASK_HANDOVER);
   feed(4, 40.0);
   h.check(h.model.chan[pilot].state == COAST, "the L1C channel lost lock");
+  h.handover_end(waiting, false);
   h.vload(waiting, h.time + 300, start_phase(waiting), false, TASK_HANDOVER);
   h.run(10);
   h.check(h.model.chan[waiting].state == IDLE, "a load that crossed its abort is dropped");
@@ -1236,6 +1317,7 @@ void test_handover(Harness &h, std::mt19937_64 &rng) {
   h.check(asked(loaded) == 1, "the loaded partner is not asked again");
   h.command(pilot, 1, Phase());
   h.run(10);
+  h.handover_end(waiting, false);
   const std::vector<unsigned> expected(h.model.aborts.begin() + aborts_before, h.model.aborts.end());
   h.check(expected == std::vector<unsigned>({waiting, waiting}), "one abort at the loss and one at the stop");
   compare_all(h, "handover");
@@ -1318,6 +1400,238 @@ void test_errors(Harness &h, std::mt19937_64 &rng) {
   h.run(10);
 }
 
+// STATE LOADS
+// Every kind of load refused once by the lane and then applied by its re-run, dumps dropped while
+// a load is posted, refusals that recur through a whole REACQ stay, code-fault dumps in TRACK and
+// a pull-in that runs out of its limit outside a loss episode.
+void test_loads(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned confirm = 1, host = 2, pilot = 3, target = lc + 1, reacq = lc + 2, held = lc + 3;
+  const unsigned all[6] = {confirm, host, pilot, target, reacq, held};
+  h.write(0xA0, (2u << 16) | 6u);
+  h.write(0xA4, 8);
+  h.write(0xA8, (2u << 16) | 4u);
+  h.model.recover.return_dumps = 2;
+  h.model.recover.coast_window = 6;
+  h.model.recover.pullin_limit = 8;
+  h.model.recover.reacq_timeout = 4;
+  h.model.recover.reacq_attempts = 2;
+  for (unsigned c : all) h.command(c, 1, Phase());
+  ChanCfg k;
+  k.l2c = true;
+  k.auto_handover = true;
+  k.pair = pilot;
+  h.set_config(target, k);
+  h.run(30);
+  const size_t reruns_before = h.model.reruns.size();
+  const size_t target_before = h.model.requests[target].size();
+  const unsigned refused_before = h.refused_reports;
+  Signal sig[32];
+  for (unsigned c : all) {
+    sig[c].freq = 0.0005;
+    sig[c].code = 0.02;
+  }
+  uint64_t sample = h.time + kUpdateDelay + 10;
+  auto feed = [&](std::initializer_list<unsigned> chans, unsigned n, double amp) {
+    for (unsigned r = 0; r < n; r++) {
+      for (unsigned c : chans) {
+        sig[c].amp = amp;
+        h.push(make_dump(c, sample + c, sig[c], rng));
+      }
+      sample += 40;
+      h.drain();
+    }
+  };
+
+  // Refused confirmation load and host start: both channels stay IDLE, and only the
+  // confirmation is sent back for a rerun.
+  h.lane_mode[confirm] = Harness::kRefuse;
+  h.lane_mode[host] = Harness::kRefuse;
+  h.vload(confirm, h.time + 300, start_phase(confirm));
+  h.command(host, 2, start_phase(host));
+  h.run(20);
+  h.check(h.model.chan[confirm].state == IDLE && h.model.chan[host].state == IDLE,
+          "a refused confirmation load and a refused start leave the channels IDLE");
+  h.check(h.model.reruns.size() == reruns_before + 1 && h.model.reruns.back() == confirm,
+          "the refused confirmation load is sent back for a rerun");
+  h.lane_mode[confirm] = Harness::kApply;
+  h.lane_mode[host] = Harness::kApply;
+  h.vload(confirm, h.time + 300, start_phase(confirm));
+  h.command(host, 2, start_phase(host));
+  h.command(pilot, 2, start_phase(pilot));
+  h.run(20);
+  h.check(h.model.chan[confirm].state == PULL_IN && h.model.chan[host].state == PULL_IN,
+          "the re-run load and the second start are applied");
+  feed({confirm, host, pilot}, 7, 3000.0);
+  h.check(h.model.chan[confirm].state == TRACK, "the re-run confirmation load reaches TRACK");
+  h.check(h.model.chan[pilot].state == TRACK, "the L1C channel reaches TRACK");
+  h.check(h.model.requests[target].size() == target_before + 1, "the L2C target is asked for");
+
+  // Refused handover load: the target stays IDLE with its mark, and the re-run's load applies.
+  h.lane_mode[target] = Harness::kRefuse;
+  h.handover_end(target, true);
+  h.vload(target, h.time + 300, start_phase(target), false, TASK_HANDOVER);
+  h.run(20);
+  h.check(h.model.chan[target].state == IDLE && h.model.mark[target], "a refused handover load leaves the target IDLE and marked");
+  h.lane_mode[target] = Harness::kApply;
+  h.vload(target, h.time + 300, start_phase(target), false, TASK_HANDOVER);
+  h.run(20);
+  h.check(h.model.chan[target].state == PULL_IN, "the re-run handover load is applied");
+  feed({target, pilot}, 6, 3000.0);
+  h.check(h.model.chan[target].state == TRACK, "the handed-over channel reaches TRACK");
+
+  // Dumps of a tracking channel are dropped while a start of it is posted.
+  h.lane_mode[held] = Harness::kApply;
+  h.command(held, 2, start_phase(held));
+  h.run(10);
+  feed({held}, 7, 3000.0);
+  h.check(h.model.chan[held].state == TRACK, "the held channel tracks");
+  h.lane_mode[held] = Harness::kHold;
+  const size_t held_records = h.model.records[held].size();
+  h.command(held, 2, start_phase(held));
+  feed({held}, 2, 3000.0);
+  h.check(h.model.records[held].size() == held_records && h.model.chan[held].state == TRACK,
+          "dumps are dropped while a load is posted and the channel keeps TRACK");
+  h.lane_report(held, false);
+  h.run(10);
+  h.check(h.model.chan[held].state == PULL_IN, "the applied report takes the channel to PULL_IN");
+  h.lane_mode[held] = Harness::kApply;
+
+  // Code-fault dumps in TRACK: a pending reload and a parity-marked read keep the state.
+  {
+    Dump d = make_dump(held, sample + held, sig[held], rng);
+    feed({held}, 6, 3000.0);
+    h.check(h.model.chan[held].state == TRACK, "the held channel tracks again");
+    d = make_dump(held, sample + held, sig[held], rng);
+    d.bad = true;
+    d.reload = true;
+    h.push(d);
+    sample += 40;
+    d = make_dump(held, sample + held, sig[held], rng);
+    d.bad = true;
+    d.parity = true;
+    h.push(d);
+    sample += 40;
+    h.drain();
+    h.check(h.model.chan[held].state == TRACK, "reload and parity dumps keep the channel in TRACK");
+    const Record &r = h.model.records[held][h.model.records[held].size() - 2];
+    h.check(((r.beat[0] >> 28) & 1) == 1, "the reload flag is in the correlator record");
+  }
+
+  // A reacquisition load refused again and again: the REACQ time-out runs on and the episode
+  // ends in LOST within its bound.
+  h.command(reacq, 2, start_phase(reacq));
+  h.run(10);
+  feed({reacq}, 7, 3000.0);
+  h.check(h.model.chan[reacq].state == TRACK, "the reacquired channel tracks");
+  h.lane_mode[reacq] = Harness::kRefuse;
+  const size_t requests_before = h.model.requests[reacq].size();
+  unsigned refusals = 0, dumps = 0;
+  while (h.model.chan[reacq].state != LOST && dumps < 60) {
+    feed({reacq}, 1, 40.0);
+    dumps++;
+    if (h.model.chan[reacq].state == REACQ) {
+      h.vload(reacq, h.time + 300, start_phase(reacq), true);
+      h.run(10);
+      refusals++;
+    }
+  }
+  h.check(h.model.chan[reacq].state == LOST, "repeated refusals end in LOST");
+  h.check(dumps <= 3 + 6 + 2 * 4, "the episode ends within its bound through the refusals");
+  h.check(refusals >= 4, "a reacquisition load was refused at least four times");
+  h.check(h.model.requests[reacq].size() == requests_before + 2, "one request per attempt");
+  h.lane_mode[reacq] = Harness::kApply;
+
+  // A pull-in outside an episode that never locks gives up at its limit.
+  h.command(reacq, 2, start_phase(reacq));
+  h.run(10);
+  feed({reacq}, 10, 200.0);
+  h.check(h.model.chan[reacq].state == LOST, "a pull-in outside an episode ends in LOST at its limit");
+  bool lost_event = false;
+  for (auto &e : h.model.events[reacq]) lost_event |= e.code == EV_LOST && e.args[0] == 0;
+  h.check(lost_event, "EV_LOST with no request after a failed pull-in");
+
+  h.check(h.refused_reports - refused_before >= 7, "the lane refused loads of every kind");
+  compare_all(h, "loads");
+  for (unsigned c : all) {
+    h.command(c, 1, Phase());
+    h.set_config(c, ChanCfg());
+  }
+  h.run(10);
+}
+
+// Handover retries: two failed tasks retried at the interval, a success, no request while one is
+// in flight, and a waiting retry dropped when the L1C channel loses lock.
+void test_retry(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned pilot = 2, target = lc + 2, second = lc + 3;
+  h.write(0xB8, 3);
+  h.model.recover.handover_retry = 3;
+  for (unsigned c : {pilot, target, second}) h.command(c, 1, Phase());
+  ChanCfg k;
+  k.l2c = true;
+  k.auto_handover = true;
+  k.pair = pilot;
+  h.set_config(target, k);
+  h.set_config(second, k);
+  h.run(30);
+  Signal s;
+  s.freq = 0.0005;
+  s.code = 0.02;
+  uint64_t sample = h.time + kUpdateDelay + 10;
+  auto feed = [&](unsigned n, double amp) {
+    for (unsigned r = 0; r < n; r++) {
+      s.amp = amp;
+      h.push(make_dump(pilot, sample, s, rng));
+      sample += 40;
+      h.drain();
+    }
+  };
+  const size_t before = h.model.requests[target].size();
+  auto asked = [&]() { return h.model.requests[target].size() - before; };
+  h.command(pilot, 2, start_phase(pilot));
+  h.run(10);
+  feed(6, 3000.0);
+  h.check(h.model.chan[pilot].state == TRACK && asked() == 1, "TRACK asks for the target");
+  feed(5, 3000.0);
+  h.check(asked() == 1, "no second request while one is in flight");
+
+  h.handover_end(target, false);
+  feed(2, 3000.0);
+  h.check(asked() == 1, "no retry before the interval");
+  feed(1, 3000.0);
+  h.check(asked() == 2, "a retry at the interval after a failure");
+  h.handover_end(target, false);
+  feed(3, 3000.0);
+  h.check(asked() == 3, "a second retry after the second failure");
+  h.handover_end(target, true);
+  h.vload(target, h.time + 300, start_phase(target), false, TASK_HANDOVER);
+  h.run(10);
+  h.check(h.model.chan[target].state == PULL_IN, "the third handover loads the target");
+  feed(6, 3000.0);
+  h.check(asked() == 3, "no retry after a success");
+
+  // The second target fails while the L1C channel tracks, then the L1C channel loses lock.
+  const size_t second_before = h.model.requests[second].size();
+  h.handover_end(second, false);
+  feed(3, 40.0);
+  h.check(h.model.chan[pilot].state == COAST, "the L1C channel lost lock");
+  h.check(h.model.requests[second].size() == second_before, "the waiting retry is dropped at the loss");
+  feed(6, 3000.0);
+  h.check(h.model.requests[second].size() == second_before, "no request from a dropped wait during the return");
+  feed(1, 3000.0);
+  h.check(h.model.chan[pilot].state == TRACK && h.model.requests[second].size() == second_before + 1,
+          "the next entry into TRACK asks afresh");
+  compare_all(h, "retry");
+  for (unsigned c : {pilot, target, second}) {
+    h.command(c, 1, Phase());
+    h.set_config(c, ChanCfg());
+  }
+  h.write(0xB8, 50);
+  h.model.recover.handover_retry = 50;
+  h.run(10);
+}
+
 void test_checker(Harness &h) {
   // The comparison must catch a one-bit difference.
   for (unsigned c = 0; c < kChannels; c++) {
@@ -1358,6 +1672,8 @@ int main(int argc, char **argv) {
   test_sync_burst(h, rng);
   test_handover(h, rng);
   test_errors(h, rng);
+  test_loads(h, rng);
+  test_retry(h, rng);
   for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_LOST, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE, EV_SYNC,
                         EV_CHAN_ERROR}) {
     bool seen = false;

@@ -34,6 +34,7 @@ module tb_loop
     input  logic [31:0] i_dump_acc      [LANES][ACCS],
     input  logic        i_dump_bad      [LANES],
     input  logic        i_dump_parity   [LANES],
+    input  logic        i_dump_reload   [LANES],
     input  logic        i_dump_saturated[LANES],
     input  logic [31:0] i_dump_ph_carr  [LANES],
     input  logic [31:0] i_dump_ph_code  [LANES],
@@ -66,6 +67,7 @@ module tb_loop
     output logic [10:0] o_upd_ph_sec   [LANES],
     input  logic        i_upd_late     [LANES],
     input  logic        i_load_refused [LANES],
+    input  logic        i_load_applied [LANES],
     input  logic [ 3:0] i_late_slot    [LANES],
 
     // COMMANDS AND LOADS
@@ -83,6 +85,9 @@ module tb_loop
     input logic [31:0] i_ph_frac,
     input logic [15:0] i_ph_epoch,
     input logic [31:0] i_ph_cfrac,
+    input logic        i_hend_valid,
+    input logic [ 4:0] i_hend_target,
+    input logic        i_hend_loaded,
 
     // RECORDS AND EVENTS
     output logic        o_corr_valid,
@@ -126,26 +131,27 @@ module tb_loop
     input  logic        i_reload_ok  [LANES]
 );
 
-  glb_cfg_t     glb_cfg;
-  chan_cfg_t    chan_cfg   [CHANNELS];
-  reg_req_t     reg_req;
-  reg_rsp_t     reg_rsp;
-  dump_t        dump       [   LANES];
-  pend_update_t upd        [   LANES];
-  code_addr_t   cr_addr    [   LANES];
-  logic         cr_valid   [   LANES];
-  logic         cr_ready   [   LANES];
-  logic         cr_rvalid  [   LANES];
-  code_word_t   cr_rdata   [   LANES];
-  chan_cmd_t    cmd;
-  state_load_t  vload;
-  chan_phase_t  phase;
-  corr_rec_t    corr;
-  event_t       event_out;
-  chan_state_e  chan_state [CHANNELS];
-  logic         vreq_valid;
-  task_e        vreq_kind;
-  estimate_t    vreq;
+  glb_cfg_t      glb_cfg;
+  chan_cfg_t     chan_cfg   [CHANNELS];
+  reg_req_t      reg_req;
+  reg_rsp_t      reg_rsp;
+  dump_t         dump       [   LANES];
+  pend_update_t  upd        [   LANES];
+  code_addr_t    cr_addr    [   LANES];
+  logic          cr_valid   [   LANES];
+  logic          cr_ready   [   LANES];
+  logic          cr_rvalid  [   LANES];
+  code_word_t    cr_rdata   [   LANES];
+  chan_cmd_t     cmd;
+  state_load_t   vload;
+  chan_phase_t   phase;
+  corr_rec_t     corr;
+  event_t        event_out;
+  chan_state_e   chan_state [CHANNELS];
+  logic          vreq_valid;
+  task_e         vreq_kind;
+  estimate_t     vreq;
+  handover_end_t hend;
 
   always_comb begin
     glb_cfg              = '0;
@@ -170,6 +176,8 @@ module tb_loop
     vload.kind           = task_e'(i_vload_kind);
     vload.apply          = i_vload_apply;
     vload.phase          = phase;
+    hend.target          = i_hend_target;
+    hend.loaded          = i_hend_loaded;
   end
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
@@ -192,6 +200,7 @@ module tb_loop
       dump[lane].sample            = i_dump_sample[lane];
       dump[lane].bad               = i_dump_bad[lane];
       dump[lane].parity            = i_dump_parity[lane];
+      dump[lane].reload            = i_dump_reload[lane];
       dump[lane].saturated         = i_dump_saturated[lane];
       dump[lane].phase.carr_rate   = i_dump_ph_carr[lane];
       dump[lane].phase.code_rate   = i_dump_ph_code[lane];
@@ -250,6 +259,7 @@ module tb_loop
       .o_upd           (upd),
       .i_upd_late      (i_upd_late),
       .i_load_refused  (i_load_refused),
+      .i_load_applied  (i_load_applied),
       .i_late_slot     (i_late_slot),
       .o_cr_valid      (cr_valid),
       .i_cr_ready      (cr_ready),
@@ -270,6 +280,8 @@ module tb_loop
       .o_vrerun_channel(o_vrerun_channel),
       .i_vload_valid   (i_vload_valid),
       .i_vload         (vload),
+      .i_hend_valid    (i_hend_valid),
+      .i_hend          (hend),
       .o_corr_valid    (o_corr_valid),
       .i_corr_ready    (i_corr_ready),
       .o_corr          (corr),
