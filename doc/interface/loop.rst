@@ -18,9 +18,9 @@ ready is lost there (the DMA counts it).
 Dump order
 ~~~~~~~~~~
 
-When the sequencer is free it starts, in this order of priority, an applied
-report (see State loads), the oldest queued command, the oldest reload report
-(see Errors), the oldest queued state load, or the dump at the head of one of
+When the sequencer is free it starts, in this order of priority, the oldest
+queued command, the oldest reload report (see Errors), an applied report (see
+State loads), the oldest queued state load, or the dump at the head of one of
 the lane FIFOs. Between the two FIFO heads it takes the smaller dump
 sample, and lane 0 on a tie. Each lane FIFO is already in slot order within a
 sample, so dumps are served by sample, then lane, then slot.
@@ -261,7 +261,8 @@ applied.
 
 Timing. A kept dump takes 55 cycles from its first program step to its
 commit, plus one cycle to start, so 32 dumps that arrive together finish in
-1,792 cycles. A dropped dump takes 3 cycles and a command 1 cycle.
+1,792 cycles. A dropped dump takes 3 cycles, a command 1 cycle and an applied
+report 2 cycles.
 ``UPDATE_LATENCY`` is the largest number of cycles from the first cycle in
 which a dump is at the head of its lane FIFO to the cycle its update is on
 ``o_upd_valid``.
@@ -293,8 +294,9 @@ applies or refuses it, on ``i_load_applied`` or ``i_load_refused`` with
 ``i_late_slot``. A report for a channel whose load is not marked posted is
 ignored.
 
-* Applied. The report is served as a program of two cycles, ahead of every
-  other program, lowest channel first when several wait. It clears the posted
+* Applied. The report is served as a program of two cycles, after the
+  queued commands and reload reports and ahead of state loads and dumps,
+  lowest channel first when several wait. It clears the posted
   mark and does what serving a load did before: the channel goes to PULL_IN,
   the lock counter, ``n`` and the bump-jump counters restart at 0, the filter
   state takes the loaded rates (``w = C0`` = carrier rate, ``K0`` = code
@@ -650,8 +652,8 @@ one read grant per frame:
 =======================================  ==============================
 Result                                   Value
 =======================================  ==============================
-all 32 matches done                      22,584 cycles (1,026 samples)
-worst dump-to-update time in the burst   1,792 cycles
+all 32 matches done                      22,581 cycles (1,026 samples)
+worst dump-to-update time in the burst   1,827 cycles
 =======================================  ==============================
 
 An epoch is 4,092 samples on the reduced builds and 163,680 samples on the
