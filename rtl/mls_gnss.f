@@ -56,10 +56,16 @@ track/mls_loop_datapath.sv
 track/mls_loop_events.sv
 track/mls_loop_fsm.sv
 track/mls_loop_handover.sv
+track/mls_loop_inputs.sv
+track/mls_loop_intake.sv
+track/mls_loop_loads.sv
+track/mls_loop_parity.sv
+track/mls_loop_post.sv
 track/mls_loop_program.sv
 track/mls_loop_queue.sv
 track/mls_loop_regs.sv
 track/mls_loop_sync.sv
+track/mls_loop_word.sv
 track/mls_verify.sv
 track/mls_verify_cache.sv
 track/mls_verify_decide.sv

@@ -74,13 +74,8 @@ module mls_loop
 );
 
   localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
-  localparam int unsigned DUMP_HEAD_DELAY = 6;  // slot cycle to FIFO head
-  localparam int unsigned LANE0_LAST_HEAD = LANE_CHANNELS - 1 + DUMP_HEAD_DELAY;
   localparam int unsigned WORD_W = $bits(loop_word_t);
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
-  localparam int unsigned CMD_DEPTH = 4;
-  localparam int unsigned VLOAD_DEPTH = 2;
-  localparam int unsigned REPORT_DEPTH = 4;
   localparam int unsigned CODE_WORDS = (CODE_CHIPS + CODE_WORD_CHIPS - 1) / CODE_WORD_CHIPS;
 
   // REGISTER WINDOW
@@ -88,7 +83,7 @@ module mls_loop
   lock_cfg_t                      lock_cfg;
   recover_cfg_t                   recover_cfg;
   logic          [          31:0] event_drops;
-  logic          [          31:0] cmd_drops_r;
+  logic          [          31:0] cmd_drops;
   logic          [          31:0] reruns;
   logic          [MISMATCH_W-1:0] sync_mismatch;
   logic          [ RECOVER_W-1:0] handover_retry;
@@ -99,7 +94,7 @@ module mls_loop
       .i_reg_req       (i_reg_req),
       .o_reg_rsp       (o_reg_rsp),
       .i_event_drops   (event_drops),
-      .i_cmd_drops     (cmd_drops_r),
+      .i_cmd_drops     (cmd_drops),
       .i_reruns        (reruns),
       .o_profile       (profile),
       .o_lock_cfg      (lock_cfg),
@@ -108,71 +103,56 @@ module mls_loop
       .o_handover_retry(handover_retry)
   );
 
-  // COMMAND AND LOAD QUEUES
-  logic        cmd_valid;
-  chan_cmd_t   cmd;
-  logic        cmd_pop;
-  logic        cmd_drop;
-  logic        vload_valid;
-  state_load_t vload;
-  logic        vload_pop;
-  logic        vload_drop;
-
-  mls_loop_queue #(
-      .DEPTH  (CMD_DEPTH),
-      .ENTRY_T(chan_cmd_t)
-  ) u_cmd_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_cmd_valid && ((i_cmd.op == CMD_START) || (i_cmd.op == CMD_STOP))),
-      .i_entry(i_cmd),
-      .i_pop  (cmd_pop),
-      .o_valid(cmd_valid),
-      .o_entry(cmd),
-      .o_drop (cmd_drop)
-  );
-
-  mls_loop_queue #(
-      .DEPTH  (VLOAD_DEPTH),
-      .ENTRY_T(state_load_t)
-  ) u_vload_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_vload_valid),
-      .i_entry(i_vload),
-      .i_pop  (vload_pop),
-      .o_valid(vload_valid),
-      .o_entry(vload),
-      .o_drop (vload_drop)
-  );
-
-  // RELOAD REPORTS
-  // The DMA runs one reload at a time, so at most one lane reports in a cycle.
+  // COMMANDS, STATE LOADS AND RELOAD REPORTS
+  logic           start_cmd;
+  logic           start_report;
+  logic           start_vload;
+  logic           start_applied;
+  logic           seq_free;
+  logic           error_free;
+  logic           cmd_valid;
+  chan_cmd_t      cmd;
+  logic           vload_valid;
+  state_load_t    vload;
   logic           report_valid;
   reload_report_t report;
-  logic           report_pop;
-  logic           report_drop;
-  reload_report_t report_in;
+  logic           cmd_run;
+  logic           vload_run;
+  logic           report_error;
+  logic           report_arm;
+  logic           start_load;
+  logic           stop_run;
+  logic           handover_mark [CHANNELS];
 
-  always_comb begin
-    report_in.channel = i_reload_done[1] ? chan_t'(LANE_CHANNELS + 32'(i_reload_slot[1]))
-                                         : chan_t'(i_reload_slot[0]);
-    report_in.ok = i_reload_done[1] ? i_reload_ok[1] : i_reload_ok[0];
-    report_in.sample = i_time;
-  end
-
-  mls_loop_queue #(
-      .DEPTH  (REPORT_DEPTH),
-      .ENTRY_T(reload_report_t)
-  ) u_report_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_reload_done[0] || i_reload_done[1]),
-      .i_entry(report_in),
-      .i_pop  (report_pop),
-      .o_valid(report_valid),
-      .o_entry(report),
-      .o_drop (report_drop)
+  mls_loop_inputs #(
+      .CHANNELS(CHANNELS)
+  ) u_inputs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time         (i_time),
+      .i_cmd_valid    (i_cmd_valid),
+      .i_cmd          (i_cmd),
+      .i_vload_valid  (i_vload_valid),
+      .i_vload        (i_vload),
+      .i_reload_done  (i_reload_done),
+      .i_reload_slot  (i_reload_slot),
+      .i_reload_ok    (i_reload_ok),
+      .i_chan_state   (o_chan_state),
+      .i_handover_mark(handover_mark),
+      .o_cmd_valid    (cmd_valid),
+      .o_cmd          (cmd),
+      .o_vload_valid  (vload_valid),
+      .o_vload        (vload),
+      .o_report_valid (report_valid),
+      .o_report       (report),
+      .i_cmd_pop      (start_cmd),
+      .i_vload_pop    (start_vload),
+      .i_report_pop   (start_report),
+      .o_cmd_run      (cmd_run),
+      .o_vload_run    (vload_run),
+      .o_report_error (report_error),
+      .o_report_arm   (report_arm),
+      .o_cmd_drops    (cmd_drops)
   );
 
   // SEQUENCER STATE
@@ -182,66 +162,43 @@ module mls_loop
   loop_profile_t                chan_profile_r;
   logic          [        31:0] head_start_r;
   logic          [        31:0] cycle_r;
-  logic          [        31:0] latency_r;
   logic                         applied_any;
-  logic                         applied_run_r;  // second cycle of an applied-report program
-  chan_t                        applied_channel_r;
-  logic          [CHANNELS-1:0] posted_r;  // load posted, its lane report still to come
-  logic          [CHANNELS-1:0] posted_reacq_r;
+  logic                         applied_run;
+  chan_t                        applied_channel;
+  logic                         applied_reacq;
+  logic          [CHANNELS-1:0] posted;
   posted_load_t                 posted_load;
 
   // DUMP INTAKE
-  logic                         head_seen_r                                                 [LANES];
-  logic          [        31:0] head_time_r                                                 [LANES];
   logic                         take_dump;
   logic                         take_lane;
-  logic                         hold_lane1;
-  logic                         lane1_ready;
-  logic                         start_cmd;
-  logic                         start_report;
-  logic                         start_vload;
-  logic                         start_applied;
-  logic                         seq_free;
-  logic                         error_free;
+  logic                         dump_ready;
+  logic          [        31:0] head_start;
 
-  // Lane 0 can still deliver a dump of the current sample until its last populated slot has
-  // reached the FIFO head, so a lane 1 dump of that sample waits for that cycle.
-  assign hold_lane1 = !i_dump_valid[0] && (i_dump[1].sample == i_time)
-                   && (32'(i_frame_cycle) < LANE0_LAST_HEAD);
+  mls_loop_intake #(
+      .CHANNELS(CHANNELS)
+  ) u_intake (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_time       (i_time),
+      .i_frame_cycle(i_frame_cycle),
+      .i_cycle      (cycle_r),
+      .i_dump_valid (i_dump_valid),
+      .i_dump       (i_dump),
+      .o_dump_pop   (o_dump_pop),
+      .i_take       (take_dump),
+      .o_ready      (dump_ready),
+      .o_lane       (take_lane),
+      .o_head_start (head_start)
+  );
 
   always_comb begin
-    if (i_dump_valid[0] && i_dump_valid[1]) begin
-      take_lane = (i_dump[1].sample < i_dump[0].sample);
-    end else begin
-      take_lane = !i_dump_valid[0];
-    end
-    lane1_ready = i_dump_valid[1] && !hold_lane1;
-    seq_free = !busy_r && !applied_run_r;
+    seq_free = !busy_r && !applied_run;
     start_cmd = seq_free && cmd_valid;
     start_report = seq_free && !cmd_valid && report_valid && error_free;
     start_applied = seq_free && !cmd_valid && !report_valid && applied_any;
     start_vload = seq_free && !cmd_valid && !report_valid && !applied_any && vload_valid;
-    take_dump    = seq_free && !cmd_valid && !report_valid && !applied_any && !vload_valid
-                && (i_dump_valid[0] || lane1_ready);
-    cmd_pop = start_cmd;
-    report_pop = start_report;
-    vload_pop = start_vload;
-  end
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_intake
-    assign o_dump_pop[lane] = take_dump && (take_lane == 1'(lane));
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_seen_r[lane] <= 1'b0;
-        head_time_r[lane] <= '0;
-      end else if (o_dump_pop[lane]) begin
-        head_seen_r[lane] <= 1'b0;
-      end else if (i_dump_valid[lane] && !head_seen_r[lane]) begin
-        head_seen_r[lane] <= 1'b1;
-        head_time_r[lane] <= cycle_r;
-      end
-    end
+    take_dump    = seq_free && !cmd_valid && !report_valid && !applied_any && !vload_valid && dump_ready;
   end
 
   // CHANNEL STATE RAM
@@ -410,15 +367,13 @@ module mls_loop
     last_step = busy_r && (step_r == STEP_W'(S_COMMIT));
     integration_start = word.prev_sample[31:0] + 1'b1;
     idle_drop = (cur_state == ST_IDLE) || (cur_state == ST_ERROR);
-    posted_drop       = posted_r[INDEX_W'(dump_r.channel)]
+    posted_drop       = posted[INDEX_W'(dump_r.channel)]
                      && ((cur_state == ST_PULL_IN) || (cur_state == ST_TRACK) || (cur_state == ST_COAST));
     discard = idle_drop || posted_drop || (word.load_pending && (dump_r.sample < word.load_sample));
   end
 
   // COMMIT
   logic               commit;
-  logic               window_end;
-  logic        [ 8:0] cn0_count_inc;
   logic               rates_now;
   loop_word_t         commit_word;
   loop_word_t         load_word;
@@ -427,51 +382,13 @@ module mls_loop
   chan_t              load_channel;
   stime_t             load_apply;
   logic        [15:0] cn0_now;
-  stime_t             dump_apply;
 
   always_comb begin
-    commit                   = last_step;
-    fsm_eval                 = commit;
-    fsm_good                 = !dump_r.bad && !dump_r.parity && !dump_r.reload;
-    fsm_fault                = dump_r.bad && !dump_r.parity && !dump_r.reload;
-    cn0_count_inc            = 9'(word.cn0_count) + 9'd1;
-    window_end               = fsm_good && (cn0_count_inc >= (9'd1 << lock_cfg.cn0_log2));
-    rates_now                = post_update && set_rates;
-    cn0_now                  = window_end ? cn0_calc : word.cn0;
-    dump_apply               = dump_r.sample + stime_t'(i_glb_cfg.update_delay);
-
-    commit_word              = word;
-    commit_word.load_pending = 1'b0;
-    commit_word.prev_sample  = dump_r.sample;
-    commit_word.prev_valid   = fsm_good;
-    commit_word.lock_count   = next_count;
-    commit_word.state_dumps  = next_state_dumps;
-    commit_word.bump_early   = next_bump_early;
-    commit_word.bump_late    = next_bump_late;
-    if (fsm_good) begin
-      commit_word.prev_angle = pll;
-      if (window_end) begin
-        commit_word.cn0_count = '0;
-        commit_word.sum_mag   = '0;
-        commit_word.sum_pow   = '0;
-        commit_word.cn0       = cn0_calc;
-      end else begin
-        commit_word.cn0_count = cn0_count_inc[COUNT_W-1:0];
-        commit_word.sum_mag   = sum_mag;
-        commit_word.sum_pow   = sum_pow;
-      end
-    end
-    if (rates_now) begin
-      commit_word.carr_freq = freq;
-      commit_word.code_int  = code_int;
-      if (chan_profile_r.third_order) begin
-        commit_word.carr_accel = accel;
-      end
-    end
-
-    skip_word             = word;
-    skip_word.prev_sample = dump_r.sample;
-
+    commit    = last_step;
+    fsm_eval  = commit;
+    fsm_good  = !dump_r.bad && !dump_r.parity && !dump_r.reload;
+    fsm_fault = dump_r.bad && !dump_r.parity && !dump_r.reload;
+    rates_now = post_update && set_rates;
     if (start_cmd) begin
       load_phase   = cmd.phase;
       load_channel = cmd.channel;
@@ -481,79 +398,45 @@ module mls_loop
       load_channel = vload.channel;
       load_apply   = vload.apply;
     end
-
-    load_word              = '0;
-    load_word.load_pending = 1'b1;
-    load_word.load_sample  = posted_load.apply;
-    load_word.prev_sample  = posted_load.apply - 1'b1;
-    load_word.carr_freq    = posted_load.carr_rate;
-    load_word.carr_base    = posted_load.carr_rate;
-    load_word.code_base    = posted_load.code_rate;
   end
 
-  // ADMISSION
-  // A start or state load for a channel in ERROR, a handover load whose handover was aborted
-  // or never requested, and a reacquisition load for a channel that has left REACQ are popped and
-  // dropped.
-  logic cmd_run;
-  logic vload_run;
-  logic report_error;
-  logic report_arm;
-  logic cmd_refused;
-  logic vload_refused;
-  logic report_ignored;
-  logic start_load;
-  logic stop_run;
-  logic handover_mark  [CHANNELS];
-
-  always_comb begin
-    cmd_refused = (cmd.op == CMD_START) && (o_chan_state[INDEX_W'(cmd.channel)] == ST_ERROR);
-    vload_refused  = (o_chan_state[INDEX_W'(vload.channel)] == ST_ERROR)
-                  || ((vload.kind == TASK_HANDOVER) && !handover_mark[INDEX_W'(vload.channel)])
-                  || ((vload.kind == TASK_REACQ) && (o_chan_state[INDEX_W'(vload.channel)] != ST_REACQ));
-    report_ignored = (o_chan_state[INDEX_W'(report.channel)] == ST_IDLE)
-                  || (o_chan_state[INDEX_W'(report.channel)] == ST_ERROR);
-    cmd_run = start_cmd && !cmd_refused;
-    vload_run = start_vload && !vload_refused;
-    report_error = start_report && !report_ignored && !report.ok;
-    report_arm = start_report && !report_ignored && report.ok;
-  end
+  mls_loop_word u_word (
+      .i_word       (word),
+      .i_sample     (dump_r.sample),
+      .i_good       (fsm_good),
+      .i_count      (next_count),
+      .i_state_dumps(next_state_dumps),
+      .i_bump_early (next_bump_early),
+      .i_bump_late  (next_bump_late),
+      .i_pll        (pll),
+      .i_cn0_log2   (lock_cfg.cn0_log2),
+      .i_cn0        (cn0_calc),
+      .i_sum_mag    (sum_mag),
+      .i_sum_pow    (sum_pow),
+      .i_rates      (rates_now),
+      .i_third_order(chan_profile_r.third_order),
+      .i_freq       (freq),
+      .i_accel      (accel),
+      .i_code_int   (code_int),
+      .i_load       (posted_load),
+      .o_commit     (commit_word),
+      .o_skip       (skip_word),
+      .o_load       (load_word),
+      .o_cn0        (cn0_now)
+  );
 
   // POSTED LOADS
-  // A served load changes nothing in the engine until its lane reports it applied, so a refused
-  // load leaves the channel as it was and the re-run of its task meets the same admission.
-  logic         [CHANNELS-1:0] applied_r;
-  logic         [CHANNELS-1:0] applied_set;
-  logic         [CHANNELS-1:0] refused_set;
-  logic         [ INDEX_W-1:0] applied_pick;
-  posted_load_t                posted_wdata;
-  logic                        post_clear;
-  logic         [ INDEX_W-1:0] post_clear_channel;
+  logic                       post_clear;
+  logic         [INDEX_W-1:0] post_clear_channel;
+  posted_load_t               post_load;
 
   always_comb begin
-    posted_wdata.apply     = load_apply;
-    posted_wdata.carr_rate = load_phase.carr_rate;
-    posted_wdata.code_rate = load_phase.code_rate;
-    applied_set            = '0;
-    refused_set            = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (i_load_applied[lane]) begin
-        applied_set[lane*LANE_CHANNELS+32'(i_late_slot[lane])] = 1'b1;
-      end
-      if (i_load_refused[lane]) begin
-        refused_set[lane*LANE_CHANNELS+32'(i_late_slot[lane])] = 1'b1;
-      end
-    end
-    applied_any  = (applied_r != '0);
-    applied_pick = '0;
-    for (int c = CHANNELS - 1; c >= 0; c--) begin
-      if (applied_r[c]) begin
-        applied_pick = INDEX_W'(c);
-      end
-    end
+    post_load.apply     = load_apply;
+    post_load.carr_rate = load_phase.carr_rate;
+    post_load.code_rate = load_phase.code_rate;
 
     // Any other post for the channel replaces its load in the lane.
-    post_clear = report_error || stop_run || (commit && post_update);
+    post_clear          = report_error || stop_run || (commit && post_update);
     if (report_error) begin
       post_clear_channel = INDEX_W'(report.channel);
     end else if (stop_run) begin
@@ -563,47 +446,29 @@ module mls_loop
     end
   end
 
-  mls_ram_1r1w #(
-      .WORDS(CHANNELS),
-      .WIDTH($bits(posted_load_t))
-  ) u_posted_loads (
-      .i_clk  (i_clk),
-      .i_we   (i_rst_n && start_load),
-      .i_waddr(INDEX_W'(load_channel)),
-      .i_wdata(posted_wdata),
-      .i_re   (i_rst_n && start_applied),
-      .i_raddr(applied_pick),
-      .o_rdata(posted_load)
+  mls_loop_loads #(
+      .CHANNELS(CHANNELS)
+  ) u_loads (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_post         (start_load),
+      .i_post_channel (INDEX_W'(load_channel)),
+      .i_post_load    (post_load),
+      .i_post_reacq   (vload_run && (vload.kind == TASK_REACQ)),
+      .i_clear        (post_clear),
+      .i_clear_channel(post_clear_channel),
+      .i_load_applied (i_load_applied),
+      .i_load_refused (i_load_refused),
+      .i_late_slot    (i_late_slot),
+      .i_start        (start_applied),
+      .o_pending      (applied_any),
+      .o_run          (applied_run),
+      .o_run_channel  (applied_channel),
+      .o_run_reacq    (applied_reacq),
+      .o_run_load     (posted_load),
+      .o_posted       (posted),
+      .i_chan_state   (o_chan_state)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      posted_r          <= '0;
-      posted_reacq_r    <= '0;
-      applied_r         <= '0;
-      applied_run_r     <= 1'b0;
-      applied_channel_r <= '0;
-    end else begin
-      applied_run_r <= start_applied;
-      if (start_applied) begin
-        applied_channel_r <= chan_t'(applied_pick);
-      end
-      posted_r <= posted_r & ~refused_set;
-      applied_r <= (applied_r | (applied_set & posted_r & ~refused_set))
-                 & ~(start_applied ? (CHANNELS'(1) << applied_pick) : '0);
-      if (applied_run_r) begin
-        posted_r[INDEX_W'(applied_channel_r)] <= 1'b0;
-      end
-      if (post_clear) begin
-        posted_r[post_clear_channel]  <= 1'b0;
-        applied_r[post_clear_channel] <= 1'b0;
-      end
-      if (start_load) begin
-        posted_r[INDEX_W'(load_channel)]       <= 1'b1;
-        posted_reacq_r[INDEX_W'(load_channel)] <= vload_run && (vload.kind == TASK_REACQ);
-      end
-    end
-  end
 
   // RAM PORT
   logic skip_write;
@@ -611,10 +476,10 @@ module mls_loop
   always_comb begin
     start_load = (cmd_run && (cmd.op == CMD_START)) || vload_run;
     skip_write = decide_step && discard && !idle_drop;
-    ram_en     = i_rst_n && (first_step || applied_run_r || skip_write || commit);
-    ram_we     = applied_run_r || skip_write || commit;
-    ram_addr   = INDEX_W'(applied_run_r ? applied_channel_r : dump_r.channel);
-    if (applied_run_r) begin
+    ram_en     = i_rst_n && (first_step || applied_run || skip_write || commit);
+    ram_we     = applied_run || skip_write || commit;
+    ram_addr   = INDEX_W'(applied_run ? applied_channel : dump_r.channel);
+    if (applied_run) begin
       ram_wdata  = load_word;
       sync_wdata = '0;
     end else if (skip_write) begin
@@ -625,58 +490,42 @@ module mls_loop
       sync_wdata = sync_commit_word;
     end
     stop_run = cmd_run && (cmd.op == CMD_STOP);
-    fsm_set  = stop_run || applied_run_r || report_error;
+    fsm_set  = stop_run || applied_run || report_error;
     if (report_error) begin
       fsm_set_channel = report.channel;
       fsm_set_state   = ST_ERROR;
-    end else if (applied_run_r) begin
-      fsm_set_channel = applied_channel_r;
+    end else if (applied_run) begin
+      fsm_set_channel = applied_channel;
       fsm_set_state   = ST_PULL_IN;
     end else begin
       fsm_set_channel = cmd.channel;
       fsm_set_state   = ST_IDLE;
     end
-    fsm_set_keep = applied_run_r && posted_reacq_r[INDEX_W'(applied_channel_r)];
+    fsm_set_keep = applied_run && applied_reacq;
   end
 
   // PARITY AFTER A RELOAD
-  // The check compares the low 32 bits of the samples, which holds while a channel dumps at
-  // least once every 2^31 samples.
-  logic [CHANNELS-1:0] armed_r;
-  logic [        31:0] reload_sample;
-  logic                reload_after;
-  logic                parity_fault;
+  logic parity_fault;
 
-  mls_ram_1r1w #(
-      .WORDS(CHANNELS),
-      .WIDTH(32)
-  ) u_reload_samples (
-      .i_clk  (i_clk),
-      .i_we   (i_rst_n && report_arm),
-      .i_waddr(INDEX_W'(report.channel)),
-      .i_wdata(report.sample[31:0]),
-      .i_re   (i_rst_n && first_step),
-      .i_raddr(INDEX_W'(dump_r.channel)),
-      .o_rdata(reload_sample)
+  mls_loop_parity #(
+      .CHANNELS(CHANNELS)
+  ) u_parity (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_arm          (report_arm),
+      .i_arm_channel  (INDEX_W'(report.channel)),
+      .i_arm_sample   (report.sample[31:0]),
+      .i_read         (first_step),
+      .i_commit       (commit),
+      .i_channel      (INDEX_W'(dump_r.channel)),
+      .i_start        (integration_start),
+      .i_parity       (dump_r.parity),
+      .o_fault        (parity_fault),
+      .i_clear        (fsm_set),
+      .i_clear_channel(INDEX_W'(fsm_set_channel))
   );
 
-  always_comb begin
-    reload_after = $signed(integration_start - reload_sample) > $signed(32'(RELOAD_GUARD));
-    parity_fault = armed_r[INDEX_W'(dump_r.channel)] && reload_after && dump_r.parity;
-    fsm_error    = commit && parity_fault;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed_r <= '0;
-    end else if (report_arm) begin
-      armed_r[INDEX_W'(report.channel)] <= 1'b1;
-    end else if (fsm_set) begin
-      armed_r[INDEX_W'(fsm_set_channel)] <= 1'b0;
-    end else if (commit && reload_after) begin
-      armed_r[INDEX_W'(dump_r.channel)] <= 1'b0;
-    end
-  end
+  assign fsm_error = commit && parity_fault;
 
   // SEQUENCER
   always_ff @(posedge i_clk) begin
@@ -687,7 +536,7 @@ module mls_loop
     end else if (take_dump) begin
       busy_r       <= 1'b1;
       step_r       <= '0;
-      head_start_r <= head_seen_r[take_lane] ? head_time_r[take_lane] : cycle_r;
+      head_start_r <= head_start;
     end else if (busy_r) begin
       if ((decide_step && discard) || last_step) begin
         busy_r <= 1'b0;
@@ -704,137 +553,60 @@ module mls_loop
     end
   end
 
-  // UPDATE POSTING
-  logic         post_valid;
-  chan_t        post_channel;
-  pend_update_t post;
+  // UPDATES, RECORDS AND REQUESTS
+  logic      vreq_valid;
+  estimate_t vreq;
 
-  always_comb begin
-    post_valid   = 1'b0;
-    post_channel = dump_r.channel;
-    post         = '0;
-    if (report_error) begin
-      post_valid        = 1'b1;
-      post_channel      = report.channel;
-      post.apply        = report.sample + stime_t'(i_glb_cfg.update_delay);
-      post.status.state = ST_ERROR;
-    end else if (cmd_run || vload_run) begin
-      post_valid   = 1'b1;
-      post_channel = load_channel;
-      post.apply   = load_apply;
-      if (start_load) begin
-        post.set_rates    = 1'b1;
-        post.carr_rate    = load_phase.carr_rate;
-        post.code_rate    = load_phase.code_rate;
-        post.load         = 1'b1;
-        post.phase        = load_phase;
-        post.status.state = ST_PULL_IN;
-      end else begin
-        post.status.state = ST_IDLE;
-      end
-    end else if (commit && post_update) begin
-      post_valid             = 1'b1;
-      post.apply             = dump_apply;
-      post.set_rates         = set_rates;
-      post.carr_rate         = set_rates ? carr_rate : '0;
-      post.code_rate         = set_rates ? code_rate : '0;
-      post.step              = code_step;
-      post.step_sixteenths   = step_sixteenths;
-      post.status.state      = next_state;
-      post.status.slip       = slip;
-      post.status.sync       = sync_commit_word.sync;
-      post.status.sec_invert = sync_commit_word.sec_invert;
-      // The lane takes the shift only from the update that raises its sync bit, and a later post
-      // replaces an unapplied one, so the shift goes out until the dumps show sync.
-      if (sync_commit_word.sync && !dump_r.status.sync) begin
-        post.phase.sec_index = sync_commit_word.sec_shift;
-      end
-    end
-  end
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_post
-    logic                      upd_valid_r;
-    logic         [SLOT_W-1:0] upd_slot_r;
-    pend_update_t              upd_r;
-    logic                      in_lane;
-
-    assign in_lane = ((32'(post_channel) >= LANE_CHANNELS) == (lane == 1));
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        upd_valid_r <= 1'b0;
-      end else begin
-        upd_valid_r <= post_valid && in_lane;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (post_valid && in_lane) begin
-        upd_slot_r <= SLOT_W'(32'(post_channel) - ((lane == 1) ? LANE_CHANNELS : 0));
-        upd_r      <= post;
-      end
-    end
-
-    assign o_upd_valid[lane] = upd_valid_r;
-    assign o_upd_slot[lane]  = upd_slot_r;
-    assign o_upd[lane]       = upd_r;
-  end
-
-  // LATENCY
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cycle_r   <= '0;
-      latency_r <= '0;
+      cycle_r <= '0;
     end else begin
       cycle_r <= cycle_r + 1'b1;
-      if (commit && post_update && ((cycle_r - head_start_r + 1'b1) > latency_r)) begin
-        latency_r <= cycle_r - head_start_r + 1'b1;
-      end
     end
   end
 
-  assign o_update_latency = latency_r;
-
-  // CORRELATOR RECORD
-  logic      corr_valid_r;
-  corr_rec_t corr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corr_valid_r <= 1'b0;
-    end else begin
-      corr_valid_r <= commit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (commit) begin
-      corr_r           <= '0;
-      corr_r[0][7:0]   <= REC_CORR;
-      corr_r[0][15:8]  <= 8'(dump_r.channel);
-      corr_r[0][18:16] <= next_state;
-      corr_r[0][24]    <= dump_r.bad;
-      corr_r[0][25]    <= dump_r.parity;
-      corr_r[0][26]    <= dump_r.saturated;
-      corr_r[0][27]    <= dump_r.status.sync;
-      corr_r[0][28]    <= dump_r.reload;
-      corr_r[1]        <= dump_r.sample;
-      for (int arm = 0; arm < ARMS; arm++) begin
-        corr_r[2+arm] <= {dump_r.acc[arm+ARMS], dump_r.acc[arm]};
-      end
-      corr_r[8] <= {fll, pll};
-      corr_r[9] <= {pli, cn0_now, dll};
-      if (rates_now) begin
-        corr_r[10] <= {code_rate, carr_rate};
-      end
-      if (post_update) begin
-        corr_r[11] <= dump_apply;
-      end
-    end
-  end
-
-  assign o_corr_valid = corr_valid_r;
-  assign o_corr       = corr_r;
+  mls_loop_post #(
+      .CHANNELS(CHANNELS)
+  ) u_post (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_update_delay   (i_glb_cfg.update_delay),
+      .i_cycle          (cycle_r),
+      .i_head_start     (head_start_r),
+      .i_error          (report_error),
+      .i_error_channel  (report.channel),
+      .i_error_sample   (report.sample),
+      .i_command        (cmd_run || vload_run),
+      .i_load           (start_load),
+      .i_load_channel   (load_channel),
+      .i_load_apply     (load_apply),
+      .i_load_phase     (load_phase),
+      .i_commit         (commit),
+      .i_dump           (dump_r),
+      .i_post           (post_update),
+      .i_set_rates      (set_rates),
+      .i_carr_rate      (carr_rate),
+      .i_code_rate      (code_rate),
+      .i_step           (code_step),
+      .i_step_sixteenths(step_sixteenths),
+      .i_next_state     (next_state),
+      .i_slip           (slip),
+      .i_sync           (sync_commit_word),
+      .i_request        (request),
+      .i_pll            (pll),
+      .i_fll            (fll),
+      .i_dll            (dll),
+      .i_pli            (pli),
+      .i_cn0            (cn0_now),
+      .o_upd_valid      (o_upd_valid),
+      .o_upd_slot       (o_upd_slot),
+      .o_upd            (o_upd),
+      .o_corr_valid     (o_corr_valid),
+      .o_corr           (o_corr),
+      .o_vreq_valid     (vreq_valid),
+      .o_vreq           (vreq),
+      .o_update_latency (o_update_latency)
+  );
 
   // EVENTS
   mls_loop_events #(
@@ -875,36 +647,6 @@ module mls_loop
       .o_rerun_channel(o_vrerun_channel),
       .o_reruns       (reruns)
   );
-
-  // COMMAND DROPS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_drops_r <= '0;
-    end else begin
-      cmd_drops_r <= cmd_drops_r + 32'(cmd_drop) + 32'(vload_drop)
-                   + 32'(start_cmd && cmd_refused) + 32'(start_vload && vload_refused);
-    end
-  end
-
-  // REACQUISITION REQUEST
-  logic      vreq_valid_r;
-  estimate_t vreq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vreq_valid_r <= 1'b0;
-    end else begin
-      vreq_valid_r <= commit && request;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (commit && request) begin
-      vreq_r.channel <= dump_r.channel;
-      vreq_r.sample  <= dump_r.sample + 1'b1;
-      vreq_r.phase   <= dump_r.phase;
-    end
-  end
 
   // SECONDARY SYNC
   logic sync_busy;
@@ -986,55 +728,21 @@ module mls_loop
       .o_mark          (handover_mark)
   );
 
-  assign o_vreq_valid = vreq_valid_r || handover_req_valid;
+  assign o_vreq_valid = vreq_valid || handover_req_valid;
   assign o_vreq_kind  = handover_req_valid ? TASK_HANDOVER : TASK_REACQ;
-  assign o_vreq       = handover_req_valid ? handover_req : vreq_r;
+  assign o_vreq       = handover_req_valid ? handover_req : vreq;
 
   // Ready is not looked at, because a push that meets a full ring is dropped by design.
   logic unused;
   assign unused = ^{i_corr_ready, i_event_ready, i_glb_cfg, dump_r.status.state, dump_r.status.slip,
-                    dump_r.status.sec_invert, sync_busy, report_drop};
+                    dump_r.status.sec_invert, sync_busy, report.ok};
 
 `ifndef SYNTHESIS
-  property p_lane_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_dump_pop[0] && i_dump_valid[1]) |-> (i_dump[0].sample <= i_dump[1].sample);
-  endproperty
-  a_lane_order :
-  assert property (p_lane_order);
-
-  property p_lane0_first_in_sample;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_dump_pop[1] && !i_dump_valid[0])
-        |-> ((i_dump[1].sample != i_time) || (32'(i_frame_cycle) >= LANE0_LAST_HEAD));
-  endproperty
-  a_lane0_first_in_sample :
-  assert property (p_lane0_first_in_sample);
-
-  property p_one_pop;
-    @(posedge i_clk) disable iff (!i_rst_n) !(o_dump_pop[0] && o_dump_pop[1]);
-  endproperty
-  a_one_pop :
-  assert property (p_one_pop);
-
-  property p_pop_valid;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_dump_pop[0] |-> i_dump_valid[0]) and (o_dump_pop[1] |-> i_dump_valid[1]);
-  endproperty
-  a_pop_valid :
-  assert property (p_pop_valid);
-
   property p_dump_channel;
     @(posedge i_clk) disable iff (!i_rst_n) take_dump |-> (32'(i_dump[take_lane].channel) < CHANNELS);
   endproperty
   a_dump_channel :
   assert property (p_dump_channel);
-
-  property p_one_post;
-    @(posedge i_clk) disable iff (!i_rst_n) !(o_upd_valid[0] && o_upd_valid[1]);
-  endproperty
-  a_one_post :
-  assert property (p_one_post);
 
   property p_program_bound;
     @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (32'(step_r) <= S_COMMIT);
@@ -1044,13 +752,13 @@ module mls_loop
 
   property p_no_cmd_while_busy;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (busy_r || applied_run_r) |-> !(start_cmd || start_report || start_vload || start_applied);
+      (busy_r || applied_run) |-> !(start_cmd || start_report || start_vload || start_applied);
   endproperty
   a_no_cmd_while_busy :
   assert property (p_no_cmd_while_busy);
 
   property p_one_request;
-    @(posedge i_clk) disable iff (!i_rst_n) !(vreq_valid_r && handover_req_valid);
+    @(posedge i_clk) disable iff (!i_rst_n) !(vreq_valid && handover_req_valid);
   endproperty
   a_one_request :
   assert property (p_one_request);
@@ -1061,50 +769,17 @@ module mls_loop
   a_request_room :
   assert property (p_request_room);
 
-  property p_report_room;
-    @(posedge i_clk) disable iff (!i_rst_n) !report_drop && !(i_reload_done[0] && i_reload_done[1]);
-  endproperty
-  a_report_room :
-  assert property (p_report_room);
-
   property p_error_dump_dropped;
     @(posedge i_clk) disable iff (!i_rst_n) commit |-> (cur_state != ST_ERROR) && (cur_state != ST_IDLE);
   endproperty
   a_error_dump_dropped :
   assert property (p_error_dump_dropped);
 
-  // A refused load leaves its channel in the state it had when the load was posted.
-  chan_state_e posted_state_r[CHANNELS];
-
-  always_ff @(posedge i_clk) begin
-    if (start_load) begin
-      posted_state_r[INDEX_W'(load_channel)] <= o_chan_state[INDEX_W'(load_channel)];
-    end
-  end
-
-  for (genvar c = 0; c < CHANNELS; c++) begin : g_refused_check
-    property p_refused_load_keeps_state;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        (refused_set[c] && posted_r[c]) |-> (o_chan_state[c] == posted_state_r[c]);
-    endproperty
-    a_refused_load_keeps_state :
-    assert property (p_refused_load_keeps_state);
-  end
-
-  property p_applied_before_dump;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      take_dump |-> !applied_r[INDEX_W'(i_dump[take_lane].channel)];
-  endproperty
-  a_applied_before_dump :
-  assert property (p_applied_before_dump);
-
   initial begin
     assert (S_COMMIT < 200)
     else $error("program longer than the dump budget");
     assert ((CHANNELS % LANES) == 0)
     else $error("channel count must be even");
-    assert (LANE0_LAST_HEAD < FRAME_CYCLES)
-    else $error("lane 0 dumps must reach the FIFO within their frame");
   end
 `endif
 

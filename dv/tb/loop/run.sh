@@ -19,6 +19,12 @@ sources=(
   "$root/rtl/track/mls_loop_queue.sv"
   "$root/rtl/track/mls_loop_sync.sv"
   "$root/rtl/track/mls_loop_handover.sv"
+  "$root/rtl/track/mls_loop_inputs.sv"
+  "$root/rtl/track/mls_loop_intake.sv"
+  "$root/rtl/track/mls_loop_loads.sv"
+  "$root/rtl/track/mls_loop_parity.sv"
+  "$root/rtl/track/mls_loop_post.sv"
+  "$root/rtl/track/mls_loop_word.sv"
   "$root/rtl/track/mls_loop.sv"
   "$here/tb_loop.sv"
 )
