@@ -1542,6 +1542,15 @@ void test_loads(Harness &h, std::mt19937_64 &rng) {
   h.check(h.model.requests[reacq].size() == requests_before + 2, "one request per attempt");
   h.lane_mode[reacq] = Harness::kApply;
 
+  // A reacquisition load that finds its channel outside REACQ is dropped and counted.
+  const size_t late_drops = h.model.drops;
+  const uint32_t late_reg = h.read(0x9C);
+  h.vload(reacq, h.time + 300, start_phase(reacq), true);
+  h.run(10);
+  h.check(h.model.drops == late_drops + 1 && h.model.chan[reacq].state == LOST,
+          "a reacquisition load after the episode ended in LOST is dropped");
+  h.check(h.read(0x9C) == late_reg + 1, "CMD_DROPS counts the late reacquisition load");
+
   // A pull-in outside an episode that never locks gives up at its limit.
   h.command(reacq, 2, start_phase(reacq));
   h.run(10);
