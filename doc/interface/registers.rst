@@ -193,7 +193,9 @@ Offset   Name                  Access  Reset   Fields
 
 A start command is stamped with the current ``T`` and puts the channel into
 PULL_IN with the start registers as its state at sample
-``stamp + UPDATE_DELAY``. The command carries ``START_CHIP`` as the chip
+``stamp + UPDATE_DELAY``. ``STATE`` reads PULL_IN from the lane's report that
+it applied the start, and a start that the lane refuses as late leaves
+``STATE`` as it was (see Loop engine, State loads). The command carries ``START_CHIP`` as the chip
 index and ``START_CL`` as the CL position. For an L1C start the chip index
 modulo 33 is derived from ``START_CHIP`` by the register block, and
 ``START_CL`` is not used. For an L2C start ``START_CHIP`` is the composite

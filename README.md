@@ -133,10 +133,13 @@ unit:
 - Loop engine: CORDIC datapath, PLL, FLL and DLL, loop filters from four
   profiles, carrier aiding, C/N0, phase-lock indicator, cycle-slip flag,
   secondary-code sync in a background task with either polarity, loss of
-  lock with COAST, REACQ and LOST recovery inside a stated bound, bump-jump,
-  handover requests and aborts, ERROR on a failed reload or a persistent
-  parity error, correlator records and events, and assertions that each loss
-  episode has one event and leaves REACQ within its bound.
+  lock with COAST, REACQ and LOST recovery inside a stated bound, state
+  loads that take effect at the lane's applied report, a pull-in limit on
+  every entry into PULL_IN, dumps with a parity error or a pending reload set
+  aside, bump-jump, handover requests, aborts and retries at a set interval,
+  ERROR on a failed reload or a persistent parity error, correlator records
+  and events, and assertions that each loss episode has one event, leaves
+  REACQ within its bound and that a refused load changes no state.
 - DMA and registers: AXI4 master with bursts that never cross 4 KB and
   registered data outputs, code loads and reloads, three record rings with
   issue and write indices, AXI4-Lite register block, job queue, shadow sets
@@ -208,11 +211,6 @@ but do not fail it.
   from the run's progress lines. The
   reference model alone gives 10 of 10 with a worst return of 70.8 ms
   (`make recovery-model`).
-- A re-run of a refused reacquisition load cannot load its channel. The loop
-  engine puts the channel in PULL_IN when it posts the load, the lane refuses
-  it as late, and the re-run's load then finds the channel outside REACQ and
-  is dropped (`CMD_DROPS`). The channel waits for the PULL_IN limit and a new
-  request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
 - Tests that must place a command in one sample do not yet use the AXI4-Lite
   access timing of the register map, so they can miss it on some seeds.
 - Timing of the default build is not met after two rounds of RTL fixes:
@@ -222,10 +220,6 @@ but do not fail it.
   of the lanes' state RAMs (see `syn/README.rst`). The design holds 157,994
   registers. The r16k build meets the clock with 0 ps to spare by the
   layout estimate (`make synth-reduced`).
-- A dump that is bad because a code reload is still pending counts as
-  faulted, so it takes a tracking channel back to PULL_IN like a front-end
-  fault. A channel pulled in again after a fault has no give-up limit and
-  stays in PULL_IN if it never locks.
 - A sample-clock stop shorter than the FIFO fill (about 8 sample clocks) is
   not detected (`fe_short_stop`, known). The FIFO absorbs it and the band
   delivers the later samples early, every one of them good, so no slip is
@@ -243,9 +237,11 @@ but do not fail it.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. The run on the final tree passes,
   and the cause of the earlier failure was not found.
-- A failed handover is tried again only at the paired L1C channel's next
-  entry into TRACK, so its L2C channel stays IDLE while the L1C channel
-  tracks.
+- The loop engine retries a failed handover and keeps a handover in flight
+  per target until the verification unit reports the end of the task, but
+  the verification unit does not drive that report yet (it is tied to 0). A
+  target is therefore asked for once, and never again, until the report is
+  built.
 - CL jobs whose points are about one CL chip wide (1,024 points and a
   4,092-sample dwell) do not have the same gain over their window, because
   the grid splits CL chips between points in runs that move with the lag and
@@ -266,11 +262,9 @@ but do not fail it.
   analysis, and about 768 bits of per-slot jump requests are still in flops.
 - Several modules are past the style's split at about 600 lines of logic
   (counting lines that are neither blank nor comments): `mls_verify.sv`
-  (908), `mls_loop.sv` (839), `mls_fft.sv` (783), `mls_lane.sv` (722) and
+  (908), `mls_loop.sv` (696), `mls_fft.sv` (783), `mls_lane.sv` (722) and
   `mls_verify_task.sv` (696). The task sequencer was split once and still
   holds its datapath.
-- The rule that drops a reacquisition load for a channel that has left REACQ
-  has no stimulus of its own in the loop engine's unit test.
 - Mutants M11, M12 and M31 left the table because their lines are gone (M11
   and M12 from the time base, M31 from the verification unit's group select).
   M31, M32 and M33 were drawn in their places, in that order. M02
