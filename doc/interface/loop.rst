@@ -38,9 +38,9 @@ for the accumulators, as signed 32-bit values.
 
 A dump is dropped without a record when its channel is IDLE or ERROR, or
 when its channel is in PULL_IN, TRACK or COAST while a state load of the
-channel is posted (see State loads). After an applied report, a dump whose sample is before the load's apply
-sample is also dropped without a record, because its integration ran on the
-state before the load. The first dump that is kept after the report ends
+channel is posted (see State loads). After an applied report, a dump whose
+sample is before the load's apply sample is also dropped without a record,
+because its integration ran on the state before the load. The first dump that is kept after the report ends
 this rule. Every other dump is kept. The integration of a kept dump is taken
 to begin one sample after the channel's previous dump, or at the load's
 apply sample for the first dump kept after an applied report.
@@ -180,7 +180,7 @@ A good dump passes the lock test when ``PLI >= LOCK_PLI`` and
 ``m >= PROMPT_MIN``. It fails the loss test when ``PLI < LOSS_PLI`` or
 ``m < PROMPT_MIN``. The targets below are ``LOCK_DUMPS`` and ``LOSS_DUMPS``,
 read as 1 when programmed 0. The counter saturates at 255 and restarts at 0
-on every state change and state load.
+on every state change and applied state load.
 
 ==========  ============================================  ==========  =====================  ===========
 State       Good dump                                     Next        Event                  Update
@@ -296,8 +296,8 @@ ignored.
 
 * Applied. The report is served as a program of two cycles, after the
   queued commands and reload reports and ahead of state loads and dumps,
-  lowest channel first when several wait. It clears the posted
-  mark and does what serving a load did before: the channel goes to PULL_IN,
+  lowest channel first when several wait. It clears the posted mark and
+  loads the channel: the channel goes to PULL_IN,
   the lock counter, ``n`` and the bump-jump counters restart at 0, the filter
   state takes the loaded rates (``w = C0`` = carrier rate, ``K0`` = code
   rate, ``a = k = 0``), the C/N0 sums restart and C/N0 reads 0, the previous
@@ -313,7 +313,7 @@ ignored.
 
 A later post for the channel clears the posted mark, because its update
 replaces the load in the lane. This is a stop command, an ERROR entry, or a
-REACQ or LOST dump that posts a status update. A second load served while
+REACQ dump that posts a status update. A second load served while
 one is posted replaces it in the lane and in the engine, and the next report
 refers to it.
 
