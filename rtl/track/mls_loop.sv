@@ -718,6 +718,8 @@ module mls_loop
       .i_end_valid     (i_hend_valid),
       .i_end           (i_hend),
       .i_retry_interval(handover_retry),
+      .i_rerun_valid   (o_vrerun_valid),
+      .i_rerun_channel (o_vrerun_channel),
       .i_clear         (fsm_set || fsm_error),
       .i_clear_channel (fsm_set ? fsm_set_channel : dump_r.channel),
       .o_req_valid     (handover_req_valid),

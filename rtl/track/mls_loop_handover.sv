@@ -21,6 +21,8 @@ module mls_loop_handover
     input logic                          i_end_valid,
     input handover_end_t                 i_end,
     input logic          [RECOVER_W-1:0] i_retry_interval,
+    input logic                          i_rerun_valid,
+    input chan_t                         i_rerun_channel,
 
     // TARGET RESETS
     input logic  i_clear,
@@ -140,6 +142,11 @@ module mls_loop_handover
       for (int c = 0; c < CHANNELS; c++) begin
         if (ended[c]) begin
           flight_r[c] <= 1'b0;
+        end
+
+        // A re-run of a refused handover load is a task in flight of its own.
+        if (i_rerun_valid && (32'(i_rerun_channel) == c) && mark_r[c]) begin
+          flight_r[c] <= 1'b1;
         end
         if (failed[c]) begin
           mark_r[c] <= 1'b0;
