@@ -470,6 +470,7 @@ struct Model {
       rerun_flag[pick] = false;
       rerun_last = unsigned(pick);
       reruns.push_back(unsigned(pick));
+      if (mark[pick]) flight[pick] = true;  // the re-run of a handover load is a task of its own
     }
     for (unsigned c : refused) {
       if (verify_load[c]) rerun_flag[c] = true;

@@ -1473,7 +1473,9 @@ void test_loads(Harness &h, std::mt19937_64 &rng) {
   h.vload(target, h.time + 300, start_phase(target), false, TASK_HANDOVER);
   h.run(20);
   h.check(h.model.chan[target].state == IDLE && h.model.mark[target], "a refused handover load leaves the target IDLE and marked");
+  h.check(h.model.flight[target], "the re-run of the handover load is in flight");
   h.lane_mode[target] = Harness::kApply;
+  h.handover_end(target, true);
   h.vload(target, h.time + 300, start_phase(target), false, TASK_HANDOVER);
   h.run(20);
   h.check(h.model.chan[target].state == PULL_IN, "the re-run handover load is applied");
