@@ -688,7 +688,9 @@ End of a task. The verification unit reports the end of every handover task,
 whether it handed over a load or not, on ``i_hend_valid`` with the target and
 the ``loaded`` flag in ``i_hend``. The report clears the target's in-flight
 bit. With ``loaded`` 1 the mark stays set, so the load (and a re-run of it
-after a refusal) is admitted. With ``loaded`` 0 the handover failed or was
+after a refusal) is admitted. A rerun pulse (see Reruns of refused loads) for
+a target whose mark is set sets its in-flight bit again, because the re-run
+is a handover task of its own and ends with its own report. With ``loaded`` 0 the handover failed or was
 aborted. The mark is cleared and, when ``q`` is in TRACK at the report and
 the target is IDLE or LOST, the target starts a retry wait with its count at
 0.
