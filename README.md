@@ -230,10 +230,25 @@ but do not fail it.
 - At inverted secondary polarity the lane inverts the pilot replica and does
   not step the carrier NCO, so the reported carrier phase keeps a half cycle
   while `sec_invert` is set. No top-level test syncs at inverted polarity.
-- A reacquisition estimate is the phase after the dump's last sample but is
-  used as the phase at it, so the reacquisition search sits one sample of
-  code off (a quarter chip on the reduced builds). `recovery_episode` needs
-  eighth-chip arms and a longer pull-in limit to return to TRACK on r1k.
+- The top-level tests that start channels read `STATE` right after the start
+  command and expect PULL_IN. A start now takes effect at the lane's applied
+  report, at `stamp + UPDATE_DELAY`, so `STATE` still reads IDLE there and
+  these tests stop at that check until the harness and the reference model
+  follow the state-load rules of the loop engine's specification.
+- A dump whose integration holds both a bad band sample and a parity-marked
+  read or a pending reload is classed as a code fault, so a tracking channel
+  stays in TRACK through that front-end fault, and its measurements stay
+  invalid until it next enters TRACK. The dump's flags do not tell the two
+  apart.
+- `recovery_episode` returns to TRACK on r1k only with eighth-chip arms. The
+  reacquisition estimate now names the sample after the dump, and with it
+  the test's episode returns to TRACK within the recovery settings' pull-in
+  limit of 10 dumps (it needed 20 before). With the scenario's own arm
+  spacing the pull-in still runs out, with a limit of 10 or of 20, in the
+  design and in the model alike. These three runs used a copy of the test
+  with the settings changed, and the test in the project is unchanged. The
+  reacquisition cells are a quarter chip apart, which may leave the load
+  outside the pull-in range of the narrower arms. This was not measured.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. The run on the final tree passes,
   and the cause of the earlier failure was not found.
