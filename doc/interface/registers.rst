@@ -33,7 +33,7 @@ global            0x0000 - 0x00FF    identity, control, interrupts, time
 front end         0x0100 - 0x01FF    per-band counters, histograms and blanking (L1 at 0x100, L2 at 0x140)
 acquisition       0x0200 - 0x02FF    job queue and measured cycles
 DMA               0x0300 - 0x03FF    rings and code loads (see DMA)
-loop engine       0x0400 - 0x04FF    loop profiles and lock thresholds (see Loop engine)
+loop engine       0x0400 - 0x04FF    loop profiles, lock, recovery and handover retry settings (see Loop engine)
 verification      0x0500 - 0x05FF    task settings (see Verification)
 channels          0x1000 - 0x1FFF    channel ``c`` at ``0x1000 + 0x80 c``
 ================  =================  ========================================
@@ -193,7 +193,9 @@ Offset   Name                  Access  Reset   Fields
 
 A start command is stamped with the current ``T`` and puts the channel into
 PULL_IN with the start registers as its state at sample
-``stamp + UPDATE_DELAY``. The command carries ``START_CHIP`` as the chip
+``stamp + UPDATE_DELAY``. ``STATE`` reads PULL_IN from the lane's report that
+it applied the start, and a start that the lane refuses as late leaves
+``STATE`` as it was (see Loop engine, State loads). The command carries ``START_CHIP`` as the chip
 index and ``START_CL`` as the CL position. For an L1C start the chip index
 modulo 33 is derived from ``START_CHIP`` by the register block, and
 ``START_CL`` is not used. For an L2C start ``START_CHIP`` is the composite

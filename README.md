@@ -134,10 +134,13 @@ unit:
 - Loop engine: CORDIC datapath, PLL, FLL and DLL, loop filters from four
   profiles, carrier aiding, C/N0, phase-lock indicator, cycle-slip flag,
   secondary-code sync in a background task with either polarity, loss of
-  lock with COAST, REACQ and LOST recovery inside a stated bound, bump-jump,
-  handover requests and aborts, ERROR on a failed reload or a persistent
-  parity error, correlator records and events, and assertions that each loss
-  episode has one event and leaves REACQ within its bound.
+  lock with COAST, REACQ and LOST recovery inside a stated bound, state
+  loads that take effect at the lane's applied report, a pull-in limit on
+  every entry into PULL_IN, dumps with a parity error or a pending reload set
+  aside, bump-jump, handover requests, aborts and retries at a set interval,
+  ERROR on a failed reload or a persistent parity error, correlator records
+  and events, and assertions that each loss episode has one event, leaves
+  REACQ within its bound and that a refused load changes no state.
 - DMA and registers: AXI4 master with bursts that never cross 4 KB and
   registered data outputs, code loads and reloads, three record rings with
   issue and write indices, AXI4-Lite register block, job queue, shadow sets
@@ -216,59 +219,33 @@ but do not fail it.
   from the run's progress lines. The
   reference model alone gives 10 of 10 with a worst return of 70.8 ms
   (`make recovery-model`).
-- A re-run of a refused reacquisition load cannot load its channel. The loop
-  engine puts the channel in PULL_IN when it posts the load, the lane refuses
-  it as late, and the re-run's load then finds the channel outside REACQ and
-  is dropped (`CMD_DROPS`). The channel waits for the PULL_IN limit and a new
-  request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
-- `fe_overrun_21` allows the overflow count to differ from the model's by
-  one slip, because the specification does not state how late the write side
-  sees the read pointer. The model takes two sample clocks.
-- `fe_stall_track` seed 69 (known): a stop of 8 sample clocks raises two
-  `EV_FE_SLIP` events, at the first missing sample (`T` 29998) and 8 samples
-  later (`T` 30006), so `SLIPS` counts 6 for 5 stops. The specification gives
-  one slip at the first missing sample for a stop of any length. Seed 61 passes.
-- The default build meets the clock by the layout estimate with only 57 ps
-  to spare (`make synth`), and the r16k build with 20 ps
-  (`make synth-reduced`). By netlist timing before buffering the worst path
-  is -844 ps, from the lane's write-back slot through the pending-load fill
-  select (see `syn/README.rst`). In the r16k build synthesis still drives
-  lane 1 from an inverted slot bit of lane 0. The design holds 158,034
-  registers.
-- A dump that is bad because a code reload is still pending counts as
-  faulted, so it takes a tracking channel back to PULL_IN like a front-end
-  fault. A channel pulled in again after a fault has no give-up limit and
-  stays in PULL_IN if it never locks.
-- A sample-clock stop that ends while the band's FIFO holds more than the
-  priming level of 8 entries is not filled in. Its missing samples are lost
-  without a slip, and the later samples are delivered early. This needs the
-  sample clock to have run fast before the stop, and no test drives it.
-- The stall watch counts a sample dropped on a full FIFO as activity, but no
-  test can tell whether it does. Such a drop needs a fill well above the
-  priming level, where no missing sample is counted anyway, so the front-end
-  bench passes with the drops left out of the watch.
-- `fe_sample_reset_track` (known): when a band goes down, its first bad
-  sample is the one after the `T` that `EV_FE_DOWN` carries, while a slip's
-  event carries its first bad sample. The specification does not state the
-  sample, and the test takes the event's `T`. Every record after the dumps
-  that hold that sample equals the model's, so the band keeps its alignment
-  through the reset.
-- Place and route (`make pnr`), equivalence of the netlists, the gate-level
-  reset test and line and branch coverage (`make coverage`) are not built.
-- A bad sample in an integration that also holds a parity-marked read or a
-  pending code reload gives a dump with the parity or reload flag set, so
-  the dump shows the code fault and not the band fault. The channel's
-  band-slip mark still keeps its measurements invalid.
-- A reacquisition estimate is the phase after the dump's last sample but is
-  used as the phase at it, so the reacquisition search sits one sample of
-  code off (a quarter chip on the reduced builds). `recovery_episode` needs
-  eighth-chip arms and a longer pull-in limit to return to TRACK on r1k.
+- The top-level tests that start channels read `STATE` right after the start
+  command and expect PULL_IN. A start now takes effect at the lane's applied
+  report, at `stamp + UPDATE_DELAY`, so `STATE` still reads IDLE there and
+  these tests stop at that check until the harness and the reference model
+  follow the state-load rules of the loop engine's specification.
+- A dump whose integration holds both a bad band sample and a parity-marked
+  read or a pending reload is classed as a code fault, so a tracking channel
+  stays in TRACK through that front-end fault, and its measurements stay
+  invalid until it next enters TRACK. The dump's flags do not tell the two
+  apart.
+- `recovery_episode` returns to TRACK on r1k only with eighth-chip arms. The
+  reacquisition estimate now names the sample after the dump, and with it
+  the test's episode returns to TRACK within the recovery settings' pull-in
+  limit of 10 dumps (it needed 20 before). With the scenario's own arm
+  spacing the pull-in still runs out, with a limit of 10 or of 20, in the
+  design and in the model alike. These three runs used a copy of the test
+  with the settings changed, and the test in the project is unchanged. The
+  reacquisition cells are a quarter chip apart, which may leave the load
+  outside the pull-in range of the narrower arms. This was not measured.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. The run on the final tree passes,
   and the cause of the earlier failure was not found.
-- A failed handover is tried again only at the paired L1C channel's next
-  entry into TRACK, so its L2C channel stays IDLE while the L1C channel
-  tracks.
+- The loop engine retries a failed handover and keeps a handover in flight
+  per target until the verification unit reports the end of the task, but
+  the verification unit does not drive that report yet (it is tied to 0). A
+  target is therefore asked for once, and never again, until the report is
+  built.
 - CL jobs whose points are about one CL chip wide (1,024 points and a
   4,092-sample dwell) do not have the same gain over their window, because
   the grid splits CL chips between points in runs that move with the lag and
@@ -289,7 +266,7 @@ but do not fail it.
   analysis, and about 768 bits of per-slot jump requests are still in flops.
 - Several modules are past the style's split at about 600 lines of logic
   (counting lines that are neither blank nor comments): `mls_verify.sv`
-  (908), `mls_loop.sv` (839), `mls_fft.sv` (783) and `mls_verify_task.sv`
+  (908), `mls_loop.sv` (696), `mls_fft.sv` (783) and `mls_verify_task.sv`
   (696). The task sequencer was split once and still
   holds its datapath.
 - The rule that drops a reacquisition load for a channel that has left REACQ
