@@ -34,8 +34,8 @@ struct Truth {
 // One recovery scenario through the tracking model alone, with the settings and pass rules of
 // the top-level test recovery_l10k.
 int main(int argc, char** argv) {
-  if (argc != 2) {
-    std::fprintf(stderr, "usage: %s SCENARIO_FOLDER\n", argv[0]);
+  if (argc != 2 && argc != 3) {
+    std::fprintf(stderr, "usage: %s SCENARIO_FOLDER [START_SAMPLE]\n", argv[0]);
     return 2;
   }
   const mls::Scenario scenario = mls::load_scenario(argv[1]);
@@ -70,7 +70,8 @@ int main(int argc, char** argv) {
   // START ON THE SIDE PEAK
   mls::TrackModel model(build, 0x20000051u, loop);
   model.add_channel(0, config, scenario.code, 0);
-  const uint64_t stamp = 3000;
+  // The start sample can be given to follow a run of the block, whose start depends on its lead-in.
+  const uint64_t stamp = argc == 3 ? std::stoull(argv[2]) : 3000;
   const double apply = static_cast<double>(stamp + loop.update_delay);
   const double chips = truth.chips(apply) + scenario.value("start_offset_chips");
   const double whole = std::floor(chips);
@@ -101,6 +102,9 @@ int main(int argc, char** argv) {
     if (((record[0] >> 8) & 0xFFu) != 0 || record[1] >= block_start) continue;
     const double tracked = static_cast<double>((record[2] >> 16) & 0x7FFFu) + static_cast<double>(record[2] & 0xFFFFu) / 65536.0;
     const double error = truth.error(static_cast<double>(record[1]), tracked);
+    std::printf("snapshot %9llu  %5.1f ms  state %u  code error %+8.3f chip\n", static_cast<unsigned long long>(record[1]),
+                (static_cast<double>(record[1]) - static_cast<double>(stamp)) / kMillisecond,
+                static_cast<unsigned>((record[0] >> 16) & 7u), error);
     if (std::fabs(error) > 0.3) {
       side_seen = true;
       corrected_at = 0;
@@ -114,6 +118,17 @@ int main(int argc, char** argv) {
     losses += ((record[0] >> 16) & 0xFFu) == 0x03 && record[1] >= block_start;
     lost += ((record[0] >> 16) & 0xFFu) == 0x04;
   }
+  // STATE CHANGES
+  unsigned shown_state = 8;
+  for (const auto& record : model.corr_records) {
+    if (((record[0] >> 8) & 0xFFu) != 0) continue;
+    const unsigned state = (record[0] >> 16) & 7u;
+    if (state == shown_state) continue;
+    std::printf("dump %9llu  %5.1f ms  state %u\n", static_cast<unsigned long long>(record[1]),
+                (static_cast<double>(record[1]) - static_cast<double>(stamp)) / kMillisecond, state);
+    shown_state = state;
+  }
+
   uint64_t back_at = 0;
   for (const auto& record : model.corr_records) {
     if (record[1] < block_stop) continue;
@@ -132,6 +147,10 @@ int main(int argc, char** argv) {
   }
   const bool corrected = side_seen && corrected_at != 0;
   const double reacquired_ms = back_at != 0 ? (static_cast<double>(back_at) - static_cast<double>(block_stop)) / kMillisecond : -1.0;
+  const auto since_start = [&](uint64_t time) { return (static_cast<double>(time) - static_cast<double>(stamp)) / kMillisecond; };
+  std::printf("TIMES corrected_ms %.1f block_start_ms %.1f block_stop_ms %.1f back_ms %.1f end_ms %.1f\n",
+              corrected_at != 0 ? since_start(corrected_at) : -1.0, since_start(block_start), since_start(block_stop),
+              back_at != 0 ? since_start(back_at) : -1.0, since_start(end));
   std::printf("RECOVERY corrected %d loss_events %u lost %u back_in_track_ms %.1f main_peak_after %d\n", corrected, losses,
               lost, reacquired_ms, main_after);
   const bool pass = corrected && losses == 1 && back_at != 0 && reacquired_ms <= 100.0 && main_after;
