@@ -68,9 +68,9 @@ for seed in $seeds; do
   if grep -q "^PASS recovery" "$log" 2>/dev/null; then
     passed=$((passed + 1))
     worst="$(echo "$line" | awk -v w="$worst" '{for (i = 1; i < NF; i++) if ($i == "back_in_track_ms") v = $(i + 1); print (v > w ? v : w)}')"
-    echo "seed $seed pass: ${line#RECOVERY }"
+    echo "seed $seed pass: ${line#RECOVERY } $(grep '^TIMES' "$log" | tail -n 1 | sed 's/^TIMES //')"
   else
-    echo "seed $seed FAIL: ${line#RECOVERY } $(tail -n 1 "$log" 2>/dev/null)"
+    echo "seed $seed FAIL: ${line#RECOVERY } $(grep '^TIMES' "$log" 2>/dev/null | tail -n 1 | sed 's/^TIMES //') $(tail -n 1 "$log" 2>/dev/null)"
   fi
 done
 echo "seeds run: $seeds"

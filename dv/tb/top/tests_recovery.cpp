@@ -202,9 +202,9 @@ void test_recovery_l10k(Harness& h) {
   const uint64_t block_start = gap_end + static_cast<uint64_t>(scenario.value("blockage0_start"));
   const uint64_t block_stop = gap_end + static_cast<uint64_t>(scenario.value("blockage0_stop"));
   const uint64_t stream_end = gap_end + scenario.samples.size();
-  std::printf("start at stamp %llu on the side peak at %+.2f chip; blockage %llu to %llu\n",
-              static_cast<unsigned long long>(stamp), offset, static_cast<unsigned long long>(block_start),
-              static_cast<unsigned long long>(block_stop));
+  std::printf("start at stamp %llu (sample %llu of the stream) on the side peak at %+.2f chip; blockage %llu to %llu\n",
+              static_cast<unsigned long long>(stamp), static_cast<unsigned long long>(stamp - gap_end), offset,
+              static_cast<unsigned long long>(block_start), static_cast<unsigned long long>(block_stop));
 
   // NO HOST ACCESS UNTIL THE END
   // Records are watched in host memory, which the block writes without help from the host.
@@ -319,6 +319,10 @@ void test_recovery_l10k(Harness& h) {
     main_after = main_after && std::fabs(error) < 0.15 && record_state(record) == kStateTrack;
   }
   const double reacquired_ms = back_at != 0 ? (static_cast<double>(back_at) - static_cast<double>(block_stop)) / 16368.0 : -1.0;
+  const auto since_start = [&](uint64_t at) { return (static_cast<double>(at) - static_cast<double>(stamp)) / 16368.0; };
+  std::printf("TIMES corrected_ms %.1f block_start_ms %.1f block_stop_ms %.1f back_ms %.1f end_ms %.1f\n",
+              corrected_at != 0 ? since_start(corrected_at) : -1.0, since_start(block_start), since_start(block_stop),
+              back_at != 0 ? since_start(back_at) : -1.0, since_start(time));
   std::printf("RECOVERY corrected %d loss_events %u lost %u back_in_track_ms %.1f main_peak_after %d\n", corrected,
               losses, lost, reacquired_ms, main_after);
   h.expect(corrected, "side-peak lock corrected before the blockage");
