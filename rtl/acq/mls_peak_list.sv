@@ -57,134 +57,127 @@ module mls_peak_list
     return (distance < window) || ({1'b0, distance} > window_far);
   endfunction
 
-  // DECISION
-  logic [DEPTH-1:0]            win_hit;
-  logic                        any_win;
-  logic                        beats_window;
-  logic                        insert;
-  logic [DEPTH-1:0]            keep;
-  logic [POS_W-1:0]            new_pos;
-  logic [POS_W-1:0]            new_count;
-  logic [DEPTH-1:0][POS_W-1:0] target;
+  // DECISION AND ROUTING
+  // The list is worked out inside the register block and only in cycles that take or decide
+  // a point, so an idle list holds every register. Entries past the valid ones are don't-care.
+  logic list_update;
 
-  always_comb begin
-    win_hit      = valid_r & dec_win_r;
-    any_win      = |win_hit;
-    beats_window = ~|(win_hit & dec_geq_r);
+  assign list_update = i_valid || i_clear || dec_valid_r || dec_clear_r;
 
-    if (dec_clear_r) begin
-      insert = dec_valid_r;
-      keep   = '0;
-    end else if (any_win) begin
-      insert = dec_valid_r && beats_window;
-      keep   = insert ? (valid_r & ~win_hit) : valid_r;
-    end else begin
-      insert = dec_valid_r && (!valid_r[DEPTH-1] || !dec_geq_r[DEPTH-1]);
-      keep   = valid_r;
-    end
-  end
+  always_ff @(posedge i_clk) begin
+    logic [DEPTH-1:0]              win_hit;
+    logic                          beats_window;
+    logic                          insert;
+    logic [DEPTH-1:0]              keep;
+    logic [POS_W-1:0]              rank;
+    logic [POS_W-1:0]              new_pos;
+    logic [POS_W-1:0]              new_count;
+    logic [DEPTH-1:0][  POS_W-1:0] target;
+    logic [DEPTH-1:0]              in_geq;
+    logic [DEPTH-1:0]              in_win;
+    logic [DEPTH-1:0]              valid_nxt;
+    logic [DEPTH-1:0][  KEY_W-1:0] key_nxt;
+    logic [DEPTH-1:0][POINT_W-1:0] tau_nxt;
+    logic [DEPTH-1:0][       15:0] power_nxt;
+    logic [DEPTH-1:0][        7:0] exponent_nxt;
+    logic [DEPTH-1:0][        7:0] bin_nxt;
+    logic [DEPTH-1:0]              geq_nxt;
+    logic [DEPTH-1:0]              win_nxt;
 
-  always_comb begin
-    logic [POS_W-1:0] rank;
-    rank    = '0;
-    new_pos = '0;
-    for (int j = 0; j < DEPTH; j++) begin
-      target[j] = rank + POS_W'(insert && !dec_geq_r[j]);
-      if (keep[j]) begin
-        rank = rank + 1'b1;
-        if (dec_geq_r[j]) begin
-          new_pos = new_pos + 1'b1;
-        end
-      end
-    end
-    new_count = rank + POS_W'(insert);
-  end
-
-  // COMPARISONS OF THE INCOMING POINT
-  logic [DEPTH-1:0] in_geq;
-  logic [DEPTH-1:0] in_win;
-  logic             in_geq_dec;
-  logic             in_win_dec;
-
-  always_comb begin
-    for (int j = 0; j < DEPTH; j++) begin
-      in_geq[j] = key_r[j] >= i_key;
-      in_win[j] = in_window(i_tau, tau_r[j], i_window, i_window_far);
-    end
-    in_geq_dec = dec_key_r >= i_key;
-    in_win_dec = in_window(i_tau, dec_tau_r, i_window, i_window_far);
-  end
-
-  // ROUTING
-  logic [DEPTH-1:0]              valid_nxt;
-  logic [DEPTH-1:0][  KEY_W-1:0] key_nxt;
-  logic [DEPTH-1:0][POINT_W-1:0] tau_nxt;
-  logic [DEPTH-1:0][       15:0] power_nxt;
-  logic [DEPTH-1:0][        7:0] exponent_nxt;
-  logic [DEPTH-1:0][        7:0] bin_nxt;
-  logic [DEPTH-1:0]              geq_nxt;
-  logic [DEPTH-1:0]              win_nxt;
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      valid_nxt[i]    = POS_W'(i) < new_count;
-      key_nxt[i]      = '0;
-      tau_nxt[i]      = '0;
-      power_nxt[i]    = '0;
-      exponent_nxt[i] = '0;
-      bin_nxt[i]      = '0;
-      geq_nxt[i]      = 1'b0;
-      win_nxt[i]      = 1'b0;
-      if (insert && (new_pos == POS_W'(i))) begin
-        key_nxt[i]      = dec_key_r;
-        tau_nxt[i]      = dec_tau_r;
-        power_nxt[i]    = dec_power_r;
-        exponent_nxt[i] = dec_exponent_r;
-        bin_nxt[i]      = dec_bin_r;
-        geq_nxt[i]      = in_geq_dec;
-        win_nxt[i]      = in_win_dec;
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (list_update) begin
+      // decision
+      win_hit      = valid_r & dec_win_r;
+      beats_window = ~|(win_hit & dec_geq_r);
+      if (dec_clear_r) begin
+        insert = dec_valid_r;
+        keep   = '0;
+      end else if (|win_hit) begin
+        insert = dec_valid_r && beats_window;
+        keep   = insert ? (valid_r & ~win_hit) : valid_r;
       end else begin
-        for (int j = 0; j < DEPTH; j++) begin
-          if (keep[j] && (target[j] == POS_W'(i))) begin
-            key_nxt[i]      = key_r[j];
-            tau_nxt[i]      = tau_r[j];
-            power_nxt[i]    = power_r[j];
-            exponent_nxt[i] = exponent_r[j];
-            bin_nxt[i]      = bin_r[j];
-            geq_nxt[i]      = in_geq[j];
-            win_nxt[i]      = in_win[j];
+        insert = dec_valid_r && (!valid_r[DEPTH-1] || !dec_geq_r[DEPTH-1]);
+        keep   = valid_r;
+      end
+
+      // ranks of the kept entries
+      rank    = '0;
+      new_pos = '0;
+      for (int j = 0; j < DEPTH; j++) begin
+        target[j] = rank + POS_W'(insert && !dec_geq_r[j]);
+        if (keep[j]) begin
+          rank = rank + 1'b1;
+          if (dec_geq_r[j]) begin
+            new_pos = new_pos + 1'b1;
           end
         end
       end
+      new_count = rank + POS_W'(insert);
+
+      // comparisons of the incoming point
+      for (int j = 0; j < DEPTH; j++) begin
+        in_geq[j] = key_r[j] >= i_key;
+        in_win[j] = in_window(i_tau, tau_r[j], i_window, i_window_far);
+      end
+
+      // routing
+      for (int i = 0; i < DEPTH; i++) begin
+        valid_nxt[i]    = POS_W'(i) < new_count;
+        key_nxt[i]      = '0;
+        tau_nxt[i]      = '0;
+        power_nxt[i]    = '0;
+        exponent_nxt[i] = '0;
+        bin_nxt[i]      = '0;
+        geq_nxt[i]      = 1'b0;
+        win_nxt[i]      = 1'b0;
+        if (insert && (new_pos == POS_W'(i))) begin
+          key_nxt[i]      = dec_key_r;
+          tau_nxt[i]      = dec_tau_r;
+          power_nxt[i]    = dec_power_r;
+          exponent_nxt[i] = dec_exponent_r;
+          bin_nxt[i]      = dec_bin_r;
+          geq_nxt[i]      = dec_key_r >= i_key;
+          win_nxt[i]      = in_window(i_tau, dec_tau_r, i_window, i_window_far);
+        end else begin
+          for (int j = 0; j < DEPTH; j++) begin
+            if (keep[j] && (target[j] == POS_W'(i))) begin
+              key_nxt[i]      = key_r[j];
+              tau_nxt[i]      = tau_r[j];
+              power_nxt[i]    = power_r[j];
+              exponent_nxt[i] = exponent_r[j];
+              bin_nxt[i]      = bin_r[j];
+              geq_nxt[i]      = in_geq[j];
+              win_nxt[i]      = in_win[j];
+            end
+          end
+        end
+      end
+
+      valid_r        <= valid_nxt;
+      key_r          <= key_nxt;
+      tau_r          <= tau_nxt;
+      power_r        <= power_nxt;
+      exponent_r     <= exponent_nxt;
+      bin_r          <= bin_nxt;
+      dec_key_r      <= i_key;
+      dec_tau_r      <= i_tau;
+      dec_power_r    <= i_power;
+      dec_exponent_r <= i_exponent;
+      dec_bin_r      <= i_bin;
+      dec_geq_r      <= geq_nxt;
+      dec_win_r      <= win_nxt;
     end
   end
 
-  // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= '0;
       dec_valid_r <= 1'b0;
       dec_clear_r <= 1'b0;
     end else begin
-      valid_r     <= valid_nxt;
       dec_valid_r <= i_valid;
       dec_clear_r <= i_clear;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    key_r          <= key_nxt;
-    tau_r          <= tau_nxt;
-    power_r        <= power_nxt;
-    exponent_r     <= exponent_nxt;
-    bin_r          <= bin_nxt;
-    dec_key_r      <= i_key;
-    dec_tau_r      <= i_tau;
-    dec_power_r    <= i_power;
-    dec_exponent_r <= i_exponent;
-    dec_bin_r      <= i_bin;
-    dec_geq_r      <= geq_nxt;
-    dec_win_r      <= win_nxt;
   end
 
   assign o_valid    = valid_r;
