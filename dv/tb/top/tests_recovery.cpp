@@ -162,7 +162,9 @@ void test_recovery_l10k(Harness& h) {
   const unsigned band = scenario.config.band;
   const unsigned format = static_cast<unsigned>(scenario.value("format"));
   h.expect_eq(scenario.config.code_len, h.build.code_chips, "scenario code fills the build's code memory");
-  h.set_watchdog(400'000'000);
+  // RECOVERY_CYCLES ends the run early through the watchdog, to time a fixed number of cycles.
+  const char* cycle_limit = std::getenv("RECOVERY_CYCLES");
+  h.set_watchdog(cycle_limit != nullptr ? std::strtoull(cycle_limit, nullptr, 0) : 400'000'000);
 
   // FRONT END
   const uint64_t lead_in = 300 + h.random() % 64;
