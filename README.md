@@ -76,8 +76,9 @@ make synth         # synthesis and timing of the default build (see syn/README.r
 
 `make recovery` runs its scenarios on `JOBS` processes (all cores by default)
 and takes a list of seeds in `SEEDS`, for example `make recovery JOBS=3
-SEEDS="1 2 3"`. It builds a testbench of its own with faster simulator and
-compiler settings than the test builds, with the assertions on.
+SEEDS="1 2 3"`. `RECOVERY_CYCLES=N` stops each scenario after `N` core
+cycles, to time the build. It builds a testbench of its own with faster
+simulator and compiler settings than the test builds, with the assertions on.
 
 `.ci/run` installs what the tests need and runs `make tools-check lint elab
 formal formal-sim mutants test`. The tests need Verilator, a C++ compiler,
@@ -157,7 +158,7 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not run to its end on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not yet decided on the design: no scenario finished so far, the ten run on the RTL of commit 89ef9b0 (see known issues). The reference model alone gives 10 of 10, worst return to TRACK 73.7 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | worst -132 ps by the layout estimate (lane's code-memory fetch address) | `make synth` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -190,24 +191,29 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-- Recovery target not run to its end on the design, after two attempts
-  at making the run fit. A scenario of `make
-  recovery` is about 100 million cycles on the l10k build, and nearly all of
-  the simulation time is spent in the design's clocked logic (by perf, the
-  testbench's own code takes about 1 %). The recovery build of the
-  testbench simulates about 15,900 cycles per CPU second, against 15,000
-  with the options of the test builds (seed 1, timed between 0.6 and 2
-  million cycles), so one scenario needs about 1.8 CPU hours and the ten
-  need about 18. Seeds 1, 2 and 3 of `recovery_l10k` were run in the
-  recovery build on the RTL of commit 956c11d on a shared machine and
-  stopped after 87 minutes (35 CPU minutes each, about 90 ms of each
-  scenario at that rate), before the blockage. Every state change in that
-  time (PULL_IN and TRACK in the three seeds, and in seed 2 a loss of lock at
-  52.5 ms and a return to PULL_IN at 72.5 ms) fell on the same dump as in
-  the model of `make recovery-model` started on the same sample, compared
-  from the run's progress lines. The
-  reference model alone gives 10 of 10 with a worst return of 70.8 ms
-  (`make recovery-model`).
+- The recovery target is not yet decided on the design. A scenario of `make
+  recovery` is about 110 million cycles on the l10k build, at about 15,200
+  cycles per CPU second (seed 1, from its progress lines and CPU time), so
+  each needs about two CPU hours and, on a shared machine, many more hours
+  of wall time. The ten scenarios were started with `make recovery JOBS=3`
+  on the RTL of commit 89ef9b0, three at a time, and the remaining seeds
+  continue at that same commit. When this was written no seed had finished:
+  seeds 1, 2 and 3 had run about 30 ms of their 310 ms, and seeds 4 to 10
+  had not started. In that time every state change (PULL_IN in all three,
+  TRACK in seeds 1 and 2) and every snapshot code error of the three seeds
+  equals that of `recovery_check` started on the same sample of the stream. The blockage is placed 149.7 ms after the start, 24.6 ms after
+  the latest side-peak correction of the model (seed 2, 125.1 ms). The
+  reference model alone gives 10 of 10 with a worst return to TRACK of
+  73.7 ms (`make recovery-model`).
+- While the channels track, idle units take much of the simulation time. By
+  perf on seed 1 of `make recovery` (60 seconds at about 20 ms into the
+  scenario), the four candidate lists of the peak search took about 24 % and
+  the eight task groups of the verification unit about 15 %, with no
+  acquisition job and no verification task running. The candidate lists now
+  hold their registers unless a point is taken or decided. The design run
+  above does not contain this change, the whole design has not been timed
+  with it, and the top-level acquisition tests have not been run on it (the
+  peak search's unit test passes). The verification unit is unchanged.
 - A re-run of a refused reacquisition load cannot load its channel. The loop
   engine puts the channel in PULL_IN when it posts the load, the lane refuses
   it as late, and the re-run's load then finds the channel outside REACQ and
@@ -241,8 +247,10 @@ but do not fail it.
   code off (a quarter chip on the reduced builds). `recovery_episode` needs
   eighth-chip arms and a longer pull-in limit to return to TRACK on r1k.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
-  secondary bit four epochs after sync. The run on the final tree passes,
-  and the cause of the earlier failure was not found.
+  secondary bit four epochs after sync, and the cause was not found. A run
+  of `sync_all` on seeds 1 to 40 of the c32 build (RTL of commit 89ef9b0)
+  was started to find a seed that repeats it, and had not finished any seed
+  when this was written.
 - A failed handover is tried again only at the paired L1C channel's next
   entry into TRACK, so its L2C channel stays IDLE while the L1C channel
   tracks.
