@@ -201,15 +201,17 @@ but do not fail it.
   seeds 1, 2 and 3 had run about 30 ms of their 310 ms, and seeds 4 to 10
   had not started. In that time every state change (PULL_IN in all three,
   TRACK in seeds 1 and 2) and every snapshot code error of the three seeds
-  equals that of `recovery_check` started on the same sample of the stream. The blockage is placed 149.7 ms after the start, 24.6 ms after
-  the latest side-peak correction of the model (seed 2, 125.1 ms). The
-  reference model alone gives 10 of 10 with a worst return to TRACK of
-  73.7 ms (`make recovery-model`).
+  equals that of `recovery_check` started on the same sample of the stream.
+  The blockage is placed 149.7 ms after the start, 24.6 ms after the latest
+  side-peak correction of the model (seed 2, 125.1 ms). The reference model
+  alone gives 10 of 10 with a worst return to TRACK of 73.7 ms (`make
+  recovery-model`).
 - While the channels track, idle units take much of the simulation time. By
   perf on seed 1 of `make recovery` (60 seconds at about 20 ms into the
-  scenario), the four candidate lists of the peak search took about 24 % and
-  the eight task groups of the verification unit about 15 %, with no
-  acquisition job and no verification task running. The candidate lists now
+  scenario, each sample counted to the unit whose state the nearest
+  instruction reads, 13 % not attributed), the four candidate lists of the
+  peak search took about 24 % and the eight task groups of the verification
+  unit about 15 %, with no acquisition job and no verification task running. The candidate lists now
   hold their registers unless a point is taken or decided. The design run
   above does not contain this change, the whole design has not been timed
   with it, and the top-level acquisition tests have not been run on it (the
