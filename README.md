@@ -198,9 +198,9 @@ but do not fail it.
   of wall time. The ten scenarios were started with `make recovery JOBS=3`
   on the RTL of commit 89ef9b0, three at a time, and the remaining seeds
   continue at that same commit. When this was written no seed had finished:
-  seeds 1, 2 and 3 had run about 30 ms of their 310 ms, and seeds 4 to 10
-  had not started. In that time every state change (PULL_IN in all three,
-  TRACK in seeds 1 and 2) and every snapshot code error of the three seeds
+  seeds 1, 2 and 3 had run about 40 ms of their 310 ms, and seeds 4 to 10
+  had not started. In that time every state change (PULL_IN, then TRACK at
+  28.1, 22.5 and 35.0 ms) and every snapshot code error of the three seeds
   equals that of `recovery_check` started on the same sample of the stream.
   The blockage is placed 149.7 ms after the start, 24.6 ms after the latest
   side-peak correction of the model (seed 2, 125.1 ms). The reference model
