@@ -251,8 +251,10 @@ but do not fail it.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. A run
   of `sync_all` on seeds 1 to 40 of the c32 build (RTL of commit 89ef9b0)
-  was started to find a seed that repeats it, and had not finished any seed
-  when this was written.
+  was started to find a seed that repeats it. When this was written only
+  seed 32 had finished, and it passes. Note that the channels sync at sample
+  152,908 of a 168,000-sample run, so the test checks fewer than four epochs
+  after sync.
 - A failed handover is tried again only at the paired L1C channel's next
   entry into TRACK, so its L2C channel stays IDLE while the L1C channel
   tracks.
