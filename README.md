@@ -76,8 +76,9 @@ make synth         # synthesis and timing of the default build (see syn/README.r
 
 `make recovery` runs its scenarios on `JOBS` processes (all cores by default)
 and takes a list of seeds in `SEEDS`, for example `make recovery JOBS=3
-SEEDS="1 2 3"`. It builds a testbench of its own with faster simulator and
-compiler settings than the test builds, with the assertions on.
+SEEDS="1 2 3"`. `RECOVERY_CYCLES=N` stops each scenario after `N` core
+cycles, to time the build. It builds a testbench of its own with faster
+simulator and compiler settings than the test builds, with the assertions on.
 
 `.ci/run` installs what the tests need and runs `make tools-check lint elab
 formal formal-sim mutants test`. The tests need Verilator, a C++ compiler,
@@ -161,7 +162,7 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not run to its end on the design (see known issues); the reference model alone gives 10 of 10, worst return to TRACK 70.8 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not yet decided on the design: no scenario finished so far, the ten run on the RTL of commit 89ef9b0 (see known issues). The reference model alone gives 10 of 10, worst return to TRACK 73.7 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | worst +57 ps by the layout estimate (default build), +20 ps on the r16k build; -844 ps by netlist timing before buffering | `make synth`, `make synth-reduced` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -201,24 +202,31 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-- Recovery target not run to its end on the design, after two attempts
-  at making the run fit. A scenario of `make
-  recovery` is about 100 million cycles on the l10k build, and nearly all of
-  the simulation time is spent in the design's clocked logic (by perf, the
-  testbench's own code takes about 1 %). The recovery build of the
-  testbench simulates about 15,900 cycles per CPU second, against 15,000
-  with the options of the test builds (seed 1, timed between 0.6 and 2
-  million cycles), so one scenario needs about 1.8 CPU hours and the ten
-  need about 18. Seeds 1, 2 and 3 of `recovery_l10k` were run in the
-  recovery build on the RTL of commit 956c11d on a shared machine and
-  stopped after 87 minutes (35 CPU minutes each, about 90 ms of each
-  scenario at that rate), before the blockage. Every state change in that
-  time (PULL_IN and TRACK in the three seeds, and in seed 2 a loss of lock at
-  52.5 ms and a return to PULL_IN at 72.5 ms) fell on the same dump as in
-  the model of `make recovery-model` started on the same sample, compared
-  from the run's progress lines. The
-  reference model alone gives 10 of 10 with a worst return of 70.8 ms
-  (`make recovery-model`).
+- The recovery target is not yet decided on the design. A scenario of `make
+  recovery` is about 110 million cycles on the l10k build, at about 15,200
+  cycles per CPU second (seed 1, from its progress lines and CPU time), so
+  each needs about two CPU hours and, on a shared machine, many more hours
+  of wall time. The ten scenarios were started with `make recovery JOBS=3`
+  on the RTL of commit 89ef9b0, three at a time, and the remaining seeds
+  continue at that same commit. When this was written no seed had finished:
+  seeds 1, 2 and 3 had run about 40 ms of their 310 ms, and seeds 4 to 10
+  had not started. In that time every state change (PULL_IN, then TRACK at
+  28.1, 22.5 and 35.0 ms) and every snapshot code error of the three seeds
+  equals that of `recovery_check` started on the same sample of the stream.
+  The blockage is placed 149.7 ms after the start, 24.6 ms after the latest
+  side-peak correction of the model (seed 2, 125.1 ms). The reference model
+  alone gives 10 of 10 with a worst return to TRACK of 73.7 ms (`make
+  recovery-model`).
+- While the channels track, idle units take much of the simulation time. By
+  perf on seed 1 of `make recovery` (60 seconds at about 20 ms into the
+  scenario, each sample counted to the unit whose state the nearest
+  instruction reads, 13 % not attributed), the four candidate lists of the
+  peak search took about 24 % and the eight task groups of the verification
+  unit about 15 %, with no acquisition job and no verification task running. The candidate lists now
+  hold their registers unless a point is taken or decided. The design run
+  above does not contain this change, the whole design has not been timed
+  with it, and the top-level acquisition tests have not been run on it (the
+  peak search's unit test passes). The verification unit is unchanged.
 - The top-level tests that start channels read `STATE` right after the start
   command and expect PULL_IN. A start now takes effect at the lane's applied
   report, at `stamp + UPDATE_DELAY`, so `STATE` still reads IDLE there and
@@ -238,14 +246,18 @@ but do not fail it.
   with the settings changed, and the test in the project is unchanged. The
   reacquisition cells are a quarter chip apart, which may leave the load
   outside the pull-in range of the narrower arms. This was not measured.
-- In one earlier run of `sync_all` one channel of 32 used the opposite
-  secondary bit four epochs after sync. The run on the final tree passes,
-  and the cause of the earlier failure was not found.
 - The loop engine retries a failed handover and keeps a handover in flight
   per target until the verification unit reports the end of the task, but
   the verification unit does not drive that report yet (it is tied to 0). A
   target is therefore asked for once, and never again, until the report is
   built.
+- In one earlier run of `sync_all` one channel of 32 used the opposite
+  secondary bit four epochs after sync, and the cause was not found. A run
+  of `sync_all` on seeds 1 to 40 of the c32 build (RTL of commit 89ef9b0)
+  was started to find a seed that repeats it. When this was written only
+  seed 32 had finished, and it passes. Note that the channels sync at sample
+  152,908 of a 168,000-sample run, so the test checks fewer than four epochs
+  after sync.
 - CL jobs whose points are about one CL chip wide (1,024 points and a
   4,092-sample dwell) do not have the same gain over their window, because
   the grid splits CL chips between points in runs that move with the lag and
