@@ -102,12 +102,27 @@ the candidate starts a code period:
 * equivalently, ``T_0`` is the first sample ``T >= T_m`` whose ``Q mod (C 2^32)``
   at ``d = 0`` is less than ``R``.
 
-The unit then computes the start phases at ``T_0`` and, for the L1C pilot,
-reads three code words around the centre cell. If these steps are not done before the tick of
-``T_0`` it takes a new ``T_m`` the same way. ``T_0`` depends on scheduling
-and is reported as the event's sample. Because a dwell starts a code period,
-a secondary code transition never falls inside a dwell when ``L`` is one
-code period.
+The unit then computes the start phases at ``T_0``. For the L1C pilot it
+reads three code words around the centre cell, and for CL it places the CL
+generator of the first dwell (Correlator arithmetic). If these start steps
+are not done before the tick of ``T_0`` it takes a new ``T_m`` the same way.
+``T_0`` depends on scheduling and is reported as the event's sample. Because
+a dwell starts a code period, a secondary code transition never falls inside
+a dwell when ``L`` is one code period.
+
+Start time. We write ``P`` for the code period in samples,
+``ceil(C 2^32 / R)``. The start steps of a CM or CL task take at most 5,000
+cycles from the cycle in which it takes ``T_m``, whatever the candidate's
+chip, epoch or CL position. Nearly all of that is the CL placement, whose one
+jump can wait behind one jump of each of the seven other groups and the jump
+held in the engine, each answered within ``JUMP_LATENCY_MAX`` (512 cycles,
+LFSR jump engine). A start is therefore never missed when ``START_LEAD`` is
+228 or more, and then ``T_0 < T_m + P``. With a smaller ``START_LEAD`` a
+start can be missed once, and when ``START_LEAD + 230 <= P`` the first
+dwell starts at ``T_0 < T_m + 2 P + START_LEAD`` for the first ``T_m`` of
+the candidate. A missed start redoes every start step for the new ``T_0``.
+The pilot's code reads wait for the lanes' code memory ports and are not
+bounded here.
 
 The task runs in rounds of three dwells. Dwell ``j`` (from 0) covers the
 ``L`` samples ``T_0 + j L`` to ``T_0 + (j + 1) L - 1`` of the job's band, so
@@ -169,11 +184,12 @@ otherwise. When a carry moves the chip index to an even value:
 A cell with a clear flag therefore contributes nothing until it reaches the
 centre's period start, which is at most two chips.
 
-The CL start state is found by stepping once per cycle from ``CL_INIT``, and
-it is part of the start steps above: a task whose CL state is not ready at
-the tick of ``T_0`` takes a new ``T_m``. The stepping continues from where it
-stopped, so a task whose capture lies many periods back starts after a few
-attempts.
+The CL start state is placed by one request to the unit's shared jump
+engine, from ``CL_INIT`` to position ``n_0 mod CL_LEN``, never by stepping.
+The unit reduces the position by a serial subtraction of 32 cycles once the
+start phases at ``T_0`` are known. The placement is a start step (Dwells), so
+a task whose CL state is not placed by the tick of ``T_0`` takes a new
+``T_m`` and places the generator again for the new ``T_0``.
 
 Decision
 ~~~~~~~~
@@ -405,9 +421,12 @@ target out of IDLE.
 
 An abort names the target channel. It clears a pending handover of that
 channel and stops a running handover task of that channel, in the same
-cycle. Either produces one ``EV_HANDOVER_ABORT`` and no load. An abort that
-finds neither is ignored, and so is an abort that arrives after the running
-task has handed over its load or while its last event waits. An abort that
+cycle. Either produces one ``EV_HANDOVER_ABORT`` and no load. A handover
+that has been granted but has not started yet counts as running, so an abort
+in the grant cycle or in the two cycles after it stops the task in its first
+cycle (arg 0 of 1). An abort that finds neither is ignored, and so is an
+abort that arrives after the running task has handed over its load or while
+its last event waits. An abort that
 arrives while an earlier event of the task waits stops the task once that
 event has been taken. Because the unit holds one task per channel,
 a handover that is pending while another handover of the same channel runs
@@ -425,8 +444,12 @@ set to L2C on CL.
 The estimate gives the sample ``T_e``, the carrier phase (``carr_cycles``,
 ``carr_frac``), the carrier rate ``F_e``, the ``epoch``, ``chip`` and
 ``code_frac``, the code rate ``R`` and, for CL, ``cl_state`` and
-``cl_count``. The other estimate fields are not used. The task takes its
-settings from the registers when it starts:
+``cl_count``. The other estimate fields are not used. The estimate comes
+from a dump, so ``T_e`` is the dump's last sample and the phase fields are
+the phase after it. The unit therefore states them at the dump's boundary
+``B = T_e + 1``, the first sample that the phase fields describe, with no
+sample added or dropped. The task takes its settings from the registers when
+it starts:
 
 * the dwell ``L`` from ``REACQ_DWELL`` for the pilot and from
   ``REACQ_DWELL_L2`` for CL;
@@ -438,7 +461,7 @@ event that has the ``bad setting`` flag set and no dwells.
 
 Phases. We write ``C`` for the code period in chips as in Candidate
 (``CODE_LEN`` for the pilot, twice ``CODE_LEN`` composite chips for CL) and
-``e = T - T_e``, which must be less than 2^32. The code phase at a sample
+``e = T - B``, which must be less than 2^32. The code phase at a sample
 ``T`` and cell offset ``d`` is stated from
 
 ``Q = (epoch C + chip) 2^32 + code_frac + R e + d 2^28``
@@ -456,14 +479,14 @@ chip around the estimate. For CL the cells keep the confirmation's
 ``d = 8 (k - 4)``, half a composite chip apart, which covers the same window
 of ``-1`` to ``+3/4`` CM chip.
 
-CL generator. The estimate's ``cl_state`` and ``cl_count`` belong to CM chip
-``floor(K_e / 2)``, where ``K_e = epoch C + chip``. The generator at a later
-CM chip ``n`` is that state stepped ``n - floor(K_e / 2)`` times, with a
-reload of ``CL_INIT`` and a count of 0 whenever the count would reach
-``CL_LEN``. Every cell starts at ``T_0`` with the generator at
-``n_0 = floor(Q / 2^33)`` (``Q`` at ``T_0`` and ``d = 0``), and the load's
-``cl_state`` and ``cl_count`` are the generator at ``floor(Q_A / 2^33)``. As
-for a confirmation, the state is found by stepping once per cycle.
+CL generator. The estimate's ``cl_count`` belongs to CM chip
+``floor(K_e / 2)``, where ``K_e = epoch C + chip``, and its ``cl_state`` is
+not used. The generator at a later CM chip ``n`` is ``CL_INIT`` stepped
+``(cl_count + n - floor(K_e / 2)) mod CL_LEN`` times, which is also its
+count. Every cell starts at ``T_0`` with the generator at
+``n_0 = floor(Q / 2^33)`` (``Q`` at ``T_0`` and ``d = 0``), placed by the
+jump engine as for a confirmation, and the load's ``cl_count`` is the count
+at ``floor(Q_A / 2^33)``.
 
 Dwells and decision. From here the task follows the Dwells, Correlator
 arithmetic and Decision sections with these phases, cells and rates:
@@ -530,14 +553,15 @@ Carrier. The L2 carrier rate is formed from the L1C rate ``F_e`` as
 modulo 2^32, where ``F_e - IF_1`` is taken modulo 2^32 as a signed 32-bit
 value, the product is exact and the shift is arithmetic. The constant is
 ``60/77`` times 2^32, rounded. The bins are ``F_s = F_c + s W`` modulo 2^32
-for ``s`` of -1, 0 and +1. The carrier phase is zero at ``T_e``, as it is at
+for ``s`` of -1, 0 and +1. The carrier phase is zero at the boundary
+``B = T_e + 1`` of the L1C channel's dump (Reacquisition tasks), as it is at
 the capture start of a confirmation.
 
 Code. Code rates in chips per second scale alike on both bands, so the CM
 stage uses the L1C code rate ``R`` for composite chips. An L1C epoch is half
 a CM period, so the CM period can start at either of the two L1C epochs that
 it spans. With ``C = 2 CODE_LEN`` (the target's ``CODE_LEN``, which must
-equal the L1C channel's) and ``e = T - T_e``, candidate ``h`` (0 or 1) is
+equal the L1C channel's) and ``e = T - B``, candidate ``h`` (0 or 1) is
 stated from
 
 ``Q = (h CODE_LEN + chip) 2^32 + code_frac + R e + d 2^28``
@@ -588,6 +612,51 @@ arg 0      1:0      0 pending handover cleared, 1 running task stopped,
 A stopped task waits until its correlators, decision, propagation and
 generator placements have drained before its event, so nothing of it
 remains when the group takes its next task.
+
+End of a handover
+~~~~~~~~~~~~~~~~~
+
+The unit reports the end of every handover to the loop engine, which times
+its retries from the report and keeps one handover of a target in flight.
+The report is a one-cycle pulse on ``o_hend_valid`` with these fields:
+
+==========  ==================================================================
+Field       Content
+==========  ==================================================================
+``target``  the handover's target (L2C) channel
+``loaded``  set when the handover posted its state load on ``o_load_valid``
+==========  ==================================================================
+
+A handover task ends with one last event, which is one of these:
+
+* ``EV_HANDOVER_DONE`` with flag 0 set, after its load was posted
+  (``loaded`` set);
+* ``EV_HANDOVER_DONE`` with flag 0 clear, when the CL stage rejects or the
+  task has a bad setting;
+* the second ``EV_HANDOVER_CM``, when both CM candidates are rejected;
+* ``EV_HANDOVER_ABORT``, when an abort stops the task or the target is not
+  IDLE or LOST at the start, before a CM candidate or at the load.
+
+The report is asserted in exactly the cycle in which that last event first
+appears on ``o_event`` with ``o_event_valid`` high, and in no other cycle, so
+it waits with the event while ``i_event_ready`` holds earlier events back. A
+task that posted its load reports at least one cycle after the load's
+``o_load_valid`` pulse, and ``loaded`` tells the engine that a load applied
+or refused by the lane is still to come. A pending handover that an abort
+clears before it starts reports in the same way, with its
+``EV_HANDOVER_ABORT`` (arg 0 of 0) and ``loaded`` clear.
+
+Every handover task reports exactly once, at its end. A rerun of a refused
+handover load is a task of its own, so a refused load is followed by a
+second report when the rerun ends. A handover request that finds the
+handover flag of its target already set joins the pending handover and adds
+no report. Confirmation and reacquisition tasks never report.
+
+Since the unit holds one task per channel and one flag per channel, at most
+one handover of a target is pending or running at a time. A handover request
+replaces a pending reacquisition of its target. A handover never loads a
+target that tracks, because it checks that the target is IDLE or LOST at its
+start, before each CM candidate and at its load.
 
 Reruns
 ~~~~~~
