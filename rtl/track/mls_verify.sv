@@ -7,42 +7,42 @@ module mls_verify
     parameter int unsigned CODE_CHIPS = 10230,
     parameter int unsigned FFT_POINTS = 65536
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_tick,
-    input  logic         [ FRAME_W-1:0] i_frame_cycle,
-    input  stime_t                      i_time,
-    input  sample_pair_t                i_sample,
-    input  glb_cfg_t                    i_glb_cfg,
-    input  chan_cfg_t                   i_chan_cfg     [CHANNELS],
-    input  chan_state_e                 i_chan_state   [CHANNELS],
-    input  logic         [CHANNELS-1:0] i_load_busy,
-    output logic         [CHANNELS-1:0] o_code_busy,
-    input  reg_req_t                    i_reg_req,
-    output reg_rsp_t                    o_reg_rsp,
-    input  logic                        i_cand_valid,
-    output logic                        o_cand_ready,
-    input  acq_result_t                 i_cand,
-    input  acq_job_t                    i_cand_job,
-    input  logic                        i_req_valid,
-    input  task_e                       i_req_kind,
-    input  estimate_t                   i_req,
-    input  logic                        i_abort_valid,
-    input  chan_t                       i_abort_channel,
-    input  logic                        i_rerun_valid,
-    input  chan_t                       i_rerun_channel,
-    output logic                        o_load_valid,
-    output state_load_t                 o_load,
-    output logic                        o_hend_valid,
-    output handover_end_t               o_hend,
-    output logic                        o_cr_valid     [   LANES],
-    input  logic                        i_cr_ready     [   LANES],
-    output code_addr_t                  o_cr_addr      [   LANES],
-    input  logic                        i_cr_rvalid    [   LANES],
-    input  code_word_t                  i_cr_rdata     [   LANES],
-    output logic                        o_event_valid,
-    input  logic                        i_event_ready,
-    output event_t                      o_event
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_tick,
+    input  logic          [ FRAME_W-1:0] i_frame_cycle,
+    input  stime_t                       i_time,
+    input  sample_pair_t                 i_sample,
+    input  glb_cfg_t                     i_glb_cfg,
+    input  chan_cfg_t                    i_chan_cfg     [CHANNELS],
+    input  chan_state_e                  i_chan_state   [CHANNELS],
+    input  logic          [CHANNELS-1:0] i_load_busy,
+    output logic          [CHANNELS-1:0] o_code_busy,
+    input  reg_req_t                     i_reg_req,
+    output reg_rsp_t                     o_reg_rsp,
+    input  logic                         i_cand_valid,
+    output logic                         o_cand_ready,
+    input  acq_result_t                  i_cand,
+    input  acq_job_t                     i_cand_job,
+    input  logic                         i_req_valid,
+    input  task_e                        i_req_kind,
+    input  estimate_t                    i_req,
+    input  logic                         i_abort_valid,
+    input  chan_t                        i_abort_channel,
+    input  logic                         i_rerun_valid,
+    input  chan_t                        i_rerun_channel,
+    output logic                         o_load_valid,
+    output state_load_t                  o_load,
+    output logic                         o_hend_valid,
+    output handover_end_t                o_hend,
+    output logic                         o_cr_valid     [   LANES],
+    input  logic                         i_cr_ready     [   LANES],
+    output code_addr_t                   o_cr_addr      [   LANES],
+    input  logic                         i_cr_rvalid    [   LANES],
+    input  code_word_t                   i_cr_rdata     [   LANES],
+    output logic                         o_event_valid,
+    input  logic                         i_event_ready,
+    output event_t                       o_event
 );
 
   localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
@@ -528,43 +528,74 @@ module mls_verify
   end
 
   // SETTINGS
-  logic         [      15:0] start_lead;
+  logic         [       15:0] start_lead;
 
   // GROUPS
-  group_ctl_t                group_ctl          [GROUPS];
-  group_cache_t              group_cache        [GROUPS];
-  logic         [GROUPS-1:0] group_result_valid;
-  cell_result_t              pipe_result        [ PIPES];
-  logic         [GROUPS-1:0] fetch_valid;
-  logic         [WORD_W-1:0] fetch_word         [GROUPS];
-  logic         [GROUPS-1:0] fetch_accept;
-  logic         [GROUPS-1:0] fetch_rvalid;
-  logic         [      31:0] fetch_pilot        [GROUPS];
-  logic         [GROUPS-1:0] load_valid;
-  state_load_t               load               [GROUPS];
-  logic         [GROUPS-1:0] load_grant;
-  logic         [GROUPS-1:0] event_valid;
-  event_t                    group_event        [GROUPS];
-  logic         [GROUPS-1:0] event_grant;
-  task_e                     group_kind         [GROUPS];
-  logic         [GROUPS-1:0] group_abort;
-  logic         [GROUPS-1:0] jump_valid;
-  logic         [      31:0] jump_taps          [GROUPS];
-  logic         [      31:0] jump_init          [GROUPS];
-  logic         [      19:0] jump_length        [GROUPS];
-  logic         [      19:0] jump_position      [GROUPS];
-  logic         [CELL_W-1:0] jump_cell          [GROUPS];
-  logic         [GROUPS-1:0] jump_accept;
-  logic         [GROUPS-1:0] jump_rsp_valid;
-  logic         [      31:0] jump_rsp_state;
-  logic         [CELL_W-1:0] jump_rsp_cell;
-  logic         [      31:0] if_l1;
-  logic         [      31:0] if_l2;
+  group_ctl_t                 group_ctl          [GROUPS];
+  group_cache_t               group_cache        [GROUPS];
+  logic         [ GROUPS-1:0] group_result_valid;
+  cell_result_t               pipe_result        [ PIPES];
+  logic         [ GROUPS-1:0] fetch_valid;
+  logic         [ WORD_W-1:0] fetch_word         [GROUPS];
+  logic         [ GROUPS-1:0] fetch_accept;
+  logic         [ GROUPS-1:0] fetch_rvalid;
+  logic         [       31:0] fetch_pilot        [GROUPS];
+  logic         [ GROUPS-1:0] load_valid;
+  state_load_t                load               [GROUPS];
+  logic         [ GROUPS-1:0] load_grant;
+  logic         [ GROUPS-1:0] event_valid;
+  event_t                     group_event        [GROUPS];
+  logic         [ GROUPS-1:0] event_last;
+  logic         [ GROUPS-1:0] group_loaded;
+  logic         [ GROUPS-1:0] event_grant;
+  task_e                      group_kind         [GROUPS];
+  logic         [ GROUPS-1:0] group_abort;
+  logic         [ GROUPS-1:0] jump_valid;
+  logic         [       31:0] jump_taps          [GROUPS];
+  logic         [       31:0] jump_init          [GROUPS];
+  logic         [       19:0] jump_length        [GROUPS];
+  logic         [       19:0] jump_position      [GROUPS];
+  logic         [ CELL_W-1:0] jump_cell          [GROUPS];
+  logic         [ GROUPS-1:0] jump_accept;
+  logic         [ GROUPS-1:0] jump_rsp_valid;
+  logic         [       31:0] jump_rsp_state;
+  logic         [ CELL_W-1:0] jump_rsp_cell;
+  logic         [       31:0] if_l1;
+  logic         [       31:0] if_l2;
+
+  // An abort that meets a handover between its grant and its start is held
+  // and given to the group in the task's first cycle, where it stops the task.
+  logic                       abort_caught;
+  logic                       start_abort_r;
+  logic                       started_r;
+  logic         [GROUP_W-1:0] started_group_r;
+
+  assign abort_caught = i_abort_valid && (32'(i_abort_channel) < CHANNELS) &&
+                        ((serve_request && (request_kind == TASK_HANDOVER) &&
+                          (request_index == abort_index)) ||
+                         (pick_store_r && pick_request_r && (pick_kind_r == TASK_HANDOVER) &&
+                          (pick_index_r == abort_index)) ||
+                         (launch_r && launch_request_r && (launch_kind_r == TASK_HANDOVER) &&
+                          (launch_index_r == abort_index)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_abort_r   <= 1'b0;
+      started_r       <= 1'b0;
+      started_group_r <= '0;
+    end else begin
+      start_abort_r   <= (start_abort_r && !started_r) || abort_caught;
+      started_r       <= launch_r;
+      started_group_r <= launch_group_r;
+    end
+  end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_abort
-    assign group_abort[group] = i_abort_valid && group_busy[group] &&
-                                (group_kind[group] == TASK_HANDOVER) &&
-                                (group_channel[group] == i_abort_channel);
+    assign group_abort[group] = (i_abort_valid && group_busy[group] &&
+                                 (group_kind[group] == TASK_HANDOVER) &&
+                                 (group_channel[group] == i_abort_channel)) ||
+                                (started_r && start_abort_r &&
+                                 (started_group_r == GROUP_W'(group)));
   end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
@@ -643,6 +674,8 @@ module mls_verify
         .i_load_grant    (load_grant[group]),
         .o_event_valid   (event_valid[group]),
         .o_event         (group_event[group]),
+        .o_event_last    (event_last[group]),
+        .o_loaded        (group_loaded[group]),
         .i_event_grant   (event_grant[group])
     );
   end
@@ -822,8 +855,6 @@ module mls_verify
   end
 
   assign o_load_valid = load_valid_r;
-  assign o_hend_valid = 1'b0;
-  assign o_hend       = '0;
   assign o_load       = load_r;
 
   // EVENTS
@@ -904,6 +935,37 @@ module mls_verify
       event_r <= report_event;
     end
   end
+
+  // END OF A HANDOVER
+  // The report leaves with the last event of a handover, or with the event of
+  // a pending handover that an abort cleared.
+  logic          handover_end;
+  logic          hend_valid_r;
+  handover_end_t hend_r;
+
+  assign handover_end = event_take && event_last[event_pick] &&
+                        (group_kind[event_pick] == TASK_HANDOVER);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hend_valid_r <= 1'b0;
+    end else begin
+      hend_valid_r <= handover_end || report_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (handover_end) begin
+      hend_r.target <= group_channel[event_pick];
+      hend_r.loaded <= group_loaded[event_pick];
+    end else if (report_take) begin
+      hend_r.target <= chan_t'(report_index);
+      hend_r.loaded <= 1'b0;
+    end
+  end
+
+  assign o_hend_valid = hend_valid_r;
+  assign o_hend       = hend_r;
 
   // CODE OWNERSHIP
   logic [QUEUE_W-1:0] queue_entry;
@@ -1040,6 +1102,41 @@ module mls_verify
   endproperty
   a_queue_bounded :
   assert property (p_queue_bounded);
+
+  // One end report per handover task, given before its group goes idle.
+  logic [GROUPS-1:0] report_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_owed_r <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if (group_start[group]) begin
+          report_owed_r[group] <= (start_kind == TASK_HANDOVER);
+        end else if (handover_end && (event_pick == GROUP_W'(group))) begin
+          report_owed_r[group] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  property p_report_owed;
+    @(posedge i_clk) disable iff (!i_rst_n) handover_end |-> report_owed_r[event_pick];
+  endproperty
+  a_report_owed :
+  assert property (p_report_owed);
+
+  property p_report_given;
+    @(posedge i_clk) disable iff (!i_rst_n) ((report_owed_r & ~group_busy) == '0);
+  endproperty
+  a_report_given :
+  assert property (p_report_given);
+
+  property p_report_cleared_handover;
+    @(posedge i_clk) disable iff (!i_rst_n) report_take |-> abort_report_r[report_index];
+  endproperty
+  a_report_cleared_handover :
+  assert property (p_report_cleared_handover);
 
   property p_code_len_in_build;
     @(posedge i_clk) disable iff (!i_rst_n)

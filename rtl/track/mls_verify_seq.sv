@@ -49,7 +49,8 @@ module mls_verify_seq
     output logic        [       1:0] o_abort_reason,
     output logic                     o_load_sent,
     output logic                     o_abort_take,
-    output logic                     o_target_lost
+    output logic                     o_target_lost,
+    output logic                     o_event_last     // the event waiting is the task's last
 );
 
   task_state_e              state_r;
@@ -110,9 +111,14 @@ module mls_verify_seq
 
   // SEQUENCE
   logic last_rank;
+  logic cl_follows;
+  logic task_over;
 
-  assign last_rank   = (4'(rank_r) + 4'd1 >= i_count);
+  assign last_rank = (4'(rank_r) + 4'd1 >= i_count);
   assign target_lost = i_handover && !i_target_free;
+  assign cl_follows = i_confirmed && i_cm_like && !i_cl_stage;
+  assign task_over   = aborting_r || (!cl_follows && (i_confirmed || i_unsupported ||
+                                                      i_setting_bad_r || last_rank || i_cl_stage));
 
   always_comb begin
     state_nxt = state_r;
@@ -223,12 +229,10 @@ module mls_verify_seq
       end
       TASK_EVENT: begin
         if (i_event_grant) begin
-          if (aborting_r) begin
+          if (task_over) begin
             state_nxt = TASK_IDLE;
-          end else if (i_confirmed && i_cm_like && !i_cl_stage) begin
+          end else if (cl_follows) begin
             state_nxt = TASK_CL_ENTER;
-          end else if (i_confirmed || i_unsupported || i_setting_bad_r || last_rank || i_cl_stage) begin
-            state_nxt = TASK_IDLE;
           end else begin
             state_nxt = TASK_SETUP;
           end
@@ -265,5 +269,6 @@ module mls_verify_seq
   assign o_load_sent    = load_sent_r;
   assign o_abort_take   = abort_take;
   assign o_target_lost  = target_lost;
+  assign o_event_last   = (state_r == TASK_EVENT) && task_over;
 
 endmodule

@@ -66,6 +66,8 @@ module mls_verify_task
     input  logic        i_load_grant,
     output logic        o_event_valid,
     output event_t      o_event,
+    output logic        o_event_last,   // the event is the task's last
+    output logic        o_loaded,       // the task posted its state load
     input  logic        i_event_grant
 );
 
@@ -650,7 +652,8 @@ module mls_verify_task
       .o_abort_reason (abort_reason_r),
       .o_load_sent    (load_sent_r),
       .o_abort_take   (abort_take),
-      .o_target_lost  (target_lost)
+      .o_target_lost  (target_lost),
+      .o_event_last   (o_event_last)
   );
 
   assign prop_start   = ((state_r == TASK_WAIT_CODE) && !i_load_busy) || (state_r == TASK_ALIGN) ||
@@ -715,6 +718,7 @@ module mls_verify_task
 
   assign o_load_valid  = (state_r == TASK_LOAD) && !target_lost && !abort_take;
   assign o_event_valid = (state_r == TASK_EVENT);
+  assign o_loaded      = load_sent_r;
   assign o_busy        = (state_r != TASK_IDLE) || fetch_inflight;
   assign o_channel     = channel_r;
   assign o_kind        = kind_r;
