@@ -145,6 +145,16 @@ package mls_verify_pkg;
     PROP_DONE
   } prop_state_e;
 
+  // CL placement of a CL search
+  typedef enum logic [2:0] {
+    PLACE_IDLE,
+    PLACE_PRODUCT,
+    PLACE_SUM,
+    PLACE_REDUCE,
+    PLACE_REQUEST,
+    PLACE_WAIT
+  } place_state_e;
+
   typedef enum logic [4:0] {
     TASK_IDLE,
     TASK_SETUP,

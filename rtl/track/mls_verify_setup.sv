@@ -40,7 +40,6 @@ module mls_verify_setup
     output logic [EPOCH_W-1:0] o_est_epoch,
     output logic [ CHIP_W-1:0] o_est_chip,
     output logic [       63:0] o_est_carr,
-    output logic [       31:0] o_est_cl_state,
     output logic [       19:0] o_est_cl_count,
 
     // TASK FIELDS
@@ -104,7 +103,6 @@ module mls_verify_setup
   logic        [    CHIP_W-1:0]              est_chip_r;
   logic        [          31:0]              est_frac_r;
   logic        [          63:0]              est_carr_r;
-  logic        [          31:0]              est_cl_state_r;
   logic        [          19:0]              est_cl_count_r;
   logic        [          31:0]              est_rate_r;
   logic                                      reacq;
@@ -137,7 +135,6 @@ module mls_verify_setup
       est_chip_r     <= i_estimate.phase.chip;
       est_frac_r     <= i_estimate.phase.code_frac;
       est_rate_r     <= i_estimate.phase.carr_rate;
-      est_cl_state_r <= i_estimate.phase.cl_state;
       est_cl_count_r <= i_estimate.phase.cl_count;
     end
   end
@@ -265,7 +262,6 @@ module mls_verify_setup
   assign o_est_epoch     = est_epoch_r;
   assign o_est_chip      = est_chip_r;
   assign o_est_carr      = est_carr_r;
-  assign o_est_cl_state  = est_cl_state_r;
   assign o_est_cl_count  = est_cl_count_r;
   assign o_id            = id_r;
   assign o_channel       = channel_r;

@@ -85,7 +85,6 @@ module mls_verify_task
   logic        [EPOCH_W-1:0]       est_epoch_r;
   logic        [ CHIP_W-1:0]       est_chip_r;
   logic        [       63:0]       est_carr_r;
-  logic        [       31:0]       est_cl_state_r;
   logic        [       19:0]       est_cl_count_r;
   logic        [        7:0]       id_r;
   chan_t                           channel_r;
@@ -150,7 +149,6 @@ module mls_verify_task
       .o_est_epoch    (est_epoch_r),
       .o_est_chip     (est_chip_r),
       .o_est_carr     (est_carr_r),
-      .o_est_cl_state (est_cl_state_r),
       .o_est_cl_count (est_cl_count_r),
       .o_id           (id_r),
       .o_channel      (channel_r),
@@ -482,7 +480,6 @@ module mls_verify_task
   end
 
   // CL POSITION OF A CL SEARCH
-  logic [       31:0] setup_state;
   logic [       19:0] setup_count;
   logic [ CHIP_W-1:0] setup_pair;
   logic               cl_run;
@@ -495,16 +492,23 @@ module mls_verify_task
                          (state_r == TASK_ALIGN) || (state_r == TASK_PROP_BASE) ||
                          (state_r == TASK_FETCH) || (state_r == TASK_ARM) ||
                          ((state_r == TASK_DWELL) && !round_done));
-  assign setup_state = reacq ? est_cl_state_r : i_cl_init;
   assign setup_count = reacq ? est_cl_count_r : '0;
   assign setup_pair = reacq ? est_chip_r >> 1 : '0;
   assign lfsr_ready = !cl || cl_at_goal;
+
+  logic              search_jump_valid;
+  logic [      19:0] search_jump_position;
+  logic              place_jump_valid;
+  logic [      31:0] place_jump_taps;
+  logic [      31:0] place_jump_init;
+  logic [      19:0] place_jump_length;
+  logic [      19:0] place_jump_position;
+  logic [CELL_W-1:0] place_jump_cell;
 
   mls_verify_lfsr u_lfsr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_setup(state_r == TASK_SETUP),
-      .i_setup_state(setup_state),
       .i_setup_count(setup_count),
       .i_setup_pair(setup_pair),
       .i_cl(cl_run),
@@ -517,6 +521,11 @@ module mls_verify_task
       .i_period_end  (i_tick && ((state_r == TASK_DWELL) || (state_r == TASK_CL_DWELL)) &&
                       frame_last),
       .i_freeze(round_done),
+      .o_jump_valid(search_jump_valid),
+      .o_jump_position(search_jump_position),
+      .i_jump_accept(cl && i_jump_accept),
+      .i_jump_rsp_valid(cl && i_jump_rsp_valid),
+      .i_jump_rsp_state(i_jump_rsp_state),
       .o_cl_at_goal(cl_at_goal),
       .o_cl_state(cl_state),
       .o_cl_count(cl_count),
@@ -558,14 +567,14 @@ module mls_verify_task
       .i_cl_taps       (cl_taps_r),
       .i_cl_init       (cl_init_r),
       .i_cl_len        (cl_len_r),
-      .o_jump_valid    (o_jump_valid),
-      .o_jump_taps     (o_jump_taps),
-      .o_jump_init     (o_jump_init),
-      .o_jump_length   (o_jump_length),
-      .o_jump_position (o_jump_position),
-      .o_jump_cell     (o_jump_cell),
-      .i_jump_accept   (i_jump_accept),
-      .i_jump_rsp_valid(i_jump_rsp_valid),
+      .o_jump_valid    (place_jump_valid),
+      .o_jump_taps     (place_jump_taps),
+      .o_jump_init     (place_jump_init),
+      .o_jump_length   (place_jump_length),
+      .o_jump_position (place_jump_position),
+      .o_jump_cell     (place_jump_cell),
+      .i_jump_accept   (!cl && i_jump_accept),
+      .i_jump_rsp_valid(!cl && i_jump_rsp_valid),
       .i_jump_rsp_state(i_jump_rsp_state),
       .i_jump_rsp_cell (i_jump_rsp_cell),
       .o_pending       (place_pending),
@@ -576,6 +585,14 @@ module mls_verify_task
       .o_state         (bank_state),
       .o_count         (bank_count)
   );
+
+  // A CL search and a CL stage never share a task, so they share the group's jump port.
+  assign o_jump_valid    = cl ? search_jump_valid : place_jump_valid;
+  assign o_jump_taps     = cl ? cl_taps_r : place_jump_taps;
+  assign o_jump_init     = cl ? cl_init_r : place_jump_init;
+  assign o_jump_length   = cl ? cl_len_r : place_jump_length;
+  assign o_jump_position = cl ? search_jump_position : place_jump_position;
+  assign o_jump_cell     = cl ? '0 : place_jump_cell;
 
   always_ff @(posedge i_clk) begin
     if (state_r == TASK_CL_SETUP) begin
