@@ -244,7 +244,9 @@ module mls_verify_task
     endcase
   end
 
-  assign prop_span = prop_target - capture_start_r;
+  // An estimate holds the phase after its dump's last sample, so a request is
+  // propagated from the sample after it.
+  assign prop_span = prop_target - capture_start_r - stime_t'(reacq || handover);
   assign prop_elapsed = prop_span[31:0];
   assign prop_align_mode = (state_r == TASK_WAIT_CODE);
   assign final_offset = OFFSET_W'($signed({~final_index[2], final_index[1:0]}));
