@@ -52,15 +52,23 @@ struct Event {
   unsigned code, channel, id, flags;
   uint64_t sample;
   uint32_t args[4];
+  uint64_t shown;  // cycle in which the event first appeared
 };
 
 struct Load {
+  uint64_t cycle;
   unsigned channel, kind;
   uint64_t apply;
   Phase phase;
   unsigned sec_index;
   uint32_t cl_state;
   uint32_t cl_count;
+};
+
+struct HandoverEnd {
+  uint64_t cycle;
+  unsigned target;
+  bool loaded;
 };
 
 struct Response {
@@ -155,8 +163,17 @@ class Bench {
     top_->i_clk = 0;
     top_->eval();
 
+    if (top_->o_event_valid && !event_shown_) {
+      event_shown_ = true;
+      shown_cycle_ = cycle_;
+    }
+    if (top_->o_hend_valid) {
+      hends_.push_back({cycle_, top_->o_hend_target, top_->o_hend_loaded != 0});
+    }
     if (top_->o_event_valid && top_->i_event_ready) {
+      event_shown_ = false;
       Event e;
+      e.shown = shown_cycle_;
       e.code = top_->o_event_code;
       e.channel = top_->o_event_channel;
       e.id = top_->o_event_id;
@@ -167,6 +184,7 @@ class Bench {
     }
     if (top_->o_load_valid) {
       Load l;
+      l.cycle = cycle_;
       l.channel = top_->o_load_channel;
       l.kind = top_->o_load_kind;
       l.apply = top_->o_load_apply;
@@ -304,7 +322,7 @@ class Bench {
     check(!top_->i_cand_valid, "candidate list accepted");
   }
 
-  void request(unsigned kind, unsigned channel, const Estimate& e = Estimate{}) {
+  void request(unsigned kind, unsigned channel, const Estimate& e = Estimate{}, bool step = true) {
     top_->i_req_valid = 1;
     top_->i_req_kind = kind;
     top_->i_req_channel = channel;
@@ -318,7 +336,7 @@ class Bench {
     top_->i_req_code_rate = e.code_rate;
     top_->i_req_cl_state = e.cl_state;
     top_->i_req_cl_count = e.cl_count;
-    clock();
+    if (step) clock();
   }
 
   void set_l2c(unsigned mask) { top_->i_l2c = mask; }
@@ -482,6 +500,49 @@ class Bench {
     return m;
   }
 
+  // Every handover ends with one report, in the cycle its last event first
+  // appears, and reports a load only after posting it.
+  void check_handover_ends() {
+    std::vector<const Event*> ends;
+    for (const Event& e : events_) {
+      bool last_cm = e.code == 0x1B && !(e.flags & 1) && ((e.flags >> 4) & 7) == 1;
+      if (e.code == 0x07 || e.code == 0x08 || last_cm) ends.push_back(&e);
+    }
+    check(ends.size() == hends_.size(), "handover ends: one report per ended handover (" +
+                                            std::to_string(ends.size()) + " ends, " +
+                                            std::to_string(hends_.size()) + " reports)");
+    size_t matched = 0;
+    std::vector<bool> load_used(loads_.size(), false);
+    for (const Event* e : ends) {
+      const HandoverEnd* h = nullptr;
+      for (const HandoverEnd& r : hends_) {
+        if (r.cycle == e->shown) h = &r;
+      }
+      std::string name = "handover end of event " + std::to_string(e->code) + " ch" +
+                         std::to_string(e->channel) + " at cycle " + std::to_string(e->shown);
+      if (!h) {
+        check(false, name + ": report with the event");
+        continue;
+      }
+      matched++;
+      bool loaded = e->code == 0x08 && (e->flags & 1);
+      check(h->target == e->channel, name + ": report target");
+      check(h->loaded == loaded, name + ": report loaded flag");
+      if (!loaded) continue;
+      bool found = false;
+      for (size_t l = loads_.size(); l-- > 0;) {
+        if (!load_used[l] && loads_[l].kind == 1 && loads_[l].channel == e->channel &&
+            loads_[l].cycle < h->cycle) {
+          load_used[l] = true;
+          found = true;
+          break;
+        }
+      }
+      check(found, name + ": load posted before the report");
+    }
+    check(matched == hends_.size(), "handover ends: no report without an ending event");
+  }
+
   void check_cl_load(const std::string& name, const Load& l, unsigned channel, const ClOutcome& m,
                      unsigned kind) {
     Outcome o;
@@ -510,6 +571,8 @@ class Bench {
   }
 
   std::vector<Event>& events() { return events_; }
+  std::vector<HandoverEnd>& hends() { return hends_; }
+  uint64_t cycle() const { return cycle_; }
   std::vector<Load>& loads() { return loads_; }
   const Settings& settings() const { return settings_; }
   unsigned reads() const { return reads_; }
@@ -529,6 +592,9 @@ class Bench {
   std::deque<Response> pending_[2];
   std::vector<Event> events_;
   std::vector<Load> loads_;
+  std::vector<HandoverEnd> hends_;
+  bool event_shown_ = false;
+  uint64_t shown_cycle_ = 0;
   double sigma_ = 4.0;
   uint64_t bad_from_ = 0, bad_to_ = 0;
   unsigned busy_mask_ = 0;
@@ -543,12 +609,13 @@ class Bench {
 };
 
 // An estimate of a component's phase at a sample, displaced in code by some sixteenths of a chip.
+// Like a dump, it names the sample before the one its phase describes.
 Estimate estimate_for(const Component& c, uint64_t sample, int sixteenths, uint32_t carr_rate) {
   s128 total = c.start_phase + s128(CODE_RATE) * s128(sample - c.reference) +
                s128(sixteenths) * (s128(1) << 28);
   u128 chips = u128(total) >> 32;
   Estimate e{};
-  e.sample = sample;
+  e.sample = sample - 1;
   e.carr_cycles = -77;
   e.carr_frac = 0x9ABCDEF0u;
   e.carr_rate = carr_rate;
@@ -1049,7 +1116,7 @@ int main(int argc, char** argv) {
     l2.amplitude = 2.5;
     bench.add_component(l2);
     Estimate est{};
-    est.sample = l2.reference + 200;
+    est.sample = l2.reference + 199;
     s128 est_total = l2.start_phase + s128(CODE_RATE) * 200;
     est.chip = static_cast<unsigned>((u128(est_total) >> 32) % CODE_LEN);
     est.code_frac = static_cast<uint32_t>(u128(est_total));
@@ -1211,6 +1278,223 @@ int main(int argc, char** argv) {
     bench.run_samples(200);
   }
 
+  // CL JOB AND CL REACQUISITION NEAR THE END OF THE CL CODE
+  // Both first dwells start in the last CM period of the CL code. A lead of
+  // 228 samples covers every start step, so no start is missed wherever the
+  // CL position lies.
+  {
+    const unsigned lead = 228;
+    const uint64_t period = 2 * DWELL;  // samples in a CM period
+    bench.check(bench.reg_access(true, 0x000, lead, nullptr), "START_LEAD write");
+    bench.check(bench.code_busy() == 0, "CL tail: every channel free");
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job job = make_job(1, 2, 0x80);
+    job.signal = 2;
+    job.dwell = 2 * DWELL;
+    job.step = ((uint64_t(POINTS) << 32) + job.dwell - 1) / job.dwell;
+    uint64_t submitted = bench.now();
+    uint64_t first = submitted + lead + 40;
+    uint64_t start = first - 74 * period;
+    Candidate cand{0, 0, start};
+    bench.add_component(signal_for(s, 0, job, cand, 2, 2.5, 0));
+    bench.submit(41, 0, 2, job, start, {cand}, false, 1);
+    bool done = bench.wait_events(events_before + 1, 40000);
+    bench.check(done, "CL tail job finished");
+    if (done) {
+      const Event& e = bench.events()[events_before];
+      bench.check(e.sample == first, "CL tail job: first dwell in the first period after the lead (T_0 " +
+                                         std::to_string(e.sample) + ", expected " +
+                                         std::to_string(first) + ")");
+      bench.check(e.sample < submitted + lead + period, "CL tail job: start within one period of T_m");
+      Outcome m = bench.check_event("CL tail job", e, 0, 41, 0, job, cand);
+      bench.check(m.confirmed, "CL tail job: model confirms");
+      bool one = bench.loads().size() == loads_before + 1;
+      bench.check(one, "CL tail job: one load");
+      if (one) bench.check_load("CL tail job", bench.loads().back(), 0, m);
+    }
+
+    // The estimate's CL state is garbage, which the unit must not use.
+    events_before = bench.events().size();
+    loads_before = bench.loads().size();
+    ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    bench.check(bench.reg_access(true, 0x040, r.dwell_l2, nullptr), "REACQ_DWELL_L2 write");
+    const uint32_t true_rate = 0x00E00000;
+    Component tail;
+    tail.channel = 2;
+    tail.cl = true;
+    tail.reference = bench.now();
+    tail.start_phase = (s128(2 * (8 * uint64_t(CL_LEN) - CODE_LEN - 200) + 1) << 32) + 0x20000000;
+    tail.freq = double(true_rate) / 4294967296.0;
+    tail.carrier_phase = 0.4;
+    tail.amplitude = 2.5;
+    bench.add_component(tail);
+    Estimate est = estimate_for_cl(s, tail, tail.reference + 1, -5, true_rate);
+    bench.check(est.cl_count == CL_LEN - CODE_LEN - 200, "CL tail reacq: estimate CL count");
+    est.cl_state = 0xDEADBEEF;
+    bench.set_l2c(0x4);
+    uint64_t asked = bench.now();
+    bench.request(2, 2, est);
+    done = bench.wait_code(0x09, events_before, 1, 40000);
+    bench.set_l2c(0);
+    bench.check(done, "CL tail reacq finished");
+    if (done) {
+      Event e = bench.events_of(0x09, events_before)[0];
+      Search sr = reacq_search(s, est, r, true);
+      uint64_t expected = asked + lead;
+      while (!search_aligned(nco_settings(s, sr.job), sr, expected)) expected++;
+      bench.check(e.sample == expected, "CL tail reacq: first dwell in the first period after the lead");
+      Outcome m = bench.check_reacq("CL tail reacq", e, 2, est, r, true);
+      bench.check(m.confirmed, "CL tail reacq: model finds it");
+      bool one = bench.loads().size() == loads_before + 1;
+      bench.check(one, "CL tail reacq: one load");
+      if (one) bench.check_load("CL tail reacq", bench.loads().back(), 2, m, 2);
+    }
+    bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
+  }
+
+  // END OF EVERY KIND OF HANDOVER
+  // Channel 0 finds no CM signal, channel 3 finds CM but no CL, and channel 2
+  // finds both but its target leaves IDLE before the load. Channel 1 is
+  // aborted at every cycle from its request to its first task cycle.
+  {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
+    const uint32_t if_l1 = 0x02000000;
+    const uint32_t if_l2 = 0x01800000;
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    bench.check(bench.reg_access(true, 0x040, r.dwell_l2, nullptr), "REACQ_DWELL_L2 write");
+    bench.check(bench.reg_access(true, 0x044, if_l1, nullptr), "HO_IF_L1 write");
+    bench.check(bench.reg_access(true, 0x048, if_l2, nullptr), "HO_IF_L2 write");
+    uint32_t l1_rate = if_l1 - 0x00080000;
+    uint32_t l2_rate = handover_rate(l1_rate, if_l1, if_l2);
+
+    // Aborts from the request cycle to the first task cycle.
+    Estimate quiet{};
+    quiet.sample = bench.now();
+    quiet.chip = 17;
+    quiet.carr_rate = l1_rate;
+    quiet.code_rate = CODE_RATE;
+    for (unsigned delay = 0; delay <= 4; delay++) {
+      size_t from = bench.events().size();
+      size_t hends_from = bench.hends().size();
+      bench.request(1, 1, quiet, delay > 0);
+      for (unsigned k = 1; k < delay; k++) bench.clock();
+      bench.abort_handover(1);
+      bool ended = bench.wait_code(0x07, from, 1, 200);
+      bench.run_samples(5);
+      std::vector<Event> ab = bench.events_of(0x07, from);
+      std::string name = "abort " + std::to_string(delay) + " cycles after the request";
+      bench.check(ended && ab.size() == 1 && ab[0].channel == 1, name + ": one abort event");
+      if (ab.size() == 1) {
+        unsigned want = delay == 0 ? 0u : 1u;
+        bench.check(ab[0].args[0] == want, name + ": pending or stopped as specified");
+      }
+      bench.check(bench.events_of(0x1B, from).empty(), name + ": no CM dwells");
+      bench.check(bench.hends().size() == hends_from + 1, name + ": one end report");
+      bench.check((bench.code_busy() & 0x2) == 0, name + ": channel released");
+    }
+
+    Component cm_only;
+    cm_only.channel = 3;
+    cm_only.cm = true;
+    cm_only.reference = bench.now();
+    cm_only.start_phase = (s128(2 * CODE_LEN * 3 + 700) << 32) + 0x50000000;
+    cm_only.freq = double(static_cast<int32_t>(l2_rate)) / 4294967296.0;
+    cm_only.carrier_phase = 0.9;
+    cm_only.amplitude = 2.5;
+    bench.add_component(cm_only);
+    Component full;
+    full.channel = 2;
+    full.cl = true;
+    full.reference = bench.now();
+    full.start_phase = (s128(2 * CODE_LEN * 11 + CODE_LEN + 200) << 32) + 0x10000000;
+    full.freq = cm_only.freq;
+    full.carrier_phase = 2.6;
+    full.amplitude = 2.5;
+    bench.add_component(full);
+
+    // The estimates lie 100 samples after the components start, with the CM
+    // period of channel 3 starting at the L1C epoch of the estimate and that
+    // of channel 2 one epoch before it.
+    auto handover_estimate = [&](const Component& c, int chips_off) {
+      Estimate e{};
+      e.sample = c.reference + 99;
+      s128 total = c.start_phase + s128(CODE_RATE) * 100 + (s128(chips_off) << 32);
+      e.chip = static_cast<unsigned>((u128(total) >> 32) % CODE_LEN);
+      e.code_frac = static_cast<uint32_t>(u128(total));
+      e.carr_rate = l1_rate;
+      e.code_rate = CODE_RATE;
+      e.epoch = 3;
+      return e;
+    };
+    Estimate est_none = handover_estimate(cm_only, 400);
+    Estimate est_cm = handover_estimate(cm_only, 0);
+    Estimate est_full = handover_estimate(full, 0);
+    bench.run_samples(120);
+    size_t main_from = bench.events().size();
+    bench.request(1, 0, est_none);
+    bench.request(1, 3, est_cm);
+    bench.request(1, 2, est_full);
+
+    bool confirmed = false;
+    for (int k = 0; k < 80000 && !confirmed; k++) {
+      bench.run_samples(1);
+      for (const Event& e : bench.events_of(0x1B, main_from)) {
+        if (e.channel == 2 && (e.flags & 1)) confirmed = true;
+      }
+    }
+    bench.check(confirmed, "target lost: CM stage confirms");
+    bench.set_chan_state(1);
+    bool done = bench.wait_code(0x07, main_from, 1, 150000);
+    bench.set_chan_state(0);
+    done = done && bench.wait_code(0x08, main_from, 1, 150000);
+    bench.check(done, "handovers ended");
+    bench.run_samples(200);
+    if (done) {
+      std::vector<Event> cm[4];
+      for (const Event& e : bench.events_of(0x1B, main_from)) cm[e.channel].push_back(e);
+      Search none0 = handover_search(s, est_none, r, if_l1, if_l2, 0);
+      Search none1 = handover_search(s, est_none, r, if_l1, if_l2, 1);
+      bench.check(cm[0].size() == 2, "no CM: two candidates");
+      if (cm[0].size() == 2) {
+        Outcome m0 = bench.check_handover_cm("no CM h0", cm[0][0], 0, 0, none0);
+        Outcome m1 = bench.check_handover_cm("no CM h1", cm[0][1], 0, 1, none1);
+        bench.check(!m0.confirmed && !m1.confirmed, "no CM: model rejects both");
+      }
+      Search cm0 = handover_search(s, est_cm, r, if_l1, if_l2, 0);
+      bench.check(cm[3].size() == 1, "no CL: one CM candidate");
+      std::vector<Event> fin = bench.events_of(0x08, main_from);
+      bench.check(fin.size() == 1 && fin[0].channel == 3, "no CL: one EV_HANDOVER_DONE");
+      if (cm[3].size() == 1 && fin.size() == 1) {
+        Outcome m0 = bench.check_handover_cm("no CL h0", cm[3][0], 3, 0, cm0);
+        bench.check(m0.confirmed, "no CL: model confirms h0");
+        ClOutcome mc = bench.check_cl("no CL", fin[0], 0x08, 3, 0, 0, cm0, m0, cm[3][0].sample);
+        bench.check(!mc.found && !(fin[0].flags & 1), "no CL: model finds no CL phase");
+      }
+      Search full0 = handover_search(s, est_full, r, if_l1, if_l2, 0);
+      Search full1 = handover_search(s, est_full, r, if_l1, if_l2, 1);
+      bench.check(cm[2].size() == 2, "target lost: two candidates");
+      if (cm[2].size() == 2) {
+        Outcome m0 = bench.check_handover_cm("target lost h0", cm[2][0], 2, 0, full0);
+        Outcome m1 = bench.check_handover_cm("target lost h1", cm[2][1], 2, 1, full1);
+        bench.check(!m0.confirmed && m1.confirmed, "target lost: model rejects h0, confirms h1");
+      }
+      std::vector<Event> lost;
+      for (const Event& e : bench.events_of(0x07, main_from)) {
+        if (e.channel == 2) lost.push_back(e);
+      }
+      bench.check(lost.size() == 1 && lost[0].args[0] == 2 && lost[0].sample == est_full.sample,
+                  "target lost: abort at the load");
+      bench.check(bench.loads().size() == loads_before, "no handover loads");
+    }
+    bench.check(bench.code_busy() == 0, "handover ends: every channel free");
+  }
+
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
   {
     size_t events_before = bench.events().size();
@@ -1245,6 +1529,7 @@ int main(int argc, char** argv) {
     bench.check((bench.reg_read(0x004) & 0xFF) == 0, "all groups idle");
     bench.check(bench.reads() > 0, "code memory was read");
     bench.check(bench.stray_reads() == 0, "code reads address populated slots only");
+    bench.check_handover_ends();
   }
 
   std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());

@@ -79,6 +79,9 @@ module tb_verify
     input logic [CHAN_W-1:0] i_rerun_channel,
 
     // STATE LOAD
+    output logic               o_hend_valid,
+    output logic [ CHAN_W-1:0] o_hend_target,
+    output logic               o_hend_loaded,
     output logic               o_load_valid,
     output logic [ CHAN_W-1:0] o_load_channel,
     output logic [        1:0] o_load_kind,
@@ -116,22 +119,23 @@ module tb_verify
 );
 
   // STRUCTURED SIGNALS
-  sample_pair_t sample;
-  glb_cfg_t     glb_cfg;
-  chan_cfg_t    chan_cfg  [CHANNELS];
-  chan_state_e  chan_state[CHANNELS];
-  reg_req_t     reg_req;
-  reg_rsp_t     reg_rsp;
-  acq_result_t  cand;
-  acq_job_t     cand_job;
-  estimate_t    req;
-  state_load_t  load;
-  logic         cr_valid  [   LANES];
-  logic         cr_ready  [   LANES];
-  code_addr_t   cr_addr   [   LANES];
-  logic         cr_rvalid [   LANES];
-  code_word_t   cr_rdata  [   LANES];
-  event_t       ev;
+  sample_pair_t  sample;
+  glb_cfg_t      glb_cfg;
+  chan_cfg_t     chan_cfg  [CHANNELS];
+  chan_state_e   chan_state[CHANNELS];
+  reg_req_t      reg_req;
+  reg_rsp_t      reg_rsp;
+  acq_result_t   cand;
+  acq_job_t      cand_job;
+  estimate_t     req;
+  state_load_t   load;
+  handover_end_t hend;
+  logic          cr_valid  [   LANES];
+  logic          cr_ready  [   LANES];
+  code_addr_t    cr_addr   [   LANES];
+  logic          cr_rvalid [   LANES];
+  code_word_t    cr_rdata  [   LANES];
+  event_t        ev;
 
   always_comb begin
     sample                = '0;
@@ -257,6 +261,8 @@ module tb_verify
       .i_rerun_channel(i_rerun_channel),
       .o_load_valid   (o_load_valid),
       .o_load         (load),
+      .o_hend_valid   (o_hend_valid),
+      .o_hend         (hend),
       .o_cr_valid     (cr_valid),
       .i_cr_ready     (cr_ready),
       .o_cr_addr      (cr_addr),
@@ -267,6 +273,8 @@ module tb_verify
       .o_event        (ev)
   );
 
+  assign o_hend_target      = hend.target;
+  assign o_hend_loaded      = hend.loaded;
   assign o_load_channel     = load.channel;
   assign o_load_kind        = load.kind;
   assign o_load_apply       = load.apply;
