@@ -228,3 +228,23 @@ Where no test covers a row yet, the row says so.
      - The histogram and the saturation counts see the raw samples, and
        blanking follows them.
      - ``fe_unit``: pulses inside and across histogram windows. ``top`` tests ``blank_acq`` and ``blank_track``: the held histogram counts the raw levels, ``BLANKED`` counts the blanked samples, and the job result and correlator records equal the model's with blanked samples as zeros. ``top`` test ``hist_windows``: windows and the double buffer across a window boundary.
+   * - U4
+     - A handover that fails or is stopped tells the loop engine nothing, so
+       the engine cannot time a retry from it. A retry waiting behind a
+       handover in flight starts at once after a failure, and a success can
+       be followed by a spurious abort.
+     - hang, duplicated task
+     - The verification unit reports the end of every handover task, with
+       the target and whether it posted a load, in the cycle its last event
+       is first presented. A rerun of a refused load reports again at its
+       own end, and a pending handover that an abort clears reports with its
+       event. An abort between a handover's grant and its start stops the
+       task in its first cycle instead of being ignored.
+     - ``verify_unit``: the end report of every outcome (load posted, both
+       CM candidates rejected, CL stage rejects, bad setting, target not
+       IDLE at the start and at the load, running task stopped, pending
+       handover cleared, rerun stopped), aborts in each cycle from the
+       request to the task's first cycle, and the assertions
+       ``a_report_owed`` and ``a_report_given``. ``top`` tests
+       ``l2c_handover``, ``l2c_handover_abort``, ``l2c_handover_retry`` and
+       ``l2c_l1_blockage``.

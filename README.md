@@ -253,9 +253,6 @@ but do not fail it.
   ``4N`` samples evens the gain, but a capture that starts in the second half
   of a CL chip still misses most peaks, and at 56 dB-Hz such jobs stay
   marginal. The top-level L2C tests still run CL jobs on 4,092 samples.
-- CL-job and CL-reacquisition correlators in the verification unit step
-  their generators one chip a cycle to their start position. Only the CL
-  stage and the loads use the jump engine.
 - The half-bin pass with a 50 Hz half bin (a 10 ms dwell on 65,536 points)
   runs only in `make half-bin-full`, because its capture alone is 3.6 million
   cycles. The half-bin test of `make test` uses the 4,092-sample dwell of the
