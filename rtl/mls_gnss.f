@@ -63,10 +63,13 @@ track/mls_loop_sync.sv
 track/mls_verify.sv
 track/mls_verify_cache.sv
 track/mls_verify_decide.sv
+track/mls_verify_dispatch.sv
 track/mls_verify_frame.sv
+track/mls_verify_generators.sv
 track/mls_verify_jump.sv
 track/mls_verify_lfsr.sv
 track/mls_verify_place.sv
+track/mls_verify_phase.sv
 track/mls_verify_pipe.sv
 track/mls_verify_prop.sv
 track/mls_verify_regs.sv

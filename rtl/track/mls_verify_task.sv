@@ -180,124 +180,95 @@ module mls_verify_task
   );
 
   // PROPAGATION
-  logic                             prop_start;
-  logic                             prop_align_mode;
-  logic        [        31:0]       prop_carr_rate;
-  logic        [ ALIGN_W-1:0]       prop_align;
-  logic        [        31:0]       prop_elapsed;
-  logic signed [OFFSET_W-1:0]       prop_offset;
-  logic signed [OFFSET_W-1:0]       final_offset;
-  logic                             prop_busy;
-  logic                             prop_done;
-  logic        [ EPOCH_W-1:0]       prop_epoch;
-  code_phase_t                      prop_code;
-  logic        [        31:0]       prop_carr_cycles;
-  logic        [        31:0]       prop_carr_frac;
-  stime_t                           start_sample_r;
-  stime_t                           load_sample_r;
-  stime_t                           prop_target;
-  stime_t                           prop_span;
-  stime_t                           load_target;
-  logic        [  CELL_W-1:0]       best_index;
-  logic                             best_lean;
-  logic                             decide_lean;
-  stime_t                           dwell_end_r;
-  logic                             decide_done;
-  logic                             decide_pass;
-  logic        [  CELL_W-1:0]       decide_index;
-  logic        [   ACC_W-1:0]       decide_i;
-  logic        [   ACC_W-1:0]       decide_q;
-  logic        [ POWER_W-1:0]       decide_power;
-  logic        [  CELL_W-1:0]       final_index;
-  logic        [ ROUND_W-1:0]       final_bin;
+  logic                            prop_start;
+  logic                            prop_busy;
+  logic                            prop_done;
+  logic        [EPOCH_W-1:0]       prop_epoch;
+  code_phase_t                     prop_code;
+  logic        [       31:0]       prop_carr_cycles;
+  logic        [       31:0]       prop_carr_frac;
+  stime_t                          start_sample_r;
+  stime_t                          load_sample_r;
+  code_phase_t                     base_code_r;
+  logic        [       31:0]       base_carr_r;
+  logic                            round_done;
+  stime_t                          prop_target;
+  logic        [ CELL_W-1:0]       best_index;
+  logic                            best_lean;
+  logic                            decide_lean;
+  stime_t                          dwell_end_r;
+  logic                            decide_done;
+  logic                            decide_pass;
+  logic        [ CELL_W-1:0]       decide_index;
+  logic        [  ACC_W-1:0]       decide_i;
+  logic        [  ACC_W-1:0]       decide_q;
+  logic        [POWER_W-1:0]       decide_power;
+  logic        [ CELL_W-1:0]       final_index;
+  logic        [ROUND_W-1:0]       final_bin;
 
   // CL STAGE
   // Every cell of the stage sits at the CM stage's load cell and rate.
-  logic                             cl_stage_r;
-  logic        [  CELL_W-1:0]       cm_cell_r;
-  logic                             cm_lean_r;
-  logic        [   BIN_W-1:0]       cm_bin_r;
-  logic signed [OFFSET_W-1:0]       cm_offset;
-  logic                             place_prop_start;
-  stime_t                           place_target;
-  stime_t                           next_sample_r;
-  logic        [   CELLS-1:0][31:0] bank_state;  // generators placed for the next dwell
-  logic        [   CELLS-1:0][19:0] bank_count;
+  logic                            cl_stage_r;
+  logic        [ CELL_W-1:0]       cm_cell_r;
+  logic                            cm_lean_r;
+  logic        [  BIN_W-1:0]       cm_bin_r;
+  logic                            place_prop_start;
+  stime_t                          place_target;
+  logic        [  CELLS-1:0][31:0] bank_state;  // generators placed for the next dwell
+  logic        [  CELLS-1:0][19:0] bank_count;
 
-  // The stage sits a quarter composite chip from the CM cell, toward its stronger
-  // neighbour, so that a signal between two CM cells loses less of its CL power.
-  assign cm_offset = (OFFSET_W'($signed(
-      {~cm_cell_r[2], cm_cell_r[1:0]}
-  )) <<< SPACING_COMPOSITE) + (cm_lean_r ? OFFSET_W'(CL_LEAN) : -OFFSET_W'(CL_LEAN));
-
-  // A round that completes the count is itself a detection, so its best cell is the load cell.
-  assign load_target = dwell_end_r + stime_t'(i_glb_cfg.update_delay);
-  assign place_target = next_sample_r + stime_t'(dwell_r);
-
-  always_comb begin
-    case (state_r)
-      TASK_DWELL:    prop_target = load_target;
-      TASK_CL_DWELL: prop_target = place_prop_start ? place_target : load_target;
-      TASK_ALIGN:    prop_target = start_sample_r;
-      TASK_CL_SETUP: prop_target = i_time + stime_t'(i_start_lead) + stime_t'(CL_START_LEAD);
-      default:       prop_target = i_time + stime_t'(i_start_lead);
-    endcase
-  end
-
-  // An estimate holds the phase after its dump's last sample, so a request is
-  // propagated from the sample after it.
-  assign prop_span = prop_target - capture_start_r - stime_t'(reacq || handover);
-  assign prop_elapsed = prop_span[31:0];
-  assign prop_align_mode = (state_r == TASK_WAIT_CODE);
-  assign final_offset = OFFSET_W'($signed({~final_index[2], final_index[1:0]}));
-
-  always_comb begin
-    if (cl_stage_r) begin
-      prop_carr_rate = bin_rate(carr_rate_r, cm_bin_r);
-      prop_offset    = cm_offset;
-    end else if (state_r == TASK_DWELL) begin
-      prop_carr_rate = bin_rate(carr_rate_r, BIN_W'(final_bin));
-      prop_offset    = final_offset <<< spacing;
-    end else begin
-      prop_carr_rate = carr_rate_r[0];
-      prop_offset    = '0;
-    end
-  end
-
-  mls_verify_prop u_prop (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (prop_start),
-      .i_align      (prop_align_mode),
-      .i_elapsed    (prop_elapsed),
-      .i_code_rate  (code_rate_r),
-      .i_carr_rate  (prop_carr_rate),
-      .i_code_start (code_start_r),
-      .i_offset     (prop_offset),
-      .i_code_len   (code_len_r),
-      .o_busy       (prop_busy),
-      .o_done       (prop_done),
-      .o_epoch      (prop_epoch),
-      .o_code       (prop_code),
-      .o_carr_cycles(prop_carr_cycles),
-      .o_carr_frac  (prop_carr_frac),
-      .o_align      (prop_align)
+  mls_verify_phase u_phase (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time         (i_time),
+      .i_start_lead   (i_start_lead),
+      .i_update_delay (i_glb_cfg.update_delay),
+      .i_state        (state_r),
+      .i_load_busy    (i_load_busy),
+      .i_start        (prop_start),
+      .i_request      (reacq || handover),
+      .i_capture_start(capture_start_r),
+      .i_dwell_end    (dwell_end_r),
+      .i_round_done   (round_done),
+      .i_place_launch (place_prop_start),
+      .i_place_target (place_target),
+      .i_cl_stage     (cl_stage_r),
+      .i_carr_rate    (carr_rate_r),
+      .i_cm_bin       (cm_bin_r),
+      .i_cm_cell      (cm_cell_r),
+      .i_cm_lean      (cm_lean_r),
+      .i_final_bin    (final_bin),
+      .i_final_index  (final_index),
+      .i_spacing      (spacing),
+      .i_code_rate    (code_rate_r),
+      .i_code_start   (code_start_r),
+      .i_code_len     (code_len_r),
+      .i_est_carr_frac(est_carr_r[31:0]),
+      .o_busy         (prop_busy),
+      .o_done         (prop_done),
+      .o_epoch        (prop_epoch),
+      .o_code         (prop_code),
+      .o_carr_cycles  (prop_carr_cycles),
+      .o_carr_frac    (prop_carr_frac),
+      .o_target       (prop_target),
+      .o_start_sample (start_sample_r),
+      .o_load_sample  (load_sample_r),
+      .o_base_code    (base_code_r),
+      .o_base_carr    (base_carr_r)
   );
 
   // FRAME CONTROL
-  logic                       frame_init;
-  logic                       frame_first;
-  logic                       frame_last;
-  logic                       run_r;
-  logic                       init_r;
-  logic                       first_r;
-  logic                       last_r;
-  logic                       place_r;
-  logic        [        31:0] ctl_rate_r;
-  code_phase_t                base_code_r;
-  logic        [        31:0] base_carr_r;
-  logic        [ENERGY_W-1:0] dwell_energy_r;
-  logic                       dwell_bad_r;
+  logic                frame_init;
+  logic                frame_first;
+  logic                frame_last;
+  logic                run_r;
+  logic                init_r;
+  logic                first_r;
+  logic                last_r;
+  logic                place_r;
+  logic [        31:0] ctl_rate_r;
+  logic [ENERGY_W-1:0] dwell_energy_r;
+  logic                dwell_bad_r;
 
   assign frame_init  = ((state_r == TASK_ARM) && (i_time == start_sample_r) && lfsr_ready) ||
                        ((state_r == TASK_CL_ARM) && (i_time == start_sample_r));
@@ -375,7 +346,6 @@ module mls_verify_task
   // ROUND OF THREE BINS OR SWEEP OF TEN DWELLS
   logic                   deciding;
   logic                   round_restart;
-  logic                   round_done;
   logic                   success;
   logic                   failure;
   logic [            3:0] dwells;
@@ -426,14 +396,6 @@ module mls_verify_task
       .o_best_q     (best_q)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_sample_r <= '0;
-    end else if (round_done) begin
-      load_sample_r <= load_target;
-    end
-  end
-
   // CODE WORD CACHE
   logic cache_active;
   logic cache_full;
@@ -463,83 +425,10 @@ module mls_verify_task
       .i_fetch_pilot (i_fetch_pilot)
   );
 
-  // START SAMPLE AND PHASE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_sample_r <= '0;
-    end else if (((state_r == TASK_WAIT_CODE) && !i_load_busy) || (state_r == TASK_CL_SETUP)) begin
-      start_sample_r <= prop_target;
-    end else if ((state_r == TASK_PROP_START) && prop_done) begin
-      start_sample_r <= start_sample_r + stime_t'(prop_align);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (((state_r == TASK_PROP_BASE) || (state_r == TASK_CL_PROP)) && prop_done) begin
-      base_code_r <= prop_code;
-      base_carr_r <= prop_carr_frac + est_carr_r[31:0];
-    end
-  end
-
-  // CL POSITION OF A CL SEARCH
-  logic [       19:0] setup_count;
-  logic [ CHIP_W-1:0] setup_pair;
-  logic               cl_run;
-  logic               cl_at_goal;
+  // CL GENERATORS
   logic [EPOCH_W-1:0] frozen_epoch_r;
   logic [ CHIP_W-1:0] frozen_pair_r;
   logic [       19:0] frozen_count_r;
-
-  assign cl_run = cl && ((state_r == TASK_WAIT_CODE) || (state_r == TASK_PROP_START) ||
-                         (state_r == TASK_ALIGN) || (state_r == TASK_PROP_BASE) ||
-                         (state_r == TASK_FETCH) || (state_r == TASK_ARM) ||
-                         ((state_r == TASK_DWELL) && !round_done));
-  assign setup_count = reacq ? est_cl_count_r : '0;
-  assign setup_pair = reacq ? est_chip_r >> 1 : '0;
-  assign lfsr_ready = !cl || cl_at_goal;
-
-  logic              search_jump_valid;
-  logic [      19:0] search_jump_position;
-  logic              place_jump_valid;
-  logic [      31:0] place_jump_taps;
-  logic [      31:0] place_jump_init;
-  logic [      19:0] place_jump_length;
-  logic [      19:0] place_jump_position;
-  logic [CELL_W-1:0] place_jump_cell;
-
-  mls_verify_lfsr u_lfsr (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_setup(state_r == TASK_SETUP),
-      .i_setup_count(setup_count),
-      .i_setup_pair(setup_pair),
-      .i_cl(cl_run),
-      .i_cl_taps(cl_taps_r),
-      .i_cl_init(cl_init_r),
-      .i_cl_len(cl_len_r),
-      .i_pairs(code_len_r >> 1),
-      .i_goal_set((state_r == TASK_PROP_BASE) && prop_done),
-      .i_goal_epoch(prop_epoch),
-      .i_period_end  (i_tick && ((state_r == TASK_DWELL) || (state_r == TASK_CL_DWELL)) &&
-                      frame_last),
-      .i_freeze(round_done),
-      .o_jump_valid(search_jump_valid),
-      .o_jump_position(search_jump_position),
-      .i_jump_accept(cl && i_jump_accept),
-      .i_jump_rsp_valid(cl && i_jump_rsp_valid),
-      .i_jump_rsp_state(i_jump_rsp_state),
-      .o_cl_at_goal(cl_at_goal),
-      .o_cl_state(cl_state),
-      .o_cl_count(cl_count),
-      .o_frozen_epoch(frozen_epoch_r),
-      .o_frozen_pair(frozen_pair_r),
-      .o_frozen_count(frozen_count_r)
-  );
-
-  // GENERATOR PLACEMENT
-  // The stage places the eight generators of a dwell during the dwell before
-  // it, one jump per cell, and the bank is read in the first frame of the dwell.
-  logic               place_pending;
   logic               place_busy;
   logic               place_ready;
   logic               place_quiet;
@@ -548,61 +437,60 @@ module mls_verify_task
   logic               place_launch;
   logic               dwell_start;
 
-  assign pairs = code_len_r >> 1;
-  assign dwell_start = i_tick && (state_r == TASK_CL_DWELL) && frame_first && !frame_init;
-  assign place_launch = (state_r == TASK_CL_DWELL) && run_r && !first_r && !round_done &&
-                        !place_pending && !place_busy && !place_ready && !prop_busy;
   assign place_prop_start = place_launch;
 
-  mls_verify_place u_place (
+  mls_verify_generators u_generators (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_restart       (state_r == TASK_CL_SETUP),
-      .i_first         ((state_r == TASK_CL_PROP) && prop_done),
-      .i_next          (place_launch),
-      .i_phase_valid   (prop_done),
-      .i_epoch         (prop_epoch),
-      .i_chip          (prop_code.chip),
-      .i_consume       (dwell_start || (frame_init && i_tick)),
-      .i_drain         (state_r == TASK_ABORT),
-      .i_pairs         (pairs),
+      .i_tick          (i_tick),
+      .i_state         (state_r),
+      .i_cl            (cl),
+      .i_reacq         (reacq),
+      .i_est_chip      (est_chip_r),
+      .i_est_cl_count  (est_cl_count_r),
       .i_cl_taps       (cl_taps_r),
       .i_cl_init       (cl_init_r),
       .i_cl_len        (cl_len_r),
-      .o_jump_valid    (place_jump_valid),
-      .o_jump_taps     (place_jump_taps),
-      .o_jump_init     (place_jump_init),
-      .o_jump_length   (place_jump_length),
-      .o_jump_position (place_jump_position),
-      .o_jump_cell     (place_jump_cell),
-      .i_jump_accept   (!cl && i_jump_accept),
-      .i_jump_rsp_valid(!cl && i_jump_rsp_valid),
+      .i_code_len      (code_len_r),
+      .i_dwell         (dwell_r),
+      .i_round_done    (round_done),
+      .i_run           (run_r),
+      .i_first         (first_r),
+      .i_frame_first   (frame_first),
+      .i_frame_last    (frame_last),
+      .i_frame_init    (frame_init),
+      .i_prop_done     (prop_done),
+      .i_prop_busy     (prop_busy),
+      .i_prop_epoch    (prop_epoch),
+      .i_prop_chip     (prop_code.chip),
+      .i_prop_target   (prop_target),
+      .o_jump_valid    (o_jump_valid),
+      .o_jump_taps     (o_jump_taps),
+      .o_jump_init     (o_jump_init),
+      .o_jump_length   (o_jump_length),
+      .o_jump_position (o_jump_position),
+      .o_jump_cell     (o_jump_cell),
+      .i_jump_accept   (i_jump_accept),
+      .i_jump_rsp_valid(i_jump_rsp_valid),
       .i_jump_rsp_state(i_jump_rsp_state),
       .i_jump_rsp_cell (i_jump_rsp_cell),
-      .o_pending       (place_pending),
-      .o_busy          (place_busy),
-      .o_ready         (place_ready),
-      .o_quiet         (place_quiet),
-      .o_start_epoch   (cl_start_epoch),
-      .o_state         (bank_state),
-      .o_count         (bank_count)
+      .o_lfsr_ready    (lfsr_ready),
+      .o_cl_state      (cl_state),
+      .o_cl_count      (cl_count),
+      .o_frozen_epoch  (frozen_epoch_r),
+      .o_frozen_pair   (frozen_pair_r),
+      .o_frozen_count  (frozen_count_r),
+      .o_place_ready   (place_ready),
+      .o_place_quiet   (place_quiet),
+      .o_place_busy    (place_busy),
+      .o_place_launch  (place_launch),
+      .o_place_target  (place_target),
+      .o_dwell_start   (dwell_start),
+      .o_cl_start_epoch(cl_start_epoch),
+      .o_bank_state    (bank_state),
+      .o_bank_count    (bank_count),
+      .o_pairs         (pairs)
   );
-
-  // A CL search and a CL stage never share a task, so they share the group's jump port.
-  assign o_jump_valid    = cl ? search_jump_valid : place_jump_valid;
-  assign o_jump_taps     = cl ? cl_taps_r : place_jump_taps;
-  assign o_jump_init     = cl ? cl_init_r : place_jump_init;
-  assign o_jump_length   = cl ? cl_len_r : place_jump_length;
-  assign o_jump_position = cl ? search_jump_position : place_jump_position;
-  assign o_jump_cell     = cl ? '0 : place_jump_cell;
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == TASK_CL_SETUP) begin
-      next_sample_r <= prop_target;
-    end else if (place_launch) begin
-      next_sample_r <= place_target;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -743,7 +631,7 @@ module mls_verify_task
   assign o_kind        = kind_r;
 
   logic unused_bits;
-  assign unused_bits = ^{prop_busy, prop_span[63:32], final_bin[ROUND_W-1:BIN_W], cl_state};
+  assign unused_bits = ^{prop_busy, cl_state};
 
 `ifndef SYNTHESIS
   property p_start_when_idle;
@@ -751,12 +639,6 @@ module mls_verify_task
   endproperty
   a_start_when_idle :
   assert property (p_start_when_idle);
-
-  property p_elapsed_fits;
-    @(posedge i_clk) disable iff (!i_rst_n) prop_start |-> (prop_span[63:32] == '0);
-  endproperty
-  a_elapsed_fits :
-  assert property (p_elapsed_fits);
 
   property p_prop_free;
     @(posedge i_clk) disable iff (!i_rst_n) prop_start |-> !prop_busy;

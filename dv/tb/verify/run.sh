@@ -20,6 +20,8 @@ rtl=(
   "$root/rtl/track/mls_verify_jump.sv"
   "$root/rtl/track/mls_verify_lfsr.sv"
   "$root/rtl/track/mls_verify_place.sv"
+  "$root/rtl/track/mls_verify_generators.sv"
+  "$root/rtl/track/mls_verify_phase.sv"
   "$root/rtl/track/mls_verify_decide.sv"
   "$root/rtl/track/mls_verify_cache.sv"
   "$root/rtl/track/mls_verify_tally.sv"
@@ -30,6 +32,7 @@ rtl=(
   "$root/rtl/track/mls_verify_task.sv"
   "$root/rtl/track/mls_verify_pipe.sv"
   "$root/rtl/track/mls_verify_regs.sv"
+  "$root/rtl/track/mls_verify_dispatch.sv"
   "$root/rtl/track/mls_verify.sv"
   "$here/tb_verify.sv"
 )

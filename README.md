@@ -262,16 +262,16 @@ but do not fail it.
   jump engine's 512-cycle bound is 3 cycles above its worst case by
   analysis, and about 768 bits of per-slot jump requests are still in flops.
 - Several modules are past the style's split at about 600 lines of logic
-  (counting lines that are neither blank nor comments): `mls_verify.sv`
-  (908), `mls_loop.sv` (839), `mls_fft.sv` (783), `mls_lane.sv` (722) and
-  `mls_verify_task.sv` (696). The task sequencer was split once and still
-  holds its datapath.
+  (counting lines that are neither blank nor comments): `mls_loop.sv` (839),
+  `mls_fft.sv` (783), `mls_lane.sv` (722) and `mls_verify_task.sv` (621).
+  The task sequencer has been split twice and now holds little more than the
+  connections of its parts.
 - The rule that drops a reacquisition load for a channel that has left REACQ
   has no stimulus of its own in the loop engine's unit test.
 - Mutants M11, M12 and M31 left the table because their lines are gone (M11
   and M12 from the time base, M31 from the verification unit's group select).
-  M31, M32 and M33 were drawn in their places, in that order. M02
-  and M14 were pointed back at their drawn statements after edits moved them
+  M31, M32 and M33 were drawn in their places, in that order. M02,
+  M14 and M32 were pointed back at their drawn statements after edits moved them
   below other lines of the same text, and the verification rows follow their
   statements into the modules split from the task sequencer
   (`dv/mutants/README.rst`).
