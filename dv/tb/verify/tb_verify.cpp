@@ -1353,6 +1353,35 @@ int main(int argc, char** argv) {
       if (one) bench.check_load("CL tail reacq", bench.loads().back(), 2, m, 2);
     }
     bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
+
+    // With a lead of one sample a period start two samples after the
+    // submission is missed, and the generator is placed again for the next one.
+    const unsigned short_lead = 1;
+    bench.check(bench.reg_access(true, 0x000, short_lead, nullptr), "START_LEAD write");
+    events_before = bench.events().size();
+    loads_before = bench.loads().size();
+    submitted = bench.now();
+    first = submitted + 3;
+    start = first - 74 * period;
+    Candidate missed{0, 0, start};
+    bench.add_component(signal_for(s, 1, job, missed, -2, 2.5, 0));
+    bench.submit(42, 1, 2, job, start, {missed}, false, 1);
+    done = bench.wait_events(events_before + 1, 50000);
+    bench.check(done, "CL missed start: job finished");
+    if (done) {
+      const Event& e = bench.events()[events_before];
+      bench.check(e.sample == first + period, "CL missed start: first dwell one period later (T_0 " +
+                                                  std::to_string(e.sample) + ", first period start " +
+                                                  std::to_string(first) + ")");
+      bench.check(e.sample < submitted + 2 * period + 2 * short_lead + 2,
+                  "CL missed start: start within the bound of one missed start");
+      Outcome m = bench.check_event("CL missed start", e, 1, 42, 0, job, missed);
+      bench.check(m.confirmed, "CL missed start: model confirms");
+      bool one = bench.loads().size() == loads_before + 1;
+      bench.check(one, "CL missed start: one load");
+      if (one) bench.check_load("CL missed start", bench.loads().back(), 1, m);
+    }
+    bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
   }
 
   // END OF EVERY KIND OF HANDOVER
