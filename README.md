@@ -236,10 +236,15 @@ but do not fail it.
 - At inverted secondary polarity the lane inverts the pilot replica and does
   not step the carrier NCO, so the reported carrier phase keeps a half cycle
   while `sec_invert` is set. No top-level test syncs at inverted polarity.
-- A reacquisition estimate is the phase after the dump's last sample but is
-  used as the phase at it, so the reacquisition search sits one sample of
-  code off (a quarter chip on the reduced builds). `recovery_episode` needs
-  eighth-chip arms and a longer pull-in limit to return to TRACK on r1k.
+- The verification unit now states a reacquisition or handover estimate at
+  the sample after its dump, which is the sample its phase fields describe
+  (`doc/interface/verify.rst`, Reacquisition tasks). The reference model
+  still states it at the dump's own sample, so top-level tests that compare
+  reacquisition or handover results with the model fail until the model
+  follows. `l2c_handover` seed 43 fails on the flags of its first CM event,
+  and passes on the same tree with the old rule. `recovery_episode` was given
+  eighth-chip arms and a longer pull-in limit under the old rule and has not
+  been run since.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. The run on the final tree passes,
   and the cause of the earlier failure was not found.
