@@ -241,8 +241,10 @@ but do not fail it.
   (`doc/interface/verify.rst`, Reacquisition tasks). The reference model
   still states it at the dump's own sample, so top-level tests that compare
   reacquisition or handover results with the model fail until the model
-  follows. `l2c_handover` seed 43 fails on the flags of its first CM event,
-  and passes on the same tree with the old rule. `recovery_episode` was given
+  follows. On r1k, `l2c_handover` 43, `l2c_handover_abort` 44,
+  `l2c_handover_retry` 48 and `l2c_l1_blockage` 45 fail on the flags or the
+  best cell of their first CM event. `l2c_handover` 43 passes on the same
+  tree with the old rule, and the other three were not run that way. `recovery_episode` was given
   eighth-chip arms and a longer pull-in limit under the old rule and has not
   been run since.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
