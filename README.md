@@ -243,8 +243,9 @@ but do not fail it.
   reacquisition or handover results with the model fail until the model
   follows. On r1k, `l2c_handover` 43, `l2c_handover_abort` 44,
   `l2c_handover_retry` 48 and `l2c_l1_blockage` 45 fail on the flags or the
-  best cell of their first CM event. `l2c_handover` 43 passes on the same
-  tree with the old rule, and the other three were not run that way. `recovery_episode` was given
+  best cell of their first CM event, and `reacq_rerun` 37 on the
+  accumulators of its first `EV_REACQ_DONE`. `l2c_handover` 43 passes on the
+  same tree with the old rule, and the others were not run that way. `recovery_episode` was given
   eighth-chip arms and a longer pull-in limit under the old rule and has not
   been run since.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
