@@ -262,16 +262,6 @@ Where no test covers a row yet, the row says so.
      - Dumps in REACQ are never dropped for a posted load, and only an
        applied report restarts the count.
      - REACQ time-out and episode-bound assertions. ``loop_unit``: repeated refusals ending in LOST. ``top`` test ``reacq_rerun``.
-   * - U4
-     - A failed handover tells the engine nothing, so no retry comes while
-       the L1C channel tracks, or a retry queued behind a task in flight
-       starts twice.
-     - hang, duplicated task
-     - The verification unit reports the end of every handover task. The
-       engine keeps per target a handover in flight and a retry wait,
-       counts ``HANDOVER_RETRY`` dumps of the L1C channel from a failed end,
-       and drops the wait when that channel leaves TRACK.
-     - ``loop_unit``: two failed ends then a success, the wait dropped on a loss of lock. ``top`` tests ``l2c_handover_retry``, ``l2c_handover_abort``.
    * - U5
      - A dump spoiled by a pending code reload has bad set and parity clear,
        which reads as a front-end fault, so a parity error in mid-track
@@ -281,3 +271,26 @@ Where no test covers a row yet, the row says so.
        its parity or reload flag set is set aside and the channel keeps its
        state. The persistent-parity rule still ends in ERROR.
      - ``loop_unit``: reload-flagged dumps in TRACK. ``top`` tests ``parity_reload``, ``reload_error``.
+   * - U4
+     - A handover that fails or is stopped tells the loop engine nothing, so
+       the engine cannot time a retry from it. A retry waiting behind a
+       handover in flight starts at once after a failure, and a success can
+       be followed by a spurious abort.
+     - hang, duplicated task
+     - The verification unit reports the end of every handover task, with
+       the target and whether it posted a load, in the cycle its last event
+       is first presented. A rerun of a refused load reports again at its
+       own end, and a pending handover that an abort clears reports with its
+       event. An abort between a handover's grant and its start stops the
+       task in its first cycle instead of being ignored. The loop engine
+       keeps per target a handover in flight and a retry wait, counts
+       ``HANDOVER_RETRY`` dumps of the L1C channel from a failed end, and
+       drops the wait when that channel leaves TRACK.
+     - ``loop_unit``: two failed ends then a success, the wait dropped on a loss of lock. ``verify_unit``: the end report of every outcome (load posted, both
+       CM candidates rejected, CL stage rejects, bad setting, target not
+       IDLE at the start and at the load, running task stopped, pending
+       handover cleared, rerun stopped), aborts in each cycle from the
+       request to the task's first cycle, and the assertions
+       ``a_report_owed`` and ``a_report_given``. ``top`` tests
+       ``l2c_handover``, ``l2c_handover_abort``, ``l2c_handover_retry`` and
+       ``l2c_l1_blockage``.
