@@ -441,14 +441,14 @@ and three carrier rates with the dwells, correlators and M-of-N rounds of a
 confirmation. A channel set to L1C is searched on the pilot and a channel
 set to L2C on CL.
 
-The estimate gives the sample ``T_e``, the carrier phase (``carr_cycles``,
+The estimate gives the sample ``B``, the carrier phase (``carr_cycles``,
 ``carr_frac``), the carrier rate ``F_e``, the ``epoch``, ``chip`` and
 ``code_frac``, the code rate ``R`` and, for CL, ``cl_state`` and
-``cl_count``. The other estimate fields are not used. The estimate comes
-from a dump, so ``T_e`` is the dump's last sample and the phase fields are
-the phase after it. The unit therefore states them at the dump's boundary
-``B = T_e + 1``, the first sample that the phase fields describe, with no
-sample added or dropped. The task takes its settings from the registers when
+``cl_count``. The other estimate fields are not used. The phase fields are
+the phase at ``B``. The loop engine sets ``B`` to the sample after the last
+sample of the dump that the estimate comes from, so the phase fields, which
+are the state after that dump, describe ``B`` with no sample added or
+dropped, and the unit states them at ``B`` as they are. The task takes its settings from the registers when
 it starts:
 
 * the dwell ``L`` from ``REACQ_DWELL`` for the pilot and from
@@ -522,7 +522,7 @@ channel    7:0      request channel
 id         7:0      0
 flags      0        estimate found, with a state load
 flags      6:4      0
-sample     63:0     ``T_0``, or ``T_e`` when no dwell ran
+sample     63:0     ``T_0``, or ``B`` when no dwell ran
 arg 0      31:16    0
 =========  =======  ===============================================
 
@@ -553,8 +553,8 @@ Carrier. The L2 carrier rate is formed from the L1C rate ``F_e`` as
 modulo 2^32, where ``F_e - IF_1`` is taken modulo 2^32 as a signed 32-bit
 value, the product is exact and the shift is arithmetic. The constant is
 ``60/77`` times 2^32, rounded. The bins are ``F_s = F_c + s W`` modulo 2^32
-for ``s`` of -1, 0 and +1. The carrier phase is zero at the boundary
-``B = T_e + 1`` of the L1C channel's dump (Reacquisition tasks), as it is at
+for ``s`` of -1, 0 and +1. The carrier phase is zero at the estimate's
+sample ``B`` (Reacquisition tasks), as it is at
 the capture start of a confirmation.
 
 Code. Code rates in chips per second scale alike on both bands, so the CM
@@ -597,14 +597,14 @@ Handover events
 flags 0 set when the candidate is confirmed and flags 6:4 holding ``h``.
 ``EV_HANDOVER_DONE`` has the fields of ``EV_CL_DONE``, with the target
 channel, id 0 and flags 6:4 holding ``h``. When no dwell ran its sample is
-``T_e`` and its arguments are 0.
+``B`` and its arguments are 0.
 
 ``EV_HANDOVER_ABORT`` has the target channel and these fields, all others 0:
 
 =========  =======  ===============================================
 Field      Bits     Content
 =========  =======  ===============================================
-sample     63:0     ``T_e`` of the stopped task, or 0 for a pending handover
+sample     63:0     ``B`` of the stopped task, or 0 for a pending handover
 arg 0      1:0      0 pending handover cleared, 1 running task stopped,
                     2 target not IDLE or LOST
 =========  =======  ===============================================

@@ -11,7 +11,6 @@ module mls_verify_phase
     input  task_state_e                     i_state,
     input  logic                            i_load_busy,
     input  logic                            i_start,
-    input  logic                            i_request,        // reacquisition or handover
     input  stime_t                          i_capture_start,
     input  stime_t                          i_dwell_end,
     input  logic                            i_round_done,
@@ -69,7 +68,7 @@ module mls_verify_phase
 
   // An estimate holds the phase after its dump's last sample, so a request is
   // propagated from the sample after it.
-  assign span = o_target - i_capture_start - stime_t'(i_request);
+  assign span = o_target - i_capture_start;
   assign elapsed = span[31:0];
 
   // OPERANDS

@@ -226,7 +226,6 @@ module mls_verify_task
       .i_state        (state_r),
       .i_load_busy    (i_load_busy),
       .i_start        (prop_start),
-      .i_request      (reacq || handover),
       .i_capture_start(capture_start_r),
       .i_dwell_end    (dwell_end_r),
       .i_round_done   (round_done),

@@ -410,8 +410,8 @@ struct ReacqSettings {
 };
 
 // The estimate's code phase counts epoch and chip from zero; its carrier
-// phase is taken as is. Both hold after the estimate's sample, so they are
-// stated at the sample after it. Pilot cells sit a quarter chip apart and CL cells a
+// phase is taken as is. Both hold at the estimate's sample, which the loop
+// engine sets to the sample after its dump. Pilot cells sit a quarter chip apart and CL cells a
 // half composite chip apart. The bins are the estimate's rate and one step
 // either side. An L2C channel is searched on CL from the estimate's CL state.
 inline Search reacq_search(const Settings& s, const Estimate& e, const ReacqSettings& r,
@@ -421,7 +421,7 @@ inline Search reacq_search(const Settings& s, const Estimate& e, const ReacqSett
   job.signal = l2c ? 2 : 0;
   const Settings n_s = nco_settings(s, job);
   sr.code_start = ((s128(e.epoch) * n_s.code_len + e.chip) << 32) + e.code_frac;
-  sr.reference = e.sample + 1;
+  sr.reference = e.sample;
   sr.carr_start = (uint64_t(uint32_t(e.carr_cycles)) << 32) | e.carr_frac;
   sr.rates[0] = e.carr_rate - r.step;
   sr.rates[1] = e.carr_rate;
@@ -595,7 +595,7 @@ inline Search handover_search(const Settings& s, const Estimate& e, const ReacqS
   Job job{};
   job.signal = 1;
   sr.code_start = (s128(h * s.code_len + e.chip) << 32) + e.code_frac;
-  sr.reference = e.sample + 1;
+  sr.reference = e.sample;
   sr.carr_start = 0;
   uint32_t centre = handover_rate(e.carr_rate, if_l1, if_l2);
   sr.rates[0] = centre - r.step;
