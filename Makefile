@@ -10,7 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full clean
 
 all: lint test elab
 
@@ -32,6 +32,11 @@ lint-slang:
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --list dv/tests.txt
+
+# COVERAGE
+# Merges the coverage data that the test runs of make test wrote, so it runs after make test.
+coverage:
+	$(PYTHON) dv/scripts/coverage.py --data $(BUILD)/test --exclusions dv/cover/exclusions.txt --out $(BUILD)/coverage
 
 # ELABORATION CHECK
 elab:
@@ -67,7 +72,7 @@ cl-window-full:
 
 # MUTANTS
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
+	DV_COVERAGE=0 $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,7 @@
 #include "harness.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <iterator>
 
@@ -99,7 +100,13 @@ Harness::Harness(const mls::Build& build_in, uint64_t seed, int argc, char** arg
   core_reset(16);
 }
 
-Harness::~Harness() { top_->final(); }
+Harness::~Harness() {
+  top_->final();
+#if VM_COVERAGE
+  // Coverage of a failed test is kept too, because the run still exercised the design.
+  if (const char* path = std::getenv("DV_COVERAGE_FILE")) context_->coveragep()->write(path);
+#endif
+}
 
 void Harness::core_reset(unsigned length) {
   top_->i_rst_n = 0;

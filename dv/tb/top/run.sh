@@ -13,12 +13,15 @@ build() {
   local defines=""
   for p in $params; do defines="$defines -CFLAGS -D${p#-G}"; done
   mkdir -p "$folder"
+  local coverage="--coverage-line --coverage-user --output-split-cfuncs 1000" cover_points="-F $root/dv/cover/cover.f"
+  [ "${DV_COVERAGE:-1}" = "0" ] && coverage="" && cover_points=""
   # shellcheck disable=SC2046,SC2086
-  verilator --cc --exe --build -j "${DV_JOBS:-8}" -O2 --assert --x-assign unique --x-initial unique \
+  verilator --cc --exe --build -j "${DV_JOBS:-8}" -O2 --assert --x-assign unique --x-initial unique $coverage \
     -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss \
-    -CFLAGS "-std=c++17 -O2 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
+    -CFLAGS "-std=c++17 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
     --Mdir "$folder" -o Vtb \
-    -F "$root/rtl/mls_gnss.f" -F "$root/rtl/macros/macros.f" -F "$root/rtl/builds/$name.f" \
+    -F "$root/rtl/mls_gnss.f" -F "$root/rtl/macros/macros.f" -F "$root/rtl/builds/$name.f" $cover_points \
     "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" $(ls "$here"/tests*.cpp) \
     $(ls "$root"/dv/model/model_*.cpp | grep -v model_test.cpp) \
     "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
@@ -40,7 +43,9 @@ run_one() {
     echo "FAIL $test seed $seed ($name): no testbench binary, see $out/build_$name/build.log" | tee "$log"
     return 1
   fi
-  "$out/build_$name/Vtb" "$test" "$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+  mkdir -p "$out/coverage"
+  DV_COVERAGE_FILE="$out/coverage/$1_$3_$2.dat" "$out/build_$name/Vtb" "$test" "$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" > "$log" 2>&1
   local status=$?
   tail -n 1 "$log"
   return $status

@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Merges the coverage data of the test runs and checks lines, branches and cover points."""
+
+import argparse
+import fnmatch
+import glob
+import os
+import subprocess
+import sys
+from collections import defaultdict
+
+
+def read_exclusions(path):
+    """Lines 'kind | pattern | reason'; kind is file, line or point."""
+    rules = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 3 or fields[0] not in ("file", "line", "point") or not fields[2]:
+                sys.exit(f"{path}:{number}: expected 'file|line|point | pattern | reason'")
+            rules.append(tuple(fields))
+    return rules
+
+
+def parse_point(key):
+    """Fields of one Verilator coverage key, separated by \\x01 and \\x02."""
+    fields = {}
+    for item in key.split("\x01"):
+        if "\x02" in item:
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+    return fields
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="latin-1") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            end = line.rindex("'")
+            points.append((parse_point(line[3:end]), int(line[end + 1:].strip())))
+    return points
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, help="folder searched for *.dat files")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--root", default=os.getcwd())
+    parser.add_argument("--line-goal", type=float, default=90.0)
+    parser.add_argument("--branch-goal", type=float, default=90.0)
+    args = parser.parse_args()
+
+    files = sorted(glob.glob(os.path.join(args.data, "**", "*.dat"), recursive=True))
+    if not files:
+        print(f"coverage: no coverage data under {args.data}")
+        return 1
+    os.makedirs(args.out, exist_ok=True)
+    merged = os.path.join(args.out, "merged.dat")
+    result = subprocess.run(["verilator_coverage", "--write", merged] + files)
+    if result.returncode != 0 or not os.path.exists(merged):
+        print("coverage: merging failed")
+        return 1
+    rules = read_exclusions(args.exclusions)
+
+    # LINES AND BRANCHES OF THE RTL
+    rtl = os.path.join(os.path.abspath(args.root), "rtl") + os.sep
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    cover_points = defaultdict(int)
+    for fields, count in read_points(merged):
+        source = os.path.abspath(fields.get("f", ""))
+        page = fields.get("page", "")
+        line = int(fields.get("l", "0"))
+        if page.startswith("v_user") or page.startswith("v_covergroup"):
+            # A point bound into several instances is one point of the plan.
+            hierarchy = fields.get("h", "")
+            if ".u_cover_" in hierarchy:
+                hierarchy = hierarchy[hierarchy.find(".u_cover_") + 1:].split(".", 1)[-1]
+            cover_points[(os.path.basename(source), 0, hierarchy)] += count
+            continue
+        if not source.startswith(rtl):
+            continue
+        relative = os.path.relpath(source, args.root)
+        if page.startswith("v_line"):
+            lines[(relative, line)] += count
+        elif page.startswith("v_branch"):
+            branches[(relative, line, fields.get("o", ""), fields.get("n", ""))] += count
+
+    def excluded(kind, name):
+        for rule_kind, pattern, _ in rules:
+            if rule_kind == kind and fnmatch.fnmatch(name, pattern):
+                return True
+        return False
+
+    def measure(table):
+        total = hit = 0
+        for key, count in table.items():
+            relative, line = key[0], key[1]
+            if excluded("file", relative) or excluded("line", f"{relative}:{line}"):
+                continue
+            total += 1
+            hit += count > 0
+        return total, hit
+
+    line_total, line_hit = measure(lines)
+    branch_total, branch_hit = measure(branches)
+    line_pct = 100.0 * line_hit / line_total if line_total else 0.0
+    branch_pct = 100.0 * branch_hit / branch_total if branch_total else 0.0
+
+    # PER-FILE TABLE
+    per_file = defaultdict(lambda: [0, 0, 0, 0])
+    for (relative, line), count in lines.items():
+        per_file[relative][0] += 1
+        per_file[relative][1] += count > 0
+    for key, count in branches.items():
+        per_file[key[0]][2] += 1
+        per_file[key[0]][3] += count > 0
+    with open(os.path.join(args.out, "files.txt"), "w") as report:
+        for relative in sorted(per_file):
+            total, hit, btotal, bhit = per_file[relative]
+            note = " (excluded)" if excluded("file", relative) else ""
+            report.write(f"{relative:48s} lines {hit:5d}/{total:5d}  branches {bhit:5d}/{btotal:5d}{note}\n")
+        for key, count in sorted(lines.items()):
+            if count == 0 and not excluded("file", key[0]) and not excluded("line", f"{key[0]}:{key[1]}"):
+                report.write(f"missed line {key[0]}:{key[1]}\n")
+
+    # COVER POINTS OF THE TEST PLAN
+    missed = []
+    unlisted = []
+    with open(os.path.join(args.out, "points.txt"), "w") as report:
+        for (source, line, label), count in sorted(cover_points.items()):
+            name = f"{source}:{label}"
+            listed = excluded("point", name)
+            report.write(f"{count:10d}  {name}{'  (listed)' if listed else ''}\n")
+            if count == 0:
+                (missed if listed else unlisted).append(name)
+
+    print(f"coverage data: {len(files)} runs merged into {merged}")
+    print(f"lines:    {line_hit} of {line_total} ({line_pct:.1f} %), goal {args.line_goal:.0f} %")
+    print(f"branches: {branch_hit} of {branch_total} ({branch_pct:.1f} %), goal {args.branch_goal:.0f} %")
+    print(f"cover points: {len(cover_points) - len(missed) - len(unlisted)} of {len(cover_points)} hit, "
+          f"{len(missed)} missed with a listed reason, {len(unlisted)} missed without one")
+    for name in unlisted:
+        print(f"  missed: {name}")
+    print(f"per-file figures in {os.path.join(args.out, 'files.txt')}, "
+          f"cover points in {os.path.join(args.out, 'points.txt')}")
+    if not cover_points:
+        print("coverage: no cover point in the data")
+        return 1
+    ok = line_pct >= args.line_goal and branch_pct >= args.branch_goal and not unlisted
+    print("coverage: pass" if ok else "coverage: FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
