@@ -1,0 +1,74 @@
+# Layout of one unit of the default build, chosen by UNIT (see PNR_UNITS).
+
+# UNITS
+# Each unit is laid out as its own top with the parameters that the default
+# build gives it. Both front-end ports are one module with the same parameters,
+# so the port is laid out once.
+PNR_UNITS = fe timebase capture peak regs dma replica loop lane fft verify
+
+PNR_TOP_fe         = mls_fe_port
+PNR_PARAMS_fe      = SAMPLE_WIDTH=4
+PNR_TOP_timebase   = mls_timebase
+PNR_PARAMS_timebase = CHANNELS=32
+PNR_TOP_capture    = mls_acq_capture
+PNR_PARAMS_capture = FFT_POINTS=65536
+PNR_TOP_peak       = mls_peak
+PNR_PARAMS_peak    = FFT_POINTS=65536 CHANNELS=32
+PNR_TOP_regs       = mls_regs
+PNR_PARAMS_regs    = FFT_POINTS=65536 CHANNELS=32 SAMPLE_WIDTH=4 CODE_CHIPS=10230 ACC_WIDTH=28
+PNR_TOP_dma        = mls_dma
+PNR_PARAMS_dma     = CHANNELS=32 CODE_CHIPS=10230
+PNR_TOP_replica    = mls_replica
+PNR_PARAMS_replica = FFT_POINTS=65536 CHANNELS=32 CODE_CHIPS=10230
+PNR_TOP_loop       = mls_loop
+PNR_PARAMS_loop    = CHANNELS=32 CODE_CHIPS=10230
+PNR_TOP_lane       = mls_lane
+PNR_PARAMS_lane    = LANE=0 SLOTS_USED=16 CODE_CHIPS=10230 ACC_WIDTH=28 CODE_READERS=3
+PNR_TOP_fft        = mls_fft
+PNR_PARAMS_fft     = FFT_POINTS=65536 CHANNELS=32
+PNR_TOP_verify     = mls_verify
+PNR_PARAMS_verify  = CHANNELS=32 CODE_CHIPS=10230 FFT_POINTS=65536
+
+# Core utilization in percent, lower where macros take most of the die
+PNR_UTIL_DEFAULT   = 55
+PNR_UTIL_fft       = 30
+PNR_UTIL_lane      = 45
+
+ifneq ($(UNIT),)
+
+PNR_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(PNR_TOP_$(UNIT))
+export SDC_FILE    = $(PNR_HOME)/constraint.sdc
+
+# The netlist comes from the unit's own synthesis run.
+export SYNTH_NETLIST_FILES ?= $(PNR_NETLIST)
+
+# MACROS
+# Every SRAM and register-file macro that a RAM wrapper can instantiate. A unit
+# that uses none of them only reads their views.
+PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 \
+             fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER  = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = $(or $(PNR_UTIL_$(UNIT)),$(PNR_UTIL_DEFAULT))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Hold is repaired with a small margin at the fast corner.
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 0
+
+endif
