@@ -29,10 +29,13 @@ PNR_PARAMS_fft     = FFT_POINTS=65536 CHANNELS=32
 PNR_TOP_verify     = mls_verify
 PNR_PARAMS_verify  = CHANNELS=32 CODE_CHIPS=10230 FFT_POINTS=65536
 
-# Core utilization in percent, lower where macros take most of the die
+# Core utilization in percent, lower where macros take most of the die or
+# where the ports need a longer edge
 PNR_UTIL_DEFAULT   = 55
 PNR_UTIL_fft       = 30
 PNR_UTIL_lane      = 45
+PNR_UTIL_regs      = 45
+PNR_UTIL_dma       = 35
 
 ifneq ($(UNIT),)
 
@@ -66,6 +69,9 @@ export CORE_UTILIZATION = $(or $(PNR_UTIL_$(UNIT)),$(PNR_UTIL_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Units with thousands of ports put a pin on every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold is repaired with a small margin at the fast corner.
 export HOLD_SLACK_MARGIN = 5

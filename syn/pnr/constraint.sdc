@@ -5,20 +5,27 @@ set core_period   2777
 set sample_period 61095
 
 create_clock -name core_clk -period $core_period [get_ports i_clk]
-set_clock_uncertainty -setup 60 [get_clocks core_clk]
-set_clock_uncertainty -hold 20 [get_clocks core_clk]
+
+# Port delays are given on a virtual copy of each clock. The router gives it the
+# latency of the unit's own clock tree, because the neighbouring units sit on a
+# tree of the same depth. Against the ideal edge, every input would miss hold by
+# the insertion delay and get a chain of hold buffers.
+create_clock -name core_io -period $core_period
+set_clock_uncertainty -setup 60 [get_clocks {core_clk core_io}]
+set_clock_uncertainty -hold 20 [get_clocks {core_clk core_io}]
 
 # PORT GROUPS
 # Only the front-end port has a sample-clock side. Its sample inputs are timed
 # on that clock, and every other input of every unit on the core clock.
 if {[llength [get_ports -quiet i_fe_clk]] > 0} {
   create_clock -name fe_clk -period $sample_period [get_ports i_fe_clk]
-  set_clock_uncertainty -setup 200 [get_clocks fe_clk]
-  set_clock_uncertainty -hold 20 [get_clocks fe_clk]
+  create_clock -name fe_io -period $sample_period
+  set_clock_uncertainty -setup 200 [get_clocks {fe_clk fe_io}]
+  set_clock_uncertainty -hold 20 [get_clocks {fe_clk fe_io}]
 
   # The port crosses into the core through its gray-coded FIFO and two-flop
   # synchronizers, so no path between the two clocks is timed.
-  set_clock_groups -asynchronous -name core_fe -group [get_clocks core_clk] -group [get_clocks fe_clk]
+  set_clock_groups -asynchronous -name core_fe -group [get_clocks {core_clk core_io}] -group [get_clocks {fe_clk fe_io}]
 
   set sample_inputs [get_ports {i_fe_rst_n i_valid i_i* i_q*}]
   set core_inputs [get_ports {i_rst_n i_enable i_format i_pop i_frame_last i_time* i_cfg*}]
@@ -27,7 +34,10 @@ if {[llength [get_ports -quiet i_fe_clk]] > 0} {
   set core_inputs [all_inputs -no_clocks]
 }
 set core_outputs [all_outputs]
-set_clock_transition 30 [all_clocks]
+set_clock_transition 30 [get_clocks core_clk]
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set_clock_transition 30 [get_clocks fe_clk]
+}
 
 # PORT DELAYS
 # Every port of a unit is given 30% of the core period on the far side, the
@@ -37,18 +47,18 @@ set_clock_transition 30 [all_clocks]
 set core_io_max [expr {0.30 * $core_period}]
 set core_io_min 20
 
-set_input_delay -max $core_io_max -clock core_clk $core_inputs
-set_input_delay -min $core_io_min -clock core_clk $core_inputs
-set_output_delay -max $core_io_max -clock core_clk $core_outputs
-set_output_delay -min $core_io_min -clock core_clk $core_outputs
+set_input_delay -max $core_io_max -clock core_io $core_inputs
+set_input_delay -min $core_io_min -clock core_io $core_inputs
+set_output_delay -max $core_io_max -clock core_io $core_outputs
+set_output_delay -min $core_io_min -clock core_io $core_outputs
 
 # The converter launches on its sample clock. The minimum of 1 ns is its hold
 # time after that edge.
 if {[llength $sample_inputs] > 0} {
   set sample_io_max [expr {0.30 * $sample_period}]
   set sample_io_min 1000
-  set_input_delay -max $sample_io_max -clock fe_clk $sample_inputs
-  set_input_delay -min $sample_io_min -clock fe_clk $sample_inputs
+  set_input_delay -max $sample_io_max -clock fe_io $sample_inputs
+  set_input_delay -min $sample_io_min -clock fe_io $sample_inputs
 }
 
 # DRIVE AND LOAD
