@@ -8,7 +8,9 @@ include syn/pnr/config.mk
 PNR_DIR    = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 ROUTER_EXE = $(shell command -v $(ROUTER))
-PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+# The hook goes through the environment, where the flow's scripts look for it.
+PNR_FLOW   = POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
+             $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
              WORK_HOME=$(PNR_DIR)/flow OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr equiv pnr-check $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
