@@ -9,6 +9,7 @@ JOBS     ?= $(shell nproc)
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gate.mk
 include formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full clean
