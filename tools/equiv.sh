@@ -32,9 +32,10 @@ for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
 done
 cp "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$out/in/lib/SEQ_RVT_SS_nldm_220123.lib"
 libs+=("'in/lib/SEQ_RVT_SS_nldm_220123.lib'")
-for path in $(grep -ho "fake\w*" "$out/in/ref.v.boxes" | sort -u); do
-  cp "$lib_dir/$path.lib" "$out/in/lib/$path.lib"
-  libs+=("'in/lib/$path.lib'")
+# The SRAM macros are library cells in both designs and are compared at their pins.
+for macro in $(grep -ohE "^\s*fake(ram|regfile)\w+" "$out/in/ref.v" "$out/in/net.v" | tr -d ' ' | sort -u); do
+  cp "$lib_dir/$macro.lib" "$out/in/lib/$macro.lib"
+  libs+=("'in/lib/$macro.lib'")
 done
 
 # CLOCKS
@@ -61,6 +62,7 @@ coarse_cells: true
 clock: [$clocks]
 hints: ['in/stages']
 budget_wall_s: ${EQUIV_WALL_S:-3600}
+threads: ${EQUIV_THREADS:-2}
 report_json: report.json
 log_file: eqcheck.log
 $extra
