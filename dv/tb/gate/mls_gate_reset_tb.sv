@@ -121,10 +121,18 @@ module mls_gate_reset_tb;
   );
 
   // CONTROL OUTPUTS
-  logic [18:0] control;
+  localparam int unsigned CONTROLS = 14;
+
+  logic [CONTROLS-1:0][1:0] control;
+  string                    control_name[CONTROLS] = '{
+    "o_s_awready", "o_s_wready", "o_s_bvalid", "o_s_bresp", "o_s_arready", "o_s_rvalid", "o_s_rresp",
+    "o_m_awvalid", "o_m_wvalid", "o_m_wlast", "o_m_bready", "o_m_arvalid", "o_m_rready", "o_irq"
+  };
+
   assign control = {
-    s_awready, s_wready, s_bvalid, s_bresp, s_arready, s_rvalid, s_rresp,
-    m_awvalid, m_wvalid, m_wlast, m_bready, m_arvalid, m_rready, irq
+    {1'b0, s_awready}, {1'b0, s_wready}, {1'b0, s_bvalid}, s_bresp, {1'b0, s_arready},
+    {1'b0, s_rvalid}, s_rresp, {1'b0, m_awvalid}, {1'b0, m_wvalid}, {1'b0, m_wlast},
+    {1'b0, m_bready}, {1'b0, m_arvalid}, {1'b0, m_rready}, {1'b0, irq}
   };
 
   int unsigned edges = 0;
@@ -138,7 +146,11 @@ module mls_gate_reset_tb;
       checked++;
       if ($isunknown(control)) begin
         unknown++;
-        $error("control outputs unknown after core edge %0d (reset %b): %b", edges, rst_n, control);
+        for (int unsigned index = 0; index < CONTROLS; index++) begin
+          if ($isunknown(control[CONTROLS-1-index])) begin
+            $error("%s unknown after core edge %0d (reset %b)", control_name[index], edges, rst_n);
+          end
+        end
       end
     end
   end
