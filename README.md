@@ -72,6 +72,10 @@ make cl-window-full  # CL jobs across their window on a 20 ms dwell, l10k build 
 make recovery      # the recovery target on the l10k build (outside CI, CPU hours per scenario)
 make recovery-model  # the same ten scenarios on the reference model only
 make synth         # synthesis and timing of the default build (see syn/README.rst)
+make pnr           # place and route of the default build, unit by unit (outside CI)
+make pnr-<unit>    # one unit, for example make pnr-timebase
+make equiv         # each routed unit netlist proved equal to its RTL
+make gate-sim      # gate-level tests of dv/tb/gate/tests.txt
 ```
 
 `make recovery` runs its scenarios on `JOBS` processes (all cores by default)
@@ -184,12 +188,90 @@ table (`make mutants`) holds 30 deliberate one-line faults. M24 and M18 are
 proved equivalent, M04 and M07 are waived with their reasons in
 `dv/mutants/survivors.tsv`, and the other 26 are killed.
 
+## Place and route
+
+The default build has about 786,000 cells, and on a shared 8-core machine the
+flow takes several minutes for every 10,000 cells, so the whole block is not
+laid out at once. `make pnr` synthesizes, places and routes it unit by unit
+on ASAP7 under the stock OpenROAD flow instead. Each unit is its own top with
+the parameters of the default build, and every unit is laid out from the same
+config (`syn/pnr/config.mk`) and SDC (`syn/pnr/constraint.sdc`). Both
+front-end ports are one module with the same parameters, so the port is laid
+out once (`fe`). The SRAM and register-file macros of the RAM wrappers are
+placed as macros. The tool commands of each step are in `tools/`.
+
+The core clock is 2,777 ps and the sample clock of the front-end port 61,095
+ps. Every port has a maximum delay of 30% of its clock period and a minimum of
+20 ps (1 ns on the sample inputs), given on a virtual copy of the clock that
+follows the unit's own clock tree. This budget holds where the neighbouring
+unit drives or receives the port from a register. A path through logic in two
+units is not covered by these runs.
+
+A unit passes `syn/pnr/check.py` when every net is routed, the router reports
+no DRC violation, and no setup or hold slack is negative at the WC (SS, 0.63 V,
+100 C) or the BC (FF, 0.77 V, 25 C) corner, timed on the extracted
+parasitics of the finished layout (`syn/pnr/corners.tcl`). `make equiv` then
+proves the routed netlist equal to the unit's RTL, macros compared at their
+pins.
+
+Every figure below was measured by `make pnr-<unit>` and `make
+equiv-<unit>` on the RTL of this tree. Cells are standard cells after routing,
+without tap and fill cells. Area counts standard cells and macros. Slacks are in
+ps.
+
+| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | make target |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| front-end port | `mls_fe_port` | 10,106 | 0 | 1,406 | 315.5 | 679.6 | 34.2 | 10.3 | 0 | proved | `make pnr-fe equiv-fe` |
+| time base with snapshot | `mls_timebase` | 13,461 | 8 | 2,363 | 47.8 | 668.2 | 9.2 | 4.8 | 0 | proved | `make pnr-timebase equiv-timebase` |
+| capture | `mls_acq_capture` | 3,184 | 0 | 413 | 151.1 | 1,011.6 | 23.2 | 7.3 | 0 | proved | `make pnr-capture equiv-capture` |
+| peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | `make pnr-peak equiv-peak` |
+| DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | `make pnr-dma equiv-dma` |
+| replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | `make pnr-replica equiv-replica` |
+
+The loop engine (`mls_loop`, about 81,000 cells in synthesis), the
+verification unit (`mls_verify`, about 306,000 cells) and the FFT engine with
+its 128 SRAM macros (`mls_fft`) were not laid out. The machine was shared by
+eight engineers and long runs, with a load of about 28 on 8 cores, and the
+layouts above took 4 to 37 minutes each on one or two cores (summed stage
+times of the flow's log), so these three did
+not fit in the time. Their config entries are in place, and `make pnr-loop`,
+`make pnr-verify` and `make pnr-fft` run them.
+
+The lane (`mls_lane`, one of the two, with its code memory) and the register
+block (`mls_regs`) were still in the router when these figures were written.
+
+Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
+
+| target | netlist | result |
+| --- | --- | --- |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | not finished: the build was still compiling when these figures were written |
+| `gate-reset` | whole r1k block from synthesis (927,412 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | fails (known): `o_m_wlast` stays unknown, every other control output is known from the second core edge in reset |
+| `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
+
 ## Known issues
 
 Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
+- `gate-reset` fails (marked known in `dv/tb/gate/tests.txt`). The synthesized
+  r1k block, reset from unknown state with the host and memory idle, drives
+  `o_m_wlast` unknown through the whole reset and the 64 cycles after it,
+  because `w_last_r` in `mls_dma_axi_wr` has no reset and is loaded from the
+  beat count of a burst that has not started. Every other AXI valid, ready
+  and response code and `o_irq` is known from the second core edge in reset.
+- The top-level test on the whole synthesized r1k netlist (`make gate-top`)
+  was not run. The netlist holds 927,412 cells, and its Verilator build had
+  taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
+  shared machine when it was stopped. The test runs on the routed front-end
+  port beside the RTL of the other units instead (`gate-top-fe`).
+- The loop engine, the verification unit and the FFT engine were not laid
+  out, for lack of time on the shared machine (see Place and route).
+- The port budgets of the unit layouts hold for registered drivers and
+  receivers. A path through logic in two units, such as the lane's code-read
+  ready, which follows the readers' requests in the same cycle, is only
+  checked by the unit's own port-to-port budget (30% of the period at each
+  end).
 - Recovery target not run to its end on the design, after two attempts
   at making the run fit. A scenario of `make
   recovery` is about 100 million cycles on the l10k build, and nearly all of
