@@ -42,7 +42,9 @@ if [ -n "$unit" ]; then
   grep -v "/$unit.sv$" "$root/rtl/mls_gnss.f" | sed "s|^|$root/rtl/|" > "$folder/sources.f"
   [ "$(wc -l < "$folder/sources.f")" -lt "$(wc -l < "$root/rtl/mls_gnss.f")" ] \
     || { echo "FAIL $test seed $seed ($name gates): $unit.sv is not in rtl/mls_gnss.f"; exit 1; }
-  design=(-f "$folder/sources.f" "$folder/$unit.v")
+  # The netlist has no parameters left, so the top's parameter overrides on it
+  # are dropped. They must equal those of the netlist.
+  design=(-Wno-PINNOTFOUND -f "$folder/sources.f" "$folder/$unit.v")
 else
   design=("$netlist")
 fi
