@@ -32,7 +32,7 @@ PNR_PARAMS_verify  = CHANNELS=32 CODE_CHIPS=10230 FFT_POINTS=65536
 # Core utilization in percent, lower where macros take most of the die or
 # where the ports need a longer edge
 PNR_UTIL_DEFAULT   = 55
-PNR_UTIL_fft       = 30
+PNR_UTIL_fft       = 50
 PNR_UTIL_lane      = 45
 PNR_UTIL_regs      = 45
 PNR_UTIL_dma       = 35
