@@ -215,7 +215,9 @@ proves the routed netlist equal to the unit's RTL, macros compared at their
 pins.
 
 Every figure below was measured by `make pnr-<unit>` and `make
-equiv-<unit>` on the RTL of this tree. Cells are standard cells after routing,
+equiv-<unit>` on the RTL of this tree. Where the equivalence column reads "not
+finished", the check was still running when the table was written, and it
+counts as no proof. Cells are standard cells after routing,
 without tap and fill cells. Area counts standard cells and macros. Slacks are in
 ps.
 
@@ -227,6 +229,8 @@ ps.
 | peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | `make pnr-peak equiv-peak` |
 | DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | `make pnr-dma equiv-dma` |
 | replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | `make pnr-replica equiv-replica` |
+| correlator lane with code memory | `mls_lane` | 126,924 | 49 | 53,378 | **-7.9** | 416.7 | 15.2 | 6.8 | 0 | not finished | `make pnr-lane equiv-lane` |
+| register block | `mls_regs` | 117,768 | 1 | 14,901 | 597.1 | 1,175.9 | 26.7 | **-55.2** | 0 | not finished | `make pnr-regs equiv-regs` |
 
 The loop engine (`mls_loop`, about 81,000 cells in synthesis), the
 verification unit (`mls_verify`, about 306,000 cells) and the FFT engine with
@@ -237,14 +241,15 @@ times of the flow's log), so these three did
 not fit in the time. Their config entries are in place, and `make pnr-loop`,
 `make pnr-verify` and `make pnr-fft` run them.
 
-The lane (`mls_lane`, one of the two, with its code memory) and the register
-block (`mls_regs`) were still in the router when these figures were written.
+The lane (`LANE=0`, 16 slots) and the register block miss, after one attempt
+each, and are listed with their figures in the known issues. Every net of
+both is routed with no DRC violation.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
-| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | not finished: the build was still compiling when these figures were written |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | fails (known): correlator records, channel states and loop-engine events equal the model's, but 928 measurement records are written against 116 expected, and record 4 differs |
 | `gate-reset` | whole r1k block from synthesis (927,412 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | fails (known): `o_m_wlast` stays unknown, every other control output is known from the second core edge in reset |
 | `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
 
@@ -260,6 +265,22 @@ but do not fail it.
   because `w_last_r` in `mls_dma_axi_wr` has no reset and is loaded from the
   beat count of a burst that has not started. Every other AXI valid, ready
   and response code and `o_irq` is known from the second core edge in reset.
+- The lane misses setup at WC by 7.9 ps (`make pnr-lane`, one attempt). The
+  path runs from `i_chan_cfg[2049]` to `o_cr_ready[1]` through the code
+  memory's read grant, which is combinational from the port to the port, and
+  it loses a further 182 ps to the spread of the clock tree's latency between
+  the corners (LPN-0102). The flow's own report, timed between registers,
+  gives +60.2 ps.
+- The register block misses hold at BC by 55.2 ps (`make pnr-regs`, one
+  attempt). The flow's own report gives -16.9 ps from
+  `u_chan.seq_channel_r[3]` to the address of the `u_start_ram` macro.
+- `gate-top-fe` fails (marked known in `dv/tb/gate/tests.txt`). With the
+  routed front-end port in both bands, `track_l1c` seed 16 matches the model in
+  its correlator records, channel states and loop-engine events, but writes 928 measurement records where the
+  model gives 116, and record 4 differs.The same test on
+  the RTL of this tree had not finished when this was written, so it is not
+  yet known whether the netlist or the RTL of this tree causes the
+  difference.
 - The top-level test on the whole synthesized r1k netlist (`make gate-top`)
   was not run. The netlist holds 927,412 cells, and its Verilator build had
   taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
