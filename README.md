@@ -215,9 +215,7 @@ proves the routed netlist equal to the unit's RTL, macros compared at their
 pins.
 
 Every figure below was measured by `make pnr-<unit>` and `make
-equiv-<unit>` on the RTL of this tree. Where the equivalence column reads "not
-finished", the check was still running when the table was written, and it
-counts as no proof. Cells are standard cells after routing,
+equiv-<unit>` on the RTL of this tree.  Cells are standard cells after routing,
 without tap and fill cells. Area counts standard cells and macros. Slacks are in
 ps.
 
@@ -229,8 +227,8 @@ ps.
 | peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | `make pnr-peak equiv-peak` |
 | DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | `make pnr-dma equiv-dma` |
 | replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | `make pnr-replica equiv-replica` |
-| correlator lane with code memory | `mls_lane` | 126,924 | 49 | 53,378 | **-7.9** | 416.7 | 15.2 | 6.8 | 0 | not finished | `make pnr-lane equiv-lane` |
-| register block | `mls_regs` | 117,768 | 1 | 14,901 | 597.1 | 1,175.9 | 26.7 | **-55.2** | 0 | not finished | `make pnr-regs equiv-regs` |
+| correlator lane with code memory | `mls_lane` | 126,924 | 49 | 53,378 | **-7.9** | 416.7 | 15.2 | 6.8 | 0 | proved | `make pnr-lane equiv-lane` |
+| register block | `mls_regs` | 117,768 | 1 | 14,901 | 597.1 | 1,175.9 | 26.7 | **-55.2** | 0 | proved | `make pnr-regs equiv-regs` |
 
 The loop engine (`mls_loop`, about 81,000 cells in synthesis), the
 verification unit (`mls_verify`, about 306,000 cells) and the FFT engine with
