@@ -215,7 +215,7 @@ proves the routed netlist equal to the unit's RTL, macros compared at their
 pins.
 
 Every figure below was measured by `make pnr-<unit>` and `make
-equiv-<unit>` on the RTL of this tree.  Cells are standard cells after routing,
+equiv-<unit>` on the RTL of this tree. Cells are standard cells after routing,
 without tap and fill cells. Area counts standard cells and macros. Slacks are in
 ps.
 
@@ -275,10 +275,12 @@ but do not fail it.
 - `gate-top-fe` fails (marked known in `dv/tb/gate/tests.txt`). With the
   routed front-end port in both bands, `track_l1c` seed 16 matches the model in
   its correlator records, channel states and loop-engine events, but writes 928 measurement records where the
-  model gives 116, and record 4 differs.The same test on
-  the RTL of this tree had not finished when this was written, so it is not
-  yet known whether the netlist or the RTL of this tree causes the
-  difference.
+  model gives 116, and record 4 differs.The same test
+  on the RTL of this tree passes with 116 records (`dv/tb/top/run.sh
+  track_l1c 16 r1k`), and the routed netlist is proved equal to the RTL of
+  the port from any power-up state, so the cause is not yet found. The
+  harness's handling of the netlist (its cell models, power-up values and the
+  dropped parameter override) is the first suspect.
 - The top-level test on the whole synthesized r1k netlist (`make gate-top`)
   was not run. The netlist holds 927,412 cells, and its Verilator build had
   taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
