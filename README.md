@@ -274,11 +274,12 @@ but do not fail it.
   `u_chan.seq_channel_r[3]` to the address of the `u_start_ram` macro.
 - `gate-top-fe` fails (marked known in `dv/tb/gate/tests.txt`). With the
   routed front-end port in both bands, `track_l1c` seed 16 matches the model in
-  its correlator records, channel states and loop-engine events, but writes 928 measurement records where the
-  model gives 116, and record 4 differs.The same test
-  on the RTL of this tree passes with 116 records (`dv/tb/top/run.sh
-  track_l1c 16 r1k`), and the routed netlist is proved equal to the RTL of
-  the port from any power-up state, so the cause is not yet found. The
+  its correlator records, channel states and loop-engine events, but writes
+  928 measurement records where the model gives 116, and record 4 differs.
+  The same test on the RTL of this tree passes with 116 records
+  (`dv/tb/top/run.sh track_l1c 16 r1k`), and every power-up state of the
+  routed netlist is proved to act as some power-up state of the port's RTL,
+  so the cause is not yet found. The
   harness's handling of the netlist (its cell models, power-up values and the
   dropped parameter override) is the first suspect.
 - The top-level test on the whole synthesized r1k netlist (`make gate-top`)
