@@ -72,6 +72,10 @@ make cl-window-full  # CL jobs across their window on a 20 ms dwell, l10k build 
 make recovery      # the recovery target on the l10k build (outside CI, CPU hours per scenario)
 make recovery-model  # the same ten scenarios on the reference model only
 make synth         # synthesis and timing of the default build (see syn/README.rst)
+make pnr           # place and route of the default build, unit by unit (outside CI)
+make pnr-<unit>    # one unit, for example make pnr-timebase
+make equiv         # each routed unit netlist proved equal to its RTL
+make gate-sim      # gate-level tests of dv/tb/gate/tests.txt
 ```
 
 `make recovery` runs its scenarios on `JOBS` processes (all cores by default)
@@ -196,6 +200,69 @@ table (`make mutants`) holds 30 deliberate one-line faults. M24 and M18 are
 proved equivalent, M04 and M07 are waived with their reasons in
 `dv/mutants/survivors.tsv`, and the other 26 are killed.
 
+## Place and route
+
+The default build has about 786,000 cells, and on a shared 8-core machine the
+flow takes several minutes for every 10,000 cells, so the whole block is not
+laid out at once. `make pnr` synthesizes, places and routes it unit by unit
+on ASAP7 under the stock OpenROAD flow instead. Each unit is its own top with
+the parameters of the default build, and every unit is laid out from the same
+config (`syn/pnr/config.mk`) and SDC (`syn/pnr/constraint.sdc`). Both
+front-end ports are one module with the same parameters, so the port is laid
+out once (`fe`). The SRAM and register-file macros of the RAM wrappers are
+placed as macros. The tool commands of each step are in `tools/`.
+
+The core clock is 2,777 ps and the sample clock of the front-end port 61,095
+ps. Every port has a maximum delay of 30% of its clock period and a minimum of
+20 ps (1 ns on the sample inputs), given on a virtual copy of the clock that
+follows the unit's own clock tree. This budget holds where the neighbouring
+unit drives or receives the port from a register. A path through logic in two
+units is not covered by these runs.
+
+A unit passes `syn/pnr/check.py` when every net is routed, the router reports
+no DRC violation, and no setup or hold slack is negative at the WC (SS, 0.63 V,
+100 C) or the BC (FF, 0.77 V, 25 C) corner, timed on the extracted
+parasitics of the finished layout (`syn/pnr/corners.tcl`). `make equiv` then
+proves the routed netlist equal to the unit's RTL, macros compared at their
+pins.
+
+Every figure below was measured by `make pnr-<unit>` and `make
+equiv-<unit>` on the RTL of this tree. Cells are standard cells after routing,
+without tap and fill cells. Area counts standard cells and macros. Slacks are in
+ps.
+
+| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | make target |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| front-end port | `mls_fe_port` | 10,106 | 0 | 1,406 | 315.5 | 679.6 | 34.2 | 10.3 | 0 | proved | `make pnr-fe equiv-fe` |
+| time base with snapshot | `mls_timebase` | 13,461 | 8 | 2,363 | 47.8 | 668.2 | 9.2 | 4.8 | 0 | proved | `make pnr-timebase equiv-timebase` |
+| capture | `mls_acq_capture` | 3,184 | 0 | 413 | 151.1 | 1,011.6 | 23.2 | 7.3 | 0 | proved | `make pnr-capture equiv-capture` |
+| peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | `make pnr-peak equiv-peak` |
+| DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | `make pnr-dma equiv-dma` |
+| replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | `make pnr-replica equiv-replica` |
+| correlator lane with code memory | `mls_lane` | 126,924 | 49 | 53,378 | **-7.9** | 416.7 | 15.2 | 6.8 | 0 | proved | `make pnr-lane equiv-lane` |
+| register block | `mls_regs` | 117,768 | 1 | 14,901 | 597.1 | 1,175.9 | 26.7 | **-55.2** | 0 | proved | `make pnr-regs equiv-regs` |
+
+The loop engine (`mls_loop`, about 81,000 cells in synthesis), the
+verification unit (`mls_verify`, about 306,000 cells) and the FFT engine with
+its 128 SRAM macros (`mls_fft`) were not laid out. The machine was shared by
+eight engineers and long runs, with a load of about 28 on 8 cores, and the
+layouts above took 4 to 37 minutes each on one or two cores (summed stage
+times of the flow's log), so these three did
+not fit in the time. Their config entries are in place, and `make pnr-loop`,
+`make pnr-verify` and `make pnr-fft` run them.
+
+The lane (`LANE=0`, 16 slots) and the register block miss, after one attempt
+each, and are listed with their figures in the known issues. Every net of
+both is routed with no DRC violation.
+
+Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
+
+| target | netlist | result |
+| --- | --- | --- |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | fails (known): correlator records, channel states and loop-engine events equal the model's, but 928 measurement records are written against 116 expected, and record 4 differs |
+| `gate-reset` | whole r1k block from synthesis (927,412 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | fails (known): `o_m_wlast` stays unknown, every other control output is known from the second core edge in reset |
+| `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
+
 ## Known issues
 
 Every item is a line and a reason. Tests marked as known issues in
@@ -246,11 +313,43 @@ but do not fail it.
   with the settings changed, and the test in the project is unchanged. The
   reacquisition cells are a quarter chip apart, which may leave the load
   outside the pull-in range of the narrower arms. This was not measured.
-- The loop engine retries a failed handover and keeps a handover in flight
-  per target until the verification unit reports the end of the task, but
-  the verification unit does not drive that report yet (it is tied to 0). A
-  target is therefore asked for once, and never again, until the report is
-  built.
+- `gate-reset` fails (marked known in `dv/tb/gate/tests.txt`). The synthesized
+  r1k block, reset from unknown state with the host and memory idle, drives
+  `o_m_wlast` unknown through the whole reset and the 64 cycles after it,
+  because `w_last_r` in `mls_dma_axi_wr` has no reset and is loaded from the
+  beat count of a burst that has not started. Every other AXI valid, ready
+  and response code and `o_irq` is known from the second core edge in reset.
+- The lane misses setup at WC by 7.9 ps (`make pnr-lane`, one attempt). The
+  path runs from `i_chan_cfg[2049]` to `o_cr_ready[1]` through the code
+  memory's read grant, which is combinational from the port to the port, and
+  it loses a further 182 ps to the spread of the clock tree's latency between
+  the corners (LPN-0102). The flow's own report, timed between registers,
+  gives +60.2 ps.
+- The register block misses hold at BC by 55.2 ps (`make pnr-regs`, one
+  attempt). The flow's own report gives -16.9 ps from
+  `u_chan.seq_channel_r[3]` to the address of the `u_start_ram` macro.
+- `gate-top-fe` fails (marked known in `dv/tb/gate/tests.txt`). With the
+  routed front-end port in both bands, `track_l1c` seed 16 matches the model in
+  its correlator records, channel states and loop-engine events, but writes
+  928 measurement records where the model gives 116, and record 4 differs.
+  The same test on the RTL of this tree passes with 116 records
+  (`dv/tb/top/run.sh track_l1c 16 r1k`), and every power-up state of the
+  routed netlist is proved to act as some power-up state of the port's RTL,
+  so the cause is not yet found. The
+  harness's handling of the netlist (its cell models, power-up values and the
+  dropped parameter override) is the first suspect.
+- The top-level test on the whole synthesized r1k netlist (`make gate-top`)
+  was not run. The netlist holds 927,412 cells, and its Verilator build had
+  taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
+  shared machine when it was stopped. The test runs on the routed front-end
+  port beside the RTL of the other units instead (`gate-top-fe`).
+- The loop engine, the verification unit and the FFT engine were not laid
+  out, for lack of time on the shared machine (see Place and route).
+- The port budgets of the unit layouts hold for registered drivers and
+  receivers. A path through logic in two units, such as the lane's code-read
+  ready, which follows the readers' requests in the same cycle, is only
+  checked by the unit's own port-to-port budget (30% of the period at each
+  end).
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. A run
   of `sync_all` on seeds 1 to 40 of the c32 build (RTL of commit 89ef9b0)
