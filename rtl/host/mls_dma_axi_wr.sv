@@ -267,17 +267,19 @@ module mls_dma_axi_wr
   end
 
   // W CHANNEL
+  // WLAST is a control output, so it is reset and held low outside a burst.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
+      w_last_r  <= 1'b0;
     end else begin
       w_valid_r <= w_active_nxt && (buf_count_nxt != '0);
+      w_last_r  <= w_active_nxt && (w_beat_nxt == w_len_nxt);
     end
   end
 
   always_ff @(posedge i_clk) begin
     w_data_r <= word_nxt[64*w_beat_nxt[1:0]+:64];
-    w_last_r <= (w_beat_nxt == w_len_nxt);
   end
 
   assign o_m_wvalid = w_valid_r;
