@@ -248,6 +248,7 @@ struct Dump {
   std::array<int64_t, 12> acc{};  // VE, E, P, L, VL, D; I then Q
   bool bad = false;
   bool parity = false;
+  bool reload = false;  // a code reload of the channel was pending
   bool saturated = false;
   uint32_t chip = 0;
   uint32_t epoch = 0;
@@ -401,6 +402,7 @@ struct LoopSettings {
   unsigned bump_limit = 0;
   unsigned sync_mismatch = 2;
   uint32_t update_delay = 400;
+  unsigned handover_retry = 0;  // L1C dumps from a failed handover to its retry
 };
 
 // LOOP ARITHMETIC
@@ -495,6 +497,10 @@ struct TrackStart {
   uint32_t cl_count = 0;  // L2C only
 };
 
+// Source of a state load. A start command changes the loop engine's state when it is served,
+// every other kind when the lane reports the load applied.
+enum class LoadKind { kStart, kConfirm, kHandover, kReacq };
+
 using CorrRecord = std::array<uint64_t, 16>;
 using MeasRecord = std::array<uint64_t, 8>;
 using EventRecord = std::array<uint64_t, 16>;
@@ -506,14 +512,18 @@ class TrackModel {
   void add_channel(unsigned channel, const ChannelConfig& config, const ChannelCode& code, unsigned profile);
   // A start command served with the given stamp.
   void start(unsigned channel, uint64_t stamp, const TrackStart& start);
-  // A state load from the verification unit, posted with its own apply sample.
-  void load(unsigned channel, uint64_t apply, const ChannelState& phase, bool reacq = false);
+  // A state load from the verification unit, served before sample T and posted with its own
+  // apply sample. A load that the lane refuses passes refused_at, the T of the lane's report.
+  void load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind = LoadKind::kConfirm,
+            uint64_t refused_at = 0);
+  // End of a handover task of the target, reported before sample T.
+  void handover_end(unsigned target, bool loaded);
   // A shadow set committed with the given stamp.
   void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config);
   void set_snapshots(uint64_t epoch, uint32_t period);
-  // Bad and parity flags that the lane reports for a dump after a parity error.
-  void mark_dump(unsigned channel, uint64_t sample, bool bad, bool parity) {
-    marked_dumps_.emplace(channel, std::make_tuple(sample, bad, parity));
+  // Bad, parity and reload flags that the lane reports for a dump after a parity error.
+  void mark_dump(unsigned channel, uint64_t sample, bool bad, bool parity, bool reload = false) {
+    marked_dumps_.emplace(channel, std::make_tuple(sample, bad, parity, reload));
   }
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
@@ -524,6 +534,8 @@ class TrackModel {
   std::vector<MeasRecord> meas_records;
   std::vector<EventRecord> events;
   unsigned requests = 0;  // reacquisition requests raised
+  unsigned cmd_drops = 0;  // state loads dropped by the loop engine
+  unsigned refusals = 0;   // state loads refused by the lane
   std::vector<ReacqRequest> request_log;
   unsigned state(unsigned channel) const;
   struct Bump {
@@ -537,6 +549,7 @@ class TrackModel {
     uint64_t sample;  // dump of the paired channel that raised EV_TRACK
     ChannelState estimate;
     bool abort;  // an abort of the target rather than a request
+    bool retry = false;
   };
   std::vector<Handover> handovers;
 
@@ -545,6 +558,7 @@ class TrackModel {
   void snapshot(uint64_t time);
   void serve_dump(unsigned index, const Dump& dump);
   void handover_requests(unsigned index, unsigned before, uint64_t sample);
+  void engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind);
 
   Build build_;
   uint64_t tmboc_mask_;
@@ -556,7 +570,7 @@ class TrackModel {
     ChannelConfig config;
   };
   std::vector<Commit> commits_;
-  std::multimap<unsigned, std::tuple<uint64_t, bool, bool>> marked_dumps_;
+  std::multimap<unsigned, std::tuple<uint64_t, bool, bool, bool>> marked_dumps_;
   bool snap_enable_ = false;
   uint64_t snap_next_ = 0;
   uint32_t snap_period_ = 0;

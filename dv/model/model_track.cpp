@@ -22,6 +22,7 @@ constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kEventTrack = 0x13;
 constexpr unsigned kEventSync = 0x10;
+constexpr unsigned kEventLoadLate = 0x05;
 constexpr unsigned kArms = 6;
 constexpr unsigned kCordicSteps = 20;
 
@@ -136,6 +137,8 @@ struct TrackModel::Channel {
     bool invert = false;
     bool has_shift = false;
     unsigned shift = 0;
+    LoadKind kind = LoadKind::kStart;
+    uint64_t refused_at = 0;  // T of the lane's refusal, 0 when applied
   };
   std::optional<Update> pending;
 
@@ -173,7 +176,9 @@ struct TrackModel::Channel {
   bool invert = false;
   unsigned shift = 0;
   std::optional<SyncMatch> match;
-  bool handover_mark = false;
+  bool handover_mark = false;  // a handover of this target is in flight
+  bool retry_waiting = false;
+  unsigned retry_dumps = 0;  // dumps of the paired channel since the failed handover
 };
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
@@ -203,17 +208,49 @@ void TrackModel::start(unsigned channel, uint64_t stamp, const TrackStart& start
   phase.code_frac = start.code_frac;
   phase.code_rate = start.code_rate;
   phase.cl_count = start.cl_count;
-  load(channel, stamp + settings_.update_delay, phase);
+  load(channel, stamp + settings_.update_delay, phase, LoadKind::kStart);
 }
 
 unsigned TrackModel::state(unsigned channel) const { return channels_.at(channel)->state; }
 
-void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase, bool reacq) {
+void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind,
+                      uint64_t refused_at) {
   Channel& c = *channels_.at(channel);
-  const bool keep_episode = reacq && c.episode;
-  c.handover_mark = false;
 
-  // LOOP ENGINE
+  // SERVED BY THE LOOP ENGINE
+  const bool dropped = c.state == kError || (kind == LoadKind::kReacq && c.state != kReacq) ||
+                       (kind == LoadKind::kHandover && !c.handover_mark);
+  if (dropped) {
+    cmd_drops++;
+    return;
+  }
+  if (kind == LoadKind::kStart) engine_load(channel, apply, phase, kind);
+  c.load_pending = true;
+  c.load_sample = apply;
+  c.dump_since_load = false;
+
+  // POSTED LOAD
+  Channel::Update update;
+  update.apply = apply;
+  update.set_rates = true;
+  update.carr_rate = phase.carr_rate;
+  update.code_rate = phase.code_rate;
+  update.load = true;
+  update.phase = phase;
+  update.phase.cl_history = false;
+  update.state = kPullIn;
+  update.kind = kind;
+  update.refused_at = kind == LoadKind::kStart ? 0 : refused_at;
+  c.pending = update;
+}
+
+// Loop-engine side of a state load: at the service of a start command, otherwise at the
+// lane's applied report.
+void TrackModel::engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind) {
+  Channel& c = *channels_.at(channel);
+  const bool keep_episode = kind == LoadKind::kReacq && c.episode;
+  c.handover_mark = false;
+  c.retry_waiting = false;
   c.state = kPullIn;
   c.counter = 0;
   c.w = static_cast<int32_t>(phase.carr_rate);
@@ -232,21 +269,17 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   c.sign_count = 0;
   c.synced = false;
   c.match.reset();
-  c.load_pending = true;
-  c.load_sample = apply;
-  c.dump_since_load = false;
+  (void)apply;
+}
 
-  // POSTED LOAD
-  Channel::Update update;
-  update.apply = apply;
-  update.set_rates = true;
-  update.carr_rate = phase.carr_rate;
-  update.code_rate = phase.code_rate;
-  update.load = true;
-  update.phase = phase;
-  update.phase.cl_history = false;
-  update.state = kPullIn;
-  c.pending = update;
+void TrackModel::handover_end(unsigned target, bool loaded) {
+  Channel& c = *channels_.at(target);
+  if (loaded || !c.handover_mark) return;
+  c.handover_mark = false;
+  const Channel* paired = channels_.at(c.config.paired).get();
+  if (paired == nullptr || paired->state != kTrack) return;
+  c.retry_waiting = true;
+  c.retry_dumps = 0;
 }
 
 void TrackModel::reload_failed(unsigned channel, uint64_t time) {
@@ -260,6 +293,8 @@ void TrackModel::reload_failed(unsigned channel, uint64_t time) {
   c.sign_count = 0;
   c.synced = false;
   c.match.reset();
+  c.handover_mark = false;
+  c.retry_waiting = false;
   Channel::Update update;
   update.apply = time + settings_.update_delay;
   update.state = kError;
@@ -293,7 +328,11 @@ void TrackModel::snapshot(uint64_t time) {
       record[0] |= uint64_t{c->applied_state} << 16 | uint64_t{valid} << 24 | uint64_t{c->discontinuous} << 25 |
                    uint64_t{c->phase.sync} << 26 | uint64_t{c->slip_since_measurement} << 27;
       record[2] = (c->phase.code_frac >> 16) | uint64_t{c->phase.chip & 0x7FFFu} << 16 | uint64_t{c->phase.epoch} << 32;
-      record[3] = (c->phase.carr_frac >> 16) | low32(c->phase.carr_cycles) << 16;
+      // At inverted polarity the NCO runs half a cycle from the true carrier, which the
+      // report takes out.
+      uint64_t carrier = uint64_t{static_cast<uint32_t>(c->phase.carr_cycles)} << 32 | c->phase.carr_frac;
+      if (c->phase.sync && c->phase.sec_invert) carrier -= uint64_t{1} << 31;
+      record[3] = (static_cast<uint32_t>(carrier) >> 16) | (carrier >> 32) << 16;
       record[4] = c->phase.carr_rate | uint64_t{c->phase.code_rate} << 32;
       c->discontinuous = false;
       c->slip_since_measurement = false;
@@ -325,6 +364,19 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     Channel& c = *entry;
     const Channel::Update update = *c.pending;
     c.pending.reset();
+
+    // A refused load leaves the lane and the loop engine as they were
+    if (update.load && update.refused_at != 0) {
+      refusals++;
+      EventRecord e{};
+      const unsigned half = build_.channels / 2;
+      e[0] = 0x03 | uint64_t{c.index} << 8 | uint64_t{kEventLoadLate} << 16;
+      e[1] = update.refused_at;
+      e[2] = uint64_t{c.index / half} | uint64_t{c.index % half} << 32;
+      events.push_back(e);
+      continue;
+    }
+    if (update.load && update.kind != LoadKind::kStart) engine_load(c.index, update.apply, update.phase, update.kind);
     if (update.load) {
       c.phase = update.phase;
       c.acc.fill(0);
@@ -412,6 +464,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       if (std::get<0>(entry->second) != time) continue;
       dump.bad = dump.bad || std::get<1>(entry->second);
       dump.parity = std::get<2>(entry->second);
+      dump.reload = std::get<3>(entry->second);
     }
     dump.saturated = c.integration_saturated;
     dump.chip = c.phase.chip;
@@ -419,7 +472,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     c.acc.fill(0);
     c.integration_bad = false;
     c.integration_saturated = false;
-    c.last_dump_good = !dump.bad && !dump.parity;
+    c.last_dump_good = !dump.bad && !dump.parity && !dump.reload;
     dumps.emplace_back(c.index, dump);
 
     // Shadow set at the first boundary after its stamp
@@ -439,12 +492,26 @@ void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sam
   if (q.config.signal != 0) return;
   const bool tracked = before != kTrack && q.state == kTrack;
   const bool left = before == kTrack && q.state != kTrack;
+  const bool stays = before == kTrack && q.state == kTrack;
+  const unsigned interval = std::max(1u, settings_.handover_retry);
   for (auto& entry : channels_) {
     if (!entry || entry->config.signal != 1 || !entry->config.auto_handover || entry->config.paired != index) continue;
     Channel& target = *entry;
-    if (tracked && (target.state == kIdle || target.state == kLost)) {
+    const bool free = target.state == kIdle || target.state == kLost;
+
+    // RETRY AFTER A FAILED HANDOVER
+    bool retry = false;
+    if (stays && target.retry_waiting && ++target.retry_dumps >= interval) {
+      target.retry_waiting = false;
+      retry = free;
+    }
+    if (!stays) target.retry_waiting = false;
+
+    if ((tracked || retry) && free && !target.handover_mark) {
       target.handover_mark = true;
-      handovers.push_back(Handover{target.index, sample, q.phase, false});
+      Handover request{target.index, sample, q.phase, false};
+      request.retry = retry;
+      handovers.push_back(request);
     }
     if (left && target.handover_mark) {
       target.handover_mark = false;
@@ -485,8 +552,10 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   const int32_t q = sat32(multiply_wide(cosine, cosine, 29) - (int64_t{1} << 30));
   d.pli = static_cast<int32_t>(std::min<int64_t>((int64_t{q} + (1 << 14)) >> 15, 32767));
 
-  const bool good = !dump.bad && !dump.parity;
-  const bool faulted = dump.bad && !dump.parity;
+  // A parity-marked read or a pending reload is no front-end fault. Such a dump is discarded.
+  const bool discarded = dump.parity || dump.reload;
+  const bool good = !dump.bad && !discarded;
+  const bool faulted = dump.bad && !discarded;
   const unsigned before = c.state;
   bool post = false;
   bool set_rates = false;
@@ -525,7 +594,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   const bool returns = static_cast<uint32_t>(d.prompt) >= settings_.prompt_min;
   const unsigned lock_target = std::max(1u, settings_.lock_dumps);
   const unsigned loss_target = std::max(1u, settings_.loss_dumps);
-  const bool recovering = before == kCoast || before == kReacq || (before == kPullIn && c.episode);
+  const bool recovering = !discarded && (before == kCoast || before == kReacq || before == kPullIn);
   if (recovering) c.steps = std::min(c.steps + 1, 65535u);
   auto change = [&](unsigned next) {
     c.state = next;
@@ -548,7 +617,9 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   };
 
-  if (before == kPullIn) {
+  if (discarded) {
+    // no state, counter or filter change and no update
+  } else if (before == kPullIn) {
     bool locked = false;
     if (good) {
       post = set_rates = true;
@@ -567,7 +638,14 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       }
     }
     if (faulted) c.counter = 0;
-    if (recovering && !locked && c.steps >= std::max(1u, settings_.pullin_limit)) give_up_or_ask();
+    // Every entry into PULL_IN starts the limit. Outside an episode the limit opens one.
+    if (!locked && c.steps >= std::max(1u, settings_.pullin_limit)) {
+      if (!c.episode) {
+        c.episode = true;
+        c.attempts = 0;
+      }
+      give_up_or_ask();
+    }
   } else if (before == kTrack && faulted) {
     change(kPullIn);
   } else if (before == kTrack && good) {
@@ -675,7 +753,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   // CORRELATOR RECORD
   CorrRecord record{};
   record[0] = 0x02 | uint64_t{index} << 8 | uint64_t{c.state} << 16 | uint64_t{dump.bad} << 24 | uint64_t{dump.parity} << 25 |
-              uint64_t{dump.saturated} << 26 | uint64_t{sync} << 27;
+              uint64_t{dump.saturated} << 26 | uint64_t{sync} << 27 |
+              uint64_t{dump.reload} << 28;
   record[1] = dump.sample;
   for (unsigned arm = 0; arm < kArms; arm++) record[2 + arm] = low32(acc[arm]) | low32(acc[arm + kArms]) << 32;
   record[8] = low32(d.pll) | low32(d.fll) << 32;

@@ -495,7 +495,7 @@ EpisodeModel run_episode_model(Harness& h, const EpisodePlan& plan, const mls::S
   reacq.update_delay = delay;
   for (uint64_t time = run.stamps.front(); time <= run.last_time; time++) {
     for (auto entry = loads.find(time); entry != loads.end() && entry->first == time; ++entry) {
-      track.load(entry->second.first, entry->second.second.apply, entry->second.second.load, true);
+      track.load(entry->second.first, entry->second.second.apply, entry->second.second.load, mls::LoadKind::kReacq);
     }
     const mls::Sample sample = source.at(time);
     track.step(scenario.config.band == 0 ? sample : mls::Sample{}, scenario.config.band == 1 ? sample : mls::Sample{},
