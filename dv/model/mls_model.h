@@ -402,7 +402,7 @@ struct LoopSettings {
   unsigned bump_limit = 0;
   unsigned sync_mismatch = 2;
   uint32_t update_delay = 400;
-  unsigned handover_retry = 0;  // L1C dumps from a failed handover to its retry
+  unsigned handover_retry = 50;  // L1C dumps from a failed handover to its retry
 };
 
 // LOOP ARITHMETIC
@@ -452,7 +452,8 @@ struct SyncMatch {
 SyncMatch match_secondary(uint32_t window, unsigned last_index, const std::vector<uint8_t>& table, unsigned length,
                           unsigned limit);
 
-// Reacquisition request of the loop engine: the dump's channel, sample and phase after it.
+// Reacquisition request of the loop engine: the dump's channel and phase after it, stated at
+// the dump sample plus one.
 struct ReacqRequest {
   unsigned channel = 0;
   uint64_t sample = 0;
@@ -497,8 +498,8 @@ struct TrackStart {
   uint32_t cl_count = 0;  // L2C only
 };
 
-// Source of a state load. A start command changes the loop engine's state when it is served,
-// every other kind when the lane reports the load applied.
+// Source of a state load. Every kind changes the loop engine's channel at the lane's applied
+// report.
 enum class LoadKind { kStart, kConfirm, kHandover, kReacq };
 
 using CorrRecord = std::array<uint64_t, 16>;
@@ -521,6 +522,8 @@ class TrackModel {
   // A shadow set committed with the given stamp.
   void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config);
   void set_snapshots(uint64_t epoch, uint32_t period);
+  // UPDATE_DELAY written before sample T, for the dumps of T on.
+  void set_update_delay(uint32_t delay) { settings_.update_delay = delay; }
   // Bad, parity and reload flags that the lane reports for a dump after a parity error.
   void mark_dump(unsigned channel, uint64_t sample, bool bad, bool parity, bool reload = false) {
     marked_dumps_.emplace(channel, std::make_tuple(sample, bad, parity, reload));
@@ -546,7 +549,7 @@ class TrackModel {
   std::vector<Bump> bumps;
   struct Handover {
     unsigned target;
-    uint64_t sample;  // dump of the paired channel that raised EV_TRACK
+    uint64_t sample;  // estimate sample, one after the dump of the paired channel
     ChannelState estimate;
     bool abort;  // an abort of the target rather than a request
     bool retry = false;

@@ -79,11 +79,10 @@ struct CodePoint {
   uint32_t epoch = 0;
 };
 
-// Code phase of the estimate at a sample and an offset in sixteenths of a chip. The estimate
-// holds the phase after its dump sample, which is the phase at the next sample.
+// Code phase of the estimate at a sample and an offset in sixteenths of a chip.
 CodePoint code_at(const ReacqRequest& request, uint32_t period, uint64_t time, int sixteenths) {
   const ChannelState& e = request.phase;
-  const __int128 elapsed = static_cast<__int128>(time) - static_cast<__int128>(request.sample) - 1;
+  const __int128 elapsed = static_cast<__int128>(time) - static_cast<__int128>(request.sample);
   const __int128 q = ((static_cast<__int128>(e.epoch) * period + e.chip) << 32) + e.code_frac +
                      static_cast<__int128>(e.code_rate) * elapsed + (static_cast<__int128>(sixteenths) << 28);
   const __int128 chips = q >> 32;
@@ -95,7 +94,7 @@ CodePoint code_at(const ReacqRequest& request, uint32_t period, uint64_t time, i
 }
 
 uint64_t carrier_at(const ReacqRequest& request, uint32_t rate, uint64_t time) {
-  const int64_t elapsed = static_cast<int64_t>(time - request.sample) - 1;
+  const int64_t elapsed = static_cast<int64_t>(time - request.sample);
   const uint64_t start = static_cast<uint64_t>(static_cast<uint32_t>(request.phase.carr_cycles)) << 32 | request.phase.carr_frac;
   return start + static_cast<uint64_t>(int64_t{static_cast<int32_t>(rate)} * elapsed);
 }

@@ -162,9 +162,9 @@ struct TrackModel::Channel {
   bool episode = false;
   unsigned attempts = 0;
   unsigned steps = 0;  // kept dumps of the current recovery step
-  bool load_pending = false;
+  bool load_posted = false;  // posted to the lane, no report yet
+  bool after_load = false;   // applied, no dump kept since
   uint64_t load_sample = 0;
-  bool dump_since_load = false;
   uint64_t previous_dump = 0;
   BumpJump bump;
 
@@ -176,7 +176,8 @@ struct TrackModel::Channel {
   bool invert = false;
   unsigned shift = 0;
   std::optional<SyncMatch> match;
-  bool handover_mark = false;  // a handover of this target is in flight
+  bool handover_mark = false;  // a handover may still hand a load
+  bool in_flight = false;      // from the request to the end report
   bool retry_waiting = false;
   unsigned retry_dumps = 0;  // dumps of the paired channel since the failed handover
 };
@@ -224,10 +225,7 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
     cmd_drops++;
     return;
   }
-  if (kind == LoadKind::kStart) engine_load(channel, apply, phase, kind);
-  c.load_pending = true;
-  c.load_sample = apply;
-  c.dump_since_load = false;
+  c.load_posted = true;
 
   // POSTED LOAD
   Channel::Update update;
@@ -240,7 +238,7 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   update.phase.cl_history = false;
   update.state = kPullIn;
   update.kind = kind;
-  update.refused_at = kind == LoadKind::kStart ? 0 : refused_at;
+  update.refused_at = refused_at;
   c.pending = update;
 }
 
@@ -249,8 +247,12 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
 void TrackModel::engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind) {
   Channel& c = *channels_.at(channel);
   const bool keep_episode = kind == LoadKind::kReacq && c.episode;
+  const unsigned before = c.state;
   c.handover_mark = false;
   c.retry_waiting = false;
+  c.load_posted = false;
+  c.after_load = true;
+  c.load_sample = apply;
   c.state = kPullIn;
   c.counter = 0;
   c.w = static_cast<int32_t>(phase.carr_rate);
@@ -269,15 +271,16 @@ void TrackModel::engine_load(unsigned channel, uint64_t apply, const ChannelStat
   c.sign_count = 0;
   c.synced = false;
   c.match.reset();
-  (void)apply;
+  handover_requests(channel, before, apply);
 }
 
 void TrackModel::handover_end(unsigned target, bool loaded) {
   Channel& c = *channels_.at(target);
-  if (loaded || !c.handover_mark) return;
+  c.in_flight = false;
+  if (loaded) return;
   c.handover_mark = false;
   const Channel* paired = channels_.at(c.config.paired).get();
-  if (paired == nullptr || paired->state != kTrack) return;
+  if (paired == nullptr || paired->state != kTrack || (c.state != kIdle && c.state != kLost)) return;
   c.retry_waiting = true;
   c.retry_dumps = 0;
 }
@@ -295,6 +298,7 @@ void TrackModel::reload_failed(unsigned channel, uint64_t time) {
   c.match.reset();
   c.handover_mark = false;
   c.retry_waiting = false;
+  c.load_posted = false;
   Channel::Update update;
   update.apply = time + settings_.update_delay;
   update.state = kError;
@@ -368,6 +372,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     // A refused load leaves the lane and the loop engine as they were
     if (update.load && update.refused_at != 0) {
       refusals++;
+      c.load_posted = false;
       EventRecord e{};
       const unsigned half = build_.channels / 2;
       e[0] = 0x03 | uint64_t{c.index} << 8 | uint64_t{kEventLoadLate} << 16;
@@ -376,7 +381,8 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       events.push_back(e);
       continue;
     }
-    if (update.load && update.kind != LoadKind::kStart) engine_load(c.index, update.apply, update.phase, update.kind);
+    if (update.load) engine_load(c.index, update.apply, update.phase, update.kind);
+    const bool corrected = c.phase.sync && c.phase.sec_invert;
     if (update.load) {
       c.phase = update.phase;
       c.acc.fill(0);
@@ -396,6 +402,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     }
     c.phase.sync = update.sync;
     c.phase.sec_invert = update.invert;
+    if (corrected != (c.phase.sync && c.phase.sec_invert)) c.discontinuous = true;
     if (update.slip) {
       c.discontinuous = true;
       c.slip_since_measurement = true;
@@ -505,17 +512,19 @@ void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sam
       target.retry_waiting = false;
       retry = free;
     }
-    if (!stays) target.retry_waiting = false;
+    if (left) target.retry_waiting = false;
 
-    if ((tracked || retry) && free && !target.handover_mark) {
+    if ((tracked || retry) && free && !target.in_flight) {
       target.handover_mark = true;
-      Handover request{target.index, sample, q.phase, false};
+      target.in_flight = true;
+      target.retry_waiting = false;
+      Handover request{target.index, sample + 1, q.phase, false};
       request.retry = retry;
       handovers.push_back(request);
     }
     if (left && target.handover_mark) {
       target.handover_mark = false;
-      handovers.push_back(Handover{target.index, sample, q.phase, true});
+      handovers.push_back(Handover{target.index, sample + 1, q.phase, true});
     }
   }
 }
@@ -524,11 +533,10 @@ void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sam
 void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   Channel& c = *channels_.at(index);
   if (c.state == kIdle || c.state == kError) return;
-  const uint64_t begin = c.dump_since_load ? c.previous_dump + 1 : c.load_sample;
-  c.dump_since_load = true;
+  if (c.load_posted && (c.state == kPullIn || c.state == kTrack || c.state == kCoast)) return;
+  if (c.after_load && dump.sample < c.load_sample) return;
+  c.after_load = false;
   c.previous_dump = dump.sample;
-  if (c.load_pending && begin < c.load_sample) return;
-  c.load_pending = false;
 
   std::array<int32_t, 12> acc{};
   for (unsigned k = 0; k < 12; k++) acc[k] = static_cast<int32_t>(dump.acc[k]);
@@ -594,7 +602,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   const bool returns = static_cast<uint32_t>(d.prompt) >= settings_.prompt_min;
   const unsigned lock_target = std::max(1u, settings_.lock_dumps);
   const unsigned loss_target = std::max(1u, settings_.loss_dumps);
-  const bool recovering = !discarded && (before == kCoast || before == kReacq || before == kPullIn);
+  const bool recovering = before == kCoast || before == kReacq || before == kPullIn;
   if (recovering) c.steps = std::min(c.steps + 1, 65535u);
   auto change = [&](unsigned next) {
     c.state = next;
@@ -609,7 +617,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       change(kReacq);
       c.attempts++;
       requests++;
-      request_log.push_back(ReacqRequest{index, dump.sample, c.phase});
+      request_log.push_back(ReacqRequest{index, dump.sample + 1, c.phase});
     } else {
       change(kLost);
       c.episode = false;
@@ -638,13 +646,15 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       }
     }
     if (faulted) c.counter = 0;
-    // Every entry into PULL_IN starts the limit. Outside an episode the limit opens one.
+    // Every entry into PULL_IN starts the limit, and outside an episode it ends in LOST
     if (!locked && c.steps >= std::max(1u, settings_.pullin_limit)) {
-      if (!c.episode) {
-        c.episode = true;
+      if (c.episode) {
+        give_up_or_ask();
+      } else {
+        change(kLost);
+        lock_event = kEventLost;
         c.attempts = 0;
       }
-      give_up_or_ask();
     }
   } else if (before == kTrack && faulted) {
     change(kPullIn);
@@ -747,7 +757,9 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       update.has_shift = true;
       update.shift = c.shift;
     }
+    // A status post of REACQ or LOST replaces a posted load, whose report is then ignored
     c.pending = update;
+    c.load_posted = false;
   }
 
   // CORRELATOR RECORD
