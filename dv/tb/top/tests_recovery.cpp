@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tests_common.h"
+#include "tests_episode.h"
 
 namespace tb {
 
@@ -328,56 +329,11 @@ void test_recovery_l10k(Harness& h) {
 }
 
 // LOSS EPISODES ON THE REDUCED BUILD
-constexpr uint16_t kReacqDwell = 0x52C;
-constexpr uint16_t kReacqStep = 0x530;
-constexpr uint16_t kReacqTask = 0x534;
-constexpr unsigned kEventReacqDone = 0x09;
-
-struct EpisodePlan {
-  std::string scenario;
-  uint64_t length = 100000;
-  unsigned channels = 1;
-  mls::LoopSettings loop;
-  int32_t loss_pli = 16384;
-  mls::ReacqSettings reacq;
-  uint32_t snap_period = 0;  // 0 for no snapshots
-  unsigned arm_s1 = 0;        // 0 keeps the scenario's spacing
-};
-
 mls::ChannelConfig episode_config(const EpisodePlan& plan, const mls::Scenario& scenario) {
   mls::ChannelConfig config = scenario.config;
   if (plan.arm_s1 != 0) config.arm_s1 = plan.arm_s1;
   return config;
 }
-
-struct EpisodeRun {
-  std::vector<std::vector<uint64_t>> corr;
-  std::vector<std::vector<uint64_t>> events;
-  std::vector<std::vector<uint64_t>> meas;
-  std::vector<uint64_t> stamps;
-  uint64_t snap_epoch = 0;
-  uint64_t gap_end = 0;
-  uint64_t last_time = 0;
-};
-
-class StreamSource : public mls::SampleSource {
- public:
-  StreamSource(const mls::Scenario& scenario, uint64_t gap_end)
-      : scenario_(scenario),
-        gap_end_(gap_end),
-        width_(static_cast<unsigned>(scenario.value("width"))),
-        format_(static_cast<unsigned>(scenario.value("format"))) {}
-  mls::Sample at(uint64_t time) const override {
-    if (time < gap_end_ || time >= gap_end_ + scenario_.samples.size()) return mls::Sample{0, 0, true};
-    return mls::to_level(scenario_.samples[time - gap_end_], width_, format_);
-  }
-
- private:
-  const mls::Scenario& scenario_;
-  uint64_t gap_end_;
-  unsigned width_;
-  unsigned format_;
-};
 
 // Loop settings of the reduced build with short recovery steps (dumps of 4,092 samples).
 EpisodePlan episode_plan(const std::string& scenario) {
@@ -451,10 +407,12 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
   const uint64_t stream_end = run.gap_end + scenario.samples.size();
   const uint64_t end_time = std::min<uint64_t>(stream_end - 100, run.stamps.front() + plan.length);
   while (h.read_time() < end_time) {
-    h.cycles(22 * 2000);
+    h.cycles(22 * uint64_t{plan.poll_samples});
     for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
+    const size_t first_new = run.events.size();
     for (auto& record : ring_drain(h, events)) run.events.push_back(record);
     for (auto& record : ring_drain(h, meas)) run.meas.push_back(record);
+    if (plan.poll) plan.poll(h, run, first_new);
   }
   h.cycles(22 * 100);
   for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
@@ -467,10 +425,6 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
 
 // Model of the same run. Each reacquisition request takes the first dwell sample of the
 // matching EV_REACQ_DONE, which depends on scheduling, and the model decides the task itself.
-struct EpisodeModel {
-  std::unique_ptr<mls::TrackModel> track;
-  std::vector<mls::EventRecord> reacq_events;
-};
 
 EpisodeModel run_episode_model(Harness& h, const EpisodePlan& plan, const mls::Scenario& scenario, const EpisodeRun& run) {
   EpisodeModel model;
@@ -660,100 +614,6 @@ void test_recovery_setting(Harness& h) {
     h.expect(lost_at - loss_at <= bound_samples, name + " ends the episode within the bound in samples");
     h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), 5, name + " STATE reads LOST");
   }
-}
-
-// RERUN OF A REFUSED REACQUISITION LOAD
-// A two-sample UPDATE_DELAY makes the lane refuse the first reacquisition load as late. The
-// rerun pulse must repeat the reacquisition with the stored estimate, and the repeated task,
-// decided with the restored delay, must equal the model's. The loop engine moved the channel to
-// PULL_IN when it posted the refused load, so it raises its next request PULLIN_LIMIT dumps
-// later, and SERVED is read when the repeated task ends, before that request.
-constexpr uint16_t kReruns = 0x4AC;
-constexpr uint16_t kServed = 0x520;
-
-void test_reacq_rerun(Harness& h) {
-  EpisodePlan plan = episode_plan("recovery_episode");
-  plan.channels = 1;
-  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
-  const unsigned band = scenario.config.band;
-  const unsigned format = static_cast<unsigned>(scenario.value("format"));
-
-  // SET-UP AS FOR AN EPISODE
-  const uint64_t lead_in = 300 + h.random() % 64;
-  h.fe[band].load_file(case_folder(plan.scenario) + "/samples.bin");
-  h.fe[band].set_lead_in(lead_in);
-  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
-  h.cycles(22 * (lead_in + 100));
-  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
-  Ring events;
-  ring_program(h, events, 2, kEventRingBase, 8);
-  RecoverySettings settings;
-  settings.loop = plan.loop;
-  program_recovery(h, settings);
-  h.lite_write_ok(kReacqDwell, plan.reacq.dwell);
-  h.lite_write_ok(kReacqStep, plan.reacq.step);
-  h.lite_write_ok(kReacqTask, plan.reacq.m | plan.reacq.n << 4 | plan.reacq.threshold << 8);
-  program_channel(h, 0, scenario.config);
-  load_code(h, events, 0, scenario.code);
-  FrameClock clock;
-  calibrate(h, clock);
-  mls::TrackStart start;
-  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
-
-  // SHORT DELAY ONCE IN REACQ, RESTORED AFTER THE REFUSAL
-  std::vector<std::vector<uint64_t>> seen;
-  const uint64_t limit = stamp + 110000;
-  bool shortened = false;
-  bool restored = false;
-  unsigned tasks = 0;
-  uint32_t served = 0;
-  while (h.read_time() < limit) {
-    h.cycles(22 * 500);
-    for (auto& record : ring_drain(h, events)) {
-      if (event_code(record) == 0x05 && shortened && !restored) {
-        h.lite_write_ok(kUpdateDelay, plan.loop.update_delay);
-        restored = true;
-        std::printf("EV_LOAD_LATE at %llu, UPDATE_DELAY restored\n", static_cast<unsigned long long>(record[1]));
-      }
-      if (event_code(record) == kEventReacqDone && ++tasks == 2) served = h.lite_read_ok(kServed);
-      std::printf("event 0x%02x flags 0x%02x at %llu\n", event_code(record),
-                  static_cast<unsigned>((record[0] >> 32) & 0xFFu), static_cast<unsigned long long>(record[1]));
-      seen.push_back(record);
-    }
-    if (!shortened && h.lite_read_ok(channel_register(0, kChannelState)) == 4) {
-      h.lite_write_ok(kUpdateDelay, 2);
-      shortened = true;
-    }
-  }
-  std::vector<std::vector<uint64_t>> reacq_events = events_with(seen, {kEventReacqDone});
-  std::printf("at the end: SERVED %u, CMD_DROPS %u\n", h.lite_read_ok(kServed), h.lite_read_ok(0x49C));
-  h.expect(shortened, "the channel reaches REACQ");
-  h.expect(restored, "the first reacquisition load is refused as late");
-  h.expect(reacq_events.size() >= 2, "the reacquisition task and its rerun end");
-  reacq_events.resize(2);
-  h.expect_eq(h.lite_read_ok(kReruns), 1, "RERUNS counts one rerun pulse");
-  h.expect_eq(served, 2, "SERVED counts the request and the rerun when the rerun ends");
-
-  // MODEL ESTIMATE AND BOTH TASKS
-  mls::TrackModel model(h.build, 0x20000051u, plan.loop);
-  model.add_channel(0, scenario.config, scenario.code, 0);
-  model.start(0, stamp, start);
-  const StreamSource source(scenario, gap_end);
-  for (uint64_t time = stamp; model.request_log.empty() && time < limit; time++) {
-    const mls::Sample sample = source.at(time);
-    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
-  }
-  h.expect(!model.request_log.empty(), "the model raises a reacquisition request");
-  mls::ReacqSettings reacq = plan.reacq;
-  std::vector<mls::EventRecord> expected;
-  for (size_t k = 0; k < reacq_events.size(); k++) {
-    reacq.update_delay = k == 0 ? 2 : plan.loop.update_delay;
-    const mls::ReacqOutcome outcome = mls::run_reacq(model.request_log.front(), reacq, scenario.config, scenario.code,
-                                                     0x20000051u, reacq_events[k][1], source);
-    expected.push_back(outcome.event);
-  }
-  compare_records(h, reacq_events, expected, "EV_REACQ_DONE");
-  h.expect(reacq_events.size() == 2 && ((reacq_events[0][0] >> 32) & 1u), "the first task finds the signal");
 }
 
 // SECONDARY-CODE SYNC
@@ -967,7 +827,6 @@ void test_parity_reload(Harness& h) { run_parity(h, false); }
 void test_reload_error(Harness& h) { run_parity(h, true); }
 
 namespace {
-const TestRegistrar reacq_rerun("reacq_rerun", test_reacq_rerun);
 const TestRegistrar sync_data("sync_data", test_sync_data);
 const TestRegistrar sync_all("sync_all", test_sync_data);
 const TestRegistrar parity_reload("parity_reload", test_parity_reload);

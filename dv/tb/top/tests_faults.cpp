@@ -1,0 +1,232 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "tests_common.h"
+#include "tests_episode.h"
+
+namespace tb {
+
+namespace {
+
+// REGISTERS, STATES AND FLAGS
+constexpr uint16_t kCmdDrops = 0x49C;
+constexpr unsigned kStatePullIn = 1;
+constexpr unsigned kStateTrack = 2;
+constexpr unsigned kEventChanError = 0x16;
+constexpr unsigned kEventReloadFail = 0x0B;
+constexpr unsigned kFlagBad = 24;
+constexpr unsigned kFlagParity = 25;
+constexpr unsigned kFlagReload = 28;
+constexpr uint64_t kTmbocMask = 0x20000051u;
+
+unsigned channel_of(const std::vector<uint64_t>& record) { return (record[0] >> 8) & 0xFFu; }
+unsigned code_of(const std::vector<uint64_t>& record) { return (record[0] >> 16) & 0xFFu; }
+unsigned state_of(const std::vector<uint64_t>& record) { return (record[0] >> 16) & 7u; }
+bool flag(const std::vector<uint64_t>& record, unsigned bit) { return (record[0] >> bit) & 1u; }
+
+}  // namespace
+
+// PARITY ERROR IN MID-TRACK
+// 93-chip dumps put a dump boundary at chip 930, two chips after the lane fetches word 30 of
+// the code at chip 928. The word is loaded with a parity error, so its fetch flags one dump and
+// the reload is still pending at the next boundary. Both dumps must be discarded with the
+// channel kept in TRACK and its phase running on.
+void test_parity_midtrack_reload(Harness& h) {
+  const std::string name = "track_l1c";
+  const mls::Scenario scenario = mls::load_scenario(case_folder(name));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  constexpr unsigned kDumpChips = 93;
+  constexpr unsigned kWord = 30;
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = kDumpChips;
+
+  // FRONT END, RINGS AND LOOP
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(name) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  Ring meas;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  ring_program(h, meas, 0, kMeasRingBase, 8);
+  mls::LoopSettings loop = track_settings();
+  loop.lock_dumps = 1;
+  program_loop(h, loop);
+  program_channel(h, 0, config);
+  h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
+  h.lite_write_ok(channel_register(0, kCommit), 1);
+
+  // CODE LOAD WITH A CORRUPTED WORD
+  write_image(h, kImageBase, scenario.code);
+  const uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | kWord << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "load with an injected parity error completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+
+  // START ABOUT 600 CHIPS BEFORE THE FETCH
+  const double chip0 = scenario.value("chip_at_sample0");
+  const double rate = scenario.value("code_rate");
+  const double fetch_chip = 32.0 * (kWord - 1);
+  auto chips_to_fetch = [&](uint64_t time) {
+    return std::fmod(fetch_chip - (chip0 + rate * static_cast<double>(time - gap_end)) + 4.0 * 1023.0, 1023.0);
+  };
+  while (chips_to_fetch(h.read_time() + 400) < 600.0 || chips_to_fetch(h.read_time() + 400) > 700.0) h.cycles(22 * 40);
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  const uint64_t snap_epoch = h.read_time() + 800;
+  h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(snap_epoch));
+  h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(snap_epoch >> 32));
+  h.lite_write_ok(kSnapPeriod, 500);
+  h.lite_write_ok(kSnapCtrl, 1);
+
+  // RUN
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<std::vector<uint64_t>> seen_meas;
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, stamp + 12000);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 1000);
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+    for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+  for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
+  const uint64_t last_time = h.read_time();
+
+  // FLAGGED DUMPS
+  size_t first_parity = seen_corr.size();
+  unsigned parity_dumps = 0;
+  unsigned reload_dumps = 0;
+  for (size_t k = 0; k < seen_corr.size(); k++) {
+    const auto& record = seen_corr[k];
+    std::printf("dump %llu state %u bad %d parity %d reload %d\n", static_cast<unsigned long long>(record[1]),
+                state_of(record), flag(record, kFlagBad), flag(record, kFlagParity), flag(record, kFlagReload));
+    if (flag(record, kFlagParity) && first_parity == seen_corr.size()) first_parity = k;
+    parity_dumps += flag(record, kFlagParity);
+    reload_dumps += flag(record, kFlagReload);
+  }
+  h.expect(first_parity < seen_corr.size(), "a dump carries the parity flag");
+  h.expect(first_parity > 0 && first_parity < seen_corr.size() && state_of(seen_corr[first_parity - 1]) == kStateTrack,
+           "the channel tracks before the parity error");
+  h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
+           "the reload is pending at the next dump boundary");
+  h.expect(parity_dumps + reload_dumps <= 4, "the reload ends within a few dumps");
+  bool tracked = false;
+  bool left = false;
+  for (const auto& record : seen_corr) {
+    left = left || (tracked && state_of(record) != kStateTrack);
+    tracked = tracked || state_of(record) == kStateTrack;
+  }
+  h.expect(tracked && !left, "the channel stays in TRACK through the parity error and the reload");
+
+  // MODEL WITH THE REPORTED FLAGS
+  mls::TrackModel model(h.build, kTmbocMask, loop);
+  model.add_channel(0, config, scenario.code, 0);
+  model.start(0, stamp, start);
+  model.set_snapshots(snap_epoch, 500);
+  for (const auto& record : seen_corr) {
+    if (flag(record, kFlagParity) || flag(record, kFlagReload)) {
+      model.mark_dump(0, record[1], flag(record, kFlagBad), flag(record, kFlagParity), flag(record, kFlagReload));
+    }
+  }
+  const StreamSource source(scenario, gap_end);
+  for (uint64_t time = stamp; time <= last_time; time++) {
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+
+  // RECORDS AGAINST THE MODEL
+  // A flagged dump holds zeroed chips whose count depends on the reload's timing, so its
+  // accumulators and discriminators are not compared.
+  std::vector<std::vector<uint64_t>> masked = seen_corr;
+  std::vector<mls::CorrRecord> expected = model.corr_records;
+  for (size_t k = 0; k < masked.size() && k < expected.size(); k++) {
+    if (!flag(masked[k], kFlagParity) && !flag(masked[k], kFlagReload)) continue;
+    for (unsigned beat = 2; beat < 10; beat++) masked[k][beat] = expected[k][beat] = 0;
+  }
+  std::printf("correlator records %zu seen, %zu expected; measurement records %zu seen, %zu expected\n", masked.size(),
+              expected.size(), seen_meas.size(), model.meas_records.size());
+  compare_records(h, masked, expected, "correlator record");
+  compare_records(h, seen_meas, model.meas_records, "measurement record");
+  h.expect(masked.size() + 1 >= expected.size() && masked.size() >= 20, "every dump of the model has a correlator record");
+  h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 15, "measurement records written");
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventChanError});
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError}).empty(), "no failed reload and no ERROR");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
+}
+
+// FRONT-END FAULT WITH THE SIGNAL GONE
+// A gap takes the tracking channel back to PULL_IN and the signal never returns. The pull-in
+// limit must take the channel out of PULL_IN.
+void test_fe_fault_pullin_limit(Harness& h) {
+  EpisodePlan plan = episode_plan("fe_fault_gone");
+  plan.length = 100000;
+  plan.channels = 1;
+  plan.loop.pullin_limit = 6;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const EpisodeRun run = run_episode_design(h, plan, scenario);
+
+  // Model of the run, reacquisition tasks included
+  EpisodeModel model;
+  model.track = std::make_unique<mls::TrackModel>(h.build, kTmbocMask, plan.loop);
+  model.track->add_channel(0, episode_config(plan, scenario), scenario.code, 0);
+  model.track->start(0, run.stamps[0], truth_at(scenario, run.gap_end, run.stamps[0] + plan.loop.update_delay));
+  const StreamSource source(scenario, run.gap_end);
+  std::vector<std::vector<uint64_t>> done = events_with(run.events, {kEventReacqDone});
+  size_t next = 0;
+  for (uint64_t time = run.stamps[0]; time <= run.last_time; time++) {
+    const mls::Sample sample = source.at(time);
+    model.track->step(scenario.config.band == 0 ? sample : mls::Sample{},
+                      scenario.config.band == 1 ? sample : mls::Sample{}, time);
+    for (; next < done.size() && next < model.track->request_log.size(); next++) {
+      mls::ReacqSettings reacq = plan.reacq;
+      reacq.update_delay = plan.loop.update_delay;
+      const mls::ReacqOutcome outcome = mls::run_reacq(model.track->request_log[next], reacq, episode_config(plan, scenario),
+                                                       scenario.code, kTmbocMask, done[next][1], source);
+      model.reacq_events.push_back(outcome.event);
+      h.expect(!outcome.found, "no reacquisition finds the blocked signal");
+    }
+  }
+  compare_episode(h, run, model, 1);
+
+  // PULL_IN AFTER THE FAULT
+  std::string states;
+  uint64_t fault_at = 0;
+  for (const auto& record : run.corr) {
+    if (channel_of(record) != 0) continue;
+    states += static_cast<char>('0' + state_of(record));
+    if (fault_at == 0 && flag(record, kFlagBad) && state_of(record) == kStatePullIn) fault_at = record[1];
+  }
+  std::printf("states %s, faulted dump at %llu\n", states.c_str(), static_cast<unsigned long long>(fault_at));
+  const size_t track = states.find('2');
+  const size_t entry = track == std::string::npos ? track : states.find('1', track);
+  size_t stay = 0;
+  while (entry != std::string::npos && entry + stay < states.size() && states[entry + stay] == '1') stay++;
+  h.expect(fault_at != 0, "a faulted dump takes the tracking channel to PULL_IN");
+  h.expect(entry != std::string::npos && entry + stay < states.size(), "the channel leaves PULL_IN");
+  h.expect(stay <= plan.loop.pullin_limit, "the channel leaves PULL_IN within PULLIN_LIMIT dumps");
+  h.expect(h.lite_read_ok(channel_register(0, kChannelState)) != kStatePullIn, "STATE no longer reads PULL_IN");
+  h.expect_eq(h.lite_read_ok(kCmdDrops), 0, "no command or load dropped");
+}
+
+namespace {
+const TestRegistrar kParityMidtrackReload("parity_midtrack_reload", test_parity_midtrack_reload);
+const TestRegistrar kFeFaultPullinLimit("fe_fault_pullin_limit", test_fe_fault_pullin_limit);
+}  // namespace
+
+}  // namespace tb
