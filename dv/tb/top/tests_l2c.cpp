@@ -1,5 +1,7 @@
 #include <cmath>
 #include <cstdio>
+#include <functional>
+#include <map>
 #include <memory>
 
 #include "tests_common.h"
@@ -22,6 +24,7 @@ constexpr uint16_t kUpdateDelay = 0x030;
 constexpr uint16_t kCmdDrops = 0x49C;
 constexpr uint16_t kCoastCtrl = 0x4A0;
 constexpr uint16_t kBumpCtrl = 0x4B0;
+constexpr uint16_t kHandoverRetryReg = 0x4B8;
 constexpr uint16_t kReacqStep = 0x530;
 constexpr uint16_t kReacqCtrl = 0x534;
 constexpr uint16_t kReacqDwellL2 = 0x540;
@@ -154,11 +157,13 @@ class Bench {
   void drain() {
     for (auto& record : ring_drain(h, corr)) seen.corr.push_back(record);
     for (auto& record : ring_drain(h, meas)) seen.meas.push_back(record);
+    const size_t first_new = seen.events.size();
     for (auto& record : ring_drain(h, events)) {
       std::printf("event 0x%02x channel %u flags 0x%02x arg0 0x%08x at T %llu\n", code_of(record), channel_of(record),
                   flags_of(record), arg(record, 0), static_cast<unsigned long long>(record[1]));
       seen.events.push_back(record);
     }
+    if (on_poll) on_poll(first_new);
   }
 
   void run_until(uint64_t time) {
@@ -185,8 +190,16 @@ class Bench {
     }
   }
 
-  void model_run(mls::TrackModel& model, uint64_t first, uint64_t last) const {
-    for (uint64_t time = first; time <= last; time++) model.step(sample(0, time), sample(1, time), time);
+  // Actions of the verification unit and the host, each taken before the step of its sample.
+  using Actions = std::multimap<uint64_t, std::function<void(mls::TrackModel&)>>;
+
+  void model_run(mls::TrackModel& model, uint64_t first, uint64_t last, const Actions& actions = {}) const {
+    for (uint64_t time = first; time <= last; time++) {
+      for (auto entry = actions.lower_bound(time); entry != actions.end() && entry->first == time; ++entry) {
+        entry->second(model);
+      }
+      model.step(sample(0, time), sample(1, time), time);
+    }
   }
 
   std::unique_ptr<mls::TrackModel> model() const {
@@ -249,6 +262,7 @@ class Bench {
   }
 
   Harness& h;
+  std::function<void(size_t)> on_poll;  // after each drain, with the index of the first new event
   Stream band[2];
   Ring events;
   Ring corr;
@@ -606,14 +620,30 @@ struct HandoverPlan {
   uint32_t start_lead = 16;
   bool expect_abort = false;
   bool expect_failure = false;  // a handover whose two CM candidates are rejected
+  unsigned expect_failures = 0;  // exactly this many, when not 0
   bool expect_track = true;
   bool l1_loss_while_tracking = false;
+  uint32_t retry_interval = 0;  // HANDOVER_RETRY, 0 leaves its reset value
+  bool refuse_load = false;     // a short UPDATE_DELAY through the first CL stage
+  int expect_retries = -1;      // requests raised by retries, when not negative
+};
+
+// What the model of a handover run needs from the design's events, task by task.
+struct HandoverTask {
+  mls::TrackModel::Handover request;
+  uint64_t first = 0;  // first dwell of the task
+  uint64_t end = 0;    // first sample after its last dwell
+  bool failed = false;
+  bool aborted = false;
+  bool loaded = false;
+  uint64_t refused_at = 0;
 };
 
 struct HandoverOutcome {
   bool found = false;
   uint64_t apply = 0;
   mls::ChannelState load;
+  uint64_t end = 0;  // first sample after the last dwell
 };
 
 // CM stage of every candidate of a handover against its EV_HANDOVER_CM. Returns the L2 carrier
@@ -702,7 +732,7 @@ HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& re
               static_cast<unsigned long long>(stage.apply), stage.load.chip, stage.load.epoch, stage.load.cl_count,
               static_cast<unsigned long long>(truth), static_cast<int32_t>(stage.load.carr_rate));
   if (stage.found) h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
-  return HandoverOutcome{stage.found, stage.apply, stage.load};
+  return HandoverOutcome{stage.found, stage.apply, stage.load, setup.start + uint64_t{10} * stage.sweeps * dwell};
 }
 
 void run_handover(Harness& h, const HandoverPlan& plan) {
@@ -714,7 +744,12 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   settings.loss_dumps = 2;
   settings.prompt_min = plan.prompt_min;
   settings.return_dumps = 2;
+  if (plan.retry_interval != 0) settings.handover_retry = plan.retry_interval;
   bench.rings_and_loop(settings);
+  if (plan.retry_interval != 0) {
+    h.lite_write_ok(kHandoverRetryReg, plan.retry_interval);
+    h.expect_eq(h.lite_read_ok(kHandoverRetryReg), plan.retry_interval, "HANDOVER_RETRY read back");
+  }
 
   // VERIFICATION SETTINGS
   const uint32_t dwell = 2046;
@@ -756,10 +791,37 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   std::printf("L1C channels started at stamp %llu\n", static_cast<unsigned long long>(first));
 
   // EVENTS OF THE HANDOVER
+  // With refuse_load, UPDATE_DELAY drops below the lead that an L2C load needs once a CM
+  // candidate is confirmed, and is restored after the refusal. The dump updates of the two
+  // channels are posted within a few samples, so they still apply on time.
+  constexpr uint32_t kShortDelay = 8;
+  std::vector<std::pair<uint64_t, uint32_t>> delays;
+  bool shortened = false;
+  bool refused = false;
+  bench.on_poll = [&](size_t first_new) {
+    if (!plan.refuse_load) return;
+    for (size_t k = first_new; k < bench.seen.events.size(); k++) {
+      const auto& record = bench.seen.events[k];
+      if (!shortened && !refused && code_of(record) == kEventHandoverCm && (flags_of(record) & 1u)) {
+        h.lite_write_ok(kUpdateDelay, kShortDelay);
+        delays.emplace_back(h.read_time(), kShortDelay);
+        shortened = true;
+      }
+      if (shortened && code_of(record) == kEventLoadLate) {
+        h.lite_write_ok(kUpdateDelay, settings.update_delay);
+        delays.emplace_back(h.read_time(), settings.update_delay);
+        shortened = false;
+        refused = true;
+      }
+    }
+  };
   bench.run_until(first + plan.length);
   h.cycles(22 * 100);
   bench.drain();
   const uint64_t last_time = h.read_time();
+  for (const auto& change : delays) {
+    std::printf("UPDATE_DELAY %u from %llu\n", change.second, static_cast<unsigned long long>(change.first));
+  }
 
   // MODEL OF THE L1C CHANNELS, GIVING THE ESTIMATES
   auto build_model = [&]() {
@@ -771,30 +833,44 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
     model->add_channel(plan.l2_channel, l2_config, l2.scenario.code, kL2Profile);
     return model;
   };
-  // Each request of the model ends with one EV_HANDOVER_DONE or EV_HANDOVER_ABORT, in order. An
-  // abort event needs an abort of the model while the task is pending or running, and a task
-  // that ended without a load ignores the later abort. The model runs again after every load,
-  // because a loaded target draws no further requests.
-  size_t cursor = 0;
+  // Each task ends with its last event, and the verification unit reports the end then, one
+  // sample after the last dwell as the model takes it. A load is served two samples after
+  // the last dwell, or at the lane's refusal. The model runs again after every task, because
+  // the end report and the load decide the requests that follow.
+  Bench::Actions actions;
+  for (const auto& change : delays) {
+    const uint32_t value = change.second;
+    actions.emplace(change.first, [value](mls::TrackModel& model) { model.set_update_delay(value); });
+  }
+  std::vector<HandoverTask> tasks;
   std::vector<HandoverOutcome> loads;
+  size_t cursor = 0;
   unsigned aborts = 0;
   unsigned failures = 0;
   unsigned requests = 0;
+  bool rerun = false;
+  mls::TrackModel::Handover rerun_request{};
   for (;;) {
     auto preview = build_model();
-    for (const auto& load : loads) preview->load(plan.l2_channel, load.apply, load.load);
-    bench.model_run(*preview, first, last_time);
-    size_t k = 0;
-    for (unsigned seen_requests = 0; k < preview->handovers.size(); k++) {
-      if (preview->handovers[k].abort) continue;
-      if (seen_requests++ == requests) break;
+    bench.model_run(*preview, first, last_time, actions);
+    mls::TrackModel::Handover request{};
+    bool abort_follows = false;
+    if (rerun) {
+      request = rerun_request;
+    } else {
+      size_t k = 0;
+      for (unsigned seen_requests = 0; k < preview->handovers.size(); k++) {
+        if (preview->handovers[k].abort) continue;
+        if (seen_requests++ == requests) break;
+      }
+      if (k == preview->handovers.size()) break;
+      request = preview->handovers[k];
+      abort_follows = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort &&
+                      preview->handovers[k + 1].target == request.target;
+      requests++;
+      std::printf("model: handover request of channel %u at %llu%s\n", request.target,
+                  static_cast<unsigned long long>(request.sample), request.retry ? " (retry)" : "");
     }
-    if (k == preview->handovers.size()) break;
-    const auto& request = preview->handovers[k];
-    std::printf("model: handover request of channel %u at dump %llu\n", request.target,
-                static_cast<unsigned long long>(request.sample));
-    requests++;
-    const bool abort_follows = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort;
     // A task ends with EV_HANDOVER_DONE, EV_HANDOVER_ABORT or a rejected candidate 1
     size_t end = cursor;
     bool failed = false;
@@ -806,51 +882,114 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
       if (failed) break;
     }
     h.expect(end < bench.seen.events.size(), "every handover request ends with an event");
+    if (end >= bench.seen.events.size()) break;
+    HandoverTask task;
+    task.request = request;
+    std::vector<std::vector<uint64_t>> cms;
+    for (size_t k = cursor; k <= end; k++) {
+      const auto& record = bench.seen.events[k];
+      if (channel_of(record) == plan.l2_channel && code_of(record) == kEventHandoverCm) cms.push_back(record);
+    }
+    if (!cms.empty()) task.first = cms.front()[1];
+    rerun = false;
     if (failed) {
-      std::vector<std::vector<uint64_t>> cms;
-      for (size_t k = cursor; k <= end; k++) {
-        const auto& record = bench.seen.events[k];
-        if (channel_of(record) == plan.l2_channel && code_of(record) == kEventHandoverCm) cms.push_back(record);
-      }
       h.expect_eq(cms.size(), 2, "a failed handover tests both CM candidates");
       h.expect_eq(flags_of(cms[0]) & 0x71u, 0, "candidate 0 rejected first");
-      check_cm_stage(bench, request, cms, l2_config, dwell, reacq_step, reacq_ctrl);
+      mls::CmStageResult last;
+      check_cm_stage(bench, request, cms, l2_config, dwell, reacq_step, reacq_ctrl, &last);
+      task.failed = true;
+      task.end = cms.back()[1] + uint64_t{3} * last.rounds * dwell;
       failures++;
       cursor = end + 1;
-      continue;
-    }
-    if (code_of(bench.seen.events[end]) == kEventHandoverAbort) {
+    } else if (code_of(bench.seen.events[end]) == kEventHandoverAbort) {
       const auto& event = bench.seen.events[end];
       h.expect(abort_follows, "an abort event only after an abort of the model");
       h.expect(arg(event, 0) <= 1, "abort of a pending or running handover");
       h.expect(event[1] == 0 || event[1] == request.sample, "abort sample is the estimate's");
+      task.aborted = true;
+      task.end = std::max(request.sample, event[1]) + 2;
+      for (const auto& entry : preview->handovers) {
+        if (entry.abort && entry.target == request.target && entry.sample >= request.sample) {
+          task.end = entry.sample + 2;
+          break;
+        }
+      }
       aborts++;
       cursor = end + 1;
-      continue;
+    } else {
+      std::vector<std::vector<uint64_t>> confirmed;
+      do {
+        confirmed.push_back(bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor));
+        h.expect(cursor <= end, "CM events come before the end of their handover");
+      } while (!(flags_of(confirmed.back()) & 1u));
+      const auto done = bench.wait_event(kEventHandoverDone, plan.l2_channel, last_time, cursor);
+      const HandoverOutcome outcome = model_handover(bench, request, confirmed, done, l2_config, dwell, reacq_step, reacq_ctrl);
+      task.end = outcome.end;
+      task.loaded = outcome.found;
+      if (outcome.found) {
+        for (const auto& record : bench.seen.events) {
+          if (code_of(record) == kEventLoadLate && channel_of(record) == plan.l2_channel && record[1] >= outcome.end &&
+              record[1] <= outcome.end + 3000) {
+            task.refused_at = record[1];
+          }
+        }
+        if (task.refused_at != 0) {
+          rerun = true;
+          rerun_request = request;
+        } else {
+          loads.push_back(outcome);
+        }
+        const HandoverOutcome load = outcome;
+        const uint64_t refused_at = task.refused_at;
+        const unsigned target = plan.l2_channel;
+        actions.emplace(refused_at != 0 ? refused_at : outcome.end + 1, [=](mls::TrackModel& model) {
+          model.load(target, load.apply, load.load, mls::LoadKind::kHandover, refused_at);
+        });
+      }
     }
-    std::vector<std::vector<uint64_t>> cms;
-    do {
-      cms.push_back(bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor));
-      h.expect(cursor <= end, "CM events come before the end of their handover");
-    } while (!(flags_of(cms.back()) & 1u));
-    const auto done = bench.wait_event(kEventHandoverDone, plan.l2_channel, last_time, cursor);
-    const HandoverOutcome outcome = model_handover(bench, request, cms, done, l2_config, dwell, reacq_step, reacq_ctrl);
-    if (outcome.found) loads.push_back(outcome);
+    const unsigned target = request.target;
+    const bool loaded = task.loaded;
+    actions.emplace(task.end + 1, [=](mls::TrackModel& model) { model.handover_end(target, loaded); });
+    std::printf("handover task from %llu to %llu: %s\n", static_cast<unsigned long long>(task.first),
+                static_cast<unsigned long long>(task.end),
+                task.failed ? "failed" : task.aborted ? "aborted" : task.refused_at != 0 ? "load refused"
+                                                      : task.loaded ? "loaded" : "no load");
+    tasks.push_back(task);
   }
+
+  // ONE HANDOVER IN FLIGHT AT A TIME, RETRIES AT THE INTERVAL
+  const uint64_t l1_dump = uint64_t{4} * plan.l1_dump_chips;
+  unsigned retries = 0;
+  for (size_t k = 1; k < tasks.size(); k++) {
+    if (tasks[k].first == 0) continue;
+    h.expect(tasks[k].first > tasks[k - 1].end, "task " + std::to_string(k) + " starts after the end of the one before");
+    if (!tasks[k].request.retry) continue;
+    retries++;
+    const uint64_t dump = tasks[k].request.sample - 1;
+    const uint64_t report = tasks[k - 1].end;
+    std::printf("retry from the dump of %llu, %llu samples after the failed end\n", static_cast<unsigned long long>(dump),
+                static_cast<unsigned long long>(dump - report));
+    h.expect(tasks[k - 1].failed || tasks[k - 1].aborted, "a retry follows a failed or aborted handover");
+    h.expect(dump > report + (settings.handover_retry - 1) * l1_dump && dump <= report + settings.handover_retry * l1_dump + 8,
+             "the retry comes HANDOVER_RETRY L1C dumps after the failed end");
+  }
+  if (plan.expect_retries >= 0) h.expect_eq(retries, static_cast<unsigned>(plan.expect_retries), "retry requests");
+
   auto model = build_model();
   h.expect_eq(aborts > 0, plan.expect_abort, "handover aborted as planned");
   h.expect_eq(failures > 0, plan.expect_failure, "handover failed as planned");
+  if (plan.expect_failures != 0) h.expect_eq(failures, plan.expect_failures, "failed handovers");
+  h.expect_eq(refused, plan.refuse_load, "handover load refused as planned");
   h.expect(!loads.empty(), "the model hands over");
-  for (const auto& load : loads) model->load(plan.l2_channel, load.apply, load.load);
 
   // Every handover ends with exactly one of these events, so a stray one means a stray task.
   unsigned handover_ends = 0;
   for (const auto& record : bench.seen.events) {
     handover_ends += code_of(record) == kEventHandoverDone || code_of(record) == kEventHandoverAbort;
   }
-  h.expect_eq(handover_ends + failures, requests, "handover tasks ended");
+  h.expect_eq(handover_ends + failures, tasks.size(), "handover tasks ended");
 
-  bench.model_run(*model, first, last_time);
+  bench.model_run(*model, first, last_time, actions);
   // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
   for (const auto& load : loads) {
     const uint64_t end = load.apply - settings.update_delay;
@@ -926,6 +1065,45 @@ void test_l2c_handover_retry(Harness& h) {
   run_handover(h, plan);
 }
 
+// REFUSED HANDOVER LOAD
+// The handover's load is refused as late. The target must stay IDLE with its mark, so the
+// rerun's load is admitted and takes the target to TRACK.
+void test_load_refused_handover(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_long";
+  plan.length = 150000;
+  plan.refuse_load = true;
+  run_handover(h, plan);
+}
+
+// HANDOVER RETRIES
+// The L2 signal is blocked through the first two handovers. Each failure is retried after
+// HANDOVER_RETRY dumps of the L1C channel, which tracks throughout, and the third try loads.
+void test_handover_retry_twice(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_retry2";
+  plan.length = 185000;
+  plan.retry_interval = 4;
+  plan.expect_failure = true;
+  plan.expect_failures = 2;
+  plan.expect_retries = 2;
+  run_handover(h, plan);
+}
+
+// The L1C channel loses lock while the retry of a failed handover waits. The wait is dropped,
+// and the L1C channel's return to TRACK requests afresh.
+void test_handover_retry_l1_leaves(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_retry";
+  plan.length = 190000;
+  plan.retry_interval = 10;
+  plan.expect_failure = true;
+  plan.expect_failures = 1;
+  plan.expect_retries = 0;
+  plan.expect_track = false;
+  run_handover(h, plan);
+}
+
 void test_l2c_handover_burst(Harness& h) {
   HandoverPlan plan;
   plan.l1_channel = 0;
@@ -948,6 +1126,9 @@ const TestRegistrar kHandoverAbort("l2c_handover_abort", test_l2c_handover_abort
 const TestRegistrar kL1Blockage("l2c_l1_blockage", test_l2c_l1_blockage);
 const TestRegistrar kHandoverBurst("l2c_handover_burst", test_l2c_handover_burst);
 const TestRegistrar kHandoverRetry("l2c_handover_retry", test_l2c_handover_retry);
+const TestRegistrar kLoadRefusedHandover("load_refused_handover", test_load_refused_handover);
+const TestRegistrar kHandoverRetryTwice("handover_retry_twice", test_handover_retry_twice);
+const TestRegistrar kHandoverRetryL1Leaves("handover_retry_l1_leaves", test_handover_retry_l1_leaves);
 
 }  // namespace
 

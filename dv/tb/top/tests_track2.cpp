@@ -656,7 +656,9 @@ void test_irq_task_done(Harness& h) {
 
 // SECONDARY-CODE SYNC AT INVERTED POLARITY
 // The channel's table holds the complement of the broadcast secondary code, so the match finds
-// the inverted polarity. The carrier NCO keeps its half cycle, which the measurement records show.
+// the inverted polarity. The carrier NCO keeps its half cycle and the measurement records take
+// it out. Against the table the broadcast carrier is then half a cycle away, so the reported
+// phase moves by half a cycle from the scenario's carrier at the sync.
 void test_sync_inverted(Harness& h) {
   TrackCase plan;
   plan.scenario = "track_sync";
@@ -686,6 +688,34 @@ void test_sync_inverted(Harness& h) {
   }
   unsigned synced_measurements = 0;
   for (const auto& record : result.seen.meas) synced_measurements += (record[0] >> 26) & 1u;
+
+  // REPORTED CARRIER PHASE AGAINST THE SCENARIO
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const double doppler = scenario.value("doppler_cycles_per_sample");
+  unsigned before_sync = 0;
+  unsigned after_sync = 0;
+  unsigned off = 0;
+  for (const auto& record : result.seen.meas) {
+    if (!record_valid(record)) continue;
+    const bool synced = (record[0] >> 26) & 1u;
+    const double reported = static_cast<double>(static_cast<int32_t>(static_cast<uint32_t>(record[3] >> 16))) +
+                            static_cast<double>(record[3] & 0xFFFFu) / 65536.0;
+    const double truth = doppler * (static_cast<double>(record[1]) - static_cast<double>(result.gap_end));
+    double difference = std::fmod(reported - truth, 1.0);
+    if (difference >= 0.5) difference -= 1.0;
+    if (difference < -0.5) difference += 1.0;
+    const bool near = synced ? std::fabs(difference) > 0.35 : std::fabs(difference) < 0.15;
+    off += !near;
+    (synced ? after_sync : before_sync)++;
+    if (!near) {
+      std::printf("channel %u at %llu: reported carrier %.4f cycles from the scenario's, synced %d\n", record_channel(record),
+                  static_cast<unsigned long long>(record[1]), difference, synced);
+    }
+  }
+  std::printf("valid measurements: %u before the sync, %u after it, %u off the expected carrier phase\n", before_sync,
+              after_sync, off);
+  h.expect(before_sync > 0 && after_sync > 0, "valid measurements on both sides of the sync");
+  h.expect_eq(off, 0, "reported carrier phase half a cycle from the scenario's after the sync only");
   for (unsigned c = 0; c < plan.channels; c++) {
     h.expect_eq(model_syncs[c], 1, "channel " + std::to_string(c) + " syncs once in the model");
     h.expect_eq(seen_syncs[c], 1, "channel " + std::to_string(c) + " syncs once");
