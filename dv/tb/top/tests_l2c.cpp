@@ -367,9 +367,11 @@ mls::TrackStart l2c_truth(const Stream& stream, uint64_t apply, double offset) {
 }
 
 // CM JOB, CONFIRMATION AND CL STAGE TO TRACK
-void test_l2c_cm_confirm_cl(Harness& h) {
+// With refuse, UPDATE_DELAY is two samples until the CL stage's load is refused, and the
+// rerun of the confirmation from rank 0 loads the channel.
+void run_cm_confirm_cl(Harness& h, bool refuse) {
   Bench bench(h);
-  bench.streams("", "l2c_track");
+  bench.streams("", refuse ? "l2c_track_long" : "l2c_track");
   const Stream& l2 = bench.band[1];
   mls::LoopSettings settings = l2c_settings();
   bench.rings_and_loop(settings);
@@ -402,7 +404,7 @@ void test_l2c_cm_confirm_cl(Harness& h) {
   h.expect_eq(push_job(h, job), 0, "job push");
 
   size_t cursor = 0;
-  const uint64_t limit = h.read_time() + 140000;
+  const uint64_t limit = h.read_time() + (refuse ? 260000 : 140000);
   const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, limit, cursor);
   h.expect((result[3] >> 10) & 1u, "acquisition passes the floor test");
   auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
@@ -425,42 +427,74 @@ void test_l2c_cm_confirm_cl(Harness& h) {
     setup.threshold = job.confirm_thr;
     return setup;
   };
-  std::vector<uint64_t> confirm;
-  mls::CmStageResult cm;
-  do {
-    confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
-    const unsigned tested = (flags_of(confirm) >> 4) & 7u;
-    cm = mls::cm_stage(cm_setup(tested, confirm[1]), sample_at);
-    check_cm_event(h, confirm, cm, tested, static_cast<uint32_t>((result.at(4 + tested) >> 32) & 0xFFFFu));
-  } while (!(flags_of(confirm) & 1u));
-  const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, limit, cursor);
+  constexpr uint32_t kShortDelay = 2;
+  Bench::Actions actions;
+  if (refuse) {
+    h.lite_write_ok(kUpdateDelay, kShortDelay);
+    const uint64_t at = h.read_time();
+    actions.emplace(at, [](mls::TrackModel& model) { model.set_update_delay(kShortDelay); });
+  }
 
-  // CL STAGE OF THE MODEL
-  const unsigned rank = (flags_of(confirm) >> 4) & 7u;
-  const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
-  const uint64_t point = (arg(confirm, 0) >> 16) & 0xFFFFu;
-  const int step = bin_step_of(flags_of(confirm));
-  const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(job.step);
-  mls::ClStageSetup setup;
-  setup.config = config;
-  setup.reference = result.at(1);
-  setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
-  setup.code_rate = job.code_rate;
-  setup.offset = cl_offset(cm);
-  setup.carr_rate = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
-  setup.start = done[1];
-  setup.dwell = job.dwell;
-  setup.confirm_m = job.confirm_m;
-  setup.confirm_n = job.confirm_n;
-  setup.threshold = job.confirm_thr;
-  setup.update_delay = settings.update_delay;
-  const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
-  check_cl_event(h, done, stage, rank);
-  h.expect(stage.found, "the model finds the CL phase");
-  const uint64_t truth = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
-  std::printf("load at %llu: chip %u epoch %u CL position %u, truth %llu\n", static_cast<unsigned long long>(stage.apply),
-              stage.load.chip, stage.load.epoch, stage.load.cl_count, static_cast<unsigned long long>(truth));
-  h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
+  // CM AND CL STAGES OF ONE RUN OF THE TASK
+  auto run_stages = [&](uint32_t delay) {
+    std::vector<uint64_t> confirm;
+    mls::CmStageResult cm;
+    do {
+      confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
+      const unsigned tested = (flags_of(confirm) >> 4) & 7u;
+      cm = mls::cm_stage(cm_setup(tested, confirm[1]), sample_at);
+      check_cm_event(h, confirm, cm, tested, static_cast<uint32_t>((result.at(4 + tested) >> 32) & 0xFFFFu));
+    } while (!(flags_of(confirm) & 1u));
+    const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, limit, cursor);
+
+    const unsigned rank = (flags_of(confirm) >> 4) & 7u;
+    const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
+    const uint64_t point = (arg(confirm, 0) >> 16) & 0xFFFFu;
+    const int step = bin_step_of(flags_of(confirm));
+    const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(job.step);
+    mls::ClStageSetup setup;
+    setup.config = config;
+    setup.reference = result.at(1);
+    setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
+    setup.code_rate = job.code_rate;
+    setup.offset = cl_offset(cm);
+    setup.carr_rate = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
+    setup.start = done[1];
+    setup.dwell = job.dwell;
+    setup.confirm_m = job.confirm_m;
+    setup.confirm_n = job.confirm_n;
+    setup.threshold = job.confirm_thr;
+    setup.update_delay = delay;
+    const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
+    check_cl_event(h, done, stage, rank);
+    h.expect(stage.found, "the model finds the CL phase");
+    const uint64_t truth = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
+    std::printf("load at %llu: chip %u epoch %u CL position %u, truth %llu\n", static_cast<unsigned long long>(stage.apply),
+                stage.load.chip, stage.load.epoch, stage.load.cl_count, static_cast<unsigned long long>(truth));
+    h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
+    return stage;
+  };
+  mls::ClStageResult stage = run_stages(refuse ? kShortDelay : settings.update_delay);
+  uint64_t model_first = stage.apply;
+
+  // REFUSED LOAD AND RERUN
+  if (refuse) {
+    const std::vector<uint64_t> late = bench.wait_event(kEventLoadLate, 0, limit, cursor);
+    h.lite_write_ok(kUpdateDelay, settings.update_delay);
+    const uint64_t at = h.read_time();
+    const uint32_t restored = settings.update_delay;
+    actions.emplace(at, [restored](mls::TrackModel& model) { model.set_update_delay(restored); });
+    h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 0, "the channel stays IDLE after the refusal");
+    const mls::ClStageResult refused = stage;
+    const uint64_t refused_at = late[1];
+    actions.emplace(refused_at, [refused, refused_at](mls::TrackModel& model) {
+      model.load(0, refused.apply, refused.load, mls::LoadKind::kConfirm, refused_at);
+    });
+    stage = run_stages(settings.update_delay);
+    h.expect(stage.apply > refused_at, "the rerun states its load after the refusal");
+  }
+  const mls::ClStageResult loaded = stage;
+  actions.emplace(loaded.apply - 1, [loaded](mls::TrackModel& model) { model.load(0, loaded.apply, loaded.load); });
 
   // TRACKING AFTER THE LOAD
   bench.run_until(stage.apply + 50000);
@@ -469,13 +503,20 @@ void test_l2c_cm_confirm_cl(Harness& h) {
   const uint64_t last_time = h.read_time();
   auto model = bench.model();
   model->add_channel(0, config, l2.scenario.code, kL2Profile);
-  model->load(0, stage.apply, stage.load);
-  bench.model_run(*model, std::min(stage.apply, bench.snap_epoch) - 1, last_time);
+  bench.model_run(*model, std::min({model_first, bench.snap_epoch, actions.begin()->first}) - 1, last_time, actions);
   bench.print_states(*model, 0);
-  h.expect(!model->events.empty() && ((model->events[0][0] >> 16) & 0xFFu) == kEventTrack, "the model reaches TRACK");
+  bool tracked = false;
+  for (const auto& event : model->events) tracked = tracked || ((event[0] >> 16) & 0xFFu) == kEventTrack;
+  h.expect(tracked, "the model reaches TRACK");
   bench.compare(*model, last_time, true);
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "channel in TRACK");
+  if (refuse) h.expect_eq(h.lite_read_ok(kCmdDrops), 0, "no load dropped");
 }
+
+void test_l2c_cm_confirm_cl(Harness& h) { run_cm_confirm_cl(h, false); }
+
+// REFUSED CL-STAGE LOAD
+void test_load_refused_cl(Harness& h) { run_cm_confirm_cl(h, true); }
 
 // CL JOBS ON ONE CAPTURE
 // The first job captures with the truth near the middle of its window. The jobs that reuse
@@ -1127,6 +1168,7 @@ const TestRegistrar kL1Blockage("l2c_l1_blockage", test_l2c_l1_blockage);
 const TestRegistrar kHandoverBurst("l2c_handover_burst", test_l2c_handover_burst);
 const TestRegistrar kHandoverRetry("l2c_handover_retry", test_l2c_handover_retry);
 const TestRegistrar kLoadRefusedHandover("load_refused_handover", test_load_refused_handover);
+const TestRegistrar kLoadRefusedCl("load_refused_cl", test_load_refused_cl);
 const TestRegistrar kHandoverRetryTwice("handover_retry_twice", test_handover_retry_twice);
 const TestRegistrar kHandoverRetryL1Leaves("handover_retry_l1_leaves", test_handover_retry_l1_leaves);
 

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <map>
 #include <memory>
@@ -345,7 +346,140 @@ void test_reacq_refusals_lost(Harness& h) {
            "no refused load moves the channel out of REACQ");
 }
 
+// REFUSED CONFIRMATION LOAD
+// The pilot job of acq_confirm_track with a two-sample UPDATE_DELAY, so the confirmation's load
+// is refused. The channel must stay IDLE, and the rerun of the confirmation from rank 0, with
+// the delay restored, loads it and takes it to TRACK.
+void test_load_refused_confirm(Harness& h) {
+  const mls::Scenario scenario = mls::load_scenario(case_folder("track_l1c"));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  const unsigned points = h.build.fft_points;
+  h.expect(points >= 4096, "the pilot search needs at least 4,096 points");
+
+  // FRONT END, RINGS, LOOP AND CHANNEL
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder("track_l1c") + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  ring_program(h, events, 2, kEventRingBase, 6);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  const mls::LoopSettings settings = track_settings();
+  program_loop(h, settings);
+  program_channel(h, 0, scenario.config);
+  load_code(h, events, 0, scenario.code);
+  h.lite_write_ok(kUpdateDelay, kShortDelay);
+  const uint64_t shortened_at = h.read_time();
+
+  // JOB WITH CONFIRMATION
+  mls::AcqJob job;
+  job.id = 0x3D;
+  job.channel = 0;
+  job.band = band;
+  job.signal = 0;
+  job.confirm = true;
+  job.cap_shift = 2;
+  job.carr_word = static_cast<uint32_t>(std::llround((scenario.value("doppler_cycles_per_sample") + 60.0 / 16.368e6) * 4294967296.0));
+  job.code_rate = 0x40000000u;
+  job.dwell = 4 * scenario.config.code_len;
+  job.step = mls::grid_step(points, job.dwell);
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 2 * points / scenario.config.code_len + 1;
+  job.confirm_m = 1;
+  job.confirm_n = 2;
+  job.confirm_thr = 0x60;
+  h.expect_eq(push_job(h, job), 0, "job push");
+
+  // EVENTS UNTIL THE RERUN'S CONFIRMATION
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<uint64_t> result;
+  std::vector<std::vector<uint64_t>> confirmed;
+  uint64_t refused_at = 0;
+  uint64_t restored_at = 0;
+  uint32_t state_after_refusal = 0xFF;
+  const uint64_t deadline = h.now() + 22ull * 400000;
+  while (confirmed.size() < 2 && h.now() < deadline) {
+    h.cycles(22 * 200);
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) {
+      std::printf("event 0x%02x flags 0x%02x at %llu\n", code_of(record), static_cast<unsigned>((record[0] >> 32) & 0xFFu),
+                  static_cast<unsigned long long>(record[1]));
+      seen_events.push_back(record);
+      if (code_of(record) == kEventAcqResult && result.empty()) result = record;
+      if (code_of(record) == kEventConfirm && ((record[0] >> 32) & 1u)) confirmed.push_back(record);
+      if (code_of(record) == kEventLoadLate && refused_at == 0) {
+        refused_at = record[1];
+        h.lite_write_ok(kUpdateDelay, settings.update_delay);
+        restored_at = h.read_time();
+        state_after_refusal = h.lite_read_ok(channel_register(0, kChannelState));
+      }
+    }
+  }
+  h.expect(!result.empty(), "the job ends");
+  h.expect(refused_at != 0, "the confirmation's load is refused");
+  h.expect_eq(state_after_refusal, 0, "the channel stays IDLE after the refusal");
+  h.expect_eq(confirmed.size(), 2, "the rerun confirms a candidate again");
+  if (result.empty() || confirmed.size() < 2 || refused_at == 0) return;
+
+  // BOTH LOADS OF THE MODEL
+  const uint64_t rounds_first = confirmed[0][2] & 0xFu;
+  const uint64_t rounds_rerun = confirmed[1][2] & 0xFu;
+  const uint64_t apply_first = confirmed[0][1] + 3 * rounds_first * job.dwell - 1 + kShortDelay;
+  const uint64_t apply = confirmed[1][1] + 3 * rounds_rerun * job.dwell - 1 + settings.update_delay;
+  h.expect(confirmed[1][1] > refused_at, "the rerun dwells after the refusal");
+  const mls::ChannelState refused_phase = confirmed_load(job, scenario.config, points, result, confirmed[0], apply_first);
+  const mls::ChannelState phase = confirmed_load(job, scenario.config, points, result, confirmed[1], apply);
+  mls::TrackModel model(h.build, kTmbocMask, settings);
+  model.add_channel(0, scenario.config, scenario.code, 0);
+
+  // RUN AND COLLECT
+  const uint64_t stream_end = gap_end + scenario.samples.size();
+  const uint64_t end_time = std::min<uint64_t>(stream_end - 100, apply + 40000);
+  h.expect(apply + 20000 < stream_end, "the stream outlasts the load by 20,000 samples");
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 1000);
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+  for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  const uint64_t last_time = h.read_time();
+  const StreamSource source(scenario, gap_end);
+  model.set_update_delay(kShortDelay);
+  for (uint64_t time = std::min(shortened_at, apply_first); time <= last_time; time++) {
+    if (time == restored_at) model.set_update_delay(settings.update_delay);
+    if (time == refused_at) model.load(0, apply_first, refused_phase, mls::LoadKind::kConfirm, refused_at);
+    if (time + 1 == apply) model.load(0, apply, phase);
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+
+  // RECORDS AND EVENTS
+  size_t expected = 0;
+  for (const auto& record : model.corr_records) expected += record[1] + 50 < last_time;
+  std::printf("correlator records: %zu seen, %zu expected\n", seen_corr.size(), expected);
+  h.expect(seen_corr.size() >= expected && expected >= 4, "every dump of the model has a correlator record");
+  compare_records(h, seen_corr, model.corr_records, "correlator record");
+  const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, kEventLoadLate,
+                                                      kEventUpdateLate, 0x11});
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  h.expect_eq(h.lite_read_ok(kReruns), 1, "RERUNS counts one rerun pulse");
+  h.expect_eq(h.lite_read_ok(kCmdDrops), 0, "no load dropped");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "channel in TRACK");
+}
+
 namespace {
+const TestRegistrar kLoadRefusedConfirm("load_refused_confirm", test_load_refused_confirm);
 const TestRegistrar kLoadRefusedReacq("load_refused_reacq", test_load_refused_reacq);
 const TestRegistrar kReacqRerun("reacq_rerun", test_reacq_rerun);
 const TestRegistrar kReacqRefusalsLost("reacq_refusals_lost", test_reacq_refusals_lost);
