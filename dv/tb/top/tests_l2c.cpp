@@ -1106,6 +1106,126 @@ void test_l2c_handover_retry(Harness& h) {
   run_handover(h, plan);
 }
 
+// CL PLACEMENT NEAR THE END OF THE CL CODE
+// With START_LEAD at 228 samples a CL task never misses its start, whatever its CL position, so
+// its first dwell comes within one code period of T_m. Each test puts the CL position about a
+// thousand chips before the end of the CL code, where stepping a generator to it would take
+// about 75,000 cycles.
+constexpr uint32_t kSafeLead = 228;
+
+// Code period of a CL task in samples, ceil(C 2^32 / R).
+uint64_t cl_period_samples(const mls::ChannelConfig& config, uint32_t rate) {
+  const unsigned __int128 span = static_cast<unsigned __int128>(2 * config.code_len) << 32;
+  return static_cast<uint64_t>((span + rate - 1) / rate);
+}
+
+void test_cl_job_end_of_code(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_cl_end");
+  const Stream& l2 = bench.band[1];
+  mls::LoopSettings settings = l2c_settings();
+  bench.rings_and_loop(settings);
+  const mls::ChannelConfig config = l2c_config(l2.scenario, 2 * l2.scenario.config.code_len);
+  program_any(h, 0, config, kL2Profile);
+  h.lite_write_ok(kStartLead, kSafeLead);
+
+  // CL JOB WITH CONFIRMATION, THE TRUTH IN THE MIDDLE OF ITS WINDOW
+  const unsigned points = h.build.fft_points;
+  mls::AcqJob job;
+  job.id = 0x70;
+  job.channel = 0;
+  job.band = 1;
+  job.signal = 2;
+  job.confirm = true;
+  job.cap_shift = 2;
+  job.carr_word = static_cast<uint32_t>(std::llround(l2.scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  job.code_rate = 0x80000000u;
+  job.dwell = 2 * 2 * l2.scenario.config.code_len;
+  job.step = mls::grid_step(points, job.dwell);
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 4;
+  job.confirm_m = 1;
+  job.confirm_n = 2;
+  job.confirm_thr = 0x60;
+  const double chips = static_cast<double>(job.dwell) * job.code_rate / 8589934592.0;
+  const uint32_t cl_len = config.cl_len;
+  const double elapsed = static_cast<double>(h.read_time() + 40) - static_cast<double>(l2.gap_end);
+  const double position = l2.scenario.value("cl_count_at_sample0") - std::floor(l2.scenario.value("chip_at_sample0") / 2) +
+                          (l2.scenario.value("chip_at_sample0") + l2.scenario.value("code_rate") * elapsed) / 2;
+  job.cl_chip = static_cast<uint32_t>(std::fmod(std::llround(position + chips / 4) + 4.0 * cl_len, cl_len));
+  h.lite_write_ok(kJobWord8, job.cl_chip);
+  h.expect_eq(push_job(h, job), 0, "job push");
+
+  // RESULT, CONFIRMATION AND ITS START
+  size_t cursor = 0;
+  const uint64_t limit = h.read_time() + 60000;
+  const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, limit, cursor);
+  const uint64_t result_seen = h.read_time();
+  std::vector<uint64_t> confirm;
+  std::vector<uint64_t> first;
+  do {
+    confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
+    if (first.empty()) first = confirm;
+  } while (!(flags_of(confirm) & 1u) && ((flags_of(confirm) >> 4) & 7u) + 1 < ((result[3] >> 12) & 0xFu));
+  const uint64_t period = cl_period_samples(config, job.code_rate);
+  std::printf("CL chip %u of %u, result seen at %llu, first dwell of rank 0 at %llu, code period %llu samples\n",
+              job.cl_chip, cl_len, static_cast<unsigned long long>(result_seen), static_cast<unsigned long long>(first[1]),
+              static_cast<unsigned long long>(period));
+  h.expect(job.cl_chip + 4000 > cl_len && job.cl_chip + 1000 < cl_len, "the CL position is near the end of the CL code");
+  h.expect(first[1] < result_seen + kSafeLead + period, "the first dwell starts within one code period of T_m");
+  h.expect(flags_of(confirm) & 1u, "a candidate is confirmed");
+
+  // LOAD AND TRACK
+  bench.run_until(h.read_time() + 30000);
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "the confirmed channel reaches TRACK");
+}
+
+// An L2C channel tracks, a blockage takes it through COAST to REACQ, and the CL reacquisition
+// starts near the end of the CL code.
+void test_cl_reacq_end_of_code(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_reacq_end");
+  const Stream& l2 = bench.band[1];
+  mls::LoopSettings settings = l2c_settings();
+  settings.prompt_min = 20000;
+  settings.loss_dumps = 2;
+  settings.coast_window = 3;
+  settings.return_dumps = 2;
+  settings.reacq_timeout = 8;
+  bench.rings_and_loop(settings);
+  h.lite_write_ok(0x484, 16384);
+  h.lite_write_ok(0x4A4, 10);
+  h.lite_write_ok(0x4A8, settings.reacq_timeout | settings.reacq_attempts << 16);
+  h.lite_write_ok(kStartLead, kSafeLead);
+  h.lite_write_ok(kReacqDwellL2, 4092);
+  h.lite_write_ok(kReacqCtrl, 1u | 2u << 4 | 0x80u << 8);
+  const mls::ChannelConfig config = l2c_config(l2.scenario, 2 * l2.scenario.config.code_len);
+  program_any(h, 0, config, kL2Profile);
+  mls::TrackStart start;
+  start_any(bench, 0, [&](uint64_t apply) { return l2c_truth(l2, apply, 0.0); }, start, true);
+
+  // FIRST REQUEST AND ITS TASK
+  size_t cursor = 0;
+  const uint64_t limit = h.read_time() + 90000;
+  const std::vector<uint64_t> task = bench.wait_event(0x09, 0, limit, cursor);
+  uint64_t reacq_dump = 0;
+  for (const auto& record : bench.seen.corr) {
+    if (channel_of(record) == 0 && ((record[0] >> 16) & 7u) == 4 && reacq_dump == 0) reacq_dump = record[1];
+  }
+  const uint64_t position = true_cl_count(l2.scenario, l2.gap_end, task[1]);
+  const uint64_t period = cl_period_samples(config, start.code_rate);
+  std::printf("REACQ from the dump of %llu, first dwell at %llu, CL position there %llu of %u, code period %llu samples\n",
+              static_cast<unsigned long long>(reacq_dump), static_cast<unsigned long long>(task[1]),
+              static_cast<unsigned long long>(position), config.cl_len, static_cast<unsigned long long>(period));
+  h.expect(reacq_dump != 0, "the channel reaches REACQ");
+  h.expect(position + 4000 > config.cl_len, "the CL position is near the end of the CL code");
+  // The request leaves one cycle after the dump's commit and the task starts within a few samples.
+  h.expect(task[1] < reacq_dump + 1 + 8 + kSafeLead + period, "the first dwell starts within one code period of T_m");
+}
+
 // REFUSED HANDOVER LOAD
 // The handover's load is refused as late. The target must stay IDLE with its mark, so the
 // rerun's load is admitted and takes the target to TRACK.
@@ -1169,6 +1289,8 @@ const TestRegistrar kHandoverBurst("l2c_handover_burst", test_l2c_handover_burst
 const TestRegistrar kHandoverRetry("l2c_handover_retry", test_l2c_handover_retry);
 const TestRegistrar kLoadRefusedHandover("load_refused_handover", test_load_refused_handover);
 const TestRegistrar kLoadRefusedCl("load_refused_cl", test_load_refused_cl);
+const TestRegistrar kClJobEndOfCode("cl_job_end_of_code", test_cl_job_end_of_code);
+const TestRegistrar kClReacqEndOfCode("cl_reacq_end_of_code", test_cl_reacq_end_of_code);
 const TestRegistrar kHandoverRetryTwice("handover_retry_twice", test_handover_retry_twice);
 const TestRegistrar kHandoverRetryL1Leaves("handover_retry_l1_leaves", test_handover_retry_l1_leaves);
 
