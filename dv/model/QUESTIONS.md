@@ -69,11 +69,6 @@ specification says otherwise.
 23. **C/N0 outside PULL_IN and TRACK.** Whether good dumps in COAST, REACQ
     and LOST add to the C/N0 window is not stated. The model adds them in
     every state.
-24. **Dumps dropped while a load is pending.** A dropped dump is taken as the
-    channel's previous dump for the rule that finds where the next
-    integration began. Read literally, the first dump after a restart of a
-    running channel is then dropped too when an older dump was dropped after
-    the command. The top-level tests start only idle channels.
 25. **Which integration a committed set first governs.** "The set applies at
     the channel's first dump boundary after the stamp" is read as: the dump
     at that boundary still uses the old set, and the integration that starts
@@ -103,11 +98,12 @@ specification says otherwise.
     whether the load of a reacquisition task is served before or after the
     lane dump of the sample that follows its last dwell. The model serves it
     after that dump, which is then processed in REACQ.
-32. **Sample of a reacquisition estimate.** The estimate carries the phase
-    after the dump's last sample, and the task states every phase from it with
-    ``e = T - T_e``. The model follows the text, so the task's centre cell sits
-    one sample of code (a quarter chip on the reduced builds) ahead of the
-    lane.
+32. **Sample of a reacquisition estimate.** The loop engine's text names
+    ``dump sample + 1`` as the estimate's sample, and the verification text
+    takes ``T_e`` as the dump's last sample and states the phases from
+    ``B = T_e + 1``. Both together would state them two samples after the
+    dump. The model takes the estimate's sample as ``dump sample + 1`` and
+    states every phase from it with ``e = T - T_e``.
 33. **Dump flags after a parity error.** Which dumps carry the bad and parity
     flags depends on the reload time, which no record reports. The model takes
     the flags of those dumps from the correlator records, and the tests check
@@ -133,12 +129,20 @@ specification says otherwise.
     cell at the CM stage's strongest offset, a signal a quarter of a
     composite chip from that offset at 56 dB-Hz and 2,046-sample dwells was
     seen below `t` = 6, so the paired scenarios run L2 at 60 dB-Hz.
-38. **Retry of a failed handover.** A handover whose CL stage finds nothing
-    leaves the target IDLE, and the loop engine asks again only at the next
-    `EV_TRACK` of the paired channel, so a target stays IDLE for as long as
-    that channel keeps tracking.
+38. **Code-fault dump at a recovery limit.** A code-fault dump adds one to
+    `n` but "changes no state". The model lets such a dump count and leaves
+    the step that `n` reaches to the next dump that is not a code fault.
+39. **Time of the end-of-handover report.** The report comes with the task's
+    last event, which no record dates. The model takes it one sample after the
+    task's last dwell, and a handover load two samples after it.
 
 ## Closed
+
+* Retry of a failed handover: the loop engine now retries every
+  `HANDOVER_RETRY` dumps of the paired channel from the end report.
+* Dumps dropped while a load is pending: dumps are now dropped while a load is
+  posted in PULL_IN, TRACK and COAST, and after the applied report until a dump
+  of the apply sample or later.
 
 * CL jobs at 56 dB-Hz on 1,024 points: the acquisition notes (CL jobs on a
   coarse grid) give the cause, point boundaries that split the two-sample CL
