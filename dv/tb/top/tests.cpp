@@ -497,7 +497,8 @@ uint64_t start_channel(Harness& h, const FrameClock& clock, const mls::Scenario&
     }
     if (write_in_sample(h, clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
   }
-  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 1, "STATE reads PULL_IN after the start");
+  // The start takes effect when the lane applies it, UPDATE_DELAY samples after the stamp
+  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 0, "STATE reads IDLE until the start applies");
   return stamp;
 }
 

@@ -342,7 +342,8 @@ uint64_t start_any(Bench& bench, unsigned channel, const std::function<mls::Trac
     std::printf("start command of channel %u missed sample %llu (write of %llu cycles)\n", channel,
                 static_cast<unsigned long long>(stamp), static_cast<unsigned long long>(h.now() - before));
   }
-  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 1, "STATE reads PULL_IN after the start");
+  // The start takes effect when the lane applies it, UPDATE_DELAY samples after the stamp
+  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 0, "STATE reads IDLE until the start applies");
   return stamp;
 }
 
