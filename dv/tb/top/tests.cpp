@@ -496,6 +496,7 @@ uint64_t start_channel(Harness& h, const FrameClock& clock, const mls::Scenario&
       h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
     }
     if (write_in_sample(h, clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
+    std::printf("start command of channel %u missed sample %llu\n", channel, static_cast<unsigned long long>(stamp));
   }
   // The start takes effect when the lane applies it, UPDATE_DELAY samples after the stamp
   h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 0, "STATE reads IDLE until the start applies");
