@@ -484,19 +484,18 @@ mls::TrackStart truth_at(const mls::Scenario& scenario, uint64_t gap_end, uint64
 // Writes the start registers for a stamp a few samples ahead and sends CMD start in that sample.
 uint64_t start_channel(Harness& h, const FrameClock& clock, const mls::Scenario& scenario, uint64_t gap_end,
                        unsigned channel, mls::TrackStart& start) {
-  // A start that may have missed its sample is sent again, and the later post replaces it.
   const uint32_t delay = h.lite_read_ok(0x030);
-  uint64_t stamp = 0;
-  for (unsigned attempt = 0;; attempt++) {
-    h.expect(attempt < 8, "start command placed inside its sample");
-    stamp = h.read_time() + 12;
-    start = truth_at(scenario, gap_end, stamp + delay);
-    const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
-    for (unsigned k = 0; k < 6; k++) {
-      h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
-    }
-    if (write_in_sample(h, clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
-    std::printf("start command of channel %u missed sample %llu\n", channel, static_cast<unsigned long long>(stamp));
+  const uint64_t stamp = h.read_time() + 12;
+  start = truth_at(scenario, gap_end, stamp + delay);
+  const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+  for (unsigned k = 0; k < 6; k++) {
+    h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+  }
+  // The write is sent once. It starts within a few cycles of the sample's first edge, but the
+  // channel window answers later, so a late response does not mean a missed sample. Sending
+  // it again would replace a start that is still pending in the lane.
+  if (!write_in_sample(h, clock, stamp, channel_register(channel, kChannelCmd), 2)) {
+    std::printf("start command of channel %u answered after sample %llu\n", channel, static_cast<unsigned long long>(stamp));
   }
   // The start takes effect when the lane applies it, UPDATE_DELAY samples after the stamp
   h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 0, "STATE reads IDLE until the start applies");

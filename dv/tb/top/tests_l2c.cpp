@@ -327,19 +327,17 @@ void check_cm_event(Harness& h, const std::vector<uint64_t>& event, const mls::C
 uint64_t start_any(Bench& bench, unsigned channel, const std::function<mls::TrackStart(uint64_t)>& state_at,
                    mls::TrackStart& start, bool l2c) {
   Harness& h = bench.h;
-  uint64_t stamp = 0;
-  for (unsigned attempt = 0;; attempt++) {
-    h.expect(attempt < 200, "start command placed inside its sample");
-    stamp = h.read_time() + 20;
-    start = state_at(stamp + bench.settings.update_delay);
-    const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
-    for (unsigned k = 0; k < 6; k++) {
-      h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
-    }
-    if (l2c) h.lite_write_ok(channel_register(channel, kStartCl), start.cl_count);
-    const uint64_t before = h.now();
-    if (write_in_sample(h, bench.clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
-    std::printf("start command of channel %u missed sample %llu (write of %llu cycles)\n", channel,
+  const uint64_t stamp = h.read_time() + 20;
+  start = state_at(stamp + bench.settings.update_delay);
+  const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+  for (unsigned k = 0; k < 6; k++) {
+    h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+  }
+  if (l2c) h.lite_write_ok(channel_register(channel, kStartCl), start.cl_count);
+  // Sent once, as in start_channel, because a second start would replace the pending one
+  const uint64_t before = h.now();
+  if (!write_in_sample(h, bench.clock, stamp, channel_register(channel, kChannelCmd), 2)) {
+    std::printf("start command of channel %u answered after sample %llu (write of %llu cycles)\n", channel,
                 static_cast<unsigned long long>(stamp), static_cast<unsigned long long>(h.now() - before));
   }
   // The start takes effect when the lane applies it, UPDATE_DELAY samples after the stamp
