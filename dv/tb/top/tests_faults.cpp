@@ -32,9 +32,10 @@ bool flag(const std::vector<uint64_t>& record, unsigned bit) { return (record[0]
 
 // PARITY ERROR IN MID-TRACK
 // 93-chip dumps put a dump boundary at chip 930, two chips after the lane fetches word 30 of
-// the code at chip 928. The word is loaded with a parity error, so its fetch flags one dump and
-// the reload is still pending at the next boundary. Both dumps must be discarded with the
-// channel kept in TRACK and its phase running on.
+// the code at chip 928. The word is loaded with a parity error, so its fetch flags one dump.
+// A host load into another channel, started just before the fetch, holds the reload back
+// until after the boundary, so the next dump carries the reload flag. Both dumps must be set
+// aside with the channel kept in TRACK and its phase running on.
 void test_parity_midtrack_reload(Harness& h) {
   const std::string name = "track_l1c";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
@@ -64,6 +65,7 @@ void test_parity_midtrack_reload(Harness& h) {
   program_channel(h, 0, config);
   h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
   h.lite_write_ok(channel_register(0, kCommit), 1);
+  program_channel(h, 1, config);
 
   // CODE LOAD WITH A CORRUPTED WORD
   write_image(h, kImageBase, scenario.code);
@@ -88,6 +90,19 @@ void test_parity_midtrack_reload(Harness& h) {
   h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(snap_epoch >> 32));
   h.lite_write_ok(kSnapPeriod, 500);
   h.lite_write_ok(kSnapCtrl, 1);
+
+  // HOST LOAD OF CHANNEL 1 AROUND THE FETCH
+  uint64_t fetch_at = stamp + h.lite_read_ok(0x030);
+  while (chips_to_fetch(fetch_at) > 1.0) fetch_at++;
+  constexpr uint64_t kOtherImage = kImageBase + 0x10000;
+  write_image(h, kOtherImage, scenario.code);
+  while (h.read_time() + 3 < fetch_at) h.cycles(22);
+  const uint64_t load_at = h.read_time();
+  const uint32_t other = start_load(h, kOtherImage, primary_words(h), 1);
+  std::printf("word %u fetched near %llu, host load of channel 1 from %llu to %llu\n", kWord,
+              static_cast<unsigned long long>(fetch_at), static_cast<unsigned long long>(load_at),
+              static_cast<unsigned long long>(h.read_time()));
+  h.expect_eq(other & 0x1Fu, 0x2u, "the host load of channel 1 completes");
 
   // RUN
   std::vector<std::vector<uint64_t>> seen_corr;
@@ -121,8 +136,6 @@ void test_parity_midtrack_reload(Harness& h) {
   h.expect(first_parity < seen_corr.size(), "a dump carries the parity flag");
   h.expect(first_parity > 0 && first_parity < seen_corr.size() && state_of(seen_corr[first_parity - 1]) == kStateTrack,
            "the channel tracks before the parity error");
-  h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
-           "the reload is pending at the next dump boundary");
   h.expect(parity_dumps + reload_dumps <= 4, "the reload ends within a few dumps");
   bool tracked = false;
   bool left = false;
@@ -168,6 +181,8 @@ void test_parity_midtrack_reload(Harness& h) {
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
   h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError}).empty(), "no failed reload and no ERROR");
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
+  h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
+           "the reload is pending at the next dump boundary");
 }
 
 // FRONT-END FAULT WITH THE SIGNAL GONE
