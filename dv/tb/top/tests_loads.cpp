@@ -253,7 +253,7 @@ void run_refused_reacq(Harness& h, unsigned channels) {
     const size_t pull_in = after.find('1');
     h.expect(pull_in != std::string::npos && after.find('2', pull_in) != std::string::npos,
              name + " is loaded by the rerun and reaches TRACK");
-    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), kStateTrack, name + " STATE reads TRACK");
+    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), model.track->state(c), name + " STATE equals the model's");
   }
   h.expect_eq(h.lite_read_ok(kCmdDrops), model.track->cmd_drops, "CMD_DROPS equals the model's dropped loads");
 }
@@ -296,7 +296,7 @@ void test_reacq_rerun(Harness& h) {
   const size_t pull_in = reacq == std::string::npos ? reacq : states.find('1', reacq);
   h.expect(pull_in != std::string::npos && states.find('2', pull_in) != std::string::npos,
            "the rerun's load takes the channel through PULL_IN to TRACK");
-  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), model.track->state(0), "STATE equals the model's");
 }
 
 // REPEATED REFUSALS ENDING IN LOST
