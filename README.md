@@ -233,13 +233,19 @@ but do not fail it.
   only on an empty FIFO.
 - Place and route (`make pnr`), equivalence of the netlists, the gate-level
   reset test and line and branch coverage (`make coverage`) are not built.
-- At inverted secondary polarity the lane inverts the pilot replica and does
-  not step the carrier NCO, so the reported carrier phase keeps a half cycle
-  while `sec_invert` is set. No top-level test syncs at inverted polarity.
-- A reacquisition estimate is the phase after the dump's last sample but is
-  used as the phase at it, so the reacquisition search sits one sample of
-  code off (a quarter chip on the reduced builds). `recovery_episode` needs
-  eighth-chip arms and a longer pull-in limit to return to TRACK on r1k.
+- Reacquisition and handover estimates are moved forward one sample twice.
+  The loop engine's specification sends the dump sample plus one as the
+  estimate's sample, and the verification unit's specification takes that
+  sample as the dump's last and states the phases from the sample after it,
+  so the merged design searches two samples after the dump. The model
+  follows the loop engine's text (one sample). `reacq_rerun`,
+  `load_refused_reacq` and `reacq_refusals_lost` (known) fail on it with the
+  strongest cell of every `EV_REACQ_DONE` one cell above the model's. The
+  handover tests state the handover estimate the same way and were not run
+  on the merged design with the committed model. With the model moved to two
+  samples in a scratch copy, `reacq_rerun` matched every record and event of
+  its run, and `load_refused_handover` passed. `recovery_episode` needs eighth-chip arms
+  and a longer pull-in limit to return to TRACK on r1k.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. The run on the final tree passes,
   and the cause of the earlier failure was not found.
