@@ -208,11 +208,6 @@ but do not fail it.
   from the run's progress lines. The
   reference model alone gives 10 of 10 with a worst return of 70.8 ms
   (`make recovery-model`).
-- A re-run of a refused reacquisition load cannot load its channel. The loop
-  engine puts the channel in PULL_IN when it posts the load, the lane refuses
-  it as late, and the re-run's load then finds the channel outside REACQ and
-  is dropped (`CMD_DROPS`). The channel waits for the PULL_IN limit and a new
-  request. `reacq_rerun` checks the re-run's event and `SERVED`, not the load.
 - Tests that must place a command in one sample do not yet use the AXI4-Lite
   access timing of the register map, so they can miss it on some seeds.
 - Timing of the default build is not met after two rounds of RTL fixes:
@@ -222,10 +217,6 @@ but do not fail it.
   of the lanes' state RAMs (see `syn/README.rst`). The design holds 157,994
   registers. The r16k build meets the clock with 0 ps to spare by the
   layout estimate (`make synth-reduced`).
-- A dump that is bad because a code reload is still pending counts as
-  faulted, so it takes a tracking channel back to PULL_IN like a front-end
-  fault. A channel pulled in again after a fault has no give-up limit and
-  stays in PULL_IN if it never locks.
 - A sample-clock stop shorter than the FIFO fill (about 8 sample clocks) is
   not detected (`fe_short_stop`, known). The FIFO absorbs it and the band
   delivers the later samples early, every one of them good, so no slip is
