@@ -238,6 +238,10 @@ class Bench {
       if (record[1] + kRecordLag < last_time) expected_events.push_back(record);
     }
     std::printf("loop-engine events: %zu seen, %zu expected\n", loop_events.size(), expected_events.size());
+    for (const auto& record : expected_events) {
+      std::printf("model event 0x%02x channel %u at %llu\n", static_cast<unsigned>((record[0] >> 16) & 0xFFu),
+                  static_cast<unsigned>((record[0] >> 8) & 0xFFu), static_cast<unsigned long long>(record[1]));
+    }
     h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
     compare_records(h, loop_events, expected_events, "loop-engine event");
 
@@ -496,7 +500,7 @@ void run_cm_confirm_cl(Harness& h, bool refuse) {
   actions.emplace(loaded.apply - 1, [loaded](mls::TrackModel& model) { model.load(0, loaded.apply, loaded.load); });
 
   // TRACKING AFTER THE LOAD
-  bench.run_until(stage.apply + 50000);
+  bench.run_until(stage.apply + (refuse ? 90000 : 50000));
   h.cycles(22 * 100);
   bench.drain();
   const uint64_t last_time = h.read_time();
