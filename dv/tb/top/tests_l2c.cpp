@@ -925,6 +925,13 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
       failed = code_of(record) == kEventHandoverCm && (flags_of(record) & 0x71u) == 0x10;
       if (failed) break;
     }
+    // A task needs up to about 60,000 samples, so a request that late may still be running
+    if (end >= bench.seen.events.size() && request.sample + 60000 > last_time) {
+      std::printf("handover request at %llu still running at the end of the run\n",
+                  static_cast<unsigned long long>(request.sample));
+      requests--;
+      break;
+    }
     h.expect(end < bench.seen.events.size(), "every handover request ends with an event");
     if (end >= bench.seen.events.size()) break;
     HandoverTask task;
