@@ -237,6 +237,25 @@ but do not fail it.
   samples in a scratch copy, `reacq_rerun` matched every record and event of
   its run, and `load_refused_handover` passed. `recovery_episode` needs eighth-chip arms
   and a longer pull-in limit to return to TRACK on r1k.
+- `handover_retry_twice` and `handover_retry_l1_leaves` (known) depend on
+  the same handover estimate. With the model moved to two samples in a
+  scratch copy, `handover_retry_twice` retried at the interval and never had
+  two handovers in flight, and the L2C channel reached TRACK on the model's
+  dumps, but the run showed one loop-engine event fewer than the model. In
+  `handover_retry_l1_leaves` the retry wait was dropped and the return to
+  TRACK asked afresh as the model did, and the run ended while the last
+  handover was still running, which the test no longer counts as an error.
+  Neither was run again after that change.
+- `cl_job_end_of_code` (known) rejects both candidates of a confirmed CL job
+  whose CL position is about a thousand chips before the end of the CL code
+  (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). No other top-level test
+  confirms a CL job, and whether the CL placement of the confirmation or the
+  test's job settings cause it was not found.
+- `load_refused_cl` (known) refused its CL-stage load and its rerun loaded the
+  channel as the model did, but the channel had not reached TRACK 50,000
+  samples after the load in the design or the model. The test now runs
+  90,000 samples and was not run again. `load_refused_confirm` (known, r4k)
+  was not run on the merged design.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. The run on the final tree passes,
   and the cause of the earlier failure was not found.
