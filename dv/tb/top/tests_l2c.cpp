@@ -17,6 +17,7 @@ constexpr unsigned kEventLoadLate = 0x05;
 constexpr unsigned kEventUpdateLate = 0x06;
 constexpr unsigned kEventHandoverAbort = 0x07;
 constexpr unsigned kEventHandoverDone = 0x08;
+constexpr unsigned kEventSync = 0x10;
 constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kEventClDone = 0x1A;
 constexpr unsigned kEventHandoverCm = 0x1B;
@@ -49,7 +50,7 @@ int bin_step_of(unsigned flags) { return (flags >> 3) & 1u ? -1 : ((flags >> 7) 
 
 bool loop_event(unsigned code) {
   return code == kEventTrack || code == kEventLossOfLock || code == kEventLost || code == kEventLoadLate ||
-         code == kEventUpdateLate || code == kEventCycleSlip;
+         code == kEventUpdateLate || code == kEventCycleSlip || code == kEventSync;
 }
 
 // Loop settings of both bands. Dumps are 4,092 samples on either band, so one carrier loop
@@ -1268,6 +1269,7 @@ void test_handover_retry_l1_leaves(Harness& h) {
   plan.scenario = "l1c_l2c_retry";
   plan.length = 190000;
   plan.retry_interval = 10;
+  plan.expect_abort = true;  // the L1C channel loses lock again during the second handover
   plan.expect_failure = true;
   plan.expect_failures = 1;
   plan.expect_retries = 0;
