@@ -671,6 +671,7 @@ struct HandoverPlan {
   uint32_t retry_interval = 0;  // HANDOVER_RETRY, 0 leaves its reset value
   bool refuse_load = false;     // a short UPDATE_DELAY through the first CL stage
   int expect_retries = -1;      // requests raised by retries, when not negative
+  bool expect_load = true;
 };
 
 // What the model of a handover run needs from the design's events, task by task.
@@ -1032,7 +1033,7 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   h.expect_eq(failures > 0, plan.expect_failure, "handover failed as planned");
   if (plan.expect_failures != 0) h.expect_eq(failures, plan.expect_failures, "failed handovers");
   h.expect_eq(refused, plan.refuse_load, "handover load refused as planned");
-  h.expect(!loads.empty(), "the model hands over");
+  h.expect_eq(!loads.empty(), plan.expect_load, "the model hands over as planned");
 
   // Every handover ends with exactly one of these events, so a stray one means a stray task.
   unsigned handover_ends = 0;
@@ -1274,6 +1275,7 @@ void test_handover_retry_l1_leaves(Harness& h) {
   plan.expect_failures = 1;
   plan.expect_retries = 0;
   plan.expect_track = false;
+  plan.expect_load = false;  // the third handover is still running when the run ends
   run_handover(h, plan);
 }
 

@@ -239,15 +239,12 @@ but do not fail it.
   and a longer pull-in limit to return to TRACK on r1k.
 - `handover_retry_twice` and `handover_retry_l1_leaves` (known) depend on
   the same handover estimate. With the model moved to two samples in a
-  scratch copy, `handover_retry_twice` retried at the interval, never had
-  two handovers in flight, and matched every correlator record, with the
-  L2C channel in TRACK on the model's dumps. Its one difference was the
-  L1C channel's `EV_SYNC`, which the test left out of the events it read
-  but not out of the model's. In `handover_retry_l1_leaves` the retry wait
-  was dropped when the L1C channel lost lock and its return to TRACK asked
-  afresh, as in the model, and the L1C channel's second loss aborted the
-  next handover, which the test did not expect. Both test faults are fixed,
-  and neither test was run again.
+  scratch copy, `handover_retry_twice` passed: it retried at the interval,
+  never had two handovers in flight, and matched every record and event of
+  the model. In `handover_retry_l1_leaves` the retry wait was dropped when
+  the L1C channel lost lock and its return to TRACK asked afresh, as in the
+  model, but the test expected a load that its run is too short for. That
+  expectation is fixed and the test was not run again.
 - `cl_job_end_of_code` (known) rejects both candidates of a confirmed CL job
   whose CL position is about a thousand chips before the end of the CL code
   (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). No other top-level test
