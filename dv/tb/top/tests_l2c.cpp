@@ -1,5 +1,7 @@
 #include <cmath>
 #include <cstdio>
+#include <functional>
+#include <map>
 #include <memory>
 
 #include "tests_common.h"
@@ -15,6 +17,7 @@ constexpr unsigned kEventLoadLate = 0x05;
 constexpr unsigned kEventUpdateLate = 0x06;
 constexpr unsigned kEventHandoverAbort = 0x07;
 constexpr unsigned kEventHandoverDone = 0x08;
+constexpr unsigned kEventSync = 0x10;
 constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kEventClDone = 0x1A;
 constexpr unsigned kEventHandoverCm = 0x1B;
@@ -22,6 +25,7 @@ constexpr uint16_t kUpdateDelay = 0x030;
 constexpr uint16_t kCmdDrops = 0x49C;
 constexpr uint16_t kCoastCtrl = 0x4A0;
 constexpr uint16_t kBumpCtrl = 0x4B0;
+constexpr uint16_t kHandoverRetryReg = 0x4B8;
 constexpr uint16_t kReacqStep = 0x530;
 constexpr uint16_t kReacqCtrl = 0x534;
 constexpr uint16_t kReacqDwellL2 = 0x540;
@@ -46,7 +50,7 @@ int bin_step_of(unsigned flags) { return (flags >> 3) & 1u ? -1 : ((flags >> 7) 
 
 bool loop_event(unsigned code) {
   return code == kEventTrack || code == kEventLossOfLock || code == kEventLost || code == kEventLoadLate ||
-         code == kEventUpdateLate || code == kEventCycleSlip;
+         code == kEventUpdateLate || code == kEventCycleSlip || code == kEventSync;
 }
 
 // Loop settings of both bands. Dumps are 4,092 samples on either band, so one carrier loop
@@ -154,11 +158,13 @@ class Bench {
   void drain() {
     for (auto& record : ring_drain(h, corr)) seen.corr.push_back(record);
     for (auto& record : ring_drain(h, meas)) seen.meas.push_back(record);
+    const size_t first_new = seen.events.size();
     for (auto& record : ring_drain(h, events)) {
       std::printf("event 0x%02x channel %u flags 0x%02x arg0 0x%08x at T %llu\n", code_of(record), channel_of(record),
                   flags_of(record), arg(record, 0), static_cast<unsigned long long>(record[1]));
       seen.events.push_back(record);
     }
+    if (on_poll) on_poll(first_new);
   }
 
   void run_until(uint64_t time) {
@@ -185,8 +191,16 @@ class Bench {
     }
   }
 
-  void model_run(mls::TrackModel& model, uint64_t first, uint64_t last) const {
-    for (uint64_t time = first; time <= last; time++) model.step(sample(0, time), sample(1, time), time);
+  // Actions of the verification unit and the host, each taken before the step of its sample.
+  using Actions = std::multimap<uint64_t, std::function<void(mls::TrackModel&)>>;
+
+  void model_run(mls::TrackModel& model, uint64_t first, uint64_t last, const Actions& actions = {}) const {
+    for (uint64_t time = first; time <= last; time++) {
+      for (auto entry = actions.lower_bound(time); entry != actions.end() && entry->first == time; ++entry) {
+        entry->second(model);
+      }
+      model.step(sample(0, time), sample(1, time), time);
+    }
   }
 
   std::unique_ptr<mls::TrackModel> model() const {
@@ -225,6 +239,10 @@ class Bench {
       if (record[1] + kRecordLag < last_time) expected_events.push_back(record);
     }
     std::printf("loop-engine events: %zu seen, %zu expected\n", loop_events.size(), expected_events.size());
+    for (const auto& record : expected_events) {
+      std::printf("model event 0x%02x channel %u at %llu\n", static_cast<unsigned>((record[0] >> 16) & 0xFFu),
+                  static_cast<unsigned>((record[0] >> 8) & 0xFFu), static_cast<unsigned long long>(record[1]));
+    }
     h.expect_eq(loop_events.size(), expected_events.size(), "loop-engine events");
     compare_records(h, loop_events, expected_events, "loop-engine event");
 
@@ -249,6 +267,7 @@ class Bench {
   }
 
   Harness& h;
+  std::function<void(size_t)> on_poll;  // after each drain, with the index of the first new event
   Stream band[2];
   Ring events;
   Ring corr;
@@ -313,22 +332,21 @@ void check_cm_event(Harness& h, const std::vector<uint64_t>& event, const mls::C
 uint64_t start_any(Bench& bench, unsigned channel, const std::function<mls::TrackStart(uint64_t)>& state_at,
                    mls::TrackStart& start, bool l2c) {
   Harness& h = bench.h;
-  uint64_t stamp = 0;
-  for (unsigned attempt = 0;; attempt++) {
-    h.expect(attempt < 200, "start command placed inside its sample");
-    stamp = h.read_time() + 20;
-    start = state_at(stamp + bench.settings.update_delay);
-    const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
-    for (unsigned k = 0; k < 6; k++) {
-      h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
-    }
-    if (l2c) h.lite_write_ok(channel_register(channel, kStartCl), start.cl_count);
-    const uint64_t before = h.now();
-    if (write_in_sample(h, bench.clock, stamp, channel_register(channel, kChannelCmd), 2)) break;
-    std::printf("start command of channel %u missed sample %llu (write of %llu cycles)\n", channel,
+  const uint64_t stamp = h.read_time() + 20;
+  start = state_at(stamp + bench.settings.update_delay);
+  const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+  for (unsigned k = 0; k < 6; k++) {
+    h.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+  }
+  if (l2c) h.lite_write_ok(channel_register(channel, kStartCl), start.cl_count);
+  // Sent once, as in start_channel, because a second start would replace the pending one
+  const uint64_t before = h.now();
+  if (!write_in_sample(h, bench.clock, stamp, channel_register(channel, kChannelCmd), 2)) {
+    std::printf("start command of channel %u answered after sample %llu (write of %llu cycles)\n", channel,
                 static_cast<unsigned long long>(stamp), static_cast<unsigned long long>(h.now() - before));
   }
-  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 1, "STATE reads PULL_IN after the start");
+  // The start takes effect when the lane applies it, UPDATE_DELAY samples after the stamp
+  h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), 0, "STATE reads IDLE until the start applies");
   return stamp;
 }
 
@@ -353,9 +371,11 @@ mls::TrackStart l2c_truth(const Stream& stream, uint64_t apply, double offset) {
 }
 
 // CM JOB, CONFIRMATION AND CL STAGE TO TRACK
-void test_l2c_cm_confirm_cl(Harness& h) {
+// With refuse, UPDATE_DELAY is two samples until the CL stage's load is refused, and the
+// rerun of the confirmation from rank 0 loads the channel.
+void run_cm_confirm_cl(Harness& h, bool refuse) {
   Bench bench(h);
-  bench.streams("", "l2c_track");
+  bench.streams("", refuse ? "l2c_track_long" : "l2c_track");
   const Stream& l2 = bench.band[1];
   mls::LoopSettings settings = l2c_settings();
   bench.rings_and_loop(settings);
@@ -388,7 +408,7 @@ void test_l2c_cm_confirm_cl(Harness& h) {
   h.expect_eq(push_job(h, job), 0, "job push");
 
   size_t cursor = 0;
-  const uint64_t limit = h.read_time() + 140000;
+  const uint64_t limit = h.read_time() + (refuse ? 260000 : 140000);
   const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, limit, cursor);
   h.expect((result[3] >> 10) & 1u, "acquisition passes the floor test");
   auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
@@ -411,57 +431,96 @@ void test_l2c_cm_confirm_cl(Harness& h) {
     setup.threshold = job.confirm_thr;
     return setup;
   };
-  std::vector<uint64_t> confirm;
-  mls::CmStageResult cm;
-  do {
-    confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
-    const unsigned tested = (flags_of(confirm) >> 4) & 7u;
-    cm = mls::cm_stage(cm_setup(tested, confirm[1]), sample_at);
-    check_cm_event(h, confirm, cm, tested, static_cast<uint32_t>((result.at(4 + tested) >> 32) & 0xFFFFu));
-  } while (!(flags_of(confirm) & 1u));
-  const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, limit, cursor);
+  constexpr uint32_t kShortDelay = 2;
+  Bench::Actions actions;
+  if (refuse) {
+    h.lite_write_ok(kUpdateDelay, kShortDelay);
+    const uint64_t at = h.read_time();
+    actions.emplace(at, [](mls::TrackModel& model) { model.set_update_delay(kShortDelay); });
+  }
 
-  // CL STAGE OF THE MODEL
-  const unsigned rank = (flags_of(confirm) >> 4) & 7u;
-  const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
-  const uint64_t point = (arg(confirm, 0) >> 16) & 0xFFFFu;
-  const int step = bin_step_of(flags_of(confirm));
-  const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(job.step);
-  mls::ClStageSetup setup;
-  setup.config = config;
-  setup.reference = result.at(1);
-  setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
-  setup.code_rate = job.code_rate;
-  setup.offset = cl_offset(cm);
-  setup.carr_rate = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
-  setup.start = done[1];
-  setup.dwell = job.dwell;
-  setup.confirm_m = job.confirm_m;
-  setup.confirm_n = job.confirm_n;
-  setup.threshold = job.confirm_thr;
-  setup.update_delay = settings.update_delay;
-  const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
-  check_cl_event(h, done, stage, rank);
-  h.expect(stage.found, "the model finds the CL phase");
-  const uint64_t truth = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
-  std::printf("load at %llu: chip %u epoch %u CL position %u, truth %llu\n", static_cast<unsigned long long>(stage.apply),
-              stage.load.chip, stage.load.epoch, stage.load.cl_count, static_cast<unsigned long long>(truth));
-  h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
+  // CM AND CL STAGES OF ONE RUN OF THE TASK
+  auto run_stages = [&](uint32_t delay) {
+    std::vector<uint64_t> confirm;
+    mls::CmStageResult cm;
+    do {
+      confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
+      const unsigned tested = (flags_of(confirm) >> 4) & 7u;
+      cm = mls::cm_stage(cm_setup(tested, confirm[1]), sample_at);
+      check_cm_event(h, confirm, cm, tested, static_cast<uint32_t>((result.at(4 + tested) >> 32) & 0xFFFFu));
+    } while (!(flags_of(confirm) & 1u));
+    const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, limit, cursor);
+
+    const unsigned rank = (flags_of(confirm) >> 4) & 7u;
+    const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
+    const uint64_t point = (arg(confirm, 0) >> 16) & 0xFFFFu;
+    const int step = bin_step_of(flags_of(confirm));
+    const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(job.step);
+    mls::ClStageSetup setup;
+    setup.config = config;
+    setup.reference = result.at(1);
+    setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
+    setup.code_rate = job.code_rate;
+    setup.offset = cl_offset(cm);
+    setup.carr_rate = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
+    setup.start = done[1];
+    setup.dwell = job.dwell;
+    setup.confirm_m = job.confirm_m;
+    setup.confirm_n = job.confirm_n;
+    setup.threshold = job.confirm_thr;
+    setup.update_delay = delay;
+    const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
+    check_cl_event(h, done, stage, rank);
+    h.expect(stage.found, "the model finds the CL phase");
+    const uint64_t truth = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
+    std::printf("load at %llu: chip %u epoch %u CL position %u, truth %llu\n", static_cast<unsigned long long>(stage.apply),
+                stage.load.chip, stage.load.epoch, stage.load.cl_count, static_cast<unsigned long long>(truth));
+    h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
+    return stage;
+  };
+  mls::ClStageResult stage = run_stages(refuse ? kShortDelay : settings.update_delay);
+  uint64_t model_first = stage.apply;
+
+  // REFUSED LOAD AND RERUN
+  if (refuse) {
+    const std::vector<uint64_t> late = bench.wait_event(kEventLoadLate, 0, limit, cursor);
+    h.lite_write_ok(kUpdateDelay, settings.update_delay);
+    const uint64_t at = h.read_time();
+    const uint32_t restored = settings.update_delay;
+    actions.emplace(at, [restored](mls::TrackModel& model) { model.set_update_delay(restored); });
+    h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 0, "the channel stays IDLE after the refusal");
+    const mls::ClStageResult refused = stage;
+    const uint64_t refused_at = late[1];
+    actions.emplace(refused_at, [refused, refused_at](mls::TrackModel& model) {
+      model.load(0, refused.apply, refused.load, mls::LoadKind::kConfirm, refused_at);
+    });
+    stage = run_stages(settings.update_delay);
+    h.expect(stage.apply > refused_at, "the rerun states its load after the refusal");
+  }
+  const mls::ClStageResult loaded = stage;
+  actions.emplace(loaded.apply - 1, [loaded](mls::TrackModel& model) { model.load(0, loaded.apply, loaded.load); });
 
   // TRACKING AFTER THE LOAD
-  bench.run_until(stage.apply + 50000);
+  bench.run_until(stage.apply + (refuse ? 90000 : 50000));
   h.cycles(22 * 100);
   bench.drain();
   const uint64_t last_time = h.read_time();
   auto model = bench.model();
   model->add_channel(0, config, l2.scenario.code, kL2Profile);
-  model->load(0, stage.apply, stage.load);
-  bench.model_run(*model, std::min(stage.apply, bench.snap_epoch) - 1, last_time);
+  bench.model_run(*model, std::min({model_first, bench.snap_epoch, actions.begin()->first}) - 1, last_time, actions);
   bench.print_states(*model, 0);
-  h.expect(!model->events.empty() && ((model->events[0][0] >> 16) & 0xFFu) == kEventTrack, "the model reaches TRACK");
+  bool tracked = false;
+  for (const auto& event : model->events) tracked = tracked || ((event[0] >> 16) & 0xFFu) == kEventTrack;
+  h.expect(tracked, "the model reaches TRACK");
   bench.compare(*model, last_time, true);
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "channel in TRACK");
+  if (refuse) h.expect_eq(h.lite_read_ok(kCmdDrops), 0, "no load dropped");
 }
+
+void test_l2c_cm_confirm_cl(Harness& h) { run_cm_confirm_cl(h, false); }
+
+// REFUSED CL-STAGE LOAD
+void test_load_refused_cl(Harness& h) { run_cm_confirm_cl(h, true); }
 
 // CL JOBS ON ONE CAPTURE
 // The first job captures with the truth near the middle of its window. The jobs that reuse
@@ -606,14 +665,31 @@ struct HandoverPlan {
   uint32_t start_lead = 16;
   bool expect_abort = false;
   bool expect_failure = false;  // a handover whose two CM candidates are rejected
+  unsigned expect_failures = 0;  // exactly this many, when not 0
   bool expect_track = true;
   bool l1_loss_while_tracking = false;
+  uint32_t retry_interval = 0;  // HANDOVER_RETRY, 0 leaves its reset value
+  bool refuse_load = false;     // a short UPDATE_DELAY through the first CL stage
+  int expect_retries = -1;      // requests raised by retries, when not negative
+  bool expect_load = true;
+};
+
+// What the model of a handover run needs from the design's events, task by task.
+struct HandoverTask {
+  mls::TrackModel::Handover request;
+  uint64_t first = 0;  // first dwell of the task
+  uint64_t end = 0;    // first sample after its last dwell
+  bool failed = false;
+  bool aborted = false;
+  bool loaded = false;
+  uint64_t refused_at = 0;
 };
 
 struct HandoverOutcome {
   bool found = false;
   uint64_t apply = 0;
   mls::ChannelState load;
+  uint64_t end = 0;  // first sample after the last dwell
 };
 
 // CM stage of every candidate of a handover against its EV_HANDOVER_CM. Returns the L2 carrier
@@ -702,7 +778,7 @@ HandoverOutcome model_handover(Bench& bench, const mls::TrackModel::Handover& re
               static_cast<unsigned long long>(stage.apply), stage.load.chip, stage.load.epoch, stage.load.cl_count,
               static_cast<unsigned long long>(truth), static_cast<int32_t>(stage.load.carr_rate));
   if (stage.found) h.expect_eq(stage.load.cl_count, truth, "the model's CL position is the signal's");
-  return HandoverOutcome{stage.found, stage.apply, stage.load};
+  return HandoverOutcome{stage.found, stage.apply, stage.load, setup.start + uint64_t{10} * stage.sweeps * dwell};
 }
 
 void run_handover(Harness& h, const HandoverPlan& plan) {
@@ -714,7 +790,12 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   settings.loss_dumps = 2;
   settings.prompt_min = plan.prompt_min;
   settings.return_dumps = 2;
+  if (plan.retry_interval != 0) settings.handover_retry = plan.retry_interval;
   bench.rings_and_loop(settings);
+  if (plan.retry_interval != 0) {
+    h.lite_write_ok(kHandoverRetryReg, plan.retry_interval);
+    h.expect_eq(h.lite_read_ok(kHandoverRetryReg), plan.retry_interval, "HANDOVER_RETRY read back");
+  }
 
   // VERIFICATION SETTINGS
   const uint32_t dwell = 2046;
@@ -756,10 +837,37 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
   std::printf("L1C channels started at stamp %llu\n", static_cast<unsigned long long>(first));
 
   // EVENTS OF THE HANDOVER
+  // With refuse_load, UPDATE_DELAY drops below the lead that an L2C load needs once a CM
+  // candidate is confirmed, and is restored after the refusal. The dump updates of the two
+  // channels are posted within a few samples, so they still apply on time.
+  constexpr uint32_t kShortDelay = 8;
+  std::vector<std::pair<uint64_t, uint32_t>> delays;
+  bool shortened = false;
+  bool refused = false;
+  bench.on_poll = [&](size_t first_new) {
+    if (!plan.refuse_load) return;
+    for (size_t k = first_new; k < bench.seen.events.size(); k++) {
+      const auto& record = bench.seen.events[k];
+      if (!shortened && !refused && code_of(record) == kEventHandoverCm && (flags_of(record) & 1u)) {
+        h.lite_write_ok(kUpdateDelay, kShortDelay);
+        delays.emplace_back(h.read_time(), kShortDelay);
+        shortened = true;
+      }
+      if (shortened && code_of(record) == kEventLoadLate) {
+        h.lite_write_ok(kUpdateDelay, settings.update_delay);
+        delays.emplace_back(h.read_time(), settings.update_delay);
+        shortened = false;
+        refused = true;
+      }
+    }
+  };
   bench.run_until(first + plan.length);
   h.cycles(22 * 100);
   bench.drain();
   const uint64_t last_time = h.read_time();
+  for (const auto& change : delays) {
+    std::printf("UPDATE_DELAY %u from %llu\n", change.second, static_cast<unsigned long long>(change.first));
+  }
 
   // MODEL OF THE L1C CHANNELS, GIVING THE ESTIMATES
   auto build_model = [&]() {
@@ -771,30 +879,44 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
     model->add_channel(plan.l2_channel, l2_config, l2.scenario.code, kL2Profile);
     return model;
   };
-  // Each request of the model ends with one EV_HANDOVER_DONE or EV_HANDOVER_ABORT, in order. An
-  // abort event needs an abort of the model while the task is pending or running, and a task
-  // that ended without a load ignores the later abort. The model runs again after every load,
-  // because a loaded target draws no further requests.
-  size_t cursor = 0;
+  // Each task ends with its last event, and the verification unit reports the end then, one
+  // sample after the last dwell as the model takes it. A load is served two samples after
+  // the last dwell, or at the lane's refusal. The model runs again after every task, because
+  // the end report and the load decide the requests that follow.
+  Bench::Actions actions;
+  for (const auto& change : delays) {
+    const uint32_t value = change.second;
+    actions.emplace(change.first, [value](mls::TrackModel& model) { model.set_update_delay(value); });
+  }
+  std::vector<HandoverTask> tasks;
   std::vector<HandoverOutcome> loads;
+  size_t cursor = 0;
   unsigned aborts = 0;
   unsigned failures = 0;
   unsigned requests = 0;
+  bool rerun = false;
+  mls::TrackModel::Handover rerun_request{};
   for (;;) {
     auto preview = build_model();
-    for (const auto& load : loads) preview->load(plan.l2_channel, load.apply, load.load);
-    bench.model_run(*preview, first, last_time);
-    size_t k = 0;
-    for (unsigned seen_requests = 0; k < preview->handovers.size(); k++) {
-      if (preview->handovers[k].abort) continue;
-      if (seen_requests++ == requests) break;
+    bench.model_run(*preview, first, last_time, actions);
+    mls::TrackModel::Handover request{};
+    bool abort_follows = false;
+    if (rerun) {
+      request = rerun_request;
+    } else {
+      size_t k = 0;
+      for (unsigned seen_requests = 0; k < preview->handovers.size(); k++) {
+        if (preview->handovers[k].abort) continue;
+        if (seen_requests++ == requests) break;
+      }
+      if (k == preview->handovers.size()) break;
+      request = preview->handovers[k];
+      abort_follows = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort &&
+                      preview->handovers[k + 1].target == request.target;
+      requests++;
+      std::printf("model: handover request of channel %u at %llu%s\n", request.target,
+                  static_cast<unsigned long long>(request.sample), request.retry ? " (retry)" : "");
     }
-    if (k == preview->handovers.size()) break;
-    const auto& request = preview->handovers[k];
-    std::printf("model: handover request of channel %u at dump %llu\n", request.target,
-                static_cast<unsigned long long>(request.sample));
-    requests++;
-    const bool abort_follows = k + 1 < preview->handovers.size() && preview->handovers[k + 1].abort;
     // A task ends with EV_HANDOVER_DONE, EV_HANDOVER_ABORT or a rejected candidate 1
     size_t end = cursor;
     bool failed = false;
@@ -805,52 +927,122 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
       failed = code_of(record) == kEventHandoverCm && (flags_of(record) & 0x71u) == 0x10;
       if (failed) break;
     }
+    // A task needs up to about 60,000 samples, so a request that late may still be running
+    if (end >= bench.seen.events.size() && request.sample + 60000 > last_time) {
+      std::printf("handover request at %llu still running at the end of the run\n",
+                  static_cast<unsigned long long>(request.sample));
+      requests--;
+      break;
+    }
     h.expect(end < bench.seen.events.size(), "every handover request ends with an event");
+    if (end >= bench.seen.events.size()) break;
+    HandoverTask task;
+    task.request = request;
+    std::vector<std::vector<uint64_t>> cms;
+    for (size_t k = cursor; k <= end; k++) {
+      const auto& record = bench.seen.events[k];
+      if (channel_of(record) == plan.l2_channel && code_of(record) == kEventHandoverCm) cms.push_back(record);
+    }
+    if (!cms.empty()) task.first = cms.front()[1];
+    rerun = false;
     if (failed) {
-      std::vector<std::vector<uint64_t>> cms;
-      for (size_t k = cursor; k <= end; k++) {
-        const auto& record = bench.seen.events[k];
-        if (channel_of(record) == plan.l2_channel && code_of(record) == kEventHandoverCm) cms.push_back(record);
-      }
       h.expect_eq(cms.size(), 2, "a failed handover tests both CM candidates");
       h.expect_eq(flags_of(cms[0]) & 0x71u, 0, "candidate 0 rejected first");
-      check_cm_stage(bench, request, cms, l2_config, dwell, reacq_step, reacq_ctrl);
+      mls::CmStageResult last;
+      check_cm_stage(bench, request, cms, l2_config, dwell, reacq_step, reacq_ctrl, &last);
+      task.failed = true;
+      task.end = cms.back()[1] + uint64_t{3} * last.rounds * dwell;
       failures++;
       cursor = end + 1;
-      continue;
-    }
-    if (code_of(bench.seen.events[end]) == kEventHandoverAbort) {
+    } else if (code_of(bench.seen.events[end]) == kEventHandoverAbort) {
       const auto& event = bench.seen.events[end];
       h.expect(abort_follows, "an abort event only after an abort of the model");
       h.expect(arg(event, 0) <= 1, "abort of a pending or running handover");
       h.expect(event[1] == 0 || event[1] == request.sample, "abort sample is the estimate's");
+      task.aborted = true;
+      task.end = std::max(request.sample, event[1]) + 2;
+      for (const auto& entry : preview->handovers) {
+        if (entry.abort && entry.target == request.target && entry.sample >= request.sample) {
+          task.end = entry.sample + 2;
+          break;
+        }
+      }
       aborts++;
       cursor = end + 1;
-      continue;
+    } else {
+      std::vector<std::vector<uint64_t>> confirmed;
+      do {
+        confirmed.push_back(bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor));
+        h.expect(cursor <= end, "CM events come before the end of their handover");
+      } while (!(flags_of(confirmed.back()) & 1u));
+      const auto done = bench.wait_event(kEventHandoverDone, plan.l2_channel, last_time, cursor);
+      const HandoverOutcome outcome = model_handover(bench, request, confirmed, done, l2_config, dwell, reacq_step, reacq_ctrl);
+      task.end = outcome.end;
+      task.loaded = outcome.found;
+      if (outcome.found) {
+        for (const auto& record : bench.seen.events) {
+          if (code_of(record) == kEventLoadLate && channel_of(record) == plan.l2_channel && record[1] >= outcome.end &&
+              record[1] <= outcome.end + 3000) {
+            task.refused_at = record[1];
+          }
+        }
+        if (task.refused_at != 0) {
+          rerun = true;
+          rerun_request = request;
+        } else {
+          loads.push_back(outcome);
+        }
+        const HandoverOutcome load = outcome;
+        const uint64_t refused_at = task.refused_at;
+        const unsigned target = plan.l2_channel;
+        actions.emplace(refused_at != 0 ? refused_at : outcome.end + 1, [=](mls::TrackModel& model) {
+          model.load(target, load.apply, load.load, mls::LoadKind::kHandover, refused_at);
+        });
+      }
     }
-    std::vector<std::vector<uint64_t>> cms;
-    do {
-      cms.push_back(bench.wait_event(kEventHandoverCm, plan.l2_channel, last_time, cursor));
-      h.expect(cursor <= end, "CM events come before the end of their handover");
-    } while (!(flags_of(cms.back()) & 1u));
-    const auto done = bench.wait_event(kEventHandoverDone, plan.l2_channel, last_time, cursor);
-    const HandoverOutcome outcome = model_handover(bench, request, cms, done, l2_config, dwell, reacq_step, reacq_ctrl);
-    if (outcome.found) loads.push_back(outcome);
+    const unsigned target = request.target;
+    const bool loaded = task.loaded;
+    actions.emplace(task.end + 1, [=](mls::TrackModel& model) { model.handover_end(target, loaded); });
+    std::printf("handover task from %llu to %llu: %s\n", static_cast<unsigned long long>(task.first),
+                static_cast<unsigned long long>(task.end),
+                task.failed ? "failed" : task.aborted ? "aborted" : task.refused_at != 0 ? "load refused"
+                                                      : task.loaded ? "loaded" : "no load");
+    tasks.push_back(task);
   }
+
+  // ONE HANDOVER IN FLIGHT AT A TIME, RETRIES AT THE INTERVAL
+  const uint64_t l1_dump = uint64_t{4} * plan.l1_dump_chips;
+  unsigned retries = 0;
+  for (size_t k = 1; k < tasks.size(); k++) {
+    if (tasks[k].first == 0) continue;
+    h.expect(tasks[k].first > tasks[k - 1].end, "task " + std::to_string(k) + " starts after the end of the one before");
+    if (!tasks[k].request.retry) continue;
+    retries++;
+    const uint64_t dump = tasks[k].request.sample - 1;
+    const uint64_t report = tasks[k - 1].end;
+    std::printf("retry from the dump of %llu, %llu samples after the failed end\n", static_cast<unsigned long long>(dump),
+                static_cast<unsigned long long>(dump - report));
+    h.expect(tasks[k - 1].failed || tasks[k - 1].aborted, "a retry follows a failed or aborted handover");
+    h.expect(dump > report + (settings.handover_retry - 1) * l1_dump && dump <= report + settings.handover_retry * l1_dump + 8,
+             "the retry comes HANDOVER_RETRY L1C dumps after the failed end");
+  }
+  if (plan.expect_retries >= 0) h.expect_eq(retries, static_cast<unsigned>(plan.expect_retries), "retry requests");
+
   auto model = build_model();
   h.expect_eq(aborts > 0, plan.expect_abort, "handover aborted as planned");
   h.expect_eq(failures > 0, plan.expect_failure, "handover failed as planned");
-  h.expect(!loads.empty(), "the model hands over");
-  for (const auto& load : loads) model->load(plan.l2_channel, load.apply, load.load);
+  if (plan.expect_failures != 0) h.expect_eq(failures, plan.expect_failures, "failed handovers");
+  h.expect_eq(refused, plan.refuse_load, "handover load refused as planned");
+  h.expect_eq(!loads.empty(), plan.expect_load, "the model hands over as planned");
 
   // Every handover ends with exactly one of these events, so a stray one means a stray task.
   unsigned handover_ends = 0;
   for (const auto& record : bench.seen.events) {
     handover_ends += code_of(record) == kEventHandoverDone || code_of(record) == kEventHandoverAbort;
   }
-  h.expect_eq(handover_ends + failures, requests, "handover tasks ended");
+  h.expect_eq(handover_ends + failures, tasks.size(), "handover tasks ended");
 
-  bench.model_run(*model, first, last_time);
+  bench.model_run(*model, first, last_time, actions);
   // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
   for (const auto& load : loads) {
     const uint64_t end = load.apply - settings.update_delay;
@@ -926,6 +1118,167 @@ void test_l2c_handover_retry(Harness& h) {
   run_handover(h, plan);
 }
 
+// CL PLACEMENT NEAR THE END OF THE CL CODE
+// With START_LEAD at 228 samples a CL task never misses its start, whatever its CL position, so
+// its first dwell comes within one code period of T_m. Each test puts the CL position about a
+// thousand chips before the end of the CL code, where stepping a generator to it would take
+// about 75,000 cycles.
+constexpr uint32_t kSafeLead = 228;
+
+// Code period of a CL task in samples, ceil(C 2^32 / R).
+uint64_t cl_period_samples(const mls::ChannelConfig& config, uint32_t rate) {
+  const unsigned __int128 span = static_cast<unsigned __int128>(2 * config.code_len) << 32;
+  return static_cast<uint64_t>((span + rate - 1) / rate);
+}
+
+void test_cl_job_end_of_code(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_cl_end");
+  const Stream& l2 = bench.band[1];
+  mls::LoopSettings settings = l2c_settings();
+  bench.rings_and_loop(settings);
+  const mls::ChannelConfig config = l2c_config(l2.scenario, 2 * l2.scenario.config.code_len);
+  program_any(h, 0, config, kL2Profile);
+  h.lite_write_ok(kStartLead, kSafeLead);
+
+  // CL JOB WITH CONFIRMATION, THE TRUTH IN THE MIDDLE OF ITS WINDOW
+  const unsigned points = h.build.fft_points;
+  mls::AcqJob job;
+  job.id = 0x70;
+  job.channel = 0;
+  job.band = 1;
+  job.signal = 2;
+  job.confirm = true;
+  job.cap_shift = 2;
+  job.carr_word = static_cast<uint32_t>(std::llround(l2.scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  job.code_rate = 0x80000000u;
+  job.dwell = 2 * 2 * l2.scenario.config.code_len;
+  job.step = mls::grid_step(points, job.dwell);
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 4;
+  job.confirm_m = 1;
+  job.confirm_n = 2;
+  job.confirm_thr = 0x60;
+  const double chips = static_cast<double>(job.dwell) * job.code_rate / 8589934592.0;
+  const uint32_t cl_len = config.cl_len;
+  const double elapsed = static_cast<double>(h.read_time() + 40) - static_cast<double>(l2.gap_end);
+  const double position = l2.scenario.value("cl_count_at_sample0") - std::floor(l2.scenario.value("chip_at_sample0") / 2) +
+                          (l2.scenario.value("chip_at_sample0") + l2.scenario.value("code_rate") * elapsed) / 2;
+  job.cl_chip = static_cast<uint32_t>(std::fmod(std::llround(position + chips / 4) + 4.0 * cl_len, cl_len));
+  h.lite_write_ok(kJobWord8, job.cl_chip);
+  h.expect_eq(push_job(h, job), 0, "job push");
+
+  // RESULT, CONFIRMATION AND ITS START
+  size_t cursor = 0;
+  const uint64_t limit = h.read_time() + 60000;
+  const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, limit, cursor);
+  const uint64_t result_seen = h.read_time();
+  std::vector<uint64_t> confirm;
+  std::vector<uint64_t> first;
+  do {
+    confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
+    if (first.empty()) first = confirm;
+  } while (!(flags_of(confirm) & 1u) && ((flags_of(confirm) >> 4) & 7u) + 1 < ((result[3] >> 12) & 0xFu));
+  const uint64_t period = cl_period_samples(config, job.code_rate);
+  std::printf("CL chip %u of %u, result seen at %llu, first dwell of rank 0 at %llu, code period %llu samples\n",
+              job.cl_chip, cl_len, static_cast<unsigned long long>(result_seen), static_cast<unsigned long long>(first[1]),
+              static_cast<unsigned long long>(period));
+  h.expect(job.cl_chip + 4000 > cl_len && job.cl_chip + 1000 < cl_len, "the CL position is near the end of the CL code");
+  h.expect(first[1] < result_seen + kSafeLead + period, "the first dwell starts within one code period of T_m");
+  h.expect(flags_of(confirm) & 1u, "a candidate is confirmed");
+
+  // LOAD AND TRACK
+  bench.run_until(h.read_time() + 30000);
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "the confirmed channel reaches TRACK");
+}
+
+// An L2C channel tracks, a blockage takes it through COAST to REACQ, and the CL reacquisition
+// starts near the end of the CL code.
+void test_cl_reacq_end_of_code(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_reacq_end");
+  const Stream& l2 = bench.band[1];
+  mls::LoopSettings settings = l2c_settings();
+  settings.prompt_min = 20000;
+  settings.loss_dumps = 2;
+  settings.coast_window = 3;
+  settings.return_dumps = 2;
+  settings.reacq_timeout = 8;
+  bench.rings_and_loop(settings);
+  h.lite_write_ok(0x484, 16384);
+  h.lite_write_ok(0x4A4, 10);
+  h.lite_write_ok(0x4A8, settings.reacq_timeout | settings.reacq_attempts << 16);
+  h.lite_write_ok(kStartLead, kSafeLead);
+  h.lite_write_ok(kReacqDwellL2, 4092);
+  h.lite_write_ok(kReacqCtrl, 1u | 2u << 4 | 0x80u << 8);
+  const mls::ChannelConfig config = l2c_config(l2.scenario, 2 * l2.scenario.config.code_len);
+  program_any(h, 0, config, kL2Profile);
+  mls::TrackStart start;
+  start_any(bench, 0, [&](uint64_t apply) { return l2c_truth(l2, apply, 0.0); }, start, true);
+
+  // FIRST REQUEST AND ITS TASK
+  size_t cursor = 0;
+  const uint64_t limit = h.read_time() + 90000;
+  const std::vector<uint64_t> task = bench.wait_event(0x09, 0, limit, cursor);
+  uint64_t reacq_dump = 0;
+  for (const auto& record : bench.seen.corr) {
+    if (channel_of(record) == 0 && ((record[0] >> 16) & 7u) == 4 && reacq_dump == 0) reacq_dump = record[1];
+  }
+  const uint64_t position = true_cl_count(l2.scenario, l2.gap_end, task[1]);
+  const uint64_t period = cl_period_samples(config, start.code_rate);
+  std::printf("REACQ from the dump of %llu, first dwell at %llu, CL position there %llu of %u, code period %llu samples\n",
+              static_cast<unsigned long long>(reacq_dump), static_cast<unsigned long long>(task[1]),
+              static_cast<unsigned long long>(position), config.cl_len, static_cast<unsigned long long>(period));
+  h.expect(reacq_dump != 0, "the channel reaches REACQ");
+  h.expect(position + 4000 > config.cl_len, "the CL position is near the end of the CL code");
+  // The request leaves one cycle after the dump's commit and the task starts within a few samples.
+  h.expect(task[1] < reacq_dump + 1 + 8 + kSafeLead + period, "the first dwell starts within one code period of T_m");
+}
+
+// REFUSED HANDOVER LOAD
+// The handover's load is refused as late. The target must stay IDLE with its mark, so the
+// rerun's load is admitted and takes the target to TRACK.
+void test_load_refused_handover(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_long";
+  plan.length = 150000;
+  plan.refuse_load = true;
+  run_handover(h, plan);
+}
+
+// HANDOVER RETRIES
+// The L2 signal is blocked through the first two handovers. Each failure is retried after
+// HANDOVER_RETRY dumps of the L1C channel, which tracks throughout, and the third try loads.
+void test_handover_retry_twice(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_retry2";
+  plan.length = 185000;
+  plan.retry_interval = 4;
+  plan.expect_failure = true;
+  plan.expect_failures = 2;
+  plan.expect_retries = 2;
+  run_handover(h, plan);
+}
+
+// The L1C channel loses lock while the retry of a failed handover waits. The wait is dropped,
+// and the L1C channel's return to TRACK requests afresh.
+void test_handover_retry_l1_leaves(Harness& h) {
+  HandoverPlan plan;
+  plan.scenario = "l1c_l2c_retry";
+  plan.length = 190000;
+  plan.retry_interval = 10;
+  plan.expect_abort = true;  // the L1C channel loses lock again during the second handover
+  plan.expect_failure = true;
+  plan.expect_failures = 1;
+  plan.expect_retries = 0;
+  plan.expect_track = false;
+  plan.expect_load = false;  // the third handover is still running when the run ends
+  run_handover(h, plan);
+}
+
 void test_l2c_handover_burst(Harness& h) {
   HandoverPlan plan;
   plan.l1_channel = 0;
@@ -948,6 +1301,12 @@ const TestRegistrar kHandoverAbort("l2c_handover_abort", test_l2c_handover_abort
 const TestRegistrar kL1Blockage("l2c_l1_blockage", test_l2c_l1_blockage);
 const TestRegistrar kHandoverBurst("l2c_handover_burst", test_l2c_handover_burst);
 const TestRegistrar kHandoverRetry("l2c_handover_retry", test_l2c_handover_retry);
+const TestRegistrar kLoadRefusedHandover("load_refused_handover", test_load_refused_handover);
+const TestRegistrar kLoadRefusedCl("load_refused_cl", test_load_refused_cl);
+const TestRegistrar kClJobEndOfCode("cl_job_end_of_code", test_cl_job_end_of_code);
+const TestRegistrar kClReacqEndOfCode("cl_reacq_end_of_code", test_cl_reacq_end_of_code);
+const TestRegistrar kHandoverRetryTwice("handover_retry_twice", test_handover_retry_twice);
+const TestRegistrar kHandoverRetryL1Leaves("handover_retry_l1_leaves", test_handover_retry_l1_leaves);
 
 }  // namespace
 

@@ -294,11 +294,6 @@ but do not fail it.
   above does not contain this change, the whole design has not been timed
   with it, and the top-level acquisition tests have not been run on it (the
   peak search's unit test passes). The verification unit is unchanged.
-- The top-level tests that start channels read `STATE` right after the start
-  command and expect PULL_IN. A start now takes effect at the lane's applied
-  report, at `stamp + UPDATE_DELAY`, so `STATE` still reads IDLE there and
-  these tests stop at that check until the harness and the reference model
-  follow the state-load rules of the loop engine's specification.
 - A dump whose integration holds both a bad band sample and a parity-marked
   read or a pending reload is classed as a code fault, so a tracking channel
   stays in TRACK through that front-end fault, and its measurements stay
@@ -350,6 +345,37 @@ but do not fail it.
   ready, which follows the readers' requests in the same cycle, is only
   checked by the unit's own port-to-port budget (30% of the period at each
   end).
+- Reacquisition and handover estimates are moved forward one sample twice.
+  The loop engine's specification sends the dump sample plus one as the
+  estimate's sample, and the verification unit's specification takes that
+  sample as the dump's last and states the phases from the sample after it,
+  so the merged design searches two samples after the dump. The model
+  follows the loop engine's text (one sample). `reacq_rerun`,
+  `load_refused_reacq` and `reacq_refusals_lost` (known) fail on it with the
+  strongest cell of every `EV_REACQ_DONE` one cell above the model's. The
+  handover tests state the handover estimate the same way and were not run
+  on the merged design with the committed model. With the model moved to two
+  samples in a scratch copy, `reacq_rerun` matched every record and event of
+  its run, and `load_refused_handover` passed. `recovery_episode` needs eighth-chip arms
+  and a longer pull-in limit to return to TRACK on r1k.
+- `handover_retry_twice` and `handover_retry_l1_leaves` (known) depend on
+  the same handover estimate. With the model moved to two samples in a
+  scratch copy, `handover_retry_twice` passed: it retried at the interval,
+  never had two handovers in flight, and matched every record and event of
+  the model. In `handover_retry_l1_leaves` the retry wait was dropped when
+  the L1C channel lost lock and its return to TRACK asked afresh, as in the
+  model, but the test expected a load that its run is too short for. That
+  expectation is fixed and the test was not run again.
+- `cl_job_end_of_code` (known) rejects both candidates of a confirmed CL job
+  whose CL position is about a thousand chips before the end of the CL code
+  (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). No other top-level test
+  confirms a CL job, and whether the CL placement of the confirmation or the
+  test's job settings cause it was not found.
+- `load_refused_cl` (known) refused its CL-stage load and its rerun loaded the
+  channel as the model did, but the channel had not reached TRACK 50,000
+  samples after the load in the design or the model. The test now runs
+  90,000 samples and was not run again. `load_refused_confirm` (known, r4k)
+  was not run on the merged design.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. A run
   of `sync_all` on seeds 1 to 40 of the c32 build (RTL of commit 89ef9b0)
