@@ -609,13 +609,12 @@ class Bench {
 };
 
 // An estimate of a component's phase at a sample, displaced in code by some sixteenths of a chip.
-// Like a dump, it names the sample before the one its phase describes.
 Estimate estimate_for(const Component& c, uint64_t sample, int sixteenths, uint32_t carr_rate) {
   s128 total = c.start_phase + s128(CODE_RATE) * s128(sample - c.reference) +
                s128(sixteenths) * (s128(1) << 28);
   u128 chips = u128(total) >> 32;
   Estimate e{};
-  e.sample = sample - 1;
+  e.sample = sample;
   e.carr_cycles = -77;
   e.carr_frac = 0x9ABCDEF0u;
   e.carr_rate = carr_rate;
@@ -1116,7 +1115,7 @@ int main(int argc, char** argv) {
     l2.amplitude = 2.5;
     bench.add_component(l2);
     Estimate est{};
-    est.sample = l2.reference + 199;
+    est.sample = l2.reference + 200;
     s128 est_total = l2.start_phase + s128(CODE_RATE) * 200;
     est.chip = static_cast<unsigned>((u128(est_total) >> 32) % CODE_LEN);
     est.code_frac = static_cast<uint32_t>(u128(est_total));
@@ -1452,7 +1451,7 @@ int main(int argc, char** argv) {
     // of channel 2 one epoch before it.
     auto handover_estimate = [&](const Component& c, int chips_off) {
       Estimate e{};
-      e.sample = c.reference + 99;
+      e.sample = c.reference + 100;
       s128 total = c.start_phase + s128(CODE_RATE) * 100 + (s128(chips_off) << 32);
       e.chip = static_cast<unsigned>((u128(total) >> 32) % CODE_LEN);
       e.code_frac = static_cast<uint32_t>(u128(total));

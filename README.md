@@ -166,7 +166,7 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not yet decided on the design: no scenario finished so far, the ten run on the RTL of commit 89ef9b0 (see known issues). The reference model alone gives 10 of 10, worst return to TRACK 73.7 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not yet decided on the design: no scenario ran to its end (see known issues). The reference model alone gives 10 of 10, worst return to TRACK 73.7 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | worst +57 ps by the layout estimate (default build), +20 ps on the r16k build; -844 ps by netlist timing before buffering | `make synth`, `make synth-reduced` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -227,7 +227,9 @@ proves the routed netlist equal to the unit's RTL, macros compared at their
 pins.
 
 Every figure below was measured by `make pnr-<unit>` and `make
-equiv-<unit>` on the RTL of this tree. Cells are standard cells after routing,
+equiv-<unit>` on the RTL of commit 89ef9b0. The lane (timing and reload
+changes) and the DMA (WLAST reset) have changed since and were not laid out
+again. Cells are standard cells after routing,
 without tap and fill cells. Area counts standard cells and macros. Slacks are in
 ps.
 
@@ -244,8 +246,8 @@ ps.
 
 The loop engine (`mls_loop`, about 81,000 cells in synthesis), the
 verification unit (`mls_verify`, about 306,000 cells) and the FFT engine with
-its 128 SRAM macros (`mls_fft`) were not laid out. The machine was shared by
-eight engineers and long runs, with a load of about 28 on 8 cores, and the
+its 128 SRAM macros (`mls_fft`) were not laid out. The machine was shared
+with other long runs, at a load of about 28 on 8 cores, and the
 layouts above took 4 to 37 minutes each on one or two cores (summed stage
 times of the flow's log), so these three did
 not fit in the time. Their config entries are in place, and `make pnr-loop`,
@@ -260,7 +262,7 @@ Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 | target | netlist | result |
 | --- | --- | --- |
 | `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | fails (known): correlator records, channel states and loop-engine events equal the model's, but 928 measurement records are written against 116 expected, and record 4 differs |
-| `gate-reset` | whole r1k block from synthesis (927,412 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | fails (known): `o_m_wlast` stays unknown, every other control output is known from the second core edge in reset |
+| `gate-reset` | whole r1k block from synthesis (927,412 cells on commit 89ef9b0), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passes on the RTL of this tree: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
 | `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
 
 ## Known issues
@@ -272,15 +274,18 @@ but do not fail it.
 - The recovery target is not yet decided on the design. A scenario of `make
   recovery` is about 110 million cycles on the l10k build, at about 15,200
   cycles per CPU second (seed 1, from its progress lines and CPU time), so
-  each needs about two CPU hours and, on a shared machine, many more hours
-  of wall time. The ten scenarios were started with `make recovery JOBS=3`
-  on the RTL of commit 89ef9b0, three at a time, and the remaining seeds
-  continue at that same commit. When this was written no seed had finished:
-  seeds 1, 2 and 3 had run about 40 ms of their 310 ms, and seeds 4 to 10
-  had not started. In that time every state change (PULL_IN, then TRACK at
-  28.1, 22.5 and 35.0 ms) and every snapshot code error of the three seeds
-  equals that of `recovery_check` started on the same sample of the stream.
-  The blockage is placed 149.7 ms after the start, 24.6 ms after the latest
+  each needs about two CPU hours. The ten scenarios were started with `make
+  recovery JOBS=3` on the RTL of commit 89ef9b0, on a machine shared with
+  other work, and were stopped after about two hours with seeds 1, 2 and 3
+  at about 50 ms of their 310 ms (before the blockage) and seeds 4 to 10 not
+  started. Up to there every state change (PULL_IN, then TRACK at 28.1, 22.5
+  and 35.0 ms, and a loss of lock in seed 2 at 52.5 ms) and every snapshot
+  code error of the three seeds equals that of `recovery_check` started on
+  the same sample of the stream. The RTL has changed since that commit
+  (state loads at the lane's applied report, estimates at the sample after
+  their dump, code-fault dumps set aside), so the ten seeds are to be run
+  again on one later commit, which this list will name with the figure. The
+  blockage is placed 149.7 ms after the start, 24.6 ms after the latest
   side-peak correction of the model (seed 2, 125.1 ms). The reference model
   alone gives 10 of 10 with a worst return to TRACK of 73.7 ms (`make
   recovery-model`).
@@ -308,12 +313,6 @@ but do not fail it.
   with the settings changed, and the test in the project is unchanged. The
   reacquisition cells are a quarter chip apart, which may leave the load
   outside the pull-in range of the narrower arms. This was not measured.
-- `gate-reset` fails (marked known in `dv/tb/gate/tests.txt`). The synthesized
-  r1k block, reset from unknown state with the host and memory idle, drives
-  `o_m_wlast` unknown through the whole reset and the 64 cycles after it,
-  because `w_last_r` in `mls_dma_axi_wr` has no reset and is loaded from the
-  beat count of a burst that has not started. Every other AXI valid, ready
-  and response code and `o_irq` is known from the second core edge in reset.
 - The lane misses setup at WC by 7.9 ps (`make pnr-lane`, one attempt). The
   path runs from `i_chan_cfg[2049]` to `o_cr_ready[1]` through the code
   memory's read grant, which is combinational from the port to the port, and
@@ -377,12 +376,12 @@ but do not fail it.
   90,000 samples and was not run again. `load_refused_confirm` (known, r4k)
   was not run on the merged design.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
-  secondary bit four epochs after sync, and the cause was not found. A run
-  of `sync_all` on seeds 1 to 40 of the c32 build (RTL of commit 89ef9b0)
-  was started to find a seed that repeats it. When this was written only
-  seed 32 had finished, and it passes. Note that the channels sync at sample
-  152,908 of a 168,000-sample run, so the test checks fewer than four epochs
-  after sync.
+  secondary bit four epochs after sync, and the cause was not found. The
+  run of `sync_all` on 20 or more seeds that should find a seed repeating it
+  was started on the c32 build (RTL of commit 89ef9b0) but completed only
+  seed 32, which passes, before it was stopped for lack of time on the
+  shared machine. Note that the channels sync at sample 152,908 of a
+  168,000-sample run, so the test checks fewer than four epochs after sync.
 - CL jobs whose points are about one CL chip wide (1,024 points and a
   4,092-sample dwell) do not have the same gain over their window, because
   the grid splits CL chips between points in runs that move with the lag and
