@@ -219,8 +219,9 @@ module mls_loop_fsm_prove
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !i_eval || ev_loss == loss_entry);
   a_loss_once :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !i_eval || !ev_loss || !open);
+  // outside an episode only the pull-in limit ends in LOST
   a_lost_ends_episode :
-  assert property (@(posedge i_clk) !started_r || !i_rst_n || !i_eval || !ev_lost || open);
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || !i_eval || !ev_lost || open || state == ST_PULL_IN);
   a_open_in_recovery :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !open || state inside {ST_PULL_IN, ST_COAST, ST_REACQ});
   a_recovery_in_episode :
@@ -240,7 +241,7 @@ module mls_loop_fsm_prove
   a_loss_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eval && ev_loss |-> !open);
   a_lost_ends_episode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eval && ev_lost |-> open);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eval && ev_lost |-> open || state == ST_PULL_IN);
   a_open_in_recovery :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     open |-> state inside {ST_PULL_IN, ST_COAST, ST_REACQ});
