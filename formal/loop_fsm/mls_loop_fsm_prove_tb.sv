@@ -72,7 +72,7 @@ module mls_loop_fsm_prove_tb;
     recover     = '0;
     recover.coast_window   = RECOVER_W'($urandom_range(3));
     recover.return_dumps   = COUNT_W'($urandom_range(3));
-    recover.pullin_limit   = RECOVER_W'($urandom_range(3));
+    recover.pullin_limit   = RECOVER_W'($urandom_range(3, 2));
     recover.reacq_timeout  = RECOVER_W'($urandom_range(3));
     recover.reacq_attempts = COUNT_W'($urandom_range(2));
     repeat (3) @(negedge clk);
@@ -92,10 +92,12 @@ module mls_loop_fsm_prove_tb;
         good  = ($urandom_range(99) < 75);
         fault = !good && ($urandom_range(99) < 10);
         error = ($urandom_range(999) == 0);
+        // Strong dumps are the more common, so that a channel passes its
+        // pull-in before the pull-in limit ends it in LOST.
         case ($urandom_range(3))
-          0: pli = 16'sd200;
+          0: pli = 16'sd10;
           1: pli = 16'sd70;
-          default: pli = 16'sd10;
+          default: pli = 16'sd200;
         endcase
         envelope = ($urandom_range(99) < 70) ? 32'd2000 : 32'd10;
       end else if (pick < 80) begin
