@@ -127,14 +127,18 @@ unit:
   scaled by 60/77, two CM candidates per L1C epoch, then the CL stage, abort
   when the L1C channel leaves TRACK), reacquisition around a channel's
   propagated estimate, exact state loads, re-runs of refused loads that
-  repeat the task that made them.
+  repeat the task that made them, an end report of every handover task to
+  the loop engine, and CL-job and CL-reacquisition generators placed at
+  their start chips by the jump engine.
 - Correlator lanes: 16 slots per lane, carrier and code NCOs, five pilot arms
   and a data arm, L1C TMBOC and BOC(1,1), L2C CL and CM with zero fill, L2C
   code steps both ways and state loads at any CM and CL position through a
   jump engine per lane, secondary wipe and sync shift once synchronized,
-  saturating accumulators, dump FIFO, code memory with parity, reload and a
-  parity flag on the dump that holds a bad read, pending updates with late
-  handling, snapshot capture. Every bad sample of a band marks its channels'
+  saturating accumulators, dump FIFO, code memory with parity, reload, a
+  parity flag on the dump that holds a bad read and a reload flag on every
+  dump integrated while a reload was pending, one applied or refused report
+  per state load, pending updates with late handling, snapshot capture with
+  the true carrier phase at inverted secondary polarity. Every bad sample of a band marks its channels'
   measurements invalid until they have passed pull-in again.
 - Loop engine: CORDIC datapath, PLL, FLL and DLL, loop filters from four
   profiles, carrier aiding, C/N0, phase-lock indicator, cycle-slip flag,
@@ -344,37 +348,46 @@ but do not fail it.
   ready, which follows the readers' requests in the same cycle, is only
   checked by the unit's own port-to-port budget (30% of the period at each
   end).
-- Reacquisition and handover estimates are moved forward one sample twice.
-  The loop engine's specification sends the dump sample plus one as the
-  estimate's sample, and the verification unit's specification takes that
-  sample as the dump's last and states the phases from the sample after it,
-  so the merged design searches two samples after the dump. The model
-  follows the loop engine's text (one sample). `reacq_rerun`,
-  `load_refused_reacq` and `reacq_refusals_lost` (known) fail on it with the
-  strongest cell of every `EV_REACQ_DONE` one cell above the model's. The
-  handover tests state the handover estimate the same way and were not run
-  on the merged design with the committed model. With the model moved to two
-  samples in a scratch copy, `reacq_rerun` matched every record and event of
-  its run, and `load_refused_handover` passed. `recovery_episode` needs eighth-chip arms
-  and a longer pull-in limit to return to TRACK on r1k.
-- `handover_retry_twice` and `handover_retry_l1_leaves` (known) depend on
-  the same handover estimate. With the model moved to two samples in a
-  scratch copy, `handover_retry_twice` passed: it retried at the interval,
-  never had two handovers in flight, and matched every record and event of
-  the model. In `handover_retry_l1_leaves` the retry wait was dropped when
-  the L1C channel lost lock and its return to TRACK asked afresh, as in the
-  model, but the test expected a load that its run is too short for. That
-  expectation is fixed and the test was not run again.
+- `load_refused_reacq` (known): the refused reacquisition loads, their
+  reruns, every correlator record, loop-engine event and reacquisition equal
+  the model's, but after the rerun's load channel 1 stays in PULL_IN and
+  does not reach TRACK within the run, in the design and in the model
+  alike. The test expects TRACK, so either its run is too short or its
+  channel 1 signal too weak for the pull-in. This was not looked into
+  further.
+- `l2c_handover_abort` (known): the abort itself (`EV_HANDOVER_ABORT` with
+  the running task stopped when the L1C channel loses lock) comes as
+  specified, but since failed handovers are retried, the model's second
+  handover request comes only when the L1C channel re-enters TRACK at sample
+  116,130 and is still running when the run ends. The test's own check that
+  the model hands over as planned then fails before the records are
+  compared. The run must be made longer or the check moved to the retry.
 - `cl_job_end_of_code` (known) rejects both candidates of a confirmed CL job
   whose CL position is about a thousand chips before the end of the CL code
   (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). No other top-level test
   confirms a CL job, and whether the CL placement of the confirmation or the
   test's job settings cause it was not found.
-- `load_refused_cl` (known) refused its CL-stage load and its rerun loaded the
-  channel as the model did, but the channel had not reached TRACK 50,000
-  samples after the load in the design or the model. The test now runs
-  90,000 samples and was not run again. `load_refused_confirm` (known, r4k)
-  was not run on the merged design.
+- A sample-clock stop that ends while the band's FIFO holds more than the
+  priming level of 8 entries is not filled in. Its missing samples are lost
+  without a slip, and the later samples are delivered early. This needs the
+  sample clock to have run fast before the stop, and no test drives it.
+- The stall watch counts a sample dropped on a full FIFO as activity, but no
+  test can tell whether it does. Such a drop needs a fill well above the
+  priming level, where no missing sample is counted anyway, so the front-end
+  bench passes with the drops left out of the watch.
+- `fe_overrun_21` allows the overflow count to differ from the model's by
+  one slip, because the specification does not state how late the write side
+  sees the read pointer. The model takes two sample clocks.
+- `fe_stall_track` seed 69 (known): a stop of 8 sample clocks raises two
+  `EV_FE_SLIP` events, at the first missing sample (`T` 29998) and 8 samples
+  later (`T` 30006), so `SLIPS` counts 6 for 5 stops. The specification gives
+  one slip at the first missing sample for a stop of any length. Seed 61 passes.
+- `fe_sample_reset_track` (known): when a band goes down, its first bad
+  sample is the one after the `T` that `EV_FE_DOWN` carries, while a slip's
+  event carries its first bad sample. The specification does not state the
+  sample, and the test takes the event's `T`. Every record after the dumps
+  that hold that sample equals the model's, so the band keeps its alignment
+  through the reset.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. The
   run of `sync_all` on 20 or more seeds that should find a seed repeating it
@@ -398,12 +411,12 @@ but do not fail it.
   jump engine's 512-cycle bound is 3 cycles above its worst case by
   analysis, and about 768 bits of per-slot jump requests are still in flops.
 - Several modules are past the style's split at about 600 lines of logic
-  (counting lines that are neither blank nor comments): `mls_loop.sv` (696),
-  `mls_fft.sv` (783) and `mls_verify_task.sv` (621). The task sequencer has
-  been split twice and now holds little more than the connections of its
-  parts.
-- The rule that drops a reacquisition load for a channel that has left REACQ
-  has no stimulus of its own in the loop engine's unit test.
+  (counting lines that are neither blank nor comments): `mls_fft.sv` (783),
+  `mls_loop.sv` (698), `mls_verify_task.sv` (620), `mls_regs.sv` (616) and
+  `mls_lane.sv` (612, of which about 140 are assertions). The top level
+  (`mls_gnss.sv`, 771) holds only instances and their connections, and the
+  twiddle ROM is a generated constant table. `mls_replica.sv` is below the
+  split.
 - The jump engine's latency bound has no passing proof. The harness in
   `formal/jump_bound` (one request tracked, responses in order, at most 512
   cycles) passes in the simulator, but the PDR engine did not decide it
