@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each row is a case that broke the
 plan as first written, with the fix that is now in the specification and the
 test that covers it. A second reading of the plan added rows S1 to S6, and a
-reading of the changed plan added the rows from T1.
-Where no test covers a row yet, the row says so.
+reading of the changed plan added the rows from T1. A reading of the plan
+changes after the second build, with the block's specification, added the
+rows from U1. Where no test covers a row yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -253,7 +254,7 @@ Where no test covers a row yet, the row says so.
      - Serving a load only posts it. The state, marks, episode and counters
        change at the lane's applied report, a refusal leaves the channel as
        it was, and every entry into PULL_IN starts the pull-in limit.
-     - ``loop_unit``: a refused load of each kind and its re-run applied. ``top`` tests ``reacq_rerun``, ``l2c_handover``, ``track_l1c``.
+     - ``loop_unit``: a refused load of each kind and its re-run applied. ``top`` tests ``load_refused_confirm``, ``load_refused_cl``, ``load_refused_handover``, ``load_refused_reacq`` (known, see README), ``reacq_rerun``, ``l2c_handover``, ``track_l1c``.
    * - U3
      - A refused reacquisition load restarts the REACQ time-out at its post.
        With refusals recurring the count never reaches the time-out and no
@@ -261,16 +262,7 @@ Where no test covers a row yet, the row says so.
      - hang, broken invariant
      - Dumps in REACQ are never dropped for a posted load, and only an
        applied report restarts the count.
-     - REACQ time-out and episode-bound assertions. ``loop_unit``: repeated refusals ending in LOST. ``top`` test ``reacq_rerun``.
-   * - U5
-     - A dump spoiled by a pending code reload has bad set and parity clear,
-       which reads as a front-end fault, so a parity error in mid-track
-       sends the channel to PULL_IN.
-     - wrong result
-     - Dumps carry a reload flag, also in the correlator record. A dump with
-       its parity or reload flag set is set aside and the channel keeps its
-       state. The persistent-parity rule still ends in ERROR.
-     - ``loop_unit``: reload-flagged dumps in TRACK. ``top`` tests ``parity_reload``, ``reload_error``.
+     - REACQ time-out and episode-bound assertions, proof ``loop_fsm`` (``make formal``). ``loop_unit``: repeated refusals ending in LOST. ``top`` tests ``reacq_refusals_lost`` and ``reacq_rerun``.
    * - U4
      - A handover that fails or is stopped tells the loop engine nothing, so
        the engine cannot time a retry from it. A retry waiting behind a
@@ -294,3 +286,13 @@ Where no test covers a row yet, the row says so.
        ``a_report_owed`` and ``a_report_given``. ``top`` tests
        ``l2c_handover``, ``l2c_handover_abort``, ``l2c_handover_retry`` and
        ``l2c_l1_blockage``.
+
+   * - U5
+     - A dump spoiled by a pending code reload has bad set and parity clear,
+       which reads as a front-end fault, so a parity error in mid-track
+       sends the channel to PULL_IN.
+     - wrong result
+     - Dumps carry a reload flag, also in the correlator record. A dump with
+       its parity or reload flag set is set aside and the channel keeps its
+       state. The persistent-parity rule still ends in ERROR.
+     - ``loop_unit``: reload-flagged dumps in TRACK. ``lane_unit``: a reload that spans a dump boundary. ``top`` tests ``parity_midtrack_reload``, ``fe_fault_pullin_limit``, ``parity_reload``, ``reload_error``.

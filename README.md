@@ -65,6 +65,7 @@ make elab          # synthesis reader: no latch, loop, undriven or multiply driv
 make formal        # unbounded proofs; make formal-sim runs the same properties in the simulator
 make mutants       # the 30 deliberate test bugs of dv/mutants/table.tsv
 make test          # unit and top-level tests; ends with "N passed, N failed"
+make coverage      # line, branch and cover-point coverage merged from the runs of make test
 make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 minutes)
 make fft-full      # the FFT unit test at 65,536 points (outside CI)
 make half-bin-full # a half-bin pass on a 10 ms dwell of the default build (outside CI, about 6 minutes)
@@ -388,6 +389,16 @@ but do not fail it.
   sample, and the test takes the event's `T`. Every record after the dumps
   that hold that sample equals the model's, so the band keeps its alignment
   through the reset.
+- `make coverage` is not yet part of `.ci/run`. The top-level test builds
+  collect line, branch and cover-point coverage, and `make coverage` merges
+  the data of `make test` and fails under 90 % of lines or branches or on a
+  cover point missed without a reason in `dv/cover/exclusions.txt`. The
+  unit benches do not collect coverage yet, and the channel-state changes
+  that the state machine cannot make are not yet listed with their reasons,
+  so the target is expected to fail. On six r1k top-level tests alone
+  (`track_l1c`, `irq_sources`, `parity_reload`, `commit_on_dump`,
+  `acq_l2c_cm`, `l2c_handover_abort`) it gave 79.7 % of lines and 82.7 % of
+  branches of the RTL.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. The
   run of `sync_all` on 20 or more seeds that should find a seed repeating it
