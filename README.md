@@ -397,8 +397,8 @@ but do not fail it.
   that the state machine cannot make are not yet listed with their reasons,
   so the target is expected to fail. On six r1k top-level tests alone
   (`track_l1c`, `irq_sources`, `parity_reload`, `commit_on_dump`,
-  `acq_l2c_cm`, `l2c_handover_abort`) it gave 79.7 % of lines and 82.7 % of
-  branches of the RTL.
+  `acq_l2c_cm`, `l2c_handover_abort`) on the RTL of commit 89ef9b0 it gave
+  79.7 % of lines and 82.7 % of branches.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. The
   run of `sync_all` on 20 or more seeds that should find a seed repeating it
