@@ -363,6 +363,11 @@ but do not fail it.
   116,130 and is still running when the run ends. The test's own check that
   the model hands over as planned then fails before the records are
   compared. The run must be made longer or the check moved to the retry.
+- `parity_reload` seed 35 (known): correlator record 1 differs from the
+  model's in bit 28 of beat 0 only. The design sets the reload flag on that
+  dump (`0x13020002`) and the model does not (`0x03020002`). Which of the two
+  follows the lane's rule for the flag (every sample processed while a
+  reload is pending or has failed sets it) was not found.
 - `cl_job_end_of_code` (known) rejects both candidates of a confirmed CL job
   whose CL position is about a thousand chips before the end of the CL code
   (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). No other top-level test
