@@ -368,6 +368,13 @@ but do not fail it.
   dump (`0x13020002`) and the model does not (`0x03020002`). Which of the two
   follows the lane's rule for the flag (every sample processed while a
   reload is pending or has failed sets it) was not found.
+- `sync_data` seed 31 (known): every state, correlator record and
+  measurement record equals the model's, and the model itself syncs
+  channels 2 and 3 at sample 148,778 and channels 0 and 1 at 152,870, one
+  code period later. The test expects the four channels to sync on the same
+  dump, so its check and the merged rules (dumps dropped while a start is
+  posted) no longer agree. Whether the check or the sync rule is wrong was
+  not found.
 - `cl_job_end_of_code` (known) rejects both candidates of a confirmed CL job
   whose CL position is about a thousand chips before the end of the CL code
   (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). No other top-level test
