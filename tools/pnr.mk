@@ -14,7 +14,7 @@ PNR_FLOW   = POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
              WORK_HOME=$(PNR_DIR)/flow OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr equiv pnr-check $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
-        $(addprefix pnr-flow-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
+        $(addprefix pnr-flow-,$(PNR_UNITS)) $(addprefix pnr-corners-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
@@ -23,7 +23,7 @@ equiv: $(addprefix equiv-,$(PNR_UNITS))
 # $(1) is the unit
 define PNR_UNIT_RULES
 pnr-$(1): pnr-flow-$(1)
-	@$(PYTHON) syn/pnr/check.py $(PNR_DIR)/flow $(PNR_TOP_$(1)) $(1)
+	@$(MAKE) --no-print-directory pnr-corners-$(1)
 
 pnr-synth-$(1):
 	@test -n "$$$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -40,8 +40,15 @@ pnr-flow-$(1): pnr-synth-$(1)
 	@echo "pnr: layout of $(1), log in $(PNR_DIR)/flow-$(1).log"
 	@$(PNR_FLOW) UNIT=$(1) FLOW_VARIANT=$(1) PNR_NETLIST=$(PNR_DIR)/syn/$(1)/$(PNR_TOP_$(1)).v finish \
 	  > $(PNR_DIR)/flow-$(1).log 2>&1 || { tail -n 30 $(PNR_DIR)/flow-$(1).log; echo "pnr: layout of $(1) failed"; exit 1; }
-	@$(PNR_FLOW) UNIT=$(1) FLOW_VARIANT=$(1) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=6_corners \
-	  > $(PNR_DIR)/corners-$(1).log 2>&1 || { tail -n 30 $(PNR_DIR)/corners-$(1).log; echo "pnr: corner timing of $(1) failed"; exit 1; }
+
+# Times the finished layout at each corner on its own and checks it
+pnr-corners-$(1):
+	@for corner in $(PNR_CORNERS); do \
+	  $(PNR_FLOW) UNIT=$(1) FLOW_VARIANT=$(1) CORNERS=$$$$corner run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
+	    RUN_LOG_NAME_STEM=6_corners_$$$$corner > $(PNR_DIR)/corners-$(1)-$$$$corner.log 2>&1 \
+	    || { tail -n 30 $(PNR_DIR)/corners-$(1)-$$$$corner.log; echo "pnr: $$$$corner timing of $(1) failed"; exit 1; }; \
+	done
+	@$(PYTHON) syn/pnr/check.py $(PNR_DIR)/flow $(PNR_TOP_$(1)) $(1)
 
 equiv-$(1):
 	@bash tools/equiv.sh $(1) $(PNR_TOP_$(1)) $(PNR_DIR)/syn/$(1) \
