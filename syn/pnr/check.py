@@ -44,25 +44,27 @@ def main():
     drc_lines = [line for line in drc_report.read_text().splitlines() if line.strip()]
 
     # CORNER TIMING
-    corners_report = reports / "6_corners.rpt"
-    if not corners_report.is_file():
-        fail(unit, "6_corners.rpt is missing")
+    # One report for each corner, each timed with that corner alone loaded
     slack = {}
-    unrouted = None
-    for line in corners_report.read_text().splitlines():
-        words = line.split()
-        if len(words) == 4 and words[0] == "corner":
-            slack[(words[1], words[2])] = float(words[3])
-        elif len(words) == 2 and words[0] == "unrouted":
-            unrouted = int(words[1])
-        else:
-            fail(unit, f"unparsed line in 6_corners.rpt: {line!r}")
+    unrouted = {}
     for corner in CORNERS:
+        corners_report = reports / f"6_corners_{corner}.rpt"
+        if not corners_report.is_file():
+            fail(unit, f"{corners_report.name} is missing")
+        for line in corners_report.read_text().splitlines():
+            words = line.split()
+            if len(words) == 4 and words[0] == "corner" and words[1] == corner:
+                slack[(words[1], words[2])] = float(words[3])
+            elif len(words) == 2 and words[0] == "unrouted":
+                unrouted[corner] = int(words[1])
+            else:
+                fail(unit, f"unparsed line in {corners_report.name}: {line!r}")
         for check in ("setup", "hold"):
             if (corner, check) not in slack:
                 fail(unit, f"no {check} slack at {corner}")
-    if unrouted is None:
-        fail(unit, "no count of unrouted nets")
+        if corner not in unrouted:
+            fail(unit, f"no count of unrouted nets at {corner}")
+    unrouted = max(unrouted.values())
 
     # SIZE
     finish = read_json(unit, logs / "6_report.json")

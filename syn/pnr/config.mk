@@ -29,6 +29,9 @@ PNR_PARAMS_fft     = FFT_POINTS=65536 CHANNELS=32
 PNR_TOP_verify     = mls_verify
 PNR_PARAMS_verify  = CHANNELS=32 CODE_CHIPS=10230 FFT_POINTS=65536
 
+# Sign-off corners, each timed on its own after the flow (corners.tcl)
+PNR_CORNERS = WC BC
+
 # Core utilization in percent, lower where macros take most of the die or
 # where the ports need a longer edge
 PNR_UTIL_DEFAULT   = 55
@@ -60,7 +63,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
 export CORNER  = WC
-export CORNERS = WC BC
+export CORNERS = $(PNR_CORNERS)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
@@ -73,7 +76,9 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # Units with thousands of ports put a pin on every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired with a small margin at the fast corner.
+# Hold is repaired with a small margin at the fast corner. A wide margin does
+# not pay: at 80 ps the register block had 27,000 ends to pad, the repair
+# stopped at its buffer limit and was taken back.
 export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
 

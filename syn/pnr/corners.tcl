@@ -1,16 +1,30 @@
-# Worst setup and hold slack of a finished layout at each corner, on the
-# extracted parasitics, written to 6_corners.rpt beside the flow's reports.
+# Worst setup and hold slack of a finished layout at one corner, on the
+# extracted parasitics, written to 6_corners_<corner>.rpt beside the flow's
+# reports. The corner is the only one in CORNERS, so that the virtual I/O
+# clocks follow the clock tree of that corner alone. With both corners loaded
+# they take one latency that spans the two trees, and every port path reads
+# the difference between the trees worse than it is.
+
+set corner [lindex $::env(CORNERS) 0]
+
+# The written constraints name the WC library of the input driver, which is
+# not read at BC, so the driver is taken from the corner's own library.
+set source [open $::env(RESULTS_DIR)/6_final.sdc]
+set constraints [read $source]
+close $source
+regsub -all -- {-library \S+ } $constraints {} constraints
+set target [open $::env(RESULTS_DIR)/6_corners_$corner.sdc w]
+puts -nonewline $target $constraints
+close $target
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+load_design 6_final.odb 6_corners_$corner.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
-foreach corner $::env(CORNERS) {
-  puts $report "corner $corner setup [format %.1f [worst_slack -max -corner $corner]]"
-  puts $report "corner $corner hold [format %.1f [worst_slack -min -corner $corner]]"
-}
+set report [open $::env(REPORTS_DIR)/6_corners_$corner.rpt w]
+puts $report "corner $corner setup [format %.1f [worst_slack -max]]"
+puts $report "corner $corner hold [format %.1f [worst_slack -min]]"
 
 # UNROUTED NETS
 set unrouted 0
@@ -24,3 +38,8 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted $unrouted"
 close $report
+
+# WORST PATHS
+# Printed to the log, so that a miss is named with its path.
+report_checks -path_delay max -format full_clock_expanded
+report_checks -path_delay min -format full_clock_expanded
