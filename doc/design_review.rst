@@ -296,3 +296,54 @@ rows from U1. Where no test covers a row yet, the row says so.
        its parity or reload flag set is set aside and the channel keeps its
        state. The persistent-parity rule still ends in ERROR.
      - ``loop_unit``: reload-flagged dumps in TRACK. ``lane_unit``: a reload that spans a dump boundary. ``top`` tests ``parity_midtrack_reload``, ``fe_fault_pullin_limit``, ``parity_reload``, ``reload_error``.
+   * - U6
+     - A sample-clock stop that ends while the band's FIFO holds more than
+       the priming level of 8 entries, after the sample clock has run fast.
+       The stall watch counted missing samples only at a fill of 8 or less,
+       so the stop lost its samples without a slip and every later sample
+       was delivered early by one sample per missing sample, with the
+       measurements that held them still valid.
+     - wrong result
+     - Missing samples are counted and put in the stream at any fill, and a
+       drop on a full FIFO stays the only thing that keeps a frozen pointer
+       from counting, which a sample clock of 21 core cycles now shows. A
+       stop that empties the FIFO is the stop's one underflow slip and
+       re-primes the band. The latencies of both pointer crossings are
+       stated, so drops and overflow slips can be modelled exactly.
+     - ``fe_unit``: ``stall_fast_1``, ``stall_fast_8`` and ``stall_fast_20``
+       (stops after the fill has risen to 12), ``drop_on_full`` and
+       ``overrun_21`` (no stall slip at 21 cycles a sample),
+       ``stall_eight_phases``. ``top`` tests ``fe_fast_stop`` (the fill
+       raised to 10 to 14 entries before stops of 1, 8 and 20 samples while
+       channels track), ``fe_overrun_20`` and ``fe_overrun_21`` (each also
+       tells a watch that misses the drops apart) and ``fe_stall_track``.
+
+   * - U7
+     - A band gap that falls into the integration of a parity-marked read
+       or a pending reload gives a dump that reads as a code fault only.
+       The channel stays in TRACK through the front-end fault, and its
+       measurements stay invalid until it next enters TRACK.
+     - wrong result
+     - Dumps carry a front-end fault flag beside the parity and reload
+       flags, shown in bit 29 of the correlator record. A dump with a front-end
+       fault takes the faulted rows (TRACK to PULL_IN) whatever code fault it
+       also holds, and its parity flag still meets the persistent-parity
+       rule.
+     - ``loop_unit``: a front-end fault with a pending reload and with a
+       parity error in TRACK, each to PULL_IN. ``lane_unit``: a bad sample
+       during a pending reload. Assertions ``a_fault_leaves_track`` and
+       ``a_bad_sample_kept``. ``top`` test ``parity_fe_gap``.
+
+   * - U8
+     - A reacquisition whose signal lies between two of its quarter-chip
+       cells. The load can be an eighth of a chip from the signal, outside
+       the pull-in range of arm spacings narrower than an eighth of a chip,
+       so the channel returns to TRACK only with the wider spacings.
+     - lost channel
+     - A found estimate gets one more dwell on cells a sixteenth of a CM
+       chip apart around its best quarter-chip cell, at the bin of the last
+       round, and the load takes the middle of the strongest run of equal
+       powers, since cells between the same two samples see the same
+       replica. At 16 samples a chip the load then lies within one sample
+       (1/16 chip) of the signal, the narrowest arm offset.
+     - ``verify_unit``: reacquisitions with the signal midway between two quarter-chip cells, on the pilot and on CL, loaded from the fine cell next to the signal, and the assertion ``a_reacq_load_fine``. ``top`` tests ``recovery_episode``, ``recovery_episode_narrow`` (``S1`` of 1) and ``recovery_episode_wide`` (``S1`` of 15).

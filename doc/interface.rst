@@ -110,28 +110,60 @@ one sample tick per frame. ``T`` starts at 0 with the first tick after the
 core reset and increases by one on every tick, whether or not any band is
 enabled. After a band is enabled the time base waits until its FIFO holds at
 least 8 entries (priming) and then pops exactly one entry on every tick.
-Until the band is primed it delivers bad samples.
+Until the band is primed it delivers bad samples. The band counts as primed
+from the core cycle after the first cycle in which its fill is at least 8,
+and its first pop is at the first tick at which it is primed.
+
+Pointer crossings. The two sides of a FIFO see each other's pointers through
+two-flop synchronizers. The rules below depend on their latency, which is
+stated in clock edges:
+
+* A write at a sample-clock edge is in the read side's fill from the second
+  core-clock edge after it. The fill is the synchronized write pointer less
+  the read pointer.
+* A drop at a sample-clock edge is seen by the read side in the one core
+  cycle that begins at the third core-clock edge after it, one cycle later
+  than a write at the same edge would be.
+* A read (a pop or a discard) moves the read pointer at a core-clock edge.
+  The write side takes that pointer into its full test from the second
+  sample-clock edge after the core edge, so the write at the third
+  sample-clock edge after a read is the first that can use the entry the
+  read freed. A write at sample-clock edge ``n`` thus counts as read every
+  entry read at a core-clock edge before sample-clock edge ``n - 2``, and it
+  is dropped when 16 written entries are not yet read by that count. Because
+  the synchronizer runs on the sample clock, the first two writes after a
+  stopped clock judge the fill by the reads made before the stop.
 
 Slips. An empty FIFO at a tick (underflow) delivers a bad sample and
 re-primes the band: it delivers bad samples until the FIFO again holds 8
-entries. A full FIFO at a write (overflow) drops the incoming sample, and at
-the next tick the time base discards entries until 8 remain. Both shift the
-stream by whole samples, add one to the band's slip count, set the sticky
-fault flag and record an ``EV_FE_SLIP`` event whose sample is the ``T`` of
-the tick that saw the slip.
+entries. A full FIFO at a write (overflow) drops the incoming sample. A drop
+that the read side sees in a frame is handled at the tick that ends that
+frame, provided the band is primed at that tick: the band delivers a bad
+sample, and from the next core cycle on it discards one entry per cycle
+while its fill is above 8. An entry that arrives during the discards counts
+in the fill like any other, and the discards end before the next tick. Both
+kinds of slip shift the stream by whole samples, add one to the band's slip
+count, set the sticky fault flag and record an ``EV_FE_SLIP`` event whose
+sample is the ``T`` of the tick that saw the slip. That ``T`` is the band's
+first bad sample of the slip.
 
 Stalls. A stopped sample clock writes nothing. The read side therefore
 watches the band's write pointer as the core sees it through the
 synchronizer, where it moves once every sample period of 22 core cycles, and
-puts a bad sample in the stream for every sample that the port missed, so
-every later sample keeps its true ``T``. The rule works per band, in core
-cycles:
+puts a bad sample in the stream for every sample that the port missed, at
+any fill, so every later sample keeps its true ``T``. The rule works per
+band, in core cycles:
 
-* Activity is a move of the synchronized write pointer, or a sample that the
-  write side dropped on a full FIFO. The write side reports its drops as a
-  count synchronized into the core, and every change of that count is one
-  drop. A drop is handled by the overflow rule alone, so a pointer that is
-  frozen by a full FIFO is never a stall.
+* Activity is a move of the synchronized write pointer (a cycle in which
+  the fill gains an entry), or a sample that the write side dropped on a
+  full FIFO, seen as stated under pointer crossings. The write side reports
+  its drops as a count synchronized into the core, and every change of that
+  count is one drop. A drop is handled by the overflow rule alone, so a
+  pointer that is frozen by a full FIFO is never a stall. A test can see
+  this at a sample clock of 21 core cycles: a full FIFO frees an entry every
+  22 cycles, so the pointer stands still for 41 cycles around each drop, and
+  a watch that missed the drop would count a missing sample there and raise
+  a stall slip (argument 1 at 0) beside the overflow slips.
 * The watch is armed in the cycle after a pointer move that the core sees
   while the band is enabled, up and primed. It is disarmed in every cycle in
   which the band is disabled, down or not primed, and by a core reset. An
@@ -139,48 +171,59 @@ cycles:
   primed again and its pointer moves.
 * A cycle without activity is quiet. While the watch is armed, the 34th
   consecutive quiet cycle counts one missing sample, and so does every 22nd
-  quiet cycle after it (the 56th, the 78th and so on), provided the fill in
-  that cycle is at most the priming level of 8. The fill is the read
-  side's own, the synchronized write pointer less the read pointer. The
-  first missing sample counted starts a stall. A stop that leaves the
-  pointer still for ``E`` cycles between two moves (``E - 1`` quiet cycles)
-  thus counts no sample for ``E`` up to 34, and ``floor((E - 13) / 22)``
-  samples from 35 on. A stop of ``k`` whole sample periods gives
-  ``E = 22 (k + 1)`` and counts exactly ``k``. Activity clears the quiet count, and the count of
-  missing samples saturates at 15.
+  quiet cycle after it (the 56th, the 78th and so on), whatever the fill. A
+  stop that leaves the pointer still for ``E`` cycles between two moves
+  (``E - 1`` quiet cycles) thus counts no sample for ``E`` up to 34, and
+  ``floor((E - 13) / 22)`` samples from 35 on. A stop of ``k`` whole sample
+  periods gives ``E = 22 (k + 1)`` and counts exactly ``k``. Activity clears
+  the quiet count. The count of missing samples is cleared only by the move
+  that ends the stop and by disarming the watch, so a drop at the end of a
+  stop keeps it.
 * The count of a stall ends at the move that ends it, and it belongs to the
   entry whose write made that move, which is the first sample after the
-  stop. The watch counts afresh from that move.
+  stop. The entry takes the count only when the band is primed in the cycle
+  in which its move is seen, so an entry seen after an underflow carries
+  none. The watch counts afresh from that move. A stop cannot count more
+  than 16 samples, the depth of the FIFO, because a longer one empties the
+  FIFO first.
 * At a tick where the next entry of a primed band still carries missing
-  samples, the fill is at most 8 and no overflow is pending, the time base
-  delivers a bad sample instead of popping, and the entry carries one
-  missing sample less. The entry is popped at the first tick after its
-  count is used up. The bad samples therefore take the ``T`` of the
-  samples that were missed, after every entry that was in the FIFO when the
-  stop began, and the fill is back where it was before the stop.
+  samples, no overflow is pending and the FIFO is not empty, the time base
+  delivers a bad sample instead of popping, whatever the fill, and the
+  entry carries one missing sample less. The entry is popped at the first
+  tick after its count is used up. The bad samples therefore take the ``T``
+  of the samples that were missed, after every entry that was in the FIFO
+  when the stop began, and the fill is back where it was before the stop.
 * The first bad sample of a stall is a slip with the effects of an
   underflow: ``SLIPS`` goes up by one, the slip flag of ``FAULT`` is set,
   and ``EV_FE_SLIP`` carries argument 1 at 0 and the ``T`` of that sample,
-  the first missing one. The bad samples are not FIFO entries, so they do
-  not count in ``GAPS``, and they mark every capture, dump and measurement
-  that holds them as any bad sample does.
-* At a tick where the next entry carries missing samples but the fill is
-  above 8, the entry is popped and delivered, and its count is dropped.
-  This happens only when the sample clock has run fast as well, and the
-  band raises no slip for those samples.
+  the first missing one. The later bad samples of the same entry raise no
+  slip. The bad samples are not FIFO entries, so they do not count in
+  ``GAPS``, and they mark every capture, dump and measurement that holds
+  them as any bad sample does.
 * A stop that outlasts the entries in the FIFO leaves it empty at the tick
   where the first missing sample is due, before the pointer moves again.
-  That is an underflow as above, and it clears the count. The band primes
-  again from the first sample after the stop. When the clock comes back in
-  the phase that it stopped in (every stop of whole sample periods), priming
-  to 8 entries restores the fill of the steady stream, so the delivered
-  stream is the same as the insertion would have given: one slip at the
-  ``T`` of the first missing sample, a bad sample at every missing ``T``,
-  and the later samples at their true ``T``. Only the primed bit of
-  ``STATUS`` tells the two apart.
+  That is an underflow as above. It is the stop's only slip, at the ``T``
+  of the first missing sample, it clears the count, and the band primes
+  again from the first sample after the stop, which carries no count. When
+  the fill before the stop was 8 and the clock comes back in the phase that
+  it stopped in (every stop of whole sample periods), priming to 8 entries
+  restores the fill of the steady stream, so the delivered stream is the
+  same as the insertion would have given: one slip at the ``T`` of the
+  first missing sample, a bad sample at every missing ``T``, and the later
+  samples at their true ``T``. Only the primed bit of ``STATUS`` tells the
+  two apart. When the fill was above 8, because the sample clock had run
+  fast, the band comes back 8 entries deep and its later samples are
+  delivered early by the difference. The underflow slip marks every
+  dependent measurement, as an overflow slip does.
+
+Every stop therefore raises exactly one ``EV_FE_SLIP``, at the ``T`` of its
+first missing sample, whatever its length and the fill. A stop whose first
+writes are dropped, because the FIFO was full before it, also raises the
+overflow slip of those drops.
 
 The priority at a tick of a primed band is: a pending overflow, an empty
-FIFO, missing samples due, and then the pop of the next entry.
+FIFO, missing samples due, and then the pop of the next entry. An entry
+discarded after an overflow takes its missing samples with it.
 
 A band that goes down is not a stall. The watch disarms, and the band
 returns as stated under Resets and primes afresh. A reset of a sample
@@ -190,6 +233,20 @@ applied while the clock is stopped takes effect only when the clock runs
 again, because the reset is synchronous, and the stop before it is a stall
 or an underflow like any other. Enabling a band raises no slip, because the
 watch arms only at the first pointer move after the band has primed.
+
+Down. The core sees a band down from the second core-clock edge after the
+sample-clock edge that takes the sample-domain reset, and the entries still
+in its FIFO are lost with the write side. ``EV_FE_DOWN`` carries ``T + 1``,
+where ``T`` is the sample time of the frame in which the core first sees the
+band down while it is enabled. That sample is the first one the band
+delivers bad because it is down, which is the same convention as a slip's
+event. The band stays bad until it has primed again. The write side comes
+back through its own synchronizers of the enable and of the core's request
+flag: counting the first sample-clock edge at which the reset is released as
+edge 1, edges 1 to 3 write nothing and edge 4 writes the first entry, which
+is the sample on the pins at that edge. The read pointer is cleared by then,
+because the core sees the band down two core-clock edges after the reset
+is taken.
 
 Gap end. Each band keeps ``GAP_END``, the ``T`` of the first good sample
 after the most recent bad one. A testbench or a host that starts driving

@@ -18,6 +18,7 @@ acq/mls_fft.sv
 acq/mls_fft_buffer.sv
 acq/mls_fft_butterfly.sv
 acq/mls_fft_pass.sv
+acq/mls_fft_seq.sv
 acq/mls_fft_stream.sv
 acq/mls_fft_twiddle.sv
 acq/mls_fft_twiddle_rom.sv
@@ -41,11 +42,13 @@ host/mls_dma_stage.sv
 host/mls_regs.sv
 host/mls_regs_axil.sv
 host/mls_regs_chan.sv
+host/mls_regs_fe.sv
 host/mls_regs_jobq.sv
 track/mls_lane.sv
 track/mls_lane_acc.sv
 track/mls_lane_apply.sv
 track/mls_lane_arms.sv
+track/mls_lane_back.sv
 track/mls_lane_codemem.sv
 track/mls_lane_fifo.sv
 track/mls_lane_writeback.sv
@@ -66,12 +69,14 @@ track/mls_loop_post.sv
 track/mls_loop_program.sv
 track/mls_loop_queue.sv
 track/mls_loop_regs.sv
+track/mls_loop_seq.sv
 track/mls_loop_sync.sv
 track/mls_loop_word.sv
 track/mls_verify.sv
 track/mls_verify_cache.sv
 track/mls_verify_decide.sv
 track/mls_verify_dispatch.sv
+track/mls_verify_dwells.sv
 track/mls_verify_frame.sv
 track/mls_verify_generators.sv
 track/mls_verify_jump.sv

@@ -21,7 +21,10 @@ Stream timing
 ~~~~~~~~~~~~~
 
 * The first cycle after a core reset is frame cycle 0 of ``T`` = 0, so
-  ``o_tick`` is high in that cycle.
+  ``o_tick`` is high in that cycle. It is the cycle that begins at the last
+  core-clock edge at which ``i_rst_n`` is low, so a pop at the tick that
+  ends the frame of ``T`` moves the read pointer ``22 (T + 1)`` core-clock
+  edges after that edge.
 * ``o_sample``, ``o_time``, ``o_snap`` and ``o_band_slip`` change in frame
   cycle 0 and hold for the frame.
 * A band writes its first entry two sample-clock cycles after its enable is
@@ -39,13 +42,15 @@ Slips
 * The drop count of the write side is a single bit that toggles on every
   dropped sample, which is a one-bit Gray count. Drops come at most once per
   sample period, so the core sees every change through the synchronizer.
-* An overflow loses the incoming sample. At the next tick the oldest entries
-  above the priming level are discarded. The delivered stream can therefore
-  show two breaks for one overflow slip: one where the newest sample was
-  lost and one where the oldest entries were discarded.
+* An overflow loses the incoming sample. After the tick that handles it the
+  oldest entries above the priming level are discarded. The delivered stream
+  can therefore show two breaks for one overflow slip: one where the newest
+  sample was lost and one where the oldest entries were discarded.
 * A band going down is not a slip. It raises ``EV_FE_DOWN`` once, when the
   band goes down while it is enabled, and it does not count in ``SLIPS``.
-  The handshake that follows a core reset does not raise it.
+  The handshake that follows a core reset does not raise it. The event is
+  held until the last cycle of the frame, so that it can carry the ``T`` of
+  the first bad sample.
 * Only an enabled band can be down. A disabled band is never down, so a
   reset of its sample domain sets no ``FAULT`` or ``STATUS`` bit, records no
   event and sets no interrupt or error bit. A band that is enabled while its

@@ -32,9 +32,14 @@ address, so the code memory is read a cycle later from a register. The word
 reaches the slot's window, and the pending load, in the write-back cycle.
 
 The other cycles of the code memory are spare. The DMA write port and the
-three readers share them round robin, one grant per cycle. A reader sees
-``o_cr_rvalid`` exactly one cycle after ``o_cr_ready``, with the word on
-``o_cr_rdata``.
+three readers share them round robin, one grant per cycle. A reader holds
+``i_cr_valid`` and its address until it sees ``o_cr_ready``. A word is read
+in a cycle in which both are high, and the reader sees ``o_cr_rvalid``
+exactly one cycle later, with the word on ``o_cr_rdata``. The ready is
+decided from registers alone, so no path runs from a port of the lane to it.
+It therefore comes at the earliest one cycle after the valid, a reader is not
+served in two cycles in a row, and a ready that meets a low valid reads
+nothing.
 
 The lane keeps the frame cycle of this cycle and of the next one in its own
 registers, which are loaded from the time base's next frame cycle
@@ -44,10 +49,10 @@ frame, the compare takes the time base's next sample (``o_time_next``). An
 update that arrives in the read cycle of its slot is compared in that cycle.
 The schedule above is unchanged.
 
-The write ready ``o_cw_ready`` comes from a register. A word that is accepted
-while the port is taken waits in a hold of two words and is written in the
-next spare cycle that the write port wins, oldest first. The ready is low
-while both entries are full, so the DMA can still hand over one word a cycle.
+The write ready ``o_cw_ready`` comes from a register. Every accepted word
+waits in a hold of two words and is written in a later spare cycle that the
+write port wins, oldest first. The ready is low while both entries are full,
+so the DMA can still hand over one word a cycle.
 A read of an address whose word is waiting returns the waiting word, so every
 reader sees a word from the cycle after its acceptance, as if it had been
 written then.
@@ -57,10 +62,23 @@ Code words
 
 Each L1C slot keeps three primary words (the word of the prompt chip and
 its two neighbours) and three secondary bits (the current epoch and its two
-neighbours). A missing entry is fetched in the slot's next pass. Because
+neighbours). Because
 every arm lies within one chip of the prompt, this window serves any code
 step of up to 30 chips in either direction, so the full range of
 ``step_sixteenths`` needs no prefetch of its own.
+
+Each pass of a slot reads at most one word, chosen after the sample's
+advance from the window of the advanced prompt chip. It reads the first
+missing entry in the order current, next and previous word, then the
+secondary bits in the same order, and otherwise a word of a pending state
+load. An entry is missing when it is not held, or when it holds a parity
+error and no reload is pending or has failed. When the advance of sample
+``n`` moves the prompt into word ``w-1``, word ``w`` is therefore read in the
+pass of sample ``n``, unless an entry ahead of it in that order is missing
+too. A parity error on that read falls into the integration that holds
+sample ``n`` (the dump of sample ``n`` when ``n`` ends an integration), and
+the reload flag starts at sample ``n+1``. The word reaches the window at the
+write-back, so sample ``n+1`` is the first to use it.
 
 A state load needs a new window. The lane fetches it, and computes the
 loaded chip modulo ``DUMP_CHIPS``, while the load is pending. A state load
@@ -165,14 +183,14 @@ Flags
   slot processes while its reload request is raised or a failed reload holds
   it. The request is raised from the sample after the read that found the
   error, so that read sets only the parity flag. The request stays raised
-  until ``i_reload_done``, and every sample processed in between sets the
-  flag.
-* A dump is bad when its integration holds a bad sample or its parity or
-  reload flag is set. A dump that is bad with both parity and reload clear
-  therefore holds a bad sample of its band, and a dump with parity or reload
-  set was spoiled by the code memory. When a bad sample and a code fault fall
-  into one integration, the dump shows the code fault, and only the
-  channel's band-slip mark (``band_slip``) keeps the bad sample.
+  until ``i_reload_done``. A slot whose pass of the report's sample came
+  before the report's cycle in the frame still flags that sample, through a
+  per-slot mark that the report sets and the next frame start clears, so the
+  last flagged sample is the report's ``T`` whatever the slot.
+* A bad sample sets the front-end fault flag of its integration, whatever
+  the parity and reload flags, so a dump whose integration holds a bad sample
+  and a code fault carries both flags. The dump is bad when any of the three
+  is set.
 * ``discontinuous`` is set by a bad sample while the channel is not IDLE, a
   state load, an applied ``slip`` bit, the rise of ``sync`` and a change of
   the half-cycle correction of the carrier phase. The snapshot

@@ -157,14 +157,15 @@ reported C/N0 holds its value between windows and is 0 after a state load.
 Channel state machine
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every kept dump falls in one of three classes, by its flags:
+Every kept dump falls in one of three classes, by its front-end fault and
+code fault (see Dump flags under Correlator lanes):
 
-* good: bad, parity and reload all clear;
-* faulted: bad set, parity and reload clear, so its integration holds a bad
-  sample of its band (a front-end fault);
-* code fault: parity or reload set, whatever the bad flag. The integration
-  holds a word with a parity error, or its channel's code reload was pending
-  or had failed during it.
+* good: neither is set;
+* faulted: the front-end fault is set, whatever the code fault. The
+  integration holds a bad sample of the channel's band;
+* code fault: the code fault is set and the front-end fault is clear. The
+  integration holds a word with a parity error, or its channel's code reload
+  was pending or had failed during it.
 
 Every dump that is not good clears the previous prompt, so the next FLL value
 is 0. A code-fault dump is then set aside. It changes no state, no lock
@@ -175,6 +176,11 @@ still pushes its correlator record, still adds one to ``n`` where Loss recovery
 counts it, and still meets the parity rule of Errors, which can take the
 channel to ERROR. A faulted dump follows the faulted-dump rows below and
 otherwise changes nothing either.
+
+A faulted dump that also holds a code fault is treated as faulted, so a code
+fault never hides a front-end fault from the state machine and the
+measurements. Its parity flag still meets the parity rule of Errors, and a
+cause 2 entry takes the place of the faulted row.
 
 A good dump passes the lock test when ``PLI >= LOCK_PLI`` and
 ``m >= PROMPT_MIN``. It fails the loss test when ``PLI < LOSS_PLI`` or
@@ -496,6 +502,12 @@ and a stop command close the episode.
 A state load of another kind is not an answer, and a channel in LOST leaves
 it only through a command or a state load.
 
+A ``TASK_REACQ`` load comes from a last dwell on cells a sixteenth of a chip
+apart (Verification, Reacquisition tasks), so at 16 samples a chip its code
+phase lies within one sample of the signal, inside the early-late range of
+every ``S1`` from 1 up. The return to TRACK therefore does not depend on the
+arm spacing.
+
 Bound. An episode spends at most ``COAST_WINDOW`` dumps in COAST, and each
 attempt at most ``REACQ_TIMEOUT`` dumps waiting for its task's load plus
 ``PULLIN_LIMIT`` dumps in PULL_IN. A return from COAST adds at most one
@@ -602,6 +614,12 @@ ends an epoch as follows:
 Bit ``i`` of ``W`` is therefore the sign of the ``i``-th of the last 32
 epochs, oldest first. An applied start command or state load, a stop command and an
 ERROR entry set ``n`` to 0 and clear the sync state.
+
+Each channel collects its signs from its own entry into TRACK, so channels
+started together reach sync on one dump only when they reach TRACK in the
+same epoch. The first dump kept after a start may be short (see Dump order),
+so with one dump per epoch, starts that apply on either side of the
+channels' dump boundary reach TRACK, and sync, one dump apart.
 
 Match. Every sign that leaves ``n = 32`` queues the window ``(W, r)`` for a
 match. For each offset ``o`` from 0 to ``L - 1`` the task counts the

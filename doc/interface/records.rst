@@ -55,6 +55,7 @@ Beat  Bits     Field
 0     26       an accumulator saturated
 0     27       secondary code resolved
 0     28       code reload pending or failed during the integration
+0     29       front-end fault (a bad sample of the band in the integration)
 1     63:0     dump sample ``T`` (last sample of the integration)
 2-7   31:0     I of VE, E, P, L, VL, D (beats 2 to 7)
 2-7   63:32    Q of the same arm

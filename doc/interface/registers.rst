@@ -141,13 +141,16 @@ Acquisition window
 Offset         Name                Access  Reset   Fields
 =============  ==================  ======  ======  ==============================================
 0x200-0x21C    ``JOB_W0..7``       RW      0       job descriptor staging words 0 to 7
-0x220          ``JOB_PUSH``        WO      --      any write pushes the staged job; SLVERR when the queue holds 8
+0x220          ``JOB_PUSH``        WO      --      any write pushes the staged job; SLVERR when refused
 0x224          ``JOB_STATUS``      RO      0       3:0 jobs queued, 8 a job is running
 0x228          ``JOB_CTRL``        WO      --      0 flush the queue, 1 abort the running job
 0x22C          ``BIN_CYCLES``      RO      0       cycles of the last bin
 0x230          ``SEARCH_CYCLES``   RO      0       cycles of the last search, from the end of its capture
 0x234          ``JOB_W8``          RW      0       job descriptor staging word 8
 =============  ==================  ======  ======  ==============================================
+
+A push is refused with SLVERR, and nothing is queued, when the queue holds 8
+jobs or when the staged ``channel`` field is not below ``CHANNELS``.
 
 A pushed job holds its channel's code in use until its search has ended,
 its result has been taken by the event ring and, when ``confirm`` is set,
@@ -170,7 +173,7 @@ the stamp does not apply the set.
 =======  ====================  ======  ======  ==============================================
 Offset   Name                  Access  Reset   Fields
 =======  ====================  ======  ======  ==============================================
-0x00     ``CFG``               RW      0       0 signal (0 L1C, 1 L2C), 1 band, 5:2 S1, 10:6 S2, 12:11 loop profile, 13 automatic handover, 18:14 paired L1C channel
+0x00     ``CFG``               RW      0       0 signal (0 L1C, 1 L2C), 1 band, 5:2 S1, 10:6 S2 (at most 16), 12:11 loop profile, 13 automatic handover, 18:14 paired L1C channel
 0x04     ``CODE_LEN``          RW      0       14:0 primary chips (L1C) or CM chips (L2C)
 0x08     ``DUMP_CHIPS``        RW      0       14:0 chips per dump (composite chips for L2C), a divisor of the epoch
 0x0C     ``SEC_LEN``           RW      0       10:0 secondary code bits, 0 for none

@@ -25,7 +25,11 @@ Arms. The pilot arms VE, E, P, L and VL sample the replica at code offsets
 of ``+S2``, ``+S1``, 0, ``-S1`` and ``-S2`` sixteenths of a chip from the
 prompt phase, so an early arm leads. An offset of ``d`` sixteenths adds
 ``d 2^28`` to the fraction with carry into the chip index, wrapping across
-the code boundary. The data arm is a prompt.
+the code boundary. The data arm is a prompt. ``S1`` and ``S2`` must each be
+at most 16, so that every arm lies within one chip of the prompt, which the
+lane's code window needs (see the lane notes under Code words). An ``S2``
+above 16 is reserved, and the very early and very late arms are then not
+specified.
 
 Replica values, as signs of +1, -1 or 0:
 
@@ -90,12 +94,28 @@ followed by 32 words of secondary table (word ``v`` holds bits
 tracking sets the parity flag of the integration that holds the read, so
 that dump is bad, and requests a reload, which repeats the channel's last
 code load. Chips of the bad word that are used before the reload read
-zero. The NCOs keep running. Every integration that holds a sample processed
-while the reload is pending sets the reload flag of its dump, so dumps stay
-bad until the reload completes. The dump's bad flag is the union of a bad
-sample, the parity flag and the reload flag, and the dump carries the parity
-and reload flags beside it (see the lane notes under Flags). A failed reload puts the channel in ERROR with
+zero. The NCOs keep running. A failed reload puts the channel in ERROR with
 an ``EV_RELOAD_FAIL`` event.
+
+Reload flag. The reload of a channel is pending from the sample after the
+one whose pass read the bad word, up to and including the sample ``T`` of the
+cycle in which the reload is reported done (``i_reload_done``, the ``T`` that
+the loop engine takes for the report). Every integration that holds a sample
+in that range sets the reload flag of its dump. The sample of the read sets
+only the parity flag, so the dump that holds the read also carries the
+reload flag unless the read was in its last sample, in which case the next
+dump carries it. A reload that fails holds the flag on every later sample
+until a state load or an IDLE status applies.
+
+Dump flags. A dump carries the two causes of a bad integration as separate
+flags, so that neither hides the other:
+
+* front-end fault: the integration holds a bad sample of the channel's band;
+* code fault: the parity flag or the reload flag is set.
+
+The dump is bad when either is set. A dump can hold both. The loop engine
+then takes the front-end fault's rule, and the parity flag still counts
+toward the parity rule (see Channel state machine and Errors).
 
 Snapshots and measurements
 --------------------------

@@ -415,9 +415,10 @@ A handover request names the L2C channel to be handed over (the target) and
 carries the estimate of its paired L1C channel. A handover task whose target
 is not IDLE or LOST in its first cycle runs no dwell and ends with one
 ``EV_HANDOVER_ABORT`` (below). The same check is made before each CM
-candidate. A handover repeated after its refused load (Reruns) skips these
-checks and the one before its load, because that load has already moved the
-target out of IDLE.
+candidate. A handover repeated after its refused load (Reruns) makes the same
+checks. The lane's refusal leaves the target as it was, so the target of a
+repeated handover is still IDLE or LOST unless something else, such as a
+host start, has moved it since, and such a target is not loaded.
 
 An abort names the target channel. It clears a pending handover of that
 channel and stops a running handover task of that channel, in the same
@@ -492,20 +493,76 @@ Dwells and decision. From here the task follows the Dwells, Correlator
 arithmetic and Decision sections with these phases, cells and rates:
 ``T_m`` and ``T_0`` are found in the same way after ``load_busy`` is clear,
 dwell ``j`` uses ``F_s`` with ``s = (j mod 3) - 1``, and the rounds end on the
-same M-of-N rule. A found estimate hands one state load to the loop engine
-before its event, stated as in State load with these phases:
+same M-of-N rule.
+
+Fine dwell. The quarter-chip cells can leave the signal an eighth of a chip
+from cell ``b``, which is outside the early-late range of the narrower arm
+spacings. A found estimate therefore gets one more dwell, on cells a
+sixteenth of a CM chip apart around cell ``b``, before its load. We write
+``b`` and ``s`` for the strongest cell and the bin step of the strongest
+dwell of the last round, and ``d_b`` for the offset of cell ``b``. The fine
+dwell runs as follows:
+
+* Once the last round is decided and ``load_busy`` is clear, the task takes
+  a new ``T_m = T_s + START_LEAD``. The fine dwell starts at ``T_f``, the
+  first sample at or after ``T_m`` whose ``Q mod (C 2^32)`` at ``d = 0`` is
+  below ``R``, so it starts a code period as the first dwell does. A missed
+  start takes a new ``T_m`` in the same way.
+* It covers the ``L`` samples ``T_f`` to ``T_f + L - 1`` at the rate ``F_s``.
+* Cell ``k`` sits at ``d_f = d_b + (k - 4)`` for the pilot and at
+  ``d_f = d_b + 2 (k - 4)`` for CL, so the cells cover ``-1/4`` to ``+3/16``
+  CM chip around cell ``b``.
+* Every cell starts at ``T_f`` as in Correlator arithmetic, with its code
+  phase stated for ``d_f``, the carrier fraction of ``F_s`` stated for
+  ``T_f`` and, for CL, the known flag and the generator at ``n_0`` taken at
+  ``T_f``.
+
+The fine dwell is not tested against the threshold and is not counted as a
+round. Fine cells whose offsets fall between the same two samples see the
+same replica, so equal powers come in runs. With ``k_lo`` the lowest and
+``k_hi`` the highest cell that has the largest power, the load is given by
+``b_f = floor((k_lo + k_hi + 1) / 2)``, the middle of them rounded up. The
+task then hands one state load to the loop engine before its event, stated
+as in State load with these phases:
 
 * ``kind`` is ``TASK_REACQ`` and ``channel`` is the request's channel;
-* ``apply`` is ``A = T_0 + 3 D L - 1 + UPDATE_DELAY``;
-* the code and carrier phases are stated at ``A`` with the offset ``d`` of
-  cell ``b`` and the rate ``F_s`` of the strongest dwell of the last round;
+* ``apply`` is ``A = T_f + L - 1 + UPDATE_DELAY``;
+* the code and carrier phases are stated at ``A`` with the offset ``d_f`` of
+  cell ``b_f`` and the rate ``F_s``;
 * ``carr_rate`` is ``F_s`` and ``code_rate`` is ``R``;
 * for CL, ``cl_count`` is the count of the CL generator above at CM chip
   ``floor(Q_A / 2^33)``, and it is 0 for the pilot;
 * ``sec_index``, ``cm_state`` and ``cl_state`` are 0.
 
-The bound on ``UPDATE_DELAY`` given in State load for CL applies to a CL
-search as well.
+The fine cells of a CL search reach 2.5 composite chips behind the centre,
+so for CL ``(UPDATE_DELAY - 1) R`` must be at least ``5 2^31``, which
+replaces the bound given in State load.
+
+Code error at the load. Without noise the strongest quarter-chip cell is the
+one nearest the signal, so the signal lies within 1/8 chip of cell ``b`` and
+inside the fine cells. The nearest fine cell is then within 1/32 chip of the
+signal for the pilot and within 1/16 composite chip for CL. The correlation
+of sampled codes is flat across one sample, and ``b_f`` is the middle of the
+flat run that holds the signal. With ``w`` the code advance of one sample,
+the load's code phase therefore lies within that figure of the signal when
+``w`` is much shorter than a fine cell, and otherwise within the smaller of
+``w`` and ``w / 2 + 1/16`` chip, plus the drift of the code rate error over
+the ``A - T_f - L/2`` samples from the middle of the fine dwell to the load. For the pilot at 16 samples a chip the bound is one
+sample (1/16 chip), the arm offset of the narrowest spacing (``S1`` of 1),
+so both early and late arms stay on the main peak and the load lands inside
+the pull-in range of every spacing that ``CFG`` allows. At four samples a
+chip (the reduced builds) the bound is 3/16 chip.
+
+Time. Counted from the sample at which the last round is decided, the fine
+dwell starts within ``START_LEAD + P`` samples when its start is not missed
+(``START_LEAD`` of 228 or more, Dwells). Counted from a task's start, the
+load's apply sample is then within
+``2 START_LEAD + 2 P + (3 N_d + 1) L + UPDATE_DELAY`` samples, plus the
+samples of the two decisions. With ``L`` and ``P`` one code period and
+``N_d = 3`` that is 12 code periods, 120 ms for the pilot and 240 ms for
+CL. The loop engine's REACQ bound (Loss recovery) counts ``REACQ_TIMEOUT``
+dumps and does not change, but ``REACQ_TIMEOUT`` must cover this time for a
+found estimate to be loaded inside its attempt.
 
 A task that fails produces its event and no load. The loop engine counts its
 own attempts and time-outs, so the unit does not repeat a failed search.
@@ -523,7 +580,8 @@ id         7:0      0
 flags      0        estimate found, with a state load
 flags      6:4      0
 sample     63:0     ``T_0``, or ``B`` when no dwell ran
-arg 0      31:16    0
+arg 0      18:16    fine cell ``b_f`` of the load when found, otherwise 0
+arg 0      31:19    0
 =========  =======  ===============================================
 
 Handover tasks
@@ -594,7 +652,8 @@ Handover events
 ~~~~~~~~~~~~~~~
 
 ``EV_HANDOVER_CM`` (0x1B) has the fields of ``EV_REACQ_DONE``, with
-flags 0 set when the candidate is confirmed and flags 6:4 holding ``h``.
+flags 0 set when the candidate is confirmed, flags 6:4 holding ``h`` and
+arg 0 bits 18:16 of 0, since a CM stage runs no fine dwell.
 ``EV_HANDOVER_DONE`` has the fields of ``EV_CL_DONE``, with the target
 channel, id 0 and flags 6:4 holding ``h``. When no dwell ran its sample is
 ``B`` and its arguments are 0.

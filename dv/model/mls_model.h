@@ -246,7 +246,8 @@ class RegModel {
 struct Dump {
   uint64_t sample = 0;
   std::array<int64_t, 12> acc{};  // VE, E, P, L, VL, D; I then Q
-  bool bad = false;
+  bool bad = false;       // front-end fault, parity or reload
+  bool fe_fault = false;  // a bad sample of the band
   bool parity = false;
   bool reload = false;  // a code reload of the channel was pending
   bool saturated = false;
@@ -467,17 +468,22 @@ struct ReacqSettings {
   unsigned n = 3;
   unsigned threshold = 0x80;  // Q4.4
   uint32_t update_delay = 400;
+  uint32_t start_lead = 16;
 };
 
 struct ReacqOutcome {
   std::array<uint64_t, 16> event{};
   bool found = false;
   uint64_t apply = 0;
-  uint64_t end = 0;  // last sample of the last dwell
+  uint64_t end = 0;  // last sample of the last dwell, the fine dwell of a found estimate
+  uint64_t fine_start = 0;  // T_f
+  unsigned fine_cell = 0;
+  int offset = 0;  // sixteenths of a chip of the loaded cell
   ChannelState load;
 };
 
-// L1C pilot reacquisition task started at the reported first dwell sample.
+// L1C pilot reacquisition task started at the reported first dwell sample. The last round
+// is taken as decided in the sample after its last dwell, which sets T_m of the fine dwell.
 class SampleSource {
  public:
   virtual ~SampleSource() = default;
@@ -524,10 +530,16 @@ class TrackModel {
   void set_snapshots(uint64_t epoch, uint32_t period);
   // UPDATE_DELAY written before sample T, for the dumps of T on.
   void set_update_delay(uint32_t delay) { settings_.update_delay = delay; }
-  // Bad, parity and reload flags that the lane reports for a dump after a parity error.
-  void mark_dump(unsigned channel, uint64_t sample, bool bad, bool parity, bool reload = false) {
-    marked_dumps_.emplace(channel, std::make_tuple(sample, bad, parity, reload));
+  // Parity and reload flags that the lane reports for a dump after a parity error. The
+  // front-end fault comes from the model's own samples.
+  void mark_dump(unsigned channel, uint64_t sample, bool parity, bool reload = false) {
+    marked_dumps_.emplace(channel, std::make_tuple(sample, parity, reload));
   }
+  // A word of the channel's primary code that holds a parity error. Its first read, in the
+  // sample whose advance moves the prompt into the word before it, sets the parity flag of the
+  // integration that holds that sample and the reload flag from the next sample on. Reload
+  // flags of later dumps come from mark_dump, because the reload's end is set by the DMA.
+  void corrupt_word(unsigned channel, unsigned word);
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
   // Sample T of both bands.
@@ -573,7 +585,7 @@ class TrackModel {
     ChannelConfig config;
   };
   std::vector<Commit> commits_;
-  std::multimap<unsigned, std::tuple<uint64_t, bool, bool, bool>> marked_dumps_;
+  std::multimap<unsigned, std::tuple<uint64_t, bool, bool>> marked_dumps_;
   bool snap_enable_ = false;
   uint64_t snap_next_ = 0;
   uint32_t snap_period_ = 0;

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdlib>
+#include <limits>
 
 namespace mls {
 
@@ -124,113 +125,139 @@ Delivery stall_delivery(uint64_t gap_end, const std::vector<Stop>& stops, std::v
 }
 
 // FIFO AND TIME BASE
-FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint64_t last_time,
-                 const FifoLatency& latency) {
+FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint64_t last_time, bool drops_active) {
   constexpr uint64_t kPriming = 8;
   constexpr uint64_t kDepth = 16;
   constexpr unsigned kFirstCount = 34;  // quiet cycles to the first missing sample
-  constexpr unsigned kCountMax = 15;
   struct Entry {
-    uint64_t cycle = 0;
     int64_t index = 0;
+    uint64_t seen = 0;  // first core cycle with the entry in the read side's fill
     unsigned missing = 0;
     bool slipped = false;
   };
   FifoRun run;
   run.delivered.assign(last_time + 1, -1);
-  std::vector<Entry> entries;  // accepted writes in order
-  std::vector<uint64_t> reads;  // cycles of pops and discards
-  std::vector<uint64_t> drops;
+  run.fill.assign(last_time + 1, 0);
+  std::vector<Entry> entries;   // accepted writes in order
+  std::vector<uint64_t>& reads = run.reads;
+  std::vector<uint64_t> drops;  // core cycles in which the read side sees each drop
   size_t next_write = 0;
   size_t visible = 0;
   size_t drops_seen = 0;
-  size_t drops_handled = 0;
   bool primed = false;
   bool armed = false;
+  bool overflow = false;  // a drop seen in this frame
+  bool discarding = false;
   unsigned quiet = 0;
   unsigned pending = 0;
-  const uint64_t first_cycle = writes.empty() ? frame_zero : std::min(writes.front().cycle, frame_zero);
+  const uint64_t first_cycle = writes.empty() ? frame_zero : std::min(writes.front().half / 2, frame_zero);
   const uint64_t last_cycle = frame_zero + 22 * last_time;
 
   for (uint64_t cycle = first_cycle; cycle < last_cycle; cycle++) {
-    // Write side
-    for (; next_write < writes.size() && writes[next_write].cycle <= cycle; next_write++) {
-      const uint64_t horizon = cycle >= latency.write ? cycle - latency.write : 0;
-      const uint64_t seen_reads = static_cast<uint64_t>(std::upper_bound(reads.begin(), reads.end(), horizon) - reads.begin());
-      if (entries.size() - seen_reads >= kDepth) {
-        drops.push_back(cycle);
+    // Write side. Write n counts the reads made at core edges before sample edge n - 2.
+    for (; next_write < writes.size() && writes[next_write].half / 2 <= cycle; next_write++) {
+      const uint64_t judged = next_write >= 2 ? writes[next_write - 2].half : 0;
+      const uint64_t read = static_cast<uint64_t>(
+          std::lower_bound(reads.begin(), reads.end(), (judged + 1) / 2) - reads.begin());
+      const uint64_t core_after = writes[next_write].half / 2 + 1;
+      if (entries.size() - read >= kDepth) {
+        drops.push_back(core_after + 2);
         run.dropped++;
       } else {
-        entries.push_back(Entry{cycle, writes[next_write].index, 0, false});
+        entries.push_back(Entry{writes[next_write].index, core_after + 1, 0, false});
       }
     }
 
     // Read side view of the write pointer and the drops
     bool moved = false;
-    while (visible < entries.size() && entries[visible].cycle + latency.read <= cycle) {
-      if (armed && pending != 0) entries[visible].missing = pending;
+    if (visible < entries.size() && entries[visible].seen <= cycle) {
+      if (primed && pending != 0) entries[visible].missing = pending;
       pending = 0;
       visible++;
       moved = true;
     }
     bool dropped = false;
-    while (drops_seen < drops.size() && drops[drops_seen] + latency.drop <= cycle) {
-      drops_seen++;
-      dropped = true;
-    }
+    for (; drops_seen < drops.size() && drops[drops_seen] <= cycle; drops_seen++) dropped = true;
+    overflow = overflow || dropped;
     const uint64_t fill = visible - reads.size();
 
     // Stall watch
-    if (moved || dropped) {
-      quiet = 0;
-    } else if (armed) {
-      quiet++;
-      const bool due = quiet == kFirstCount || (quiet > kFirstCount && (quiet - kFirstCount) % 22 == 0);
-      if (due && fill <= kPriming) pending = std::min(pending + 1, kCountMax);
+    if (armed) {
+      if (moved || (dropped && drops_active)) {
+        quiet = 0;
+      } else {
+        quiet++;
+        if (quiet == kFirstCount || (quiet > kFirstCount && (quiet - kFirstCount) % 22 == 0)) pending++;
+      }
+    }
+
+    // Discards after an overflow, one per cycle while the fill is above the priming level
+    const bool tick = cycle >= frame_zero && (cycle - frame_zero) % 22 == 21;
+    if (discarding && !tick && fill > kPriming) {
+      reads.push_back(cycle + 1);
+      run.discarded++;
+    } else {
+      discarding = false;
     }
 
     // Tick
-    const bool tick = cycle >= frame_zero && (cycle - frame_zero) % 22 == 21;
+    bool primed_next = primed || fill >= kPriming;
     if (tick) {
       const uint64_t time = (cycle - frame_zero) / 22 + 1;
-      const bool overflow = drops_handled < drops_seen;
-      drops_handled = drops_seen;
-      if (!primed && fill >= kPriming) {
-        primed = true;
-        if (run.first_pop == 0) run.first_pop = time;
-      }
+      run.fill[time] = static_cast<uint8_t>(fill);
       if (primed && overflow) {
         run.slips.push_back(SlipRecord{time, 1});
-        for (uint64_t k = fill; k > kPriming; k--) {
-          reads.push_back(cycle);
-          run.discarded++;
-        }
+        discarding = true;
       } else if (primed && fill == 0) {
         run.slips.push_back(SlipRecord{time, 0});
-        primed = false;
-        pending = 0;
-      } else if (primed && entries[reads.size()].missing != 0 && fill <= kPriming) {
+        primed_next = false;
+      } else if (primed && entries[reads.size()].missing != 0) {
         Entry& head = entries[reads.size()];
         if (!head.slipped) run.slips.push_back(SlipRecord{time, 0});
         head.slipped = true;
         head.missing--;
       } else if (primed) {
         run.delivered[time] = entries[reads.size()].index;
-        reads.push_back(cycle);
+        if (run.first_pop == 0) run.first_pop = time;
+        reads.push_back(cycle + 1);
       }
+      overflow = false;
     }
 
-    // The watch arms in the cycle after a move of a primed band.
-    if (!primed) {
-      armed = false;
+    // The watch arms in the cycle after a move seen while the band is primed.
+    armed = primed_next && (armed || (moved && primed));
+    if (!armed) {
       quiet = 0;
       pending = 0;
-    } else if (moved) {
-      armed = true;
     }
+    primed = primed_next;
   }
   run.entries_read = reads.size();
   return run;
+}
+
+Delivery delivery_of(const FifoRun& run) {
+  Delivery delivery;
+  const int64_t none = std::numeric_limits<int64_t>::min();
+  int64_t shift = none;
+  uint64_t hole = 0;
+  bool in_hole = false;
+  for (uint64_t time = 0; time < run.delivered.size(); time++) {
+    const int64_t index = run.delivered[time];
+    if (index < 0) {
+      if (!in_hole) hole = time;
+      in_hole = true;
+      continue;
+    }
+    if (in_hole) delivery.holes.emplace_back(hole, time);
+    in_hole = false;
+    if (static_cast<int64_t>(time) - index != shift) {
+      shift = static_cast<int64_t>(time) - index;
+      delivery.segments.push_back(Delivery::Segment{time, static_cast<uint64_t>(shift)});
+    }
+  }
+  if (in_hole) delivery.holes.emplace_back(hole, run.delivered.size());
+  return delivery;
 }
 
 }  // namespace mls

@@ -97,19 +97,13 @@ struct Stop {
 Delivery stall_delivery(uint64_t gap_end, const std::vector<Stop>& stops, std::vector<SlipRecord>& slips);
 
 // FIFO AND TIME BASE OF ONE BAND, CYCLE BY CYCLE
-// Each write is given as the core cycle of the rising edge that made it and the stream index of
-// its sample. The time base reads in the last cycle of each frame and follows the underflow,
-// overflow and stall rules. The latencies of the pointer and drop synchronizers are not stated,
-// so they are parameters here, and an overflow count is exact only to one slip.
+// Times are in half core cycles, with core edge e at 2e, and core cycle c runs from edge c to edge
+// c + 1. Each write is given as the time of the sample-clock edge that made it and the stream
+// index of its sample, and every rising edge of the enabled band is a write. The read side reads
+// in the last cycle of each frame and follows the underflow, overflow and stall rules.
 struct FifoWrite {
-  uint64_t cycle = 0;
+  uint64_t half = 0;
   int64_t index = 0;  // stream sample
-};
-
-struct FifoLatency {
-  unsigned read = 3;    // core cycles from a write to the read side seeing it
-  unsigned write = 44;  // core cycles from a read to the write side seeing it
-  unsigned drop = 25;   // core cycles from a drop to the read side seeing it
 };
 
 struct FifoRun {
@@ -119,9 +113,15 @@ struct FifoRun {
   uint64_t discarded = 0;
   uint64_t entries_read = 0;  // popped and discarded
   uint64_t first_pop = 0;     // T of the first delivered entry
+  std::vector<uint8_t> fill;  // read side's fill at each tick, before its pop
+  std::vector<uint64_t> reads;  // core edges of pops and discards
 };
 
+// drops_active false gives a stall watch that misses the drops, for tests that must tell the two apart.
 FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint64_t last_time,
-                 const FifoLatency& latency = FifoLatency{});
+                 bool drops_active = true);
+
+// The run's stream as delivery segments and holes. A negative index (lead-in) is a hole.
+Delivery delivery_of(const FifoRun& run);
 
 }  // namespace mls

@@ -77,6 +77,7 @@ std::optional<Dump> LaneChannel::process(const Sample& sample, uint64_t time) {
   // WIPE AND ACCUMULATE
   if (sample.bad) {
     dump_.bad = true;
+    dump_.fe_fault = true;
   } else {
     int64_t wiped_i = 0;
     int64_t wiped_q = 0;

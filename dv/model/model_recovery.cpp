@@ -227,11 +227,70 @@ ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& setting
   outcome.event[3] = low32(last_i) | low32(last_q) << 32;
   if (!confirmed) return outcome;
 
+  // FINE DWELL START
+  const uint32_t carrier_rate = bin_rate(last_step);
+  uint64_t fine_start = time + settings.start_lead;
+  for (;; fine_start++) {
+    const CodePoint point = code_at(request, period, fine_start, 0);
+    if ((uint64_t{point.chip} << 32 | point.frac) < rate) break;
+  }
+
+  // FINE CELLS A SIXTEENTH OF A CHIP APART AROUND THE BEST CELL
+  const int coarse = 4 * (static_cast<int>(last_cell) - 4);
+  for (unsigned k = 0; k < kCells; k++) {
+    const CodePoint point = code_at(request, period, fine_start, coarse + static_cast<int>(k) - 4);
+    cells[k] = ChannelState{};
+    cells[k].chip = point.chip;
+    cells[k].code_frac = point.frac;
+  }
+  carrier = static_cast<uint32_t>(carrier_at(request, carrier_rate, fine_start));
+  std::array<int64_t, kCells> fine_i{};
+  std::array<int64_t, kCells> fine_q{};
+  for (uint64_t t = fine_start; t < fine_start + length; t++) {
+    const Sample sample = source.at(t);
+    if (!sample.bad) {
+      int64_t wiped_i = 0;
+      int64_t wiped_q = 0;
+      wipe(sample, carrier, wiped_i, wiped_q);
+      for (unsigned k = 0; k < kCells; k++) {
+        const int value = replica.arm_value(2, cells[k]);
+        fine_i[k] = std::clamp(fine_i[k] + value * wiped_i, -kCellLimit, kCellLimit);
+        fine_q[k] = std::clamp(fine_q[k] + value * wiped_q, -kCellLimit, kCellLimit);
+      }
+    }
+    carrier += carrier_rate;
+    for (ChannelState& cell : cells) {
+      const uint64_t advanced = uint64_t{cell.code_frac} + rate;
+      cell.code_frac = static_cast<uint32_t>(advanced);
+      if (advanced >> 32) cell.chip = cell.chip + 1 == period ? 0 : cell.chip + 1;
+    }
+  }
+  // On a coarse sample grid several cells share the largest power, and the load takes the
+  // middle of the lowest and highest of them.
+  std::array<uint64_t, kCells> fine_power{};
+  uint64_t largest = 0;
+  for (unsigned k = 0; k < kCells; k++) {
+    fine_power[k] = static_cast<uint64_t>(fine_i[k] * fine_i[k] + fine_q[k] * fine_q[k]);
+    largest = std::max(largest, fine_power[k]);
+  }
+  unsigned lowest = kCells;
+  unsigned highest = 0;
+  for (unsigned k = 0; k < kCells; k++) {
+    if (fine_power[k] != largest) continue;
+    lowest = std::min(lowest, k);
+    highest = k;
+  }
+  const unsigned fine_cell = (lowest + highest + 1) / 2;
+  outcome.fine_start = fine_start;
+  outcome.fine_cell = fine_cell;
+  outcome.offset = coarse + static_cast<int>(fine_cell) - 4;
+  outcome.end = fine_start + length - 1;
+  outcome.event[2] |= uint64_t{fine_cell} << 16;
+
   // STATE LOAD AT THE APPLY SAMPLE
   outcome.found = true;
-  outcome.apply = first_dwell + uint64_t{3} * rounds * length - 1 + settings.update_delay;
-  const uint32_t carrier_rate = bin_rate(last_step);
-  const CodePoint point = code_at(request, period, outcome.apply, 4 * (static_cast<int>(last_cell) - 4));
+  outcome.apply = fine_start + length - 1 + settings.update_delay;
+  const CodePoint point = code_at(request, period, outcome.apply, outcome.offset);
   const uint64_t phase = carrier_at(request, carrier_rate, outcome.apply);
   outcome.load.chip = point.chip;
   outcome.load.code_frac = point.frac;

@@ -153,7 +153,8 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
     return result;
   }
   if (address == 0x220) {
-    if (queue_.size() >= 8) {
+    const unsigned channel = (staging_[0] >> 8) & 0x1Fu;
+    if (queue_.size() >= 8 || channel >= build_.channels) {
       result.error = true;
     } else {
       queue_.push_back(AcqJob::from_words(staging_));

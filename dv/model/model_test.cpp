@@ -6,6 +6,7 @@
 #include <string>
 
 #include "mls_model.h"
+#include "model_frontend.h"
 #include "scenario_io.h"
 
 using namespace mls;
@@ -18,6 +19,53 @@ void check(bool condition, const char* what) {
   if (!condition) {
     std::printf("FAIL %s\n", what);
     failures++;
+  }
+}
+
+// FIFO AND TIME BASE
+// A band written every 22 cycles, or every fast_period cycles over fast samples before a stop of
+// stop samples at stream sample 1,000.
+FifoRun fifo_case(unsigned fast, unsigned fast_period, unsigned stop, bool drops_active = true) {
+  std::vector<FifoWrite> writes;
+  uint64_t half = 2 * 1200 + 1;
+  for (int64_t index = -50; index < 2950; index++) {
+    const unsigned period = index >= 500 && index < 500 + static_cast<int64_t>(fast) ? fast_period : 22;
+    if (index < 1000 || index >= 1000 + static_cast<int64_t>(stop)) writes.push_back(FifoWrite{half, index});
+    half += 2 * period;
+  }
+  return fifo_run(writes, 1000, 2800, drops_active);
+}
+
+void test_fifo() {
+  const FifoRun steady = fifo_case(0, 22, 0);
+  check(steady.slips.empty() && steady.fill[1200] == 8, "steady band: no slip, fill 8");
+  const int64_t shift = static_cast<int64_t>(steady.first_pop) - steady.delivered[steady.first_pop];
+  for (unsigned fast : {0u, 44u}) {
+    for (unsigned stop : {1u, 8u, 11u, 20u}) {
+      const FifoRun run = fifo_case(fast, 20, stop);
+      const uint64_t first = static_cast<uint64_t>(1000 + shift);
+      bool holes = true;
+      // A stop that empties a FIFO of 12 re-primes it 8 deep, so the band comes back 4 samples early.
+      const unsigned early = fast != 0 && stop > 12 ? 4 : 0;
+      for (uint64_t time = first - 50; time < first + 100; time++) {
+        const bool missing = time >= first && time < first + stop - early;
+        const int64_t expected = missing ? -1 : static_cast<int64_t>(time) - shift + (time >= first ? early : 0);
+        holes = holes && run.delivered[time] == expected;
+      }
+      check(run.slips.size() == 1 && run.slips[0].time == first && run.slips[0].kind == 0, "one slip per stop");
+      check(holes, "a bad sample at every missing T, later samples at their T");
+      if (fast != 0) check(run.fill[first - 20] == 12, "fast stretch fills the FIFO to 12");
+    }
+  }
+  for (unsigned period : {20u, 21u}) {
+    const FifoRun counted = fifo_case(2000, period, 0);
+    const FifoRun blind = fifo_case(2000, period, 0, false);
+    bool overflows = !counted.slips.empty();
+    for (const SlipRecord& slip : counted.slips) overflows = overflows && slip.kind == 1;
+    unsigned stalls = 0;
+    for (const SlipRecord& slip : blind.slips) stalls += slip.kind == 0;
+    check(overflows && counted.dropped != 0, "a fast clock gives overflow slips only");
+    check(stalls != 0, "a watch blind to drops gives stall slips");
   }
 }
 
@@ -535,6 +583,7 @@ int main(int argc, char** argv) {
   if (argc == 3 && std::string(argv[1]) == "l2c") return track_l2c(argv[2]);
   if (argc == 4 && std::string(argv[1]) == "cl") return cl_jobs(argv[2], static_cast<unsigned>(std::atoi(argv[3])));
   test_levels();
+  test_fifo();
   test_tables();
   test_lfsr();
   test_l2c();

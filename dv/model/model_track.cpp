@@ -122,6 +122,8 @@ struct TrackModel::Channel {
   bool discontinuous = false;
   bool slip_since_measurement = false;
   bool band_mark = false;
+  std::optional<unsigned> corrupted;  // word with a parity error, not read yet
+  std::optional<uint64_t> read_at;    // sample of its read, until the dump that holds it
 
   struct Update {
     uint64_t apply = 0;
@@ -284,6 +286,8 @@ void TrackModel::handover_end(unsigned target, bool loaded) {
   c.retry_waiting = true;
   c.retry_dumps = 0;
 }
+
+void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(channel)->corrupted = word; }
 
 void TrackModel::reload_failed(unsigned channel, uint64_t time) {
   Channel& c = *channels_.at(channel);
@@ -458,28 +462,44 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
                              static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(c.phase.carr_rate)));
     c.phase.carr_cycles = static_cast<int32_t>(carrier >> 32);
     c.phase.carr_frac = static_cast<uint32_t>(carrier);
+    const uint32_t word_before = c.phase.chip / 32;
     bool carried = false;
     advance_code(c.phase, c.config, carried);
+
+    // READ OF A CORRUPTED WORD
+    if (c.corrupted && c.config.signal == 0) {
+      const unsigned words = (c.config.code_len + 31) / 32;
+      const uint32_t word = c.phase.chip / 32;
+      if (word != word_before && (word + 1) % words == *c.corrupted) {
+        c.read_at = time;
+        c.corrupted.reset();
+      }
+    }
 
     // DUMP BOUNDARY
     if (!carried || c.config.dump_chips == 0 || c.phase.chip % c.config.dump_chips != 0) continue;
     Dump dump;
     dump.sample = time;
     dump.acc = c.acc;
-    dump.bad = c.integration_bad;
+    dump.fe_fault = c.integration_bad;
     for (auto [entry, last] = marked_dumps_.equal_range(c.index); entry != last; ++entry) {
       if (std::get<0>(entry->second) != time) continue;
-      dump.bad = dump.bad || std::get<1>(entry->second);
-      dump.parity = std::get<2>(entry->second);
-      dump.reload = std::get<3>(entry->second);
+      dump.parity = std::get<1>(entry->second);
+      dump.reload = std::get<2>(entry->second);
     }
+    if (c.read_at) {
+      dump.parity = true;
+      dump.reload = dump.reload || *c.read_at < time;
+      c.read_at.reset();
+    }
+    dump.bad = dump.fe_fault || dump.parity || dump.reload;
     dump.saturated = c.integration_saturated;
     dump.chip = c.phase.chip;
     dump.epoch = c.phase.epoch;
     c.acc.fill(0);
     c.integration_bad = false;
     c.integration_saturated = false;
-    c.last_dump_good = !dump.bad && !dump.parity && !dump.reload;
+    c.last_dump_good = !dump.bad;
     dumps.emplace_back(c.index, dump);
 
     // Shadow set at the first boundary after its stamp
@@ -560,10 +580,12 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   const int32_t q = sat32(multiply_wide(cosine, cosine, 29) - (int64_t{1} << 30));
   d.pli = static_cast<int32_t>(std::min<int64_t>((int64_t{q} + (1 << 14)) >> 15, 32767));
 
-  // A parity-marked read or a pending reload is no front-end fault. Such a dump is discarded.
-  const bool discarded = dump.parity || dump.reload;
-  const bool good = !dump.bad && !discarded;
-  const bool faulted = dump.bad && !discarded;
+  // A code fault alone sets the dump aside. A front-end fault takes its own rows whatever
+  // code fault the dump also holds.
+  const bool code_fault = dump.parity || dump.reload;
+  const bool faulted = dump.fe_fault;
+  const bool discarded = code_fault && !faulted;
+  const bool good = !faulted && !code_fault;
   const unsigned before = c.state;
   bool post = false;
   bool set_rates = false;
@@ -766,7 +788,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   CorrRecord record{};
   record[0] = 0x02 | uint64_t{index} << 8 | uint64_t{c.state} << 16 | uint64_t{dump.bad} << 24 | uint64_t{dump.parity} << 25 |
               uint64_t{dump.saturated} << 26 | uint64_t{sync} << 27 |
-              uint64_t{dump.reload} << 28;
+              uint64_t{dump.reload} << 28 | uint64_t{dump.fe_fault} << 29;
   record[1] = dump.sample;
   for (unsigned arm = 0; arm < kArms; arm++) record[2 + arm] = low32(acc[arm]) | low32(acc[arm + kArms]) << 32;
   record[8] = low32(d.pll) | low32(d.fll) << 32;

@@ -55,7 +55,7 @@ module mls_timebase
   localparam logic [31:0] SLIP_OVERFLOW = 32'd1;
   localparam int unsigned TIME_LOW_W = TIME_W / 2;
   localparam int unsigned FIFO_ADDR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned MISS_W = 4;
+  localparam int unsigned MISS_W = 5;  // a stop counts at most FIFO_DEPTH samples
   localparam int unsigned QUIET_W = 6;
   // The first missing sample is counted at the 34th quiet cycle, past one and
   // a half sample periods, and each further one a sample period later.
@@ -83,6 +83,7 @@ module mls_timebase
   logic                       slip_overflow                                   [  BANDS];
   logic                       went_down                                       [  BANDS];
   logic                       down_r                                          [  BANDS];
+  logic                       down_due_r                                      [  BANDS];
   band_sample_t               sample_r                                        [  BANDS];
   band_sample_t               sample_nxt                                      [  BANDS];
   logic                       prev_bad_r                                      [  BANDS];
@@ -238,6 +239,7 @@ module mls_timebase
         state_r[band]       <= BAND_OFF;
         ovf_pending_r[band] <= 1'b0;
         down_r[band]        <= 1'b1;
+        down_due_r[band]    <= 1'b0;
         sample_r[band]      <= '{i: '0, q: '0, bad: 1'b1};
         prev_bad_r[band]    <= 1'b1;
         gap_end_r[band]     <= '0;
@@ -248,6 +250,12 @@ module mls_timebase
       for (int band = 0; band < BANDS; band++) begin
         state_r[band] <= state_nxt[band];
         down_r[band]  <= i_fe_down[band];
+
+        if (frame_last_r) begin
+          down_due_r[band] <= 1'b0;
+        end else if (went_down[band]) begin
+          down_due_r[band] <= 1'b1;
+        end
 
         if (frame_last_r) begin
           ovf_pending_r[band] <= 1'b0;
@@ -297,19 +305,23 @@ module mls_timebase
     logic [     MISS_W-1:0] missing_r;
     logic [     MISS_W-1:0] owed_r                                              [FIFO_DEPTH];
     logic [     MISS_W-1:0] head_owed;
+    logic [     MISS_W-1:0] arrive_owed;
     logic                   inserting_r;
 
-    assign watch_ok[band] = band_on[band] && o_primed[band];
+    assign watch_ok[band] = i_glb_cfg.band_enable[band] && !i_fe_down[band] && o_primed[band];
     assign arrive = (i_fe_fill[band] != fill_expect_r);
     assign move = watch_ok[band] && arrive;
     assign activity = move || i_fe_overflow[band];
-    assign miss = watch_ok[band] && armed_r && !activity && (quiet_r == QUIET_LAST)
-               && (i_fe_fill[band] <= PRIME_FILL);
+    assign miss = watch_ok[band] && armed_r && !activity && (quiet_r == QUIET_LAST);
+
+    // The count still stands in the cycle after an underflow, when the band
+    // is already unprimed, so an entry seen then must not take it.
+    assign arrive_owed = watch_ok[band] ? missing_r : '0;
 
     // An entry that arrives into an empty FIFO is at the head in the same
     // cycle, before its count is in the table.
-    assign head_owed = (fill_expect_r == '0) ? missing_r : owed_r[head_r];
-    assign stall_due[band] = (head_owed != '0) && (i_fe_fill[band] <= PRIME_FILL);
+    assign head_owed = (fill_expect_r == '0) ? arrive_owed : owed_r[head_r];
+    assign stall_due[band] = (head_owed != '0);
     assign stall_first[band] = !inserting_r;
 
     always_ff @(posedge i_clk) begin
@@ -342,7 +354,7 @@ module mls_timebase
 
         if (!watch_ok[band] || !armed_r || move) begin
           missing_r <= '0;
-        end else if (miss && (missing_r != '1)) begin
+        end else if (miss) begin
           missing_r <= missing_r + MISS_W'(1);
         end
 
@@ -358,7 +370,7 @@ module mls_timebase
     // needs no reset. A band that is not watched arrives with a count of 0.
     always_ff @(posedge i_clk) begin
       if (arrive) begin
-        owed_r[next_slot_r] <= missing_r;
+        owed_r[next_slot_r] <= arrive_owed;
       end
       if (insert[band]) begin
         owed_r[head_r] <= head_owed - MISS_W'(1);
@@ -390,17 +402,19 @@ module mls_timebase
   );
 
   // EVENT SOURCES
-  // A slip is stamped with the sample it spoils. The drop pulse comes in the
-  // first cycle of the dropped snapshot's frame, so the current time is that
-  // snapshot sample.
+  // A slip is stamped with the sample it spoils. A band going down is held to
+  // the last frame cycle and stamped there with the next sample, its first
+  // bad one, because the next time is not settled in the first frame cycles.
+  // The drop pulse comes in the first cycle of the dropped snapshot's frame,
+  // so the current time is that snapshot sample.
   always_comb begin
     for (int band = 0; band < BANDS; band++) begin
       fire[SRC_SLIP+band]      = slip[band];
       fire_arg[SRC_SLIP+band]  = slip_overflow[band] ? SLIP_OVERFLOW : SLIP_UNDERFLOW;
       fire_time[SRC_SLIP+band] = time_next_r;
-      fire[SRC_DOWN+band]      = went_down[band];
+      fire[SRC_DOWN+band]      = frame_last_r && (went_down[band] || down_due_r[band]);
       fire_arg[SRC_DOWN+band]  = '0;
-      fire_time[SRC_DOWN+band] = time_r;
+      fire_time[SRC_DOWN+band] = time_next_r;
     end
     fire[SRC_SNAP_DROP]      = snap_drop;
     fire_arg[SRC_SNAP_DROP]  = snap_drop_number;
@@ -564,12 +578,14 @@ module mls_timebase
   end
 
   for (genvar band = 0; band < BANDS; band++) begin : g_stall_check
-    logic [MISS_W-1:0] given_r   [FIFO_DEPTH];
+    logic [MISS_W-1:0] given_r       [FIFO_DEPTH];
+    logic              given_primed_r[FIFO_DEPTH];
     logic [MISS_W-1:0] inserted_r;
 
     always_ff @(posedge i_clk) begin
       if (g_stall[band].arrive) begin
-        given_r[g_stall[band].next_slot_r] <= g_stall[band].missing_r;
+        given_r[g_stall[band].next_slot_r] <= g_stall[band].arrive_owed;
+        given_primed_r[g_stall[band].next_slot_r] <= watch_ok[band];
       end
       if (!i_rst_n || o_fe_pop[band] || !watch_ok[band]) begin
         inserted_r <= '0;
@@ -578,12 +594,21 @@ module mls_timebase
       end
     end
 
-    property p_insert_at_or_below_prime;
+    property p_insert_at_tick;
       @(posedge i_clk) disable iff (!i_rst_n)
-        insert[band] |-> frame_last_r && (i_fe_fill[band] != '0) && (i_fe_fill[band] <= PRIME_FILL);
+        insert[band] |-> frame_last_r && (i_fe_fill[band] != '0) && !ovf_seen[band];
     endproperty
-    a_insert_at_or_below_prime :
-    assert property (p_insert_at_or_below_prime);
+    a_insert_at_tick :
+    assert property (p_insert_at_tick);
+
+    // Only an entry seen while the band was primed carries missing samples,
+    // so the first entry after an underflow never raises a second slip.
+    property p_insert_for_primed_entry;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        insert[band] && (g_stall[band].fill_expect_r != '0) |-> given_primed_r[g_stall[band].head_r];
+    endproperty
+    a_insert_for_primed_entry :
+    assert property (p_insert_for_primed_entry);
 
     // An entry that leaves with its count used up had exactly that many bad
     // samples put ahead of it.
@@ -603,10 +628,10 @@ module mls_timebase
     a_pointer_steps_by_one :
     assert property (p_pointer_steps_by_one);
 
-    // A stop empties the FIFO and disarms the watch before the count can
-    // reach its ceiling.
+    // A stop longer than the fill empties the FIFO and disarms the watch
+    // first, so the count never passes the depth.
     property p_missing_bounded;
-      @(posedge i_clk) disable iff (!i_rst_n) g_stall[band].missing_r != '1;
+      @(posedge i_clk) disable iff (!i_rst_n) 32'(g_stall[band].missing_r) <= FIFO_DEPTH;
     endproperty
     a_missing_bounded :
     assert property (p_missing_bounded);

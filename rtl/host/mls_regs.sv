@@ -113,24 +113,6 @@ module mls_regs
   localparam logic [31:0] TMBOC_LO_INIT = 32'h2000_0051;
   localparam logic [31:0] HALF_BIN_INIT = 32'd13120;
 
-  // FRONT-END WINDOW OFFSETS
-  localparam logic [5:0] FE_SAMPLES = 6'h00;
-  localparam logic [5:0] FE_SATURATED = 6'h04;
-  localparam logic [5:0] FE_GAPS = 6'h08;
-  localparam logic [5:0] FE_SLIPS = 6'h0C;
-  localparam logic [5:0] FE_GAP_END_LO = 6'h10;
-  localparam logic [5:0] FE_GAP_END_HI = 6'h14;
-  localparam logic [5:0] FE_FAULT = 6'h18;
-  localparam logic [5:0] FE_BLANKED = 6'h1C;
-  localparam logic [5:0] FE_HIST_LEN = 6'h20;
-  localparam logic [5:0] FE_HIST_STATUS = 6'h24;
-  localparam logic [5:0] FE_HIST_SEL = 6'h28;
-  localparam logic [5:0] FE_HIST_DATA = 6'h2C;
-  localparam logic [5:0] FE_HIST_START_LO = 6'h30;
-  localparam logic [5:0] FE_HIST_START_HI = 6'h34;
-  localparam logic [5:0] FE_BLANK_CTRL = 6'h38;
-  localparam logic [5:0] FE_BLANK_HOLD = 6'h3C;
-
   // LOCAL IRQ AND ERROR BITS
   localparam int unsigned IRQ_FE_FAULT = 8;
   localparam int unsigned IRQ_SNAP_DROP = 9;
@@ -186,13 +168,10 @@ module mls_regs
   logic     [   ERR_BITS-1:0] err_status_r;
   logic                       irq_r;
 
-  // FRONT-END FAULTS
-  logic     [            2:0] fault_r                                      [2];
-  logic     [           31:0] gap_count_r                                  [2];
-  logic     [           31:0] slip_count_r                                 [2];
-  logic                       down_r                                       [2];
+  // FRONT-END WINDOW AND FAULTS
+  logic     [           31:0] fe_rdata;
+  logic                       fe_error;
   logic     [           31:0] snap_drops_r;
-  logic     [            1:0] gap_seen;
   logic     [            1:0] slip_seen;
   logic     [            1:0] down_rise;
   logic                       snap_drop_seen;
@@ -201,14 +180,6 @@ module mls_regs
   logic                       loop_track;
   logic                       loop_lost;
   logic                       task_done;
-
-  // FRONT-END CONDITIONING
-  fe_cfg_t                    fe_cfg_r                                     [2];
-  fe_cfg_t                    fe_cfg_nxt                                   [2];
-  logic                       fe_wr;
-  logic     [           31:0] fe_old;
-  logic     [           31:0] fe_word;
-  logic                       fe_word_unused;
 
   // UNIT FORWARDING
   logic                       fwd_busy_r;
@@ -368,27 +339,8 @@ module mls_regs
         default:            local_error_nxt = 1'b1;
       endcase
     end else if (in_fe) begin
-      unique case (acc_addr[5:0])
-        FE_SAMPLES: local_rdata_nxt = i_fe_sample_count[acc_addr[6]];
-        FE_SATURATED: local_rdata_nxt = i_fe_sat_count[acc_addr[6]];
-        FE_GAPS: local_rdata_nxt = i_fe_gap_count[acc_addr[6]];
-        FE_SLIPS: local_rdata_nxt = i_slip_count[acc_addr[6]];
-        FE_GAP_END_LO: local_rdata_nxt = i_gap_end[acc_addr[6]][31:0];
-        FE_GAP_END_HI: local_rdata_nxt = i_gap_end[acc_addr[6]][63:32];
-        FE_FAULT: local_rdata_nxt = {29'd0, fault_r[acc_addr[6]]};
-        FE_BLANKED: local_rdata_nxt = i_blanked_count[acc_addr[6]];
-        FE_HIST_STATUS: begin
-          local_rdata_nxt = {16'd0, i_hist_missed[acc_addr[6]], 7'd0, i_hist_ready[acc_addr[6]]};
-        end
-        FE_HIST_DATA: local_rdata_nxt = 32'(i_hist_data[acc_addr[6]]);
-        FE_HIST_START_LO: local_rdata_nxt = i_hist_start[acc_addr[6]][31:0];
-        FE_HIST_START_HI: local_rdata_nxt = i_hist_start[acc_addr[6]][63:32];
-        FE_HIST_LEN, FE_HIST_SEL, FE_BLANK_CTRL, FE_BLANK_HOLD: local_rdata_nxt = fe_old;
-        default: local_error_nxt = 1'b1;
-      endcase
-      if (acc_addr[7]) begin
-        local_error_nxt = 1'b1;
-      end
+      local_rdata_nxt = fe_rdata;
+      local_error_nxt = fe_error;
     end else if (in_acq) begin
       local_rdata_nxt = acc_write ? '0 : jobq_rd_data;
       local_error_nxt = !jobq_rd_hit || (acc_write && jobq_wr_error);
@@ -452,89 +404,43 @@ module mls_regs
     o_glb_cfg.snap_enable   = snap_enable_r;
   end
 
-  // FRONT-END SETTINGS
-  assign fe_wr = acc_wr && in_fe && !acc_addr[7];
+  // FRONT-END WINDOW
+  mls_regs_fe u_fe (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_acc_valid      (acc_valid && in_fe),
+      .i_acc_write      (acc_write),
+      .i_acc_addr       (acc_addr[7:0]),
+      .i_acc_wdata      (acc_wdata),
+      .i_acc_wstrb      (acc_wstrb),
+      .o_acc_rdata      (fe_rdata),
+      .o_acc_error      (fe_error),
+      .i_fe_sample_count(i_fe_sample_count),
+      .i_fe_sat_count   (i_fe_sat_count),
+      .i_fe_gap_count   (i_fe_gap_count),
+      .i_fe_down        (i_fe_down),
+      .i_slip_count     (i_slip_count),
+      .i_gap_end        (i_gap_end),
+      .o_fe_cfg         (o_fe_cfg),
+      .i_hist_data      (i_hist_data),
+      .i_hist_ready     (i_hist_ready),
+      .i_hist_missed    (i_hist_missed),
+      .i_hist_start     (i_hist_start),
+      .i_blanked_count  (i_blanked_count),
+      .o_slip_seen      (slip_seen),
+      .o_down_rise      (down_rise)
+  );
 
-  always_comb begin
-    fe_old = '0;
-    unique case (acc_addr[5:0])
-      FE_HIST_LEN:   fe_old[HIST_LEN_W-1:0] = fe_cfg_r[acc_addr[6]].hist_len;
-      FE_HIST_SEL:   fe_old[HIST_SEL_W-1:0] = fe_cfg_r[acc_addr[6]].hist_sel;
-      FE_BLANK_CTRL: begin
-        fe_old[0]          = fe_cfg_r[acc_addr[6]].blank_enable;
-        fe_old[8+:LEVEL_W] = fe_cfg_r[acc_addr[6]].blank_level;
-      end
-      FE_BLANK_HOLD: fe_old[BLANK_HOLD_W-1:0] = fe_cfg_r[acc_addr[6]].blank_hold;
-      default:       fe_old = '0;
-    endcase
-  end
-
-  // The conditioning samples its settings in the last frame cycle. A write in that same cycle
-  // must already count for the sample delivered on that edge, so the next value is passed on.
-  assign fe_word = merge(fe_old, acc_wdata, acc_wstrb);
-  assign fe_word_unused = ^fe_word[31:24];
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      fe_cfg_nxt[b]              = fe_cfg_r[b];
-      fe_cfg_nxt[b].hist_restart = 1'b0;
-      fe_cfg_nxt[b].hist_release = 1'b0;
-      if (fe_wr && (acc_addr[6] == 1'(b))) begin
-        unique case (acc_addr[5:0])
-          FE_HIST_LEN: begin
-            fe_cfg_nxt[b].hist_len     = fe_word[HIST_LEN_W-1:0];
-            fe_cfg_nxt[b].hist_restart = 1'b1;
-          end
-          FE_HIST_STATUS: fe_cfg_nxt[b].hist_release = acc_wstrb[0] && acc_wdata[0];
-          FE_HIST_SEL:    fe_cfg_nxt[b].hist_sel = fe_word[HIST_SEL_W-1:0];
-          FE_BLANK_CTRL: begin
-            fe_cfg_nxt[b].blank_enable = fe_word[0];
-            fe_cfg_nxt[b].blank_level  = fe_word[8+:LEVEL_W];
-          end
-          FE_BLANK_HOLD:  fe_cfg_nxt[b].blank_hold = fe_word[BLANK_HOLD_W-1:0];
-          default:        ;
-        endcase
-      end
-    end
-  end
-
+  // INTERRUPT SOURCES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fe_cfg_r[0] <= '0;
-      fe_cfg_r[1] <= '0;
-    end else begin
-      fe_cfg_r[0] <= fe_cfg_nxt[0];
-      fe_cfg_r[1] <= fe_cfg_nxt[1];
-    end
-  end
-
-  assign o_fe_cfg = fe_cfg_nxt;
-
-  // FAULT DETECTION
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int b = 0; b < 2; b++) begin
-        gap_count_r[b]  <= '0;
-        slip_count_r[b] <= '0;
-        down_r[b]       <= 1'b0;
-      end
       snap_drops_r <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        gap_count_r[b]  <= i_fe_gap_count[b];
-        slip_count_r[b] <= i_slip_count[b];
-        down_r[b]       <= i_fe_down[b];
-      end
       snap_drops_r <= i_snap_drops;
     end
   end
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      gap_seen[b]  = (i_fe_gap_count[b] != gap_count_r[b]);
-      slip_seen[b] = (i_slip_count[b] != slip_count_r[b]);
-      down_rise[b] = i_fe_down[b] && !down_r[b];
-    end
     snap_drop_seen = (i_snap_drops != snap_drops_r);
 
     loop_track = i_loop_ev_valid && (i_loop_ev_code == EV_TRACK);
@@ -563,32 +469,21 @@ module mls_regs
     if (!i_rst_n) begin
       irq_status_r <= '0;
       err_status_r <= '0;
-      fault_r[0]   <= '0;
-      fault_r[1]   <= '0;
       irq_r        <= 1'b0;
     end else begin
       logic [IRQ_BITS-1:0] irq_clear;
       logic [ERR_BITS-1:0] err_clear;
-      logic [         2:0] fault_clear[2];
-      irq_clear      = '0;
-      err_clear      = '0;
-      fault_clear[0] = '0;
-      fault_clear[1] = '0;
+      irq_clear = '0;
+      err_clear = '0;
       if (acc_wr && in_global && (acc_addr[7:0] == REG_IRQ_STATUS[7:0])) begin
         irq_clear = acc_wdata[IRQ_BITS-1:0] & wmask[IRQ_BITS-1:0];
       end
       if (acc_wr && in_global && (acc_addr[7:0] == REG_ERR_STATUS[7:0]) && acc_wstrb[0]) begin
         err_clear = acc_wdata[ERR_BITS-1:0];
       end
-      if (acc_wr && in_fe && !acc_addr[7] && (acc_addr[5:0] == FE_FAULT) && acc_wstrb[0]) begin
-        fault_clear[acc_addr[6]] = acc_wdata[2:0];
-      end
 
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       err_status_r <= (err_status_r & ~err_clear) | err_set;
-      for (int b = 0; b < 2; b++) begin
-        fault_r[b] <= (fault_r[b] & ~fault_clear[b]) | {i_fe_down[b], slip_seen[b], gap_seen[b]};
-      end
       irq_r <= |(irq_status_r & irq_enable_r);
     end
   end
@@ -677,16 +572,7 @@ module mls_regs
 
   // UNUSED INPUTS
   logic unused;
-  assign unused = ^{
-    i_s_awprot,
-    i_s_arprot,
-    wmask[31:IRQ_BITS],
-    fe_cfg_r[0].hist_restart,
-    fe_cfg_r[0].hist_release,
-    fe_cfg_r[1].hist_restart,
-    fe_cfg_r[1].hist_release,
-    fe_word_unused
-  };
+  assign unused = ^{i_s_awprot, i_s_arprot, wmask[31:IRQ_BITS]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

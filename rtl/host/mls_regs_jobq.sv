@@ -12,7 +12,7 @@ module mls_regs_jobq
     input  logic [ 5:0] i_wr_addr,   // byte offset inside the window, 0x00 to 0x3C
     input  logic [31:0] i_wr_data,
     input  logic [ 3:0] i_wr_strb,
-    output logic        o_wr_error,  // push into a full queue
+    output logic        o_wr_error,  // push refused
     input  logic [ 5:0] i_rd_addr,
     output logic [31:0] o_rd_data,
     output logic        o_rd_hit,
@@ -66,6 +66,7 @@ module mls_regs_jobq
   logic                                 pop;
   logic                                 flush;
   logic                                 full;
+  logic                                 channel_bad;  // staged channel past CHANNELS
 
   // DESCRIPTOR DECODE
   always_comb begin
@@ -97,10 +98,11 @@ module mls_regs_jobq
   assign full        = (count_r == COUNT_W'(JOB_QUEUE_DEPTH));
   assign stage_write = i_wr_valid && !i_wr_addr[5];
   assign push        = i_wr_valid && (i_wr_addr == OFS_PUSH);
-  assign push_ok     = push && !full;
+  assign channel_bad = (32'(staged_job.channel) >= CHANNELS);
+  assign push_ok     = push && !full && !channel_bad;
   assign flush       = i_wr_valid && (i_wr_addr == OFS_CTRL) && i_wr_strb[0] && i_wr_data[0];
   assign pop         = o_job_valid && i_job_ready;
-  assign o_wr_error  = push && full;
+  assign o_wr_error  = push && !push_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -237,6 +239,10 @@ module mls_regs_jobq
   )) || $past(
       flush
   ));
+  a_bad_channel_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push && channel_bad |-> o_wr_error && !push_ok);
+  a_queued_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> 32'(o_job.channel) < CHANNELS);
   a_held_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(held_r) == 32'(count_r));
   a_head_busy :

@@ -187,7 +187,7 @@ package mls_pkg;
     chan_t                 channel;
     stime_t sample;                    // last sample of the integration
     logic [ACCS-1:0][31:0] acc;        // I of VE, E, P, L, VL, D at 0..5, their Q at 6..11
-    logic                  bad;
+    logic                  fe_fault;   // bad band sample in the integration
     logic                  parity;
     logic                  reload;     // code reload pending or failed during the integration
     logic                  saturated;

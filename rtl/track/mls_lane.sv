@@ -146,12 +146,10 @@ module mls_lane
   logic         [SLOT_W-1:0] s2_slot_r;
   chan_status_t              s2_status_r;
   slot_state_t               s2_next;
-  logic         [SLOT_W-1:0] s3_slot_r;
-  code_addr_t                s3_fetch_addr_r;
   logic         [SLOT_W-1:0] s4_slot;
   code_addr_t                s4_fill_addr;
   logic         [ SLOTS-1:0] reload_req;
-  logic         [ SLOTS-1:0] reload_failed;
+  logic         [ SLOTS-1:0] reload_flag;
   logic                      s2_reload;
 
   mls_lane_pending #(
@@ -343,157 +341,50 @@ module mls_lane
 
   assign lane_read = s2_valid_r && s2_fetch_valid;
 
-  // STAGE 3: REPLICA AND CARRIER WIPE
-  logic                                s3_valid_r;
-  stime_t                              s3_time_r;
-  slot_state_t                         s3_state_r;
-  logic                                s3_carr_carry_r;
-  chan_status_t                        s3_status_r;
-  logic                                s3_dump_r;
-  logic         [           4:0]       s3_carr_index_r;
-  logic         [PILOT_ARMS-1:0][31:0] s3_arm_frac_r;
-  logic         [PILOT_ARMS-1:0][ 5:0] s3_arm_mod33_r;
-  logic         [      ARMS-1:0]       s3_code_nonzero_r;
-  logic         [      ARMS-1:0]       s3_code_bit_r;
-  logic         [      ARMS-1:0]       s3_code_ok_r;
-  logic                                s3_sec_bit_r;
-  logic                                s3_sec_ok_r;
-  logic                                s3_fetch_valid_r;
-  logic                                s3_fetch_own_r;
-  logic                                s3_fetch_sec_r;
-  logic         [           1:0]       s3_fetch_index_r;
+  // STAGES 3 AND 4: REPLICA, WIPE, ACCUMULATION AND WRITE-BACK
+  logic       lane_fetch_valid;
+  code_addr_t lane_fetch_addr;
+  logic       s4_read_error;
+  logic       s4_sample_bad;
+  logic       s4_push;
+  logic       s4_dump_bad;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r       <= 1'b0;
-      s3_fetch_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r       <= s2_valid_r;
-      s3_fetch_valid_r <= lane_read;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s3_slot_r         <= s2_slot_r;
-    s3_time_r         <= s2_time_r;
-    s3_state_r        <= s2_next;
-    s3_carr_carry_r   <= s2_carr_carry;
-    s3_status_r       <= s2_status_r;
-    s3_dump_r         <= s2_dump;
-    s3_carr_index_r   <= s2_carr_index;
-    s3_arm_frac_r     <= s2_arm_frac;
-    s3_arm_mod33_r    <= s2_arm_mod33;
-    s3_code_nonzero_r <= s2_code_nonzero;
-    s3_code_bit_r     <= s2_code_bit;
-    s3_code_ok_r      <= s2_code_ok;
-    s3_sec_bit_r      <= s2_sec_bit;
-    s3_sec_ok_r       <= s2_sec_ok;
-    s3_fetch_addr_r   <= s2_fetch_addr;
-    s3_fetch_own_r    <= s2_fetch_own;
-    s3_fetch_sec_r    <= s2_fetch_sec;
-    s3_fetch_index_r  <= s2_fetch_index;
-  end
-
-  // CODE MEMORY
-  // The fetch is decided behind the NCO advance, so its address is registered and the memory is
-  // read a cycle later. The word lands in the write-back stage.
-  mls_lane_codemem #(
-      .CODE_WORDS  (CODE_WORDS),
-      .CODE_READERS(CODE_READERS)
-  ) u_codemem (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_lane_valid   (s3_fetch_valid_r),
-      .i_lane_addr    (s3_fetch_addr_r),
-      .o_lane_word    (mem_word),
-      .o_lane_pilot_ok(mem_pilot_ok),
-      .o_lane_data_ok (mem_data_ok),
-      .i_cw_valid     (i_cw_valid),
-      .o_cw_ready     (o_cw_ready),
-      .i_cw_addr      (i_cw_addr),
-      .i_cw_data      (i_cw_data),
-      .i_cw_corrupt   (i_cw_corrupt),
-      .i_cr_valid     (i_cr_valid),
-      .o_cr_ready     (o_cr_ready),
-      .i_cr_addr      (i_cr_addr),
-      .o_cr_rvalid    (o_cr_rvalid),
-      .o_cr_rdata     (o_cr_rdata)
-  );
-
-  // CARRIER CYCLE COUNT
-  slot_state_t s3_advanced;
-
-  always_comb begin
-    s3_advanced = s3_state_r;
-    s3_advanced.phase.carr_cycles = s3_state_r.phase.carr_cycles
-                                  + {32{s3_state_r.phase.carr_rate[31]}}
-                                  + 32'(s3_carr_carry_r);
-  end
-
-  chan_cfg_t                 s3_cfg;
-  band_sample_t              s3_sample;
-  replica_t     [  ARMS-1:0] s3_replica;
-  logic signed  [WIPE_W-1:0] s3_wipe_i;
-  logic signed  [WIPE_W-1:0] s3_wipe_q;
-  logic                      s3_parity;
-
-  assign s3_cfg    = i_chan_cfg[s3_slot_r];
-  assign s3_sample = (s3_cfg.band == BAND_L1) ? i_sample.l1 : i_sample.l2;
-
-  mls_lane_arms u_arms (
-      .i_arm_frac    (s3_arm_frac_r),
-      .i_arm_mod33   (s3_arm_mod33_r),
-      .i_code_nonzero(s3_code_nonzero_r),
-      .i_code_bit    (s3_code_bit_r),
-      .i_code_ok     (s3_code_ok_r),
-      .i_sec_bit     (s3_sec_bit_r),
-      .i_sec_ok      (s3_sec_ok_r),
-      .i_status      (s3_status_r),
-      .i_cfg         (s3_cfg),
-      .i_tmboc_mask  (i_glb_cfg.tmboc_mask),
-      .i_carr_index  (s3_carr_index_r),
-      .i_sample      (s3_sample),
-      .o_replica     (s3_replica),
-      .o_wipe_i      (s3_wipe_i),
-      .o_wipe_q      (s3_wipe_q),
-      .o_parity      (s3_parity)
-  );
-
-  // STAGE 4: ACCUMULATE, DUMP AND WRITE BACK
-  logic s4_read_error;
-  logic s4_sample_bad;
-  logic s4_push;
-  logic s4_dump_bad;
-
-  mls_lane_writeback #(
+  mls_lane_back #(
       .LANE      (LANE),
       .SLOTS_USED(SLOTS_USED),
       .ACC_WIDTH (ACC_WIDTH)
-  ) u_writeback (
+  ) u_back (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_valid          (s3_valid_r),
-      .i_slot           (s3_slot_r),
-      .i_time           (s3_time_r),
-      .i_state          (s3_advanced),
-      .i_status         (s3_status_r),
-      .i_dump           (s3_dump_r),
-      .i_replica        (s3_replica),
-      .i_wipe_i         (s3_wipe_i),
-      .i_wipe_q         (s3_wipe_q),
-      .i_parity         (s3_parity),
-      .i_sample_bad     (s3_sample.bad),
-      .i_sec_len        (s3_cfg.sec_len),
-      .i_fetch_valid    (s3_fetch_valid_r),
-      .i_fetch_own      (s3_fetch_own_r),
-      .i_fetch_sec      (s3_fetch_sec_r),
-      .i_fetch_index    (s3_fetch_index_r),
-      .i_fetch_addr     (s3_fetch_addr_r),
+      .i_chan_cfg       (i_chan_cfg),
+      .i_tmboc_mask     (i_glb_cfg.tmboc_mask),
+      .i_sample         (i_sample),
+      .i_valid          (s2_valid_r),
+      .i_read           (lane_read),
+      .i_slot           (s2_slot_r),
+      .i_time           (s2_time_r),
+      .i_state          (s2_next),
+      .i_carr_carry     (s2_carr_carry),
+      .i_status         (s2_status_r),
+      .i_dump           (s2_dump),
+      .i_carr_index     (s2_carr_index),
+      .i_arm_frac       (s2_arm_frac),
+      .i_arm_mod33      (s2_arm_mod33),
+      .i_code_nonzero   (s2_code_nonzero),
+      .i_code_bit       (s2_code_bit),
+      .i_code_ok        (s2_code_ok),
+      .i_sec_bit        (s2_sec_bit),
+      .i_sec_ok         (s2_sec_ok),
+      .i_fetch_addr     (s2_fetch_addr),
+      .i_fetch_own      (s2_fetch_own),
+      .i_fetch_sec      (s2_fetch_sec),
+      .i_fetch_index    (s2_fetch_index),
+      .o_fetch_valid    (lane_fetch_valid),
+      .o_fetch_addr     (lane_fetch_addr),
       .i_mem_word       (mem_word),
       .i_mem_pilot_ok   (mem_pilot_ok),
       .i_mem_data_ok    (mem_data_ok),
-      .i_reload_req     (reload_req),
-      .i_reload_failed  (reload_failed),
+      .i_reload_flag    (reload_flag),
       .o_wb_valid       (wb_valid),
       .o_wb_slot        (wb_slot),
       .o_wb_state       (wb_state),
@@ -512,43 +403,71 @@ module mls_lane
       .o_boundary_sample(o_boundary_sample)
   );
 
+  // CODE MEMORY
+  // The fetch is decided behind the NCO advance, so its address is registered and the memory is
+  // read a cycle later. The word lands in the write-back stage.
+  mls_lane_codemem #(
+      .CODE_WORDS  (CODE_WORDS),
+      .CODE_READERS(CODE_READERS)
+  ) u_codemem (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lane_valid   (lane_fetch_valid),
+      .i_lane_addr    (lane_fetch_addr),
+      .o_lane_word    (mem_word),
+      .o_lane_pilot_ok(mem_pilot_ok),
+      .o_lane_data_ok (mem_data_ok),
+      .i_cw_valid     (i_cw_valid),
+      .o_cw_ready     (o_cw_ready),
+      .i_cw_addr      (i_cw_addr),
+      .i_cw_data      (i_cw_data),
+      .i_cw_corrupt   (i_cw_corrupt),
+      .i_cr_valid     (i_cr_valid),
+      .o_cr_ready     (o_cr_ready),
+      .i_cr_addr      (i_cr_addr),
+      .o_cr_rvalid    (o_cr_rvalid),
+      .o_cr_rdata     (o_cr_rdata)
+  );
+
+
   // CONTROL STATE AND SNAPSHOTS
   mls_lane_control #(
       .LANE      (LANE),
       .SLOTS_USED(SLOTS_USED)
   ) u_control (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_valid        (s1_valid_r),
-      .i_slot         (s1_slot_r),
-      .i_snap         (s1_snap_r),
-      .i_cfg          (s1_cfg_r),
-      .i_state        (s1_state),
-      .i_status       (s1_status),
-      .i_loaded       (s1_loaded),
-      .i_sample       (i_sample),
-      .i_band_slip    (i_band_slip),
-      .o_status       (s1_status_before),
-      .i_fetch_slot   (s2_slot_r),
-      .o_fetch_reload (s2_reload),
-      .i_wb_slot      (s4_slot),
-      .i_sample_bad   (s4_sample_bad),
-      .i_push         (s4_push),
-      .i_dump_bad     (s4_dump_bad),
-      .i_read_error   (s4_read_error),
-      .o_reload_req   (reload_req),
-      .o_reload_failed(reload_failed),
-      .i_reload_done  (i_reload_done),
-      .i_reload_slot  (i_reload_slot),
-      .i_reload_ok    (i_reload_ok),
-      .o_snap_valid   (o_snap_valid),
-      .o_snap         (o_snap)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tick        (i_tick),
+      .i_valid       (s1_valid_r),
+      .i_slot        (s1_slot_r),
+      .i_snap        (s1_snap_r),
+      .i_cfg         (s1_cfg_r),
+      .i_state       (s1_state),
+      .i_status      (s1_status),
+      .i_loaded      (s1_loaded),
+      .i_sample      (i_sample),
+      .i_band_slip   (i_band_slip),
+      .o_status      (s1_status_before),
+      .i_fetch_slot  (s2_slot_r),
+      .o_fetch_reload(s2_reload),
+      .i_wb_slot     (s4_slot),
+      .i_sample_bad  (s4_sample_bad),
+      .i_push        (s4_push),
+      .i_dump_bad    (s4_dump_bad),
+      .i_read_error  (s4_read_error),
+      .o_reload_req  (reload_req),
+      .o_reload_flag (reload_flag),
+      .i_reload_done (i_reload_done),
+      .i_reload_slot (i_reload_slot),
+      .i_reload_ok   (i_reload_ok),
+      .o_snap_valid  (o_snap_valid),
+      .o_snap        (o_snap)
   );
 
   assign o_reload_req = reload_req;
 
   logic unused_bits;
-  assign unused_bits = ^{i_glb_cfg, i_tick};
+  assign unused_bits = ^{i_glb_cfg};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -35,37 +35,53 @@ module mls_lane_codemem
   localparam int unsigned HOLD = 2;  // words the DMA can hand over ahead of a spare cycle
 
   // WRITE HOLD
-  // The ready to the DMA comes from a register, so an accepted word waits here when the port is
-  // taken. Two entries keep one word a cycle flowing. A read of a waiting word's address returns
-  // the waiting word, so readers never see the word the DMA has already handed over as missing.
-  logic [MEM_ADDR_W-1:0] hold_addr_r    [HOLD];
-  logic [ MEM_WIDTH-1:0] hold_data_r    [HOLD];
-  logic [           1:0] hold_count_r;
-  logic [           1:0] hold_count_nxt;
-  logic                  hold_head_r;
-  logic                  hold_tail;
-  logic                  from_hold;
-  logic                  cw_ready_r;
-  logic                  accept;
-  logic                  push;
-  logic                  pop;
+  // Every accepted word waits here for a spare cycle that the write port wins, so the arbiter sees
+  // no DMA input in the cycle of the request. Two entries keep one word a cycle flowing. A read of
+  // a waiting word's address returns the waiting word, so readers never see the word the DMA has
+  // already handed over as missing.
+  logic [  MEM_ADDR_W-1:0] hold_addr_r    [HOLD];
+  logic [   MEM_WIDTH-1:0] hold_data_r    [HOLD];
+  logic [             1:0] hold_count_r;
+  logic [             1:0] hold_count_nxt;
+  logic                    hold_head_r;
+  logic                    hold_tail;
+  logic                    from_hold;
+  logic                    cw_ready_r;
+  logic                    accept;
+  logic                    push;
+  logic                    pop;
 
   // REQUEST VECTOR
-  logic [REQUESTERS-1:0] request;
-  logic [REQUESTERS-1:0] grant;
-  logic [     REQ_W-1:0] first_r;
-  logic [     REQ_W-1:0] first_nxt;
-  logic                  spare;
+  // The grant, and with it every reader's ready, comes from registers alone, so no path runs from
+  // a port of the lane to the ready. A reader's request is seen a cycle after its valid, and a
+  // request that was taken in the cycle before is not taken again. A ready can meet a valid that
+  // has since dropped, and then nothing is read for that reader.
+  logic [CODE_READERS-1:0] cr_valid_r;
+  logic [CODE_READERS-1:0] rvalid_r;
+  logic [  REQUESTERS-1:0] request;
+  logic [  REQUESTERS-1:0] grant;
+  logic [       REQ_W-1:0] first_r;
+  logic [       REQ_W-1:0] first_nxt;
+  logic                    spare;
 
-  always_comb begin
-    request[0] = from_hold || accept;
-    for (int r = 0; r < int'(CODE_READERS); r++) begin
-      request[r+1] = i_cr_valid[r];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cr_valid_r <= '0;
+    end else begin
+      for (int r = 0; r < int'(CODE_READERS); r++) begin
+        cr_valid_r[r] <= i_cr_valid[r];
+      end
     end
   end
 
-  // nothing is granted in reset
-  assign spare = i_rst_n && !i_lane_valid;
+  always_comb begin
+    request[0] = from_hold;
+    for (int r = 0; r < int'(CODE_READERS); r++) begin
+      request[r+1] = cr_valid_r[r] && !rvalid_r[r];
+    end
+  end
+
+  assign spare = !i_lane_valid;
 
   // ROUND ROBIN FROM first_r
   always_comb begin
@@ -111,7 +127,7 @@ module mls_lane_codemem
   endfunction
 
   always_comb begin
-    reader_addr = i_cw_addr;
+    reader_addr = i_cr_addr[0];
     for (int r = 0; r < int'(CODE_READERS); r++) begin
       if (grant[r+1]) begin
         reader_addr = i_cr_addr[r];
@@ -119,19 +135,16 @@ module mls_lane_codemem
     end
   end
 
-  logic [MEM_ADDR_W-1:0] write_addr;
-
   assign write_parity = {^i_cw_data.pilot, ^i_cw_data.data} ^ {PARITY_W{i_cw_corrupt}};
-  assign write_addr   = from_hold ? hold_addr_r[hold_head_r] : flat_addr(i_cw_addr);
   assign mem_en       = i_lane_valid || (grant != '0);
   assign mem_we       = grant[0];
-  assign mem_wdata    = from_hold ? hold_data_r[hold_head_r] : {write_parity, i_cw_data};
+  assign mem_wdata    = hold_data_r[hold_head_r];
 
   always_comb begin
     if (i_lane_valid) begin
       mem_addr = flat_addr(i_lane_addr);
     end else if (grant[0]) begin
-      mem_addr = write_addr;
+      mem_addr = hold_addr_r[hold_head_r];
     end else begin
       mem_addr = flat_addr(reader_addr);
     end
@@ -140,8 +153,8 @@ module mls_lane_codemem
   // HOLD CONTROL
   assign from_hold      = hold_count_r != '0;
   assign accept         = i_cw_valid && cw_ready_r;
-  assign pop            = grant[0] && from_hold;
-  assign push           = accept && (from_hold || !grant[0]);
+  assign pop            = grant[0];
+  assign push           = accept;
   assign hold_tail      = hold_head_r ^ hold_count_r[0];
   assign hold_count_nxt = hold_count_r + 2'(push) - 2'(pop);
 
@@ -225,13 +238,13 @@ module mls_lane_codemem
   );
 
   // READ DATA AND PARITY CHECK
-  logic [CODE_READERS-1:0] rvalid_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rvalid_r <= '0;
     end else begin
-      rvalid_r <= grant[REQUESTERS-1:1];
+      for (int r = 0; r < int'(CODE_READERS); r++) begin
+        rvalid_r[r] <= grant[r+1] && i_cr_valid[r];
+      end
     end
   end
 
@@ -250,6 +263,14 @@ module mls_lane_codemem
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [CODE_READERS-1:0] cr_valid_now;
+
+  always_comb begin
+    for (int r = 0; r < int'(CODE_READERS); r++) begin
+      cr_valid_now[r] = i_cr_valid[r];
+    end
+  end
+
   property p_one_grant;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         grant
@@ -277,12 +298,20 @@ module mls_lane_codemem
   assert property (p_spare_cycle_used);
 
   property p_read_data_follows;
-    @(posedge i_clk) disable iff (!i_rst_n) rvalid_r == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) rvalid_r == ($past(
         grant[REQUESTERS-1:1]
-    );
+    ) & $past(
+        cr_valid_now
+    ));
   endproperty
   a_read_data_follows :
   assert property (p_read_data_follows);
+
+  property p_no_grant_in_reset;
+    @(posedge i_clk) !i_rst_n |=> (grant == '0);
+  endproperty
+  a_no_grant_in_reset :
+  assert property (p_no_grant_in_reset);
 
   property p_hold_room;
     @(posedge i_clk) disable iff (!i_rst_n) accept |-> (hold_count_r < 2'(HOLD));

@@ -8,6 +8,7 @@ module mls_lane_control
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_tick,
     input  logic                      i_valid,
     input  logic         [SLOT_W-1:0] i_slot,
     input  logic                      i_snap,
@@ -16,7 +17,7 @@ module mls_lane_control
     input  chan_status_t              i_status,
     input  logic                      i_loaded,
     input  sample_pair_t              i_sample,
-    input  logic                      i_band_slip    [2],
+    input  logic                      i_band_slip   [2],
     output chan_status_t              o_status,
     input  logic         [SLOT_W-1:0] i_fetch_slot,
     output logic                      o_fetch_reload,
@@ -26,7 +27,7 @@ module mls_lane_control
     input  logic                      i_dump_bad,
     input  logic                      i_read_error,
     output logic         [ SLOTS-1:0] o_reload_req,
-    output logic         [ SLOTS-1:0] o_reload_failed,
+    output logic         [ SLOTS-1:0] o_reload_flag,
     input  logic                      i_reload_done,
     input  logic         [SLOT_W-1:0] i_reload_slot,
     input  logic                      i_reload_ok,
@@ -41,11 +42,15 @@ module mls_lane_control
   logic         [SLOTS-1:0] last_dump_bad_r;
   logic         [SLOTS-1:0] reload_req_r;
   logic         [SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
+  logic         [SLOTS-1:0] reload_mark_r;  // reload reported in this frame
 
-  assign o_status        = status_r[i_slot];
-  assign o_fetch_reload  = reload_req_r[i_fetch_slot] || reload_failed_r[i_fetch_slot];
-  assign o_reload_req    = reload_req_r;
-  assign o_reload_failed = reload_failed_r;
+  assign o_status       = status_r[i_slot];
+  assign o_fetch_reload = reload_req_r[i_fetch_slot] || reload_failed_r[i_fetch_slot];
+  assign o_reload_req   = reload_req_r;
+
+  // The report's own sample stays flagged in the slots served after it in the frame, so the last
+  // flagged sample is the report's T in every slot.
+  assign o_reload_flag  = reload_req_r | reload_failed_r | reload_mark_r;
 
   // DISCONTINUITY AND BAND SLIP
   logic enter_track;
@@ -104,6 +109,7 @@ module mls_lane_control
       last_dump_bad_r <= '0;
       reload_req_r    <= '0;
       reload_failed_r <= '0;
+      reload_mark_r   <= '0;
       for (int s = 0; s < int'(SLOTS); s++) begin
         status_r[s] <= '{state: ST_IDLE, slip: 1'b0, sync: 1'b0, sec_invert: 1'b0};
       end
@@ -127,8 +133,12 @@ module mls_lane_control
       if (i_valid && (i_loaded || (i_status.state == ST_IDLE))) begin
         reload_failed_r[i_slot] <= 1'b0;
       end
+      if (i_tick) begin
+        reload_mark_r <= '0;
+      end
       if (i_reload_done) begin
-        reload_req_r[i_reload_slot] <= 1'b0;
+        reload_req_r[i_reload_slot]  <= 1'b0;
+        reload_mark_r[i_reload_slot] <= 1'b1;
         if (!i_reload_ok) begin
           reload_failed_r[i_reload_slot] <= 1'b1;
         end
@@ -149,6 +159,14 @@ module mls_lane_control
   endproperty
   a_reload_done_requested :
   assert property (p_reload_done_requested);
+
+  // No slot is written back in the first cycle of a frame (see a_write_back_in_frame), so
+  // clearing the marks there drops none that the frame still needs.
+  property p_mark_one_frame;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tick && !i_reload_done |=> (reload_mark_r == '0);
+  endproperty
+  a_mark_one_frame :
+  assert property (p_mark_one_frame);
 `endif
 
 endmodule

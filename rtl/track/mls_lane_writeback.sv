@@ -29,8 +29,7 @@ module mls_lane_writeback
     input  code_word_t                     i_mem_word,
     input  logic                           i_mem_pilot_ok,
     input  logic                           i_mem_data_ok,
-    input  logic         [      SLOTS-1:0] i_reload_req,
-    input  logic         [      SLOTS-1:0] i_reload_failed,
+    input  logic         [      SLOTS-1:0] i_reload_flag,
     output logic                           o_wb_valid,
     output logic         [     SLOT_W-1:0] o_wb_slot,
     output slot_state_t                    o_wb_state,
@@ -151,8 +150,7 @@ module mls_lane_writeback
 
   assign int_bad = state_r.bad || (active && bad_r);
   assign int_parity = state_r.parity || (active && parity_r) || read_error;
-  assign int_reload = state_r.reload
-                   || (active && (i_reload_req[slot_r] || i_reload_failed[slot_r]));
+  assign int_reload = state_r.reload || (active && i_reload_flag[slot_r]);
   assign int_saturated = state_r.saturated || (active && saturated);
   assign dump_bad = int_bad || int_parity || int_reload;
 
@@ -203,7 +201,7 @@ module mls_lane_writeback
   always_comb begin
     fifo_in.channel   = chan_t'(LANE * SLOTS_USED) + chan_t'(slot_r);
     fifo_in.sample    = time_r;
-    fifo_in.bad       = dump_bad;
+    fifo_in.fe_fault  = int_bad;
     fifo_in.parity    = int_parity;
     fifo_in.reload    = int_reload;
     fifo_in.saturated = int_saturated;
@@ -253,6 +251,14 @@ module mls_lane_writeback
   endproperty
   a_dump_fifo_room :
   assert property (p_dump_fifo_room);
+
+  // A bad sample reaches its dump as a front-end fault, whatever the code flags.
+  property p_bad_sample_kept;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && active && bad_r |-> (dump_r ? fifo_in.fe_fault : o_wb_state.bad);
+  endproperty
+  a_bad_sample_kept :
+  assert property (p_bad_sample_kept);
 `endif
 
 endmodule

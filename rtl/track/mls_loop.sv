@@ -74,7 +74,6 @@ module mls_loop
 );
 
   localparam int unsigned LANE_CHANNELS = CHANNELS / LANES;
-  localparam int unsigned WORD_W = $bits(loop_word_t);
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int unsigned CODE_WORDS = (CODE_CHIPS + CODE_WORD_CHIPS - 1) / CODE_WORD_CHIPS;
 
@@ -108,7 +107,6 @@ module mls_loop
   logic           start_report;
   logic           start_vload;
   logic           start_applied;
-  logic           seq_free;
   logic           error_free;
   logic           cmd_valid;
   chan_cmd_t      cmd;
@@ -155,7 +153,7 @@ module mls_loop
       .o_cmd_drops    (cmd_drops)
   );
 
-  // SEQUENCER STATE
+  // SEQUENCER
   logic                         busy_r;
   logic          [  STEP_W-1:0] step_r;
   dump_t                        dump_r;
@@ -168,106 +166,91 @@ module mls_loop
   logic                         applied_reacq;
   logic          [CHANNELS-1:0] posted;
   posted_load_t                 posted_load;
+  logic                         first_step;
+  logic                         commit;
+  logic          [        31:0] integration_start;
+  loop_word_t                   word;
+  sync_word_t                   sync_word;
+  loop_word_t                   commit_word;
+  loop_word_t                   load_word;
+  loop_word_t                   skip_word;
+  sync_word_t                   sync_commit_word;
+  chan_state_e                  cur_state;
 
-  // DUMP INTAKE
-  logic                         take_dump;
-  logic                         take_lane;
-  logic                         dump_ready;
-  logic          [        31:0] head_start;
-
-  mls_loop_intake #(
+  mls_loop_seq #(
       .CHANNELS(CHANNELS)
-  ) u_intake (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_time       (i_time),
-      .i_frame_cycle(i_frame_cycle),
-      .i_cycle      (cycle_r),
-      .i_dump_valid (i_dump_valid),
-      .i_dump       (i_dump),
-      .o_dump_pop   (o_dump_pop),
-      .i_take       (take_dump),
-      .o_ready      (dump_ready),
-      .o_lane       (take_lane),
-      .o_head_start (head_start)
+  ) u_seq (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_time             (i_time),
+      .i_frame_cycle      (i_frame_cycle),
+      .i_chan_cfg         (i_chan_cfg),
+      .i_profile          (profile),
+      .i_dump_valid       (i_dump_valid),
+      .o_dump_pop         (o_dump_pop),
+      .i_dump             (i_dump),
+      .i_cmd_valid        (cmd_valid),
+      .i_report_valid     (report_valid),
+      .i_error_free       (error_free),
+      .i_applied_any      (applied_any),
+      .i_applied_run      (applied_run),
+      .i_applied_channel  (applied_channel),
+      .i_vload_valid      (vload_valid),
+      .o_start_cmd        (start_cmd),
+      .o_start_report     (start_report),
+      .o_start_applied    (start_applied),
+      .o_start_vload      (start_vload),
+      .i_state            (cur_state),
+      .i_posted           (posted),
+      .o_busy             (busy_r),
+      .o_step             (step_r),
+      .o_dump             (dump_r),
+      .o_profile          (chan_profile_r),
+      .o_head_start       (head_start_r),
+      .o_cycle            (cycle_r),
+      .o_first_step       (first_step),
+      .o_commit           (commit),
+      .o_integration_start(integration_start),
+      .o_word             (word),
+      .o_sync_word        (sync_word),
+      .i_commit_word      (commit_word),
+      .i_skip_word        (skip_word),
+      .i_sync_commit_word (sync_commit_word),
+      .i_load_word        (load_word)
   );
 
-  always_comb begin
-    seq_free = !busy_r && !applied_run;
-    start_cmd = seq_free && cmd_valid;
-    start_report = seq_free && !cmd_valid && report_valid && error_free;
-    start_applied = seq_free && !cmd_valid && !report_valid && applied_any;
-    start_vload = seq_free && !cmd_valid && !report_valid && !applied_any && vload_valid;
-    take_dump    = seq_free && !cmd_valid && !report_valid && !applied_any && !vload_valid && dump_ready;
-  end
-
-  // CHANNEL STATE RAM
-  logic                     ram_en;
-  logic                     ram_we;
-  logic       [INDEX_W-1:0] ram_addr;
-  loop_word_t               ram_wdata;
-  loop_word_t               word;
-
-  mls_ram_1p #(
-      .WORDS(CHANNELS),
-      .WIDTH(WORD_W)
-  ) u_state_ram (
-      .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (ram_we),
-      .i_addr (ram_addr),
-      .i_wdata(ram_wdata),
-      .o_rdata(word)
-  );
-
-  sync_word_t   sync_wdata;
-  sync_word_t   sync_word;
-  sync_word_t   sync_commit_word;
-  sync_result_t sync_result;
-  logic         ev_sync;
-
-  mls_ram_1p #(
-      .WORDS(CHANNELS),
-      .WIDTH($bits(sync_word_t))
-  ) u_sync_ram (
-      .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (ram_we),
-      .i_addr (ram_addr),
-      .i_wdata(sync_wdata),
-      .o_rdata(sync_word)
-  );
+  sync_result_t                 sync_result;
+  logic                         ev_sync;
 
   // CHANNEL STATE MACHINE
-  logic                        fsm_eval;
-  logic                        fsm_good;
-  logic                        fsm_fault;
-  logic                        fsm_error;
-  logic                        fsm_set;
-  chan_t                       fsm_set_channel;
-  chan_state_e                 fsm_set_state;
-  logic                        fsm_set_keep;
-  chan_state_e                 cur_state;
-  chan_state_e                 next_state;
-  logic        [  COUNT_W-1:0] next_count;
-  logic        [RECOVER_W-1:0] next_state_dumps;
-  logic        [  COUNT_W-1:0] next_bump_early;
-  logic        [  COUNT_W-1:0] next_bump_late;
-  logic                        code_step;
-  logic signed [          7:0] step_sixteenths;
-  logic                        ve_above;
-  logic                        vl_above;
-  logic                        post_update;
-  logic                        set_rates;
-  logic                        slip;
-  logic                        ev_track;
-  logic                        ev_loss;
-  logic                        ev_lost;
-  logic        [  COUNT_W-1:0] attempts;
-  logic                        request;
-  logic signed [         15:0] pli;
-  logic        [         31:0] envelope;
-  logic signed [         31:0] pll;
+  logic                         fsm_eval;
+  logic                         fsm_good;
+  logic                         fsm_fault;
+  logic                         fsm_error;
+  logic                         fsm_set;
+  chan_t                        fsm_set_channel;
+  chan_state_e                  fsm_set_state;
+  logic                         fsm_set_keep;
+  chan_state_e                  next_state;
+  logic         [  COUNT_W-1:0] next_count;
+  logic         [RECOVER_W-1:0] next_state_dumps;
+  logic         [  COUNT_W-1:0] next_bump_early;
+  logic         [  COUNT_W-1:0] next_bump_late;
+  logic                         code_step;
+  logic signed  [          7:0] step_sixteenths;
+  logic                         ve_above;
+  logic                         vl_above;
+  logic                         post_update;
+  logic                         set_rates;
+  logic                         slip;
+  logic                         ev_track;
+  logic                         ev_loss;
+  logic                         ev_lost;
+  logic         [  COUNT_W-1:0] attempts;
+  logic                         request;
+  logic signed  [         15:0] pli;
+  logic         [         31:0] envelope;
+  logic signed  [         31:0] pll;
 
   mls_loop_fsm #(
       .CHANNELS(CHANNELS)
@@ -352,42 +335,18 @@ module mls_loop
       .o_vl_above  (vl_above)
   );
 
-  // DISCARD RULE
-  logic [31:0] integration_start;
-  logic discard;
-  logic idle_drop;
-  logic posted_drop;
-  logic first_step;
-  logic decide_step;
-  logic last_step;
-
-  always_comb begin
-    first_step = busy_r && (step_r == STEP_W'(0));
-    decide_step = busy_r && (step_r == STEP_W'(S_DECIDE));
-    last_step = busy_r && (step_r == STEP_W'(S_COMMIT));
-    integration_start = word.prev_sample[31:0] + 1'b1;
-    idle_drop = (cur_state == ST_IDLE) || (cur_state == ST_ERROR);
-    posted_drop       = posted[INDEX_W'(dump_r.channel)]
-                     && ((cur_state == ST_PULL_IN) || (cur_state == ST_TRACK) || (cur_state == ST_COAST));
-    discard = idle_drop || posted_drop || (word.load_pending && (dump_r.sample < word.load_sample));
-  end
-
   // COMMIT
-  logic               commit;
   logic               rates_now;
-  loop_word_t         commit_word;
-  loop_word_t         load_word;
-  loop_word_t         skip_word;
   chan_phase_t        load_phase;
   chan_t              load_channel;
   stime_t             load_apply;
   logic        [15:0] cn0_now;
 
   always_comb begin
-    commit    = last_step;
     fsm_eval  = commit;
-    fsm_good  = !dump_r.bad && !dump_r.parity && !dump_r.reload;
-    fsm_fault = dump_r.bad && !dump_r.parity && !dump_r.reload;
+    // A front-end fault takes its own rule even when the dump also holds a code fault.
+    fsm_good  = !dump_r.fe_fault && !dump_r.parity && !dump_r.reload;
+    fsm_fault = dump_r.fe_fault;
     rates_now = post_update && set_rates;
     if (start_cmd) begin
       load_phase   = cmd.phase;
@@ -470,27 +429,11 @@ module mls_loop
       .i_chan_state   (o_chan_state)
   );
 
-  // RAM PORT
-  logic skip_write;
-
+  // COMMANDS AND REPORTS THAT SET THE STATE
   always_comb begin
     start_load = (cmd_run && (cmd.op == CMD_START)) || vload_run;
-    skip_write = decide_step && discard && !idle_drop;
-    ram_en     = i_rst_n && (first_step || applied_run || skip_write || commit);
-    ram_we     = applied_run || skip_write || commit;
-    ram_addr   = INDEX_W'(applied_run ? applied_channel : dump_r.channel);
-    if (applied_run) begin
-      ram_wdata  = load_word;
-      sync_wdata = '0;
-    end else if (skip_write) begin
-      ram_wdata  = skip_word;
-      sync_wdata = sync_word;
-    end else begin
-      ram_wdata  = commit_word;
-      sync_wdata = sync_commit_word;
-    end
     stop_run = cmd_run && (cmd.op == CMD_STOP);
-    fsm_set  = stop_run || applied_run || report_error;
+    fsm_set = stop_run || applied_run || report_error;
     if (report_error) begin
       fsm_set_channel = report.channel;
       fsm_set_state   = ST_ERROR;
@@ -527,43 +470,9 @@ module mls_loop
 
   assign fsm_error = commit && parity_fault;
 
-  // SEQUENCER
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r       <= 1'b0;
-      step_r       <= '0;
-      head_start_r <= '0;
-    end else if (take_dump) begin
-      busy_r       <= 1'b1;
-      step_r       <= '0;
-      head_start_r <= head_start;
-    end else if (busy_r) begin
-      if ((decide_step && discard) || last_step) begin
-        busy_r <= 1'b0;
-      end else begin
-        step_r <= step_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_dump) begin
-      dump_r <= i_dump[take_lane];
-      chan_profile_r <= profile[i_chan_cfg[INDEX_W'(i_dump[take_lane].channel)].profile];
-    end
-  end
-
   // UPDATES, RECORDS AND REQUESTS
   logic      vreq_valid;
   estimate_t vreq;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycle_r <= '0;
-    end else begin
-      cycle_r <= cycle_r + 1'b1;
-    end
-  end
 
   mls_loop_post #(
       .CHANNELS(CHANNELS)
@@ -680,28 +589,9 @@ module mls_loop
   );
 
   // HANDOVER
-  logic      handover_track;
-  estimate_t handover_estimate;
-  logic      handover_leave;
-  chan_t     handover_leave_channel;
   logic      handover_req_valid;
   estimate_t handover_req;
   logic      handover_pending;
-
-  always_comb begin
-    handover_track = commit && ev_track
-                  && (i_chan_cfg[INDEX_W'(dump_r.channel)].signal_type == SIG_L1C);
-    handover_estimate.channel = dump_r.channel;
-    handover_estimate.sample = dump_r.sample + 1'b1;
-    handover_estimate.phase = dump_r.phase;
-    if (fsm_set) begin
-      handover_leave         = (o_chan_state[INDEX_W'(fsm_set_channel)] == ST_TRACK);
-      handover_leave_channel = fsm_set_channel;
-    end else begin
-      handover_leave         = commit && (cur_state == ST_TRACK) && (next_state != ST_TRACK);
-      handover_leave_channel = dump_r.channel;
-    end
-  end
 
   mls_loop_handover #(
       .CHANNELS(CHANNELS)
@@ -710,11 +600,15 @@ module mls_loop
       .i_rst_n         (i_rst_n),
       .i_chan_cfg      (i_chan_cfg),
       .i_chan_state    (o_chan_state),
-      .i_track         (handover_track),
-      .i_stay          (commit && (next_state == ST_TRACK)),
-      .i_track_estimate(handover_estimate),
-      .i_leave         (handover_leave),
-      .i_leave_channel (handover_leave_channel),
+      .i_commit        (commit),
+      .i_ev_track      (ev_track),
+      .i_dump_channel  (dump_r.channel),
+      .i_dump_sample   (dump_r.sample),
+      .i_dump_phase    (dump_r.phase),
+      .i_state         (cur_state),
+      .i_next_state    (next_state),
+      .i_set           (fsm_set),
+      .i_set_channel   (fsm_set_channel),
       .i_end_valid     (i_hend_valid),
       .i_end           (i_hend),
       .i_retry_interval(handover_retry),
@@ -740,25 +634,6 @@ module mls_loop
                     dump_r.status.sec_invert, sync_busy, report.ok};
 
 `ifndef SYNTHESIS
-  property p_dump_channel;
-    @(posedge i_clk) disable iff (!i_rst_n) take_dump |-> (32'(i_dump[take_lane].channel) < CHANNELS);
-  endproperty
-  a_dump_channel :
-  assert property (p_dump_channel);
-
-  property p_program_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (32'(step_r) <= S_COMMIT);
-  endproperty
-  a_program_bound :
-  assert property (p_program_bound);
-
-  property p_no_cmd_while_busy;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (busy_r || applied_run) |-> !(start_cmd || start_report || start_vload || start_applied);
-  endproperty
-  a_no_cmd_while_busy :
-  assert property (p_no_cmd_while_busy);
-
   property p_one_request;
     @(posedge i_clk) disable iff (!i_rst_n) !(vreq_valid && handover_req_valid);
   endproperty
@@ -776,6 +651,14 @@ module mls_loop
   endproperty
   a_error_dump_dropped :
   assert property (p_error_dump_dropped);
+
+  // A code fault in the same dump never keeps a front-end fault from ending TRACK.
+  property p_fault_leaves_track;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      commit && dump_r.fe_fault && (cur_state == ST_TRACK) |-> (next_state inside {ST_PULL_IN, ST_ERROR});
+  endproperty
+  a_fault_leaves_track :
+  assert property (p_fault_leaves_track);
 
   initial begin
     assert (S_COMMIT < 200)

@@ -12,7 +12,7 @@ module mls_loop_fsm
     input  logic                         i_eval,
     input  chan_t                        i_channel,
     input  logic                         i_good,
-    input  logic                         i_fault,             // bad without a parity error
+    input  logic                         i_fault,             // bad band sample, whatever else
     input  logic                         i_error,             // memory fault, the dump enters ERROR
     input  logic signed  [         15:0] i_pli,
     input  logic         [         31:0] i_envelope,

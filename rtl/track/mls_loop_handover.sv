@@ -10,12 +10,18 @@ module mls_loop_handover
     input chan_cfg_t   i_chan_cfg  [CHANNELS],
     input chan_state_e i_chan_state[CHANNELS],
 
-    // PAIRED L1C CHANNEL
-    input logic      i_track,
-    input logic      i_stay,            // the dump leaves its channel in TRACK
-    input estimate_t i_track_estimate,
-    input logic      i_leave,
-    input chan_t     i_leave_channel,
+    // DUMP OF THE PAIRED L1C CHANNEL
+    input logic        i_commit,
+    input logic        i_ev_track,
+    input chan_t       i_dump_channel,
+    input stime_t      i_dump_sample,
+    input chan_phase_t i_dump_phase,
+    input chan_state_e i_state,         // before the dump
+    input chan_state_e i_next_state,
+
+    // STATE SET BY A COMMAND, LOAD OR ERROR
+    input logic  i_set,
+    input chan_t i_set_channel,
 
     // END OF A HANDOVER TASK
     input logic                          i_end_valid,
@@ -38,6 +44,28 @@ module mls_loop_handover
 
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
+  // TRACK ENTRY AND EXIT OF THE PAIRED CHANNEL
+  logic      track;
+  logic      stay;  // the dump leaves its channel in TRACK
+  estimate_t track_estimate;
+  logic      leave;
+  chan_t     leave_channel;
+
+  always_comb begin
+    track = i_commit && i_ev_track && (i_chan_cfg[INDEX_W'(i_dump_channel)].signal_type == SIG_L1C);
+    stay = i_commit && (i_next_state == ST_TRACK);
+    track_estimate.channel = i_dump_channel;
+    track_estimate.sample = i_dump_sample + 1'b1;
+    track_estimate.phase = i_dump_phase;
+    if (i_set) begin
+      leave         = (i_chan_state[INDEX_W'(i_set_channel)] == ST_TRACK);
+      leave_channel = i_set_channel;
+    end else begin
+      leave         = i_commit && (i_state == ST_TRACK) && (i_next_state != ST_TRACK);
+      leave_channel = i_dump_channel;
+    end
+  end
+
   // TARGETS OF THE DUMP'S CHANNEL
   logic  [ CHANNELS-1:0]                targets;
   logic  [ CHANNELS-1:0]                free;
@@ -57,13 +85,13 @@ module mls_loop_handover
     for (int c = 0; c < CHANNELS; c++) begin
       free[c] = (i_chan_state[c] == ST_IDLE) || (i_chan_state[c] == ST_LOST);
       targets[c] = (i_chan_cfg[c].signal_type == SIG_L2C) && i_chan_cfg[c].auto_handover
-                && (i_chan_cfg[c].pair == i_track_estimate.channel)
-                && (32'(i_track_estimate.channel) != c)
+                && (i_chan_cfg[c].pair == track_estimate.channel)
+                && (32'(track_estimate.channel) != c)
                 && free[c] && !flight_r[c];
-      paired_marks[c] = mark_r[c] && (pair_r[c] == i_leave_channel);
-      paired_waits[c] = wait_r[c] && (pair_r[c] == i_leave_channel);
+      paired_marks[c] = mark_r[c] && (pair_r[c] == leave_channel);
+      paired_waits[c] = wait_r[c] && (pair_r[c] == leave_channel);
       wait_count_inc[c] = wait_count_r[c] + 1'b1;
-      due[c] = i_stay && wait_r[c] && (pair_r[c] == i_track_estimate.channel)
+      due[c] = stay && wait_r[c] && (pair_r[c] == track_estimate.channel)
             && (wait_count_inc[c] >= retry_target);
     end
   end
@@ -82,16 +110,16 @@ module mls_loop_handover
   logic                     leave_pair;
 
   always_comb begin
-    estimate_now = (i_track || (due != '0)) ? i_track_estimate : estimate_r;
-    leave_pair   = i_leave && (estimate_now.channel == i_leave_channel);
-    request_now  = request_r | (i_track ? targets : '0) | (due & free & ~flight_r);
+    estimate_now = (track || (due != '0)) ? track_estimate : estimate_r;
+    leave_pair   = leave && (estimate_now.channel == leave_channel);
+    request_now  = request_r | (track ? targets : '0) | (due & free & ~flight_r);
     if (leave_pair) begin
       request_now = '0;
     end
     if (i_clear) begin
       request_now[INDEX_W'(i_clear_channel)] = 1'b0;
     end
-    abort_now = abort_r | (i_leave ? paired_marks : '0);
+    abort_now = abort_r | (leave ? paired_marks : '0);
     request_pick = '0;
     abort_pick = '0;
     for (int c = CHANNELS - 1; c >= 0; c--) begin
@@ -154,7 +182,7 @@ module mls_loop_handover
             wait_r[c]       <= 1'b1;
             wait_count_r[c] <= '0;
           end
-        end else if (wait_r[c] && i_stay && (pair_r[c] == i_track_estimate.channel)) begin
+        end else if (wait_r[c] && stay && (pair_r[c] == track_estimate.channel)) begin
           wait_count_r[c] <= wait_count_inc[c];
           if (due[c]) begin
             wait_r[c] <= 1'b0;
@@ -166,10 +194,10 @@ module mls_loop_handover
           wait_r[c]   <= 1'b0;
           pair_r[c]   <= estimate_now.channel;
         end
-        if ((i_leave && paired_marks[c]) || cleared[c]) begin
+        if ((leave && paired_marks[c]) || cleared[c]) begin
           mark_r[c] <= 1'b0;
         end
-        if ((i_leave && paired_waits[c]) || cleared[c]) begin
+        if ((leave && paired_waits[c]) || cleared[c]) begin
           wait_r[c] <= 1'b0;
         end
       end
@@ -177,8 +205,8 @@ module mls_loop_handover
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_track || (due != '0)) begin
-      estimate_r <= i_track_estimate;
+    if (track || (due != '0)) begin
+      estimate_r <= track_estimate;
     end
   end
 
@@ -220,13 +248,13 @@ module mls_loop_handover
 
 `ifndef SYNTHESIS
   property p_one_source;
-    @(posedge i_clk) disable iff (!i_rst_n) !(i_track && i_leave);
+    @(posedge i_clk) disable iff (!i_rst_n) !(track && leave);
   endproperty
   a_one_source :
   assert property (p_one_source);
 
   property p_track_drained;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_track || (due != '0)) |-> (request_r == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) (track || (due != '0)) |-> (request_r == '0);
   endproperty
   a_track_drained :
   assert property (p_track_drained);

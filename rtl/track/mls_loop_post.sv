@@ -166,11 +166,12 @@ module mls_loop_post
       corr_r[0][7:0]   <= REC_CORR;
       corr_r[0][15:8]  <= 8'(i_dump.channel);
       corr_r[0][18:16] <= i_next_state;
-      corr_r[0][24]    <= i_dump.bad;
+      corr_r[0][24]    <= i_dump.fe_fault || i_dump.parity || i_dump.reload;
       corr_r[0][25]    <= i_dump.parity;
       corr_r[0][26]    <= i_dump.saturated;
       corr_r[0][27]    <= i_dump.status.sync;
       corr_r[0][28]    <= i_dump.reload;
+      corr_r[0][29]    <= i_dump.fe_fault;
       corr_r[1]        <= i_dump.sample;
       for (int arm = 0; arm < ARMS; arm++) begin
         corr_r[2+arm] <= {i_dump.acc[arm+ARMS], i_dump.acc[arm]};

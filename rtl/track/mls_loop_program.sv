@@ -477,7 +477,7 @@ module mls_loop_program
 
   // The program reads the five pilot arms and the filter part of the channel word.
   logic unused;
-  assign unused = ^{i_dump.channel, i_dump.sample, i_dump.acc[5], i_dump.acc[11], i_dump.bad, i_dump.reload,
+  assign unused = ^{i_dump.channel, i_dump.sample, i_dump.acc[5], i_dump.acc[11], i_dump.fe_fault, i_dump.reload,
                     i_dump.parity, i_word.bump_early, i_word.bump_late,
                     i_dump.saturated, i_dump.phase, i_dump.status.state, i_dump.status.slip,
                     i_dump.status.sec_invert, i_word.load_pending,

@@ -258,7 +258,6 @@ module mls_verify
         .i_task          (start_task),
         .i_kind          (start_kind),
         .i_estimate      (stored_estimate),
-        .i_repeat        (start_repeat),
         .i_abort         (group_abort[group]),
         .o_busy          (group_busy[group]),
         .o_channel       (group_channel[group]),
@@ -630,7 +629,7 @@ module mls_verify
 
   logic unused_state;
   always_comb begin
-    unused_state = 1'b0;
+    unused_state = start_repeat;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       unused_state = unused_state ^ (^i_chan_state[channel]) ^ (^i_chan_cfg[channel]);
     end

@@ -15,7 +15,8 @@ module mls_verify_decide
     output logic [ACC_W-1:0] o_best_i,
     output logic [ACC_W-1:0] o_best_q,
     output logic [POWER_W-1:0] o_best_power,
-    output logic o_best_lean  // cell above the best is the stronger neighbour
+    output logic o_best_lean,  // cell above the best is the stronger neighbour
+    output logic [CELL_W-1:0] o_tie_index  // highest cell with the best power
 );
 
   localparam int unsigned HALF_W = 14;
@@ -93,6 +94,7 @@ module mls_verify_decide
   logic               best_last_r;
   logic [POWER_W-1:0] best_power_r;
   logic [ CELL_W-1:0] best_index_r;
+  logic [ CELL_W-1:0] tie_index_r;
   logic [2*ACC_W-1:0] best_acc_r;
   logic [POWER_W-1:0] prev_power_r;
   logic [POWER_W-1:0] below_power_r;
@@ -127,6 +129,9 @@ module mls_verify_decide
       best_index_r <= power_index_r;
       best_acc_r   <= power_acc_r;
     end
+    if (power_valid_r && (take || (power_r == best_power_r))) begin
+      tie_index_r <= power_index_r;
+    end
   end
 
   // FLOOR PRODUCT
@@ -136,6 +141,7 @@ module mls_verify_decide
   logic [ENERGY_HALF_W+15:0] floor_low_r;
   logic [       POWER_W-1:0] floor_best_r;
   logic [        CELL_W-1:0] floor_index_r;
+  logic [        CELL_W-1:0] floor_tie_r;
   logic [       2*ACC_W-1:0] floor_acc_r;
   logic                      floor_lean_r;
 
@@ -156,6 +162,7 @@ module mls_verify_decide
                      (ENERGY_HALF_W + 16)'(scale);
     floor_best_r <= best_power_r;
     floor_index_r <= best_index_r;
+    floor_tie_r <= tie_index_r;
     floor_acc_r <= best_acc_r;
     floor_lean_r <= above_power_r > below_power_r;
   end
@@ -166,6 +173,7 @@ module mls_verify_decide
   logic               done_r;
   logic               pass_r;
   logic [ CELL_W-1:0] index_r;
+  logic [ CELL_W-1:0] tie_r;
   logic [2*ACC_W-1:0] acc_r;
   logic [POWER_W-1:0] best_r;
   logic               lean_r;
@@ -185,6 +193,7 @@ module mls_verify_decide
     if (floor_valid_r) begin
       pass_r  <= best_scaled >= floor_total;
       index_r <= floor_index_r;
+      tie_r   <= floor_tie_r;
       acc_r   <= floor_acc_r;
       best_r  <= floor_best_r;
       lean_r  <= floor_lean_r;
@@ -198,6 +207,7 @@ module mls_verify_decide
   assign o_best_q     = acc_r[ACC_W-1:0];
   assign o_best_power = best_r;
   assign o_best_lean  = lean_r;
+  assign o_tie_index  = tie_r;
 
 `ifndef SYNTHESIS
   property p_cells_in_order;

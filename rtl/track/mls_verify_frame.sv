@@ -16,6 +16,7 @@ module mls_verify_frame
     input logic                             i_cl_stage,
     input logic         [   BINS-1:0][31:0] i_carr_rate,
     input logic         [  BIN_W-1:0]       i_cm_bin,
+    input logic                             i_hold_bin,     // every dwell at the bin of i_cm_bin
 
     // STROBES
     output logic        o_frame_first,  // sample opens a dwell
@@ -43,12 +44,14 @@ module mls_verify_frame
   logic [     31:0] sample_count_r;
   logic [BIN_W-1:0] bin_count_r;
   logic [BIN_W-1:0] frame_bin;
+  logic             held;
   logic [     31:0] rate_r;
 
   assign frame_run     = i_init || i_running;
   assign o_frame_first = i_init || (sample_count_r == '0);
   assign o_frame_last  = !i_init && (sample_count_r == i_dwell - 1'b1);
   assign frame_bin     = i_init ? '0 : bin_count_r;
+  assign held          = i_cl_stage || i_hold_bin;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -66,7 +69,7 @@ module mls_verify_frame
       first_r <= frame_run && o_frame_first;
       last_r  <= frame_run && o_frame_last;
       place_r <= frame_run && o_frame_first && i_cl_stage;
-      rate_r  <= i_cl_stage ? bin_rate(i_carr_rate, i_cm_bin) : bin_rate(i_carr_rate, frame_bin);
+      rate_r  <= bin_rate(i_carr_rate, held ? i_cm_bin : frame_bin);
       if (i_init) begin
         sample_count_r <= 32'd1;
         bin_count_r    <= '0;

@@ -24,6 +24,8 @@ module mls_verify_phase
     input  logic        [ROUND_W-1:0]       i_final_bin,
     input  logic        [ CELL_W-1:0]       i_final_index,
     input  logic        [        1:0]       i_spacing,
+    input  logic                            i_fine,           // fine dwell of a search
+    input  offset_t                         i_centre,         // offset of the fine cells' centre
     input  logic        [       31:0]       i_code_rate,
     input  logic        [       47:0]       i_code_start,
     input  logic        [ CHIP_W-1:0]       i_code_len,
@@ -85,7 +87,10 @@ module mls_verify_phase
       offset    = cm_offset;
     end else if (i_state == TASK_DWELL) begin
       carr_rate = bin_rate(i_carr_rate, BIN_W'(i_final_bin));
-      offset    = final_offset <<< i_spacing;
+      offset    = i_centre + (final_offset <<< i_spacing);
+    end else if (i_fine) begin
+      carr_rate = bin_rate(i_carr_rate, BIN_W'(i_final_bin));
+      offset    = '0;
     end else begin
       carr_rate = i_carr_rate[0];
       offset    = '0;

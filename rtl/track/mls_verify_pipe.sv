@@ -61,6 +61,7 @@ module mls_verify_pipe
   logic        [  SLOT_W-1:0] s1_slot_r;
   group_ctl_t                 s1_ctl;
   logic signed [         2:0] s1_cell;
+  logic signed [OFFSET_W-1:0] s1_spread;
   logic signed [OFFSET_W-1:0] s1_offset;
   logic signed [        35:0] s1_frac_sum;
   logic signed [         3:0] s1_carry;
@@ -84,7 +85,8 @@ module mls_verify_pipe
   // from the centre and the carry is a signed chip count.
   assign s1_ctl       = i_ctl[s1_slot_r[SLOT_W-1]];
   assign s1_cell      = {~s1_slot_r[2], s1_slot_r[1:0]};
-  assign s1_offset    = s1_ctl.common_offset ? '0 : OFFSET_W'(s1_cell) <<< s1_ctl.spacing;
+  assign s1_spread    = s1_ctl.common_offset ? '0 : OFFSET_W'(s1_cell) <<< s1_ctl.spacing;
+  assign s1_offset    = s1_ctl.centre + s1_spread;
   assign s1_frac_sum  = $signed({4'b0000, s1_ctl.base_code.frac}) + (36'(s1_offset) <<< 28);
   assign s1_carry     = s1_frac_sum[35:32];
   assign s1_chip_sum  = $signed({1'b0, s1_ctl.base_code.chip}) + (CHIP_W + 1)'(s1_carry);
@@ -404,6 +406,16 @@ module mls_verify_pipe
       $error("verification slot exceeds its 21-cycle budget");
     end
   end
+
+  localparam logic signed [OFFSET_W-1:0] OFFSET_MIN = -7'sd40;
+  localparam logic signed [OFFSET_W-1:0] OFFSET_MAX = 7'sd30;
+
+  property p_cell_offset_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_ctl.run |-> (s1_offset >= OFFSET_MIN) && (s1_offset <= OFFSET_MAX);
+  endproperty
+  a_cell_offset_in_range :
+  assert property (p_cell_offset_in_range);
 
   property p_write_back_in_budget;
     @(posedge i_clk) disable iff (!i_rst_n)

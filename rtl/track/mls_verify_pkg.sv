@@ -27,8 +27,10 @@ package mls_verify_pkg;
   localparam int unsigned BINS = 3;  // candidate bin and its two neighbours
   localparam int unsigned BIN_W = 2;
   localparam int unsigned ALIGN_W = 47;  // samples to the next code period, quotient width
-  localparam int unsigned OFFSET_W = 7;  // cell offset in sixteenths, -36 to +28
+  localparam int unsigned OFFSET_W = 7;  // cell offset in sixteenths, -40 to +30
   localparam int unsigned ROUND_W = 4;  // dwells in a round or a sweep
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;  // sixteenths of a chip
 
   // CL STAGE
   localparam int unsigned CL_PERIODS = 75;  // CM periods in the CL code
@@ -69,6 +71,7 @@ package mls_verify_pkg;
     band_e                  band;
     logic                   composite;       // CM or CL on composite chips
     logic [1:0]             spacing;         // cell offset is (k - 4) << spacing sixteenths
+    offset_t                centre;          // added to every cell offset
     logic                   cl;
     logic [31:0]            lfsr_taps;
     logic [31:0]            lfsr_init;       // state after a reload
@@ -102,6 +105,8 @@ package mls_verify_pkg;
   localparam logic [1:0] SPACING_CONFIRM = 2'd0;  // 1/16 chip
   localparam logic [1:0] SPACING_REACQ = 2'd2;  // 1/4 chip
   localparam logic [1:0] SPACING_COMPOSITE = 2'd3;  // 1/2 composite chip
+  localparam logic [1:0] SPACING_FINE = 2'd0;  // 1/16 chip, fine dwell of a pilot search
+  localparam logic [1:0] SPACING_FINE_COMPOSITE = 2'd1;  // 1/8 composite chip, of a CL search
 
   // CONFIRMATION TASK
   typedef struct packed {

@@ -54,6 +54,8 @@ module mls_verify_report
     input  logic   [  DWELL_MAX-1:0] i_bad_bits,
     input  logic                     i_confirmed,
     input  logic   [     CELL_W-1:0] i_best_index,
+    input  logic                     i_fine,          // a fine dwell gave the load
+    input  logic   [     CELL_W-1:0] i_fine_index,
     input  logic   [      BIN_W-1:0] i_best_bin,
     input  logic   [CL_PERIOD_W-1:0] i_best_cand,
     input  logic   [      ACC_W-1:0] i_best_i,
@@ -156,7 +158,13 @@ module mls_verify_report
       o_event.args[0][7:4] = i_detections;
       o_event.args[0][11:8] = i_bad_count;
       o_event.args[0][14:12] = i_best_index;
-      o_event.args[0][31:16] = i_cl_stage ? 16'(i_best_cand) : i_cand_point;
+      if (i_cl_stage) begin
+        o_event.args[0][31:16] = 16'(i_best_cand);
+      end else if (i_fine) begin
+        o_event.args[0][31:16] = 16'(i_fine_index);
+      end else begin
+        o_event.args[0][31:16] = i_cand_point;
+      end
       o_event.args[1][DWELL_MAX-1:0] = i_detect_bits;
       o_event.args[1][16+:DWELL_MAX] = i_bad_bits;
       o_event.args[2] = 32'(signed'(i_best_i));

@@ -29,6 +29,8 @@ module mls_verify_seq
     input logic i_lfsr_ready,
     input logic i_fetched,       // code words in place, or none needed
     input logic i_round_done,
+    input logic i_refine,        // a found estimate goes on to its fine dwell
+    input logic i_fine_done,     // the fine dwell is decided
     input logic i_success,
     input logic i_failure,
     input logic i_confirmed,
@@ -167,8 +169,12 @@ module mls_verify_seq
         end
       end
       TASK_DWELL: begin
-        if (i_round_done && i_success && i_cm_like) begin
+        if (i_fine_done) begin
+          state_nxt = TASK_PROP_LOAD;
+        end else if (i_round_done && i_success && i_cm_like) begin
           state_nxt = TASK_EVENT;
+        end else if (i_round_done && i_success && i_refine) begin
+          state_nxt = TASK_WAIT_CODE;
         end else if (i_round_done && i_success) begin
           state_nxt = TASK_PROP_LOAD;
         end else if (i_round_done && i_failure) begin

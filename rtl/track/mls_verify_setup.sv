@@ -24,7 +24,6 @@ module mls_verify_setup
     input confirm_task_t              i_task,
     input task_e                      i_kind,
     input estimate_t                  i_estimate,
-    input logic                       i_repeat,
     input logic                       i_setup,      // first state of a candidate
     input logic                       i_rates,      // state after it
     input logic                       i_wait_code,
@@ -109,17 +108,11 @@ module mls_verify_setup
   logic                                      handover;
   logic                                      request;
 
-  // A repeated handover follows its own refused load, which has already
-  // moved the target out of IDLE, so it skips the target checks.
-  logic                                      repeat_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      kind_r   <= TASK_CONFIRM;
-      repeat_r <= 1'b0;
+      kind_r <= TASK_CONFIRM;
     end else if (i_start) begin
-      kind_r   <= i_kind;
-      repeat_r <= i_repeat;
+      kind_r <= i_kind;
     end
   end
 
@@ -258,7 +251,7 @@ module mls_verify_setup
   assign o_kind          = kind_r;
   assign o_reacq         = reacq;
   assign o_handover      = handover;
-  assign o_target_free   = (i_target_state == ST_IDLE) || (i_target_state == ST_LOST) || repeat_r;
+  assign o_target_free   = (i_target_state == ST_IDLE) || (i_target_state == ST_LOST);
   assign o_est_epoch     = est_epoch_r;
   assign o_est_chip      = est_chip_r;
   assign o_est_carr      = est_carr_r;

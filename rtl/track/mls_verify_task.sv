@@ -29,7 +29,6 @@ module mls_verify_task
     input  confirm_task_t i_task,
     input  task_e         i_kind,
     input  estimate_t     i_estimate,  // reacquisition and handover
-    input  logic          i_repeat,    // repeats a task whose load was refused
     input  logic          i_abort,     // handover abort for this group's channel
     output logic          o_busy,
     output chan_t         o_channel,
@@ -137,7 +136,6 @@ module mls_verify_task
       .i_task         (i_task),
       .i_kind         (i_kind),
       .i_estimate     (i_estimate),
-      .i_repeat       (i_repeat),
       .i_setup        (state_r == TASK_SETUP),
       .i_rates        (state_r == TASK_RATES),
       .i_wait_code    (state_r == TASK_WAIT_CODE),
@@ -194,17 +192,7 @@ module mls_verify_task
   logic                            round_done;
   stime_t                          prop_target;
   logic        [ CELL_W-1:0]       best_index;
-  logic                            best_lean;
-  logic                            decide_lean;
   stime_t                          dwell_end_r;
-  logic                            decide_done;
-  logic                            decide_pass;
-  logic        [ CELL_W-1:0]       decide_index;
-  logic        [  ACC_W-1:0]       decide_i;
-  logic        [  ACC_W-1:0]       decide_q;
-  logic        [POWER_W-1:0]       decide_power;
-  logic        [ CELL_W-1:0]       final_index;
-  logic        [ROUND_W-1:0]       final_bin;
 
   // CL STAGE
   // Every cell of the stage sits at the CM stage's load cell and rate.
@@ -217,6 +205,19 @@ module mls_verify_task
   logic        [  CELLS-1:0][31:0] bank_state;  // generators placed for the next dwell
   logic        [  CELLS-1:0][19:0] bank_count;
 
+  // FINE DWELL AND LOAD CELL
+  logic                            fine_r;
+  logic                            fine_done;
+  logic                            fine_decided_r;
+  logic                            refine;
+  logic                            success;
+  logic        [ CELL_W-1:0]       fine_index_r;
+  logic        [ CELL_W-1:0]       load_index;
+  logic        [ROUND_W-1:0]       load_bin;
+  logic        [        1:0]       cell_spacing;
+  offset_t                         centre;
+  stime_t                          event_start;
+
   mls_verify_phase u_phase (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -228,7 +229,7 @@ module mls_verify_task
       .i_start        (prop_start),
       .i_capture_start(capture_start_r),
       .i_dwell_end    (dwell_end_r),
-      .i_round_done   (round_done),
+      .i_round_done   (round_done || fine_done),
       .i_place_launch (place_prop_start),
       .i_place_target (place_target),
       .i_cl_stage     (cl_stage_r),
@@ -236,9 +237,11 @@ module mls_verify_task
       .i_cm_bin       (cm_bin_r),
       .i_cm_cell      (cm_cell_r),
       .i_cm_lean      (cm_lean_r),
-      .i_final_bin    (final_bin),
-      .i_final_index  (final_index),
-      .i_spacing      (spacing),
+      .i_final_bin    (load_bin),
+      .i_final_index  (load_index),
+      .i_spacing      (cell_spacing),
+      .i_fine         (fine_r),
+      .i_centre       (centre),
       .i_code_rate    (code_rate_r),
       .i_code_start   (code_start_r),
       .i_code_len     (code_len_r),
@@ -256,36 +259,53 @@ module mls_verify_task
       .o_base_carr    (base_carr_r)
   );
 
-  // FRAME CONTROL
-  logic                frame_init;
-  logic                frame_first;
-  logic                frame_last;
-  logic                run_r;
-  logic                init_r;
-  logic                first_r;
-  logic                last_r;
-  logic                place_r;
-  logic [        31:0] ctl_rate_r;
-  logic [ENERGY_W-1:0] dwell_energy_r;
-  logic                dwell_bad_r;
+  // DWELLS AND ROUNDS
+  logic                   frame_init;
+  logic                   frame_first;
+  logic                   frame_last;
+  logic                   run_r;
+  logic                   init_r;
+  logic                   first_r;
+  logic                   last_r;
+  logic                   place_r;
+  logic [           31:0] ctl_rate_r;
+  logic                   failure;
+  logic [            3:0] dwells;
+  logic [            3:0] detections;
+  logic [            3:0] bad_count;
+  logic [  DWELL_MAX-1:0] detect_bits;
+  logic [  DWELL_MAX-1:0] bad_bits;
+  logic                   confirmed;
+  logic [      BIN_W-1:0] best_bin;
+  logic [      ACC_W-1:0] best_i;
+  logic [      ACC_W-1:0] best_q;
+  logic [CL_PERIOD_W-1:0] best_cand;
 
-  assign frame_init  = ((state_r == TASK_ARM) && (i_time == start_sample_r) && lfsr_ready) ||
-                       ((state_r == TASK_CL_ARM) && (i_time == start_sample_r));
+  assign frame_init = ((state_r == TASK_ARM) && (i_time == start_sample_r) && lfsr_ready) ||
+                      ((state_r == TASK_CL_ARM) && (i_time == start_sample_r));
 
-  mls_verify_frame u_frame (
+  mls_verify_dwells u_dwells (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_tick        (i_tick),
       .i_frame_cycle (i_frame_cycle),
       .i_time        (i_time),
       .i_sample      (i_sample),
+      .i_state       (state_r),
+      .i_start       (i_start),
       .i_band        (band_r),
       .i_dwell       (dwell_r),
       .i_init        (frame_init),
-      .i_running     ((state_r == TASK_DWELL) || (state_r == TASK_CL_DWELL)),
-      .i_cl_stage    (cl_stage_r),
       .i_carr_rate   (carr_rate_r),
-      .i_cm_bin      (cm_bin_r),
+      .i_reacq       (reacq),
+      .i_composite   (composite),
+      .i_spacing     (spacing),
+      .i_start_sample(start_sample_r),
+      .i_threshold   (threshold_r),
+      .i_m           (confirm_m_r),
+      .i_n           (confirm_n_r),
+      .i_result_valid(i_result_valid),
+      .i_result      (i_result),
       .o_frame_first (frame_first),
       .o_frame_last  (frame_last),
       .o_run         (run_r),
@@ -294,9 +314,35 @@ module mls_verify_task
       .o_last        (last_r),
       .o_place       (place_r),
       .o_carr_rate   (ctl_rate_r),
-      .o_dwell_energy(dwell_energy_r),
-      .o_dwell_bad   (dwell_bad_r),
-      .o_dwell_end   (dwell_end_r)
+      .o_dwell_end   (dwell_end_r),
+      .o_round_done  (round_done),
+      .o_success     (success),
+      .o_failure     (failure),
+      .o_rounds      (dwells),
+      .o_detections  (detections),
+      .o_bad_rounds  (bad_count),
+      .o_detect_bits (detect_bits),
+      .o_bad_bits    (bad_bits),
+      .o_confirmed   (confirmed),
+      .o_best_index  (best_index),
+      .o_best_bin    (best_bin),
+      .o_best_cand   (best_cand),
+      .o_best_i      (best_i),
+      .o_best_q      (best_q),
+      .o_cl_stage    (cl_stage_r),
+      .o_cm_cell     (cm_cell_r),
+      .o_cm_lean     (cm_lean_r),
+      .o_cm_bin      (cm_bin_r),
+      .o_fine        (fine_r),
+      .o_fine_done   (fine_done),
+      .o_fine_decided(fine_decided_r),
+      .o_refine      (refine),
+      .o_fine_index  (fine_index_r),
+      .o_load_index  (load_index),
+      .o_load_bin    (load_bin),
+      .o_cell_spacing(cell_spacing),
+      .o_centre      (centre),
+      .o_event_start (event_start)
   );
 
   always_comb begin
@@ -308,7 +354,8 @@ module mls_verify_task
     o_ctl.dwell_last     = last_r;
     o_ctl.band           = band_r;
     o_ctl.composite      = composite;
-    o_ctl.spacing        = spacing;
+    o_ctl.spacing        = cell_spacing;
+    o_ctl.centre         = centre;
     o_ctl.cl             = cl || cl_stage_r;
     o_ctl.lfsr_taps      = (cl || cl_stage_r) ? cl_taps_r : cm_taps_r;
     o_ctl.lfsr_init      = (cl || cl_stage_r) ? cl_init_r : cm_init_r;
@@ -323,77 +370,6 @@ module mls_verify_task
     o_ctl.cell_lfsr      = bank_state;
     o_ctl.cell_count     = bank_count;
   end
-
-  // DECISION
-
-  mls_verify_decide u_decide (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_result_valid(i_result_valid),
-      .i_result      (i_result),
-      .i_energy      (dwell_energy_r),
-      .i_threshold   (threshold_r),
-      .o_done        (decide_done),
-      .o_pass        (decide_pass),
-      .o_best_index  (decide_index),
-      .o_best_i      (decide_i),
-      .o_best_q      (decide_q),
-      .o_best_power  (decide_power),
-      .o_best_lean   (decide_lean)
-  );
-
-  // ROUND OF THREE BINS OR SWEEP OF TEN DWELLS
-  logic                   deciding;
-  logic                   round_restart;
-  logic                   success;
-  logic                   failure;
-  logic [            3:0] dwells;
-  logic [            3:0] detections;
-  logic [            3:0] bad_count;
-  logic [  DWELL_MAX-1:0] detect_bits;
-  logic [  DWELL_MAX-1:0] bad_bits;
-  logic                   confirmed;
-  logic [      BIN_W-1:0] best_bin;
-  logic [      ACC_W-1:0] best_i;
-  logic [      ACC_W-1:0] best_q;
-  logic [CL_PERIOD_W-1:0] best_cand;
-
-  assign deciding      = ((state_r == TASK_DWELL) || (state_r == TASK_CL_DWELL)) && decide_done;
-  assign round_restart = (state_r == TASK_SETUP) || (state_r == TASK_CL_ENTER);
-
-  mls_verify_tally u_tally (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_restart    (round_restart),
-      .i_decided    (deciding),
-      .i_sweep      (cl_stage_r),
-      .i_dwell_bad  (dwell_bad_r),
-      .i_pass       (decide_pass),
-      .i_index      (decide_index),
-      .i_acc_i      (decide_i),
-      .i_acc_q      (decide_q),
-      .i_power      (decide_power),
-      .i_lean       (decide_lean),
-      .i_m          (confirm_m_r),
-      .i_n          (confirm_n_r),
-      .o_round_done (round_done),
-      .o_success    (success),
-      .o_failure    (failure),
-      .o_final_index(final_index),
-      .o_final_bin  (final_bin),
-      .o_rounds     (dwells),
-      .o_detections (detections),
-      .o_bad_rounds (bad_count),
-      .o_detect_bits(detect_bits),
-      .o_bad_bits   (bad_bits),
-      .o_confirmed  (confirmed),
-      .o_best_index (best_index),
-      .o_best_lean  (best_lean),
-      .o_best_bin   (best_bin),
-      .o_best_cand  (best_cand),
-      .o_best_i     (best_i),
-      .o_best_q     (best_q)
-  );
 
   // CODE WORD CACHE
   logic cache_active;
@@ -452,7 +428,7 @@ module mls_verify_task
       .i_cl_len        (cl_len_r),
       .i_code_len      (code_len_r),
       .i_dwell         (dwell_r),
-      .i_round_done    (round_done),
+      .i_round_done    (round_done || fine_done),
       .i_run           (run_r),
       .i_first         (first_r),
       .i_frame_first   (frame_first),
@@ -491,24 +467,6 @@ module mls_verify_task
       .o_pairs         (pairs)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cl_stage_r <= 1'b0;
-    end else if (state_r == TASK_SETUP) begin
-      cl_stage_r <= 1'b0;
-    end else if (state_r == TASK_CL_ENTER) begin
-      cl_stage_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == TASK_CL_ENTER) begin
-      cm_cell_r <= best_index;
-      cm_lean_r <= best_lean;
-      cm_bin_r  <= best_bin;
-    end
-  end
-
   // SEQUENCE
   logic       step_done;
   logic       aborting_r;
@@ -540,6 +498,8 @@ module mls_verify_task
       .i_lfsr_ready   (lfsr_ready),
       .i_fetched      (cache_full || composite),
       .i_round_done   (round_done),
+      .i_refine       (refine),
+      .i_fine_done    (fine_done),
       .i_success      (success),
       .i_failure      (failure),
       .i_confirmed    (confirmed),
@@ -607,7 +567,7 @@ module mls_verify_task
       .i_aborting      (aborting_r),
       .i_abort_reason  (abort_reason_r),
       .i_load_sent     (load_sent_r),
-      .i_start_sample  (start_sample_r),
+      .i_start_sample  (event_start),
       .i_dwells        (dwells),
       .i_detections    (detections),
       .i_bad_count     (bad_count),
@@ -615,6 +575,8 @@ module mls_verify_task
       .i_bad_bits      (bad_bits),
       .i_confirmed     (confirmed),
       .i_best_index    (best_index),
+      .i_fine          (fine_decided_r),
+      .i_fine_index    (fine_index_r),
       .i_best_bin      (best_bin),
       .i_best_cand     (best_cand),
       .i_best_i        (best_i),
@@ -662,6 +624,12 @@ module mls_verify_task
   endproperty
   a_event_held :
   assert property (p_event_held);
+
+  property p_reacq_load_fine;
+    @(posedge i_clk) disable iff (!i_rst_n) o_load_valid && reacq |-> fine_decided_r;
+  endproperty
+  a_reacq_load_fine :
+  assert property (p_reacq_load_fine);
 
   property p_placed_in_time;
     @(posedge i_clk) disable iff (!i_rst_n) dwell_start |-> place_ready;

@@ -4,6 +4,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${BUILD_DIR:-$(mktemp -d)}
+source "$root/dv/cover/unit.sh" "$build" tb_capture
 seeds=${SEEDS:-"1 2 3"}
 pkg=${PKG:-$root/rtl/pkg/mls_pkg.sv}
 passed=0
@@ -21,7 +22,7 @@ for case in 1024:4092 4096:4092 1024:2560 16384:4092; do
   fi
   if [ ! -x "$dir/obj/sim" ]; then
     mkdir -p "$dir"
-    if ! verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --assert \
+    if ! verilator "${cover_args[@]}" --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --assert \
         -GFFT_POINTS=$points --top-module tb_capture -Mdir "$dir/obj" -o sim \
         "$pkg" "$root/rtl/acq/mls_acq_pkg.sv" "$root/rtl/acq/mls_acq_capture.sv" \
         "$here/tb_capture.sv" > "$dir/build.log" 2>&1; then

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -278,6 +279,24 @@ class Bench {
   }
 
   uint64_t now_time() const { return dut_->o_time; }
+
+  unsigned fill(int band) const { return (dut_->o_fill >> (5 * band)) & 0x1f; }
+
+  // Largest fill over the next frame, which is the fill just after the band's arrival.
+  unsigned peak_fill(int band) {
+    unsigned peak = 0;
+    for (int k = 0; k < kFrame; k++) {
+      run_cycles(1);
+      peak = std::max(peak, fill(band));
+    }
+    return peak;
+  }
+
+  // Places the band's first rising edge, before the clock has run.
+  void set_phase(int band, uint64_t phase) {
+    next_rise_[band] = phase;
+    next_fall_[band] = phase + kSamplePeriod / 2;
+  }
 
  private:
   std::string name_;
@@ -1733,6 +1752,8 @@ int overrun_21(uint32_t seed) {
   return finish(bench);
 }
 
+void check_down_time(Bench& bench, int band);
+
 // A reset of a running sample domain in mid-stream is a band down, not a stall, and the band
 // returns with the latency it primed to before.
 int sample_reset_stream(uint32_t seed) {
@@ -1749,6 +1770,7 @@ int sample_reset_stream(uint32_t seed) {
   bench.check(bench.slip_count(0) == 0 && bench.count_events(kEvFeSlip, 0) == 0, "slip on a band reset");
   bench.check(bench.count_events(kEvFeDown, 0) == 1, "down event", bench.count_events(kEvFeDown, 0));
   bench.check(bench.breaks(0) == 1, "stream after the band reset");
+  check_down_time(bench, 0);
   double early = 0.0;
   double late = 0.0;
   const bool found = bench.latency(0, before, early) && bench.latency(0, bench.fifo_samples[0].size() - 30, late);
@@ -1802,6 +1824,137 @@ int stop_while_priming(uint32_t seed) {
   return finish(bench);
 }
 
+// Runs the band at 21 core cycles a sample until its fill reaches `target`, then at 22 again, so
+// the fill stays above the priming level.
+unsigned fill_to(Bench& bench, int band, unsigned target) {
+  bench.set_period(band, 21 * kCorePeriod);
+  for (int guard = 0; bench.peak_fill(band) < target && guard < 600; guard++) {
+  }
+  bench.set_period(band, kSamplePeriod);
+  bench.run_samples(40);
+  return bench.peak_fill(band);
+}
+
+// A stop after the clock has run fast. Stops shorter than the fill are filled in at their true T
+// whatever the fill. A longer one is the stop's one underflow slip, and the band primes again to
+// 8 entries, so its later samples come early by the fill it had above 8.
+int stall_after_fast(uint32_t seed, int length) {
+  Bench bench("stall after a fast clock", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  // The line-up window of 12 ticks must end before the first stop reaches the output.
+  const uint64_t from_time = bench.now_time() - 40;
+  const unsigned before = fill_to(bench, 0, 12);
+  bench.check(before >= 12 && before <= 13, "fill before the stop", before);
+  bench.check(bench.slip_count(0) == 0, "slip while the clock ran fast", bench.slip_count(0));
+  bench.run_cycles(seed % kFrame);
+  const size_t last_before_stop = bench.driven[0].size() - 1;
+  double early = 0.0;
+  const bool found_early = bench.latency(0, bench.fifo_samples[0].size() - 12, early);
+  bench.delay_clock(0, static_cast<uint64_t>(length) * kSamplePeriod);
+  bench.run_samples(length + 100);
+  const unsigned after = bench.peak_fill(0);
+  bench.check(bench.slip_count(0) == 1, "one slip for the stop", bench.slip_count(0));
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 1, "one stall or underflow slip event");
+  bench.check(bench.count_events(kEvFeSlip, 0, 1) == 0, "overflow slip for a stop");
+  bench.check_slip_events();
+  if (static_cast<unsigned>(length) < before - 1) {
+    const StallResult result = bench.check_stall_stream(0, from_time);
+    bench.check(result.stalls == 1 && result.missing == length, "stop filled in above the priming level",
+                result.stalls, result.missing);
+    bench.check(result.unprimed == 0, "band left primed in a stop shorter than the fill", result.unprimed);
+    bench.check(after == before, "fill after the stop", after, before);
+  } else {
+    bench.check(bench.breaks(0) == 0, "stream has a break");
+    uint64_t last_time = 0;
+    const bool found = bench.delivered_time(0, last_before_stop, last_time);
+    bench.check(found && !bench.slip_frames[0].empty() && bench.slip_frames[0][0] == last_time + 1,
+                "underflow slip at the first missing sample", last_time + 1);
+    double late = 0.0;
+    const bool found_late = bench.latency(0, bench.fifo_samples[0].size() - 30, late);
+    bench.check(found_early && found_late, "latency not found");
+    // One sample more of latency is one more entry in the FIFO.
+    const double shift = early - late - static_cast<double>(before - after);
+    bench.check(after >= 8 && after <= 9, "fill after priming again", after);
+    bench.check(shift < 0.5 && shift > -0.5, "later samples early by the fill above the priming level",
+                static_cast<uint64_t>((early - late) * 100), before - after);
+  }
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  return finish(bench);
+}
+
+int stall_fast_1(uint32_t seed) { return stall_after_fast(seed, 1); }
+int stall_fast_8(uint32_t seed) { return stall_after_fast(seed, 8); }
+int stall_fast_20(uint32_t seed) { return stall_after_fast(seed, 20); }
+
+// A stop of 8 whole periods at the priming fill ends just as the FIFO runs empty, so depending on
+// the clock's phase the first sample after it is seen just before or just after the tick of the
+// first missing sample. Every phase of the frame gives one slip and the same stream.
+int stall_eight_phases(uint32_t seed) {
+  int failures = 0;
+  for (int step = 0; step < kFrame; step++) {
+    Bench bench("stop of 8 at phase " + std::to_string(step), seed + static_cast<uint32_t>(step));
+    bench.set_phase(0, static_cast<uint64_t>(step) * kCorePeriod + 5 + (seed & 1) * kCoreHalf);
+    bench.gap_rate = 0.0;
+    start(bench, 1, 0);
+    bench.run_samples(200);
+    const uint64_t from_time = bench.now_time() - 40;
+    bench.delay_clock(0, 8 * kSamplePeriod);
+    bench.run_samples(100);
+    const StallResult result = bench.check_stall_stream(0, from_time);
+    bench.check(result.stalls == 1 && result.missing == 8, "stop of 8", result.stalls, result.missing);
+    bench.check(bench.slip_count(0) == 1, "SLIPS for one stop", bench.slip_count(0));
+    bench.check(bench.count_events(kEvFeSlip, 0) == 1, "one slip event for one stop", bench.count_events(kEvFeSlip, 0));
+    bench.check_slip_events();
+    failures += finish(bench);
+  }
+  return failures;
+}
+
+// At 21 core cycles a sample the FIFO runs full and the write side drops a sample every 22 or so.
+// The pointer then stands still for 41 cycles around each drop, so only the drop keeps the watch
+// from counting a missing sample there. Once the band is back at 22 a stop is filled in as usual.
+int drop_on_full(uint32_t seed) {
+  Bench bench("drop on a full FIFO", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  const uint64_t from_time = bench.now_time() - 40;
+  bench.set_period(0, 21 * kCorePeriod);
+  bench.run_samples(400);
+  const int overflows = bench.count_events(kEvFeSlip, 0, 1);
+  bench.check(overflows >= 2, "overflow slips at 21 cycles", overflows);
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 0, "stall slip on a full FIFO");
+  int stray = 0;
+  for (const Tick& tick : bench.tick_log[0]) {
+    if (tick.time < from_time || !tick.level.bad) continue;
+    bool slip = false;
+    for (uint64_t time : bench.slip_frames[0]) slip = slip || time == tick.time;
+    if (!slip) stray++;
+  }
+  bench.check(stray == 0, "bad samples outside overflow slips", stray);
+  bench.check(static_cast<int>(bench.slip_count(0)) == overflows, "SLIPS against overflow events");
+  bench.check_slip_events();
+  return finish(bench);
+}
+
+// EV_FE_DOWN carries the T of the band's first bad sample.
+void check_down_time(Bench& bench, int band) {
+  for (const Event& event : bench.events) {
+    if (event.code != kEvFeDown || static_cast<int>(event.args[0]) != band) continue;
+    const Tick* at = nullptr;
+    const Tick* before = nullptr;
+    for (const Tick& tick : bench.tick_log[band]) {
+      if (tick.time == event.sample) at = &tick;
+      if (tick.time + 1 == event.sample) before = &tick;
+    }
+    bench.check(at != nullptr && at->level.bad, "EV_FE_DOWN sample is bad", event.sample);
+    bench.check(before != nullptr && before->from_fifo && !before->level.bad,
+                "sample before EV_FE_DOWN is a good one", event.sample);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1835,6 +1988,11 @@ int main(int argc, char** argv) {
       {"sample_reset_stream", sample_reset_stream},
       {"enable_no_slip", enable_no_slip},
       {"stop_while_priming", stop_while_priming},
+      {"stall_fast_1", stall_fast_1},
+      {"stall_fast_8", stall_fast_8},
+      {"stall_fast_20", stall_fast_20},
+      {"stall_eight_phases", stall_eight_phases},
+      {"drop_on_full", drop_on_full},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;

@@ -53,6 +53,7 @@ module mls_fe_tb
     output logic [        1:0] o_primed,
     output logic [        1:0] o_band_slip,
     output logic [        1:0] o_down,
+    output logic [        9:0] o_fill,         // five bits per band
 
     // COUNTS
     output logic [ 63:0] o_slip_count,
@@ -265,6 +266,7 @@ module mls_fe_tb
   };
   assign o_band_slip = {band_slip[1], band_slip[0]};
   assign o_down = {fe_down[1], fe_down[0]};
+  assign o_fill = {fe_fill[1], fe_fill[0]};
   assign o_slip_count = {slip_count[1], slip_count[0]};
   assign o_sample_count = {fe_sample_count[1], fe_sample_count[0]};
   assign o_sat_count = {fe_sat_count[1], fe_sat_count[0]};

@@ -5,6 +5,7 @@ root=$(cd "$here/../../.." && pwd)
 build=${TEST_BUILD:-${TMPDIR:-/tmp}/mls_fe_tb}
 jobs=${JOBS:-2}
 seed=${SEED:-1}
+source "$root/dv/cover/unit.sh" "$build" mls_fe_tb mls_snap_sched_tb
 sources=(
   "$root/rtl/pkg/mls_pkg.sv"
   "$root/rtl/common/mls_sync.sv"
@@ -29,7 +30,7 @@ for config in "4 8" "2 32"; do
   channels=$2
   dir="$build/w${width}_c${channels}"
   mkdir -p "$dir"
-  if ! verilator --cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique \
+  if ! verilator "${cover_args[@]}" --cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module mls_fe_tb \
       -GSAMPLE_WIDTH="$width" -GCHANNELS="$channels" \
       -CFLAGS "-O2 -std=c++17 -DSAMPLE_WIDTH=$width -DCHANNELS=$channels" \
@@ -51,7 +52,7 @@ done
 # Snapshot schedule across the 2^32 boundary of the sample time
 dir="$build/schedule"
 mkdir -p "$dir"
-if ! verilator --binary --timing -j "$jobs" --assert -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator "${cover_args[@]}" --binary --timing -j "$jobs" --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module mls_snap_sched_tb --Mdir "$dir" -o schedule_test \
     "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/common/mls_ram_1r1w.sv" \
     "$root/rtl/macros/fakeregfile_32x46.sv" "$root/rtl/macros/fakeregfile_64x64.sv" \
@@ -61,7 +62,7 @@ if ! verilator --binary --timing -j "$jobs" --assert -Wno-fatal -Wno-lint -Wno-s
   echo "build schedule failed"
   failed=$((failed + 1))
 else
-  "$dir/schedule_test" +verilator+seed+"$seed" | tee "$dir/run.log"
+  "$dir/schedule_test" +verilator+seed+"$seed" +verilator+coverage+file+"$dir/coverage.dat" | tee "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS' "$dir/run.log")))
   failed=$((failed + $(grep -c '^FAIL' "$dir/run.log")))
   if ! grep -q 'passed, .* failed' "$dir/run.log"; then

@@ -2,6 +2,7 @@
 set -u
 REPO=$(cd "$(dirname "$0")/../../.." && pwd)
 BUILD_DIR=${BUILD_DIR:-${TMPDIR:-/tmp}/mls_fft_tb}
+source "$REPO/dv/cover/unit.sh" "$BUILD_DIR" tb_fft_top tb_bank_conflict
 SIZES=${SIZES:-"1024 2048 4096 16384"}
 JOBS=${JOBS:-4}
 TB="$REPO/dv/tb/fft"
@@ -41,24 +42,43 @@ else
 fi
 
 # ENGINE AT EACH SIZE
-for points in $SIZES; do
-  dir="$BUILD_DIR/n$points"
+# The sizes build and run side by side, each writing its failures to its own folder. Only the
+# fast code is optimized, and the model is split into files that compile in parallel.
+one_size() {
+  local points=$1 dir="$BUILD_DIR/n$1"
   mkdir -p "$dir"
-  if ! verilator --cc --exe --build --assert -O2 -j "$JOBS" --top-module tb_fft_top -GFFT_POINTS="$points" \
-      -Mdir "$dir/obj" -o tb_fft -CFLAGS "-O2 -std=c++17" $RTL "$TB/tb_fft_top.sv" "$TB/tb_fft.cpp" > "$dir/build.log" 2>&1; then
+  rm -f "$dir/failed"
+  if ! verilator "${cover_args[@]}" --cc --exe --build --assert -O2 -j "$JOBS" --top-module tb_fft_top -GFFT_POINTS="$points" \
+      --output-split 20000 --output-split-cfuncs 1000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+      -Mdir "$dir/obj" -o tb_fft -CFLAGS "-std=c++17" $RTL "$TB/tb_fft_top.sv" "$TB/tb_fft.cpp" > "$dir/build.log" 2>&1; then
     echo "FAIL N=$points build, see $dir/build.log"
-    failed=$((failed + 1))
-    continue
+    echo 1 > "$dir/failed"
+    return
   fi
-  python3 "$TB/fft_ref.py" gen --points "$points" --dir "$dir/vectors" --seed "$((points + ${SEED:-0}))" || { failed=$((failed + 1)); continue; }
+  python3 "$TB/fft_ref.py" gen --points "$points" --dir "$dir/vectors" --seed "$((points + ${SEED:-0}))" || { echo 1 > "$dir/failed"; return; }
   "$dir/obj/tb_fft" --points "$points" --plan "$dir/vectors/plan.txt" --log "$dir/stream.log" > "$dir/sim.log" 2>&1
   sim_status=$?
   if [[ $sim_status -ne 0 ]]; then
     echo "FAIL N=$points simulation exit $sim_status, see $dir/sim.log"
-    failed=$((failed + 1))
+    echo 1 > "$dir/failed"
   fi
-  python3 "$TB/fft_ref.py" check --points "$points" --dir "$dir/vectors" --log "$dir/stream.log" | tee "$dir/check.log"
-  count "$dir/check.log"
+  python3 "$TB/fft_ref.py" check --points "$points" --dir "$dir/vectors" --log "$dir/stream.log" > "$dir/check.log"
+}
+
+for points in $SIZES; do
+  mkdir -p "$BUILD_DIR/n$points"
+  rm -f "$BUILD_DIR/n$points/check.log"
+  one_size "$points" > "$BUILD_DIR/n$points/size.log" 2>&1 &
+done
+wait
+for points in $SIZES; do
+  dir="$BUILD_DIR/n$points"
+  cat "$dir/size.log"
+  [[ -f "$dir/failed" ]] && failed=$((failed + 1))
+  if [[ -f "$dir/check.log" ]]; then
+    cat "$dir/check.log"
+    count "$dir/check.log"
+  fi
 done
 
 echo "$passed passed, $failed failed"

@@ -3,6 +3,7 @@ set -euo pipefail
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 build="${TEST_BUILD:-${TMPDIR:-/tmp}/mls_tb_host}"
+source "$root/dv/cover/unit.sh" "$build" tb_host
 rtl="$root/rtl"
 total_passed=0
 total_failed=0
@@ -11,7 +12,7 @@ total_failed=0
 for channels in 4 6; do
   out="$build/ch$channels"
   mkdir -p "$out"
-  if ! verilator --cc --exe --build --assert --x-assign unique --x-initial unique -j "${JOBS:-2}" \
+  if ! verilator "${cover_args[@]}" --cc --exe --build --assert --x-assign unique --x-initial unique -j "${JOBS:-2}" \
     -Wno-fatal -Wno-lint -Wno-style -GCHANNELS="$channels" \
     -CFLAGS "-O1 -std=c++17 -I$root/sw -DTB_CHANNELS=$channels" --top-module tb_host -Mdir "$out" \
     "$rtl/pkg/mls_pkg.sv" "$rtl/pkg/mls_axi_pkg.sv" "$rtl/host/mls_host_pkg.sv" \

@@ -819,15 +819,26 @@ bool test_job_queue(Bench& bench) {
   Checker check;
   std::vector<std::vector<uint32_t>> pushed;
   bench.dut_->i_job_ready = 0;
-  for (int j = 0; j < 8; j++) {
+  // A push whose channel field is not below the build's channel count is refused.
+  uint32_t last_word0 = 0;
+  unsigned refused = 0;
+  while (pushed.size() < 8) {
     uint32_t words[8];
     for (int w = 0; w < 8; w++) {
       words[w] = uint32_t(bench.rng_());
       check.eq(bench.write(0x200 + 4 * w, words[w]), 0, "JOB_W write");
     }
-    check.eq(bench.write(0x220, 1), 0, "JOB_PUSH with room");
-    pushed.push_back(expected_job(words));
+    last_word0 = words[0];
+    const bool bad = int((words[0] >> 8) & 0x1F) >= kChannels;
+    check.eq(bench.write(0x220, 1), bad ? 2 : 0, bad ? "JOB_PUSH of a channel past the build" : "JOB_PUSH with room");
+    if (bad) {
+      refused++;
+      check.eq<uint32_t>(bench.rd(0x224) & 0xF, uint32_t(pushed.size()), "refused push enqueued nothing");
+    } else {
+      pushed.push_back(expected_job(words));
+    }
   }
+  check(refused > 0, "a push past the channel count was drawn");
   check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "JOB_STATUS holds 8");
   check.eq(bench.write(0x220, 1), 2, "JOB_PUSH into a full queue is SLVERR");
   check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "full push enqueued nothing");
@@ -846,6 +857,7 @@ bool test_job_queue(Bench& bench) {
   }
   bench.tick();
   check(!bench.dut_->o_job_valid, "queue empty after eight pops");
+  check.eq(bench.write(0x200, last_word0 & ~0x1F00u), 0, "JOB_W0 for channel 0");
   for (int j = 0; j < 3; j++) bench.write(0x220, 1);
   check.eq<uint32_t>(bench.rd(0x224) & 0xF, 3, "three queued");
   check.eq(bench.write(0x228, 1), 0, "flush");

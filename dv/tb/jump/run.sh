@@ -4,6 +4,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${BUILD_DIR:-/tmp/jump/tb}
+source "$root/dv/cover/unit.sh" "$build" mls_lfsr_jump
 seeds=${SEEDS:-"1 2 3"}
 rounds=${ROUNDS:-300}
 bound=$(sed -n 's/.*JUMP_LATENCY_MAX = \([0-9]*\);.*/\1/p' "$root/rtl/pkg/mls_pkg.sv")
@@ -13,7 +14,7 @@ if [ -z "$bound" ]; then
 fi
 
 mkdir -p "$build/obj"
-if ! verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+if ! verilator "${cover_args[@]}" --cc --exe --build -j 2 --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
     --top-module mls_lfsr_jump \
     -CFLAGS "-O2 -std=c++17 -DJUMP_LATENCY_MAX=$bound" --Mdir "$build/obj" -o tb_jump \
     "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/common/mls_ram_1p.sv" \

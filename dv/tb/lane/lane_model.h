@@ -64,7 +64,7 @@ struct Dump {
   int slot = 0;
   uint64_t sample = 0;
   int64_t acc[kAccs] = {};
-  bool bad = false, parity = false, reload = false, saturated = false;
+  bool bad = false, fe_fault = false, parity = false, reload = false, saturated = false;
   Phase phase;
   Status status;
 };
@@ -404,6 +404,7 @@ class Lane {
       d.sample = t;
       for (int k = 0; k < kAccs; k++) d.acc[k] = c.acc[k];
       d.bad = c.bad || c.parity || c.reload;
+      d.fe_fault = c.bad;
       d.parity = c.parity;
       d.reload = c.reload;
       d.saturated = c.saturated;

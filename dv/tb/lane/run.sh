@@ -5,6 +5,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${BUILD_DIR:-/tmp/lane/tb}
 seed=${SEED:-1}
+source "$root/dv/cover/unit.sh" "$build"
 samples=${SAMPLES:-70000}
 sources=(
   "$root/rtl/pkg/mls_pkg.sv"
@@ -24,6 +25,7 @@ sources=(
   "$root/rtl/track/mls_lane_acc.sv"
   "$root/rtl/track/mls_lane_fifo.sv"
   "$root/rtl/track/mls_lane_writeback.sv"
+  "$root/rtl/track/mls_lane_back.sv"
   "$root/rtl/track/mls_lane_control.sv"
   "$root/rtl/track/mls_lane.sv"
 )
@@ -43,7 +45,7 @@ for config in "1 8" "0 16"; do
   dir="$build/lane${lane}_s${slots}"
   # The generated makefile also searches the parent of its folder for objects, so that parent holds none.
   mkdir -p "$dir/obj"
-  if ! verilator --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
+  if ! verilator "${cover_args[@]}" --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module mls_lane \
       -GLANE="$lane" -GSLOTS_USED="$slots" -GCODE_CHIPS=1023 -GACC_WIDTH=24 -GCODE_READERS=3 \
       -CFLAGS "-O2 -std=c++17 -I$here -DLANE=$lane -DSLOTS_USED=$slots -DCODE_CHIPS=1023 -DACC_WIDTH=24 -DL2C_STEP_LEAD=$lead" \
@@ -54,7 +56,7 @@ for config in "1 8" "0 16"; do
     continue
   fi
   echo "lane $lane, $slots slots"
-  "$dir/obj/tb_lane" "$seed" "$samples" +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$dir/run.log"
+  COVERAGE_FILE="${DV_COVERAGE_DIR:-$dir}/lane${lane}_s${slots}.dat" "$dir/obj/tb_lane" "$seed" "$samples" +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS' "$dir/run.log")))
   failed=$((failed + $(grep -c '^FAIL' "$dir/run.log")))
   if ! grep -q 'passed, .* failed' "$dir/run.log"; then

@@ -80,7 +80,7 @@ const Layout kPhase{{{"carr_cycles", 32}, {"carr_frac", 32}, {"carr_rate", 32}, 
 const Layout kStatus{{{"state", 3}, {"slip", 1}, {"sync", 1}, {"sec_invert", 1}}};
 const Layout kUpd{{{"apply", 64}, {"set_rates", 1}, {"carr_rate", 32}, {"code_rate", 32}, {"step", 1},
                    {"step_sixteenths", 8}, {"load", 1}, {"phase", 292}, {"status", 6}}};
-const Layout kDump{{{"channel", 5}, {"sample", 64}, {"acc", 384}, {"bad", 1}, {"parity", 1}, {"reload", 1},
+const Layout kDump{{{"channel", 5}, {"sample", 64}, {"acc", 384}, {"fe_fault", 1}, {"parity", 1}, {"reload", 1},
                     {"saturated", 1},
                     {"phase", 292}, {"status", 6}}};
 const Layout kSnap{{{"channel", 5}, {"epoch", 16}, {"chip", 15}, {"chip_frac", 16}, {"carr_cycles", 32},
@@ -207,6 +207,13 @@ class Bench {
   int sync_shift = 0;
   uint32_t parity_word = 10;
   int reload_state = 0;  // 0 planted, 1 requested, 2 rewritten, 3 done
+  // The reload is reported in the first sample of an integration, so that sample alone sets the
+  // flag of its dump. Lane 0 reports it before the parity slot's write-back in the frame, lane 1
+  // after it.
+  static constexpr int kReloadDoneCycle = kLane == 0 ? 2 : 21;
+  uint64_t rewrite_at = 0;
+  uint64_t parity_dump_at = 0;
+  bool reload_bad_sent = false;  // one bad sample on the parity slot's band while its reload is pending
   uint64_t reload_request_sample = 0;
   std::vector<uint64_t> boundary_log;
   std::vector<uint64_t> dump_log;
@@ -254,6 +261,10 @@ class Bench {
     }
     // a full-scale constant L2 stream drives the saturation channel
     if (constant_l2) samples[1] = {15, 15, false};
+    if (reload_state == 1 && !reload_bad_sent) {
+      samples[model.ch[parity_slot].cfg.band] = {0, 0, true};
+      reload_bad_sent = true;
+    }
     uint32_t bus = 0;
     for (int b = 0; b < 2; b++) {
       uint32_t field = ((samples[b].i & 31u) << 6) | ((samples[b].q & 31u) << 1) | (samples[b].bad ? 1u : 0u);
@@ -382,14 +393,14 @@ class Bench {
       int64_t v = static_cast<int32_t>(get(w, kDump.lsb("acc") + 32 * k, 32));
       ok = ok && v == d.acc[k];
     }
-    ok = ok && get(w, kDump.lsb("bad"), 1) == d.bad && get(w, kDump.lsb("parity"), 1) == d.parity &&
+    ok = ok && get(w, kDump.lsb("fe_fault"), 1) == d.fe_fault && get(w, kDump.lsb("parity"), 1) == d.parity &&
          get(w, kDump.lsb("reload"), 1) == d.reload && get(w, kDump.lsb("saturated"), 1) == d.saturated;
     ok = ok && same_phase(get_phase(w, kDump.lsb("phase")), d.phase);
     ok = ok && get(w, kDump.lsb("status"), 6) == pack_status(d.status);
     check("dump records").hits++;
     if (!ok) {
-      std::printf("  slot %d sample %llu/%llu bad %d/%d parity %d/%d reload %d/%d P %d/%lld\n", slot,
-                  (unsigned long long)sample, (unsigned long long)d.sample, (int)get(w, kDump.lsb("bad"), 1), d.bad,
+      std::printf("  slot %d sample %llu/%llu front-end fault %d/%d parity %d/%d reload %d/%d P %d/%lld\n", slot,
+                  (unsigned long long)sample, (unsigned long long)d.sample, (int)get(w, kDump.lsb("fe_fault"), 1), d.fe_fault,
                   (int)get(w, kDump.lsb("parity"), 1), d.parity, (int)get(w, kDump.lsb("reload"), 1), d.reload,
                   (int)(int32_t)get(w, kDump.lsb("acc") + 64, 32), (long long)d.acc[2]);
       Phase got = get_phase(w, kDump.lsb("phase"));
@@ -406,6 +417,7 @@ class Bench {
     if (d.saturated) check("accumulator saturation").hits++;
     if (slot == parity_slot && d.bad && d.reload && !d.parity && reload_state >= 1) check("dumps bad during reload").hits++;
     if (slot == parity_slot && reload_state == 3 && !d.bad) check("dumps good after reload").hits++;
+    if (slot == parity_slot && d.fe_fault && d.reload) check("front-end fault beside a pending reload").hits++;
     if (crowded) return;
     // the next update, as the loop engine would post it
     Update u;
@@ -503,7 +515,8 @@ class Bench {
       updates.pop_front();
       write_update(u.first, u.second);
     }
-    if (frame_cycle == 21 && reload_state == 2 && writes.empty()) {
+    if (frame_cycle == kReloadDoneCycle && reload_state == 2 && writes.empty() && parity_dump_at > rewrite_at &&
+        t == parity_dump_at + 1) {
       dut->i_reload_done = 1;
       dut->i_reload_slot = parity_slot;
       dut->i_reload_ok = 1;
@@ -608,6 +621,8 @@ class Bench {
     frame_cycle = 0;
     new_sample();
     model.process(t, samples, band_slip, snap);
+    if (!model.dumps.empty() && model.dumps.back().slot == parity_slot && model.dumps.back().sample == t)
+      parity_dump_at = t;
     for (frame_cycle = 0; frame_cycle < kFrame; frame_cycle++) cycle();
     t++;
   }
@@ -868,12 +883,14 @@ int main(int argc, char** argv) {
     // L2C code steps across the CM period end and the CL reload, and loads at any CL position
     if (b.t > late_load_at + 100) b.l2c_directed();
 
-    // Rewrite the corrupt word near the end of the following word, past the dump at chip 372, so the
-    // reload spans a dump boundary and the next integration holds no zeroed chip.
+    // Rewrite the corrupt word just before the dump at chip 372 and report the reload in the first
+    // sample after that dump, so the reload spans a dump boundary and the next integration holds no
+    // zeroed chip.
     uint32_t chip = b.model.ch[b.parity_slot].ph.chip;
-    if (b.reload_state == 1 && chip >= 32 * (b.parity_word + 1) + 28 && chip < 32 * (b.parity_word + 2)) {
+    if (b.reload_state == 1 && chip >= 32 * (b.parity_word + 1) + 16 && chip < 32 * (b.parity_word + 1) + 20) {
       b.writes.push_back({b.parity_slot, static_cast<int>(b.parity_word), b.good_word, false});
       b.reload_state = 2;
+      b.rewrite_at = b.t;
     }
     b.run_frame();
   }

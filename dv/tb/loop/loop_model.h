@@ -51,7 +51,7 @@ struct Dump {
   unsigned channel = 0;
   uint64_t sample = 0;
   int32_t acc[12] = {};
-  bool bad = false, parity = false, reload = false, saturated = false;
+  bool fe_fault = false, parity = false, reload = false, saturated = false;
   uint32_t ph_carr = 0, ph_code = 0, ph_chip = 0, ph_frac = 0;
   unsigned ph_sec = 0;
   bool status_sync = false, status_invert = false;  // as the lane applied them
@@ -530,8 +530,8 @@ struct Model {
                                mul_word(dll, p.dll_k0, 32));
 
     // C/N0
-    const bool good = !d.bad && !d.parity && !d.reload;
-    const bool faulted = d.bad && !d.parity && !d.reload;
+    const bool good = !d.fe_fault && !d.parity && !d.reload;
+    const bool faulted = d.fe_fault;
     const unsigned n = lock.cn0_log2;
     const uint64_t sm = ch.sum_mag + static_cast<uint64_t>(m);
     const uint64_t sp = ch.sum_pow + static_cast<uint64_t>(mul_wide(m, m, 8));
@@ -745,9 +745,9 @@ struct Model {
       updates[d.channel].push_back(u);
     }
     Record r;
-    r.beat[0] = 0x02 | (uint64_t(d.channel) << 8) | (uint64_t(next) << 16) | (uint64_t(d.bad) << 24) |
+    r.beat[0] = 0x02 | (uint64_t(d.channel) << 8) | (uint64_t(next) << 16) | (uint64_t(d.fe_fault || d.parity || d.reload) << 24) |
                 (uint64_t(d.parity) << 25) | (uint64_t(d.saturated) << 26) | (uint64_t(d.status_sync) << 27) |
-                (uint64_t(d.reload) << 28);
+                (uint64_t(d.reload) << 28) | (uint64_t(d.fe_fault) << 29);
     r.beat[1] = d.sample;
     for (int arm = 0; arm < 6; arm++) {
       r.beat[2 + arm] = uint64_t(uint32_t(d.acc[arm])) | (uint64_t(uint32_t(d.acc[arm + 6])) << 32);

@@ -4,6 +4,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${TEST_BUILD:-/tmp/loop/tb}
+source "$root/dv/cover/unit.sh" "$build" tb_loop
 sources=(
   "$root/rtl/pkg/mls_pkg.sv"
   "$root/rtl/track/mls_loop_pkg.sv"
@@ -25,6 +26,7 @@ sources=(
   "$root/rtl/track/mls_loop_parity.sv"
   "$root/rtl/track/mls_loop_post.sv"
   "$root/rtl/track/mls_loop_word.sv"
+  "$root/rtl/track/mls_loop_seq.sv"
   "$root/rtl/track/mls_loop.sv"
   "$here/tb_loop.sv"
 )
@@ -34,7 +36,7 @@ failed=0
 for channels in 32 8; do
   dir="$build/c$channels"
   mkdir -p "$dir"
-  if ! verilator --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
+  if ! verilator "${cover_args[@]}" --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module tb_loop -GCHANNELS="$channels" \
       -CFLAGS "-O2 -std=c++17 -DCHANNELS=$channels -I$here" \
       --Mdir "$dir" -o tb_loop "${sources[@]}" "$here/tb_loop.cpp" > "$dir/build.log" 2>&1; then

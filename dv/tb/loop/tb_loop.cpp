@@ -98,7 +98,7 @@ struct Harness {
         top->i_dump_channel[lane] = d.channel;
         top->i_dump_sample[lane] = d.sample;
         for (int k = 0; k < 12; k++) top->i_dump_acc[lane][k] = uint32_t(d.acc[k]);
-        top->i_dump_bad[lane] = d.bad;
+        top->i_dump_fe_fault[lane] = d.fe_fault;
         top->i_dump_parity[lane] = d.parity;
         top->i_dump_reload[lane] = d.reload;
         top->i_dump_saturated[lane] = d.saturated;
@@ -776,7 +776,7 @@ void test_tracking(Harness &h, std::mt19937_64 &rng) {
       }
       Dump d = make_dump(c, sample, s, rng);
       // Bad dumps two apart meet every position of the C/N0 window.
-      if ((k == 12 || k == 16) && c == kBadChannel) d.bad = true;
+      if ((k == 12 || k == 16) && c == kBadChannel) d.fe_fault = true;
       if ((k == 14 || k == 18) && c == kBadChannel) d.parity = true;
       if (k == 20 && c == kSaturatedChannel) d.saturated = true;
       if (k == 22 && c == kExtremeChannel) {
@@ -963,7 +963,7 @@ void test_recovery(Harness &h, std::mt19937_64 &rng) {
       if (i == kAnswered) strong = r < 10 || r >= 19;
       sig[i].amp = strong ? 3000.0 : 40.0;
       Dump d = make_dump(chans[i], base + r * period + i, sig[i], rng);
-      if (i == kSilent && r == 15) d.bad = true;  // a bad dump still counts toward the window
+      if (i == kSilent && r == 15) d.fe_fault = true;  // a bad dump still counts toward the window
       h.push(d);
     }
     h.drain();
@@ -1505,19 +1505,35 @@ void test_loads(Harness &h, std::mt19937_64 &rng) {
     feed({held}, 6, 3000.0);
     h.check(h.model.chan[held].state == TRACK, "the held channel tracks again");
     d = make_dump(held, sample + held, sig[held], rng);
-    d.bad = true;
     d.reload = true;
     h.push(d);
     sample += 40;
     d = make_dump(held, sample + held, sig[held], rng);
-    d.bad = true;
     d.parity = true;
     h.push(d);
     sample += 40;
     h.drain();
     h.check(h.model.chan[held].state == TRACK, "reload and parity dumps keep the channel in TRACK");
     const Record &r = h.model.records[held][h.model.records[held].size() - 2];
-    h.check(((r.beat[0] >> 28) & 1) == 1, "the reload flag is in the correlator record");
+    h.check(((r.beat[0] >> 28) & 1) == 1 && ((r.beat[0] >> 24) & 1) == 1 && ((r.beat[0] >> 29) & 1) == 0,
+            "the reload flag is in the correlator record");
+  }
+
+  // A front-end fault in a dump that also holds a code fault still takes the channel to PULL_IN.
+  for (int cause = 0; cause < 2; cause++) {
+    feed({held}, 6, 3000.0);
+    h.check(h.model.chan[held].state == TRACK, "the held channel tracks before the mixed fault");
+    Dump d = make_dump(held, sample + held, sig[held], rng);
+    d.fe_fault = true;
+    d.reload = (cause == 0);
+    d.parity = (cause == 1);
+    h.push(d);
+    sample += 40;
+    h.drain();
+    h.check(h.model.chan[held].state == PULL_IN, "a front-end fault with a code fault leaves TRACK for PULL_IN");
+    const Record &r = h.model.records[held].back();
+    h.check(((r.beat[0] >> 29) & 1) == 1 && ((r.beat[0] >> 24) & 1) == 1 && ((r.beat[0] >> 16) & 7) == PULL_IN,
+            "the mixed dump's record shows the front-end fault and PULL_IN");
   }
 
   // A reacquisition load refused again and again: the REACQ time-out runs on and the episode

@@ -32,7 +32,7 @@ module tb_loop
     input  logic [ 4:0] i_dump_channel  [LANES],
     input  logic [63:0] i_dump_sample   [LANES],
     input  logic [31:0] i_dump_acc      [LANES][ACCS],
-    input  logic        i_dump_bad      [LANES],
+    input  logic        i_dump_fe_fault [LANES],
     input  logic        i_dump_parity   [LANES],
     input  logic        i_dump_reload   [LANES],
     input  logic        i_dump_saturated[LANES],
@@ -198,7 +198,7 @@ module tb_loop
       dump[lane]                   = '0;
       dump[lane].channel           = i_dump_channel[lane];
       dump[lane].sample            = i_dump_sample[lane];
-      dump[lane].bad               = i_dump_bad[lane];
+      dump[lane].fe_fault          = i_dump_fe_fault[lane];
       dump[lane].parity            = i_dump_parity[lane];
       dump[lane].reload            = i_dump_reload[lane];
       dump[lane].saturated         = i_dump_saturated[lane];

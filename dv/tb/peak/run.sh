@@ -4,6 +4,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${BUILD_DIR:-$(mktemp -d)}
+source "$root/dv/cover/unit.sh" "$build" tb_peak
 seeds=${SEEDS:-"1 2 3 4"}
 passed=0
 failed=0
@@ -11,7 +12,7 @@ failed=0
 for points in 1024 2048; do
   dir="$build/peak_$points"
   mkdir -p "$dir"
-  if ! verilator --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --assert \
+  if ! verilator "${cover_args[@]}" --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --assert \
       -GFFT_POINTS=$points --top-module tb_peak -Mdir "$dir/obj" -o sim \
       "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_acq_pkg.sv" "$root/rtl/acq/mls_peak_list.sv" \
       "$root/rtl/acq/mls_peak_merge.sv" "$root/rtl/acq/mls_peak.sv" \

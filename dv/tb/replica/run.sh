@@ -4,6 +4,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${TEST_BUILD:-$(mktemp -d)}
+source "$root/dv/cover/unit.sh" "$build" tb_replica
 passed=0
 failed=0
 
@@ -12,7 +13,7 @@ build_sim() {
   local dir="$build/replica_$points"
   if [ ! -x "$dir/obj/sim" ]; then
     mkdir -p "$dir"
-    if ! verilator --binary --timing -j 2 -Wall -Wno-fatal --assert \
+    if ! verilator "${cover_args[@]}" --binary --timing -j 2 -Wall -Wno-fatal --assert \
         -GFFT_POINTS="$points" --top-module tb_replica -Mdir "$dir/obj" -o sim \
         "$root/rtl/lint/waivers.vlt" "$root/rtl/pkg/mls_pkg.sv" "$root/rtl/acq/mls_acq_pkg.sv" \
         "$root"/rtl/macros/fakeram*.sv "$root/rtl/common/mls_ram_1p.sv" \
@@ -72,9 +73,10 @@ for case in "${cases[@]}"; do
     failed=$((failed + 1))
     continue
   fi
-  if python3 "$here/check_replica.py" --sim "$build/replica_$points/obj/sim" \
+  # The simulator writes coverage.dat into its working folder.
+  if (cd "$build" && python3 "$here/check_replica.py" --sim "$build/replica_$points/obj/sim" \
       --work "$build/replica_$points" --signal "$signal" --points "$points" \
-      --dwell "$dwell" --seed "$seed" "$@"; then
+      --dwell "$dwell" --seed "$seed" "$@"); then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))

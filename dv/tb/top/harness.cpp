@@ -191,7 +191,10 @@ void Harness::half_step(bool core_high) {
     if (position_[band] == 0) {
       period_start[band] = true;
       skipped_[band] = stopped_[band];
-      if (record_edges_[band] && !skipped_[band]) edges_[band].push_back(FeEdge{cycle_, fe[band].offered() - 1});
+      if (record_edges_[band] && !skipped_[band]) {
+        const uint64_t half = core_high ? 2 * cycle_ : 2 * cycle_ - 1;
+        edges_[band].push_back(FeEdge{cycle_, fe[band].offered() - 1, half});
+      }
     }
     level[band] = position_[band] < length_[band] / 2 && !skipped_[band];
   }

@@ -35,6 +35,7 @@ struct FeSample {
 struct FeEdge {
   uint64_t cycle = 0;
   uint64_t offered = 0;
+  uint64_t half = 0;  // half core cycles, core edge e at 2e
 };
 
 // A stretch of sample periods, counted in stream samples after the lead-in.

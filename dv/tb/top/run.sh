@@ -30,10 +30,8 @@ build() {
 scenarios() {
   mkdir -p "$out/cases"
   for case_file in "$root"/dv/tests/cases/*.json; do
-    local name
-    name="$(basename "$case_file" .json)"
-    python3 "$root/dv/scripts/scenario.py" "$case_file" "$out/cases/$name" --seed 1 || return 1
-  done
+    echo "$case_file $out/cases/$(basename "$case_file" .json)"
+  done | xargs -P "$(nproc)" -L 1 sh -c 'python3 "$0" "$1" "$2" --seed 1' "$root/dv/scripts/scenario.py"
 }
 
 run_one() {
@@ -44,11 +42,23 @@ run_one() {
     return 1
   fi
   mkdir -p "$out/coverage"
+  local start=$SECONDS
   DV_COVERAGE_FILE="$out/coverage/$1_$3_$2.dat" "$out/build_$name/Vtb" "$test" "$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" > "$log" 2>&1
   local status=$?
+  echo "$test $seed $name $((SECONDS - start))" >> "$out/times.txt"
   tail -n 1 "$log"
   return $status
+}
+
+# The list, longest test first: seconds from times.txt, else the typical time of the test's build.
+ordered() {
+  awk 'BEGIN { typical["default"] = 600; typical["r16k"] = 400; typical["c32"] = 400; typical["l10k"] = 300
+               typical["c12"] = 200; typical["r4k"] = 200; typical["r2k"] = 150; typical["r1k"] = 120 }
+       FILENAME == ARGV[1] { if (!/^#/ && NF >= 4) seconds[$1 " " $2 " " $3] = $4; next }
+       !/^#/ && NF { key = $1 " " $2 " " $3
+                     print ((key in seconds) ? seconds[key] : typical[$3]) "\t" $0 }' "$here/times.txt" "$list" |
+    sort -t "$(printf '\t')" -k 1,1nr -s | cut -f 2-
 }
 
 # --build NAME only builds the testbench of one build.
@@ -69,37 +79,50 @@ if [ $# -ge 2 ]; then
   exit $?
 fi
 
-# Model self-tests, then every listed top-level test.
+# Model self-tests beside the builds, then every listed top-level test.
 passed=0
 failed=0
 mkdir -p "$out/model"
-if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.cpp "$root"/dv/model/scenario_io.cpp; then
-  for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
-      "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c" "l2c l2c_track" \
-      "cl l2c_cl 1024"; do
-    set -- $check
-    case "$1" in
-      self) "$out/model/model_test" ;;
-      fft) python3 "$root/dv/model/check_fft.py" "$out/model/model_test" "$out/model" ;;
-      acq) "$out/model/model_test" acq "$out/cases/$2" "$3" | tail -n 1 ;;
-      lane) "$out/model/model_test" lane "$out/cases/$2" | tail -n 1 ;;
-      track) "$out/model/model_test" track "$out/cases/$2" | tail -n 1 ;;
-      l2c) "$out/model/model_test" l2c "$out/cases/$2" | tail -n 1 ;;
-      cl) "$out/model/model_test" cl "$out/cases/$2" "$3" | tail -n 1 ;;
-    esac
-    if [ "${PIPESTATUS[0]}" -eq 0 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); echo "FAIL model $check"; fi
-  done
-else
-  failed=$((failed + 1))
-  echo "FAIL model build"
-fi
-
-# Builds one after another, each on DV_JOBS compiler jobs, then the tests on TEST_JOBS processes.
-for name in $(awk '!/^#/ && NF {print $3}' "$list" | sort -u); do
-  if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$name/Vtb" ]; then
-    build "$name" || echo "build $name failed, see $out/build_$name/build.log"
+rm -f "$out/model/counts"
+model_checks() {
+  if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.cpp "$root"/dv/model/scenario_io.cpp; then
+    for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
+        "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c" "l2c l2c_track" \
+        "cl l2c_cl 1024"; do
+      set -- $check
+      case "$1" in
+        self) "$out/model/model_test" ;;
+        fft) python3 "$root/dv/model/check_fft.py" "$out/model/model_test" "$out/model" ;;
+        acq) "$out/model/model_test" acq "$out/cases/$2" "$3" | tail -n 1 ;;
+        lane) "$out/model/model_test" lane "$out/cases/$2" | tail -n 1 ;;
+        track) "$out/model/model_test" track "$out/cases/$2" | tail -n 1 ;;
+        l2c) "$out/model/model_test" l2c "$out/cases/$2" | tail -n 1 ;;
+        cl) "$out/model/model_test" cl "$out/cases/$2" "$3" | tail -n 1 ;;
+      esac
+      if [ "${PIPESTATUS[0]}" -eq 0 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); echo "FAIL model $check"; fi
+    done
+  else
+    failed=$((failed + 1))
+    echo "FAIL model build"
   fi
-done
+  echo "$passed $failed" > "$out/model/counts"
+}
+model_checks > "$out/model/log.txt" 2>&1 &
+model_pid=$!
+
+# Every build once, DV_BUILDS at a time on DV_JOBS compiler jobs each, largest first.
+build_missing() {
+  if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$1/Vtb" ]; then
+    build "$1" || echo "build $1 failed, see $out/build_$1/build.log"
+  fi
+}
+export -f build build_missing
+export root here out
+ordered | awk '!seen[$3]++ {print $3}' |
+  DV_JOBS="${DV_JOBS:-2}" xargs -P "${DV_BUILDS:-$(( ($(nproc) + 1) / 2 ))}" -I {} bash -c 'build_missing {}'
+wait "$model_pid"
+cat "$out/model/log.txt"
+read -r passed failed < "$out/model/counts" || { passed=0; failed=1; }
 
 run_listed() {
   local test="$1" seed="$2" name="$3" flag="${4:-}" verdict
@@ -115,9 +138,9 @@ run_listed() {
 }
 export -f run_one run_listed
 export out
-rm -rf "$out/results"
+rm -rf "$out/results" "$out/times.txt" "$out/coverage"
 mkdir -p "$out/results"
-awk '!/^#/ && NF' "$list" | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_listed "$@"' _
+ordered | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_listed "$@"' _
 
 expected=$(awk '!/^#/ && NF' "$list" | wc -l)
 seen=$(find "$out/results" -type f | wc -l)

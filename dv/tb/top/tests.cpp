@@ -164,6 +164,52 @@ void test_job_queue_full(Harness& h) {
   h.expect_eq(h.lite_read_ok(kJobStatus), 0, "abort ends the running job");
 }
 
+// A job naming a channel past CHANNELS is refused like a push into a full queue, and the
+// register model gives the outcome of every push.
+void test_job_channel_range(Harness& h) {
+  mls::ChannelConfig config;
+  config.signal = 1;
+  config.code_len = 1023;
+  config.cm_taps = 0x0494953Cu;
+  config.cm_init = 0x00000001u;
+  program_channel(h, 0, config);
+
+  // A first job runs for a whole dwell, so the later pushes meet a queue that only they change.
+  std::vector<unsigned> channels = {0, h.build.channels - 1, h.build.channels, 31};
+  for (unsigned k = 0; k < 4; k++) channels.push_back(static_cast<unsigned>(h.random() % 32));
+  unsigned id = 0;
+  for (unsigned channel : channels) {
+    mls::AcqJob job = idle_job(id++, h.build.fft_points);
+    job.channel = channel;
+    const auto words = job.words();
+    for (unsigned k = 0; k < 8; k++) {
+      const uint16_t address = static_cast<uint16_t>(kJobWord + 4 * k);
+      h.lite_write_ok(address, words[k]);
+      h.regs.write(address, words[k], 0xF);
+    }
+    const mls::RegResult expected = h.regs.write(kJobPush, 1, 0xF);
+    const unsigned resp = h.lite_write(kJobPush, 1);
+    h.expect_eq(resp, expected.error ? 2 : 0, "push of a job for channel " + std::to_string(channel));
+    if (id == 1) {
+      uint64_t waited = 0;
+      while ((h.lite_read_ok(kJobStatus) & 0x100u) == 0) {
+        h.cycles(100);
+        waited += 100;
+        h.expect(waited < 100000, "first job starts");
+      }
+      h.regs.job_taken();
+    }
+    h.expect_eq(h.lite_read_ok(kJobStatus) & 0xFu, h.regs.queued(), "jobs queued after channel " + std::to_string(channel));
+    if (channel >= h.build.channels) h.expect(expected.error, "model refuses channel " + std::to_string(channel));
+  }
+  h.lite_write_ok(kJobCtrl, 1);
+  h.regs.write(kJobCtrl, 1, 0xF);
+  h.expect_eq(h.lite_read_ok(kJobStatus) & 0xFu, 0, "flush empties the queue");
+  h.lite_write_ok(kJobCtrl, 2);
+  h.cycles(2000);
+  h.expect_eq(h.lite_read_ok(kJobStatus), 0, "abort ends the running job");
+}
+
 // CODE LOADS
 
 
@@ -896,6 +942,7 @@ std::map<std::string, std::function<void(Harness&)>>& test_table_mutable() {
       {"register_rw", test_register_rw},
       {"unmapped_slverr", test_unmapped_slverr},
       {"job_queue_full", test_job_queue_full},
+      {"job_channel_range", test_job_channel_range},
       {"code_load", test_code_load},
       {"acq_l1c_pilot", test_acq_l1c_pilot},
       {"acq_l2c_cm", test_acq_l2c_cm},

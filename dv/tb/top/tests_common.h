@@ -163,6 +163,7 @@ struct TrackResult {
 // and holes before the model runs.
 struct TrackHooks {
   std::function<void(Harness&, uint64_t, const TrackRun&)> poll;
+  std::function<void(Harness&, uint64_t)> finish;  // once with the last T, before the model runs
   mls::Delivery delivery;
 };
 

@@ -28,7 +28,9 @@ struct EpisodePlan {
   mls::ReacqSettings reacq;
   uint32_t snap_period = 0;  // 0 for no snapshots
   unsigned arm_s1 = 0;        // 0 keeps the scenario's spacing
+  unsigned arm_s2 = 0;
   uint32_t poll_samples = 2000;
+  bool starts_in_one_dump = false;  // every start applies in one integration, just after its start
   // Called after every poll of the rings with the index of the first new event
   std::function<void(Harness&, EpisodeRun&, size_t)> poll;
 };
@@ -62,9 +64,15 @@ class StreamSource : public mls::SampleSource {
   unsigned format_;
 };
 
+struct ReacqLoad {
+  unsigned channel = 0;
+  mls::ReacqOutcome outcome;
+};
+
 struct EpisodeModel {
   std::unique_ptr<mls::TrackModel> track;
   std::vector<mls::EventRecord> reacq_events;
+  std::vector<ReacqLoad> loads;  // found tasks with their state loads
 };
 
 EpisodePlan episode_plan(const std::string& scenario);

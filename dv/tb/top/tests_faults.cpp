@@ -21,6 +21,7 @@ constexpr unsigned kEventReloadFail = 0x0B;
 constexpr unsigned kFlagBad = 24;
 constexpr unsigned kFlagParity = 25;
 constexpr unsigned kFlagReload = 28;
+constexpr unsigned kFlagFrontEnd = 29;
 constexpr uint64_t kTmbocMask = 0x20000051u;
 
 unsigned channel_of(const std::vector<uint64_t>& record) { return (record[0] >> 8) & 0xFFu; }
@@ -152,7 +153,7 @@ void test_parity_midtrack_reload(Harness& h) {
   model.set_snapshots(snap_epoch, 500);
   for (const auto& record : seen_corr) {
     if (flag(record, kFlagParity) || flag(record, kFlagReload)) {
-      model.mark_dump(0, record[1], flag(record, kFlagBad), flag(record, kFlagParity), flag(record, kFlagReload));
+      model.mark_dump(0, record[1], flag(record, kFlagParity), flag(record, kFlagReload));
     }
   }
   const StreamSource source(scenario, gap_end);
@@ -183,6 +184,205 @@ void test_parity_midtrack_reload(Harness& h) {
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
   h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
            "the reload is pending at the next dump boundary");
+}
+
+// FRONT-END FAULT BESIDE A CODE FAULT
+// The scenario's gap starts five samples after the lane reads word 13, which is loaded with a
+// parity error, and a host load of channel 1 holds the reload back, so the gap hits the band
+// while the reload is pending. The dump that holds the read and the gap carries the front-end
+// fault beside the parity and reload flags. It must take the channel from TRACK to PULL_IN as
+// any faulted dump does, and the measurements must stay invalid until the channel is in TRACK
+// again.
+void test_parity_fe_gap(Harness& h) {
+  const std::string name = "track_parity_gap";
+  const mls::Scenario scenario = mls::load_scenario(case_folder(name));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  constexpr unsigned kDumpChips = 93;
+  constexpr unsigned kWord = 13;
+  constexpr uint64_t kGapFirst = 24024;
+  constexpr uint64_t kGapStop = 24124;
+  constexpr uint64_t kStartAt = 21400;
+  constexpr uint32_t kSnapSamples = 500;
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = kDumpChips;
+  h.expect(!scenario.samples[kGapFirst].valid && scenario.samples[kGapFirst - 1].valid && scenario.samples[kGapStop].valid,
+           "scenario gap where expected");
+
+  // FRONT END, RINGS AND LOOP
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(name) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  Ring meas;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  ring_program(h, meas, 0, kMeasRingBase, 8);
+  // Updates must apply before the next dump of 372 samples, or every post replaces the one
+  // before it and the applied state never reaches TRACK.
+  mls::LoopSettings loop = track_settings();
+  loop.lock_dumps = 1;
+  loop.update_delay = 200;
+  program_loop(h, loop);
+  h.lite_write_ok(0x030, loop.update_delay);
+  program_channel(h, 0, config);
+  h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
+  h.lite_write_ok(channel_register(0, kCommit), 1);
+  program_channel(h, 1, config);
+
+  // CODE LOAD WITH A CORRUPTED WORD
+  write_image(h, kImageBase, scenario.code);
+  const uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | kWord << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "load with an injected parity error completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+
+  // START LESS THAN ONE CODE PERIOD BEFORE THE READ
+  // The word is first read when the prompt enters word 12 (chip 384), at stream sample 24019.
+  const double chip0 = scenario.value("chip_at_sample0");
+  const double rate = scenario.value("code_rate");
+  const uint32_t delay = h.lite_read_ok(0x030);
+  while (h.read_time() + 12 + delay < gap_end + kStartAt) h.cycles(22 * 40);
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  h.expect(start.chip > 32 * kWord || start.chip + 64 < 32 * kWord, "the start's window leaves out the corrupted word");
+  uint64_t read_at = stamp + delay;
+  while (std::fmod(chip0 + rate * static_cast<double>(read_at - gap_end), 1023.0) < 32.0 * (kWord - 1) ||
+         std::fmod(chip0 + rate * static_cast<double>(read_at - gap_end), 1023.0) > 32.0 * (kWord - 1) + 1.0) {
+    read_at++;
+  }
+  const uint64_t snap_epoch = h.read_time() + 800;
+  h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(snap_epoch));
+  h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(snap_epoch >> 32));
+  h.lite_write_ok(kSnapPeriod, kSnapSamples);
+  h.lite_write_ok(kSnapCtrl, 1);
+
+  // HOST LOAD OF CHANNEL 1 AROUND THE READ
+  constexpr uint64_t kOtherImage = kImageBase + 0x10000;
+  write_image(h, kOtherImage, scenario.code);
+  while (h.read_time() + 3 < read_at) h.cycles(22);
+  const uint64_t load_at = h.read_time();
+  const uint32_t other = start_load(h, kOtherImage, primary_words(h), 1);
+  std::printf("word %u read near %llu, gap from %llu to %llu, host load of channel 1 from %llu to %llu\n", kWord,
+              static_cast<unsigned long long>(read_at), static_cast<unsigned long long>(gap_end + kGapFirst),
+              static_cast<unsigned long long>(gap_end + kGapStop - 1), static_cast<unsigned long long>(load_at),
+              static_cast<unsigned long long>(h.read_time()));
+  h.expect_eq(other & 0x1Fu, 0x2u, "the host load of channel 1 completes");
+
+  // RUN
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<std::vector<uint64_t>> seen_meas;
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, stamp + 14000);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 1000);
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+    for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+  for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
+  const uint64_t last_time = h.read_time();
+
+  // THE DUMP WITH BOTH FAULTS
+  size_t mixed = seen_corr.size();
+  std::string states;
+  for (size_t k = 0; k < seen_corr.size(); k++) {
+    const auto& record = seen_corr[k];
+    std::printf("dump %llu state %u bad %d front end %d parity %d reload %d\n", static_cast<unsigned long long>(record[1]),
+                state_of(record), flag(record, kFlagBad), flag(record, kFlagFrontEnd), flag(record, kFlagParity),
+                flag(record, kFlagReload));
+    states += static_cast<char>('0' + state_of(record));
+    if (mixed == seen_corr.size() && flag(record, kFlagFrontEnd) && (flag(record, kFlagParity) || flag(record, kFlagReload))) {
+      mixed = k;
+    }
+  }
+  h.expect(mixed < seen_corr.size(), "a dump carries the front-end fault beside a code fault");
+  if (mixed < seen_corr.size()) {
+    const auto& record = seen_corr[mixed];
+    h.expect(flag(record, kFlagParity) && flag(record, kFlagReload) && flag(record, kFlagBad),
+             "the dump that holds the read and the gap carries parity, reload and bad");
+    h.expect(record[1] >= gap_end + kGapFirst && record[1] < gap_end + kGapStop + 4 * kDumpChips + 4,
+             "the dump holds the gap");
+    h.expect(mixed > 0 && state_of(seen_corr[mixed - 1]) == kStateTrack, "the channel tracks before the fault");
+    h.expect_eq(state_of(record), kStatePullIn, "the dump takes the channel to PULL_IN");
+  }
+  const size_t back = mixed < states.size() ? states.find('2', mixed) : std::string::npos;
+  h.expect(back != std::string::npos, "the channel returns to TRACK after the fault");
+
+  // MODEL WITH THE REPORTED CODE FLAGS
+  // The front-end fault comes from the model's own samples.
+  mls::TrackModel model(h.build, kTmbocMask, loop);
+  model.add_channel(0, config, scenario.code, 0);
+  model.start(0, stamp, start);
+  model.set_snapshots(snap_epoch, kSnapSamples);
+  for (const auto& record : seen_corr) {
+    if (flag(record, kFlagParity) || flag(record, kFlagReload)) {
+      model.mark_dump(0, record[1], flag(record, kFlagParity), flag(record, kFlagReload));
+    }
+  }
+  const StreamSource source(scenario, gap_end);
+  for (uint64_t time = stamp; time <= last_time; time++) {
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+
+  // RECORDS AGAINST THE MODEL
+  // A code-fault dump holds zeroed chips whose count depends on the reload's timing, so its
+  // accumulators and discriminators are not compared.
+  std::vector<std::vector<uint64_t>> masked = seen_corr;
+  std::vector<mls::CorrRecord> expected = model.corr_records;
+  for (size_t k = 0; k < masked.size() && k < expected.size(); k++) {
+    if (!flag(masked[k], kFlagParity) && !flag(masked[k], kFlagReload)) continue;
+    for (unsigned beat = 2; beat < 10; beat++) masked[k][beat] = expected[k][beat] = 0;
+  }
+  std::printf("correlator records %zu seen, %zu expected; measurement records %zu seen, %zu expected\n", masked.size(),
+              expected.size(), seen_meas.size(), model.meas_records.size());
+  compare_records(h, masked, expected, "correlator record");
+  compare_records(h, seen_meas, model.meas_records, "measurement record");
+  h.expect(masked.size() + 1 >= expected.size() && masked.size() >= 30, "every dump of the model has a correlator record");
+  h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 20, "measurement records written");
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventChanError});
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError, 0x03}).empty(),
+           "no failed reload, no ERROR and no loss of lock");
+
+  // MEASUREMENTS INVALID FROM THE GAP UNTIL TRACK, THEN VALID
+  uint64_t track_again = 0;
+  for (size_t k = mixed; k < seen_corr.size() && track_again == 0; k++) {
+    if (state_of(seen_corr[k]) == kStateTrack) track_again = seen_corr[k][1];
+  }
+  unsigned valid_before = 0;
+  unsigned invalid_between = 0;
+  unsigned valid_between = 0;
+  unsigned valid_after = 0;
+  for (const auto& record : seen_meas) {
+    if (channel_of(record) != 0) continue;
+    const bool valid = flag(record, 24);
+    const uint64_t time = record[1];
+    if (time < gap_end + kGapFirst) {
+      valid_before += valid;
+    } else if (track_again == 0 || time <= track_again + delay) {
+      invalid_between += !valid;
+      valid_between += valid;
+    } else {
+      valid_after += valid;
+    }
+  }
+  std::printf("measurements: %u valid before the gap, %u invalid and %u valid until TRACK at %llu, %u valid after\n",
+              valid_before, invalid_between, valid_between, static_cast<unsigned long long>(track_again), valid_after);
+  h.expect(valid_before > 0, "measurements are valid in TRACK before the gap");
+  h.expect(invalid_between > 0 && valid_between == 0, "no measurement is valid from the gap until TRACK applies");
+  h.expect(valid_after > 0, "measurements are valid again after the return to TRACK");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
 }
 
 // FRONT-END FAULT WITH THE SIGNAL GONE
@@ -242,6 +442,7 @@ void test_fe_fault_pullin_limit(Harness& h) {
 namespace {
 const TestRegistrar kParityMidtrackReload("parity_midtrack_reload", test_parity_midtrack_reload);
 const TestRegistrar kFeFaultPullinLimit("fe_fault_pullin_limit", test_fe_fault_pullin_limit);
+const TestRegistrar kParityFeGap("parity_fe_gap", test_parity_fe_gap);
 }  // namespace
 
 }  // namespace tb

@@ -43,9 +43,17 @@ std::vector<std::vector<uint64_t>> events_of(const std::vector<std::vector<uint6
 void compare_slips(Harness& h, unsigned band, const std::vector<std::vector<uint64_t>>& seen,
                    const std::vector<mls::SlipRecord>& expected) {
   const auto slips = events_of(seen, kEventFeSlip);
-  for (const auto& record : slips) {
-    std::printf("EV_FE_SLIP at %llu, arguments 0x%016llx\n", static_cast<unsigned long long>(record[1]),
-                static_cast<unsigned long long>(record[2]));
+  for (size_t k = 0; k < std::max(slips.size(), expected.size()); k++) {
+    if (k < slips.size()) {
+      std::printf("EV_FE_SLIP at %llu, arguments 0x%016llx", static_cast<unsigned long long>(slips[k][1]),
+                  static_cast<unsigned long long>(slips[k][2]));
+    } else {
+      std::printf("no EV_FE_SLIP");
+    }
+    if (k < expected.size()) {
+      std::printf(", model %llu kind %u", static_cast<unsigned long long>(expected[k].time), expected[k].kind);
+    }
+    std::printf("\n");
   }
   h.expect_eq(slips.size(), expected.size(), "EV_FE_SLIP count equal to the model's slips");
   for (size_t k = 0; k < slips.size(); k++) {
@@ -55,40 +63,44 @@ void compare_slips(Harness& h, unsigned band, const std::vector<std::vector<uint
   }
 }
 
-// The model's run of a band from the edges that the harness recorded, moved onto the design's
-// alignment by the reported T of the first stream sample. The synchronizer latencies of the
-// model are not the design's, so its alignment may differ by a sample.
+// Frame cycle 0 of T = 0 begins at the last core edge with the reset low, one edge before the
+// harness's frame_zero(), which is the first edge with the reset released.
+uint64_t frame_start(const Harness& h) { return h.frame_zero() - 1; }
+
+// The model's run of a band from the edges that the harness recorded. Its first stream sample
+// must come at the design's GAP_END exactly.
 struct BandModel {
   mls::FifoRun run;
-  int64_t offset = 0;
 
-  int64_t at(uint64_t time) const {
-    const int64_t own = static_cast<int64_t>(time) - offset;
-    return own < 0 || own >= static_cast<int64_t>(run.delivered.size()) ? -1 : run.delivered[own];
-  }
-  std::vector<mls::SlipRecord> slips() const {
-    std::vector<mls::SlipRecord> moved = run.slips;
-    for (auto& slip : moved) slip.time = static_cast<uint64_t>(static_cast<int64_t>(slip.time) + offset);
-    return moved;
-  }
+  int64_t at(uint64_t time) const { return time >= run.delivered.size() ? -1 : run.delivered[time]; }
+  std::vector<mls::SlipRecord> slips() const { return run.slips; }
 };
 
-BandModel band_model(Harness& h, unsigned band, uint64_t gap_end, uint64_t last_time, uint64_t enable_cycle = 0) {
+std::vector<mls::FifoWrite> band_writes(Harness& h, unsigned band, uint64_t enable_cycle) {
   std::vector<mls::FifoWrite> writes;
   const int64_t lead_in = static_cast<int64_t>(h.fe[band].lead_in());
   for (const FeEdge& edge : h.fe_edges(band)) {
     if (edge.cycle > enable_cycle + 22) {
-      writes.push_back(mls::FifoWrite{edge.cycle, static_cast<int64_t>(edge.offered) - lead_in});
+      writes.push_back(mls::FifoWrite{edge.half, static_cast<int64_t>(edge.offered) - lead_in});
     }
   }
+  return writes;
+}
+
+BandModel band_model(Harness& h, unsigned band, uint64_t gap_end, uint64_t last_time, uint64_t enable_cycle = 0,
+                     bool drops_active = true) {
   BandModel model;
-  model.run = mls::fifo_run(writes, h.frame_zero(), last_time);
+  const std::vector<mls::FifoWrite> writes = band_writes(h, band, enable_cycle);
+  model.run = mls::fifo_run(writes, frame_start(h), last_time, drops_active);
+  if (!writes.empty()) {
+    std::printf("band %u: first write at half cycle %llu, in the fill from frame cycle %llu\n", band,
+                static_cast<unsigned long long>(writes.front().half),
+                static_cast<unsigned long long>((writes.front().half / 2 + 2 - frame_start(h)) % 22));
+  }
   const auto first = std::find(model.run.delivered.begin(), model.run.delivered.end(), 0);
   h.expect(first != model.run.delivered.end(), "the model delivers the first stream sample");
-  model.offset = static_cast<int64_t>(gap_end) - (first - model.run.delivered.begin());
-  std::printf("model of band %u: first stream sample %lld samples from the design's\n", band,
-              static_cast<long long>(model.offset));
-  h.expect(model.offset >= -1 && model.offset <= 1, "model alignment within a sample of the design's");
+  h.expect_eq(static_cast<uint64_t>(first - model.run.delivered.begin()), gap_end,
+              "the model's first stream sample at the design's GAP_END");
   return model;
 }
 
@@ -103,6 +115,19 @@ void check_model_outcome(Harness& h, const BandModel& model, const mls::Delivery
     h.expect_eq(static_cast<uint64_t>(model.at(time)), static_cast<uint64_t>(expected),
                 "model delivery at T " + std::to_string(time) + " equal to the stated outcome");
   }
+}
+
+// T of the first good sample after the last bad one that the model delivers up to last_time. The
+// stream's own gaps come from the scenario, and without one every stream sample is good.
+uint64_t model_gap_end(const BandModel& model, const mls::Scenario* scenario, uint64_t last_time) {
+  auto good = [&](int64_t index) {
+    return index >= 0 && (scenario == nullptr || scenario->samples.at(static_cast<size_t>(index)).valid);
+  };
+  uint64_t gap_end = 0;
+  for (uint64_t time = 1; time <= last_time; time++) {
+    if (good(model.at(time)) && !good(model.at(time - 1))) gap_end = time;
+  }
+  return gap_end;
 }
 
 // Valid measurements are seen in TRACK after the last fault, so the code phase and T that the
@@ -280,10 +305,27 @@ void test_fe_stall_dwell(Harness& h) {
 }
 
 // FAST SAMPLE CLOCK
-// The band runs at 21 core cycles a sample for 3,000 samples, so the FIFO fills and the write side
-// drops. Every slip is an overflow, the count is the model's to one slip, and the band then runs
-// at 22 with no further slip.
-void test_fe_overrun_21(Harness& h) {
+// A counter read in mid-frame, with the T of its frame. Pops and discards land on the edges
+// around a tick, so the value is that of every read up to the start of the frame.
+uint64_t read_mid_frame(Harness& h, uint16_t address, uint64_t& time) {
+  auto cycle = [&]() { return h.now() - 1 - frame_start(h); };  // cycle after the latest edge
+  h.cycles((24 - cycle() % 22) % 22);
+  time = cycle() / 22;
+  const uint32_t value = h.lite_read_ok(address);
+  h.expect(cycle() / 22 == time, "counter read inside one frame");
+  return value;
+}
+
+uint64_t model_reads(Harness& h, const mls::FifoRun& run, uint64_t time) {
+  const uint64_t edge = frame_start(h) + 22 * time;
+  return static_cast<uint64_t>(std::upper_bound(run.reads.begin(), run.reads.end(), edge) - run.reads.begin());
+}
+
+// The band runs at 20 or 21 core cycles a sample for 3,000 samples, so the FIFO fills and the
+// write side drops. Every slip, SLIPS, GAP_END and SAMPLES equal the model's, and the band then
+// runs at 22 with no further slip. A model whose stall watch misses the drops must differ, so
+// the test tells the two watches apart.
+void run_overrun(Harness& h, unsigned period) {
   const unsigned band = h.random() % 2;
   const uint64_t lead_in = 100 + h.random() % 32;
   h.fe[band].set_random(true, h.build.sample_width);
@@ -293,51 +335,182 @@ void test_fe_overrun_21(Harness& h) {
   ring_program(h, events, 2, kEventRingBase, 8);
   const uint64_t fast_first = 600;
   const uint64_t fast_count = 3000;
-  h.fe[band].add_period(fast_first, fast_count, 21);
+  h.fe[band].add_period(fast_first, fast_count, period);
   const uint64_t enabled = h.write_at_time(h.read_time() + 4, kCtrl, 1u << band);
   h.cycles(22 * (lead_in + 200));
   h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the fast stretch");
   const uint64_t gap_end = read_gap_end(h, band);
-  const uint64_t samples_before = h.lite_read_ok(fe_register(band, kFeSamples));
+  uint64_t time_before = 0;
+  const uint64_t samples_before = read_mid_frame(h, fe_register(band, kFeSamples), time_before);
   const uint64_t gaps_before = h.lite_read_ok(fe_register(band, kFeGaps));
-  const size_t edges_before = h.fe_edges(band).size();
 
   h.cycles(22 * (fast_first + fast_count + 2000));
+  uint64_t time_after = 0;
+  const uint64_t samples_after = read_mid_frame(h, fe_register(band, kFeSamples), time_after);
   const uint64_t last_time = h.read_time();
   h.cycles(22 * 4);
   std::vector<std::vector<uint64_t>> seen;
   for (auto& event : ring_drain(h, events)) seen.push_back(event);
 
-  const BandModel fifo = band_model(h, band, gap_end, last_time, h.frame_zero() + 22 * enabled + 11);
+  const uint64_t enable_cycle = frame_start(h) + 22 * enabled + 11;
+  const BandModel fifo = band_model(h, band, gap_end, last_time, enable_cycle);
   const mls::FifoRun& model = fifo.run;
-  const auto slips = events_of(seen, kEventFeSlip);
-  unsigned overflows = 0;
-  for (const auto& record : slips) {
-    overflows += (record[2] >> 32) == 1;
-    h.expect_eq(record[2] & 0xFFFFFFFFu, band, "EV_FE_SLIP argument 0 is the band");
+  const mls::FifoRun blind = mls::fifo_run(band_writes(h, band, enable_cycle), frame_start(h), last_time, false);
+  unsigned blind_stalls = 0;
+  for (const auto& slip : blind.slips) blind_stalls += slip.kind == 0;
+  std::printf("band %u: model %zu slips, %llu dropped, %llu discarded; a watch blind to drops gives %zu slips (%u stalls)\n",
+              band, model.slips.size(), static_cast<unsigned long long>(model.dropped),
+              static_cast<unsigned long long>(model.discarded), blind.slips.size(), blind_stalls);
+  bool apart = blind.slips.size() != model.slips.size();
+  for (size_t k = 0; !apart && k < model.slips.size(); k++) {
+    apart = blind.slips[k].time != model.slips[k].time || blind.slips[k].kind != model.slips[k].kind;
   }
-  const uint32_t counted = h.lite_read_ok(fe_register(band, kFeSlips));
-  std::printf("band %u: %zu slips seen (%u overflows, SLIPS %u), model %zu slips, %llu dropped, %llu discarded\n", band,
-              slips.size(), overflows, counted, model.slips.size(), static_cast<unsigned long long>(model.dropped),
-              static_cast<unsigned long long>(model.discarded));
+  h.expect(apart, "the stimulus tells a watch that counts drops from one that misses them");
   for (const auto& slip : model.slips) h.expect_eq(slip.kind, 1, "the model has overflow slips only");
-  h.expect_eq(overflows, slips.size(), "every slip of the fast stretch is an overflow");
-  h.expect_eq(counted, slips.size(), "SLIPS counts every EV_FE_SLIP");
-  h.expect(slips.size() + 1 >= model.slips.size() && slips.size() <= model.slips.size() + 1,
-           "overflow slips equal to the model's to one slip");
-  h.expect(!slips.empty(), "the fast stretch overflows");
-  for (const auto& record : slips) h.expect(record[1] + 1500 < last_time, "no slip after the stretch");
+  h.expect(!model.slips.empty(), "the fast stretch overflows");
+
+  const uint64_t model_end = model_gap_end(fifo, nullptr, last_time);
+  std::printf("GAP_END %llu, model %llu\n", static_cast<unsigned long long>(read_gap_end(h, band)),
+              static_cast<unsigned long long>(model_end));
+  compare_slips(h, band, seen, model.slips);
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), model.slips.size(), "SLIPS equal to the model's slips");
+  h.expect_eq(read_gap_end(h, band), model_end, "GAP_END equal to the model's");
   h.expect(events_of(seen, kEventFeDown).empty(), "no EV_FE_DOWN");
 
-  // Only overflow drops lose entries. Every other edge is read, popped or discarded.
-  const uint64_t samples_read = h.lite_read_ok(fe_register(band, kFeSamples)) - samples_before;
-  const uint64_t written = h.fe_edges(band).size() - edges_before;
-  std::printf("SAMPLES went up by %llu for %llu edges\n", static_cast<unsigned long long>(samples_read),
-              static_cast<unsigned long long>(written));
-  h.expect(samples_read + model.dropped + 24 >= written && samples_read <= written,
-           "SAMPLES counts every written entry that was not dropped");
+  // SAMPLES counts every entry read, popped or discarded.
+  const uint64_t expected = model_reads(h, model, time_after) - model_reads(h, model, time_before);
+  std::printf("SAMPLES went up by %llu from T %llu to %llu, model %llu\n",
+              static_cast<unsigned long long>(samples_after - samples_before), static_cast<unsigned long long>(time_before),
+              static_cast<unsigned long long>(time_after), static_cast<unsigned long long>(expected));
+  h.expect_eq(samples_after - samples_before, expected, "SAMPLES equal to the model's entries read");
   h.expect_eq(h.lite_read_ok(fe_register(band, kFeGaps)) - gaps_before, 0, "no bad entry read, so GAPS stays");
   h.expect_eq(h.lite_read_ok(kStatus) >> band & 1u, 1, "band primed after the stretch");
+}
+
+void test_fe_overrun_21(Harness& h) { run_overrun(h, 21); }
+void test_fe_overrun_20(Harness& h) { run_overrun(h, 20); }
+
+// FAST CLOCK BEFORE EACH STOP
+// Once every channel tracks and has measured, the band runs at 20 core cycles a sample until the
+// model's FIFO holds 10 to 14 entries, then at 22 again, and stops. The stops of 1, 8 and 20
+// sample clocks thus begin above the priming level. The stop of 20 empties the FIFO and the band
+// comes back 8 deep, so its fill is first brought to 10 (at 24 cycles a sample when it stands
+// higher) and the stream moves by half a chip. A fill of 15 would overflow. The stream that the
+// tracking model sees is the model's own FIFO run from the edges that the harness drove.
+bool ready_to_stop(const TrackRun& seen, unsigned channels, uint64_t since, uint64_t before) {
+  std::vector<unsigned> state(channels, 0);
+  std::vector<bool> measured(channels, false);
+  for (const auto& record : seen.corr) {
+    if (record_channel(record) < channels && record[1] < before) state[record_channel(record)] = record_state(record);
+  }
+  for (const auto& record : seen.meas) {
+    const unsigned channel = record_channel(record);
+    if (channel < channels && record[1] > since && record[1] < before && record_valid(record)) measured[channel] = true;
+  }
+  for (unsigned c = 0; c < channels; c++) {
+    if (state[c] != kStateTrack || !measured[c]) return false;
+  }
+  return true;
+}
+
+void test_fe_fast_stop(Harness& h) {
+  const std::array<uint64_t, 3> lengths = {1, 8, 20};
+  constexpr unsigned kFastPeriod = 20;
+  constexpr unsigned kSlowPeriod = 24;
+  TrackCase plan;
+  plan.scenario = "track_l1c";
+  plan.channels = h.build.channels;
+  plan.length = 80000;
+  plan.irq_enable = 1u << 8;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const unsigned band = scenario.config.band;
+
+  // Each stretch is sized from the model's fill at the poll. At 20 cycles a sample the band
+  // writes 22 entries in 20 ticks, so the fill rises by one every 11 samples.
+  TrackHooks hooks;
+  std::vector<mls::Stop> stops;
+  uint64_t gap_end = 0;
+  hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
+    if (gap_end == 0) {
+      gap_end = hooks.delivery.segments.front().from;
+      bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the stops");
+    }
+    const uint64_t since = stops.empty() ? 0 : gap_end + stops.back().first;
+    if (stops.size() == lengths.size() || !ready_to_stop(seen, plan.channels, since, time)) return;
+    const BandModel now = band_model(bench, band, gap_end, time - 1);
+    const uint64_t fill = now.run.fill[time - 2];
+    const uint64_t target = lengths[stops.size()] > 12 ? 10 : 10 + bench.random() % 5;
+    const unsigned period = fill < target ? kFastPeriod : kSlowPeriod;
+    const uint64_t stretch = 11 * (fill < target ? target - fill : fill - target);
+    const uint64_t first = time - gap_end + 300 + bench.random() % 50;
+    bench.fe[band].add_period(first, stretch, period);
+    stops.push_back(mls::Stop{first + stretch + 100 + bench.random() % 50, lengths[stops.size()]});
+    bench.fe[band].add_stop(stops.back().first, stops.back().count);
+    std::printf("T %llu, fill %llu: %llu samples at %u cycles from stream sample %llu, stop of %llu from %llu\n",
+                static_cast<unsigned long long>(time), static_cast<unsigned long long>(fill),
+                static_cast<unsigned long long>(stretch), period, static_cast<unsigned long long>(first),
+                static_cast<unsigned long long>(stops.back().count),
+                static_cast<unsigned long long>(stops.back().first));
+  };
+  BandModel model;
+  hooks.finish = [&](Harness& bench, uint64_t last_time) {
+    model = band_model(bench, band, gap_end, last_time);
+    hooks.delivery = mls::delivery_of(model.run);
+  };
+  h.record_fe_edges(band, true);
+  TrackResult result = run_case(h, plan, hooks);
+  h.expect_eq(stops.size(), lengths.size(), "stops placed during the run");
+  h.expect(result.last_time > gap_end + stops.back().first + 6000, "the run outlasts the last stop");
+
+  // Each stop begins with every channel in TRACK and the FIFO above the priming level.
+  for (size_t k = 0; k < stops.size(); k++) {
+    const mls::Stop& stop = stops[k];
+    const uint64_t since = k == 0 ? 0 : gap_end + stops[k - 1].first;
+    h.expect(ready_to_stop(result.seen, plan.channels, since, gap_end + stop.first),
+             "every channel tracks and has measured as the stop begins");
+    uint64_t last_edge = 0;
+    for (const FeEdge& edge : h.fe_edges(band)) {
+      if (static_cast<int64_t>(edge.offered) - static_cast<int64_t>(h.fe[band].lead_in()) + 1 ==
+          static_cast<int64_t>(stop.first)) {
+        last_edge = edge.cycle;
+      }
+    }
+    h.expect(last_edge != 0, "edge before the stop recorded");
+    const uint64_t time = h.time_of_edge(last_edge) + 1;
+    std::printf("stop of %llu at T %llu: model fill %u\n", static_cast<unsigned long long>(stop.count),
+                static_cast<unsigned long long>(time), model.run.fill[time]);
+    h.expect(model.run.fill[time] > 8, "the FIFO holds more than the priming level as the stop begins");
+  }
+  for (const auto& [first, end] : hooks.delivery.holes) {
+    if (first > gap_end) {
+      std::printf("model: bad samples from T %llu to %llu\n", static_cast<unsigned long long>(first),
+                  static_cast<unsigned long long>(end - 1));
+    }
+  }
+  for (const auto& segment : hooks.delivery.segments) {
+    std::printf("model: from T %llu, stream sample T - %llu\n", static_cast<unsigned long long>(segment.from),
+                static_cast<unsigned long long>(segment.shift));
+  }
+
+  const std::vector<mls::SlipRecord> slips = model.slips();
+  std::printf("SLIPS %u, GAPS %u, FAULT 0x%x\n", h.lite_read_ok(fe_register(band, kFeSlips)),
+              h.lite_read_ok(fe_register(band, kFeGaps)), h.lite_read_ok(fe_register(band, kFeFault)));
+  compare_slips(h, band, result.seen.events, slips);
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), slips.size(), "SLIPS equal to the model's slips");
+  h.expect_eq(read_gap_end(h, band), model_gap_end(model, &scenario, result.last_time), "GAP_END equal to the model's");
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeFault)) >> 1 & 3u, 1, "FAULT slip set, band down clear");
+  h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
+  list_differences(result);
+  compare_case(h, plan, result);
+}
+
+// T of the first bad sample of a band whose sample-domain reset is taken at the edge of the
+// given stream sample: the core sees the band down in cycle floor(h / 2) + 2 of that edge.
+uint64_t down_time(Harness& h, unsigned band, uint64_t index) {
+  for (const FeEdge& edge : h.fe_edges(band)) {
+    if (edge.offered == index + h.fe[band].lead_in()) return (edge.half / 2 + 2 - frame_start(h)) / 22 + 1;
+  }
+  throw Failure("no edge recorded for the first sample of the reset");
 }
 
 // SAMPLE-DOMAIN RESET WHILE TRACKING
@@ -373,24 +546,32 @@ void test_fe_sample_reset_track(Harness& h) {
       bench.expect_eq(status >> (2 + band) & 1u, 1, "STATUS band down during its reset");
       phase = 2;
     } else if (phase == 2 && time > gap_end + reset_first + reset_length + 200) {
-      // The first sample written after the reset is at its true T.
+      // The fourth edge with the reset released writes the first entry, and the band primes
+      // from an empty FIFO, so that sample comes at its true T.
+      const uint64_t first_write = reset_first + reset_length + 3;
+      std::vector<mls::FifoWrite> writes;
+      for (const mls::FifoWrite& write : band_writes(bench, band, 0)) {
+        if (write.index >= static_cast<int64_t>(first_write)) writes.push_back(write);
+      }
+      const mls::FifoRun after = mls::fifo_run(writes, frame_start(bench), time - 2);
       const uint64_t resumed = read_gap_end(bench, band);
-      const uint64_t resumed_index = resumed - gap_end;
-      std::printf("first good sample after the reset at %llu, stream sample %llu\n",
-                  static_cast<unsigned long long>(resumed), static_cast<unsigned long long>(resumed_index));
-      bench.expect(resumed_index >= reset_first + reset_length && resumed_index < reset_first + reset_length + 16,
-                   "writes resume a few sample clocks after the reset, at their true T");
-      // The entries in the FIFO are lost with the write side, so the bad samples begin at the
-      // T that EV_FE_DOWN reports, some samples ahead of the reset.
+      std::printf("first good sample after the reset at %llu, model %llu, stream sample %llu\n",
+                  static_cast<unsigned long long>(resumed), static_cast<unsigned long long>(after.first_pop),
+                  static_cast<unsigned long long>(first_write));
+      bench.expect_eq(after.delivered.at(after.first_pop), first_write, "the model delivers the first write first");
+      bench.expect_eq(after.first_pop, gap_end + first_write, "the model delivers it at its true T");
+      bench.expect_eq(resumed, after.first_pop, "GAP_END after the reset equal to the model's");
+      // The core sees the band down from the second core edge after the sample edge that takes
+      // the reset. The entries in the FIFO are lost with the write side, so the bad samples begin
+      // at the tick that ends that frame, whose T EV_FE_DOWN carries.
+      const uint64_t down = down_time(bench, band, reset_first);
       const auto downs = events_of(seen.events, kEventFeDown);
       bench.expect_eq(downs.size(), 1, "one EV_FE_DOWN by the end of the reset");
-      const uint64_t down = downs.front()[1];
-      std::printf("EV_FE_DOWN at %llu, %lld samples from the first sample of the reset\n",
-                  static_cast<unsigned long long>(down),
+      std::printf("EV_FE_DOWN at %llu, expected %llu, %lld samples from the first sample of the reset\n",
+                  static_cast<unsigned long long>(downs.front()[1]), static_cast<unsigned long long>(down),
                   static_cast<long long>(down) - static_cast<long long>(gap_end + reset_first));
-      bench.expect(down + 12 >= gap_end + reset_first && down <= gap_end + reset_first + 2,
-                   "the band is down within a FIFO fill of the reset");
-      hooks.delivery.holes.emplace_back(down, resumed);
+      bench.expect_eq(downs.front()[1], down, "EV_FE_DOWN at the T of the band's first bad sample");
+      hooks.delivery.holes.emplace_back(down, after.first_pop);
       bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "a band going down is no slip");
       const uint32_t fault = bench.lite_read_ok(fe_register(band, kFeFault));
       bench.expect_eq(fault >> 1 & 3u, 2, "FAULT band down set, slip clear");
@@ -398,6 +579,7 @@ void test_fe_sample_reset_track(Harness& h) {
       phase = 3;
     }
   };
+  h.record_fe_edges(band, true);
   TrackResult result = run_case(h, plan, hooks);
   h.expect_eq(phase, 3, "the reset was checked during the run");
   h.expect(events_of(result.seen.events, kEventFeSlip).empty(), "no EV_FE_SLIP");
@@ -456,8 +638,10 @@ void test_fe_enable_no_slip(Harness& h) {
 const TestRegistrar kFeStallTrack("fe_stall_track", test_fe_stall_track);
 const TestRegistrar kFeStallDwell("fe_stall_dwell", test_fe_stall_dwell);
 const TestRegistrar kFeOverrun21("fe_overrun_21", test_fe_overrun_21);
+const TestRegistrar kFeOverrun20("fe_overrun_20", test_fe_overrun_20);
 const TestRegistrar kFeSampleResetTrack("fe_sample_reset_track", test_fe_sample_reset_track);
 const TestRegistrar kFeEnableNoSlip("fe_enable_no_slip", test_fe_enable_no_slip);
+const TestRegistrar kFeFastStop("fe_fast_stop", test_fe_fast_stop);
 
 }  // namespace
 

@@ -1090,10 +1090,12 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
 
 void test_l2c_handover(Harness& h) { run_handover(h, HandoverPlan{}); }
 
+// The L1C channel loses lock during the first handover, which is aborted. Its return to TRACK
+// retries the handover, and the run lasts until the retry has loaded the L2C channel.
 void test_l2c_handover_abort(Harness& h) {
   HandoverPlan plan;
   plan.scenario = "l1c_l2c_abort";
-  plan.length = 125000;
+  plan.length = 172000;
   plan.expect_abort = true;
   plan.expect_track = false;
   run_handover(h, plan);

@@ -305,7 +305,8 @@ void test_reacq_rerun(Harness& h) {
 void test_reacq_refusals_lost(Harness& h) {
   RefusalPlan plan = refused_reacq_plan(1);
   plan.episode.length = 118000;
-  plan.episode.loop.reacq_timeout = 5;
+  // Each attempt must hold a task and its rerun, each of which ends in the fine dwell.
+  plan.episode.loop.reacq_timeout = 8;
   plan.episode.loop.reacq_attempts = 2;
   plan.refusals = 0;
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.episode.scenario));

@@ -338,6 +338,7 @@ void test_recovery_l10k(Harness& h) {
 mls::ChannelConfig episode_config(const EpisodePlan& plan, const mls::Scenario& scenario) {
   mls::ChannelConfig config = scenario.config;
   if (plan.arm_s1 != 0) config.arm_s1 = plan.arm_s1;
+  if (plan.arm_s2 != 0) config.arm_s2 = plan.arm_s2;
   return config;
 }
 
@@ -395,11 +396,32 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
   }
 
   // STARTS ON THE MAIN PEAK
+  // A start that applies before a dump boundary gets a short first dump, which the channels
+  // started after that boundary do not have.
   FrameClock clock;
   calibrate(h, clock);
+  if (plan.starts_in_one_dump) {
+    const double dump_chips = scenario.config.dump_chips;
+    const uint32_t delay = h.lite_read_ok(kUpdateDelay);
+    auto chips_into_dump = [&]() {
+      const double elapsed = static_cast<double>(h.read_time() + 12 + delay) - static_cast<double>(run.gap_end);
+      return std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed, dump_chips);
+    };
+    while (chips_into_dump() < 4.0 || chips_into_dump() > 12.0) h.cycles(22 * 8);
+  }
   for (unsigned c = 0; c < plan.channels; c++) {
     mls::TrackStart start;
     run.stamps.push_back(start_channel(h, clock, scenario, run.gap_end, c, start));
+  }
+  std::printf("starts at stamps %llu to %llu\n", static_cast<unsigned long long>(run.stamps.front()),
+              static_cast<unsigned long long>(run.stamps.back()));
+  if (plan.starts_in_one_dump) {
+    const uint32_t delay = h.lite_read_ok(kUpdateDelay);
+    auto dump_index = [&](uint64_t stamp) {
+      const double elapsed = static_cast<double>(stamp + delay) - static_cast<double>(run.gap_end);
+      return std::floor((scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed) / scenario.config.dump_chips);
+    };
+    h.expect(dump_index(run.stamps.front()) == dump_index(run.stamps.back()), "every start applies inside one integration");
   }
   if (plan.snap_period != 0) {
     run.snap_epoch = h.read_time() + 1500;
@@ -473,7 +495,10 @@ EpisodeModel run_episode_model(Harness& h, const EpisodePlan& plan, const mls::S
       model.reacq_events.push_back(outcome.event);
       // The lane dumps one sample after the last dwell, because the estimate holds the phase
       // after its dump sample. The load is served after that dump.
-      if (outcome.found) loads.emplace(outcome.end + 2, std::make_pair(request.channel, outcome));
+      if (outcome.found) {
+        loads.emplace(outcome.end + 2, std::make_pair(request.channel, outcome));
+        model.loads.push_back(ReacqLoad{request.channel, outcome});
+      }
     }
   }
   return model;
@@ -542,20 +567,43 @@ void compare_episode(Harness& h, const EpisodeRun& run, const EpisodeModel& mode
 }
 
 // A blockage outlasts the coast window, and the reacquisition finds the signal again once it
-// returns. Its load takes the channel back through PULL_IN to TRACK. The load can be an eighth
-// of a chip off with the quarter-chip cells, so the arms sit an eighth of a chip from the prompt
-// and the pull-in gets 20 dumps to lock twice in a row.
-void test_recovery_episode(Harness& h) {
+// returns. Its load takes the channel back through PULL_IN to TRACK within the recovery
+// settings' pull-in limit, whatever the arm spacing, because the fine dwell places the load
+// within 1/32 chip of the signal.
+void run_recovery_episode(Harness& h, unsigned arm_s1, unsigned arm_s2) {
   EpisodePlan plan = episode_plan("recovery_episode");
   plan.length = 115000;
   plan.channels = 2;
-  plan.arm_s1 = 2;
+  plan.arm_s1 = arm_s1;
+  plan.arm_s2 = arm_s2;
   plan.loop.lock_dumps = 2;
-  plan.loop.pullin_limit = 20;
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const mls::ChannelConfig config = episode_config(plan, scenario);
+  std::printf("arms S1 %u and S2 %u sixteenths, pull-in limit %u dumps\n", config.arm_s1, config.arm_s2,
+              plan.loop.pullin_limit);
   const EpisodeRun run = run_episode_design(h, plan, scenario);
   const EpisodeModel model = run_episode_model(h, plan, scenario, run);
   compare_episode(h, run, model, plan.channels);
+
+  // CODE ERROR OF EVERY REACQUISITION LOAD
+  const Truth truth(scenario);
+  double largest = 0;
+  for (const ReacqLoad& load : model.loads) {
+    const mls::ChannelState& phase = load.outcome.load;
+    const double tracked = phase.chip + static_cast<double>(phase.code_frac) / 4294967296.0;
+    const double error = truth.error(static_cast<double>(load.outcome.apply - run.gap_end), tracked);
+    largest = std::max(largest, std::fabs(error));
+    // The load extrapolates from the fine dwell with the estimate's code rate
+    const double rate_error = static_cast<double>(phase.code_rate) / 4294967296.0 - truth.code_rate(0);
+    const double middle = static_cast<double>(load.outcome.fine_start + plan.reacq.dwell / 2);
+    const double at_middle = error - rate_error * (static_cast<double>(load.outcome.apply) - middle);
+    std::printf("reacquisition load of channel %u at %llu: fine dwell from %llu, fine cell %u, offset %+d sixteenths, "
+                "code error %+.4f chip, %+.4f chip at the middle of the fine dwell, code rate error %+.3g chip per sample\n",
+                load.channel, static_cast<unsigned long long>(load.outcome.apply),
+                static_cast<unsigned long long>(load.outcome.fine_start), load.outcome.fine_cell, load.outcome.offset, error,
+                at_middle, rate_error);
+  }
+  std::printf("REACQ_LOAD_ERROR largest %.4f chip over %zu loads (S1 %u)\n", largest, model.loads.size(), config.arm_s1);
 
   // COAST, REACQ AND BACK TO TRACK
   for (unsigned c = 0; c < plan.channels; c++) {
@@ -569,6 +617,11 @@ void test_recovery_episode(Harness& h) {
   for (const auto& record : model.reacq_events) found += (record[0] >> 32) & 1u;
   h.expect(found >= plan.channels, "every channel is found again by a reacquisition task");
 }
+
+// The scenario's own arms, then the narrowest S1 and the widest S1 and S2 that the lane supports.
+void test_recovery_episode(Harness& h) { run_recovery_episode(h, 0, 0); }
+void test_recovery_episode_narrow(Harness& h) { run_recovery_episode(h, 1, 0); }
+void test_recovery_episode_wide(Harness& h) { run_recovery_episode(h, 15, 16); }
 
 // The satellite sets during a blockage while a stronger satellite that shares part of its
 // code appears. False returns and reacquisitions of the cross-correlation must still end the
@@ -624,7 +677,9 @@ void test_recovery_setting(Harness& h) {
 
 // SECONDARY-CODE SYNC
 // Every channel tracks the same signal and collects 32 prompt signs after TRACK, so all of them
-// resolve the secondary code on the same dump.
+// resolve the secondary code on the same dump. This needs every start to apply inside one
+// integration, since a channel whose start applies before the dump boundary keeps a short
+// first dump and takes one more dump to lock.
 void run_sync(Harness& h, unsigned channels) {
   EpisodePlan plan = episode_plan("track_sync");
   plan.length = 168000;
@@ -632,6 +687,7 @@ void run_sync(Harness& h, unsigned channels) {
   plan.snap_period = 8184;
   plan.loop.prompt_min = 0;
   plan.loop.loss_dumps = 20;
+  plan.starts_in_one_dump = true;
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
   const EpisodeRun run = run_episode_design(h, plan, scenario);
   const EpisodeModel model = run_episode_model(h, plan, scenario, run);
@@ -727,23 +783,47 @@ void run_parity(Harness& h, bool fail_reload) {
   for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
   const uint64_t last_time = h.read_time();
 
-  // MODEL WITH THE REPORTED DUMP FLAGS AND ERROR SAMPLE
+  // FETCH OF THE CORRUPTED WORD
+  // The lane reads word w when the prompt enters word w - 1.
+  double fetch_chip = 32.0 * word - 32.0;
+  if (fetch_chip < 0) fetch_chip += scenario.config.code_len;
+  uint64_t fetch_at = stamp;
+  while (std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * (fetch_at - gap_end), scenario.config.code_len) <
+             fetch_chip ||
+         fetch_at < stamp + loop.update_delay) {
+    fetch_at++;
+  }
+
+  // MODEL WITH THE CORRUPTED WORD AND THE REPORTED RELOAD FLAGS
+  // The model places the read of the word and flags its dump. How long the reload stays
+  // pending is set by the DMA, so the dumps after it take the reported reload flag and must
+  // follow the read's dump directly.
   mls::TrackModel model(h.build, 0x20000051u, loop);
   model.add_channel(0, config, scenario.code, 0);
   model.start(0, stamp, start);
+  model.corrupt_word(0, word);
   unsigned flagged = 0;
+  unsigned reload_only = 0;
+  bool reload_run = false;
+  bool reload_apart = false;
   uint64_t first_flagged = 0;
   uint64_t before_flagged = 0;
   uint64_t previous = 0;
   for (const auto& record : seen_corr) {
-    const bool bad = (record[0] >> 24) & 1u;
     const bool parity = (record[0] >> 25) & 1u;
+    const bool reload = (record[0] >> 28) & 1u;
     if (parity) {
-      model.mark_dump(0, record[1], bad, parity);
       if (flagged++ == 0) {
         first_flagged = record[1];
         before_flagged = previous;
       }
+      reload_run = true;
+    } else if (reload) {
+      model.mark_dump(0, record[1], false, true);
+      reload_only++;
+      reload_apart = reload_apart || !reload_run;
+    } else {
+      reload_run = false;
     }
     previous = record[1];
   }
@@ -758,29 +838,21 @@ void run_parity(Harness& h, bool fail_reload) {
     model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
   }
 
-  // THE FLAGGED DUMP HOLDS THE FIRST FETCH OF THE WORD
-  double fetch_chip = 32.0 * word - 32.0;
-  if (fetch_chip < 0) fetch_chip += scenario.config.code_len;
-  uint64_t fetch_at = stamp;
-  while (std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * (fetch_at - gap_end), scenario.config.code_len) <
-             fetch_chip ||
-         fetch_at < stamp + loop.update_delay) {
-    fetch_at++;
-  }
   for (const auto& record : seen_events) {
     std::printf("event 0x%02x channel %u at %llu arguments 0x%llx\n", event_code(record), record_channel(record),
                 static_cast<unsigned long long>(record[1]), static_cast<unsigned long long>(record[2]));
   }
   std::printf("ERR_STATUS 0x%x\n", h.lite_read_ok(kErrStatus));
-  std::printf("%u dumps flagged from %llu, previous dump %llu, word fetched near %llu\n", flagged,
-              static_cast<unsigned long long>(first_flagged), static_cast<unsigned long long>(before_flagged),
-              static_cast<unsigned long long>(fetch_at));
+  std::printf("%u dumps flagged from %llu, previous dump %llu, word fetched near %llu, %u dumps with the reload flag alone\n",
+              flagged, static_cast<unsigned long long>(first_flagged), static_cast<unsigned long long>(before_flagged),
+              static_cast<unsigned long long>(fetch_at), reload_only);
   // A failing reload puts the channel in ERROR before the dump that holds the read ends, and
   // the dumps of a channel in ERROR are dropped.
   if (!fail_reload) {
     h.expect(flagged >= 1 && flagged <= 2, "one or two dumps carry the parity flag");
     h.expect(before_flagged < fetch_at + 8 && first_flagged + 8 >= fetch_at,
              "the flagged dump holds the fetch of the corrupted word");
+    h.expect(!reload_apart && reload_only <= 2, "the reload flag runs on from the read's dump for at most two dumps");
   }
 
   // RECORDS AGAINST THE MODEL
@@ -788,7 +860,7 @@ void run_parity(Harness& h, bool fail_reload) {
   std::vector<std::vector<uint64_t>> masked = seen_corr;
   std::vector<mls::CorrRecord> expected = model.corr_records;
   for (size_t k = 0; k < masked.size() && k < expected.size(); k++) {
-    if (((masked[k][0] >> 25) & 1u) == 0) continue;
+    if (((masked[k][0] >> 25) & 1u) == 0 && ((masked[k][0] >> 28) & 1u) == 0) continue;
     for (unsigned beat = 2; beat < 10; beat++) masked[k][beat] = expected[k][beat] = 0;
   }
   std::printf("correlator records: %zu seen, %zu expected\n", masked.size(), expected.size());
@@ -840,6 +912,8 @@ const TestRegistrar reload_error("reload_error", test_reload_error);
 const TestRegistrar recovery_setting("recovery_setting", test_recovery_setting);
 const TestRegistrar recovery_l10k("recovery_l10k", test_recovery_l10k);
 const TestRegistrar recovery_episode("recovery_episode", test_recovery_episode);
+const TestRegistrar recovery_episode_narrow("recovery_episode_narrow", test_recovery_episode_narrow);
+const TestRegistrar recovery_episode_wide("recovery_episode_wide", test_recovery_episode_wide);
 }  // namespace
 
 }  // namespace tb

@@ -135,6 +135,7 @@ TrackResult run_case(Harness& h, const TrackCase& plan, TrackHooks& hooks) {
   h.cycles(22 * 100);
   drain();
   result.last_time = h.read_time();
+  if (hooks.finish) hooks.finish(h, result.last_time);
 
   // MODEL OVER THE DELIVERED STREAM
   result.model = std::make_unique<mls::TrackModel>(h.build, 0x20000051u, plan.loop);

@@ -76,6 +76,9 @@ struct Outcome {
   bool confirmed = false;
   uint64_t load_sample = 0;
   Phase load{};
+  bool fine = false;       // the load comes from a fine dwell
+  unsigned fine_best = 0;  // its strongest cell
+  int load_offset = 0;     // sixteenths of a chip from the estimate
 };
 
 inline int table_cos(unsigned k) {
@@ -135,6 +138,11 @@ struct Search {
   uint32_t rates[3];    // rates of bin steps -1, 0 and +1
   int spacing;          // sixteenths of a chip between cells
   Job job;
+  // A fine dwell runs one dwell at one bin on cells around a centre offset
+  // and is decided on its strongest cell alone.
+  bool fine = false;
+  int centre = 0;
+  int fine_step = 0;
   // The CL generator holds this state and count at this CM chip, counted
   // like the code phase from zero.
   u128 cl_pair = 0;
@@ -239,7 +247,10 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
     uint32_t lfsr;
     uint32_t count;
   } cell[cells];
-  Phase centre = search_phase(n_s, sr, first_start, 0, -1);
+  const int nbins = sr.fine ? 1 : bins;
+  const unsigned rounds = sr.fine ? 1u : job.n;
+  const int start_step = sr.fine ? sr.fine_step : -1;
+  Phase centre = search_phase(n_s, sr, first_start, 0, start_step);
   // The CL chip count at a period start is the number of CM chips since the capture's period.
   uint32_t start_state = s.cm_init, start_count = 0;
   if (cl) {
@@ -247,15 +258,16 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
     cl_at(s, sr, chips / 2, &start_state, &start_count);
   }
   for (int k = 0; k < cells; k++) {
-    int d = (k - 4) * spacing;
-    Phase p = search_phase(n_s, sr, first_start, d, -1);
+    int d = sr.centre + (k - 4) * spacing;
+    Phase p = search_phase(n_s, sr, first_start, d, start_step);
     s128 unwrapped = (s128(centre.chip) << 32) + centre.code_frac + s128(d) * (s128(1) << 28);
     cell[k] = {p.carr_frac,    p.chip,      p.code_frac, p.chip_mod33,
                unwrapped >= 0, start_state, start_count};
   }
   const int64_t acc_max = (int64_t(1) << 27) - 1;
   uint64_t sample = first_start;
-  for (unsigned d = 0; d < job.n; d++) {
+  u128 fine_powers[8] = {0};
+  for (unsigned d = 0; d < rounds; d++) {
     u128 round_power = 0;
     bool round_pass = false;
     bool round_bad = false;
@@ -263,7 +275,8 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
     bool round_lean = false;
     int round_step = 0;
     int64_t round_i = 0, round_q = 0;
-    for (int b = 0; b < bins; b++) {
+    for (int b = 0; b < nbins; b++) {
+      const uint32_t rate = sr.fine ? rates[sr.fine_step + 1] : rates[b];
       int64_t acc_i[cells] = {0};
       int64_t acc_q[cells] = {0};
       u128 energy = 0;
@@ -290,7 +303,7 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
             acc_i[k] = std::max(-acc_max, std::min(acc_max, acc_i[k] + r * wipe_i));
             acc_q[k] = std::max(-acc_max, std::min(acc_max, acc_q[k] + r * wipe_q));
           }
-          c.carr += rates[b];
+          c.carr += rate;
           uint64_t f = uint64_t(c.frac) + job.code_rate;
           c.frac = static_cast<uint32_t>(f);
           if (f >> 32) {
@@ -327,6 +340,7 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
         }
       }
       // A missing neighbour counts as zero power, and a tie leans below.
+      for (int k = 0; k < cells; k++) fine_powers[k] = powers[k];
       u128 below = best > 0 ? powers[best - 1] : 0;
       u128 above = best + 1 < unsigned(cells) ? powers[best + 1] : 0;
       bool pass = best_power * 16 >= u128(job.threshold) * 225u * energy;
@@ -336,10 +350,26 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
         round_pass = pass;
         round_cell = best;
         round_lean = above > below;
-        round_step = b - 1;
+        round_step = sr.fine ? sr.fine_step : b - 1;
         round_i = acc_i[best];
         round_q = acc_q[best];
       }
+    }
+    if (sr.fine) {
+      out.dwells = 1;
+      out.best = round_cell;
+      // Equal powers come in runs on the fine cells, and the middle of the
+      // strongest run is taken, rounded up.
+      unsigned last = round_cell;
+      for (int k = 0; k < cells; k++) {
+        if (fine_powers[k] == fine_powers[round_cell]) last = k;
+      }
+      out.best = (round_cell + last + 1) / 2;
+      out.best_step = round_step;
+      out.best_i = round_i;
+      out.best_q = round_q;
+      out.confirmed = true;
+      break;
     }
     bool detect = round_pass && !round_bad;
     out.detect_bits |= uint32_t(detect) << d;
@@ -363,16 +393,16 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
     }
   }
   if (out.confirmed) {
-    uint64_t last_end = first_start + uint64_t(out.dwells) * bins * job.dwell - 1;
+    uint64_t last_end = first_start + uint64_t(out.dwells) * nbins * job.dwell - 1;
     out.load_sample = last_end + s.update_delay;
-    out.load = search_phase(n_s, sr, out.load_sample, (int(out.best) - 4) * spacing,
-                            out.best_step);
+    out.load_offset = sr.centre + (int(out.best) - 4) * spacing;
+    out.load = search_phase(n_s, sr, out.load_sample, out.load_offset, out.best_step);
     // A load carries no generator state, only the CL count.
     out.load.cm_state = 0;
     out.load.cl_state = 0;
     out.load.cl_count = 0;
     if (cl) {
-      u128 chips = u128(search_total(sr, out.load_sample, (int(out.best) - 4) * spacing)) >> 32;
+      u128 chips = u128(search_total(sr, out.load_sample, out.load_offset)) >> 32;
       uint32_t state;
       cl_at(s, sr, chips / 2, &state, &out.load.cl_count);
     }
@@ -436,6 +466,17 @@ inline Search reacq_search(const Settings& s, const Estimate& e, const ReacqSett
   // The estimate's CL state is not used, only its count.
   sr.cl_pair = (u128(e.epoch) * n_s.code_len + e.chip) / 2;
   cl_after(s, e.cl_count, &sr.cl_state, &sr.cl_count);
+  return sr;
+}
+
+// The fine dwell of a found estimate sits on cells a sixteenth of a CM chip
+// apart around the strongest cell of the last round, at that round's bin.
+inline Search fine_search(const Search& coarse, const Outcome& found) {
+  Search sr = coarse;
+  sr.fine = true;
+  sr.centre = (int(found.best) - 4) * coarse.spacing;
+  sr.spacing = coarse.spacing == 8 ? 2 : 1;
+  sr.fine_step = found.best_step;
   return sr;
 }
 

@@ -6,6 +6,9 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${VERIFY_BUILD:-${TMPDIR:-/tmp}/verify-tb}
 mkdir -p "$build"
+source "$root/dv/cover/unit.sh" "$build" tb_verify
+# This testbench never calls final(), so its data is written at exit.
+export DV_COVERAGE_AT_EXIT=1
 
 rtl=(
   "$root/rtl/lint/waivers.vlt"
@@ -26,6 +29,7 @@ rtl=(
   "$root/rtl/track/mls_verify_cache.sv"
   "$root/rtl/track/mls_verify_tally.sv"
   "$root/rtl/track/mls_verify_frame.sv"
+  "$root/rtl/track/mls_verify_dwells.sv"
   "$root/rtl/track/mls_verify_setup.sv"
   "$root/rtl/track/mls_verify_report.sv"
   "$root/rtl/track/mls_verify_seq.sv"
@@ -37,7 +41,7 @@ rtl=(
   "$here/tb_verify.sv"
 )
 
-if ! verilator --cc --exe --build -j "${JOBS:-2}" --assert -Wall -Wno-fatal \
+if ! verilator "${cover_args[@]}" --cc --exe --build -j "${JOBS:-2}" --assert -Wall -Wno-fatal \
     --top-module tb_verify -Mdir "$build/obj" -o tb_verify \
     -CFLAGS "-O2 -std=c++17 -I$here" \
     "${rtl[@]}" "$here/tb_verify.cpp" > "$build/build.log" 2>&1; then

@@ -437,15 +437,40 @@ class Bench {
     check((e.flags & 0x88) == bin_flags, name + ": strongest bin flags");
     check(search_aligned(nco_settings(settings_, sr.job), sr, e.sample),
           name + ": first dwell starts a code period");
-    uint32_t arg0 = m.dwells | (m.detections << 4) | (m.bad_dwells << 8) | (m.best << 12);
-    check(e.args[0] == arg0, name + ": argument 0 (dwells, detections, best cell)");
+    // A found estimate is loaded from its fine dwell, whose start the load's
+    // apply sample gives.
+    if (m.confirmed) {
+      const Load* load = nullptr;
+      for (const Load& l : loads_) {
+        if (l.channel == channel && l.kind == 2 && l.cycle <= e.shown) load = &l;
+      }
+      check(load != nullptr, name + ": load before the event");
+      if (load) {
+        uint64_t fine_start = load->apply - settings_.update_delay - sr.job.dwell + 1;
+        uint64_t last_end = e.sample + uint64_t(m.dwells) * 3 * sr.job.dwell - 1;
+        check(fine_start > last_end + START_LEAD, name + ": fine dwell after the last round");
+        check(search_aligned(nco_settings(settings_, sr.job), sr, fine_start),
+              name + ": fine dwell starts a code period");
+        Outcome f = run_search(settings_, fine_search(sr, m), code_[channel], fine_start,
+                               [this](uint64_t t) { return sample_at(t); });
+        m.fine = true;
+        m.fine_best = f.best;
+        m.load_offset = f.load_offset;
+        m.load_sample = f.load_sample;
+        m.load = f.load;
+      }
+    }
+    uint32_t arg0 = m.dwells | (m.detections << 4) | (m.bad_dwells << 8) | (m.best << 12) |
+                    (m.fine_best << 16);
+    check(e.args[0] == arg0, name + ": argument 0 (dwells, detections, best cell, fine cell)");
     check(e.args[1] == (m.detect_bits | (m.bad_bits << 16)), name + ": argument 1 (dwell bits)");
     check(e.args[2] == static_cast<uint32_t>(static_cast<int32_t>(m.best_i)), name + ": argument 2 (best I)");
     check(e.args[3] == static_cast<uint32_t>(static_cast<int32_t>(m.best_q)), name + ": argument 3 (best Q)");
     if (std::getenv("VERIFY_TB_VERBOSE")) {
-      std::printf("%s: start %llu dwells %u detections %u best %u step %d found %d | hw flags %x args %08x %08x %08x %08x\n",
+      std::printf("%s: start %llu dwells %u detections %u best %u step %d found %d fine %u offset %d | hw flags %x args %08x %08x %08x %08x\n",
                   name.c_str(), (unsigned long long)e.sample, m.dwells, m.detections, m.best,
-                  m.best_step, m.confirmed, e.flags, e.args[0], e.args[1], e.args[2], e.args[3]);
+                  m.best_step, m.confirmed, m.fine_best, m.load_offset, e.flags, e.args[0],
+                  e.args[1], e.args[2], e.args[3]);
     }
     return m;
   }
@@ -969,6 +994,12 @@ int main(int argc, char** argv) {
         Outcome m = bench.check_reacq("reacq hit", *hit, 2, near, r);
         bench.check(m.confirmed && m.best_step == -1 && m.best >= 6,
                     "reacq hit: model finds it one step below, about +10/16 chip");
+        // The signal lies midway between two quarter-chip cells. At four
+        // samples a chip the correlation is flat over a quarter chip, so the
+        // fine cell can only be placed within one sample of the signal.
+        bench.check(m.fine && std::abs(m.load_offset - 10) < 4,
+                    "reacq hit: fine dwell loads within one sample of +10/16 (offset " +
+                        std::to_string(m.load_offset) + ")");
         bench.check(hit->sample >= asked + START_LEAD, "reacq hit: dwells after the request");
         bool one = bench.loads().size() == loads_before + 1;
         bench.check(one, "reacq: one load");
@@ -1041,6 +1072,9 @@ int main(int argc, char** argv) {
       Outcome m = bench.check_reacq("reacq CL", e, 3, est, r, true);
       bench.check(m.confirmed && m.best_step == -1 && (m.best == 3 || m.best == 4),
                   "reacq CL: model finds it one step below, about -6/16 chip");
+      bench.check(m.fine && std::abs(m.load_offset + 6) < 4,
+                  "reacq CL: fine dwell loads within one sample of -6/16 (offset " +
+                      std::to_string(m.load_offset) + ")");
       bench.check(e.sample >= asked + START_LEAD, "reacq CL: dwells after the request");
       bool one = bench.loads().size() == loads_before + 1;
       bench.check(one, "reacq CL: one load");
@@ -1248,8 +1282,8 @@ int main(int argc, char** argv) {
     bench.check(bench.now() > phase_two, "handovers ran after the CL stages");
     bench.check(bench.code_busy() == 0, "no code busy once every task has ended");
 
-    // A handover whose target has left IDLE runs no dwell. One repeated after
-    // its refused load runs although its target is in PULL_IN.
+    // A handover whose target has left IDLE runs no dwell, and neither does one
+    // repeated after its refused load. The repeat runs once the target is IDLE.
     bench.set_chan_state(1);
     size_t target_from = bench.events().size();
     bench.request(1, 2, est);
@@ -1259,6 +1293,14 @@ int main(int argc, char** argv) {
                     refused[0].sample == est.sample && bench.events_of(0x1B, target_from).empty(),
                 "handover of a busy target ends at once");
     size_t repeat_from = bench.events().size();
+    bench.rerun(1);
+    done = bench.wait_code(0x07, repeat_from, 1, 100);
+    std::vector<Event> busy = bench.events_of(0x07, repeat_from);
+    bench.check(done && busy[0].channel == 1 && busy[0].args[0] == 2 &&
+                    bench.events_of(0x1B, repeat_from).empty(),
+                "repeated handover of a busy target ends at once");
+    bench.set_chan_state(0);
+    repeat_from = bench.events().size();
     bench.rerun(1);
     done = bench.wait_code(0x1B, repeat_from, 1, 40000);
     bench.check(done, "repeated handover runs its CM stage");
@@ -1336,7 +1378,7 @@ int main(int argc, char** argv) {
     bench.set_l2c(0x4);
     uint64_t asked = bench.now();
     bench.request(2, 2, est);
-    done = bench.wait_code(0x09, events_before, 1, 40000);
+    done = bench.wait_code(0x09, events_before, 1, 60000);
     bench.set_l2c(0);
     bench.check(done, "CL tail reacq finished");
     if (done) {
