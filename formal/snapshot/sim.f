@@ -21,6 +21,7 @@
 ../../rtl/track/mls_lane_pending.sv
 ../../rtl/track/mls_lane_jump.sv
 ../../rtl/track/mls_lane_writeback.sv
+../../rtl/track/mls_lane_back.sv
 ../../rtl/track/mls_lane_control.sv
 ../../rtl/fe/mls_snapshot.sv
 mls_snapshot_prove.sv
