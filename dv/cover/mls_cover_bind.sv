@@ -38,7 +38,7 @@ module mls_cover_bind;
       .i_err_set(err_set)
   );
 
-  bind mls_fft mls_cover_fft u_cover_fft (
+  bind mls_fft_seq mls_cover_fft u_cover_fft (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_phase       (phase_r),
@@ -100,6 +100,15 @@ module mls_cover_bind;
       .i_state(state_r),
       .i_take (take),
       .i_bad  (band.bad)
+  );
+
+  bind mls_loop mls_cover_handover_loss #(
+      .CHANNELS(CHANNELS)
+  ) u_cover_handover_loss (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort_valid(o_vabort_valid),
+      .i_chan_state (o_chan_state)
   );
 
 endmodule

@@ -11,7 +11,7 @@ from collections import defaultdict
 
 
 def read_exclusions(path):
-    """Lines 'kind | pattern | reason'; kind is file, line or point."""
+    """Lines 'kind | pattern | reason'; kind is file, line, point, gap or region."""
     rules = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -19,10 +19,32 @@ def read_exclusions(path):
             if not line or line.startswith("#"):
                 continue
             fields = [field.strip() for field in line.split("|")]
-            if len(fields) != 3 or fields[0] not in ("file", "line", "point") or not fields[2]:
-                sys.exit(f"{path}:{number}: expected 'file|line|point | pattern | reason'")
+            if len(fields) != 3 or fields[0] not in ("file", "line", "point", "gap", "region") or not fields[2]:
+                sys.exit(f"{path}:{number}: expected 'file|line|point|gap|region | pattern | reason'")
             rules.append(tuple(fields))
     return rules
+
+
+def region_lines(path, opening):
+    """Lines from each directive that reads 'opening' to its own `endif, nested directives counted."""
+    lines = set()
+    depth = 0
+    start = None
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            text = " ".join(text.split())
+            if start is None and text.startswith(opening):
+                start, depth = number, 0
+            if start is None:
+                continue
+            if text.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif text.startswith("`endif"):
+                depth -= 1
+                if depth == 0:
+                    lines.update(range(start, number + 1))
+                    start = None
+    return lines
 
 
 def parse_point(key):
@@ -56,7 +78,10 @@ def main():
     parser.add_argument("--branch-goal", type=float, default=90.0)
     args = parser.parse_args()
 
-    files = sorted(glob.glob(os.path.join(args.data, "**", "*.dat"), recursive=True))
+    # A simulator's own coverage.dat may have been written by several runs at once, so only the
+    # files that the testbenches name themselves are read.
+    files = sorted(path for path in glob.glob(os.path.join(args.data, "**", "*.dat"), recursive=True)
+                   if os.path.basename(path) != "coverage.dat")
     if not files:
         print(f"coverage: no coverage data under {args.data}")
         return 1
@@ -92,7 +117,21 @@ def main():
         elif page.startswith("v_branch"):
             branches[(relative, line, fields.get("o", ""), fields.get("n", ""))] += count
 
+    regions = {}
+
+    def in_region(relative, line):
+        if relative not in regions:
+            regions[relative] = set()
+            for rule_kind, pattern, _ in rules:
+                if rule_kind == "region":
+                    regions[relative] |= region_lines(os.path.join(args.root, relative), pattern)
+        return line in regions[relative]
+
     def excluded(kind, name):
+        if kind == "line":
+            relative, line = name.rsplit(":", 1)
+            if in_region(relative, int(line)):
+                return True
         for rule_kind, pattern, _ in rules:
             if rule_kind == kind and fnmatch.fnmatch(name, pattern):
                 return True
@@ -116,11 +155,18 @@ def main():
     # PER-FILE TABLE
     per_file = defaultdict(lambda: [0, 0, 0, 0])
     for (relative, line), count in lines.items():
-        per_file[relative][0] += 1
-        per_file[relative][1] += count > 0
+        if not excluded("line", f"{relative}:{line}"):
+            per_file[relative][0] += 1
+            per_file[relative][1] += count > 0
     for key, count in branches.items():
-        per_file[key[0]][2] += 1
-        per_file[key[0]][3] += count > 0
+        if not excluded("line", f"{key[0]}:{key[1]}"):
+            per_file[key[0]][2] += 1
+            per_file[key[0]][3] += count > 0
+
+    def missed_in(relative):
+        total, hit, btotal, bhit = per_file[relative]
+        return total - hit + btotal - bhit
+
     with open(os.path.join(args.out, "files.txt"), "w") as report:
         for relative in sorted(per_file):
             total, hit, btotal, bhit = per_file[relative]
@@ -133,27 +179,47 @@ def main():
     # COVER POINTS OF THE TEST PLAN
     missed = []
     unlisted = []
+    reached = []
+    gaps = []
+    closed = []
     with open(os.path.join(args.out, "points.txt"), "w") as report:
         for (source, line, label), count in sorted(cover_points.items()):
             name = f"{source}:{label}"
             listed = excluded("point", name)
-            report.write(f"{count:10d}  {name}{'  (listed)' if listed else ''}\n")
+            gap = excluded("gap", name)
+            report.write(f"{count:10d}  {name}{'  (listed)' if listed else ''}{'  (gap)' if gap else ''}\n")
             if count == 0:
-                (missed if listed else unlisted).append(name)
+                (missed if listed else gaps if gap else unlisted).append(name)
+            elif listed:
+                reached.append(name)
+            elif gap:
+                closed.append(name)
 
     print(f"coverage data: {len(files)} runs merged into {merged}")
     print(f"lines:    {line_hit} of {line_total} ({line_pct:.1f} %), goal {args.line_goal:.0f} %")
     print(f"branches: {branch_hit} of {branch_total} ({branch_pct:.1f} %), goal {args.branch_goal:.0f} %")
-    print(f"cover points: {len(cover_points) - len(missed) - len(unlisted)} of {len(cover_points)} hit, "
-          f"{len(missed)} missed with a listed reason, {len(unlisted)} missed without one")
+    print(f"cover points: {len(cover_points) - len(missed) - len(gaps) - len(unlisted)} of {len(cover_points)} hit, "
+          f"{len(missed)} out of reach with a listed reason, {len(gaps)} missed as listed gaps of the tests, "
+          f"{len(unlisted)} missed without a reason")
+    for name in gaps:
+        print(f"  gap of the tests: {name}")
+    for name in closed:
+        print(f"  listed as a gap but hit, take it off the list: {name}")
     for name in unlisted:
         print(f"  missed: {name}")
+    for name in reached:
+        print(f"  listed as out of reach but hit: {name}")
+    print("files with the most missed lines and branches:")
+    for relative in sorted((name for name in per_file if not excluded("file", name)), key=missed_in,
+                           reverse=True)[:10]:
+        total, hit, btotal, bhit = per_file[relative]
+        print(f"  {relative:48s} lines {hit:5d}/{total:5d}  branches {bhit:5d}/{btotal:5d}")
     print(f"per-file figures in {os.path.join(args.out, 'files.txt')}, "
           f"cover points in {os.path.join(args.out, 'points.txt')}")
     if not cover_points:
         print("coverage: no cover point in the data")
         return 1
-    ok = line_pct >= args.line_goal and branch_pct >= args.branch_goal and not unlisted
+    ok = line_pct >= args.line_goal and branch_pct >= args.branch_goal and not unlisted and not reached and not closed
     print("coverage: pass" if ok else "coverage: FAIL")
     return 0 if ok else 1
 
