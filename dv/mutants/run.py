@@ -147,12 +147,35 @@ def read_survivors(path):
     return listed
 
 
+def read_baseline(path):
+    """Seconds of each test that passed in a run of dv/run_tests.py on this same tree, or {}.
+
+    The results are used only when they are newer than every file of the RTL and the testbenches.
+    """
+    if not path or not os.path.exists(path):
+        return {}
+    written = os.path.getmtime(path)
+    for folder in ("rtl", os.path.join("dv", "tb"), os.path.join("dv", "model"), os.path.join("dv", "cover")):
+        for base, _, names in os.walk(os.path.join(ROOT, folder)):
+            if any(os.path.getmtime(os.path.join(base, name)) > written for name in names):
+                print(f"baseline {path} is older than {base}, so the tests run again")
+                return {}
+    passed = {}
+    for line in open(path):
+        fields = line.split()
+        if len(fields) == 3 and fields[1] == "pass":
+            passed[fields[0]] = float(fields[2])
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=MAX_JOBS)
     parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--baseline", default="",
+                        help="results.txt of a test run on this tree, whose passing tests are not run again")
     parser.add_argument("--unlisted", action="store_true",
                         help="run rows whose test is not in dv/tests.txt from dv/tb/<unit>/run.sh")
     args = parser.parse_args()
@@ -179,8 +202,12 @@ def main():
         command, timeout = resolve(name, base, listed, args.unlisted)
         tests[name] = {"command": command, "timeout": timeout, "ready": False, "why": "test not listed"}
 
+    earlier = read_baseline(args.baseline)
+
     def baseline(name):
         test = tests[name]
+        if name in earlier:
+            return name, "pass", earlier[name]
         outcome, seconds = run_test(base, test["command"], os.path.join(build, "clean", name), test["timeout"])
         return name, outcome, seconds
 
@@ -188,9 +215,11 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for name, outcome, seconds in pool.map(baseline, runnable):
             test = tests[name]
-            print(f"unmodified {name:10s} {outcome:12s} {seconds:7.1f} s")
+            note = " (from the test run)" if name in earlier else ""
+            print(f"unmodified {name:10s} {outcome:12s} {seconds:7.1f} s{note}")
             if outcome == "pass":
                 test["ready"] = True
+                test["seconds"] = seconds
                 test["limit"] = max(test["timeout"] or 0, 4 * seconds, seconds + 300)
             else:
                 test["why"] = f"test is '{outcome}' on the unmodified design"
@@ -210,6 +239,8 @@ def main():
 
     counts = {"passed": 0, "failed": 0, "pending": 0, "listed": 0}
     listed = read_survivors(os.path.join(os.path.dirname(os.path.abspath(__file__)), "survivors.tsv"))
+    # Rows of the longest tests first, so that none of them starts last.
+    rows.sort(key=lambda row: tests[row["test"]].get("seconds") or tests[row["test"]]["timeout"] or 0, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, detail, seconds in pool.map(run_row, rows):
             where = f"{row['file']}:{row['line']}"

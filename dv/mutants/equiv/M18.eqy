@@ -1,11 +1,11 @@
 [gold]
-read_slang --keep-hierarchy -G CHANNELS=4 rtl/pkg/mls_pkg.sv rtl/pkg/mls_axi_pkg.sv rtl/host/mls_host_pkg.sv rtl/common/mls_ram_1p.sv rtl/host/mls_regs_axil.sv rtl/host/mls_regs_jobq.sv rtl/host/mls_regs_chan.sv rtl/host/mls_regs.sv --top mls_regs
+read_slang --keep-hierarchy -G CHANNELS=4 rtl/pkg/mls_pkg.sv rtl/pkg/mls_axi_pkg.sv rtl/host/mls_host_pkg.sv rtl/common/mls_ram_1p.sv rtl/host/mls_regs_axil.sv rtl/host/mls_regs_jobq.sv rtl/host/mls_regs_chan.sv rtl/host/mls_regs_fe.sv rtl/host/mls_regs.sv --top mls_regs
 blackbox mls_regs_chan* mls_regs_jobq*
 prep -top mls_regs
 flatten
 
 [gate]
-read_slang --keep-hierarchy -G CHANNELS=4 rtl/pkg/mls_pkg.sv rtl/pkg/mls_axi_pkg.sv rtl/host/mls_host_pkg.sv rtl/common/mls_ram_1p.sv rtl/host/mls_regs_axil.sv rtl/host/mls_regs_jobq.sv rtl/host/mls_regs_chan.sv mutant/mls_regs.sv --top mls_regs
+read_slang --keep-hierarchy -G CHANNELS=4 rtl/pkg/mls_pkg.sv rtl/pkg/mls_axi_pkg.sv rtl/host/mls_host_pkg.sv rtl/common/mls_ram_1p.sv rtl/host/mls_regs_axil.sv rtl/host/mls_regs_jobq.sv rtl/host/mls_regs_chan.sv rtl/host/mls_regs_fe.sv mutant/mls_regs.sv --top mls_regs
 blackbox mls_regs_chan* mls_regs_jobq*
 prep -top mls_regs
 flatten
