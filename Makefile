@@ -12,7 +12,7 @@ include tools/pnr.mk
 include tools/gate.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full random-sweep clean
 
 all: lint test elab
 
@@ -72,9 +72,25 @@ half-bin-full:
 cl-window-full:
 	DV_OUT=$(abspath $(BUILD))/cl-window-full DV_JOBS=2 dv/tb/top/run.sh acq_cl_window_20ms 38 l10k
 
+# RANDOM MIX SWEEP
+# SWEEP_SEEDS seeds of random_mix from 1001 on the r1k build, JOBS at a time, outside make test.
+SWEEP_SEEDS ?= 100
+
+random-sweep:
+	@out=$(abspath $(BUILD))/random-sweep; \
+	DV_OUT=$$out DV_COVERAGE=0 DV_JOBS=2 dv/tb/top/run.sh random_mix 1000 r1k > /dev/null; \
+	[ -x $$out/build_r1k/Vtb ] || { echo "random-sweep: no testbench, see $$out/build_r1k/build.log"; exit 1; }; \
+	rm -rf $$out/sweep; mkdir -p $$out/sweep; \
+	seq 1001 $$((1000 + $(SWEEP_SEEDS))) | xargs -P $(JOBS) -I{} sh -c \
+	  "$$out/build_r1k/Vtb random_mix {} +verilator+rand+reset+2 +verilator+seed+{} > $$out/sweep/{}.log 2>&1"; \
+	passed=$$(grep -l '^PASS' $$out/sweep/*.log | wc -l); \
+	grep -h '^FAIL' $$out/sweep/*.log; \
+	echo "random_mix: $$passed passed of $(SWEEP_SEEDS)"; \
+	[ $$passed -eq $(SWEEP_SEEDS) ]
+
 # MUTANTS
 mutants:
-	DV_COVERAGE=0 $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
+	DV_COVERAGE=0 $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --baseline $(BUILD)/test/results.txt
 
 clean:
 	rm -rf $(BUILD)

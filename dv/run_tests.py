@@ -59,9 +59,16 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Longest first, taking the time-out as the measure, so no long test starts last.
+    order = sorted(tests, key=lambda test: test[1], reverse=True)
+    os.makedirs(args.build, exist_ok=True)
+    summary = open(os.path.join(args.build, "results.txt"), "w")
+
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, status, known, seconds, log_path in pool.map(lambda t: run_one(t, args.build), tests):
+        for name, status, known, seconds, log_path in pool.map(lambda t: run_one(t, args.build), order):
+            summary.write(f"{name}\t{'pass' if status == 'pass' else 'fail'}\t{seconds:.0f}\n")
+            summary.flush()
             ok = status == "pass"
             if ok:
                 passed += 1

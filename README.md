@@ -77,16 +77,22 @@ make pnr           # place and route of the default build, unit by unit (outside
 make pnr-<unit>    # one unit, for example make pnr-timebase
 make equiv         # each routed unit netlist proved equal to its RTL
 make gate-sim      # gate-level tests of dv/tb/gate/tests.txt
+make pnr-corners-<unit>  # time and check a finished unit layout again
+make random-sweep  # random_mix on SWEEP_SEEDS seeds (100 by default, outside CI)
 ```
 
 `make recovery` runs its scenarios on `JOBS` processes (all cores by default)
 and takes a list of seeds in `SEEDS`, for example `make recovery JOBS=3
-SEEDS="1 2 3"`. `RECOVERY_CYCLES=N` stops each scenario after `N` core
+SEEDS="1 2 3"`. A scenario is about 100 million core cycles and took 60 to 75
+minutes on one core of a shared machine, so the ten need about 12 CPU hours.
+`RECOVERY_CYCLES=N` stops each scenario after `N` core
 cycles, to time the build. It builds a testbench of its own with faster
 simulator and compiler settings than the test builds, with the assertions on.
 
-`.ci/run` installs what the tests need and runs `make tools-check lint elab
-formal formal-sim mutants test`. The tests need Verilator, a C++ compiler,
+`.ci/run` installs what the tests need and runs `make tools-check`, then
+`make test`, `make coverage` and `make mutants`, with `make lint`, `make elab`,
+`make formal` and `make formal-sim` beside the tests. Every stage runs, and
+the run fails at its end if any stage failed. The tests need Verilator, a C++ compiler,
 Python 3 with NumPy and SciPy, slang, SymbiYosys and the synthesis reader.
 
 ## Features
@@ -101,9 +107,10 @@ unit:
   double-buffered level histograms on the raw samples, and pulse blanking
   after the histogram with a blanked-sample count.
 - Time base: 22-cycle frame, priming to 8 entries, underflow and overflow
-  slips with re-priming and events, sample-clock stalls filled with bad
-  samples at their true sample times, 64-bit sample time, gap-end register,
-  double-buffered snapshots with whole-snapshot drops.
+  slips with re-priming and events, sample-clock stalls counted at any FIFO
+  fill and filled with bad samples at their true sample times, one slip per
+  stop, stated pointer-crossing latencies, 64-bit sample time, gap-end
+  register, double-buffered snapshots with whole-snapshot drops.
 - Acquisition: capture with band select, mixer NCO and half-bin offset onto
   an exact point grid, replica builder for the L1C pilot (TMBOC), zero-filled
   CM, and CL segments placed by jump-ahead and zero-padded over half the
@@ -127,8 +134,10 @@ unit:
   cell, toward the stronger neighbour), L2C handover from a tracked L1C channel (carrier
   scaled by 60/77, two CM candidates per L1C epoch, then the CL stage, abort
   when the L1C channel leaves TRACK), reacquisition around a channel's
-  propagated estimate, exact state loads, re-runs of refused loads that
-  repeat the task that made them, an end report of every handover task to
+  propagated estimate with a last dwell on 1/16-chip cells around the best
+  cell before the load, exact state loads, re-runs of refused loads that
+  repeat the task that made them (a handover re-run checks its target
+  again), an end report of every handover task to
   the loop engine, and CL-job and CL-reacquisition generators placed at
   their start chips by the jump engine.
 - Correlator lanes: 16 slots per lane, carrier and code NCOs, five pilot arms
@@ -136,8 +145,9 @@ unit:
   code steps both ways and state loads at any CM and CL position through a
   jump engine per lane, secondary wipe and sync shift once synchronized,
   saturating accumulators, dump FIFO, code memory with parity, reload, a
-  parity flag on the dump that holds a bad read and a reload flag on every
-  dump integrated while a reload was pending, one applied or refused report
+  code-read grant decided from registers, a parity flag on the dump that
+  holds a bad read, a reload flag on every dump integrated while a reload
+  was pending and a front-end fault flag of its own, one applied or refused report
   per state load, pending updates with late handling, snapshot capture with
   the true carrier phase at inverted secondary polarity. Every bad sample of a band marks its channels'
   measurements invalid until they have passed pull-in again.
@@ -146,14 +156,15 @@ unit:
   secondary-code sync in a background task with either polarity, loss of
   lock with COAST, REACQ and LOST recovery inside a stated bound, state
   loads that take effect at the lane's applied report, a pull-in limit on
-  every entry into PULL_IN, dumps with a parity error or a pending reload set
-  aside, bump-jump, handover requests, aborts and retries at a set interval,
+  every entry into PULL_IN, dumps with only a parity error or a pending reload
+  set aside while a front-end fault takes its own rule, bump-jump, handover requests, aborts and retries at a set interval,
   ERROR on a failed reload or a persistent parity error, correlator records
   and events, and assertions that each loss episode has one event, leaves
   REACQ within its bound and that a refused load changes no state.
 - DMA and registers: AXI4 master with bursts that never cross 4 KB and
   registered data outputs, code loads and reloads, three record rings with
-  issue and write indices, AXI4-Lite register block, job queue, shadow sets
+  issue and write indices, AXI4-Lite register block, job queue (a job for a
+  channel past `CHANNELS` is refused), shadow sets
   applied at dump boundaries (two banks below the 4,096-bit register-array
   limit), host start commands for L1C and L2C channels, sixteen interrupt
   sources with enable and write-one-to-clear, error status. Verification
@@ -171,8 +182,8 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios | not yet decided on the design: no scenario ran to its end (see known issues). The reference model alone gives 10 of 10, worst return to TRACK 73.7 ms after the signal returns | `make recovery` (design), `make recovery-model` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | worst +57 ps by the layout estimate (default build), +20 ps on the r16k build; -844 ps by netlist timing before buffering | `make synth`, `make synth-reduced` |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the design, worst return to TRACK 68.7 ms after the signal returns (seed 4; the others 37.1 to 63.7 ms), each with one loss event and the side peak corrected, on the RTL of commit ca9cd4d (see known issues). The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | worst +23 ps by the layout estimate on the RTL of this tree (819,089 cells), -504 ps by netlist timing before buffering; +20 ps on the r16k build (RTL of commit 823b3fa) | `make synth`, `make synth-reduced` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -181,26 +192,35 @@ half-bin pass, a CM data flip at mid-dwell, CL jobs across their window,
 refused code loads during a job), tracking of every channel at once on the
 r1k and r16k builds, with 2-bit samples (r2k) and on the 10,230-chip code
 (l10k), a gap and a stopped sample clock while channels track, sample-clock
-stops of 1 to 20 samples while channels track and inside a dwell, a sample
-clock at 21 core cycles, a sample-domain reset in mid-track and a band enable
-while the other band tracks, L2C tracking after a CM job and its CL stage, host
+stops of 1 to 20 samples while channels track and inside a dwell, stops of 1,
+8 and 20 samples after a fast sample clock has filled the FIFO above its
+priming level, a sample clock at 20 and at 21 core cycles, a sample-domain
+reset in mid-track and a band enable while the other band tracks, L2C tracking after a CM job and its CL stage, host
 L2C starts with code steps both ways, handover, handover abort and retry, an
 L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
-burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ, a
+burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ
+at the narrowest, the default and the widest arm spacing, a
 setting satellite ending in LOST, parity errors with good and failing
-reloads, histograms, blanking in a dwell and in tracking, interrupt sources
+reloads, a band gap in the integration of a parity error whose reload is
+still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
 (reload failed, lost lock and verification task finished among them), a
 held event ring across two jobs and a confirmation,
-code loads while channels track, each reset alone in mid-traffic and a core
-reset with bursts in flight.
+code loads while channels track, each reset alone in mid-traffic, a core
+reset with bursts in flight, jobs for channels past the build, and
+`random_mix`, a constrained-random mix of L1C, CM and CL jobs with the queue
+driven to full, code loads refused and accepted, channel starts, commits and
+stops, a held event ring and a reset of one random domain, on ten seeds
+(`make random-sweep` runs more).
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
 engine's input queue and the register slave's response bound, the lane's
 slot service (every used slot once per frame), the snapshot (every channel
 in the frame of the strobe), the channel state machine (one loss event per
-episode, recovery within its bound) and host code loads (never into a code
-in use). The mutant
+episode, recovery within its bound), host code loads (never into a code
+in use), the verification dispatch (at most one task per target channel, a
+handover replacing a pending reacquisition) and the jump engine's latency
+bound of 512 cycles (k-induction). The mutant
 table (`make mutants`) holds 30 deliberate one-line faults. M24 and M18 are
 proved equivalent, M04 and M07 are waived with their reasons in
 `dv/mutants/survivors.tsv`, and the other 26 are killed.
@@ -227,47 +247,50 @@ units is not covered by these runs.
 A unit passes `syn/pnr/check.py` when every net is routed, the router reports
 no DRC violation, and no setup or hold slack is negative at the WC (SS, 0.63 V,
 100 C) or the BC (FF, 0.77 V, 25 C) corner, timed on the extracted
-parasitics of the finished layout (`syn/pnr/corners.tcl`). `make equiv` then
-proves the routed netlist equal to the unit's RTL, macros compared at their
-pins.
+parasitics of the finished layout (`syn/pnr/corners.tcl`). Each corner is
+timed in a run of its own, with only that corner's libraries loaded, so that
+the virtual copies of the clock follow that corner's clock tree. With both
+corners in one run every port path was charged the spread of the clock
+tree's latency between them (140 to 230 ps). `make pnr-corners-<unit>` times
+and checks a finished layout again. `make equiv` then proves the routed
+netlist equal to the unit's RTL, macros compared at their pins.
 
 Every figure below was measured by `make pnr-<unit>` and `make
-equiv-<unit>` on the RTL of commit 89ef9b0. The lane (timing and reload
-changes) and the DMA (WLAST reset) have changed since and were not laid out
-again. Cells are standard cells after routing,
-without tap and fill cells. Area counts standard cells and macros. Slacks are in
-ps.
+equiv-<unit>` on the RTL of the commit in its row. Cells are standard cells
+after routing, without tap and fill cells. Area counts standard cells and
+macros. Slacks are in ps. The rows timed on 89ef9b0 were timed with both
+corners in one run, as described above, so their port paths read worse than
+they are.
 
-| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | make target |
-| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| front-end port | `mls_fe_port` | 10,106 | 0 | 1,406 | 315.5 | 679.6 | 34.2 | 10.3 | 0 | proved | `make pnr-fe equiv-fe` |
-| time base with snapshot | `mls_timebase` | 13,461 | 8 | 2,363 | 47.8 | 668.2 | 9.2 | 4.8 | 0 | proved | `make pnr-timebase equiv-timebase` |
-| capture | `mls_acq_capture` | 3,184 | 0 | 413 | 151.1 | 1,011.6 | 23.2 | 7.3 | 0 | proved | `make pnr-capture equiv-capture` |
-| peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | `make pnr-peak equiv-peak` |
-| DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | `make pnr-dma equiv-dma` |
-| replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | `make pnr-replica equiv-replica` |
-| correlator lane with code memory | `mls_lane` | 126,924 | 49 | 53,378 | **-7.9** | 416.7 | 15.2 | 6.8 | 0 | proved | `make pnr-lane equiv-lane` |
-| register block | `mls_regs` | 117,768 | 1 | 14,901 | 597.1 | 1,175.9 | 26.7 | **-55.2** | 0 | proved | `make pnr-regs equiv-regs` |
+| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | RTL commit | make target |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
+| front-end port | `mls_fe_port` | 10,106 | 0 | 1,406 | 315.5 | 679.6 | 34.2 | 10.3 | 0 | proved | 89ef9b0 | `make pnr-fe equiv-fe` |
+| time base with snapshot | `mls_timebase` | 13,461 | 8 | 2,363 | 47.8 | 668.2 | 9.2 | 4.8 | 0 | proved | 89ef9b0 | `make pnr-timebase equiv-timebase` |
+| capture | `mls_acq_capture` | 3,184 | 0 | 413 | 151.1 | 1,011.6 | 23.2 | 7.3 | 0 | proved | 89ef9b0 | `make pnr-capture equiv-capture` |
+| peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | 89ef9b0 | `make pnr-peak equiv-peak` |
+| DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | 89ef9b0 | `make pnr-dma equiv-dma` |
+| replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | 89ef9b0 | `make pnr-replica equiv-replica` |
+| correlator lane with code memory (second attempt) | `mls_lane` | 132,385 | 49 | 53,770 | 55.2 | 990.2 | 31.5 | 7.2 | 0 | proved | e53664c | `make pnr-lane equiv-lane` |
+| register block (second attempt) | `mls_regs` | 117,767 | 1 | 15,539 | 519.9 | 1,229.4 | 6.5 | **-16.4** | 0 | proved | 4f89bd3 | `make pnr-regs pnr-corners-regs equiv-regs` |
+| loop engine | `mls_loop` | 146,120 | 2 | 21,491 | 234.3 | 658.3 | 41.9 | 7.6 | 0 | not run | e53664c | `make pnr-loop` |
 
-The loop engine (`mls_loop`, about 81,000 cells in synthesis), the
-verification unit (`mls_verify`, about 306,000 cells) and the FFT engine with
-its 128 SRAM macros (`mls_fft`) were not laid out. The machine was shared
-with other long runs, at a load of about 28 on 8 cores, and the
-layouts above took 4 to 37 minutes each on one or two cores (summed stage
-times of the flow's log), so these three did
-not fit in the time. Their config entries are in place, and `make pnr-loop`,
-`make pnr-verify` and `make pnr-fft` run them.
-
-The lane (`LANE=0`, 16 slots) and the register block miss, after one attempt
-each, and are listed with their figures in the known issues. Every net of
-both is routed with no DRC violation.
+The register block's second attempt was laid out with a hold margin of 80 ps,
+which the flow's hold repair could not meet within its buffer limit, and
+the margin is back at 5 ps in `syn/pnr/config.mk`. Its row was timed again
+one corner at a time with `make pnr-corners-regs`. The lane, the register
+block and the loop engine have changed since their rows (module splits, the
+front-end fault flag, the reload flag at the report's sample), and were not
+laid out again. The verification unit (`mls_verify`, about 306,000 cells in
+synthesis) and the FFT engine with its 128 SRAM macros (`mls_fft`) were not
+laid out, for lack of time on the shared machine. `make pnr-verify` and
+`make pnr-fft` run them.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
 | `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | fails (known): correlator records, channel states and loop-engine events equal the model's, but 928 measurement records are written against 116 expected, and record 4 differs |
-| `gate-reset` | whole r1k block from synthesis (927,412 cells on commit 89ef9b0), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passes on the RTL of this tree: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-reset` | whole r1k block from synthesis (927,412 cells on commit 89ef9b0), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit ca9cd4d (not run on this tree): every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
 | `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
 
 ## Known issues
@@ -276,148 +299,140 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-- The recovery target is not yet decided on the design. A scenario of `make
-  recovery` is about 110 million cycles on the l10k build, at about 15,200
-  cycles per CPU second (seed 1, from its progress lines and CPU time), so
-  each needs about two CPU hours. The ten scenarios were started with `make
-  recovery JOBS=3` on the RTL of commit 89ef9b0, on a machine shared with
-  other work, and were stopped after about two hours with seeds 1, 2 and 3
-  at about 50 ms of their 310 ms (before the blockage) and seeds 4 to 10 not
-  started. Up to there every state change (PULL_IN, then TRACK at 28.1, 22.5
-  and 35.0 ms, and a loss of lock in seed 2 at 52.5 ms) and every snapshot
-  code error of the three seeds equals that of `recovery_check` started on
-  the same sample of the stream. The RTL has changed since that commit
-  (state loads at the lane's applied report, estimates at the sample after
-  their dump, code-fault dumps set aside), so the ten seeds are to be run
-  again on one later commit, which this list will name with the figure. The
-  blockage is placed 149.7 ms after the start, 24.6 ms after the latest
-  side-peak correction of the model (seed 2, 125.1 ms). The reference model
-  alone gives 10 of 10 with a worst return to TRACK of 73.7 ms (`make
-  recovery-model`).
-- While the channels track, idle units take much of the simulation time. By
-  perf on seed 1 of `make recovery` (60 seconds at about 20 ms into the
-  scenario, each sample counted to the unit whose state the nearest
-  instruction reads, 13 % not attributed), the four candidate lists of the
-  peak search took about 24 % and the eight task groups of the verification
-  unit about 15 %, with no acquisition job and no verification task running. The candidate lists now
-  hold their registers unless a point is taken or decided. The design run
-  above does not contain this change, the whole design has not been timed
-  with it, and the top-level acquisition tests have not been run on it (the
-  peak search's unit test passes). The verification unit is unchanged.
-- A dump whose integration holds both a bad band sample and a parity-marked
-  read or a pending reload is classed as a code fault, so a tracking channel
-  stays in TRACK through that front-end fault, and its measurements stay
-  invalid until it next enters TRACK. The dump's flags do not tell the two
-  apart.
-- `recovery_episode` returns to TRACK on r1k only with eighth-chip arms. The
-  reacquisition estimate now names the sample after the dump, and with it
-  the test's episode returns to TRACK within the recovery settings' pull-in
-  limit of 10 dumps (it needed 20 before). With the scenario's own arm
-  spacing the pull-in still runs out, with a limit of 10 or of 20, in the
-  design and in the model alike. These three runs used a copy of the test
-  with the settings changed, and the test in the project is unchanged. The
-  reacquisition cells are a quarter chip apart, which may leave the load
-  outside the pull-in range of the narrower arms. This was not measured.
-- The lane misses setup at WC by 7.9 ps (`make pnr-lane`, one attempt). The
-  path runs from `i_chan_cfg[2049]` to `o_cr_ready[1]` through the code
-  memory's read grant, which is combinational from the port to the port, and
-  it loses a further 182 ps to the spread of the clock tree's latency between
-  the corners (LPN-0102). The flow's own report, timed between registers,
-  gives +60.2 ps.
-- The register block misses hold at BC by 55.2 ps (`make pnr-regs`, one
-  attempt). The flow's own report gives -16.9 ps from
-  `u_chan.seq_channel_r[3]` to the address of the `u_start_ram` macro.
+- The recovery figure was measured on the RTL of commit ca9cd4d (tree
+  4f89bd3), not on this tree. Since then every found reacquisition runs one
+  more dwell on 1/16-chip cells before its load (one code period and the
+  start lead, about 10 ms on the L1C pilot), the lane's code-read grant is
+  registered, dumps carry a front-end fault flag and stalls are counted at
+  any fill. The ten scenarios were not run again on this tree, so the
+  figure does not include the longer reacquisition.
+- A sample-clock stop that outlasts the FIFO's fill, after the sample clock
+  has run fast enough to fill it above the priming level of 8 entries,
+  ends in the stop's one underflow slip, and the band re-primes at 8
+  entries. The later samples are then delivered early by the fill above 8
+  (at most 8 samples). The slip marks every dependent measurement invalid,
+  but once the channels have passed pull-in again their measurements are
+  valid with that shift in `T`. Carrying the stall count across an empty
+  FIFO would keep the alignment, and is not built.
+- `cl_job_end_of_code` (known): a CL job's confirmation places its CL
+  generator as if the job's replica segment began at CL chip 0 and ignores
+  the job's `cl_chip`, so a confirmed CL job whose segment starts elsewhere
+  rejects its candidates (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). The
+  job settings follow the acquisition section. The fix (the start chip
+  carried into the confirmation task and the generator placed at it) is in
+  neither the specification nor the RTL.
+- `random_mix_fast` (known): acquisition jobs whose replica code rate is
+  0.75 chips per sample or more report results that differ from the
+  model's (seed 1, a CM job at 0.82 chips per sample with a 2,486-sample
+  dwell). Every job seen at 0.73 chips per sample or less is equal, and the
+  shipped builds use 4 to 16 samples per chip. Whether the replica builder
+  or the model is wrong at these rates was not found, and the specification
+  sets no limit on the replica rate. `random_mix` keeps its rates at two or
+  more samples per chip.
+- At four samples a chip (the reduced builds) a reacquisition load can lie
+  up to 3/16 chip from the signal, because the sampled correlation is flat
+  across a sample. The largest code error at a reacquisition load over
+  `recovery_episode`, `recovery_episode_narrow` and `recovery_episode_wide`
+  (r1k, seed 33) was 0.082 chip, with `S1` of 15. The fine dwell's start
+  sample is not reported, so the benches recover it from the load.
+- `random_mix` does not draw jobs with confirmation or capture reuse, L2C
+  channel starts, error responses on the master port or writes to a frozen
+  shadow set, and checks channel states against the specification rather
+  than the tracking model. Its sweep (`make random-sweep`) has not been run.
+- An update whose dumps come closer together than `UPDATE_DELAY` is
+  replaced by the next before it applies. `parity_reload`, `reload_error`
+  and `parity_midtrack_reload` run 93-chip dumps with the default delay of
+  400 samples, so no loop update applies after their start and their checks
+  cannot see a fault in one.
+- The reference model has no ERROR entry for a persistent parity error after
+  a reload (cause 2), and no test reaches it. How long a reload stays
+  pending is not visible at the top level, so the reload flags of the dumps
+  after the one that holds the bad read come from the design's records in
+  `parity_reload`, which checks only that they follow directly and number
+  at most two.
+- No test drives a sample-clock stop whose first writes are dropped on a
+  full FIFO. That `fe_fast_stop` fails on the earlier stall rule was
+  reasoned, not run. The harness's `frame_zero()` is one core edge after the
+  frame start that the specification states, and the front-end tests
+  correct for it.
+- The register block misses hold at BC by 16.4 ps after two attempts (`make
+  pnr-regs pnr-corners-regs`). The path runs from `u_chan.seq_channel_r[3]`
+  through one inverter to the address of the `u_start_ram` macro, which
+  needs 50 ps of hold, and the layout's hold repair on estimated wires
+  leaves it unpadded.
+- The layout's own repair steps still time every port against one latency
+  that covers the clock trees of both corners. They pad every input path by
+  that spread (the lane got about 19,000 hold buffers, and the loop engine's
+  hold repair ran into full rows). Only the sign-off timing is per corner.
+- The verification unit and the FFT engine were not laid out, and the loop
+  engine's equivalence check was not run, for lack of time on the shared
+  machine. The lane, the register block and the loop engine have changed
+  since their layouts.
+- The port budgets of the unit layouts hold for registered drivers and
+  receivers. A path through logic in two units is only checked by each
+  unit's own port budget (30% of the period at each end).
 - `gate-top-fe` fails (marked known in `dv/tb/gate/tests.txt`). With the
   routed front-end port in both bands, `track_l1c` seed 16 matches the model in
   its correlator records, channel states and loop-engine events, but writes
   928 measurement records where the model gives 116, and record 4 differs.
-  The same test on the RTL of this tree passes with 116 records
-  (`dv/tb/top/run.sh track_l1c 16 r1k`), and every power-up state of the
-  routed netlist is proved to act as some power-up state of the port's RTL,
-  so the cause is not yet found. The
-  harness's handling of the netlist (its cell models, power-up values and the
-  dropped parameter override) is the first suspect.
+  The same test on the RTL passes with 116 records, also from a second
+  power-up seed, and every power-up state of the routed netlist is proved to
+  act as some power-up state of the port's RTL. The parameter override is
+  ruled out (the netlist has the same sample width). The order in which the
+  simulator takes the routed clock-tree buffers against the core clock and
+  the gate harness's own build options are the suspects left. Not run on
+  this tree.
 - The top-level test on the whole synthesized r1k netlist (`make gate-top`)
   was not run. The netlist holds 927,412 cells, and its Verilator build had
   taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
   shared machine when it was stopped. The test runs on the routed front-end
   port beside the RTL of the other units instead (`gate-top-fe`).
-- The loop engine, the verification unit and the FFT engine were not laid
-  out, for lack of time on the shared machine (see Place and route).
-- The port budgets of the unit layouts hold for registered drivers and
-  receivers. A path through logic in two units, such as the lane's code-read
-  ready, which follows the readers' requests in the same cycle, is only
-  checked by the unit's own port-to-port budget (30% of the period at each
-  end).
-- `load_refused_reacq` (known): the refused reacquisition loads, their
-  reruns, every correlator record, loop-engine event and reacquisition equal
-  the model's, but after the rerun's load channel 1 stays in PULL_IN and
-  does not reach TRACK within the run, in the design and in the model
-  alike. The test expects TRACK, so either its run is too short or its
-  channel 1 signal too weak for the pull-in. This was not looked into
-  further.
-- `l2c_handover_abort` (known): the abort itself (`EV_HANDOVER_ABORT` with
-  the running task stopped when the L1C channel loses lock) comes as
-  specified, but since failed handovers are retried, the model's second
-  handover request comes only when the L1C channel re-enters TRACK at sample
-  116,130 and is still running when the run ends. The test's own check that
-  the model hands over as planned then fails before the records are
-  compared. The run must be made longer or the check moved to the retry.
-- `parity_reload` seed 35 (known): correlator record 1 differs from the
-  model's in bit 28 of beat 0 only. The design sets the reload flag on that
-  dump (`0x13020002`) and the model does not (`0x03020002`). Which of the two
-  follows the lane's rule for the flag (every sample processed while a
-  reload is pending or has failed sets it) was not found.
-- `sync_data` seed 31 (known): every state, correlator record and
-  measurement record equals the model's, and the model itself syncs
-  channels 2 and 3 at sample 148,778 and channels 0 and 1 at 152,870, one
-  code period later. The test expects the four channels to sync on the same
-  dump, so its check and the merged rules (dumps dropped while a start is
-  posted) no longer agree. Whether the check or the sync rule is wrong was
-  not found.
-- `cl_job_end_of_code` (known) rejects both candidates of a confirmed CL job
-  whose CL position is about a thousand chips before the end of the CL code
-  (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). No other top-level test
-  confirms a CL job, and whether the CL placement of the confirmation or the
-  test's job settings cause it was not found.
-- A sample-clock stop that ends while the band's FIFO holds more than the
-  priming level of 8 entries is not filled in. Its missing samples are lost
-  without a slip, and the later samples are delivered early. This needs the
-  sample clock to have run fast before the stop, and no test drives it.
-- The stall watch counts a sample dropped on a full FIFO as activity, but no
-  test can tell whether it does. Such a drop needs a fill well above the
-  priming level, where no missing sample is counted anyway, so the front-end
-  bench passes with the drops left out of the watch.
-- `fe_overrun_21` allows the overflow count to differ from the model's by
-  one slip, because the specification does not state how late the write side
-  sees the read pointer. The model takes two sample clocks.
-- `fe_stall_track` seed 69 (known): a stop of 8 sample clocks raises two
-  `EV_FE_SLIP` events, at the first missing sample (`T` 29998) and 8 samples
-  later (`T` 30006), so `SLIPS` counts 6 for 5 stops. The specification gives
-  one slip at the first missing sample for a stop of any length. Seed 61 passes.
-- `fe_sample_reset_track` (known): when a band goes down, its first bad
-  sample is the one after the `T` that `EV_FE_DOWN` carries, while a slip's
-  event carries its first bad sample. The specification does not state the
-  sample, and the test takes the event's `T`. Every record after the dumps
-  that hold that sample equals the model's, so the band keeps its alignment
-  through the reset.
-- `make coverage` is not yet part of `.ci/run`. The top-level test builds
-  collect line, branch and cover-point coverage, and `make coverage` merges
-  the data of `make test` and fails under 90 % of lines or branches or on a
-  cover point missed without a reason in `dv/cover/exclusions.txt`. The
-  unit benches do not collect coverage yet, and the channel-state changes
-  that the state machine cannot make are not yet listed with their reasons,
-  so the target is expected to fail. On six r1k top-level tests alone
-  (`track_l1c`, `irq_sources`, `parity_reload`, `commit_on_dump`,
-  `acq_l2c_cm`, `l2c_handover_abort`) on the RTL of commit 89ef9b0 it gave
-  79.7 % of lines and 82.7 % of branches.
+- `make coverage` (in `.ci/run`) gave 98.7 % of lines and 98.6 % of branches
+  over the 414 runs of `make test` on commit 0048608, and 87 of 126 cover
+  points were hit. Verilator counts a line point per block of statements, not
+  per source line. Nineteen points are out of reach, each with its reason,
+  and twenty are gaps of the tests, listed in `dv/cover/exclusions.txt` with
+  their reasons: the CL stage rejecting every candidate, confirmations
+  refused for a bad or unsupported setting, `EV_CYCLE_SLIP`, a running job
+  aborted, `EV_PARITY` and `ERR_STATUS` bit 3 (the parity tests corrupt code
+  words, yet no `EV_PARITY` reaches the point, and whether the tests or the
+  point is at fault was not found), 2-bit sign-magnitude samples, a dump in
+  the cycle of a shadow-set write or commit (the corner case of a dump
+  meeting host reprogramming is driven near the dump by `commit_on_dump`,
+  but not in the dump's cycle), and ten channel-state changes (a host stop in
+  TRACK, COAST, REACQ or LOST, a failed reload in PULL_IN, COAST, REACQ or
+  LOST, a LOST channel started again, and COAST ending in LOST). The target
+  fails once one of the gaps is hit, so the list stays true.
+- `.ci/run` takes longer than the half hour it aims at. On a clean clone
+  with an empty HOME (commit 0048608) it took 56 minutes on 8 cores (328 CPU
+  minutes), on a machine that ran two recovery scenarios and a synthesis of
+  the default build beside it for its first half hour. The top-level entry
+  of `make test` took 45 minutes (2,692 s) and is the longest stage, with
+  mutants after it. That run failed `make test` on two entries and `make
+  coverage` on twenty cover points without a reason. The register bench's
+  job-queue case (a random channel field past the build is now refused),
+  `reacq_refusals_lost` (a REACQ time-out that holds a reacquisition and its
+  rerun) and the list of gaps were changed after it, and each was run again
+  alone (the register bench and its seven mutants, the test, and `make
+  coverage` on that run's data), but `.ci/run` was not run again on the
+  final tree.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. The
-  run of `sync_all` on 20 or more seeds that should find a seed repeating it
-  was started on the c32 build (RTL of commit 89ef9b0) but completed only
-  seed 32, which passes, before it was stopped for lack of time on the
-  shared machine. Note that the channels sync at sample 152,908 of a
-  168,000-sample run, so the test checks fewer than four epochs after sync.
+  test was run on 20 more seeds (301 to 320, c32 build, RTL of commit
+  e92f39b, each with `dv/tb/top/run.sh sync_all SEED c32`) and every one
+  passes, so the failure was not repeated. Only seed 32 runs in `make test`.
+  The channels sync near sample 152,900 of the run's 168,000, so each run
+  checks fewer than four epochs after sync.
+- While the channels track, the eight task groups of the verification unit
+  toggle with no task running, about 15 % of the simulation time of a
+  recovery scenario by a profile of seed 1. The peak search's candidate lists
+  hold their registers when idle. The verification groups are unchanged.
+- `verify_target` proves the verification dispatch only. The check that a
+  handover's target is IDLE or LOST (at its start, before each CM candidate
+  and at its load, also in a re-run) is in the task sequencer and is covered
+  by the verification unit bench, not proved. The helper assertions of
+  `jump_bound` hold the engine's cycle counts, so a change to its schedule
+  needs the same change in the harness.
 - CL jobs whose points are about one CL chip wide (1,024 points and a
   4,092-sample dwell) do not have the same gain over their window, because
   the grid splits CL chips between points in runs that move with the lag and
@@ -431,24 +446,11 @@ but do not fail it.
   reduced builds, where a half bin is 2 kHz.
 - A lane whose L2C channels use more than two tap words is not covered by the
   jump leads: loads are then refused or steps dropped with an event. The
-  jump engine's 512-cycle bound is 3 cycles above its worst case by
-  analysis, and about 768 bits of per-slot jump requests are still in flops.
-- Several modules are past the style's split at about 600 lines of logic
-  (counting lines that are neither blank nor comments): `mls_fft.sv` (783),
-  `mls_loop.sv` (698), `mls_verify_task.sv` (620), `mls_regs.sv` (616) and
-  `mls_lane.sv` (612, of which about 140 are assertions). The top level
-  (`mls_gnss.sv`, 771) holds only instances and their connections, and the
-  twiddle ROM is a generated constant table. `mls_replica.sv` is below the
-  split.
-- The jump engine's latency bound has no passing proof. The harness in
-  `formal/jump_bound` (one request tracked, responses in order, at most 512
-  cycles) passes in the simulator, but the PDR engine did not decide it
-  within the proof time of the other proofs, so it is left out of `make
-  formal` (`formal/README.rst`).
-- The verification unit's dispatch (one task per target channel, a handover
-  replacing a pending reacquisition and never a tracking channel) has no
-  proof. The request flags sit inside `mls_verify`, whose groups and
-  pipelines would all be in the proof, and no smaller module holds them.
+  jump engine's 512-cycle bound is 7 cycles above its worst case of 505
+  cycles, and about 768 bits of per-slot jump requests are still in flops.
+- The top level (`mls_gnss.sv`, 771 lines of logic) holds only instances and
+  their connections and is not split. The twiddle ROM is a generated
+  constant table. Every other module is below about 600 lines of logic.
 - The RAM wrappers check their addresses on every edge, reset or not, so a
   four-state simulation of a harness that holds the lane fails at the first
   edge, where the slot counters are still unknown. The lane harnesses turn
@@ -457,6 +459,5 @@ but do not fail it.
   and M12 from the time base, M31 from the verification unit's group select).
   M31, M32 and M33 were drawn in their places, in that order. M02,
   M14 and M32 were pointed back at their drawn statements after edits moved them
-  below other lines of the same text, and the verification rows follow their
-  statements into the modules split from the task sequencer
-  (`dv/mutants/README.rst`).
+  below other lines of the same text, and rows follow their statements into
+  split modules (`dv/mutants/README.rst`).
