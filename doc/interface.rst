@@ -183,9 +183,7 @@ band, in core cycles:
   entry whose write made that move, which is the first sample after the
   stop. The entry takes the count only when the band is primed in the cycle
   in which its move is seen, so an entry seen after an underflow carries
-  none. The watch counts afresh from that move. A stop cannot count more
-  than 16 samples, the depth of the FIFO, because a longer one empties the
-  FIFO first.
+  none. The watch counts afresh from that move.
 * At a tick where the next entry of a primed band still carries missing
   samples, no overflow is pending and the FIFO is not empty, the time base
   delivers a bad sample instead of popping, whatever the fill, and the
@@ -193,28 +191,34 @@ band, in core cycles:
   tick after its count is used up. The bad samples therefore take the ``T``
   of the samples that were missed, after every entry that was in the FIFO
   when the stop began, and the fill is back where it was before the stop.
+* A stop that outlasts the entries in the FIFO leaves it empty at the tick
+  where the first missing sample is due. While the watch is armed and its
+  count holds a missing sample, such a tick is not an underflow: the time
+  base delivers a bad sample and takes one from the count. The count thus
+  runs down as the watch adds to it, and the entry whose move ends the stop
+  carries only the samples still missing. A tick that takes a sample from
+  the count in the cycle in which the watch adds one sees the count before
+  the addition, and a sample taken in the cycle of the move that ends the
+  stop is taken from the count that the entry carries. The bad samples take
+  the ``T`` of the missed samples whatever the length of the stop, and the
+  fill is back where it was before the stop. The count never exceeds 17.
+* The watch counts a missing sample 12 core cycles after the move that it
+  misses would have been seen. The tick that needs that sample comes after
+  every entry that was in the FIFO. With 2 or more entries in the FIFO after
+  the last move before the stop, that tick is at least 45 cycles after that
+  move, 23 cycles after the missed one, so every missing sample is counted
+  by the tick that needs it. With fewer entries an empty tick can come before the first
+  count, and that tick is an underflow as above: the stop's only slip, the
+  band primes again from the first sample after the stop, and the later
+  samples come 8 entries deep. A steady stream is primed at 8 entries, so
+  only a sample clock that has run slow can reach such a fill.
 * The first bad sample of a stall is a slip with the effects of an
   underflow: ``SLIPS`` goes up by one, the slip flag of ``FAULT`` is set,
   and ``EV_FE_SLIP`` carries argument 1 at 0 and the ``T`` of that sample,
-  the first missing one. The later bad samples of the same entry raise no
-  slip. The bad samples are not FIFO entries, so they do not count in
-  ``GAPS``, and they mark every capture, dump and measurement that holds
-  them as any bad sample does.
-* A stop that outlasts the entries in the FIFO leaves it empty at the tick
-  where the first missing sample is due, before the pointer moves again.
-  That is an underflow as above. It is the stop's only slip, at the ``T``
-  of the first missing sample, it clears the count, and the band primes
-  again from the first sample after the stop, which carries no count. When
-  the fill before the stop was 8 and the clock comes back in the phase that
-  it stopped in (every stop of whole sample periods), priming to 8 entries
-  restores the fill of the steady stream, so the delivered stream is the
-  same as the insertion would have given: one slip at the ``T`` of the
-  first missing sample, a bad sample at every missing ``T``, and the later
-  samples at their true ``T``. Only the primed bit of ``STATUS`` tells the
-  two apart. When the fill was above 8, because the sample clock had run
-  fast, the band comes back 8 entries deep and its later samples are
-  delivered early by the difference. The underflow slip marks every
-  dependent measurement, as an overflow slip does.
+  the first missing one. The later bad samples of the same stop, from an
+  empty FIFO or from the entry's count, raise no slip. The bad samples are
+  not FIFO entries, so they do not count in ``GAPS``, and they mark every
+  capture, dump and measurement that holds them as any bad sample does.
 
 Every stop therefore raises exactly one ``EV_FE_SLIP``, at the ``T`` of its
 first missing sample, whatever its length and the fill. A stop whose first
@@ -222,7 +226,8 @@ writes are dropped, because the FIFO was full before it, also raises the
 overflow slip of those drops.
 
 The priority at a tick of a primed band is: a pending overflow, an empty
-FIFO, missing samples due, and then the pop of the next entry. An entry
+FIFO (a bad sample from the watch's count, or else an underflow), missing
+samples due on the next entry, and then the pop of the next entry. An entry
 discarded after an overflow takes its missing samples with it.
 
 A band that goes down is not a stall. The watch disarms, and the band
