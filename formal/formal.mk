@@ -3,7 +3,7 @@
 # when every task has left its PASS marker, so an undecided or missing run fails.
 
 FORMAL_PROOFS ?= cdc_fifo jobq dma_rings lane_fifo loop_queue regs_axil lane_slots snapshot loop_fsm code_busy \
-                 verify_target jump_bound
+                 verify_target jump_bound handover_target
 FORMAL_TASKS  := prove cover
 FORMAL_BUILD   = $(abspath $(BUILD))/formal
 SBY           ?= sby
@@ -14,7 +14,7 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
 
 formal-tools:
-	@for t in $(SBY) yosys yosys-smtbmc yices-smt2 bitwuzla btormc yosys-abc; do \
+	@for t in $(SBY) yosys yosys-smtbmc yices-smt2 bitwuzla boolector btormc yosys-abc; do \
 	  command -v $$t >/dev/null || { echo "formal: missing tool $$t"; exit 1; }; \
 	done
 

@@ -219,8 +219,10 @@ slot service (every used slot once per frame), the snapshot (every channel
 in the frame of the strobe), the channel state machine (one loss event per
 episode, recovery within its bound), host code loads (never into a code
 in use), the verification dispatch (at most one task per target channel, a
-handover replacing a pending reacquisition) and the jump engine's latency
-bound of 512 cycles (k-induction). The mutant
+handover replacing a pending reacquisition), the verification unit's
+handover loads (only to a target that is IDLE or LOST when its group hands
+the load over, k-induction) and the jump engine's latency bound of 512
+cycles (k-induction). The mutant
 table (`make mutants`) holds 30 deliberate one-line faults. M24 and M18 are
 proved equivalent, M04 and M07 are waived with their reasons in
 `dv/mutants/survivors.tsv`, and the other 26 are killed.
@@ -427,12 +429,18 @@ but do not fail it.
   toggle with no task running, about 15 % of the simulation time of a
   recovery scenario by a profile of seed 1. The peak search's candidate lists
   hold their registers when idle. The verification groups are unchanged.
-- `verify_target` proves the verification dispatch only. The check that a
-  handover's target is IDLE or LOST (at its start, before each CM candidate
-  and at its load, also in a re-run) is in the task sequencer and is covered
-  by the verification unit bench, not proved. The helper assertions of
-  `jump_bound` hold the engine's cycle counts, so a change to its schedule
-  needs the same change in the harness.
+- `verify_target` proves the verification dispatch only, and
+  `handover_target` proves the target check of a handover at its load (also
+  in a re-run) on the whole verification unit with its datapath blocks cut.
+  The same check at the start and before each CM candidate is covered by the
+  verification unit bench, not proved. The proof takes the state of the cycle
+  in which the group hands the load over, as the specification states, and
+  does not cover a target that a host start moves between that cycle and the
+  load's apply sample. Its helper assertions assume two channel fields that
+  the unit does not read (`pair` and `sec_len`) to carry each channel's
+  number, so a change that makes the unit read them needs another helper.
+  The helper assertions of `jump_bound` hold the engine's cycle counts, so a
+  change to its schedule needs the same change in the harness.
 - CL jobs whose points are about one CL chip wide (1,024 points and a
   4,092-sample dwell) do not have the same gain over their window, because
   the grid splits CL chips between points in runs that move with the lag and
