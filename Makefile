@@ -32,8 +32,9 @@ lint-slang:
 	done
 
 # TESTS
+# The unit tests, the model checks and every top-level build and test share one pool of JOBS cores.
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --list dv/tests.txt
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --list dv/tests.txt --top dv/tb/top/tests.txt
 
 # COVERAGE
 # Merges the coverage data that the test runs of make test wrote, so it runs after make test.

@@ -2,15 +2,42 @@
 """Runs the test list and ends with a line 'N passed, N failed'."""
 
 import argparse
-import concurrent.futures
 import os
-import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+TOP_RUN = os.path.join(ROOT, "dv", "tb", "top", "run.sh")
+
+# Seconds assumed for a top-level test or build that times.txt does not list. The builds took about
+# the same time each.
+TYPICAL_TEST = {"default": 600, "r16k": 400, "c32": 400, "l10k": 300, "c12": 200, "r4k": 200, "r2k": 150,
+                "r1k": 120}
+TYPICAL_BUILD = 192
+
+
+class Task:
+    def __init__(self, name, command, timeout, env=None, slots=1, seconds=60.0, known=False, counted=True):
+        self.name = name
+        self.command = command
+        self.timeout = timeout
+        self.env = env or {}
+        self.slots = slots
+        self.seconds = seconds
+        self.known = known
+        self.counted = counted
+        self.needs = []
+        self.followers = []
+        self.rank = None
+        self.status = None
+        self.folder = None
 
 
 def parse_list(path):
+    """Lines 'name | time-out | command [| flags]', where the flags are 'known' and 'slots=N'."""
     tests = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -19,75 +46,239 @@ def parse_list(path):
                 continue
             fields = [field.strip() for field in line.split("|")]
             if len(fields) not in (3, 4):
-                sys.exit(f"{path}:{number}: expected 'name | timeout | command [| known]'")
-            name, timeout, command = fields[0], int(fields[1]), fields[2]
-            known = len(fields) == 4 and fields[3] == "known"
-            tests.append((name, timeout, command, known))
+                sys.exit(f"{path}:{number}: expected 'name | timeout | command [| flags]'")
+            flags = fields[3].split() if len(fields) == 4 else []
+            slots = 1
+            for flag in flags:
+                if flag.startswith("slots="):
+                    slots = int(flag.split("=", 1)[1])
+                elif flag != "known":
+                    sys.exit(f"{path}:{number}: unknown flag '{flag}'")
+            tests.append((fields[0], int(fields[1]), fields[2], "known" in flags, slots))
     return tests
 
 
-def run_one(test, build):
-    name, timeout, command, known = test
-    folder = os.path.join(build, name)
+def read_times(path):
+    """Seconds by (test, seed, build). A unit test has '-' for seed and build, a build is 'build - NAME'."""
+    seconds = {}
+    if path and os.path.exists(path):
+        for line in open(path):
+            fields = line.split()
+            if line.startswith("#") or len(fields) < 4:
+                continue
+            seconds[tuple(fields[:3])] = float(fields[3])
+    return seconds
+
+
+def top_tasks(path, out, timeout, times, build_jobs):
+    """The scenario cases, the model checks, one build per build name and one task per listed test."""
+    env = {"DV_OUT": out}
+    cases = Task("top_cases", ["bash", TOP_RUN, "--cases"], timeout, env, slots=2, seconds=30, counted=False)
+    model = Task("top_model", ["bash", TOP_RUN, "--model"], timeout, env, seconds=120)
+    model.needs.append(cases)
+    tasks = [cases, model]
+    for task in tasks:
+        task.folder = os.path.join(out, "runs", task.name)
+    builds = {}
+    for line in open(path):
+        fields = line.split()
+        if line.startswith("#") or len(fields) < 3:
+            continue
+        test, seed, build = fields[:3]
+        if build not in builds:
+            builds[build] = Task(f"build_{build}", ["bash", TOP_RUN, "--build", build], timeout,
+                                 dict(env, DV_JOBS=str(build_jobs)), slots=build_jobs,
+                                 seconds=times.get(("build", "-", build), TYPICAL_BUILD),
+                                 counted=False)
+            builds[build].folder = os.path.join(out, "runs", f"build_{build}")
+            tasks.append(builds[build])
+        task = Task(f"top:{test}:{seed}:{build}", ["bash", TOP_RUN, "--run", test, seed, build], timeout, env,
+                    seconds=times.get((test, seed, build), TYPICAL_TEST.get(build, 300)),
+                    known=len(fields) > 3 and fields[3] == "known")
+        task.needs += [cases, builds[build]]
+        task.folder = os.path.join(out, "runs", f"{test}_{build}_{seed}")
+        tasks.append(task)
+    return tasks
+
+
+def rank(task):
+    """Seconds from the task's start to the end of the longest chain of tasks that wait for it."""
+    if task.rank is None:
+        task.rank = task.seconds + max((rank(follower) for follower in task.followers), default=0.0)
+    return task.rank
+
+
+def plan(waiting, jobs):
+    """Start and end second of every task on idle cores if each takes its estimate, by the same rule as a run."""
+    waiting = list(waiting)
+    free = jobs
+    now = 0.0
+    running = []
+    ends = {}
+    while waiting or running:
+        for task in list(waiting):
+            if not all(need.name in ends and ends[need.name][1] <= now for need in task.needs):
+                continue
+            if task.slots > free:
+                break
+            waiting.remove(task)
+            free -= task.slots
+            running.append((now + task.seconds, task))
+            ends[task.name] = (now, now + task.seconds)
+        running.sort(key=lambda item: item[0])
+        now, task = running.pop(0)
+        free += task.slots
+    return ends
+
+
+def run_task(task, build):
+    folder = task.folder or os.path.join(build, task.name)
     os.makedirs(folder, exist_ok=True)
     log_path = os.path.join(folder, "log.txt")
-    env = dict(os.environ, TEST_BUILD=os.path.abspath(folder))
+    env = dict(os.environ, TEST_BUILD=os.path.abspath(folder), **task.env)
+    command = task.command if isinstance(task.command, list) else ["bash", "-c", task.command]
     start = time.time()
     with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env, cwd=ROOT,
+                                   start_new_session=True)
         try:
-            result = subprocess.run(["bash", "-c", command], stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout, env=env)
-            status = "pass" if result.returncode == 0 else f"fail (exit {result.returncode})"
+            code = process.wait(timeout=task.timeout)
+            status = "pass" if code == 0 else f"fail (exit {code})"
         except subprocess.TimeoutExpired:
-            status = f"fail (time-out after {timeout} s)"
-    return name, status, known, time.time() - start, log_path
+            # The whole group, since a build or a simulator outlives its shell.
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = f"fail (time-out after {task.timeout} s)"
+    return status, time.time() - start, log_path
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", default="", help="unit tests, 'name | time-out | command [| flags]'")
+    parser.add_argument("--top", default="", help="top-level test list, 'test seed build [known]'")
+    parser.add_argument("--top-out", default="", help="folder of the top-level builds and runs")
+    parser.add_argument("--top-timeout", type=int, default=3600, help="seconds for each top-level build or test")
+    parser.add_argument("--times", default=os.path.join(ROOT, "dv", "tb", "top", "times.txt"))
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build-jobs", type=int, default=2, help="compiler jobs of each top-level build")
     parser.add_argument("--only", default="")
+    parser.add_argument("--plan", action="store_true", help="print the schedule that the estimates give, run nothing")
     args = parser.parse_args()
+    jobs = max(1, args.jobs)
+    times = read_times(args.times)
 
-    tests = parse_list(args.list)
+    tasks = []
+    if args.list:
+        for name, timeout, command, known, slots in parse_list(args.list):
+            seconds = times.get((name, "-", "-"), timeout / 3)
+            tasks.append(Task(name, command, timeout, slots=min(slots, jobs), seconds=seconds, known=known))
+    if args.top:
+        out = os.path.abspath(args.top_out or os.path.join(args.build, "top"))
+        tasks += top_tasks(args.top, out, args.top_timeout, times, min(args.build_jobs, jobs))
     if args.only:
-        tests = [test for test in tests if args.only in test[0]]
-    if not tests:
+        wanted = [task for task in tasks if args.only in task.name]
+        keep = set()
+        stack = list(wanted)
+        while stack:
+            task = stack.pop()
+            if task.name not in keep:
+                keep.add(task.name)
+                stack += task.needs
+        tasks = [task for task in tasks if task.name in keep]
+    if not any(task.counted for task in tasks):
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
 
-    # Longest first, taking the time-out as the measure, so no long test starts last.
-    order = sorted(tests, key=lambda test: test[1], reverse=True)
+    # LONGEST CHAIN FIRST
+    # Every task starts as soon as what it needs has passed and enough slots are free, the one
+    # with the longest chain behind it first, so a build starts ahead of the tests that wait for it.
+    for task in tasks:
+        for need in task.needs:
+            need.followers.append(task)
+    waiting = sorted(tasks, key=rank, reverse=True)
+    if args.plan:
+        ends = plan(waiting, jobs)
+        for task in sorted(waiting, key=lambda task: ends[task.name][0]):
+            start, end = ends[task.name]
+            print(f"{task.name:40s} {task.slots:2d} {start:7.0f} {end:7.0f}")
+        total = sum(task.seconds * task.slots for task in tasks)
+        print(f"expected: {max(end for _, end in ends.values()):.0f} s on {jobs} cores, "
+              f"{total:.0f} core-seconds, longest chain {max(rank(task) for task in tasks):.0f} s")
+        return 0
     os.makedirs(args.build, exist_ok=True)
     summary = open(os.path.join(args.build, "results.txt"), "w")
+    lock = threading.Condition()
+    state = {"free": jobs, "done": []}
+
+    def worker(task):
+        status, seconds, log_path = run_task(task, args.build)
+        with lock:
+            state["free"] += task.slots
+            state["done"].append((task, status, seconds, log_path))
+            lock.notify()
 
     passed = failed = expected = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, status, known, seconds, log_path in pool.map(lambda t: run_one(t, args.build), order):
-            summary.write(f"{name}\t{'pass' if status == 'pass' else 'fail'}\t{seconds:.0f}\n")
-            summary.flush()
-            ok = status == "pass"
-            if ok:
-                passed += 1
-                label = "PASS (listed as a known issue)" if known else "PASS"
-            elif known:
-                expected += 1
-                label = f"KNOWN ISSUE, {status}"
-            else:
-                failed += 1
-                label = f"FAIL, {status}"
-            print(f"{name:40s} {label:40s} {seconds:7.1f} s")
-            if not ok and not known:
-                with open(log_path) as log:
-                    tail = log.readlines()[-30:]
-                print("".join("    " + line for line in tail))
+
+    def report(task, status, seconds, log_path):
+        nonlocal passed, failed, expected
+        task.status = "pass" if status == "pass" else "fail"
+        if not task.counted:
+            if status != "pass":
+                print(f"{task.name:40s} {'FAIL, ' + status:40s} {seconds:7.1f} s")
+                print_tail(log_path)
+            return
+        summary.write(f"{task.name}\t{task.status}\t{seconds:.0f}\n")
+        summary.flush()
+        if status == "pass":
+            passed += 1
+            label = "PASS (listed as a known issue)" if task.known else "PASS"
+        elif task.known:
+            expected += 1
+            label = f"KNOWN ISSUE, {status}"
+        else:
+            failed += 1
+            label = f"FAIL, {status}"
+        print(f"{task.name:40s} {label:40s} {seconds:7.1f} s", flush=True)
+        if status != "pass" and not task.known:
+            print_tail(log_path)
+
+    running = 0
+    while waiting or running:
+        with lock:
+            while state["done"]:
+                task, status, seconds, log_path = state["done"].pop(0)
+                running -= 1
+                report(task, status, seconds, log_path)
+            # A task whose need failed fails without running.
+            for task in [task for task in waiting if any(need.status == "fail" for need in task.needs)]:
+                waiting.remove(task)
+                failed_needs = ", ".join(need.name for need in task.needs if need.status == "fail")
+                report(task, f"fail ({failed_needs} failed)", 0.0, os.devnull)
+            # Strictly in order: a task that needs more cores than are free holds back the ones behind it.
+            for task in list(waiting):
+                if not all(need.status == "pass" for need in task.needs):
+                    continue
+                if task.slots > state["free"]:
+                    break
+                waiting.remove(task)
+                state["free"] -= task.slots
+                running += 1
+                threading.Thread(target=worker, args=(task,), daemon=True).start()
+            if running and not state["done"]:
+                lock.wait()
 
     print(f"known issues failing as listed: {expected}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def print_tail(log_path):
+    if os.path.exists(log_path) and log_path != os.devnull:
+        with open(log_path, errors="replace") as log:
+            tail = log.readlines()[-30:]
+        print("".join("    " + line for line in tail))
 
 
 if __name__ == "__main__":

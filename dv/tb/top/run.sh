@@ -51,40 +51,30 @@ run_one() {
   return $status
 }
 
-# The list, longest test first: seconds from times.txt, else the typical time of the test's build.
-ordered() {
-  awk 'BEGIN { typical["default"] = 600; typical["r16k"] = 400; typical["c32"] = 400; typical["l10k"] = 300
-               typical["c12"] = 200; typical["r4k"] = 200; typical["r2k"] = 150; typical["r1k"] = 120 }
-       FILENAME == ARGV[1] { if (!/^#/ && NF >= 4) seconds[$1 " " $2 " " $3] = $4; next }
-       !/^#/ && NF { key = $1 " " $2 " " $3
-                     print ((key in seconds) ? seconds[key] : typical[$3]) "\t" $0 }' "$here/times.txt" "$list" |
-    sort -t "$(printf '\t')" -k 1,1nr -s | cut -f 2-
-}
-
 # --build NAME only builds the testbench of one build.
 if [ "${1:-}" = "--build" ]; then
   build "$2" || { echo "build $2 failed, see $out/build_$2/build.log"; exit 1; }
   exit 0
 fi
 
-scenarios || { echo "scenario generation failed"; echo "0 passed, 1 failed"; exit 1; }
+# --cases writes the scenario cases and clears the coverage data and times of earlier runs.
+if [ "${1:-}" = "--cases" ]; then
+  rm -rf "$out/coverage" "$out/times.txt"
+  scenarios || { echo "scenario generation failed"; exit 1; }
+  exit 0
+fi
 
-if [ $# -ge 2 ]; then
-  name="${3:-r1k}"
-  # DV_NO_BUILD=1 reuses an existing testbench binary.
-  if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$name/Vtb" ]; then
-    build "$name" || echo "build $name failed, see $out/build_$name/build.log"
-  fi
-  run_one "$1" "$2" "$name"
+# --run TEST SEED NAME runs one test on the testbench and cases that are already there.
+if [ "${1:-}" = "--run" ]; then
+  run_one "$2" "$3" "$4"
   exit $?
 fi
 
-# Model self-tests beside the builds, then every listed top-level test.
-passed=0
-failed=0
-mkdir -p "$out/model"
-rm -f "$out/model/counts"
-model_checks() {
+# --model builds the reference model alone and runs its self-tests on the cases.
+if [ "${1:-}" = "--model" ]; then
+  passed=0
+  failed=0
+  mkdir -p "$out/model"
   if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.cpp "$root"/dv/model/scenario_io.cpp; then
     for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
         "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c" "l2c l2c_track" \
@@ -105,48 +95,23 @@ model_checks() {
     failed=$((failed + 1))
     echo "FAIL model build"
   fi
-  echo "$passed $failed" > "$out/model/counts"
-}
-model_checks > "$out/model/log.txt" 2>&1 &
-model_pid=$!
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit $?
+fi
 
-# Every build once, DV_BUILDS at a time on DV_JOBS compiler jobs each, largest first.
-build_missing() {
-  if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$1/Vtb" ]; then
-    build "$1" || echo "build $1 failed, see $out/build_$1/build.log"
+if [ $# -ge 2 ]; then
+  scenarios || { echo "scenario generation failed"; echo "0 passed, 1 failed"; exit 1; }
+  name="${3:-r1k}"
+  # DV_NO_BUILD=1 reuses an existing testbench binary.
+  if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$out/build_$name/Vtb" ]; then
+    build "$name" || echo "build $name failed, see $out/build_$name/build.log"
   fi
-}
-export -f build build_missing
-export root here out
-ordered | awk '!seen[$3]++ {print $3}' |
-  DV_JOBS="${DV_JOBS:-2}" xargs -P "${DV_BUILDS:-$(( ($(nproc) + 1) / 2 ))}" -I {} bash -c 'build_missing {}'
-wait "$model_pid"
-cat "$out/model/log.txt"
-read -r passed failed < "$out/model/counts" || { passed=0; failed=1; }
+  run_one "$1" "$2" "$name"
+  exit $?
+fi
 
-run_listed() {
-  local test="$1" seed="$2" name="$3" flag="${4:-}" verdict
-  if run_one "$test" "$seed" "$name"; then
-    verdict="pass"
-  elif [ "$flag" = "known" ]; then
-    verdict="known"
-    echo "KNOWN ISSUE $test $seed $name"
-  else
-    verdict="fail"
-  fi
-  echo "$verdict" > "$out/results/$test.$seed.$name"
-}
-export -f run_one run_listed
-export out
-rm -rf "$out/results" "$out/times.txt" "$out/coverage"
-mkdir -p "$out/results"
-ordered | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_listed "$@"' _
-
-expected=$(awk '!/^#/ && NF' "$list" | wc -l)
-seen=$(find "$out/results" -type f | wc -l)
-known=$(grep -l '^known$' "$out"/results/* 2>/dev/null | wc -l)
-passed=$((passed + $(grep -l '^pass$' "$out"/results/* 2>/dev/null | wc -l)))
-failed=$((failed + $(grep -l '^fail$' "$out"/results/* 2>/dev/null | wc -l) + expected - seen))
-echo "known issues failing as listed: $known"
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+# The model checks, every build and every listed test, scheduled by the test runner. A test starts
+# once its build is there, the longest chains first (times.txt).
+exec python3 "$root/dv/run_tests.py" --top "$list" --top-out "$out" --build "$out/runs" \
+  --jobs "${TEST_JOBS:-$(nproc)}" --build-jobs "${DV_JOBS:-2}"
