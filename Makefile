@@ -90,8 +90,12 @@ random-sweep:
 	[ $$passed -eq $(SWEEP_SEEDS) ]
 
 # MUTANTS
+# MUTANTS_WAIT names a file whose presence marks make test finished, so the rows can run beside it.
+MUTANTS_WAIT ?=
+
 mutants:
-	DV_COVERAGE=0 $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --baseline $(BUILD)/test/results.txt
+	DV_COVERAGE=0 $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --baseline $(BUILD)/test/results.txt \
+	  $(if $(MUTANTS_WAIT),--wait-for $(MUTANTS_WAIT))
 
 clean:
 	rm -rf $(BUILD)

@@ -176,6 +176,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated row ids")
     parser.add_argument("--baseline", default="",
                         help="results.txt of a test run on this tree, whose passing tests are not run again")
+    parser.add_argument("--wait-for", default="",
+                        help="file that marks the baseline complete; the rows run before it appears")
     parser.add_argument("--unlisted", action="store_true",
                         help="run rows whose test is not in dv/tests.txt from dv/tb/<unit>/run.sh")
     args = parser.parse_args()
@@ -202,61 +204,78 @@ def main():
         command, timeout = resolve(name, base, listed, args.unlisted)
         tests[name] = {"command": command, "timeout": timeout, "ready": False, "why": "test not listed"}
 
-    earlier = read_baseline(args.baseline)
-
-    def baseline(name):
+    def prepare(name):
+        """Marks the test ready when it passed on the unmodified design, in the baseline or in a run of its own."""
         test = tests[name]
         if name in earlier:
-            return name, "pass", earlier[name]
-        outcome, seconds = run_test(base, test["command"], os.path.join(build, "clean", name), test["timeout"])
-        return name, outcome, seconds
+            outcome, seconds, note = "pass", earlier[name], " (from the test run)"
+        else:
+            outcome, seconds = run_test(base, test["command"], os.path.join(build, "clean", name), test["timeout"])
+            note = ""
+        print(f"unmodified {name:10s} {outcome:12s} {seconds:7.1f} s{note}", flush=True)
+        if outcome == "pass":
+            test["ready"] = True
+            test["seconds"] = seconds
+            test["limit"] = max(test["timeout"] or 0, 4 * seconds, seconds + 300)
+        else:
+            test["why"] = f"test is '{outcome}' on the unmodified design"
 
     runnable = [name for name in tests if tests[name]["command"]]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, outcome, seconds in pool.map(baseline, runnable):
-            test = tests[name]
-            note = " (from the test run)" if name in earlier else ""
-            print(f"unmodified {name:10s} {outcome:12s} {seconds:7.1f} s{note}")
-            if outcome == "pass":
-                test["ready"] = True
-                test["seconds"] = seconds
-                test["limit"] = max(test["timeout"] or 0, 4 * seconds, seconds + 300)
-            else:
-                test["why"] = f"test is '{outcome}' on the unmodified design"
+    earlier = {}
+    if not args.wait_for:
+        earlier = read_baseline(args.baseline)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+            list(pool.map(prepare, runnable))
 
     # MUTANTS
+    # With --wait-for the rows run beside the test run, and a row's verdict counts only once its
+    # test has passed on the unmodified design.
     def run_row(row):
         test = tests[row["test"]]
-        if not test["ready"]:
+        if not test["command"] or (not args.wait_for and not test["ready"]):
             return row, "pending", test["why"], 0.0
         folder = os.path.join(build, row["id"])
         tree = mutate(row, base, folder)
         if tree is None:
             return row, "line gone", "old text not found in the copy", 0.0
-        outcome, seconds = run_test(tree, test["command"], os.path.join(folder, "out"), test["limit"])
+        limit = test.get("limit") or max(test["timeout"] or 0, 1800)
+        outcome, seconds = run_test(tree, test["command"], os.path.join(folder, "out"), limit)
         verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
         return row, verdict, os.path.join(folder, "out", "test.log"), seconds
 
-    counts = {"passed": 0, "failed": 0, "pending": 0, "listed": 0}
-    listed = read_survivors(os.path.join(os.path.dirname(os.path.abspath(__file__)), "survivors.tsv"))
     # Rows of the longest tests first, so that none of them starts last.
     rows.sort(key=lambda row: tests[row["test"]].get("seconds") or tests[row["test"]]["timeout"] or 0, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, detail, seconds in pool.map(run_row, rows):
-            where = f"{row['file']}:{row['line']}"
-            print(f"{row['id']:4s} {verdict:12s} {row['class']:8s} {row['test']:8s} {where:40s} {seconds:7.1f} s")
-            if verdict == "killed":
-                counts["passed"] += 1
-            elif verdict == "pending":
-                counts["pending"] += 1
-                print(f"     pending: {detail}")
-            elif verdict == "survived" and row["id"] in listed:
-                counts["listed"] += 1
-                kind, reason = listed[row["id"]]
-                print(f"     survived as listed ({kind}): {reason}")
-            else:
-                counts["failed"] += 1
-                print(f"     {row['old']}\n  -> {row['new']}\n     log: {detail}")
+        results = list(pool.map(run_row, rows))
+
+    if args.wait_for:
+        while not os.path.exists(args.wait_for):
+            time.sleep(10)
+        earlier = read_baseline(args.baseline)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+            list(pool.map(prepare, runnable))
+        results = [(row, verdict, detail, seconds)
+                   if tests[row["test"]]["ready"] or verdict in ("line gone", "pending")
+                   else (row, "pending", tests[row["test"]]["why"], seconds)
+                   for row, verdict, detail, seconds in results]
+
+    counts = {"passed": 0, "failed": 0, "pending": 0, "listed": 0}
+    listed = read_survivors(os.path.join(os.path.dirname(os.path.abspath(__file__)), "survivors.tsv"))
+    for row, verdict, detail, seconds in results:
+        where = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:4s} {verdict:12s} {row['class']:8s} {row['test']:8s} {where:40s} {seconds:7.1f} s")
+        if verdict == "killed":
+            counts["passed"] += 1
+        elif verdict == "pending":
+            counts["pending"] += 1
+            print(f"     pending: {detail}")
+        elif verdict == "survived" and row["id"] in listed:
+            counts["listed"] += 1
+            kind, reason = listed[row["id"]]
+            print(f"     survived as listed ({kind}): {reason}")
+        else:
+            counts["failed"] += 1
+            print(f"     {row['old']}\n  -> {row['new']}\n     log: {detail}")
 
     print(f"pending, test not yet passing or not listed: {counts['pending']}")
     print(f"survivors listed in survivors.tsv: {counts['listed']}")
