@@ -89,10 +89,20 @@ minutes on one core of a shared machine, so the ten need about 12 CPU hours.
 cycles, to time the build. It builds a testbench of its own with faster
 simulator and compiler settings than the test builds, with the assertions on.
 
-`.ci/run` installs what the tests need and runs `make tools-check`, then
-`make test`, `make coverage` and `make mutants`, with `make lint`, `make elab`,
-`make formal` and `make formal-sim` beside the tests. Every stage runs, and
-the run fails at its end if any stage failed. The tests need Verilator, a C++ compiler,
+`make test` runs the unit tests, the model checks and every top-level build
+and test from one pool of `JOBS` cores (`dv/run_tests.py`). Each top-level
+build is made once and shared by its tests, a test starts as soon as its
+build is there, and the task with the longest chain behind it starts first,
+by the times in `dv/tb/top/times.txt`. `python3 dv/run_tests.py --list
+dv/tests.txt --top dv/tb/top/tests.txt --jobs 8 --plan` prints the schedule
+that these times give, without running anything.
+
+`.ci/run` installs what the tests need and runs `make tools-check`. It then
+runs `make test`, with `make lint`, `make elab`, `make formal`, `make
+formal-sim` and `make mutants` beside it. The mutant rows run at once, but
+their verdicts wait for the results of `make test`, which are their
+baseline, and `make coverage` runs when `make test` has ended. Every stage runs, the run fails at its end
+if any stage failed, and its last line is the count of `make test`. The tests need Verilator, a C++ compiler,
 Python 3 with NumPy and SciPy, slang, SymbiYosys and the synthesis reader.
 
 ## Features
@@ -405,19 +415,31 @@ but do not fail it.
   TRACK, COAST, REACQ or LOST, a failed reload in PULL_IN, COAST, REACQ or
   LOST, a LOST channel started again, and COAST ending in LOST). The target
   fails once one of the gaps is hit, so the list stays true.
-- `.ci/run` takes longer than the half hour it aims at. On a clean clone
-  with an empty HOME (commit 0048608) it took 56 minutes on 8 cores (328 CPU
-  minutes), on a machine that ran two recovery scenarios and a synthesis of
-  the default build beside it for its first half hour. The top-level entry
-  of `make test` took 45 minutes (2,692 s) and is the longest stage, with
-  mutants after it. That run failed `make test` on two entries and `make
-  coverage` on twenty cover points without a reason. The register bench's
-  job-queue case (a random channel field past the build is now refused),
-  `reacq_refusals_lost` (a REACQ time-out that holds a reacquisition and its
-  rerun) and the list of gaps were changed after it, and each was run again
-  alone (the register bench and its seven mutants, the test, and `make
-  coverage` on that run's data), but `.ci/run` was not run again on the
-  final tree.
+- `.ci/run` is expected to take about 45 minutes on 8 idle cores, more than
+  the half hour it aims at, and was not run on this tree. The run is bound by
+  its total work, because the stages now share the cores from the start. On
+  a clean clone with an empty HOME (commit 0048608) it took 56 minutes on 8
+  cores and 328 CPU minutes, on a machine that ran two recovery scenarios and
+  a synthesis of the default build beside it for its first half hour, when
+  `make test` built every top-level build before its first top-level test and
+  the mutants ran after it. 328 CPU minutes on 8 cores take at least 41
+  minutes. By part, on one core of a shared machine: a top-level build with
+  coverage takes about 270 CPU seconds (36 CPU minutes for the eight), the 30
+  mutant rows about 77 CPU minutes (one run of the row's unit test each,
+  without coverage, from 74 s for `host_unit` to 289 s for `verify_unit`,
+  which has six rows), and the longest top-level tests measured so far 300 s
+  (`sync_data`), 275 s (`recovery_setting`) and 213 s (`recovery_episode`).
+  The longest chain, the r1k build (192 s with two compiler jobs) and
+  `l2c_handover_abort` (610 s on a loaded machine), is about 13 minutes.
+  `python3 dv/run_tests.py --list dv/tests.txt --top dv/tb/top/tests.txt
+  --plan` gives the schedule of `make test` from the times in
+  `dv/tb/top/times.txt`, where a test that is not listed takes the typical
+  time of its build. The half hour needs less work, such as faster tests
+  that are shown to kill the mutant rows, which were not drawn. The earlier
+  run failed `make test` on two entries and `make coverage` on twenty cover
+  points without a reason. The register bench's job-queue case,
+  `reacq_refusals_lost` and the list of gaps were changed after it, and each
+  was run again alone.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. The
   test was run on 20 more seeds (301 to 320, c32 build, RTL of commit
