@@ -101,8 +101,10 @@ that these times give, without running anything.
 runs `make test`, with `make lint`, `make elab`, `make formal`, `make
 formal-sim` and `make mutants` beside it. The mutant rows run at once, but
 their verdicts wait for the results of `make test`, which are their
-baseline, and `make coverage` runs when `make test` has ended. Every stage runs, the run fails at its end
-if any stage failed, and its last line is the count of `make test`. The tests need Verilator, a C++ compiler,
+baseline, and `make coverage` runs when `make test` has ended. Every build
+of the run goes through a compiler cache (ccache, in `build/ci/ccache`), which
+the mutant rows share. Every stage runs, the run fails at its end if any
+stage failed, and its last line is the count of `make test`. The tests need Verilator, a C++ compiler,
 Python 3 with NumPy and SciPy, slang, SymbiYosys and the synthesis reader.
 
 ## Features
@@ -415,7 +417,7 @@ but do not fail it.
   TRACK, COAST, REACQ or LOST, a failed reload in PULL_IN, COAST, REACQ or
   LOST, a LOST channel started again, and COAST ending in LOST). The target
   fails once one of the gaps is hit, so the list stays true.
-- `.ci/run` is expected to take about 45 minutes on 8 idle cores, more than
+- `.ci/run` is expected to take 40 to 45 minutes on 8 idle cores, more than
   the half hour it aims at, and was not run on this tree. The run is bound by
   its total work, because the stages now share the cores from the start. On
   a clean clone with an empty HOME (commit 0048608) it took 56 minutes on 8
@@ -429,7 +431,11 @@ but do not fail it.
   without coverage, from 74 s for `host_unit` to 289 s for `verify_unit`,
   which has six rows), and the longest top-level tests measured so far 300 s
   (`sync_data`), 275 s (`recovery_setting`) and 213 s (`recovery_episode`).
-  The longest chain, the r1k build (192 s with two compiler jobs) and
+  With the compiler cache the two `capture_unit` rows took 59 CPU seconds
+  instead of 154, since 15 of their 24 compiles were found in the cache. A
+  row whose run is long, such as one of `verify_unit`, saves less, so the
+  mutants are expected to take about 50 CPU minutes and the whole run about
+  300 CPU minutes. The longest chain, the r1k build (192 s with two compiler jobs) and
   `l2c_handover_abort` (610 s on a loaded machine), is about 13 minutes.
   `python3 dv/run_tests.py --list dv/tests.txt --top dv/tb/top/tests.txt
   --plan` gives the schedule of `make test` from the times in
