@@ -104,8 +104,9 @@ their verdicts wait for the results of `make test`, which are their
 baseline, and `make coverage` runs when `make test` has ended. Every build
 of the run goes through a compiler cache (ccache, in `build/ci/ccache`), which
 the mutant rows share. Every stage runs, the run fails at its end if any
-stage failed, and its last line is the count of `make test`. The tests need Verilator, a C++ compiler,
-Python 3 with NumPy and SciPy, slang, SymbiYosys and the synthesis reader.
+stage failed, and its last line is the count of `make test`. The tests need
+Verilator, a C++ compiler, Python 3 with NumPy and SciPy, slang, SymbiYosys
+with yices and boolector, and the synthesis reader.
 
 ## Features
 
