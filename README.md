@@ -438,10 +438,15 @@ but do not fail it.
   mutants are expected to take about 50 CPU minutes and the whole run about
   300 CPU minutes. The longest chain, the r1k build (192 s with two compiler jobs) and
   `l2c_handover_abort` (610 s on a loaded machine), is about 13 minutes.
-  `python3 dv/run_tests.py --list dv/tests.txt --top dv/tb/top/tests.txt
-  --plan` gives the schedule of `make test` from the times in
-  `dv/tb/top/times.txt`, where a test that is not listed takes the typical
-  time of its build. The half hour needs less work, such as faster tests
+  In `make test` the unit tests collect coverage, which more than doubles
+  `verify_unit` (645 CPU seconds against 289). `python3 dv/run_tests.py
+  --list dv/tests.txt --top dv/tb/top/tests.txt --plan` gives the schedule
+  of `make test` from the times in `dv/tb/top/times.txt`, where a test that
+  is not listed takes the typical time of its build. It gives 58 minutes for
+  `make test` alone, because those times were taken on cores shared two to
+  three times over and 24 of the 149 top-level tests are listed, so the
+  estimate above rests on the earlier run's total instead. The half hour
+  needs less work, such as faster tests
   that are shown to kill the mutant rows, which were not drawn. The earlier
   run failed `make test` on two entries and `make coverage` on twenty cover
   points without a reason. The register bench's job-queue case,
