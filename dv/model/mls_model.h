@@ -542,6 +542,12 @@ class TrackModel {
   void corrupt_word(unsigned channel, unsigned word);
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
+  // A successful reload report of the channel, served in sample T. It arms the parity check.
+  void reload_done(unsigned channel, uint64_t time);
+  // A stop command served with the given stamp, after the lane's updates of that sample.
+  void stop(unsigned channel, uint64_t stamp);
+  // Loop settings written before sample T, for the dumps of T on.
+  void set_settings(const LoopSettings& settings) { settings_ = settings; }
   // Sample T of both bands.
   void step(const Sample& l1, const Sample& l2, uint64_t time);
 
@@ -574,6 +580,8 @@ class TrackModel {
   void serve_dump(unsigned index, const Dump& dump);
   void handover_requests(unsigned index, unsigned before, uint64_t sample);
   void engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind);
+  void serve_stop(unsigned channel, uint64_t stamp);
+  void enter_error(unsigned channel, uint64_t sample);
 
   Build build_;
   uint64_t tmboc_mask_;
@@ -585,6 +593,7 @@ class TrackModel {
     ChannelConfig config;
   };
   std::vector<Commit> commits_;
+  std::multimap<uint64_t, unsigned> stops_;  // stamp and channel
   std::multimap<unsigned, std::tuple<uint64_t, bool, bool>> marked_dumps_;
   bool snap_enable_ = false;
   uint64_t snap_next_ = 0;

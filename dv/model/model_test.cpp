@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <memory>
 #include <random>
 #include <string>
 
@@ -402,6 +403,68 @@ void test_loop_arithmetic() {
   check(multiply_word(int64_t{1} << 40, int64_t{1} << 40, 8) == 2147483647, "multiplier word saturates");
 }
 
+// STOP COMMANDS AND THE PARITY CHECK AFTER A RELOAD
+// Two channels on zero samples never lock. Channel 0 takes a successful reload report and
+// then parity flags inside and past the 16-sample margin. Channel 1 is stopped.
+void test_stop_and_parity_check() {
+  Build build;
+  build.channels = 4;
+  LoopSettings settings;
+  ChannelConfig config;
+  config.code_len = 1023;
+  config.dump_chips = 93;
+  ChannelCode code;
+  std::mt19937 random(5);
+  for (unsigned k = 0; k < config.code_len; k++) {
+    code.pilot.push_back(random() & 1u);
+    code.data.push_back(random() & 1u);
+  }
+  TrackStart start;
+  start.code_rate = 1u << 30;
+  start.chip = 10;
+  auto make = [&]() {
+    auto model = std::make_unique<TrackModel>(build, 0x20000051u, settings);
+    for (unsigned c = 0; c < 2; c++) {
+      model->add_channel(c, config, code, 0);
+      model->start(c, 100, start);
+    }
+    return model;
+  };
+  const Sample zero{0, 0, false};
+  auto preview = make();
+  for (uint64_t time = 100; time < 5000; time++) preview->step(zero, Sample{}, time);
+  std::vector<uint64_t> dumps;
+  for (const auto& record : preview->corr_records) {
+    if (((record[0] >> 8) & 0xFFu) == 0) dumps.push_back(record[1]);
+  }
+  check(dumps.size() > 8 && preview->state(0) == 1, "zero samples keep the channel in PULL_IN");
+  if (dumps.size() <= 8) return;
+
+  auto model = make();
+  const uint64_t report = dumps[3] - 5;
+  const uint64_t stop = dumps[6] + 20;
+  model->mark_dump(0, dumps[4], true);
+  model->mark_dump(0, dumps[5], true);
+  model->stop(1, stop);
+  for (uint64_t time = 100; time < 5000; time++) {
+    if (time == report + 1) model->reload_done(0, report);
+    model->step(zero, Sample{}, time);
+    if (time == stop) check(model->state(1) == 0, "a stop takes the channel to IDLE when served");
+  }
+  std::vector<uint64_t> errors;
+  for (const auto& event : model->events) {
+    if (((event[0] >> 16) & 0xFFu) == 0x16) errors.push_back(event[1]);
+    check(((event[0] >> 16) & 0xFFu) != 0x16 || event[2] == 2, "the parity error enters ERROR with cause 2");
+  }
+  check(errors.size() == 1 && errors[0] == dumps[5], "a parity flag past the margin enters ERROR, one inside does not");
+  check(model->state(0) == 6, "channel 0 ends in ERROR");
+  bool dumps_after_stop = false;
+  for (const auto& record : model->corr_records) {
+    dumps_after_stop = dumps_after_stop || (((record[0] >> 8) & 0xFFu) == 1 && record[1] > stop);
+  }
+  check(!dumps_after_stop && model->state(1) == 0, "a stopped channel keeps no dump");
+}
+
 // TRACKING MODEL STARTED AT THE SCENARIO TRUTH
 int track_chain(const std::string& folder) {
   const Scenario scenario = load_scenario(folder);
@@ -592,6 +655,7 @@ int main(int argc, char** argv) {
   test_order(1024);
   test_order(2048);
   test_loop_arithmetic();
+  test_stop_and_parity_check();
   std::printf("model self-test: %s (%d failures)\n", failures == 0 ? "PASS" : "FAIL", failures);
   return failures == 0 ? 0 : 1;
 }
