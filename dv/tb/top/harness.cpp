@@ -330,7 +330,11 @@ unsigned Harness::lite_write(uint16_t address, uint32_t data, unsigned strobe) {
 // T of that edge. One channel is offered in the cycle before frame cycle 11 of the sample and the
 // other up to three cycles earlier, so the start edge sits mid-frame. Returns the stamp taken.
 uint64_t Harness::write_at_time(uint64_t time, uint16_t address, uint32_t data) {
-  const uint64_t edge = frame_zero_ + 22 * time + kStartEdgeInFrame;
+  return write_at_edge(frame_zero_ + 22 * time + kStartEdgeInFrame, address, data);
+}
+
+// A write whose start edge is the given core edge, with AW and W offered as above.
+uint64_t Harness::write_at_edge(uint64_t edge, uint16_t address, uint32_t data) {
   expect(edge >= cycle_ + 8, "stamped write target still ahead");
   const uint64_t early = edge - 1 - random() % 4;
   const bool address_first = random() % 2 != 0;

@@ -123,6 +123,8 @@ class Harness {
   unsigned lite_write(uint16_t address, uint32_t data, unsigned strobe = 0xF);
   void lite_write_ok(uint16_t address, uint32_t data);
   uint64_t write_at_time(uint64_t time, uint16_t address, uint32_t data);
+  uint64_t write_at_edge(uint64_t edge, uint16_t address, uint32_t data);
+  uint64_t last_start_edge() const { return start_edge_; }
   uint32_t lite_read_ok(uint16_t address);
   uint64_t read_time();
 

@@ -362,6 +362,12 @@ void test_acq_l2c_cm_2bit(Harness& h) {
   run_acquisition(h, AcqSettings{case_folder("acq_l2c_cm_2bit"), 3, -3, 7, false});
 }
 
+// The same search on 2-bit sign-magnitude codes, with CTRL's format bit set for L2
+void test_acq_l2c_cm_2bit_sm(Harness& h) {
+  run_acquisition(h, AcqSettings{case_folder("acq_l2c_cm_2bit_sm"), 3, -3, 7, false});
+  h.expect_eq((h.lite_read_ok(kCtrl) >> 3) & 1u, 1, "CTRL format bit of L2");
+}
+
 void test_gap_in_dwell(Harness& h) { run_acquisition(h, AcqSettings{case_folder("gap_in_dwell"), 2, -1, 3, true}); }
 
 // RESETS IN MID-STREAM
@@ -947,6 +953,7 @@ std::map<std::string, std::function<void(Harness&)>>& test_table_mutable() {
       {"acq_l1c_pilot", test_acq_l1c_pilot},
       {"acq_l2c_cm", test_acq_l2c_cm},
       {"acq_l2c_cm_2bit", test_acq_l2c_cm_2bit},
+      {"acq_l2c_cm_2bit_sm", test_acq_l2c_cm_2bit_sm},
       {"gap_in_dwell", test_gap_in_dwell},
       {"core_reset_midstream", test_core_reset_midstream},
       {"fe_reset_alone", test_fe_reset_alone},

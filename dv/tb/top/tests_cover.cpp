@@ -504,8 +504,152 @@ void test_cover_states(Harness& h) {
   walk.run();
 }
 
+// SHADOW-SET COMMITS ACROSS THE FRAME OF A DUMP
+// One channel tracks on 93-chip dumps. At every other dump its shadow set takes the other arm
+// spacing and is committed with the start edge one core cycle later in the frame than the
+// last, from four cycles before the frame of the dump's sample to its end. A commit stamped in
+// the dump's own sample applies at the next dump, whatever its cycle.
+void test_commit_sweep(Harness& h) {
+  const mls::Scenario scenario = mls::load_scenario(case_folder("track_l1c"));
+  const unsigned band = scenario.config.band;
+  const unsigned width = static_cast<unsigned>(scenario.value("width"));
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  h.expect_eq(width, h.build.sample_width, "scenario sample width matches the build");
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = 93;
+  mls::ChannelConfig other = config;
+  other.arm_s1 = 2;
+  other.arm_s2 = 6;
+
+  // FRONT END, RINGS, LOOP AND CHANNEL
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder("track_l1c") + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  h.expect(gap_end != 0, "GAP_END reports the first stream sample");
+  auto sample_at = [&](uint64_t time) {
+    if (time < gap_end || time >= gap_end + scenario.samples.size()) return mls::Sample{0, 0, true};
+    return mls::to_level(scenario.samples[time - gap_end], width, format);
+  };
+  Ring events;
+  Ring corr;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 9);
+  mls::LoopSettings settings = track_settings();
+  settings.update_delay = 200;
+  program_loop(h, settings);
+  h.lite_write_ok(kUpdateDelay, settings.update_delay);
+  auto cfg_word = [](const mls::ChannelConfig& set) { return set.signal | set.band << 1 | set.arm_s1 << 2 | set.arm_s2 << 6; };
+  h.lite_write_ok(channel_register(0, 0x00), cfg_word(config));
+  h.lite_write_ok(channel_register(0, 0x04), config.code_len);
+  h.lite_write_ok(channel_register(0, 0x08), config.dump_chips);
+  h.lite_write_ok(channel_register(0, 0x0C), config.sec_len);
+  h.lite_write_ok(channel_register(0, kCommit), 1);
+  load_code(h, events, 0, scenario.code);
+
+  // START
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  struct Commit {
+    uint64_t stamp;
+    mls::ChannelConfig config;
+  };
+  std::vector<Commit> commits;
+  auto run_model = [&](mls::TrackModel& model, uint64_t last) {
+    model.add_channel(0, config, scenario.code, 0);
+    model.start(0, stamp, start);
+    for (const Commit& commit : commits) model.commit(0, commit.stamp, commit.config);
+    for (uint64_t time = stamp; time <= last; time++) {
+      model.step(band == 0 ? sample_at(time) : mls::Sample{}, band == 1 ? sample_at(time) : mls::Sample{}, time);
+    }
+  };
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  auto drain = [&]() {
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  };
+
+  // COMMITS
+  // The set is written once the previous commit has applied, and committed in the dump after.
+  uint64_t free_from = stamp + settings.update_delay;
+  for (int offset = -4; offset < 18; offset++) {
+    mls::TrackModel preview(h.build, kTmboc, settings);
+    run_model(preview, h.read_time() + 3000);
+    uint64_t dump = 0;
+    for (const auto& record : preview.corr_records) {
+      if (record[1] >= std::max(h.read_time(), free_from) + 40) {
+        dump = record[1];
+        break;
+      }
+    }
+    h.expect(dump != 0, "a dump of the channel ahead");
+    while (h.read_time() + 30 < dump) {
+      h.cycles(22 * std::min<uint64_t>(500, dump - 30 - h.read_time()));
+      drain();
+    }
+    const mls::ChannelConfig& next = commits.size() % 2 == 0 ? other : config;
+    h.lite_write_ok(channel_register(0, 0x00), cfg_word(next));
+    const uint64_t edge = static_cast<uint64_t>(static_cast<int64_t>(h.frame_zero() + 22 * dump) + offset);
+    const uint64_t taken = h.write_at_edge(edge, channel_register(0, kCommit), 1);
+    h.expect_eq(h.last_start_edge(), edge, "COMMIT starts at its edge");
+    commits.push_back(Commit{taken, next});
+    std::printf("commit at cycle %d of the frame of dump %llu, stamp %llu\n", offset,
+                static_cast<unsigned long long>(dump), static_cast<unsigned long long>(taken));
+    for (const auto& record : preview.corr_records) {
+      if (record[1] > taken) {
+        free_from = record[1];
+        break;
+      }
+    }
+  }
+  while (h.read_time() < free_from + 1500) {
+    h.cycles(22 * 500);
+    drain();
+  }
+  h.cycles(22 * 100);
+  drain();
+  const uint64_t last_time = h.read_time();
+  h.expect_eq(h.lite_read_ok(channel_register(0, kCommit)), 0, "COMMIT reads 0 after the last set applied");
+
+  // RECORDS AGAINST THE MODEL
+  mls::TrackModel model(h.build, kTmboc, settings);
+  run_model(model, last_time);
+  std::printf("correlator records: %zu seen, %zu expected\n", seen_corr.size(), model.corr_records.size());
+  h.expect(seen_corr.size() + 1 >= model.corr_records.size(), "every dump of the model has a correlator record");
+  compare_records(h, seen_corr, model.corr_records, "correlator record");
+  std::vector<std::vector<uint64_t>> loop_events;
+  for (const auto& record : seen_events) {
+    const unsigned code = code_of(record);
+    if (code == kEventTrack || code == kEventLossOfLock || code == kEventLost || code == kEventLoadLate ||
+        code == kEventUpdateLate || code == kEventSync || code == kEventCycleSlip) {
+      loop_events.push_back(record);
+    }
+  }
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), model.state(0), "channel state equal to the model's");
+
+  // A set applied one dump early or late must show in the records
+  std::vector<Commit> applied = commits;
+  for (Commit& commit : commits) commit.stamp--;
+  mls::TrackModel early(h.build, kTmboc, settings);
+  run_model(early, last_time);
+  commits = applied;
+  bool differs = false;
+  for (size_t k = 0; k < seen_corr.size() && k < early.corr_records.size(); k++) {
+    differs = differs || !std::equal(early.corr_records[k].begin(), early.corr_records[k].end(), seen_corr[k].begin());
+  }
+  h.expect(differs, "the records tell each set's dump from the one before");
+}
+
 }  // namespace
 
 const TestRegistrar kCoverStates("cover_states", test_cover_states);
+const TestRegistrar kCommitSweep("commit_sweep", test_commit_sweep);
 
 }  // namespace tb

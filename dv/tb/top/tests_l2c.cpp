@@ -522,6 +522,188 @@ void test_l2c_cm_confirm_cl(Harness& h) { run_cm_confirm_cl(h, false); }
 // REFUSED CL-STAGE LOAD
 void test_load_refused_cl(Harness& h) { run_cm_confirm_cl(h, true); }
 
+// CM job settings of the CL-stage tests on the l2c_track stream
+mls::AcqJob cm_job(const Harness& h, const Stream& l2) {
+  const unsigned points = h.build.fft_points;
+  mls::AcqJob job;
+  job.channel = 0;
+  job.band = 1;
+  job.signal = 1;
+  job.cap_shift = 2;
+  job.carr_word = static_cast<uint32_t>(
+      std::llround((l2.scenario.value("doppler_cycles_per_sample") + 40.0 / 16.368e6) * 4294967296.0));
+  job.code_rate = 0x80000000u;
+  job.dwell = 2 * 2 * l2.scenario.config.code_len;
+  job.step = mls::grid_step(points, job.dwell);
+  job.bin_first = -1;
+  job.bin_count = 3;
+  job.thr_floor = 0x0800;
+  job.thr_second = 0x0180;
+  job.window = 2 * points / l2.scenario.config.code_len + 1;
+  job.confirm_m = 1;
+  job.confirm_n = 1;
+  job.confirm_thr = 0x60;
+  return job;
+}
+
+// CONFIRMATIONS REFUSED AND REJECTED
+// One L2 stream and one CM channel whose CL_INIT is not the signal's. A CM job with
+// confirm_m 0 and a job of the reserved signal value 3 each end their task with one event that
+// ran no dwell. A CM job whose candidate the CM stage confirms then runs a CL stage that cannot
+// match the signal's CL code.
+void test_acq_confirm_outcomes(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_track");
+  const Stream& l2 = bench.band[1];
+  bench.rings_and_loop(l2c_settings());
+  mls::ChannelConfig config = l2c_config(l2.scenario, 2 * l2.scenario.config.code_len);
+  config.cl_init ^= 0x155u;
+  program_any(h, 0, config, kL2Profile);
+  const unsigned points = h.build.fft_points;
+  size_t cursor = 0;
+
+  const mls::AcqJob job = cm_job(h, l2);
+
+  // Result against the model, from the samples of its own capture
+  auto model_result = [&](const mls::AcqJob& pushed, const std::vector<uint64_t>& result) {
+    std::vector<mls::Sample> dwell_samples;
+    for (uint64_t n = 0; n < pushed.dwell; n++) dwell_samples.push_back(bench.sample(1, result[1] + n));
+    const mls::AcqRun run =
+        mls::run_job(dwell_samples, nullptr, pushed, config, l2.scenario.code, kTmboc, 13120, points, result[1]);
+    const auto expected = run.result.record();
+    std::printf("job 0x%02x result, seen and expected:%s\n", pushed.id, beats_text(result, expected.data(), 16).c_str());
+    h.expect(std::equal(expected.begin(), expected.end(), result.begin()),
+             "EV_ACQ_RESULT of job " + std::to_string(pushed.id) + " equals the model's");
+  };
+  // A task that ran no dwell: its flag, the job's channel and id, and T_c as its sample
+  auto check_no_dwell = [&](const std::vector<uint64_t>& event, const std::vector<uint64_t>& result, unsigned flag,
+                            const std::string& what) {
+    h.expect_eq(flags_of(event) & 0x7u, flag, what + ": flags");
+    h.expect_eq((event[0] >> 24) & 0xFFu, (result[0] >> 24) & 0xFFu, what + ": job id");
+    h.expect_eq(channel_of(event), 0, what + ": channel");
+    h.expect_eq(event[1], result[1], what + ": sample T_c");
+    h.expect_eq(arg(event, 0) & 0xFFFFu, 0, what + ": no round run");
+    h.expect_eq(arg(event, 1), 0, what + ": no round masks");
+  };
+
+  // BAD SETTING
+  mls::AcqJob refused = job;
+  refused.id = 0x71;
+  refused.confirm = true;
+  refused.confirm_m = 0;
+  h.expect_eq(push_job(h, refused), 0, "push of the job with confirm_m 0");
+  const std::vector<uint64_t> refused_result = bench.wait_event(kEventAcqResult, 0, h.read_time() + 60000, cursor);
+  model_result(refused, refused_result);
+  h.expect(((refused_result[3] >> 12) & 0xFu) > 0, "the job has candidates");
+  const std::vector<uint64_t> bad = bench.wait_event(kEventConfirm, 0, h.read_time() + 20000, cursor);
+  check_no_dwell(bad, refused_result, 0x4u, "confirmation with confirm_m 0");
+
+  // UNSUPPORTED SIGNAL
+  // The search of signal value 3 is not specified, so only its candidates are needed from it
+  mls::AcqJob reserved = job;
+  reserved.id = 0x72;
+  reserved.signal = 3;
+  reserved.confirm = true;
+  h.expect_eq(push_job(h, reserved), 0, "push of the job of signal 3");
+  const std::vector<uint64_t> reserved_result = bench.wait_event(kEventAcqResult, 0, h.read_time() + 60000, cursor);
+  h.expect_eq((reserved_result[0] >> 24) & 0xFFu, reserved.id, "result of the job of signal 3");
+  h.expect(((reserved_result[3] >> 12) & 0xFu) > 0 && !((reserved_result[3] >> 8) & 3u),
+           "the job of signal 3 has candidates, a good capture and no abort");
+  const std::vector<uint64_t> unsupported = bench.wait_event(kEventConfirm, 0, h.read_time() + 20000, cursor);
+  check_no_dwell(unsupported, reserved_result, 0x2u, "confirmation of signal 3");
+
+  // CL STAGE THAT REJECTS EVERY CANDIDATE
+  mls::AcqJob searched = job;
+  searched.id = 0x73;
+  searched.confirm = true;
+  h.expect_eq(push_job(h, searched), 0, "push of the CM job with confirmation");
+  const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, h.read_time() + 60000, cursor);
+  model_result(searched, result);
+  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
+  auto base_of = [&](uint64_t point) { return (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points; };
+  std::vector<uint64_t> confirm;
+  mls::CmStageResult cm;
+  do {
+    confirm = bench.wait_event(kEventConfirm, 0, h.read_time() + 60000, cursor);
+    const unsigned tested = (flags_of(confirm) >> 4) & 7u;
+    const int bin = static_cast<int8_t>((result.at(4 + tested) >> 24) & 0xFFu);
+    const uint64_t point = (result.at(4 + tested) >> 32) & 0xFFFFu;
+    mls::CmStageSetup setup;
+    setup.config = config;
+    setup.reference = result.at(1);
+    setup.base = base_of(point);
+    setup.code_rate = searched.code_rate;
+    for (int step = -1; step <= 1; step++) {
+      const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(searched.step);
+      setup.rates[step + 1] = searched.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
+    }
+    setup.start = confirm[1];
+    setup.dwell = searched.dwell;
+    setup.confirm_m = searched.confirm_m;
+    setup.confirm_n = searched.confirm_n;
+    setup.threshold = searched.confirm_thr;
+    cm = mls::cm_stage(setup, sample_at);
+    check_cm_event(h, confirm, cm, tested, static_cast<uint32_t>(point));
+  } while (!(flags_of(confirm) & 1u));
+  const std::vector<uint64_t> done = bench.wait_event(kEventClDone, 0, h.read_time() + 80000, cursor);
+  const unsigned rank = (flags_of(confirm) >> 4) & 7u;
+  const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
+  const int step = bin_step_of(flags_of(confirm));
+  const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(searched.step);
+  mls::ClStageSetup setup;
+  setup.config = config;
+  setup.reference = result.at(1);
+  setup.base = base_of((arg(confirm, 0) >> 16) & 0xFFFFu);
+  setup.code_rate = searched.code_rate;
+  setup.offset = cl_offset(cm);
+  setup.carr_rate = searched.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
+  setup.start = done[1];
+  setup.dwell = searched.dwell;
+  setup.confirm_m = searched.confirm_m;
+  setup.confirm_n = searched.confirm_n;
+  setup.threshold = searched.confirm_thr;
+  setup.update_delay = bench.settings.update_delay;
+  const mls::ClStageResult stage = mls::cl_stage(setup, sample_at);
+  check_cl_event(h, done, stage, rank);
+  h.expect(!stage.found, "the model's CL stage rejects every candidate");
+  bench.run_until(h.read_time() + 2000);
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 0, "the channel stays IDLE without a load");
+}
+
+// RUNNING JOB ABORTED
+// A CM job is aborted a thousand samples into its capture. The result is marked aborted and
+// carries the sample at which its capture started.
+void test_acq_abort_running(Harness& h) {
+  Bench bench(h);
+  bench.streams("", "l2c_track");
+  const Stream& l2 = bench.band[1];
+  bench.rings_and_loop(l2c_settings());
+  program_any(h, 0, l2c_config(l2.scenario, 2 * l2.scenario.config.code_len), kL2Profile);
+  size_t cursor = 0;
+  mls::AcqJob aborted = cm_job(h, l2);
+  aborted.id = 0x70;
+  const uint64_t pushed_at = h.read_time();
+  h.expect_eq(push_job(h, aborted), 0, "push of the job to abort");
+  for (unsigned poll = 0; poll < 200 && !((h.lite_read_ok(kJobStatus) >> 8) & 1u); poll++) h.cycles(22);
+  h.expect((h.lite_read_ok(kJobStatus) >> 8) & 1u, "the job runs");
+  h.cycles(22 * 1000);
+  h.expect((h.lite_read_ok(kJobStatus) >> 8) & 1u, "the job still runs a thousand samples into its capture");
+  h.lite_write_ok(kJobCtrl, 2);
+  const uint64_t aborted_at = h.read_time();
+  const std::vector<uint64_t> stopped = bench.wait_event(kEventAcqResult, 0, h.read_time() + 20000, cursor);
+  std::printf("aborted result:%s\n", beats_text(stopped, stopped.data(), 4).c_str());
+  h.expect_eq(stopped[0] & 0xFFFFFFFFu, 0x03u | 0x01u << 16 | uint64_t{aborted.id} << 24, "result of the aborted job");
+  h.expect((stopped[3] >> 9) & 1u, "the result is marked aborted");
+  h.expect_eq((stopped[3] >> 12) & 0xFu, 0, "an abort in the capture reports no candidate");
+  h.expect_eq(h.lite_read_ok(kJobStatus), 0, "no job runs after the abort");
+  bench.run_until(h.read_time() + 2000);
+  const auto job_aborted = std::count_if(bench.seen.events.begin(), bench.seen.events.end(),
+                                         [](const std::vector<uint64_t>& record) { return code_of(record) == 0x14u; });
+  std::printf("EV_JOB_ABORTED events: %lld\n", static_cast<long long>(job_aborted));
+  h.expect(stopped[1] >= pushed_at && stopped[1] <= aborted_at,
+           "the aborted result's capture start lies between the push and the abort");
+}
+
 // CL JOBS ON ONE CAPTURE
 // The first job captures with the truth near the middle of its window. The jobs that reuse
 // its capture place the truth at the start and end of the window and just outside it.
@@ -1297,6 +1479,8 @@ void test_l2c_handover_burst(Harness& h) {
 
 const TestRegistrar kCmConfirmCl("l2c_cm_confirm_cl", test_l2c_cm_confirm_cl);
 const TestRegistrar kClJob("l2c_cl_job", test_l2c_cl_job);
+const TestRegistrar kAcqConfirmOutcomes("acq_confirm_outcomes", test_acq_confirm_outcomes);
+const TestRegistrar kAcqAbortRunning("acq_abort_running", test_acq_abort_running);
 const TestRegistrar kStartSteps("l2c_start_steps", test_l2c_start_steps);
 const TestRegistrar kHandover("l2c_handover", test_l2c_handover);
 const TestRegistrar kHandoverAbort("l2c_handover_abort", test_l2c_handover_abort);
