@@ -205,6 +205,11 @@ reloads, a band gap in the integration of a parity error whose reload is
 still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
 (reload failed, lost lock and verification task finished among them), a
 held event ring across two jobs and a confirmation,
+confirmations that end without a dwell on a bad setting or an unsupported
+signal, a CL stage that rejects every candidate, a search of 2-bit
+sign-magnitude samples, a host stop in TRACK, COAST, REACQ and LOST and a
+failed reload in PULL_IN, COAST, REACQ and LOST (`cover_states`), shadow-set
+commits swept through the frame of a dump,
 code loads while channels track, each reset alone in mid-traffic, a core
 reset with bursts in flight, jobs for channels past the build, and
 `random_mix`, a constrained-random mix of L1C, CM and CL jobs with the queue
@@ -344,8 +349,9 @@ but do not fail it.
   and `parity_midtrack_reload` run 93-chip dumps with the default delay of
   400 samples, so no loop update applies after their start and their checks
   cannot see a fault in one.
-- The reference model has no ERROR entry for a persistent parity error after
-  a reload (cause 2), and no test reaches it. How long a reload stays
+- The reference model has the ERROR entry of cause 2 (a parity flag more
+  than 16 samples after a successful reload report), checked by its
+  self-test, and no top-level test reaches it. How long a reload stays
   pending is not visible at the top level, so the reload flags of the dumps
   after the one that holds the bad read come from the design's records in
   `parity_reload`, which checks only that they follow directly and number
@@ -390,19 +396,30 @@ but do not fail it.
 - `make coverage` (in `.ci/run`) gave 98.7 % of lines and 98.6 % of branches
   over the 414 runs of `make test` on commit 0048608, and 87 of 126 cover
   points were hit. Verilator counts a line point per block of statements, not
-  per source line. Nineteen points are out of reach, each with its reason,
-  and twenty are gaps of the tests, listed in `dv/cover/exclusions.txt` with
-  their reasons: the CL stage rejecting every candidate, confirmations
-  refused for a bad or unsupported setting, `EV_CYCLE_SLIP`, a running job
-  aborted, `EV_PARITY` and `ERR_STATUS` bit 3 (the parity tests corrupt code
-  words, yet no `EV_PARITY` reaches the point, and whether the tests or the
-  point is at fault was not found), 2-bit sign-magnitude samples, a dump in
-  the cycle of a shadow-set write or commit (the corner case of a dump
-  meeting host reprogramming is driven near the dump by `commit_on_dump`,
-  but not in the dump's cycle), and ten channel-state changes (a host stop in
-  TRACK, COAST, REACQ or LOST, a failed reload in PULL_IN, COAST, REACQ or
-  LOST, a LOST channel started again, and COAST ending in LOST). The target
-  fails once one of the gaps is hit, so the list stays true.
+  per source line. Since then `cover_states`, `commit_sweep`,
+  `acq_confirm_outcomes` and `acq_l2c_cm_2bit_sm` reach the seventeen points
+  that were listed as gaps of the tests: eleven channel-state changes and
+  `EV_CYCLE_SLIP`, the confirmations refused for a bad or unsupported setting,
+  the CL stage rejecting every candidate, 2-bit sign-magnitude samples, and a
+  dump in the cycle of a shadow-set commit. Each hit was seen in the coverage
+  data of these tests alone. `make test` and `make coverage` were not run
+  again on the whole list. `EV_PARITY`, `ERR_STATUS` bit 3 and
+  `EV_JOB_ABORTED` are now listed as out of reach, because the specification
+  names no unit that raises either event code: a parity error reaches the
+  loop engine as a dump flag and a reload, and an abort ends the job with an
+  `EV_ACQ_RESULT` marked aborted. `parity_reload` shows a parity-flagged dump
+  with no `EV_PARITY` in the event ring and `ERR_STATUS` reading 0. That makes
+  22 points out of reach, each with its reason, and no gaps.
+- The sample-format cover point is a covergroup bound into both front-end
+  ports, and the simulator samples it from the L2 port's signals for both
+  instances, so only L2 samples count toward it. `acq_l2c_cm_2bit_sm` reaches
+  2-bit sign-magnitude on L2 for that reason.
+- `acq_abort_running` (known): a job aborted in its capture ends with an
+  `EV_ACQ_RESULT` whose capture start changes with the power-up seed (seed
+  126 gives 0xa36d2f338b4ea3f0, seed 1 0x6c102ae34cd2de3e), not the sample at
+  which its capture started. The record also reads capture bad and both
+  ratio tests passed with no candidate, which the specification does not
+  state for an aborted job.
 - `.ci/run` takes longer than the half hour it aims at. On a clean clone
   with an empty HOME (commit 0048608) it took 56 minutes on 8 cores (328 CPU
   minutes), on a machine that ran two recovery scenarios and a synthesis of
