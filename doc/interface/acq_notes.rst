@@ -64,6 +64,13 @@ samples per chip) a group holds four samples. A faster code rate can give
 shorter groups, but never fewer than ``min(4, floor(2^32 / code_rate))``
 samples.
 
+The builder gives the grid's words for code rates up to 3/4 chip per
+sample, where no four samples in a row each move the chip. Above that rate
+its words were seen to mix chips one CM chip early or late from the first
+run of four such samples on (a CM job at 0.82 chips per sample, and every
+signal at 0xC8000000), so the register block refuses those jobs at the push
+rather than build a wrong replica.
+
 * The point words follow the capture grid bit for bit: the same 49-bit
   position, ``floor`` in the accumulate case, and the end point
   ``ceil((n + 1) S / 2^32)`` (``N`` for the last sample) in the fill case.

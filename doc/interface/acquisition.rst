@@ -40,6 +40,9 @@ Word  Bits      Field             Meaning
 
 The host must program ``S = ceil(N * 2^32 / L)``, where ``N`` is
 ``FFT_POINTS``. The block does not divide. Bins are ``m = m0 .. m0+B-1``.
+The replica's code rate must not exceed 3/4 chip per sample (``code_rate``
+at most ``0xC0000000``), and a push of a faster job is refused. The shipped
+builds run 4 to 16 samples per chip.
 
 Capture
 ~~~~~~~

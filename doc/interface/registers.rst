@@ -150,7 +150,8 @@ Offset         Name                Access  Reset   Fields
 =============  ==================  ======  ======  ==============================================
 
 A push is refused with SLVERR, and nothing is queued, when the queue holds 8
-jobs or when the staged ``channel`` field is not below ``CHANNELS``.
+jobs, when the staged ``channel`` field is not below ``CHANNELS``, or when
+the staged ``code_rate`` is above ``0xC0000000`` (Acquisition, Descriptor).
 
 A pushed job holds its channel's code in use until its search has ended,
 its result has been taken by the event ring and, when ``confirm`` is set,

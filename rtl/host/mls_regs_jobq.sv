@@ -67,6 +67,7 @@ module mls_regs_jobq
   logic                                 flush;
   logic                                 full;
   logic                                 channel_bad;  // staged channel past CHANNELS
+  logic                                 rate_bad;  // replica code rate above 3/4 chip a sample
 
   // DESCRIPTOR DECODE
   always_comb begin
@@ -99,7 +100,8 @@ module mls_regs_jobq
   assign stage_write = i_wr_valid && !i_wr_addr[5];
   assign push        = i_wr_valid && (i_wr_addr == OFS_PUSH);
   assign channel_bad = (32'(staged_job.channel) >= CHANNELS);
-  assign push_ok     = push && !full && !channel_bad;
+  assign rate_bad    = (staged_job.code_rate[31:30] == 2'b11) && (staged_job.code_rate[29:0] != '0);
+  assign push_ok     = push && !full && !channel_bad && !rate_bad;
   assign flush       = i_wr_valid && (i_wr_addr == OFS_CTRL) && i_wr_strb[0] && i_wr_data[0];
   assign pop         = o_job_valid && i_job_ready;
   assign o_wr_error  = push && !push_ok;
@@ -241,6 +243,10 @@ module mls_regs_jobq
   ));
   a_bad_channel_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && channel_bad |-> o_wr_error && !push_ok);
+  a_bad_rate_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push && rate_bad |-> o_wr_error && !push_ok);
+  a_queued_rate_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> o_job.code_rate <= 32'hC000_0000);
   a_queued_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> 32'(o_job.channel) < CHANNELS);
   a_held_count :
