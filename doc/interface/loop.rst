@@ -352,8 +352,13 @@ Events
 
 The engine pushes at most one event per cycle. A dump's lock event
 (``EV_TRACK``, ``EV_LOSS_OF_LOCK`` or ``EV_LOST``) goes first, then its slip
-event, its ``EV_SYNC``, an ``EV_CHAN_ERROR``, and then the late reports of
-lane 0 and lane 1.
+event, its ``EV_SYNC``, its ``EV_PARITY``, an ``EV_CHAN_ERROR``, and then the
+late reports of lane 0 and lane 1.
+
+Every kept dump whose parity flag is set raises one ``EV_PARITY``, whatever
+its class and whether or not it makes a cause 2 entry, so the host sees
+each integration that held a bad code word. A dump that is dropped (its
+channel IDLE or in ERROR) raises none.
 Unused fields are 0.
 
 =====================  ==========================  ===========================  ==============================
@@ -364,6 +369,7 @@ Event                  Channel                     Sample                       
 ``EV_LOST``            the dump's                  dump sample                  0: requests in the episode, 1: ``m``
 ``EV_CYCLE_SLIP``      the dump's                  dump sample                  0: PLL
 ``EV_SYNC``            the dump's                  dump sample                  0: offset, 1: polarity, 2: shift, 3: mismatches
+``EV_PARITY``          the dump's                  dump sample                  none
 ``EV_CHAN_ERROR``      the channel                 dump sample or ``T``         0: cause
 ``EV_LOAD_LATE``       lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
 ``EV_UPDATE_LATE``     lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot

@@ -538,6 +538,7 @@ module mls_loop
       .i_pll          (pll),
       .i_ev_sync      (ev_sync),
       .i_sync         (sync_result),
+      .i_parity       (dump_r.parity),
       .i_error        (report_error || fsm_error),
       .i_error_channel(report_error ? report.channel : dump_r.channel),
       .i_error_sample (report_error ? report.sample : dump_r.sample),

@@ -24,6 +24,7 @@ module mls_loop_events
     input logic signed  [31:0] i_pll,
     input logic                i_ev_sync,
     input sync_result_t        i_sync,
+    input logic                i_parity,
 
     // ERROR ENTRIES
     input  logic          i_error,
@@ -55,15 +56,16 @@ module mls_loop_events
   localparam int unsigned CHANNELS = LANES * LANE_CHANNELS;
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
-  localparam int unsigned EVENT_SOURCES = 6;
+  localparam int unsigned EVENT_SOURCES = 7;
 
   typedef enum logic [2:0] {
-    EV_SRC_LOCK  = 3'd0,
-    EV_SRC_SLIP  = 3'd1,
-    EV_SRC_SYNC  = 3'd2,
-    EV_SRC_ERROR = 3'd3,
-    EV_SRC_LANE0 = 3'd4,
-    EV_SRC_LANE1 = 3'd5
+    EV_SRC_LOCK   = 3'd0,
+    EV_SRC_SLIP   = 3'd1,
+    EV_SRC_SYNC   = 3'd2,
+    EV_SRC_PARITY = 3'd3,
+    EV_SRC_ERROR  = 3'd4,
+    EV_SRC_LANE0  = 3'd5,
+    EV_SRC_LANE1  = 3'd6
   } event_source_e;
 
   logic                       src_valid_r   [EVENT_SOURCES];
@@ -74,6 +76,7 @@ module mls_loop_events
   event_t                     lock_event;
   event_t                     slip_event;
   event_t                     sync_event;
+  event_t                     parity_event;
   event_t                     error_event;
   logic   [              1:0] late_drop;
 
@@ -117,6 +120,11 @@ module mls_loop_events
     sync_event.args[2]  = 32'(i_sync.shift);
     sync_event.args[3]  = 32'(i_sync.mismatches);
 
+    parity_event         = '0;
+    parity_event.code    = EV_PARITY;
+    parity_event.channel = 8'(i_channel);
+    parity_event.sample  = i_sample;
+
     error_event         = '0;
     error_event.code    = EV_CHAN_ERROR;
     error_event.channel = 8'(i_error_channel);
@@ -146,6 +154,9 @@ module mls_loop_events
       if (i_commit && i_ev_sync) begin
         src_valid_r[EV_SRC_SYNC] <= 1'b1;
       end
+      if (i_commit && i_parity) begin
+        src_valid_r[EV_SRC_PARITY] <= 1'b1;
+      end
       if (i_error) begin
         src_valid_r[EV_SRC_ERROR] <= 1'b1;
       end
@@ -162,6 +173,7 @@ module mls_loop_events
       src_event_r[EV_SRC_LOCK] <= lock_event;
       src_event_r[EV_SRC_SLIP] <= slip_event;
       src_event_r[EV_SRC_SYNC] <= sync_event;
+      src_event_r[EV_SRC_PARITY] <= parity_event;
     end
     if (i_error) begin
       src_event_r[EV_SRC_ERROR] <= error_event;
@@ -310,7 +322,8 @@ module mls_loop_events
 
   property p_program_events_drained;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_commit |-> !src_valid_r[EV_SRC_LOCK] && !src_valid_r[EV_SRC_SLIP] && !src_valid_r[EV_SRC_SYNC];
+      i_commit |-> !src_valid_r[EV_SRC_LOCK] && !src_valid_r[EV_SRC_SLIP] && !src_valid_r[EV_SRC_SYNC]
+                   && !src_valid_r[EV_SRC_PARITY];
   endproperty
   a_program_events_drained :
   assert property (p_program_events_drained);

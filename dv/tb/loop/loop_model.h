@@ -9,7 +9,7 @@ namespace loop_model {
 
 enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3, REACQ = 4, LOST = 5, ERROR = 6 };
 enum EventCode { EV_LOSS_OF_LOCK = 0x03, EV_LOST = 0x04, EV_LOAD_LATE = 0x05, EV_UPDATE_LATE = 0x06,
-                 EV_SYNC = 0x10, EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13, EV_CHAN_ERROR = 0x16 };
+                 EV_PARITY = 0x0A, EV_SYNC = 0x10, EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13, EV_CHAN_ERROR = 0x16 };
 enum TaskKind { TASK_CONFIRM = 0, TASK_HANDOVER = 1, TASK_REACQ = 2 };
 enum ErrorCause { CAUSE_RELOAD_FAIL = 1, CAUSE_PARITY = 2 };
 
@@ -794,6 +794,13 @@ struct Model {
       e.args[1] = ch.found_invert;
       e.args[2] = ch.found_shift;
       e.args[3] = ch.found_mismatches;
+      events[d.channel].push_back(e);
+    }
+    if (d.parity) {
+      Event e;
+      e.code = EV_PARITY;
+      e.channel = d.channel;
+      e.sample = d.sample;
       events[d.channel].push_back(e);
     }
     if (fault) {
