@@ -767,8 +767,13 @@ A reload report is taken in the cycle ``i_reload_done`` is high, with the
 channel of its lane and slot and the sample ``T`` of that cycle. Reports are
 served in order as one-cycle programs, after the queued commands and ahead of
 the state loads. A report for a channel that is IDLE or in ERROR when it is
-served is ignored. A successful report stores ``T`` as the channel's reload
-sample and arms the parity check.
+served is ignored. A successful report arms the parity check and, when the
+check was not armed, stores ``T`` as the channel's reload sample. A report
+while the check is armed keeps the earlier sample, so the margin runs from
+the first reload of a fault. A word that the reloads do not cure is read
+again within the margin of each report and asks for the next reload, and it
+still meets the check in the first kept dump past the first report's
+margin.
 The check compares the integration start of each kept dump, as defined under
 Dump order, with the reload sample, as ``wrap32(start - T) > 16``. The margin
 covers the first passes after a reload, in which the lane fetches the bad

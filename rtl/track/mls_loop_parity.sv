@@ -27,6 +27,8 @@ module mls_loop_parity
     input logic [INDEX_W-1:0] i_clear_channel
 );
 
+  // A report while the check is armed keeps the first report's sample, so a word that every
+  // reload leaves bad still meets the check instead of restarting its margin.
   // The check compares the low 32 bits of the samples, which holds while a channel dumps at
   // least once every 2^31 samples.
   logic [CHANNELS-1:0] armed_r;
@@ -38,7 +40,7 @@ module mls_loop_parity
       .WIDTH(32)
   ) u_reload_samples (
       .i_clk  (i_clk),
-      .i_we   (i_rst_n && i_arm),
+      .i_we   (i_rst_n && i_arm && !armed_r[i_arm_channel]),
       .i_waddr(i_arm_channel),
       .i_wdata(i_arm_sample),
       .i_re   (i_rst_n && i_read),

@@ -366,8 +366,8 @@ struct Model {
     Channel &ch = chan[c];
     if (ch.state == IDLE || ch.state == ERROR) return;
     if (ok) {
+      if (!ch.armed) ch.reload_sample = uint32_t(t);
       ch.armed = true;
-      ch.reload_sample = uint32_t(t);
     } else {
       enter_error(c, CAUSE_RELOAD_FAIL, t);
       verify_load[c] = false;
