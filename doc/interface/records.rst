@@ -107,6 +107,10 @@ Beat  Bits     Field
 4-11  47:0     candidate ``i`` in beat ``4+i``: 47:32 code point, 31:24 bin (signed), 23:16 power exponent, 15:0 power
 ====  =======  ================================================
 
+The result of an aborted job holds its job id, its channel and the aborted
+flag, and every other field is 0, whether the abort came during the capture,
+the transforms or the peak search.
+
 Event codes
 ~~~~~~~~~~~
 
@@ -132,7 +136,7 @@ Code   Name                    Meaning
 0x11   ``EV_CYCLE_SLIP``       a cycle slip was flagged
 0x12   ``EV_SNAP_DROP``        a whole snapshot was dropped
 0x13   ``EV_TRACK``            a channel reached TRACK
-0x14   ``EV_JOB_ABORTED``      a job was aborted by the host
+0x14   ``EV_JOB_ABORTED``      reserved and never raised: an abort is reported by the job's ``EV_ACQ_RESULT``
 0x15   ``EV_LOAD_REFUSED``     a code load was refused
 0x16   ``EV_CHAN_ERROR``       a channel entered ERROR (argument 0: cause)
 =====  ======================  ==============================================

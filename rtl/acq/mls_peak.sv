@@ -472,23 +472,28 @@ module mls_peak
     end
   end
 
+  // An aborted job reports its id, channel and the aborted flag only, because its capture
+  // start and sums may belong to an earlier job or to no capture at all.
   always_ff @(posedge i_clk) begin
     if (ratio_done) begin
-      result_r.id             <= job_r.id;
-      result_r.channel        <= job_r.channel;
-      result_r.start          <= start_time_r;
-      result_r.capture_bad    <= capture_bad_r;
-      result_r.aborted        <= aborted_r;
-      result_r.pass_floor     <= floor_wide_lhs_r >= floor_wide_rhs_r;
-      result_r.pass_second    <= second_wide_lhs_r >= second_wide_rhs_r;
-      result_r.count          <= merge_count;
-      result_r.floor_sum      <= floor_sum_r;
-      result_r.floor_exponent <= ref_exponent_r;
-      result_r.saturated      <= saturated_r;
-      for (int k = 0; k < CANDIDATES; k++) begin
-        result_r.cands[k] <= 64'({
-          (POINT_W'(0) - merge_tau[k]) & TAU_MASK, merge_bin[k], merge_exponent[k], merge_power[k]
-        });
+      result_r         <= '0;
+      result_r.id      <= job_r.id;
+      result_r.channel <= job_r.channel;
+      result_r.aborted <= aborted_r;
+      if (!aborted_r) begin
+        result_r.start          <= start_time_r;
+        result_r.capture_bad    <= capture_bad_r;
+        result_r.pass_floor     <= floor_wide_lhs_r >= floor_wide_rhs_r;
+        result_r.pass_second    <= second_wide_lhs_r >= second_wide_rhs_r;
+        result_r.count          <= merge_count;
+        result_r.floor_sum      <= floor_sum_r;
+        result_r.floor_exponent <= ref_exponent_r;
+        result_r.saturated      <= saturated_r;
+        for (int k = 0; k < CANDIDATES; k++) begin
+          result_r.cands[k] <= 64'({
+            (POINT_W'(0) - merge_tau[k]) & TAU_MASK, merge_bin[k], merge_exponent[k], merge_power[k]
+          });
+        end
       end
       cand_job_r <= job_r;
     end

@@ -101,6 +101,10 @@ def run_job(job, beats, points):
         word = (code_point << 32) | ((entry.bin & 0xFF) << 24) | ((2 * entry.exponent) << 16)
         cands.append(word | entry.power)
     cands += [0] * (CANDIDATES - len(cands))
+    if job["aborted"]:
+        return {"id": job["id"], "channel": job["channel"], "start": 0, "capture_bad": 0, "aborted": 1,
+                "pass_floor": 0, "pass_second": 0, "count": 0, "floor_sum": 0, "floor_exponent": 0,
+                "saturated": 0, "cands": [0] * CANDIDATES}
     return {
         "id": job["id"],
         "channel": job["channel"],
