@@ -215,6 +215,10 @@ AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_
 
 std::string describe_record(const std::array<uint64_t, 16>& record);
 
+// Result of a job aborted by the host, wherever the abort came: its id, its channel and the
+// aborted flag, with every other field 0.
+AcqResult aborted_result(const AcqJob& job);
+
 // REGISTER BLOCK
 struct RegResult {
   bool error = false;

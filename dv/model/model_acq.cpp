@@ -569,6 +569,14 @@ std::string describe_record(const std::array<uint64_t, 16>& record) {
   return text.str();
 }
 
+AcqResult aborted_result(const AcqJob& job) {
+  AcqResult result;
+  result.id = job.id;
+  result.channel = job.channel;
+  result.aborted = true;
+  return result;
+}
+
 // WHOLE JOB
 AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_capture,
                const AcqJob& job, const ChannelConfig& config, const ChannelCode& code,

@@ -671,8 +671,8 @@ void test_acq_confirm_outcomes(Harness& h) {
 }
 
 // RUNNING JOB ABORTED
-// A CM job is aborted a thousand samples into its capture. The result is marked aborted and
-// carries the sample at which its capture started.
+// A CM job is aborted a thousand samples into its capture. Its result holds the job's id and
+// channel and the aborted flag, and every other field is 0. No EV_JOB_ABORTED is raised.
 void test_acq_abort_running(Harness& h) {
   Bench bench(h);
   bench.streams("", "l2c_track");
@@ -682,26 +682,21 @@ void test_acq_abort_running(Harness& h) {
   size_t cursor = 0;
   mls::AcqJob aborted = cm_job(h, l2);
   aborted.id = 0x70;
-  const uint64_t pushed_at = h.read_time();
   h.expect_eq(push_job(h, aborted), 0, "push of the job to abort");
   for (unsigned poll = 0; poll < 200 && !((h.lite_read_ok(kJobStatus) >> 8) & 1u); poll++) h.cycles(22);
   h.expect((h.lite_read_ok(kJobStatus) >> 8) & 1u, "the job runs");
   h.cycles(22 * 1000);
   h.expect((h.lite_read_ok(kJobStatus) >> 8) & 1u, "the job still runs a thousand samples into its capture");
   h.lite_write_ok(kJobCtrl, 2);
-  const uint64_t aborted_at = h.read_time();
   const std::vector<uint64_t> stopped = bench.wait_event(kEventAcqResult, 0, h.read_time() + 20000, cursor);
-  std::printf("aborted result:%s\n", beats_text(stopped, stopped.data(), 4).c_str());
-  h.expect_eq(stopped[0] & 0xFFFFFFFFu, 0x03u | 0x01u << 16 | uint64_t{aborted.id} << 24, "result of the aborted job");
-  h.expect((stopped[3] >> 9) & 1u, "the result is marked aborted");
-  h.expect_eq((stopped[3] >> 12) & 0xFu, 0, "an abort in the capture reports no candidate");
+  const auto beats = mls::aborted_result(aborted).record();
+  std::printf("aborted result, seen and expected:%s\n", beats_text(stopped, beats.data(), 16).c_str());
+  h.expect(std::equal(beats.begin(), beats.end(), stopped.begin()), "the aborted result holds its id, channel and flag only");
   h.expect_eq(h.lite_read_ok(kJobStatus), 0, "no job runs after the abort");
   bench.run_until(h.read_time() + 2000);
   const auto job_aborted = std::count_if(bench.seen.events.begin(), bench.seen.events.end(),
                                          [](const std::vector<uint64_t>& record) { return code_of(record) == 0x14u; });
-  std::printf("EV_JOB_ABORTED events: %lld\n", static_cast<long long>(job_aborted));
-  h.expect(stopped[1] >= pushed_at && stopped[1] <= aborted_at,
-           "the aborted result's capture start lies between the push and the abort");
+  h.expect_eq(job_aborted, 0, "no EV_JOB_ABORTED");
 }
 
 // CL JOBS ON ONE CAPTURE
