@@ -9,16 +9,19 @@ module mls_cover_format #(
     input logic i_format
 );
 
-  logic [1:0] kind;  // 0, 1: 2-bit offset and sign-magnitude; 2, 3: the same at 4 bits
+  logic popped;
+  logic four_bit;
 
-  assign kind = {1'(SAMPLE_WIDTH == 4), i_format};
+  assign popped   = i_enable && i_pop;
+  assign four_bit = SAMPLE_WIDTH == 4;
 
-  covergroup cg_format @(posedge i_clk);
-    cp_kind : coverpoint kind iff (i_rst_n && i_enable && i_pop) {
-      bins kind[] = {[0 : 3]};
-    }
-  endgroup
-
-  cg_format formats = new;
+  // These are cover properties rather than a covergroup, because the simulator samples a
+  // covergroup bound into both front-end ports from the L2 port's signals for both.
+  c_two_bit_offset : cover property (@(posedge i_clk) disable iff (!i_rst_n) popped && !four_bit && !i_format);
+  c_two_bit_sign_magnitude : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      popped && !four_bit && i_format);
+  c_four_bit_offset : cover property (@(posedge i_clk) disable iff (!i_rst_n) popped && four_bit && !i_format);
+  c_four_bit_sign_magnitude : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      popped && four_bit && i_format);
 
 endmodule
