@@ -397,29 +397,20 @@ but do not fail it.
   over the 414 runs of `make test` on commit 0048608, and 87 of 126 cover
   points were hit. Verilator counts a line point per block of statements, not
   per source line. Since then `cover_states`, `commit_sweep`,
-  `acq_confirm_outcomes` and `acq_l2c_cm_2bit_sm` reach the seventeen points
-  that were listed as gaps of the tests: eleven channel-state changes and
-  `EV_CYCLE_SLIP`, the confirmations refused for a bad or unsupported setting,
-  the CL stage rejecting every candidate, 2-bit sign-magnitude samples, and a
-  dump in the cycle of a shadow-set commit. Each hit was seen in the coverage
-  data of these tests alone. `make test` and `make coverage` were not run
-  again on the whole list. `EV_PARITY`, `ERR_STATUS` bit 3 and
-  `EV_JOB_ABORTED` are now listed as out of reach, because the specification
-  names no unit that raises either event code: a parity error reaches the
-  loop engine as a dump flag and a reload, and an abort ends the job with an
-  `EV_ACQ_RESULT` marked aborted. `parity_reload` shows a parity-flagged dump
-  with no `EV_PARITY` in the event ring and `ERR_STATUS` reading 0. That makes
-  22 points out of reach, each with its reason, and no gaps.
-- The sample-format cover point is a covergroup bound into both front-end
-  ports, and the simulator samples it from the L2 port's signals for both
-  instances, so only L2 samples count toward it. `acq_l2c_cm_2bit_sm` reaches
-  2-bit sign-magnitude on L2 for that reason.
-- `acq_abort_running` (known): a job aborted in its capture ends with an
-  `EV_ACQ_RESULT` whose capture start changes with the power-up seed (seed
-  126 gives 0xa36d2f338b4ea3f0, seed 1 0x6c102ae34cd2de3e), not the sample at
-  which its capture started. The record also reads capture bad and both
-  ratio tests passed with no candidate, which the specification does not
-  state for an aborted job.
+  `acq_confirm_outcomes` and `acq_l2c_cm_2bit_sm` reach seventeen of the
+  points that were listed as gaps of the tests: eleven channel-state changes
+  and `EV_CYCLE_SLIP`, the confirmations refused for a bad or unsupported
+  setting, the CL stage rejecting every candidate, 2-bit sign-magnitude
+  samples, and a dump in the cycle of a shadow-set commit. Each hit was seen
+  in the coverage data of these tests alone. `EV_JOB_ABORTED` is reserved
+  and never raised, so its point is listed as out of reach, which makes 20
+  such points. `EV_PARITY` and `ERR_STATUS` bit 3 have a source since the
+  loop engine raises `EV_PARITY`, and the parity tests reach them. `make
+  test` and `make coverage` were not run again on the whole list.
+- The sample-format points are cover properties. As a covergroup bound into
+  both front-end ports they were sampled from the L2 port's signals for both
+  instances, so L1 samples did not count. The coverage of the four formats
+  from the whole list was not measured after the change.
 - `.ci/run` takes longer than the half hour it aims at. On a clean clone
   with an empty HOME (commit 0048608) it took 56 minutes on 8 cores (328 CPU
   minutes), on a machine that ran two recovery scenarios and a synthesis of
