@@ -201,17 +201,25 @@ band, in core cycles:
   the addition, and a sample taken in the cycle of the move that ends the
   stop is taken from the count that the entry carries. The bad samples take
   the ``T`` of the missed samples whatever the length of the stop, and the
-  fill is back where it was before the stop. The count never exceeds 17.
+  fill is back where it was before the stop. A clock that stops for good
+  thus leaves the band primed, delivering bad samples.
+* The count never exceeds the entries in the FIFO after the last move
+  before the stop together with the missing samples that those entries
+  still carry. With no entry carrying missing samples that is 16 at most.
+  More needs a sample clock that ran fast soon after an earlier stop, and
+  counts above 31 are not supported.
 * The watch counts a missing sample 12 core cycles after the move that it
-  misses would have been seen. The tick that needs that sample comes after
-  every entry that was in the FIFO. With 2 or more entries in the FIFO after
-  the last move before the stop, that tick is at least 45 cycles after that
-  move, 23 cycles after the missed one, so every missing sample is counted
-  by the tick that needs it. With fewer entries an empty tick can come before the first
-  count, and that tick is an underflow as above: the stop's only slip, the
-  band primes again from the first sample after the stop, and the later
-  samples come 8 entries deep. A steady stream is primed at 8 entries, so
-  only a sample clock that has run slow can reach such a fill.
+  misses would have been seen, and a tick can take it from the next cycle
+  on. The tick that needs that sample comes after every entry that was in
+  the FIFO. Count the entries at the end of the cycle of the last move
+  before the stop, after a pop at a tick in that cycle. With 2 or more
+  entries, that tick is at least 45 cycles after that move, 23 cycles after
+  the missed one, so every missing sample is counted by the tick that needs
+  it. With fewer entries an empty tick can come before the first count, and
+  that tick is an underflow as above: the stop's only slip, the band primes
+  again from the first sample after the stop, and the later samples come 8
+  entries deep. A steady stream is primed at 8 entries, so only a sample
+  clock that has run slow can reach such a fill.
 * The first bad sample of a stall is a slip with the effects of an
   underflow: ``SLIPS`` goes up by one, the slip flag of ``FAULT`` is set,
   and ``EV_FE_SLIP`` carries argument 1 at 0 and the ``T`` of that sample,

@@ -55,7 +55,7 @@ module mls_timebase
   localparam logic [31:0] SLIP_OVERFLOW = 32'd1;
   localparam int unsigned TIME_LOW_W = TIME_W / 2;
   localparam int unsigned FIFO_ADDR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned MISS_W = 5;  // a stop counts at most FIFO_DEPTH samples
+  localparam int unsigned MISS_W = 5;
   localparam int unsigned QUIET_W = 6;
   // The first missing sample is counted at the 34th quiet cycle, past one and
   // a half sample periods, and each further one a sample period later.
@@ -95,7 +95,9 @@ module mls_timebase
   logic                       watch_ok                                        [  BANDS];
   logic                       stall_due                                       [  BANDS];
   logic                       stall_first                                     [  BANDS];
+  logic                       count_due                                       [  BANDS];
   logic                       insert                                          [  BANDS];
+  logic                       take                                            [  BANDS];
 
   // EVENTS
   logic                       fire                                            [SOURCES];
@@ -178,6 +180,7 @@ module mls_timebase
       slip[band]          = 1'b0;
       slip_overflow[band] = 1'b0;
       insert[band]        = 1'b0;
+      take[band]          = 1'b0;
 
       if (!band_on[band]) begin
         // Drain whatever a disabled band left behind so that it primes afresh.
@@ -199,6 +202,10 @@ module mls_timebase
                 state_nxt[band]     = BAND_TRIM;
                 slip[band]          = 1'b1;
                 slip_overflow[band] = 1'b1;
+              end else if (fill_empty[band] && count_due[band]) begin
+                insert[band] = 1'b1;
+                take[band]   = 1'b1;
+                slip[band]   = stall_first[band];
               end else if (fill_empty[band]) begin
                 state_nxt[band] = BAND_PRIME;
                 slip[band]      = 1'b1;
@@ -291,7 +298,9 @@ module mls_timebase
   // itself stays inside the port. A fill above what the last pops left is an
   // arrival. Missing samples counted while the pointer is still go with the
   // entry that ends the stop, in a side table indexed like the FIFO, and are
-  // delivered as bad samples ahead of it.
+  // delivered as bad samples ahead of it. A stop that outlasts the FIFO takes
+  // its bad samples straight from the count at the empty ticks, so the entry
+  // carries only what is left.
   for (genvar band = 0; band < BANDS; band++) begin : g_stall
     logic [     FILL_W-1:0] fill_expect_r;  // fill if the pointer does not move
     logic [FIFO_ADDR_W-1:0] head_r;  // slot of the entry at the head
@@ -323,6 +332,7 @@ module mls_timebase
     assign head_owed = (fill_expect_r == '0) ? arrive_owed : owed_r[head_r];
     assign stall_due[band] = (head_owed != '0);
     assign stall_first[band] = !inserting_r;
+    assign count_due[band] = watch_ok[band] && armed_r && (missing_r != '0);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -352,10 +362,13 @@ module mls_timebase
           quiet_r <= quiet_r + QUIET_W'(1);
         end
 
+        // A take and a count in the same cycle leave the count as it was.
         if (!watch_ok[band] || !armed_r || move) begin
           missing_r <= '0;
-        end else if (miss) begin
+        end else if (miss && !take[band]) begin
           missing_r <= missing_r + MISS_W'(1);
+        end else if (take[band] && !miss) begin
+          missing_r <= missing_r - MISS_W'(1);
         end
 
         if (!watch_ok[band] || o_fe_pop[band]) begin
@@ -372,7 +385,7 @@ module mls_timebase
       if (arrive) begin
         owed_r[next_slot_r] <= arrive_owed;
       end
-      if (insert[band]) begin
+      if (insert[band] && !take[band]) begin
         owed_r[head_r] <= head_owed - MISS_W'(1);
       end
     end
@@ -581,6 +594,10 @@ module mls_timebase
     logic [MISS_W-1:0] given_r       [FIFO_DEPTH];
     logic              given_primed_r[FIFO_DEPTH];
     logic [MISS_W-1:0] inserted_r;
+    logic [      31:0] owing;
+    logic [FIFO_ADDR_W-1:0] depth;  // place of a slot behind the head
+    logic [      31:0] owing_at_move_r;
+    logic              moved_r;
 
     always_ff @(posedge i_clk) begin
       if (g_stall[band].arrive) begin
@@ -589,14 +606,39 @@ module mls_timebase
       end
       if (!i_rst_n || o_fe_pop[band] || !watch_ok[band]) begin
         inserted_r <= '0;
-      end else if (insert[band]) begin
+      end else if (insert[band] && !take[band]) begin
         inserted_r <= inserted_r + MISS_W'(1);
+      end
+    end
+
+    // Ticks the FIFO still needs for its entries and the samples they carry,
+    // taken in the cycle after each move.
+    always_comb begin
+      owing = 32'(g_stall[band].fill_expect_r);
+      for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
+        depth = FIFO_ADDR_W'(slot) - g_stall[band].head_r;
+        if (FILL_W'(depth) < g_stall[band].fill_expect_r) begin
+          owing = owing + 32'(g_stall[band].owed_r[slot]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        moved_r         <= 1'b0;
+        owing_at_move_r <= '0;
+      end else begin
+        moved_r <= g_stall[band].move;
+        if (moved_r) begin
+          owing_at_move_r <= owing;
+        end
       end
     end
 
     property p_insert_at_tick;
       @(posedge i_clk) disable iff (!i_rst_n)
-        insert[band] |-> frame_last_r && (i_fe_fill[band] != '0) && !ovf_seen[band];
+        insert[band] |-> frame_last_r && !ovf_seen[band]
+                         && ((i_fe_fill[band] != '0) != take[band]);
     endproperty
     a_insert_at_tick :
     assert property (p_insert_at_tick);
@@ -628,13 +670,24 @@ module mls_timebase
     a_pointer_steps_by_one :
     assert property (p_pointer_steps_by_one);
 
-    // A stop longer than the fill empties the FIFO and disarms the watch
-    // first, so the count never passes the depth.
+    // The count grows no faster than the ticks take from it once the FIFO is
+    // empty, so it stays within what the FIFO owed after the last move.
     property p_missing_bounded;
-      @(posedge i_clk) disable iff (!i_rst_n) 32'(g_stall[band].missing_r) <= FIFO_DEPTH;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        g_stall[band].armed_r && !moved_r
+        |-> (32'(g_stall[band].missing_r) <= owing_at_move_r)
+            && (owing_at_move_r < (32'd1 << MISS_W));
     endproperty
     a_missing_bounded :
     assert property (p_missing_bounded);
+
+    // A take in a cycle that the watch counts in leaves the count as it was.
+    property p_take_sees_count_before_addition;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        take[band] && g_stall[band].miss |=> $stable(g_stall[band].missing_r);
+    endproperty
+    a_take_sees_count_before_addition :
+    assert property (p_take_sees_count_before_addition);
 
     property p_no_count_when_disarmed;
       @(posedge i_clk) disable iff (!i_rst_n) !g_stall[band].armed_r |=> (g_stall[band].missing_r == '0);
