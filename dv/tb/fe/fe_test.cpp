@@ -280,6 +280,8 @@ class Bench {
 
   uint64_t now_time() const { return dut_->o_time; }
 
+  unsigned frame_cycle() const { return dut_->o_frame_cycle; }
+
   unsigned fill(int band) const { return (dut_->o_fill >> (5 * band)) & 0x1f; }
 
   // Largest fill over the next frame, which is the fill just after the band's arrival.
@@ -308,6 +310,7 @@ class Bench {
   uint64_t next_rise_[kBands];
   uint64_t next_fall_[kBands];
   uint64_t period_[kBands];
+  bool clock_high_[kBands] = {false, false};
   Driven pending_[kBands];
   bool primed_at_last_[kBands] = {false, false};
   bool down_at_last_[kBands] = {false, false};
@@ -376,8 +379,9 @@ class Bench {
       int band = -1;
       uint64_t when = limit;
       for (int b = 0; b < kBands; b++) {
-        if (!clock_run[b]) continue;
-        const uint64_t edge = std::min(next_rise_[b], next_fall_[b]);
+        // A stopped clock still ends its high phase, so it comes back with a rising edge.
+        if (!clock_run[b] && !clock_high_[b]) continue;
+        const uint64_t edge = clock_run[b] ? std::min(next_rise_[b], next_fall_[b]) : next_fall_[b];
         if (edge < when) {
           when = edge;
           band = b;
@@ -387,12 +391,14 @@ class Bench {
       now_ = when;
       if (next_rise_[band] == when) {
         (band == 0 ? dut_->i_l1_clk : dut_->i_l2_clk) = 1;
+        clock_high_[band] = true;
         dut_->eval();
         driven[band].push_back(pending_[band]);
         edge_times[band].push_back(when);
         next_rise_[band] = when + period_[band];
       } else {
         (band == 0 ? dut_->i_l1_clk : dut_->i_l2_clk) = 0;
+        clock_high_[band] = false;
         set_sample_inputs(band);
         dut_->eval();
         next_fall_[band] = next_rise_[band] + period_[band] / 2;
@@ -1172,45 +1178,78 @@ int stream_mixed(uint32_t seed) { return clean_stream(seed, 1); }
 int stream_sign_magnitude(uint32_t seed) { return clean_stream(seed, 3); }
 int stream_offset_binary(uint32_t seed) { return clean_stream(seed, 0); }
 
-int underflow(uint32_t seed) {
-  Bench bench("underflow", seed);
+// A slow clock drains the FIFO to one entry, and the clock stops just after a write with the next
+// tick 6 to 10 cycles away. The FIFO is empty one tick later, before the watch counts the first
+// missing sample, so that tick is an underflow. It is the stop's only slip, and the band primes
+// again from the first sample after the stop. With the next tick 15 to 20 cycles away the empty
+// tick comes after the first count and takes its bad sample from the count.
+int stop_at_fill_one(uint32_t seed, bool underflows) {
+  Bench bench(underflows ? "underflow" : "stop at a fill of one", seed);
+  bench.gap_rate = 0.0;
   start(bench, 3, 2);
   bench.run_samples(400);
-  bench.stop_clock(0);
+  const uint64_t from_time = bench.now_time() - 40;
+  bench.set_period(0, 26 * kCorePeriod);
+  // A write is in the fill from the second core edge after it, so three cycles after the edge
+  // the fill holds it and counts any pop since.
+  const unsigned first_frame = underflows ? 13 : 3;
+  const unsigned last_frame = underflows ? 17 : 8;
+  bool stopped = false;
+  for (int guard = 0; guard < 100000 && !stopped && bench.slip_count(0) == 0; guard++) {
+    const size_t edges = bench.driven[0].size();
+    bench.run_cycles(1);
+    if (bench.driven[0].size() == edges) continue;
+    bench.run_cycles(3);
+    const unsigned frame = bench.frame_cycle();
+    if (bench.fill(0) == 1 && frame >= first_frame && frame <= last_frame) {
+      bench.stop_clock(0);
+      stopped = true;
+    }
+  }
+  bench.check(stopped, "no write left a fill of one in the chosen phase");
+  bench.check(bench.slip_count(0) == 0, "slip while the slow clock drained the FIFO", bench.slip_count(0));
   const size_t last_before_stop = bench.driven[0].size() - 1;
   bench.run_samples(40);
-  bench.check(!bench.primed_now[0], "band still primed with its clock stopped");
+  bench.check(bench.primed_now[0] != underflows, underflows ? "band still primed after the underflow"
+                                                             : "band unprimed by a counted stop");
+  bench.set_period(0, kSamplePeriod);
   bench.start_clock(0);
   bench.run_samples(400);
   bench.check(bench.primed_now[0], "band did not prime again");
-  bench.check(bench.slip_count(0) == 1, "underflow slip count", bench.slip_count(0));
+  bench.check(bench.slip_count(0) == 1, "one slip for the stop", bench.slip_count(0));
   bench.check(bench.slip_count(1) == 0, "other band slipped", bench.slip_count(1));
-  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 1, "underflow slip event");
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 1, "underflow or stall slip event");
   bench.check(bench.slip_frames[0].size() == 1, "slip flag frames", bench.slip_frames[0].size());
   bench.check_slip_events();
-  // A stopped clock writes nothing, so nothing is lost.
-  for (int band = 0; band < kBands; band++) {
-    bench.check(bench.breaks(band) == 0, "stream has a break", band);
-    bench.check_counts(band);
-  }
+  bench.check(bench.breaks(1) == 0, "other band has a break");
+  bench.check_counts(1);
 
-  // Every sample written before the stop is delivered first, and the slip is
-  // the tick right after the last of them.
+  // Every sample written before the stop is delivered first, and the slip is the tick right
+  // after the last of them.
   uint64_t last_time = 0;
   const bool found = bench.delivered_time(0, last_before_stop, last_time);
   bench.check(found, "last sample before the stop not delivered", last_before_stop);
   if (found && !bench.slip_frames[0].empty()) {
-    bench.check(bench.slip_frames[0][0] == last_time + 1, "slip frame against the model",
+    bench.check(bench.slip_frames[0][0] == last_time + 1, "slip frame at the first missing sample",
                 bench.slip_frames[0][0], last_time + 1);
   }
-  for (const Event& event : bench.events) {
-    if (found && event.code == kEvFeSlip) {
-      bench.check(event.sample == last_time + 1, "slip event sample against the model", event.sample,
-                  last_time + 1);
-    }
+  if (underflows) {
+    // A stopped clock writes nothing, so nothing is lost, and the band comes back 8 entries deep.
+    bench.check(bench.breaks(0) == 0, "stream has a break");
+    bench.check_counts(0);
+    const unsigned after = bench.peak_fill(0);
+    bench.check(after >= 8 && after <= 9, "fill after priming again", after);
+  } else {
+    const StallResult result = bench.check_stall_stream(0, from_time);
+    bench.check(result.stalls == 1 && result.missing >= 39 && result.missing <= 41, "stop counted",
+                result.stalls, result.missing);
+    bench.check(result.unprimed == 0, "band left primed", result.unprimed);
   }
   return finish(bench);
 }
+
+int underflow(uint32_t seed) { return stop_at_fill_one(seed, true); }
+int stop_fill_one_counted(uint32_t seed) { return stop_at_fill_one(seed, false); }
 
 int overflow(uint32_t seed) {
   Bench bench("overflow", seed);
@@ -1646,10 +1685,10 @@ int disabled_band_reset(uint32_t seed) {
 
 
 // STALLS
-// Stops of whole sample periods keep the clock's phase and are counted exactly. The short ones are
-// filled in while the band stays primed, and the long ones end in an underflow with the same
-// stream.
-int stall_stops(uint32_t seed, const std::vector<int>& lengths, bool stays_primed) {
+// Stops of whole sample periods keep the clock's phase and are counted exactly, and the band stays
+// primed. A stop longer than the fill takes its last bad samples from the watch's count at the
+// empty ticks.
+int stall_stops(uint32_t seed, const std::vector<int>& lengths) {
   Bench bench("stall", seed);
   bench.gap_rate = 0.0;
   start(bench, 3, 0);
@@ -1668,15 +1707,44 @@ int stall_stops(uint32_t seed, const std::vector<int>& lengths, bool stays_prime
   bench.check(result.stalls == static_cast<int>(lengths.size()), "stalls", result.stalls, lengths.size());
   bench.check(result.missing == total, "missing samples", result.missing, total);
   bench.check(bench.slip_count(0) == lengths.size(), "SLIPS", bench.slip_count(0), lengths.size());
-  if (stays_primed) bench.check(result.unprimed == 0, "band left primed in a short stop", result.unprimed);
-  if (!stays_primed) bench.check(result.unprimed > 0, "band stayed primed through a long stop");
+  bench.check(result.unprimed == 0, "band left primed in a stop", result.unprimed);
   bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
   bench.check_slip_events();
   return finish(bench);
 }
 
-int stall_short(uint32_t seed) { return stall_stops(seed, {1, 2, 7}, true); }
-int stall_long(uint32_t seed) { return stall_stops(seed, {8, 20}, false); }
+int stall_short(uint32_t seed) { return stall_stops(seed, {1, 2, 7}); }
+int stall_long(uint32_t seed) { return stall_stops(seed, {8, 20, 40}); }
+
+// A clock that stops for good leaves the band primed, with one slip at the first missing sample
+// and a bad sample at every tick from then on.
+int dead_clock(uint32_t seed) {
+  Bench bench("dead clock", seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  bench.run_cycles(seed % kFrame);
+  bench.stop_clock(0);
+  const size_t last_before_stop = bench.driven[0].size() - 1;
+  bench.run_samples(200);
+  bench.check(bench.primed_now[0], "band unprimed by a dead clock");
+  bench.check(bench.slip_count(0) == 1, "one slip for a dead clock", bench.slip_count(0));
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 1, "one stall slip event");
+  bench.check_slip_events();
+  uint64_t last_time = 0;
+  const bool found = bench.delivered_time(0, last_before_stop, last_time);
+  bench.check(found, "last sample before the stop not delivered", last_before_stop);
+  int stray = 0;
+  for (const Tick& tick : bench.tick_log[0]) {
+    if (tick.time <= last_time) continue;
+    if (!tick.level.bad || !tick.primed) stray++;
+  }
+  bench.check(stray == 0, "good or unprimed sample after a dead clock", stray);
+  bench.check(!bench.slip_frames[0].empty() && bench.slip_frames[0][0] == last_time + 1,
+              "slip at the first missing sample", last_time + 1);
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  return finish(bench);
+}
 
 // Three stops one and two samples apart are all in the FIFO at once.
 int stall_close(uint32_t seed) {
@@ -1835,9 +1903,9 @@ unsigned fill_to(Bench& bench, int band, unsigned target) {
   return bench.peak_fill(band);
 }
 
-// A stop after the clock has run fast. Stops shorter than the fill are filled in at their true T
-// whatever the fill. A longer one is the stop's one underflow slip, and the band primes again to
-// 8 entries, so its later samples come early by the fill it had above 8.
+// A stop after the clock has run fast. Every stop is filled in at the true T of its missing samples
+// whatever the fill, and the fill comes back to its value before the stop. A stop longer than the
+// fill takes the bad samples that the FIFO cannot cover from the watch's count.
 int stall_after_fast(uint32_t seed, int length) {
   Bench bench("stall after a fast clock", seed);
   bench.gap_rate = 0.0;
@@ -1856,30 +1924,24 @@ int stall_after_fast(uint32_t seed, int length) {
   bench.run_samples(length + 100);
   const unsigned after = bench.peak_fill(0);
   bench.check(bench.slip_count(0) == 1, "one slip for the stop", bench.slip_count(0));
-  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 1, "one stall or underflow slip event");
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 1, "one stall slip event");
   bench.check(bench.count_events(kEvFeSlip, 0, 1) == 0, "overflow slip for a stop");
   bench.check_slip_events();
-  if (static_cast<unsigned>(length) < before - 1) {
-    const StallResult result = bench.check_stall_stream(0, from_time);
-    bench.check(result.stalls == 1 && result.missing == length, "stop filled in above the priming level",
-                result.stalls, result.missing);
-    bench.check(result.unprimed == 0, "band left primed in a stop shorter than the fill", result.unprimed);
-    bench.check(after == before, "fill after the stop", after, before);
-  } else {
-    bench.check(bench.breaks(0) == 0, "stream has a break");
-    uint64_t last_time = 0;
-    const bool found = bench.delivered_time(0, last_before_stop, last_time);
-    bench.check(found && !bench.slip_frames[0].empty() && bench.slip_frames[0][0] == last_time + 1,
-                "underflow slip at the first missing sample", last_time + 1);
-    double late = 0.0;
-    const bool found_late = bench.latency(0, bench.fifo_samples[0].size() - 30, late);
-    bench.check(found_early && found_late, "latency not found");
-    // One sample more of latency is one more entry in the FIFO.
-    const double shift = early - late - static_cast<double>(before - after);
-    bench.check(after >= 8 && after <= 9, "fill after priming again", after);
-    bench.check(shift < 0.5 && shift > -0.5, "later samples early by the fill above the priming level",
-                static_cast<uint64_t>((early - late) * 100), before - after);
-  }
+  const StallResult result = bench.check_stall_stream(0, from_time);
+  bench.check(result.stalls == 1 && result.missing == length, "stop filled in above the priming level",
+              result.stalls, result.missing);
+  bench.check(result.unprimed == 0, "band left primed", result.unprimed);
+  bench.check(after == before, "fill after the stop", after, before);
+  uint64_t last_time = 0;
+  const bool found = bench.delivered_time(0, last_before_stop, last_time);
+  bench.check(found && !bench.slip_frames[0].empty() && bench.slip_frames[0][0] == last_time + 1,
+              "slip at the first missing sample", last_time + 1);
+  // The latency of the driven samples is the same after the stop as before it.
+  double late = 0.0;
+  const bool found_late = bench.latency(0, bench.fifo_samples[0].size() - 30, late);
+  bench.check(found_early && found_late, "latency not found");
+  bench.check(late - early < 0.5 && early - late < 0.5, "later samples at their true T",
+              static_cast<uint64_t>(late * 100), static_cast<uint64_t>(early * 100));
   bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
   return finish(bench);
 }
@@ -1887,6 +1949,7 @@ int stall_after_fast(uint32_t seed, int length) {
 int stall_fast_1(uint32_t seed) { return stall_after_fast(seed, 1); }
 int stall_fast_8(uint32_t seed) { return stall_after_fast(seed, 8); }
 int stall_fast_20(uint32_t seed) { return stall_after_fast(seed, 20); }
+int stall_fast_40(uint32_t seed) { return stall_after_fast(seed, 40); }
 
 // A stop of 8 whole periods at the priming fill ends just as the FIFO runs empty, so depending on
 // the clock's phase the first sample after it is seen just before or just after the tick of the
@@ -1993,6 +2056,9 @@ int main(int argc, char** argv) {
       {"stall_fast_20", stall_fast_20},
       {"stall_eight_phases", stall_eight_phases},
       {"drop_on_full", drop_on_full},
+      {"stall_fast_40", stall_fast_40},
+      {"stop_fill_one_counted", stop_fill_one_counted},
+      {"dead_clock", dead_clock},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
