@@ -243,7 +243,7 @@ rows from U1. Where no test covers a row yet, the row says so.
        move of an enabled band that is up and primed, and it disarms when
        the band goes down, is disabled or the core is reset. No bad sample
        is inserted while the fill is above the priming level.
-     - ``fe_unit``: ``stall_short`` (stops of 1, 2 and 7 samples), ``stall_long`` (8 and 20), ``stall_close``, ``stall_fraction``, ``overrun_21``, ``sample_reset_stream``, ``enable_no_slip`` and ``stop_while_priming``, each against the stall rule computed in the bench from the driven edge times. ``top`` tests ``fe_stall_track``, ``fe_stall_dwell``, ``fe_overrun_21``, ``fe_sample_reset_track`` and ``fe_enable_no_slip``.
+     - ``fe_unit``: ``stall_short`` (stops of 1, 2 and 7 samples), ``stall_long`` (8, 20 and 40), ``stall_close``, ``stall_fraction``, ``overrun_21``, ``sample_reset_stream``, ``enable_no_slip`` and ``stop_while_priming``, each against the stall rule computed in the bench from the driven edge times. ``top`` tests ``fe_stall_track``, ``fe_stall_dwell``, ``fe_overrun_21``, ``fe_sample_reset_track`` and ``fe_enable_no_slip``.
    * - U2
      - A handover load that the lane refuses as late. The engine has already
        put the IDLE target in PULL_IN and cleared its mark, the slot never
@@ -307,11 +307,17 @@ rows from U1. Where no test covers a row yet, the row says so.
      - Missing samples are counted and put in the stream at any fill, and a
        drop on a full FIFO stays the only thing that keeps a frozen pointer
        from counting, which a sample clock of 21 core cycles now shows. A
-       stop that empties the FIFO is the stop's one underflow slip and
-       re-primes the band. The latencies of both pointer crossings are
-       stated, so drops and overflow slips can be modelled exactly.
-     - ``fe_unit``: ``stall_fast_1``, ``stall_fast_8`` and ``stall_fast_20``
-       (stops after the fill has risen to 12), ``drop_on_full`` and
+       stop that empties the FIFO takes its remaining bad samples from the
+       watch's count at the empty ticks, so it neither re-primes the band
+       nor moves later samples. Only an empty tick before the first count,
+       after a slow clock has left fewer than 2 entries, is an underflow.
+       The latencies of both pointer crossings are stated, so drops and
+       overflow slips can be modelled exactly.
+     - ``fe_unit``: ``stall_fast_1``, ``stall_fast_8``, ``stall_fast_20``
+       and ``stall_fast_40`` (stops after the fill has risen to 12),
+       ``stall_long`` (8, 20 and 40 at the priming fill), ``dead_clock``,
+       ``underflow`` and ``stop_fill_one_counted`` (a stop from a fill of
+       one on either side of the first count), ``drop_on_full`` and
        ``overrun_21`` (no stall slip at 21 cycles a sample),
        ``stall_eight_phases``. ``top`` tests ``fe_fast_stop`` (the fill
        raised to 10 to 14 entries before stops of 1, 8 and 20 samples while

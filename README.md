@@ -306,14 +306,6 @@ but do not fail it.
   registered, dumps carry a front-end fault flag and stalls are counted at
   any fill. The ten scenarios were not run again on this tree, so the
   figure does not include the longer reacquisition.
-- A sample-clock stop that outlasts the FIFO's fill, after the sample clock
-  has run fast enough to fill it above the priming level of 8 entries,
-  ends in the stop's one underflow slip, and the band re-primes at 8
-  entries. The later samples are then delivered early by the fill above 8
-  (at most 8 samples). The slip marks every dependent measurement invalid,
-  but once the channels have passed pull-in again their measurements are
-  valid with that shift in `T`. Carrying the stall count across an empty
-  FIFO would keep the alignment, and is not built.
 - `cl_job_end_of_code` (known): a CL job's confirmation places its CL
   generator as if the job's replica segment began at CL chip 0 and ignores
   the job's `cl_chip`, so a confirmed CL job whose segment starts elsewhere
