@@ -206,8 +206,9 @@ band, in core cycles:
 * The count never exceeds the entries in the FIFO after the last move
   before the stop together with the missing samples that those entries
   still carry. With no entry carrying missing samples that is 16 at most.
-  More needs a sample clock that ran fast soon after an earlier stop, and
-  counts above 31 are not supported.
+  More needs a nearly full FIFO whose entries carry missing samples, which
+  only a sample clock that runs fast soon after a stop, or one of 35 to 43
+  core cycles a sample, can leave. Counts above 31 are not supported.
 * The watch counts a missing sample 12 core cycles after the move that it
   misses would have been seen, and a tick can take it from the next cycle
   on. The tick that needs that sample comes after every entry that was in
