@@ -1178,11 +1178,11 @@ int stream_mixed(uint32_t seed) { return clean_stream(seed, 1); }
 int stream_sign_magnitude(uint32_t seed) { return clean_stream(seed, 3); }
 int stream_offset_binary(uint32_t seed) { return clean_stream(seed, 0); }
 
-// A slow clock drains the FIFO to one entry, and the clock stops just after a write with the next
-// tick 6 to 10 cycles away. The FIFO is empty one tick later, before the watch counts the first
-// missing sample, so that tick is an underflow. It is the stop's only slip, and the band primes
-// again from the first sample after the stop. With the next tick 15 to 20 cycles away the empty
-// tick comes after the first count and takes its bad sample from the count.
+// A slow clock drains the FIFO to one entry, and the clock stops just after a write whose move is
+// seen 5 to 10 cycles before a tick. The FIFO is empty one tick later, before the watch counts the
+// first missing sample, so that tick is an underflow. It is the stop's only slip, and the band
+// primes again from the first sample after the stop. With the move 14 to 20 cycles before the tick
+// the empty tick comes after the first count and takes its bad sample from the count.
 int stop_at_fill_one(uint32_t seed, bool underflows) {
   Bench bench(underflows ? "underflow" : "stop at a fill of one", seed);
   bench.gap_rate = 0.0;
