@@ -268,6 +268,15 @@ class Bench {
     next_fall_[band] += delay;
   }
 
+  // Moves the sample clock's next edges by whole core cycles, earlier when `cycles` is negative.
+  // The edges must stay ahead of the present time.
+  void shift_clock(int band, int64_t cycles) {
+    const int64_t shift = cycles * static_cast<int64_t>(kCorePeriod);
+    next_rise_[band] = static_cast<uint64_t>(static_cast<int64_t>(next_rise_[band]) + shift);
+    next_fall_[band] = static_cast<uint64_t>(static_cast<int64_t>(next_fall_[band]) + shift);
+    check(next_rise_[band] > now_ && next_fall_[band] > now_, "clock shifted into the past", band);
+  }
+
   void snapshot_config(uint64_t epoch, uint32_t period) {
     snap_model = true;
     snap_epoch = epoch;
@@ -1178,35 +1187,45 @@ int stream_mixed(uint32_t seed) { return clean_stream(seed, 1); }
 int stream_sign_magnitude(uint32_t seed) { return clean_stream(seed, 3); }
 int stream_offset_binary(uint32_t seed) { return clean_stream(seed, 0); }
 
-// A slow clock drains the FIFO to one entry, and the clock stops just after a write whose move is
-// seen 5 to 10 cycles before a tick. The FIFO is empty one tick later, before the watch counts the
-// first missing sample, so that tick is an underflow. It is the stop's only slip, and the band
-// primes again from the first sample after the stop. With the move 14 to 20 cycles before the tick
-// the empty tick comes after the first count and takes its bad sample from the count.
-int stop_at_fill_one(uint32_t seed, bool underflows) {
-  Bench bench(underflows ? "underflow" : "stop at a fill of one", seed);
+// Runs until the core sees a write of band 0 into an empty FIFO, and returns the frame cycle of
+// that move, or -1 when none comes within `limit` cycles.
+int wait_for_lone_write(Bench& bench, uint64_t limit) {
+  unsigned last = bench.fill(0);
+  for (uint64_t k = 0; k < limit; k++) {
+    bench.run_cycles(1);
+    const unsigned now = bench.fill(0);
+    if (last == 0 && now == 1) return static_cast<int>(bench.frame_cycle());
+    last = now;
+  }
+  return -1;
+}
+
+// A slow clock drains the FIFO until a write arrives into it empty, and 22 cycles a sample then keep
+// one entry after each write. The writes are moved until the core sees one `lead` cycles before a
+// tick, and the clock stops after it. The next tick pops that entry, and the one after finds the
+// FIFO empty `lead` + 22 cycles after the last move. The watch counts the first missing sample in
+// cycle 34 after that move, so a lead of 12 or less is an underflow (at 12 the tick meets the count
+// in its own cycle and sees the count before it), and a longer one takes its bad sample from the
+// count. Either way the stop raises one slip, at the first missing sample.
+int stop_at_fill_one(uint32_t seed, int lead) {
+  const bool underflows = lead <= 12;
+  Bench bench("stop " + std::to_string(lead) + " cycles before a tick at a fill of one", seed);
   bench.gap_rate = 0.0;
   start(bench, 3, 2);
   bench.run_samples(400);
   const uint64_t from_time = bench.now_time() - 40;
   bench.set_period(0, 26 * kCorePeriod);
-  // A write is in the fill from the second core edge after it, so three cycles after the edge
-  // the fill holds it and counts any pop since.
-  const unsigned first_frame = underflows ? 13 : 3;
-  const unsigned last_frame = underflows ? 17 : 8;
-  bool stopped = false;
-  for (int guard = 0; guard < 100000 && !stopped && bench.slip_count(0) == 0; guard++) {
-    const size_t edges = bench.driven[0].size();
-    bench.run_cycles(1);
-    if (bench.driven[0].size() == edges) continue;
-    bench.run_cycles(3);
-    const unsigned frame = bench.frame_cycle();
-    if (bench.fill(0) == 1 && frame >= first_frame && frame <= last_frame) {
-      bench.stop_clock(0);
-      stopped = true;
-    }
-  }
-  bench.check(stopped, "no write left a fill of one in the chosen phase");
+  int frame = wait_for_lone_write(bench, 400 * kFrame);
+  // The new period starts one edge later.
+  bench.set_period(0, kSamplePeriod);
+  frame = wait_for_lone_write(bench, 2 * kFrame);
+  frame = wait_for_lone_write(bench, 2 * kFrame);
+  const int target = kFrame - 1 - lead;
+  bench.check(frame >= 0, "no write into an empty FIFO");
+  if (frame >= 0) bench.shift_clock(0, target - frame);
+  frame = wait_for_lone_write(bench, 2 * kFrame);
+  bench.check(frame == target, "lone write at the chosen frame cycle", frame, target);
+  bench.stop_clock(0);
   bench.check(bench.slip_count(0) == 0, "slip while the slow clock drained the FIFO", bench.slip_count(0));
   const size_t last_before_stop = bench.driven[0].size() - 1;
   bench.run_samples(40);
@@ -1248,8 +1267,10 @@ int stop_at_fill_one(uint32_t seed, bool underflows) {
   return finish(bench);
 }
 
-int underflow(uint32_t seed) { return stop_at_fill_one(seed, true); }
-int stop_fill_one_counted(uint32_t seed) { return stop_at_fill_one(seed, false); }
+int underflow(uint32_t seed) { return stop_at_fill_one(seed, 5 + static_cast<int>(seed % 7)); }
+int stop_fill_one_counted(uint32_t seed) { return stop_at_fill_one(seed, 14 + static_cast<int>(seed % 7)); }
+int stop_tie_underflow(uint32_t seed) { return stop_at_fill_one(seed, 12); }
+int stop_tie_counted(uint32_t seed) { return stop_at_fill_one(seed, 13); }
 
 int overflow(uint32_t seed) {
   Bench bench("overflow", seed);
@@ -2059,6 +2080,8 @@ int main(int argc, char** argv) {
       {"stall_fast_40", stall_fast_40},
       {"stop_fill_one_counted", stop_fill_one_counted},
       {"dead_clock", dead_clock},
+      {"stop_tie_underflow", stop_tie_underflow},
+      {"stop_tie_counted", stop_tie_counted},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
