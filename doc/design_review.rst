@@ -316,8 +316,9 @@ rows from U1. Where no test covers a row yet, the row says so.
      - ``fe_unit``: ``stall_fast_1``, ``stall_fast_8``, ``stall_fast_20``
        and ``stall_fast_40`` (stops after the fill has risen to 12),
        ``stall_long`` (8, 20 and 40 at the priming fill), ``dead_clock``,
-       ``underflow`` and ``stop_fill_one_counted`` (a stop from a fill of
-       one on either side of the first count), ``drop_on_full`` and
+       ``underflow``, ``stop_fill_one_counted``, ``stop_tie_underflow``
+       and ``stop_tie_counted`` (a stop from a fill of one on either side
+       of the first count, and in the cycle of it), ``drop_on_full`` and
        ``overrun_21`` (no stall slip at 21 cycles a sample),
        ``stall_eight_phases``. ``top`` tests ``fe_fast_stop`` (the fill
        raised to 10 to 14 entries before stops of 1, 8 and 20 samples while
