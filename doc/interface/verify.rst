@@ -50,7 +50,9 @@ We write ``N`` for ``FFT_POINTS``, ``C`` for the code period in chips,
 which is the channel's ``CODE_LEN`` for the L1C pilot and twice
 ``CODE_LEN`` composite chips for CM and CL, ``R`` for the job's
 ``code_rate``, ``L`` for its ``dwell``, ``S`` for its
-``step`` and ``T_c`` for the capture start sample. For a candidate with code
+``step`` and ``T_c`` for the capture start sample. For a CL job we write
+``c0`` for its ``cl_chip``, which the queue entry keeps with the candidates
+and the channel's task store keeps for a rerun. For a candidate with code
 point ``p`` and bin ``m``:
 
 * the carrier rate of bin step ``s`` (-1, 0 or +1) is
@@ -166,15 +168,28 @@ flag. The flag is set when ``(Q mod (C 2^32)) + d 2^28`` is 0 or more, with
 period before the centre's. At ``T_0`` every cell holds the start state:
 
 * for CM, ``CM_INIT``;
-* for CL, ``CL_INIT`` stepped ``n_0 = floor(Q / 2^33)`` times, with ``Q`` at
-  ``T_0`` and ``d = 0``, and reloaded with ``CL_INIT`` after every
-  ``CL_LEN`` steps. The count is ``n_0 mod CL_LEN``.
+* for CL, ``CL_INIT`` stepped ``z(n_0)`` times, with ``n_0 = floor(Q / 2^33)``
+  for ``Q`` at ``T_0`` and ``d = 0``. The count is ``z(n_0)``.
 
-``n_0`` counts CM chips from the start of the code period that contains the
-capture start, where the acquisition replica places CL chip 0. The replica
-at a chip index of the signal's parity (even for CM, odd for CL) is +1 for
-``state[0] = 0`` and -1 for ``state[0] = 1`` when the flag is set, and 0
-otherwise. When a carry moves the chip index to an even value:
+Here ``z(n)`` is the CL position of CM chip ``n``, the chip that ``Q``
+counts as ``floor(Q / 2^33)``:
+
+* ``z(n) = (c0 + n - CODE_LEN) mod CL_LEN`` when ``p >= N / 2``;
+* ``z(n) = (c0 + n) mod CL_LEN`` when ``p < N / 2``.
+
+The remainder is taken from 0 to ``CL_LEN - 1``. ``Q`` counts composite
+chips from the replica's sample 0, which carries CL position ``c0``
+(Acquisition, CL segment), but ``P_c`` gives the code phase only modulo
+``C``. A peak at a lag ``tau`` from 1 to ``N / 2`` has the code point
+``N - tau`` and lies ``tau C / N`` chips before the replica's chip 0, so a
+code point of ``N / 2`` or more is moved back one code period, which is
+``CODE_LEN`` CM chips. A code point below ``N / 2`` is read as lying at or
+after the replica's chip 0, which is exact for 0, and the host discards the
+others.
+
+The replica at a chip index of the signal's parity (even for CM, odd for CL)
+is +1 for ``state[0] = 0`` and -1 for ``state[0] = 1`` when the flag is set,
+and 0 otherwise. When a carry moves the chip index to an even value:
 
 * a cell with a clear flag sets it on reaching chip 0 and keeps its state;
 * a CL cell steps once, or reloads ``CL_INIT`` and clears its count when the
@@ -185,9 +200,10 @@ A cell with a clear flag therefore contributes nothing until it reaches the
 centre's period start, which is at most two chips.
 
 The CL start state is placed by one request to the unit's shared jump
-engine, from ``CL_INIT`` to position ``n_0 mod CL_LEN``, never by stepping.
-The unit reduces the position by a serial subtraction of 32 cycles once the
-start phases at ``T_0`` are known. The placement is a start step (Dwells), so
+engine, from ``CL_INIT`` to position ``z(n_0)``, never by stepping.
+The unit forms ``n_0 + c0``, less ``CODE_LEN`` when ``p >= N / 2``, once the
+start phases at ``T_0`` are known, and reduces it modulo ``CL_LEN`` by a
+serial subtraction of 32 cycles. The placement is a start step (Dwells), so
 a task whose CL state is not placed by the tick of ``T_0`` takes a new
 ``T_m`` and places the generator again for the new ``T_0``.
 
@@ -237,8 +253,8 @@ dwell's strongest cell:
   phase (cycles, fraction) are stated at ``A`` with the offset ``d`` of cell
   ``b`` and carrier rate ``F_s``;
 * ``carr_rate`` is ``F_s`` and ``code_rate`` is ``R``;
-* for CL, ``cl_count`` is ``floor(Q_A / 2^33) mod CL_LEN``, where ``Q_A``
-  is ``Q`` at ``A`` with the load offset. It is 0 for the pilot;
+* for CL, ``cl_count`` is ``z(floor(Q_A / 2^33))``, where ``Q_A`` is ``Q``
+  at ``A`` with the load offset. It is 0 for the pilot;
 * ``sec_index``, ``cm_state`` and ``cl_state`` are 0.
 
 The lane places both generators of an L2C channel from the loaded chip and
@@ -487,7 +503,8 @@ not used. The generator at a later CM chip ``n`` is ``CL_INIT`` stepped
 count. Every cell starts at ``T_0`` with the generator at
 ``n_0 = floor(Q / 2^33)`` (``Q`` at ``T_0`` and ``d = 0``), placed by the
 jump engine as for a confirmation, and the load's ``cl_count`` is the count
-at ``floor(Q_A / 2^33)``.
+at ``floor(Q_A / 2^33)``. This rule takes the place of ``z`` and ``c0``,
+which belong to a CL job.
 
 Dwells and decision. From here the task follows the Dwells, Correlator
 arithmetic and Decision sections with these phases, cells and rates:
