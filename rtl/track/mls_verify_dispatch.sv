@@ -103,6 +103,7 @@ module mls_verify_dispatch
     incoming.confirm_m   = i_cand_job.confirm_m;
     incoming.confirm_n   = i_cand_job.confirm_n;
     incoming.confirm_thr = i_cand_job.confirm_thr;
+    incoming.cl_chip     = i_cand_job.cl_chip;
     incoming.start       = i_cand.start;
     incoming.count       = i_cand.count;
     for (int rank = 0; rank < CANDIDATES; rank++) begin

@@ -8,9 +8,8 @@ module mls_verify_generators
     input logic                     i_tick,
     input task_state_e              i_state,
     input logic                     i_cl,            // the task is a CL search
-    input logic                     i_reacq,
-    input logic        [CHIP_W-1:0] i_est_chip,
-    input logic        [      19:0] i_est_cl_count,
+    input logic        [      19:0] i_origin_count,  // CL count at the origin CM chip
+    input logic        [CHIP_W-1:0] i_origin_pair,
     input logic        [      31:0] i_cl_taps,
     input logic        [      31:0] i_cl_init,
     input logic        [      19:0] i_cl_len,
@@ -64,8 +63,6 @@ module mls_verify_generators
 );
 
   // CL POSITION OF A CL SEARCH
-  logic [      19:0] setup_count;
-  logic [CHIP_W-1:0] setup_pair;
   logic              cl_run;
   logic              cl_at_goal;
   logic              search_jump_valid;
@@ -75,8 +72,6 @@ module mls_verify_generators
                            (i_state == TASK_ALIGN) || (i_state == TASK_PROP_BASE) ||
                            (i_state == TASK_FETCH) || (i_state == TASK_ARM) ||
                            ((i_state == TASK_DWELL) && !i_round_done));
-  assign setup_count = i_reacq ? i_est_cl_count : '0;
-  assign setup_pair = i_reacq ? i_est_chip >> 1 : '0;
   assign o_lfsr_ready = !i_cl || cl_at_goal;
   assign o_pairs = i_code_len >> 1;
 
@@ -84,8 +79,8 @@ module mls_verify_generators
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_setup(i_state == TASK_SETUP),
-      .i_setup_count(setup_count),
-      .i_setup_pair(setup_pair),
+      .i_setup_count(i_origin_count),
+      .i_setup_pair(i_origin_pair),
       .i_cl(cl_run),
       .i_cl_taps(i_cl_taps),
       .i_cl_init(i_cl_init),

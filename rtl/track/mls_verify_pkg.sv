@@ -122,6 +122,7 @@ package mls_verify_pkg;
     logic [3:0]                         confirm_m;
     logic [3:0]                         confirm_n;
     logic [7:0]                         confirm_thr;  // Q4.4
+    logic [19:0]                        cl_chip;      // first CL chip of a CL job's replica
     stime_t                             start;        // capture start
     logic [3:0]                         count;
     logic [CANDIDATES-1:0][POINT_W-1:0] cand_points;

@@ -37,9 +37,11 @@ module mls_verify_setup
 
     // ESTIMATE
     output logic [EPOCH_W-1:0] o_est_epoch,
-    output logic [ CHIP_W-1:0] o_est_chip,
     output logic [       63:0] o_est_carr,
-    output logic [       19:0] o_est_cl_count,
+
+    // CL ORIGIN
+    output logic [      19:0] o_origin_count,  // CL count at the origin
+    output logic [CHIP_W-1:0] o_origin_pair,   // CM chip of the origin, subtracted from the goal's
 
     // TASK FIELDS
     output logic   [        7:0] o_id,
@@ -103,6 +105,7 @@ module mls_verify_setup
   logic        [          31:0]              est_frac_r;
   logic        [          63:0]              est_carr_r;
   logic        [          19:0]              est_cl_count_r;
+  logic        [          19:0]              cl_chip_r;
   logic        [          31:0]              est_rate_r;
   logic                                      reacq;
   logic                                      handover;
@@ -150,6 +153,7 @@ module mls_verify_setup
       confirm_m_r     <= i_task.confirm_m;
       confirm_n_r     <= i_task.confirm_n;
       threshold_r     <= i_task.confirm_thr;
+      cl_chip_r       <= i_task.cl_chip;
       capture_start_r <= i_task.start;
       count_r         <= i_task.count;
       code_point_r    <= i_task.cand_points;
@@ -247,15 +251,22 @@ module mls_verify_setup
     end
   end
 
+  // CL ORIGIN
+  // A CL search places its generator from the CL count at an origin CM chip.
+  // A reacquisition takes the estimate's chip and count. A CL job takes the
+  // replica's start at cl_chip, which Q counts as CM chip 0, or as the first
+  // CM chip of the next period for a candidate in the upper half of the points.
+  assign o_origin_count = reacq ? est_cl_count_r : cl_chip_r;
+  assign o_origin_pair  = reacq ? est_chip_r >> 1 :
+                          (cand_point >= POINT_W'(FFT_POINTS / 2)) ? i_code_len : '0;
+
   // OUTPUTS
   assign o_kind          = kind_r;
   assign o_reacq         = reacq;
   assign o_handover      = handover;
   assign o_target_free   = (i_target_state == ST_IDLE) || (i_target_state == ST_LOST);
   assign o_est_epoch     = est_epoch_r;
-  assign o_est_chip      = est_chip_r;
   assign o_est_carr      = est_carr_r;
-  assign o_est_cl_count  = est_cl_count_r;
   assign o_id            = id_r;
   assign o_channel       = channel_r;
   assign o_band          = band_r;

@@ -82,9 +82,9 @@ module mls_verify_task
   logic                            handover;
   logic                            target_free;
   logic        [EPOCH_W-1:0]       est_epoch_r;
-  logic        [ CHIP_W-1:0]       est_chip_r;
   logic        [       63:0]       est_carr_r;
-  logic        [       19:0]       est_cl_count_r;
+  logic        [       19:0]       origin_count;
+  logic        [ CHIP_W-1:0]       origin_pair;
   logic        [        7:0]       id_r;
   chan_t                           channel_r;
   band_e                           band_r;
@@ -145,9 +145,9 @@ module mls_verify_task
       .o_handover     (handover),
       .o_target_free  (target_free),
       .o_est_epoch    (est_epoch_r),
-      .o_est_chip     (est_chip_r),
       .o_est_carr     (est_carr_r),
-      .o_est_cl_count (est_cl_count_r),
+      .o_origin_count (origin_count),
+      .o_origin_pair  (origin_pair),
       .o_id           (id_r),
       .o_channel      (channel_r),
       .o_band         (band_r),
@@ -420,9 +420,8 @@ module mls_verify_task
       .i_tick          (i_tick),
       .i_state         (state_r),
       .i_cl            (cl),
-      .i_reacq         (reacq),
-      .i_est_chip      (est_chip_r),
-      .i_est_cl_count  (est_cl_count_r),
+      .i_origin_count  (origin_count),
+      .i_origin_pair   (origin_pair),
       .i_cl_taps       (cl_taps_r),
       .i_cl_init       (cl_init_r),
       .i_cl_len        (cl_len_r),

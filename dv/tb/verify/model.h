@@ -40,6 +40,7 @@ struct Job {
   unsigned n;
   unsigned threshold;  // Q4.4
   unsigned signal = 0;  // 0 L1C pilot, 1 CM, 2 CL
+  uint32_t cl_chip = 0;  // CL position of the replica's first odd composite chip
 };
 
 struct Candidate {
@@ -172,7 +173,14 @@ inline Search confirm_search(const Settings& s, const Job& job, const Candidate&
   for (int b = 0; b < 3; b++) sr.rates[b] = carrier_rate(s, job, cand, b - 1);
   sr.spacing = job.signal != 0 ? 8 : 1;
   sr.job = job;
+  // A CL job's replica carries cl_chip on its first odd chip, but the point gives the code phase
+  // only modulo the period. A point in the upper half lies before the replica's start, which the
+  // code phase then counts as the first CM chip of the second period.
   sr.cl_state = s.cl_init;
+  if (job.signal == 2) {
+    sr.cl_pair = cand.point >= (1u << s.log2_points) / 2 ? s.code_len : 0;
+    cl_after(s, job.cl_chip, &sr.cl_state, &sr.cl_count);
+  }
   return sr;
 }
 

@@ -46,6 +46,8 @@ struct Component {
   std::vector<int> secondary;  // sign per code period from the reference, empty for none
   bool cm = false;  // CM at even composite chips, random CL chips at odd ones
   bool cl = false;  // CM at even composite chips, the CL sequence at odd ones
+  uint32_t cl_shift = 0;  // added to the CL position, which is CM chips modulo CL_LEN otherwise
+  uint64_t until = UINT64_MAX;  // first sample without the component
 };
 
 struct Event {
@@ -249,7 +251,7 @@ class Bench {
     double i = noise_(rng_) * sigma_;
     double q = noise_(rng_) * sigma_;
     for (const Component& c : components_) {
-      if (t < c.reference) continue;
+      if (t < c.reference || t >= c.until) continue;
       s128 total = c.start_phase + s128(CODE_RATE) * s128(t - c.reference);
       u128 chips = u128(total) >> 32;
       unsigned chip = static_cast<unsigned>(chips % CODE_LEN);
@@ -260,7 +262,7 @@ class Bench {
         if (composite % 2 == 0) {
           r = cm_code_[composite / 2] ? -1 : 1;
         } else if (c.cl) {
-          r = cl_seq_[static_cast<size_t>((chips / 2) % CL_LEN)] ? -1 : 1;
+          r = cl_seq_[static_cast<size_t>((chips / 2 + c.cl_shift) % CL_LEN)] ? -1 : 1;
         } else {
           r = cl_code_[composite / 2] ? -1 : 1;
         }
@@ -307,6 +309,7 @@ class Bench {
     top_->i_job_m = job.m;
     top_->i_job_n = job.n;
     top_->i_job_thr = job.threshold;
+    top_->i_job_cl_chip = job.cl_chip;
     top_->i_res_start = start;
     top_->i_res_count = cands.size();
     top_->i_res_bad = capture_bad;
@@ -1563,6 +1566,94 @@ int main(int argc, char** argv) {
       bench.check(bench.loads().size() == loads_before, "no handover loads");
     }
     bench.check(bench.code_busy() == 0, "handover ends: every channel free");
+  }
+
+  // CL JOBS WHOSE REPLICA STARTS AT A NONZERO CL CHIP
+  // Channel 0's replica starts 30 chips before the end of the CL code and its
+  // candidate lies in the upper half of the points, so the signal lags the
+  // replica's start and its capture period is the one before. The first dwell
+  // starts in the next period, where the generator sits at the replica's
+  // start. Channel 1's candidate lies in the lower half, ahead of a replica
+  // start 300 chips before the end, and its generator wraps past the end.
+  {
+    const unsigned lead = 228;
+    const uint64_t period = 2 * DWELL;
+    bench.check(bench.reg_access(true, 0x000, lead, nullptr), "START_LEAD write");
+    bench.check(bench.code_busy() == 0, "CL chip: every channel free");
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    Job late = make_job(1, 2, 0x80);
+    late.signal = 2;
+    late.dwell = 2 * DWELL;
+    late.step = ((uint64_t(POINTS) << 32) + late.dwell - 1) / late.dwell;
+    late.cl_chip = CL_LEN - 30;
+    Job early = late;
+    early.cl_chip = CL_LEN - 300;
+    const unsigned late_point = 3 * POINTS / 4 + 9;
+    const uint64_t to_period = (uint64_t(POINTS - late_point) * period) / POINTS;
+    uint64_t now = bench.now();
+    Candidate late_cand{late_point, 0, now + lead + 100 - to_period};
+    Candidate early_cand{200, 0, now - 2 * period - 900};
+    Component late_signal = signal_for(s, 0, late, late_cand, 2, 2.5, 0);
+    Component early_signal = signal_for(s, 1, early, early_cand, -2, 2.5, 0);
+    // The replica's first odd chip carries cl_chip, and a lag of the upper
+    // half puts the signal one period before the replica's first chip.
+    late_signal.cl_shift = late.cl_chip + CL_LEN - CODE_LEN;
+    early_signal.cl_shift = early.cl_chip;
+    late_signal.until = now + 8 * period;
+    early_signal.until = now + 8 * period;
+    bench.add_component(late_signal);
+    bench.add_component(early_signal);
+    bench.submit(43, 0, 2, late, late_cand.capture_start, {late_cand}, false, 1);
+    bench.submit(44, 1, 2, early, early_cand.capture_start, {early_cand}, false, 1);
+    bool done = bench.wait_events(events_before + 2, 60000);
+    bench.check(done, "CL chip: both jobs finished");
+    auto truth = [&](const Component& c, const Load& l) {
+      u128 chips = u128(c.start_phase + s128(CODE_RATE) * s128(l.apply - c.reference)) >> 32;
+      return static_cast<uint32_t>((chips / 2 + c.cl_shift) % CL_LEN);
+    };
+    struct Case {
+      const char* name;
+      unsigned channel, id;
+      const Job& job;
+      const Candidate& cand;
+      const Component& signal;
+    } cases[] = {{"CL chip late", 0, 43, late, late_cand, late_signal},
+                 {"CL chip early", 1, 44, early, early_cand, early_signal}};
+    for (const Case& c : cases) {
+      if (!done) break;
+      const Event* e = nullptr;
+      for (size_t k = events_before; k < bench.events().size(); k++) {
+        if (bench.events()[k].channel == c.channel) e = &bench.events()[k];
+      }
+      bench.check(e != nullptr, std::string(c.name) + ": event");
+      if (e == nullptr) continue;
+      Outcome m = bench.check_event(c.name, *e, c.channel, c.id, 0, c.job, c.cand);
+      bench.check(m.confirmed, std::string(c.name) + ": model confirms");
+      const Load* l = nullptr;
+      for (size_t k = loads_before; k < bench.loads().size(); k++) {
+        if (bench.loads()[k].channel == c.channel) l = &bench.loads()[k];
+      }
+      bench.check(l != nullptr, std::string(c.name) + ": load");
+      if (l == nullptr) continue;
+      bench.check_load(c.name, *l, c.channel, m);
+      uint32_t true_count = truth(c.signal, *l);
+      uint32_t distance = (l->cl_count + CL_LEN - true_count) % CL_LEN;
+      bench.check(distance <= 1 || distance == CL_LEN - 1,
+                  std::string(c.name) + ": CL count " + std::to_string(l->cl_count) + " at the signal's " +
+                      std::to_string(true_count));
+    }
+    if (done) {
+      const Event* e = nullptr;
+      for (size_t k = events_before; k < bench.events().size(); k++) {
+        if (bench.events()[k].channel == 0) e = &bench.events()[k];
+      }
+      if (e != nullptr) {
+        bench.check(e->sample < late_cand.capture_start + to_period + period,
+                    "CL chip late: first dwell in the period after the capture's");
+      }
+    }
+    bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
   }
 
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT

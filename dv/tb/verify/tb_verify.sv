@@ -53,6 +53,7 @@ module tb_verify
     input  logic [              3:0] i_job_m,
     input  logic [              3:0] i_job_n,
     input  logic [              7:0] i_job_thr,
+    input  logic [             19:0] i_job_cl_chip,
     input  logic [             63:0] i_res_start,
     input  logic [              3:0] i_res_count,
     input  logic                     i_res_bad,
@@ -192,6 +193,7 @@ module tb_verify
     cand_job.confirm_m   = i_job_m;
     cand_job.confirm_n   = i_job_n;
     cand_job.confirm_thr = i_job_thr;
+    cand_job.cl_chip     = i_job_cl_chip;
     cand                 = '0;
     cand.id              = i_job_id;
     cand.channel         = i_job_channel;
