@@ -314,13 +314,6 @@ but do not fail it.
   but once the channels have passed pull-in again their measurements are
   valid with that shift in `T`. Carrying the stall count across an empty
   FIFO would keep the alignment, and is not built.
-- `cl_job_end_of_code` (known): a CL job's confirmation places its CL
-  generator as if the job's replica segment began at CL chip 0 and ignores
-  the job's `cl_chip`, so a confirmed CL job whose segment starts elsewhere
-  rejects its candidates (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). The
-  job settings follow the acquisition section. The fix (the start chip
-  carried into the confirmation task and the generator placed at it) is in
-  neither the specification nor the RTL.
 - `random_mix_fast` (known): acquisition jobs whose replica code rate is
   0.75 chips per sample or more report results that differ from the
   model's (seed 1, a CM job at 0.82 chips per sample with a 2,486-sample
