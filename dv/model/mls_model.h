@@ -542,6 +542,8 @@ class TrackModel {
   void corrupt_word(unsigned channel, unsigned word);
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
+  // A successful reload report of the channel, served in sample T. It arms the parity check.
+  void reload_done(unsigned channel, uint64_t time);
   // Sample T of both bands.
   void step(const Sample& l1, const Sample& l2, uint64_t time);
 
@@ -574,6 +576,7 @@ class TrackModel {
   void serve_dump(unsigned index, const Dump& dump);
   void handover_requests(unsigned index, unsigned before, uint64_t sample);
   void engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind);
+  void enter_error(unsigned channel, uint64_t sample);
 
   Build build_;
   uint64_t tmboc_mask_;

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <limits>
+#include <set>
 
 #include "mls_model.h"
 
@@ -122,7 +123,7 @@ struct TrackModel::Channel {
   bool discontinuous = false;
   bool slip_since_measurement = false;
   bool band_mark = false;
-  std::optional<unsigned> corrupted;  // word with a parity error, not read yet
+  std::set<unsigned> corrupted;       // words with a parity error, not read yet
   std::optional<uint64_t> read_at;    // sample of its read, until the dump that holds it
 
   struct Update {
@@ -168,6 +169,8 @@ struct TrackModel::Channel {
   bool after_load = false;   // applied, no dump kept since
   uint64_t load_sample = 0;
   uint64_t previous_dump = 0;
+  bool parity_armed = false;  // a successful reload report waits for a dump past its margin
+  uint64_t reload_sample = 0;
   BumpJump bump;
 
   // Secondary sync
@@ -273,6 +276,7 @@ void TrackModel::engine_load(unsigned channel, uint64_t apply, const ChannelStat
   c.sign_count = 0;
   c.synced = false;
   c.match.reset();
+  c.parity_armed = false;
   handover_requests(channel, before, apply);
 }
 
@@ -287,11 +291,30 @@ void TrackModel::handover_end(unsigned target, bool loaded) {
   c.retry_dumps = 0;
 }
 
-void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(channel)->corrupted = word; }
+void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(channel)->corrupted.insert(word); }
 
 void TrackModel::reload_failed(unsigned channel, uint64_t time) {
+  const Channel& c = *channels_.at(channel);
+  if (c.state == kIdle || c.state == kError) return;
+  enter_error(channel, time);
+  EventRecord e{};
+  e[0] = 0x03 | uint64_t{channel} << 8 | uint64_t{kEventChanError} << 16;
+  e[1] = time;
+  e[2] = 1;
+  events.push_back(e);
+}
+
+void TrackModel::reload_done(unsigned channel, uint64_t time) {
   Channel& c = *channels_.at(channel);
   if (c.state == kIdle || c.state == kError) return;
+  c.reload_sample = time;
+  c.parity_armed = true;
+}
+
+// ERROR ENTRY
+// The loss episode closes without an event, and the status update replaces any posted load.
+void TrackModel::enter_error(unsigned channel, uint64_t sample) {
+  Channel& c = *channels_.at(channel);
   c.state = kError;
   c.counter = 0;
   c.steps = 0;
@@ -303,15 +326,11 @@ void TrackModel::reload_failed(unsigned channel, uint64_t time) {
   c.handover_mark = false;
   c.retry_waiting = false;
   c.load_posted = false;
+  c.parity_armed = false;
   Channel::Update update;
-  update.apply = time + settings_.update_delay;
+  update.apply = sample + settings_.update_delay;
   update.state = kError;
   c.pending = update;
-  EventRecord e{};
-  e[0] = 0x03 | uint64_t{channel} << 8 | uint64_t{kEventChanError} << 16;
-  e[1] = time;
-  e[2] = 1;
-  events.push_back(e);
 }
 
 void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& config) {
@@ -467,13 +486,10 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     advance_code(c.phase, c.config, carried);
 
     // READ OF A CORRUPTED WORD
-    if (c.corrupted && c.config.signal == 0) {
+    if (!c.corrupted.empty() && c.config.signal == 0) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
-      if (word != word_before && (word + 1) % words == *c.corrupted) {
-        c.read_at = time;
-        c.corrupted.reset();
-      }
+      if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) c.read_at = time;
     }
 
     // DUMP BOUNDARY
@@ -555,8 +571,18 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   if (c.state == kIdle || c.state == kError) return;
   if (c.load_posted && (c.state == kPullIn || c.state == kTrack || c.state == kCoast)) return;
   if (c.after_load && dump.sample < c.load_sample) return;
+  const uint64_t begin = c.after_load ? c.load_sample : c.previous_dump + 1;
   c.after_load = false;
   c.previous_dump = dump.sample;
+
+  // PARITY CHECK AFTER A RELOAD
+  // The first dump that begins past the margin disarms the check, and with a parity flag it
+  // enters ERROR in place of its own transition.
+  bool parity_error = false;
+  if (c.parity_armed && wrap32(static_cast<int64_t>(begin) - static_cast<int64_t>(c.reload_sample)) > 16) {
+    parity_error = dump.parity;
+    c.parity_armed = false;
+  }
 
   std::array<int32_t, 12> acc{};
   for (unsigned k = 0; k < 12; k++) acc[k] = static_cast<int32_t>(dump.acc[k]);
@@ -647,7 +673,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   };
 
-  if (discarded) {
+  if (discarded || parity_error) {
     // no state, counter or filter change and no update
   } else if (before == kPullIn) {
     bool locked = false;
@@ -742,6 +768,12 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   }
 
+  // ERROR ON A PARITY FLAG AFTER A RELOAD
+  if (parity_error) {
+    enter_error(index, dump.sample);
+    post = true;
+  }
+
   // LOOP FILTERS
   if (set_rates) {
     const LoopProfile& p = settings_.profiles[c.profile];
@@ -815,6 +847,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     event(kEventSync, synced_now->offset, synced_now->inverted);
     events.back()[3] = synced_now->shift | uint64_t{synced_now->mismatches} << 32;
   }
+  if (parity_error) event(kEventChanError, 2, 0);
 }
 
 }  // namespace mls
