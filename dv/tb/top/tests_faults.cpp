@@ -36,7 +36,8 @@ bool flag(const std::vector<uint64_t>& record, unsigned bit) { return (record[0]
 // the code at chip 928. The word is loaded with a parity error, so its fetch flags one dump.
 // A host load into another channel, started just before the fetch, holds the reload back
 // until after the boundary, so the next dump carries the reload flag. Both dumps must be set
-// aside with the channel kept in TRACK and its phase running on.
+// aside with the channel kept in TRACK and its phase running on. UPDATE_DELAY is below the
+// dump interval, so the loops' updates apply on either side of the two dumps.
 void test_parity_midtrack_reload(Harness& h) {
   const std::string name = "track_l1c";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
@@ -62,7 +63,9 @@ void test_parity_midtrack_reload(Harness& h) {
   ring_program(h, meas, 0, kMeasRingBase, 8);
   mls::LoopSettings loop = track_settings();
   loop.lock_dumps = 1;
+  loop.update_delay = 200;
   program_loop(h, loop);
+  h.lite_write_ok(0x030, loop.update_delay);
   program_channel(h, 0, config);
   h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
   h.lite_write_ok(channel_register(0, kCommit), 1);
@@ -81,7 +84,8 @@ void test_parity_midtrack_reload(Harness& h) {
   auto chips_to_fetch = [&](uint64_t time) {
     return std::fmod(fetch_chip - (chip0 + rate * static_cast<double>(time - gap_end)) + 4.0 * 1023.0, 1023.0);
   };
-  while (chips_to_fetch(h.read_time() + 400) < 600.0 || chips_to_fetch(h.read_time() + 400) > 700.0) h.cycles(22 * 40);
+  const uint64_t lead = 12 + loop.update_delay;
+  while (chips_to_fetch(h.read_time() + lead) < 600.0 || chips_to_fetch(h.read_time() + lead) > 700.0) h.cycles(22 * 40);
   FrameClock clock;
   calibrate(h, clock);
   mls::TrackStart start;

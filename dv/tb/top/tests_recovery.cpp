@@ -729,6 +729,8 @@ constexpr unsigned kParityDumpChips = 93;
 
 // Tracks the reference scenario with 93-chip dumps after a code load that corrupts the word
 // about eight words ahead of the start. With a failing reload, the image word answers SLVERR.
+// UPDATE_DELAY is below the dump interval of 372 samples, so every update applies before the
+// next dump and the records after the parity error follow the loops' own updates.
 void run_parity(Harness& h, bool fail_reload) {
   const std::string name = "track_l1c";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
@@ -750,13 +752,16 @@ void run_parity(Harness& h, bool fail_reload) {
   ring_program(h, corr, 1, kCorrRingBase, 8);
   mls::LoopSettings loop = track_settings();
   loop.lock_dumps = 1;
+  loop.update_delay = 200;
   program_loop(h, loop);
+  h.lite_write_ok(kUpdateDelay, loop.update_delay);
   program_channel(h, 0, config);
   h.lite_write_ok(channel_register(0, 0x08), kParityDumpChips);
   h.lite_write_ok(channel_register(0, kCommit), 1);
 
   // CODE LOAD WITH A CORRUPTED WORD
-  const double ahead = scenario.value("chip_at_sample0") + scenario.value("code_rate") * (h.read_time() + 600 - gap_end);
+  const double ahead =
+      scenario.value("chip_at_sample0") + scenario.value("code_rate") * (h.read_time() + 200 + loop.update_delay - gap_end);
   const unsigned word = (static_cast<unsigned>(ahead) / 32 + 8) % primary_words(h);
   write_image(h, kImageBase, scenario.code);
   const uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | word << 16);
