@@ -447,6 +447,7 @@ void Harness::axi_slave_after() {
   }
   if (fire_mr_) {
     Burst& burst = reads_.front();
+    read_beats.emplace_back(burst.address + 8 * burst.done, cycle_);
     burst.done++;
     burst.ready_cycle = cycle_ + random() % 3;
     if (burst.done == burst.beats) {

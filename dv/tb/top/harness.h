@@ -6,6 +6,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <utility>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -134,6 +135,7 @@ class Harness {
   std::mt19937_64 random;
   FeDriver fe[2];
   HostMemory memory;
+  std::vector<std::pair<uint64_t, uint64_t>> read_beats;  // address and core cycle of every read beat taken
   mls::RegModel regs;
 
  private:

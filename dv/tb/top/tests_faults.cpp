@@ -16,6 +16,7 @@ namespace {
 constexpr uint16_t kCmdDrops = 0x49C;
 constexpr unsigned kStatePullIn = 1;
 constexpr unsigned kStateTrack = 2;
+constexpr unsigned kStateError = 6;
 constexpr unsigned kEventChanError = 0x16;
 constexpr unsigned kEventReloadFail = 0x0B;
 constexpr unsigned kFlagBad = 24;
@@ -188,6 +189,201 @@ void test_parity_midtrack_reload(Harness& h) {
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
   h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
            "the reload is pending at the next dump boundary");
+}
+
+// PARITY ERROR THAT A RELOAD DOES NOT CURE
+// A full load puts a parity error into word 28. A second load of 26 primary words, which
+// becomes the channel's last load, puts one into word 23 and leaves word 28 as it was. The
+// read of word 23 at chip 704 is cured by its reload. Word 28 is read at chip 864, in the last
+// sample of the first dump that begins more than 16 samples after that reload, so its own
+// reload is requested after that dump, and a host load of channel 1 started just before holds
+// the reload back further. That dump must take the channel to ERROR with cause 2.
+void test_parity_uncured(Harness& h) {
+  const std::string name = "track_l1c";
+  const mls::Scenario scenario = mls::load_scenario(case_folder(name));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  constexpr unsigned kDumpChips = 96;
+  constexpr unsigned kCuredWord = 23;
+  constexpr unsigned kUncuredWord = 28;
+  constexpr unsigned kLastWords = 26;
+  constexpr uint32_t kSnapSamples = 500;
+  constexpr uint16_t kIrqStatus = 0x020;
+  constexpr uint16_t kIrqEnable = 0x024;
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = kDumpChips;
+
+  // FRONT END, RINGS AND LOOP
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(name) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  Ring meas;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  ring_program(h, meas, 0, kMeasRingBase, 8);
+  mls::LoopSettings loop = track_settings();
+  loop.lock_dumps = 1;
+  loop.update_delay = 200;
+  program_loop(h, loop);
+  h.lite_write_ok(0x030, loop.update_delay);
+  program_channel(h, 0, config);
+  h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
+  h.lite_write_ok(channel_register(0, kCommit), 1);
+  program_channel(h, 1, config);
+  h.lite_write_ok(kIrqEnable, 1u << 6 | 1u << 7 | 1u << 14);
+
+  // TWO LOADS, THE LAST ONE SHORT
+  write_image(h, kImageBase, scenario.code);
+  uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | kUncuredWord << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "full load with a parity error in word 28 completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+  constexpr uint64_t kShortImage = kImageBase + 0x20000;
+  for (unsigned j = 0; j < kLastWords + 32; j++) {
+    const unsigned from = j < kLastWords ? j : primary_words(h) + j - kLastWords;
+    h.memory.write64(kShortImage + 8 * j, h.memory.read64(kImageBase + 8 * from), 0xFF);
+  }
+  status = start_load(h, kShortImage, kLastWords, 0 | 1u << 8 | kCuredWord << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "short load with a parity error in word 23 completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+
+  // START ABOUT 500 CHIPS BEFORE THE READ OF WORD 23
+  const double chip0 = scenario.value("chip_at_sample0");
+  const double rate = scenario.value("code_rate");
+  auto chips_to = [&](double chip, uint64_t time) {
+    return std::fmod(chip - (chip0 + rate * static_cast<double>(time - gap_end)) + 4.0 * 1023.0, 1023.0);
+  };
+  const double cured_chip = 32.0 * (kCuredWord - 1);
+  const double uncured_chip = 32.0 * (kUncuredWord - 1);
+  while (chips_to(cured_chip, h.read_time() + 12 + loop.update_delay) < 450.0 ||
+         chips_to(cured_chip, h.read_time() + 12 + loop.update_delay) > 550.0) {
+    h.cycles(22 * 40);
+  }
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  const uint64_t snap_epoch = h.read_time() + 800;
+  h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(snap_epoch));
+  h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(snap_epoch >> 32));
+  h.lite_write_ok(kSnapPeriod, kSnapSamples);
+  h.lite_write_ok(kSnapCtrl, 1);
+
+  // HOST LOAD OF CHANNEL 1 AROUND THE READ OF WORD 28
+  uint64_t read_at = stamp + loop.update_delay;
+  while (chips_to(uncured_chip, read_at) > 0.25) read_at++;
+  constexpr uint64_t kOtherImage = kImageBase + 0x10000;
+  write_image(h, kOtherImage, scenario.code);
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<std::vector<uint64_t>> seen_meas;
+  auto drain = [&]() {
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+    for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
+  };
+  while (h.read_time() + 300 < read_at) {
+    h.cycles(22 * 200);
+    drain();
+  }
+  while (h.read_time() + 3 < read_at) h.cycles(22);
+  const uint64_t load_at = h.read_time();
+  const uint32_t other = start_load(h, kOtherImage, primary_words(h), 1);
+  std::printf("word %u read near %llu, host load of channel 1 from %llu to %llu\n", kUncuredWord,
+              static_cast<unsigned long long>(read_at), static_cast<unsigned long long>(load_at),
+              static_cast<unsigned long long>(h.read_time()));
+  h.expect_eq(other & 0x1Fu, 0x2u, "the host load of channel 1 completes");
+
+  // RUN
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, read_at + 2000);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 500);
+    drain();
+  }
+  h.cycles(22 * 100);
+  drain();
+  const uint64_t last_time = h.read_time();
+
+  // RELOAD OF THE SHORT LOAD AFTER THE READ OF WORD 23
+  // Successful reloads raise no event, so the report's sample is taken from the last beat of
+  // the reload's read burst. The outcome holds for any report up to 16 samples before the
+  // next dump, which the flags below confirm.
+  const uint64_t last_beat = kShortImage + 8 * (kLastWords + 32 - 1);
+  uint64_t reload_at = 0;
+  for (const auto& [address, cycle] : h.read_beats) {
+    const uint64_t time = h.time_of_edge(cycle);
+    if (address == last_beat && time > stamp && reload_at == 0) reload_at = time + 1;
+  }
+  std::string states;
+  size_t first_parity = seen_corr.size();
+  for (size_t k = 0; k < seen_corr.size(); k++) {
+    const auto& record = seen_corr[k];
+    std::printf("dump %llu state %u bad %d parity %d reload %d\n", static_cast<unsigned long long>(record[1]),
+                state_of(record), flag(record, kFlagBad), flag(record, kFlagParity), flag(record, kFlagReload));
+    states += static_cast<char>('0' + state_of(record));
+    if (flag(record, kFlagParity) && first_parity == seen_corr.size()) first_parity = k;
+  }
+  std::printf("states %s, reload of word %u reported near %llu\n", states.c_str(), kCuredWord,
+              static_cast<unsigned long long>(reload_at));
+  h.expect(reload_at != 0, "the short load is read again after the start");
+  h.expect(first_parity + 1 < seen_corr.size() && reload_at + 16 <= seen_corr[first_parity][1],
+           "the reload of word 23 is reported more than 16 samples before the next dump begins");
+
+  // MODEL WITH BOTH WORDS AND THE REPORT
+  mls::TrackModel model(h.build, kTmbocMask, loop);
+  model.add_channel(0, config, scenario.code, 0);
+  model.start(0, stamp, start);
+  model.set_snapshots(snap_epoch, kSnapSamples);
+  model.corrupt_word(0, kCuredWord);
+  model.corrupt_word(0, kUncuredWord);
+  const StreamSource source(scenario, gap_end);
+  for (uint64_t time = stamp; time <= last_time; time++) {
+    if (reload_at != 0 && time == reload_at + 1) model.reload_done(0, reload_at);
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+
+  // RECORDS AGAINST THE MODEL
+  std::printf("correlator records %zu seen, %zu expected; measurement records %zu seen, %zu expected\n",
+              seen_corr.size(), model.corr_records.size(), seen_meas.size(), model.meas_records.size());
+  compare_records(h, seen_corr, model.corr_records, "correlator record");
+  compare_records(h, seen_meas, model.meas_records, "measurement record");
+  h.expect_eq(seen_corr.size(), model.corr_records.size(), "correlator records");
+  h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 10, "measurement records written");
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventChanError});
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+
+  // ERROR ENTRY WITH CAUSE 2
+  const auto errors = events_with(seen_events, {kEventChanError});
+  h.expect_eq(errors.size(), 1, "one EV_CHAN_ERROR");
+  h.expect(!errors.empty() && (errors[0][2] & 0xFFFFFFFFu) == 2, "EV_CHAN_ERROR argument 0 is cause 2");
+  h.expect(!errors.empty() && !seen_corr.empty() && errors[0][1] == seen_corr.back()[1] &&
+               state_of(seen_corr.back()) == kStateError && flag(seen_corr.back(), kFlagParity),
+           "the last kept dump holds the parity error and enters ERROR at its own sample");
+  h.expect(states.find('2') != std::string::npos, "the channel tracks before the error");
+  h.expect(events_with(seen_events, {kEventReloadFail}).empty(), "no reload fails");
+  const uint32_t error_bits = h.lite_read_ok(kErrStatus);
+  const uint32_t irq_bits = h.lite_read_ok(kIrqStatus);
+  std::printf("ERR_STATUS 0x%x IRQ_STATUS 0x%x\n", error_bits, irq_bits);
+  h.expect_eq(error_bits & (1u << 1 | 1u << 3 | 1u << 4), 0, "ERR_STATUS holds no code read, parity or reload error");
+  h.expect_eq(irq_bits & (1u << 6 | 1u << 7 | 1u << 14), 0, "IRQ_STATUS holds no load failure, reload failure or loss");
+  h.expect(!h.irq(), "o_irq stays low");
+  h.expect_eq(model.state(0), kStateError, "the model is in ERROR");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateError, "STATE reads ERROR");
+
+  // A START IS DROPPED, A STOP LEAVES ERROR
+  const uint32_t drops = h.lite_read_ok(kCmdDrops);
+  h.lite_write_ok(channel_register(0, kChannelCmd), 2);
+  h.cycles(22 * 20);
+  h.expect_eq(h.lite_read_ok(kCmdDrops), drops + 1, "a start in ERROR is counted in CMD_DROPS");
+  h.lite_write_ok(channel_register(0, kChannelCmd), 1);
+  h.cycles(22 * 20);
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 0, "a stop takes the channel to IDLE");
 }
 
 // FRONT-END FAULT BESIDE A CODE FAULT
@@ -447,6 +643,7 @@ namespace {
 const TestRegistrar kParityMidtrackReload("parity_midtrack_reload", test_parity_midtrack_reload);
 const TestRegistrar kFeFaultPullinLimit("fe_fault_pullin_limit", test_fe_fault_pullin_limit);
 const TestRegistrar kParityFeGap("parity_fe_gap", test_parity_fe_gap);
+const TestRegistrar kParityUncured("parity_uncured", test_parity_uncured);
 }  // namespace
 
 }  // namespace tb
