@@ -201,8 +201,8 @@ L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
 burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ
 at the narrowest, the default and the widest arm spacing, a
 setting satellite ending in LOST, parity errors with good and failing
-reloads, a band gap in the integration of a parity error whose reload is
-still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
+reloads and one that its reload does not cure, a band gap in the
+integration of a parity error whose reload is still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
 (reload failed, lost lock and verification task finished among them), a
 held event ring across two jobs and a confirmation,
 code loads while channels track, each reset alone in mid-traffic, a core
@@ -339,17 +339,21 @@ but do not fail it.
   channel starts, error responses on the master port or writes to a frozen
   shadow set, and checks channel states against the specification rather
   than the tracking model. Its sweep (`make random-sweep`) has not been run.
-- An update whose dumps come closer together than `UPDATE_DELAY` is
-  replaced by the next before it applies. `parity_reload`, `reload_error`
-  and `parity_midtrack_reload` run 93-chip dumps with the default delay of
-  400 samples, so no loop update applies after their start and their checks
-  cannot see a fault in one.
-- The reference model has no ERROR entry for a persistent parity error after
-  a reload (cause 2), and no test reaches it. How long a reload stays
-  pending is not visible at the top level, so the reload flags of the dumps
-  after the one that holds the bad read come from the design's records in
-  `parity_reload`, which checks only that they follow directly and number
-  at most two.
+- The specification does not state how long a reload stays pending, and a
+  successful reload raises no event. The reload flags of the dumps after the
+  one that holds the bad read therefore come from the design's records in
+  `parity_reload`, which checks only that they follow directly and number at
+  most two. `parity_uncured` places the successful reload report that arms
+  the cause 2 check at the last beat of the reload's read burst.
+- Under the cause 2 rule, a single word that stays bad after every reload
+  never takes its channel to ERROR. The lane reads the word again within the
+  16-sample margin after each reload report and asks for another reload, and
+  the first dump past the margin holds no read and disarms the check. A
+  probe run on the design (r1k, seed 107, not kept as a test because the
+  model has no rule for the chain) gave 251 reloads in 16,000 samples, about
+  one every 6 samples while the word was in the lane's window, two dumps set
+  aside in every code period and the channel still in TRACK. `parity_uncured`
+  reaches cause 2 with a second bad word that the last load does not rewrite.
 - No test drives a sample-clock stop whose first writes are dropped on a
   full FIFO. That `fe_fast_stop` fails on the earlier stall rule was
   reasoned, not run. The harness's `frame_zero()` is one core edge after the
