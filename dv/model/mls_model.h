@@ -540,9 +540,14 @@ class TrackModel {
   // integration that holds that sample and the reload flag from the next sample on. Reload
   // flags of later dumps come from mark_dump, because the reload's end is set by the DMA.
   void corrupt_word(unsigned channel, unsigned word);
+  // A word with a parity error that the reloads never rewrite. It is read when it enters the
+  // window and again in the sample after each reload report while it stays there, and the
+  // model flags the reload from the sample after each read up to the report.
+  void stick_word(unsigned channel, unsigned word);
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
-  // A successful reload report of the channel, served in sample T. It arms the parity check.
+  // A successful reload report of the channel, served in sample T. It arms the parity check
+  // and, when the check was not armed, takes T as the reload sample.
   void reload_done(unsigned channel, uint64_t time);
   // Sample T of both bands.
   void step(const Sample& l1, const Sample& l2, uint64_t time);

@@ -23,6 +23,7 @@ constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kEventTrack = 0x13;
 constexpr unsigned kEventSync = 0x10;
+constexpr unsigned kEventParity = 0x0A;
 constexpr unsigned kEventLoadLate = 0x05;
 constexpr unsigned kArms = 6;
 constexpr unsigned kCordicSteps = 20;
@@ -125,6 +126,11 @@ struct TrackModel::Channel {
   bool band_mark = false;
   std::set<unsigned> corrupted;       // words with a parity error, not read yet
   std::optional<uint64_t> read_at;    // sample of its read, until the dump that holds it
+  std::set<unsigned> stuck;           // words with a parity error that no reload rewrites
+  std::set<unsigned> stuck_held;      // stuck words in the window, read and still bad
+  bool reload_pending = false;        // from the sample after a stuck word's read to the report
+  bool read_again = false;            // a report came, so a held stuck word is missing again
+  bool integration_reload = false;
 
   struct Update {
     uint64_t apply = 0;
@@ -293,6 +299,8 @@ void TrackModel::handover_end(unsigned target, bool loaded) {
 
 void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(channel)->corrupted.insert(word); }
 
+void TrackModel::stick_word(unsigned channel, unsigned word) { channels_.at(channel)->stuck.insert(word); }
+
 void TrackModel::reload_failed(unsigned channel, uint64_t time) {
   const Channel& c = *channels_.at(channel);
   if (c.state == kIdle || c.state == kError) return;
@@ -306,8 +314,12 @@ void TrackModel::reload_failed(unsigned channel, uint64_t time) {
 
 void TrackModel::reload_done(unsigned channel, uint64_t time) {
   Channel& c = *channels_.at(channel);
+  c.reload_pending = false;
+  c.read_again = true;
   if (c.state == kIdle || c.state == kError) return;
-  c.reload_sample = time;
+
+  // The margin runs from the first report of a fault
+  if (!c.parity_armed) c.reload_sample = time;
   c.parity_armed = true;
 }
 
@@ -411,6 +423,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.acc.fill(0);
       c.integration_bad = false;
       c.integration_saturated = false;
+      c.integration_reload = false;
       c.discontinuous = true;
     }
     if (update.set_rates) {
@@ -492,6 +505,28 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) c.read_at = time;
     }
 
+    // READS OF A STUCK WORD
+    // The sample after a read up to the report's sample holds the reload flag. After each
+    // report a stuck word still in the window is missing again and read in the next pass.
+    if (c.reload_pending) c.integration_reload = true;
+    if (!c.stuck.empty() && c.config.signal == 0 && c.applied_state != kError) {
+      const unsigned words = (c.config.code_len + 31) / 32;
+      const uint32_t word = c.phase.chip / 32;
+      for (const unsigned stuck : c.stuck) {
+        const bool in_window = stuck == word || stuck == (word + 1) % words || (stuck + 1) % words == word;
+        if (!in_window) {
+          c.stuck_held.erase(stuck);
+          continue;
+        }
+        if (c.stuck_held.count(stuck) != 0 && (c.reload_pending || !c.read_again)) continue;
+        c.stuck_held.insert(stuck);
+        if (!c.read_at) c.read_at = time;
+        c.reload_pending = true;
+        c.read_again = false;
+        break;
+      }
+    }
+
     // DUMP BOUNDARY
     if (!carried || c.config.dump_chips == 0 || c.phase.chip % c.config.dump_chips != 0) continue;
     Dump dump;
@@ -508,6 +543,8 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       dump.reload = dump.reload || *c.read_at < time;
       c.read_at.reset();
     }
+    dump.reload = dump.reload || c.integration_reload;
+    c.integration_reload = false;
     dump.bad = dump.fe_fault || dump.parity || dump.reload;
     dump.saturated = c.integration_saturated;
     dump.chip = c.phase.chip;
@@ -847,6 +884,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     event(kEventSync, synced_now->offset, synced_now->inverted);
     events.back()[3] = synced_now->shift | uint64_t{synced_now->mismatches} << 32;
   }
+  if (dump.parity) event(kEventParity, 0, 0);
   if (parity_error) event(kEventChanError, 2, 0);
 }
 
