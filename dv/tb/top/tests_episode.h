@@ -81,5 +81,8 @@ EpisodeRun run_episode_design(Harness& h, const EpisodePlan& plan, const mls::Sc
 std::vector<std::vector<uint64_t>> events_with(const std::vector<std::vector<uint64_t>>& events,
                                                std::initializer_list<unsigned> codes);
 void compare_episode(Harness& h, const EpisodeRun& run, const EpisodeModel& model, unsigned channels);
+// EV_PARITY records and ERR_STATUS bit 3 against the model's events.
+void compare_parity(Harness& h, const std::vector<std::vector<uint64_t>>& seen_events,
+                    const std::vector<mls::EventRecord>& expected);
 
 }  // namespace tb

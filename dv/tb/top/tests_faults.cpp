@@ -18,6 +18,7 @@ constexpr unsigned kStatePullIn = 1;
 constexpr unsigned kStateTrack = 2;
 constexpr unsigned kStateError = 6;
 constexpr unsigned kEventChanError = 0x16;
+constexpr unsigned kEventParity = 0x0A;
 constexpr unsigned kEventReloadFail = 0x0B;
 constexpr unsigned kFlagBad = 24;
 constexpr unsigned kFlagParity = 25;
@@ -182,9 +183,10 @@ void test_parity_midtrack_reload(Harness& h) {
   compare_records(h, seen_meas, model.meas_records, "measurement record");
   h.expect(masked.size() + 1 >= expected.size() && masked.size() >= 20, "every dump of the model has a correlator record");
   h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 15, "measurement records written");
-  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventChanError});
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  compare_parity(h, seen_events, model.events);
   h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError}).empty(), "no failed reload and no ERROR");
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
   h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
@@ -354,9 +356,10 @@ void test_parity_uncured(Harness& h) {
   compare_records(h, seen_meas, model.meas_records, "measurement record");
   h.expect_eq(seen_corr.size(), model.corr_records.size(), "correlator records");
   h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 10, "measurement records written");
-  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventChanError});
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  compare_parity(h, seen_events, model.events);
 
   // ERROR ENTRY WITH CAUSE 2
   const auto errors = events_with(seen_events, {kEventChanError});
@@ -370,7 +373,8 @@ void test_parity_uncured(Harness& h) {
   const uint32_t error_bits = h.lite_read_ok(kErrStatus);
   const uint32_t irq_bits = h.lite_read_ok(kIrqStatus);
   std::printf("ERR_STATUS 0x%x IRQ_STATUS 0x%x\n", error_bits, irq_bits);
-  h.expect_eq(error_bits & (1u << 1 | 1u << 3 | 1u << 4), 0, "ERR_STATUS holds no code read, parity or reload error");
+  h.expect_eq(error_bits & (1u << 1 | 1u << 4), 0, "ERR_STATUS holds no code read or reload error");
+  h.expect_eq((error_bits >> 3) & 1u, 1, "ERR_STATUS bit 3 is set by the EV_PARITY of the flagged dumps");
   h.expect_eq(irq_bits & (1u << 6 | 1u << 7 | 1u << 14), 0, "IRQ_STATUS holds no load failure, reload failure or loss");
   h.expect(!h.irq(), "o_irq stays low");
   h.expect_eq(model.state(0), kStateError, "the model is in ERROR");
@@ -384,6 +388,174 @@ void test_parity_uncured(Harness& h) {
   h.lite_write_ok(channel_register(0, kChannelCmd), 1);
   h.cycles(22 * 20);
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 0, "a stop takes the channel to IDLE");
+}
+
+// PARITY ERROR THAT NO RELOAD REWRITES
+// A full load puts a parity error into word 28, and a load of 26 primary words without one
+// becomes the channel's last load, so every reload leaves word 28 bad. The lane reads the word
+// when it enters the window and again after each reload report while it stays there. The
+// margin runs from the first report, so the first kept dump that begins past it holds one of
+// those reads and must take the channel to ERROR with cause 2. Dumps of 32 chips end that
+// dump well inside the word's pass through the window.
+void test_parity_stuck(Harness& h) {
+  const std::string name = "track_l1c";
+  const mls::Scenario scenario = mls::load_scenario(case_folder(name));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  constexpr unsigned kDumpChips = 32;
+  constexpr unsigned kStuckWord = 28;
+  constexpr unsigned kLastWords = 26;
+  constexpr uint32_t kSnapSamples = 500;
+  constexpr unsigned kMostReloads = 48;
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = kDumpChips;
+
+  // FRONT END, RINGS AND LOOP
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(name) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  Ring meas;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  ring_program(h, meas, 0, kMeasRingBase, 8);
+  mls::LoopSettings loop = track_settings();
+  loop.lock_dumps = 1;
+  loop.update_delay = 100;
+  program_loop(h, loop);
+  h.lite_write_ok(0x030, loop.update_delay);
+  program_channel(h, 0, config);
+  h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
+  h.lite_write_ok(channel_register(0, kCommit), 1);
+
+  // TWO LOADS, THE LAST ONE SHORT AND CLEAN
+  write_image(h, kImageBase, scenario.code);
+  uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | kStuckWord << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "full load with a parity error in word 28 completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+  constexpr uint64_t kShortImage = kImageBase + 0x20000;
+  for (unsigned j = 0; j < kLastWords + 32; j++) {
+    const unsigned from = j < kLastWords ? j : primary_words(h) + j - kLastWords;
+    h.memory.write64(kShortImage + 8 * j, h.memory.read64(kImageBase + 8 * from), 0xFF);
+  }
+  status = start_load(h, kShortImage, kLastWords, 0);
+  h.expect_eq(status & 0x1Fu, 0x2u, "short load of 26 words completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+
+  // START ABOUT 500 CHIPS BEFORE THE READ
+  const double chip0 = scenario.value("chip_at_sample0");
+  const double rate = scenario.value("code_rate");
+  auto chips_to = [&](double chip, uint64_t time) {
+    return std::fmod(chip - (chip0 + rate * static_cast<double>(time - gap_end)) + 4.0 * 1023.0, 1023.0);
+  };
+  const double read_chip = 32.0 * (kStuckWord - 1);
+  while (chips_to(read_chip, h.read_time() + 12 + loop.update_delay) < 450.0 ||
+         chips_to(read_chip, h.read_time() + 12 + loop.update_delay) > 550.0) {
+    h.cycles(22 * 40);
+  }
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  const uint64_t snap_epoch = h.read_time() + 800;
+  h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(snap_epoch));
+  h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(snap_epoch >> 32));
+  h.lite_write_ok(kSnapPeriod, kSnapSamples);
+  h.lite_write_ok(kSnapCtrl, 1);
+  uint64_t read_at = stamp + loop.update_delay;
+  while (chips_to(read_chip, read_at) > 0.25) read_at++;
+
+  // RUN
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<std::vector<uint64_t>> seen_meas;
+  auto drain = [&]() {
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+    for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
+  };
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, read_at + 3000);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 500);
+    drain();
+  }
+  h.cycles(22 * 100);
+  drain();
+  const uint64_t last_time = h.read_time();
+
+  // RELOAD REPORTS
+  // Successful reloads raise no event, so each report's sample is taken from the last beat of
+  // its read burst.
+  const uint64_t last_beat = kShortImage + 8 * (kLastWords + 32 - 1);
+  std::vector<uint64_t> reports;
+  for (const auto& [address, cycle] : h.read_beats) {
+    const uint64_t time = h.time_of_edge(cycle);
+    if (address == last_beat && time > stamp) reports.push_back(time + 1);
+  }
+  std::string states;
+  for (const auto& record : seen_corr) {
+    std::printf("dump %llu state %u bad %d parity %d reload %d\n", static_cast<unsigned long long>(record[1]),
+                state_of(record), flag(record, kFlagBad), flag(record, kFlagParity), flag(record, kFlagReload));
+    states += static_cast<char>('0' + state_of(record));
+  }
+  const auto errors = events_with(seen_events, {kEventChanError});
+  const uint64_t error_at = errors.empty() ? last_time : errors[0][1];
+  const size_t before_error = static_cast<size_t>(std::count_if(reports.begin(), reports.end(), [&](uint64_t report) { return report <= error_at; }));
+  std::printf("states %s, word %u read near %llu, %zu reloads in all, %zu up to the ERROR at %llu, first report %llu\n",
+              states.c_str(), kStuckWord, static_cast<unsigned long long>(read_at), reports.size(), before_error,
+              static_cast<unsigned long long>(error_at), static_cast<unsigned long long>(reports.empty() ? 0 : reports[0]));
+
+  // MODEL WITH THE STUCK WORD AND EVERY REPORT
+  mls::TrackModel model(h.build, kTmbocMask, loop);
+  model.add_channel(0, config, scenario.code, 0);
+  model.start(0, stamp, start);
+  model.set_snapshots(snap_epoch, kSnapSamples);
+  model.stick_word(0, kStuckWord);
+  const StreamSource source(scenario, gap_end);
+  size_t next = 0;
+  for (uint64_t time = stamp; time <= last_time; time++) {
+    for (; next < reports.size() && reports[next] + 1 == time; next++) model.reload_done(0, reports[next]);
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+
+  // RECORDS AGAINST THE MODEL
+  // Chips of the bad word read zero in the lane, so the accumulators and discriminators of a
+  // flagged dump are not compared.
+  std::vector<std::vector<uint64_t>> masked = seen_corr;
+  std::vector<mls::CorrRecord> expected = model.corr_records;
+  std::string expected_states;
+  for (const auto& record : expected) expected_states += static_cast<char>('0' + ((record[0] >> 16) & 7u));
+  for (size_t k = 0; k < masked.size() && k < expected.size(); k++) {
+    if (!flag(masked[k], kFlagParity) && !flag(masked[k], kFlagReload)) continue;
+    for (unsigned beat = 2; beat < 10; beat++) masked[k][beat] = expected[k][beat] = 0;
+  }
+  std::printf("model states %s; correlator records %zu seen, %zu expected; measurement records %zu seen, %zu expected\n",
+              expected_states.c_str(), masked.size(), expected.size(), seen_meas.size(), model.meas_records.size());
+  h.expect_eq(model.state(0), kStateError, "the model enters ERROR");
+  h.expect(states == expected_states, "the state sequence equals the model's");
+  compare_records(h, masked, expected, "correlator record");
+  h.expect_eq(masked.size(), expected.size(), "correlator records");
+  compare_records(h, seen_meas, model.meas_records, "measurement record");
+  h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 5, "measurement records written");
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  compare_parity(h, seen_events, model.events);
+
+  // ERROR ENTRY WITH CAUSE 2 AFTER A FEW RELOADS
+  h.expect_eq(errors.size(), 1, "one EV_CHAN_ERROR");
+  h.expect(!errors.empty() && (errors[0][2] & 0xFFFFFFFFu) == 2, "EV_CHAN_ERROR argument 0 is cause 2");
+  h.expect(states.find('2') != std::string::npos, "the channel tracks before the error");
+  h.expect(before_error >= 2, "the word is read again after a reload, so it is stuck");
+  h.expect(before_error <= kMostReloads, "the channel enters ERROR within a few reloads");
+  h.expect(events_with(seen_events, {kEventReloadFail}).empty(), "no reload fails");
+  h.expect_eq(h.lite_read_ok(kErrStatus) & (1u << 1 | 1u << 4), 0, "ERR_STATUS holds no code read or reload error");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateError, "STATE reads ERROR");
 }
 
 // FRONT-END FAULT BESIDE A CODE FAULT
@@ -549,9 +721,10 @@ void test_parity_fe_gap(Harness& h) {
   compare_records(h, seen_meas, model.meas_records, "measurement record");
   h.expect(masked.size() + 1 >= expected.size() && masked.size() >= 30, "every dump of the model has a correlator record");
   h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 20, "measurement records written");
-  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventChanError});
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  compare_parity(h, seen_events, model.events);
   h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError, 0x03}).empty(),
            "no failed reload, no ERROR and no loss of lock");
 
@@ -644,6 +817,7 @@ const TestRegistrar kParityMidtrackReload("parity_midtrack_reload", test_parity_
 const TestRegistrar kFeFaultPullinLimit("fe_fault_pullin_limit", test_fe_fault_pullin_limit);
 const TestRegistrar kParityFeGap("parity_fe_gap", test_parity_fe_gap);
 const TestRegistrar kParityUncured("parity_uncured", test_parity_uncured);
+const TestRegistrar kParityStuck("parity_stuck", test_parity_stuck);
 }  // namespace
 
 }  // namespace tb

@@ -513,6 +513,21 @@ std::vector<std::vector<uint64_t>> events_with(const std::vector<std::vector<uin
   return chosen;
 }
 
+void compare_parity(Harness& h, const std::vector<std::vector<uint64_t>>& seen_events,
+                    const std::vector<mls::EventRecord>& expected) {
+  constexpr unsigned kEventParity = 0x0A;
+  const auto seen = events_with(seen_events, {kEventParity});
+  std::vector<mls::EventRecord> wanted;
+  for (const auto& record : expected) {
+    if (((record[0] >> 16) & 0xFFu) == kEventParity) wanted.push_back(record);
+  }
+  const uint32_t errors = h.lite_read_ok(kErrStatus);
+  std::printf("EV_PARITY %zu seen, %zu expected; ERR_STATUS 0x%x\n", seen.size(), wanted.size(), errors);
+  compare_records(h, seen, wanted, "EV_PARITY");
+  h.expect_eq(seen.size(), wanted.size(), "EV_PARITY events");
+  h.expect_eq((errors >> 3) & 1u, wanted.empty() ? 0u : 1u, "ERR_STATUS bit 3 follows the model's EV_PARITY");
+}
+
 template <typename Record>
 std::string state_string(const std::vector<Record>& records, unsigned channel) {
   std::string states;
@@ -875,9 +890,10 @@ void run_parity(Harness& h, bool fail_reload) {
   // A failing reload ends the channel's dumps within a few dumps of the start.
   h.expect(masked.size() >= expected_count && expected_count >= (fail_reload ? 1u : 21u),
            "every dump of the model has a correlator record");
-  const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, kEventChanError});
+  const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, 0x0A, kEventChanError});
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  compare_parity(h, seen_events, model.events);
   const auto failures = events_with(seen_events, {kEventReloadFail});
 
   if (!fail_reload) {

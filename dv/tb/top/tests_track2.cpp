@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tests_common.h"
+#include "tests_episode.h"
 
 namespace tb {
 
@@ -540,10 +541,46 @@ void test_irq_reload_fail(Harness& h) {
   FrameClock clock;
   calibrate(h, clock);
   mls::TrackStart start;
-  start_channel(h, clock, scenario, gap_end, 0, start);
-  const auto failure = ring_wait_event(h, events, 0x0B, h.now() + 22 * 40000);
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<uint64_t> failure;
+  const uint64_t give_up = h.now() + 22 * 40000;
+  while (failure.empty() && h.now() < give_up) {
+    h.cycles(22 * 100);
+    for (auto& record : ring_drain(h, events)) {
+      if (event_code(record) == 0x0B && failure.empty()) failure = record;
+      seen_events.push_back(record);
+    }
+  }
+  h.expect(!failure.empty(), "EV_RELOAD_FAIL raised");
+  if (failure.empty()) return;
   h.expect_eq(failure[2] & 0xFFFFFFFFu, 1, "EV_RELOAD_FAIL argument 0 is an error response");
   h.cycles(22 * 10);
+  for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+  const uint64_t last_time = h.read_time();
+
+  // EV_PARITY AGAINST THE MODEL
+  // The dump that holds the read raises EV_PARITY only when it is kept, that is when it ends
+  // before the failed report puts the channel in ERROR.
+  uint64_t error_at = 0;
+  for (const auto& record : seen_events) {
+    if (event_code(record) == 0x16) error_at = record[1];
+  }
+  h.expect(error_at != 0, "EV_CHAN_ERROR raised");
+  mls::TrackModel model(h.build, 0x20000051u, loop);
+  model.add_channel(0, config, scenario.code, 0);
+  model.start(0, stamp, start);
+  model.corrupt_word(0, word);
+  const StreamSource source(scenario, gap_end);
+  for (uint64_t time = stamp; time <= last_time; time++) {
+    if (error_at != 0 && time == error_at + 1) model.reload_failed(0, error_at);
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+  const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x0A, 0x16});
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  compare_parity(h, seen_events, model.events);
   const uint32_t errors = h.lite_read_ok(kErrStatus);
   h.expect_eq(errors >> 4 & 1u, 1, "ERR_STATUS bit 4 reload failed");
   h.expect_eq(errors >> 1 & 1u, 1, "ERR_STATUS bit 1 code read error");
