@@ -201,7 +201,7 @@ L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
 burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ
 at the narrowest, the default and the widest arm spacing, a
 setting satellite ending in LOST, parity errors with good and failing
-reloads and one that its reload does not cure, a band gap in the
+reloads, one that its reload does not cure and a stuck word that no reload rewrites, each with its `EV_PARITY` events, a band gap in the
 integration of a parity error whose reload is still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
 (reload failed, lost lock and verification task finished among them), a
 held event ring across two jobs and a confirmation,
@@ -345,15 +345,16 @@ but do not fail it.
   `parity_reload`, which checks only that they follow directly and number at
   most two. `parity_uncured` places the successful reload report that arms
   the cause 2 check at the last beat of the reload's read burst.
-- Under the cause 2 rule, a single word that stays bad after every reload
-  never takes its channel to ERROR. The lane reads the word again within the
-  16-sample margin after each reload report and asks for another reload, and
-  the first dump past the margin holds no read and disarms the check. A
-  probe run on the design (r1k, seed 107, not kept as a test because the
-  model has no rule for the chain) gave 251 reloads in 16,000 samples, about
-  one every 6 samples while the word was in the lane's window, two dumps set
-  aside in every code period and the channel still in TRACK. `parity_uncured`
-  reaches cause 2 with a second bad word that the last load does not rewrite.
+- A word that stays bad after every reload asks for a reload about every 6
+  samples while it is in the lane's window, because the lane reads it again
+  after each report. The cause 2 margin runs from the first report of the
+  fault, so the first kept dump past it still holds such a read and the
+  channel enters ERROR. `parity_stuck` checks this with 32-chip dumps. With
+  dumps longer than the word's pass through the window (about 96 chips) less
+  the margin, the dump past the margin can begin after the pass and then
+  disarms the check, so the channel enters ERROR only if a later dump holds
+  a read before the next report. No test runs that case. The tests take each
+  successful report's sample from the last beat of the reload's read burst.
 - No test drives a sample-clock stop whose first writes are dropped on a
   full FIFO. That `fe_fast_stop` fails on the earlier stall rule was
   reasoned, not run. The harness's `frame_zero()` is one core edge after the
@@ -398,9 +399,9 @@ but do not fail it.
   and twenty are gaps of the tests, listed in `dv/cover/exclusions.txt` with
   their reasons: the CL stage rejecting every candidate, confirmations
   refused for a bad or unsupported setting, `EV_CYCLE_SLIP`, a running job
-  aborted, `EV_PARITY` and `ERR_STATUS` bit 3 (the parity tests corrupt code
-  words, yet no `EV_PARITY` reaches the point, and whether the tests or the
-  point is at fault was not found), 2-bit sign-magnitude samples, a dump in
+  aborted, `EV_PARITY` and `ERR_STATUS` bit 3 (no source raised
+  `EV_PARITY` on that commit, and the parity tests now reach both, so their
+  lines are out of the list), 2-bit sign-magnitude samples, a dump in
   the cycle of a shadow-set write or commit (the corner case of a dump
   meeting host reprogramming is driven near the dump by `commit_on_dump`,
   but not in the dump's cycle), and ten channel-state changes (a host stop in
