@@ -184,9 +184,9 @@ void test_parity_midtrack_reload(Harness& h) {
   h.expect(masked.size() + 1 >= expected.size() && masked.size() >= 20, "every dump of the model has a correlator record");
   h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 15, "measurement records written");
   const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
+  compare_parity(h, seen_events, model.events);
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
-  compare_parity(h, seen_events, model.events);
   h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError}).empty(), "no failed reload and no ERROR");
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
   h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
@@ -357,9 +357,9 @@ void test_parity_uncured(Harness& h) {
   h.expect_eq(seen_corr.size(), model.corr_records.size(), "correlator records");
   h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 10, "measurement records written");
   const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
+  compare_parity(h, seen_events, model.events);
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
-  compare_parity(h, seen_events, model.events);
 
   // ERROR ENTRY WITH CAUSE 2
   const auto errors = events_with(seen_events, {kEventChanError});
@@ -395,20 +395,20 @@ void test_parity_uncured(Harness& h) {
 // becomes the channel's last load, so every reload leaves word 28 bad. The lane reads the word
 // when it enters the window and again after each reload report while it stays there. The
 // margin runs from the first report, so the first kept dump that begins past it holds one of
-// those reads and must take the channel to ERROR with cause 2. Dumps of 32 chips end that
-// dump well inside the word's pass through the window.
-void test_parity_stuck(Harness& h) {
+// those reads and must take the channel to ERROR with cause 2. The word is read at chip 864.
+// With 40-chip dumps the next dump begins at chip 880, past the margin. With 31-chip dumps the
+// next one begins at chip 868, inside the margin, and the one after it at chip 899. Both end
+// inside the word's pass through the window, which lasts to chip 960.
+void run_stuck(Harness& h, unsigned dump_chips, unsigned stuck_word, bool enters_error) {
   const std::string name = "track_l1c";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
   const unsigned band = scenario.config.band;
   const unsigned format = static_cast<unsigned>(scenario.value("format"));
-  constexpr unsigned kDumpChips = 32;
-  constexpr unsigned kStuckWord = 28;
   constexpr unsigned kLastWords = 26;
   constexpr uint32_t kSnapSamples = 500;
-  constexpr unsigned kMostReloads = 48;
+  constexpr unsigned kMostReloads = 50;  // one pass through the window takes about 64
   mls::ChannelConfig config = scenario.config;
-  config.dump_chips = kDumpChips;
+  config.dump_chips = dump_chips;
 
   // FRONT END, RINGS AND LOOP
   const uint64_t lead_in = 300 + h.random() % 64;
@@ -429,13 +429,13 @@ void test_parity_stuck(Harness& h) {
   program_loop(h, loop);
   h.lite_write_ok(0x030, loop.update_delay);
   program_channel(h, 0, config);
-  h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
+  h.lite_write_ok(channel_register(0, 0x08), dump_chips);
   h.lite_write_ok(channel_register(0, kCommit), 1);
 
   // TWO LOADS, THE LAST ONE SHORT AND CLEAN
   write_image(h, kImageBase, scenario.code);
-  uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | kStuckWord << 16);
-  h.expect_eq(status & 0x1Fu, 0x2u, "full load with a parity error in word 28 completes");
+  uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | stuck_word << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "full load with a parity error in the stuck word completes");
   ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
   constexpr uint64_t kShortImage = kImageBase + 0x20000;
   for (unsigned j = 0; j < kLastWords + 32; j++) {
@@ -452,7 +452,7 @@ void test_parity_stuck(Harness& h) {
   auto chips_to = [&](double chip, uint64_t time) {
     return std::fmod(chip - (chip0 + rate * static_cast<double>(time - gap_end)) + 4.0 * 1023.0, 1023.0);
   };
-  const double read_chip = 32.0 * (kStuckWord - 1);
+  const double read_chip = 32.0 * (stuck_word - 1);
   while (chips_to(read_chip, h.read_time() + 12 + loop.update_delay) < 450.0 ||
          chips_to(read_chip, h.read_time() + 12 + loop.update_delay) > 550.0) {
     h.cycles(22 * 40);
@@ -478,7 +478,7 @@ void test_parity_stuck(Harness& h) {
     for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
     for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
   };
-  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, read_at + 3000);
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, read_at + (enters_error ? 3000 : 9000));
   while (h.read_time() < end_time) {
     h.cycles(22 * 500);
     drain();
@@ -505,8 +505,8 @@ void test_parity_stuck(Harness& h) {
   const auto errors = events_with(seen_events, {kEventChanError});
   const uint64_t error_at = errors.empty() ? last_time : errors[0][1];
   const size_t before_error = static_cast<size_t>(std::count_if(reports.begin(), reports.end(), [&](uint64_t report) { return report <= error_at; }));
-  std::printf("states %s, word %u read near %llu, %zu reloads in all, %zu up to the ERROR at %llu, first report %llu\n",
-              states.c_str(), kStuckWord, static_cast<unsigned long long>(read_at), reports.size(), before_error,
+  std::printf("%u-chip dumps, states %s, word %u read near %llu, %zu reloads in all, %zu up to the ERROR at %llu, first report %llu\n",
+              dump_chips, states.c_str(), stuck_word, static_cast<unsigned long long>(read_at), reports.size(), before_error,
               static_cast<unsigned long long>(error_at), static_cast<unsigned long long>(reports.empty() ? 0 : reports[0]));
 
   // MODEL WITH THE STUCK WORD AND EVERY REPORT
@@ -514,7 +514,7 @@ void test_parity_stuck(Harness& h) {
   model.add_channel(0, config, scenario.code, 0);
   model.start(0, stamp, start);
   model.set_snapshots(snap_epoch, kSnapSamples);
-  model.stick_word(0, kStuckWord);
+  model.stick_word(0, stuck_word);
   const StreamSource source(scenario, gap_end);
   size_t next = 0;
   for (uint64_t time = stamp; time <= last_time; time++) {
@@ -536,16 +536,24 @@ void test_parity_stuck(Harness& h) {
   }
   std::printf("model states %s; correlator records %zu seen, %zu expected; measurement records %zu seen, %zu expected\n",
               expected_states.c_str(), masked.size(), expected.size(), seen_meas.size(), model.meas_records.size());
-  h.expect_eq(model.state(0), kStateError, "the model enters ERROR");
+  h.expect_eq(model.state(0), enters_error ? kStateError : kStateTrack, enters_error ? "the model enters ERROR" : "the model stays in TRACK");
   h.expect(states == expected_states, "the state sequence equals the model's");
   compare_records(h, masked, expected, "correlator record");
   h.expect_eq(masked.size(), expected.size(), "correlator records");
   compare_records(h, seen_meas, model.meas_records, "measurement record");
   h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 5, "measurement records written");
   const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
+  compare_parity(h, seen_events, model.events);
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
-  compare_parity(h, seen_events, model.events);
+  h.expect(events_with(seen_events, {kEventReloadFail}).empty(), "no reload fails");
+  h.expect_eq(h.lite_read_ok(kErrStatus) & (1u << 1 | 1u << 4), 0, "ERR_STATUS holds no code read or reload error");
+  if (!enters_error) {
+    h.expect(errors.empty(), "no EV_CHAN_ERROR");
+    h.expect(reports.size() >= 20, "the word is read again after each reload");
+    h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
+    return;
+  }
 
   // ERROR ENTRY WITH CAUSE 2 AFTER A FEW RELOADS
   h.expect_eq(errors.size(), 1, "one EV_CHAN_ERROR");
@@ -553,10 +561,21 @@ void test_parity_stuck(Harness& h) {
   h.expect(states.find('2') != std::string::npos, "the channel tracks before the error");
   h.expect(before_error >= 2, "the word is read again after a reload, so it is stuck");
   h.expect(before_error <= kMostReloads, "the channel enters ERROR within a few reloads");
-  h.expect(events_with(seen_events, {kEventReloadFail}).empty(), "no reload fails");
-  h.expect_eq(h.lite_read_ok(kErrStatus) & (1u << 1 | 1u << 4), 0, "ERR_STATUS holds no code read or reload error");
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateError, "STATE reads ERROR");
 }
+
+void test_parity_stuck(Harness& h) {
+  const bool inside_margin = (h.random() & 1u) != 0;
+  run_stuck(h, inside_margin ? 31 : 40, 28, true);
+}
+
+// STUCK WORD WHOSE PASS ENDS WITH A DUMP
+// With 93-chip dumps a dump ends at chip 930, two chips after the read of word 30 at chip 928,
+// so the next dump begins inside the first report's margin. That dump ends at the end of the
+// code period, where the word leaves the window, and the dump after it holds no read and
+// disarms the check. The pass repeats in every period, so the channel stays in TRACK while the
+// lane asks for a reload about every 6 samples of each pass.
+void test_parity_stuck_aligned(Harness& h) { run_stuck(h, 93, 30, false); }
 
 // FRONT-END FAULT BESIDE A CODE FAULT
 // The scenario's gap starts five samples after the lane reads word 13, which is loaded with a
@@ -722,9 +741,9 @@ void test_parity_fe_gap(Harness& h) {
   h.expect(masked.size() + 1 >= expected.size() && masked.size() >= 30, "every dump of the model has a correlator record");
   h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 20, "measurement records written");
   const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
+  compare_parity(h, seen_events, model.events);
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
-  compare_parity(h, seen_events, model.events);
   h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError, 0x03}).empty(),
            "no failed reload, no ERROR and no loss of lock");
 
@@ -818,6 +837,7 @@ const TestRegistrar kFeFaultPullinLimit("fe_fault_pullin_limit", test_fe_fault_p
 const TestRegistrar kParityFeGap("parity_fe_gap", test_parity_fe_gap);
 const TestRegistrar kParityUncured("parity_uncured", test_parity_uncured);
 const TestRegistrar kParityStuck("parity_stuck", test_parity_stuck);
+const TestRegistrar kParityStuckAligned("parity_stuck_aligned", test_parity_stuck_aligned);
 }  // namespace
 
 }  // namespace tb

@@ -523,9 +523,9 @@ void compare_parity(Harness& h, const std::vector<std::vector<uint64_t>>& seen_e
   }
   const uint32_t errors = h.lite_read_ok(kErrStatus);
   std::printf("EV_PARITY %zu seen, %zu expected; ERR_STATUS 0x%x\n", seen.size(), wanted.size(), errors);
+  h.expect_eq((errors >> 3) & 1u, wanted.empty() ? 0u : 1u, "ERR_STATUS bit 3 follows the model's EV_PARITY");
   compare_records(h, seen, wanted, "EV_PARITY");
   h.expect_eq(seen.size(), wanted.size(), "EV_PARITY events");
-  h.expect_eq((errors >> 3) & 1u, wanted.empty() ? 0u : 1u, "ERR_STATUS bit 3 follows the model's EV_PARITY");
 }
 
 template <typename Record>
@@ -891,9 +891,9 @@ void run_parity(Harness& h, bool fail_reload) {
   h.expect(masked.size() >= expected_count && expected_count >= (fail_reload ? 1u : 21u),
            "every dump of the model has a correlator record");
   const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, 0x0A, kEventChanError});
+  compare_parity(h, seen_events, model.events);
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
-  compare_parity(h, seen_events, model.events);
   const auto failures = events_with(seen_events, {kEventReloadFail});
 
   if (!fail_reload) {

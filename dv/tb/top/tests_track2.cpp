@@ -555,7 +555,8 @@ void test_irq_reload_fail(Harness& h) {
   h.expect(!failure.empty(), "EV_RELOAD_FAIL raised");
   if (failure.empty()) return;
   h.expect_eq(failure[2] & 0xFFFFFFFFu, 1, "EV_RELOAD_FAIL argument 0 is an error response");
-  h.cycles(22 * 10);
+  // Two dump intervals more, so that the dump which holds the read has ended
+  h.cycles(22 * 2 * 4 * config.dump_chips);
   for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
   const uint64_t last_time = h.read_time();
 
@@ -578,9 +579,9 @@ void test_irq_reload_fail(Harness& h) {
     model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
   }
   const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x0A, 0x16});
+  compare_parity(h, seen_events, model.events);
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
-  compare_parity(h, seen_events, model.events);
   const uint32_t errors = h.lite_read_ok(kErrStatus);
   h.expect_eq(errors >> 4 & 1u, 1, "ERR_STATUS bit 4 reload failed");
   h.expect_eq(errors >> 1 & 1u, 1, "ERR_STATUS bit 1 code read error");
