@@ -88,6 +88,13 @@ specification says otherwise.
     a lane-1 slot-0 dump that reaches its FIFO head before the lane-0 dumps
     of the same sample that sit in higher slots. Which of the two the
     specification means decides the order of correlator records.
+42. **Read of a stuck word after a reload report.** The lane reads a held
+    word with a parity error again "after `i_reload_done`", in the slot's
+    next pass. A slot whose pass of the report's sample `T` comes after the
+    report's cycle could read it in sample `T`. The model reads it in sample
+    `T + 1`, so sample `T` carries the reload flag and the read only the
+    parity flag. The tests take `T` from the last read beat of each reload,
+    which leaves the same one-sample doubt.
 
 ## Recovery
 
