@@ -349,12 +349,16 @@ but do not fail it.
   samples while it is in the lane's window, because the lane reads it again
   after each report. The cause 2 margin runs from the first report of the
   fault, so the first kept dump past it still holds such a read and the
-  channel enters ERROR. `parity_stuck` checks this with 32-chip dumps. With
-  dumps longer than the word's pass through the window (about 96 chips) less
-  the margin, the dump past the margin can begin after the pass and then
-  disarms the check, so the channel enters ERROR only if a later dump holds
-  a read before the next report. No test runs that case. The tests take each
-  successful report's sample from the last beat of the reload's read burst.
+  channel enters ERROR. `parity_stuck` checks this with 31-chip and 40-chip
+  dumps. This holds only when the first dump past the margin begins before
+  the word leaves the window (about 96 chips after its first read). When it
+  begins later, it holds no read and disarms the check. With 93-chip dumps
+  and word 30 stuck, the dump after the read's dump begins inside the margin
+  and ends where the word leaves the window, and as 93 divides 1,023 every
+  code period repeats this. `parity_stuck_aligned` shows the channel staying
+  in TRACK there with 186 reloads in 9,000 samples, as the model does. The
+  tests take each successful report's sample from the last beat of the
+  reload's read burst.
 - No test drives a sample-clock stop whose first writes are dropped on a
   full FIFO. That `fe_fast_stop` fails on the earlier stall rule was
   reasoned, not run. The harness's `frame_zero()` is one core edge after the
