@@ -355,8 +355,9 @@ but do not fail it.
   begins later, it holds no read and disarms the check. With 93-chip dumps
   and word 30 stuck, the dump after the read's dump begins inside the margin
   and ends where the word leaves the window, and as 93 divides 1,023 every
-  code period repeats this. `parity_stuck_aligned` shows the channel staying
-  in TRACK there with 186 reloads in 9,000 samples, as the model does. The
+  code period repeats this. `parity_stuck_aligned` (seed 111 in `make
+  test`) shows the channel staying in TRACK there with 186 reloads in 9,000
+  samples, as the model does. The
   tests take each successful report's sample from the last beat of the
   reload's read burst.
 - No test drives a sample-clock stop whose first writes are dropped on a
