@@ -771,9 +771,12 @@ served is ignored. A successful report arms the parity check and, when the
 check was not armed, stores ``T`` as the channel's reload sample. A report
 while the check is armed keeps the earlier sample, so the margin runs from
 the first reload of a fault. A word that the reloads do not cure is read
-again within the margin of each report and asks for the next reload, and it
-still meets the check in the first kept dump past the first report's
-margin.
+again within the margin of each report and asks for the next reload while
+it stays in the lane's window. It meets the check when the first kept dump
+past the first report's margin begins while the word is still in the
+window. A dump that begins after the word has left the window holds no read
+of it and disarms the check, and the reloads start again at the word's next
+read.
 The check compares the integration start of each kept dump, as defined under
 Dump order, with the reload sample, as ``wrap32(start - T) > 16``. The margin
 covers the first passes after a reload, in which the lane fetches the bad

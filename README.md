@@ -201,8 +201,8 @@ L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
 burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ
 at the narrowest, the default and the widest arm spacing, a
 setting satellite ending in LOST, parity errors with good and failing
-reloads, a band gap in the integration of a parity error whose reload is
-still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
+reloads, one that its reload does not cure and a stuck word that no reload rewrites, each with its `EV_PARITY` events, a band gap in the
+integration of a parity error whose reload is still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
 (reload failed, lost lock and verification task finished among them), a
 held event ring across two jobs and a confirmation,
 confirmations that end without a dwell on a bad setting or an unsupported
@@ -329,18 +329,27 @@ but do not fail it.
   channel starts, error responses on the master port or writes to a frozen
   shadow set, and checks channel states against the specification rather
   than the tracking model. Its sweep (`make random-sweep`) has not been run.
-- An update whose dumps come closer together than `UPDATE_DELAY` is
-  replaced by the next before it applies. `parity_reload`, `reload_error`
-  and `parity_midtrack_reload` run 93-chip dumps with the default delay of
-  400 samples, so no loop update applies after their start and their checks
-  cannot see a fault in one.
-- The reference model has the ERROR entry of cause 2 (a parity flag more
-  than 16 samples after a successful reload report), checked by its
-  self-test, and no top-level test reaches it. How long a reload stays
-  pending is not visible at the top level, so the reload flags of the dumps
-  after the one that holds the bad read come from the design's records in
-  `parity_reload`, which checks only that they follow directly and number
-  at most two.
+- The specification does not state how long a reload stays pending, and a
+  successful reload raises no event. The reload flags of the dumps after the
+  one that holds the bad read therefore come from the design's records in
+  `parity_reload`, which checks only that they follow directly and number at
+  most two. `parity_uncured` places the successful reload report that arms
+  the cause 2 check at the last beat of the reload's read burst.
+- A word that stays bad after every reload asks for a reload about every 6
+  samples while it is in the lane's window, because the lane reads it again
+  after each report. The cause 2 margin runs from the first report of the
+  fault, so the first kept dump past it still holds such a read and the
+  channel enters ERROR. `parity_stuck` checks this with 31-chip and 40-chip
+  dumps. This holds only when the first dump past the margin begins before
+  the word leaves the window (about 96 chips after its first read). When it
+  begins later, it holds no read and disarms the check. With 93-chip dumps
+  and word 30 stuck, the dump after the read's dump begins inside the margin
+  and ends where the word leaves the window, and as 93 divides 1,023 every
+  code period repeats this. `parity_stuck_aligned` (seed 111 in `make
+  test`) shows the channel staying in TRACK there with 186 reloads in 9,000
+  samples, as the model does. The
+  tests take each successful report's sample from the last beat of the
+  reload's read burst.
 - No test drives a sample-clock stop whose first writes are dropped on a
   full FIFO. That `fe_fast_stop` fails on the earlier stall rule was
   reasoned, not run. The harness's `frame_zero()` is one core edge after the
