@@ -150,6 +150,7 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
   bool discarding = false;
   unsigned quiet = 0;
   unsigned pending = 0;
+  bool stop_slipped = false;  // the stop being counted has raised its slip
   const uint64_t first_cycle = writes.empty() ? frame_zero : std::min(writes.front().half / 2, frame_zero);
   const uint64_t last_cycle = frame_zero + 22 * last_time;
 
@@ -171,8 +172,12 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     // Read side view of the write pointer and the drops
     bool moved = false;
     if (visible < entries.size() && entries[visible].seen <= cycle) {
-      if (primed && pending != 0) entries[visible].missing = pending;
+      if (primed && pending != 0) {
+        entries[visible].missing = pending;
+        entries[visible].slipped = stop_slipped;
+      }
       pending = 0;
+      stop_slipped = false;
       visible++;
       moved = true;
     }
@@ -181,7 +186,8 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     overflow = overflow || dropped;
     const uint64_t fill = visible - reads.size();
 
-    // Stall watch
+    // Stall watch. A tick in this cycle sees the count before the watch adds to it.
+    const unsigned counted = pending;
     if (armed) {
       if (moved || (dropped && drops_active)) {
         quiet = 0;
@@ -208,6 +214,10 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
       if (primed && overflow) {
         run.slips.push_back(SlipRecord{time, 1});
         discarding = true;
+      } else if (primed && fill == 0 && armed && counted != 0) {
+        if (!stop_slipped) run.slips.push_back(SlipRecord{time, 0});
+        stop_slipped = true;
+        pending--;
       } else if (primed && fill == 0) {
         run.slips.push_back(SlipRecord{time, 0});
         primed_next = false;
@@ -229,7 +239,9 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     if (!armed) {
       quiet = 0;
       pending = 0;
+      stop_slipped = false;
     }
+    run.most_missing = std::max(run.most_missing, pending);
     primed = primed_next;
   }
   run.entries_read = reads.size();

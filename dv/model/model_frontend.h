@@ -113,6 +113,7 @@ struct FifoRun {
   uint64_t discarded = 0;
   uint64_t entries_read = 0;  // popped and discarded
   uint64_t first_pop = 0;     // T of the first delivered entry
+  unsigned most_missing = 0;  // largest count of missing samples that the stall watch held
   std::vector<uint8_t> fill;  // read side's fill at each tick, before its pop
   std::vector<uint64_t> reads;  // core edges of pops and discards
 };

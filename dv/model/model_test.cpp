@@ -23,40 +23,80 @@ void check(bool condition, const char* what) {
 }
 
 // FIFO AND TIME BASE
-// A band written every 22 cycles, or every fast_period cycles over fast samples before a stop of
-// stop samples at stream sample 1,000.
-FifoRun fifo_case(unsigned fast, unsigned fast_period, unsigned stop, bool drops_active = true) {
+// A band written every 22 cycles, or every change_period cycles over change samples before a stop
+// of stop samples at stream sample 1,000. The first write is offset cycles into its frame.
+FifoRun fifo_case(unsigned change, unsigned change_period, unsigned stop, bool drops_active = true,
+                  unsigned offset = 0) {
   std::vector<FifoWrite> writes;
-  uint64_t half = 2 * 1200 + 1;
+  uint64_t half = 2 * (1200 + offset) + 1;
   for (int64_t index = -50; index < 2950; index++) {
-    const unsigned period = index >= 500 && index < 500 + static_cast<int64_t>(fast) ? fast_period : 22;
+    const unsigned period = index >= 500 && index < 500 + static_cast<int64_t>(change) ? change_period : 22;
     if (index < 1000 || index >= 1000 + static_cast<int64_t>(stop)) writes.push_back(FifoWrite{half, index});
     half += 2 * period;
   }
   return fifo_run(writes, 1000, 2800, drops_active);
 }
 
+// Every T from 50 before the stop to 100 after it delivers stream sample T - shift, or T - shift
+// - late after the stop, and a bad sample from the stop's first T for missing samples.
+bool delivers(const FifoRun& run, int64_t shift, uint64_t first, unsigned missing, unsigned late) {
+  bool same = true;
+  for (uint64_t time = first - 50; time < first + 100; time++) {
+    const bool bad = time >= first && time < first + missing;
+    const int64_t expected = bad ? -1 : static_cast<int64_t>(time) - shift - (time >= first ? late : 0);
+    same = same && run.delivered[time] == expected;
+  }
+  return same;
+}
+
 void test_fifo() {
   const FifoRun steady = fifo_case(0, 22, 0);
   check(steady.slips.empty() && steady.fill[1200] == 8, "steady band: no slip, fill 8");
   const int64_t shift = static_cast<int64_t>(steady.first_pop) - steady.delivered[steady.first_pop];
+  const uint64_t first = static_cast<uint64_t>(1000 + shift);
+
+  // A stop of any length, even one that empties a FIFO of 12, leaves every later sample at its T.
   for (unsigned fast : {0u, 44u}) {
-    for (unsigned stop : {1u, 8u, 11u, 20u}) {
+    for (unsigned stop : {1u, 8u, 11u, 12u, 13u, 20u, 40u}) {
       const FifoRun run = fifo_case(fast, 20, stop);
-      const uint64_t first = static_cast<uint64_t>(1000 + shift);
-      bool holes = true;
-      // A stop that empties a FIFO of 12 re-primes it 8 deep, so the band comes back 4 samples early.
-      const unsigned early = fast != 0 && stop > 12 ? 4 : 0;
-      for (uint64_t time = first - 50; time < first + 100; time++) {
-        const bool missing = time >= first && time < first + stop - early;
-        const int64_t expected = missing ? -1 : static_cast<int64_t>(time) - shift + (time >= first ? early : 0);
-        holes = holes && run.delivered[time] == expected;
-      }
       check(run.slips.size() == 1 && run.slips[0].time == first && run.slips[0].kind == 0, "one slip per stop");
-      check(holes, "a bad sample at every missing T, later samples at their T");
+      check(delivers(run, shift, first, stop, 0), "a bad sample at every missing T, later samples at their T");
+      check(run.fill[first + stop + 20] == run.fill[first - 20], "the fill comes back to its value before the stop");
+      check(run.most_missing <= 17, "the watch holds at most 17 missing samples");
       if (fast != 0) check(run.fill[first - 20] == 12, "fast stretch fills the FIFO to 12");
     }
   }
+
+  // A stop that begins with 14 entries, the most that a clock of 20 cycles gives without a drop.
+  const FifoRun deep = fifo_case(66, 20, 40);
+  check(deep.fill[first - 20] == 14 && deep.dropped == 0, "fast stretch fills the FIFO to 14");
+  check(deep.slips.size() == 1 && delivers(deep, shift, first, 40, 0), "a stop after a fill of 14 keeps later samples at their T");
+  check(deep.most_missing <= 17, "the watch holds at most 17 missing samples");
+
+  // A slow stretch of 77 samples at 24 cycles leaves one or two entries after each move. The
+  // entries that were in the FIFO are popped from the first tick after the last move on, and the
+  // empty tick after them is an underflow when it comes at or before the 34th cycle after that
+  // move, before the watch counts. The band then primes 8 deep, one more when its ticks fall on
+  // its moves.
+  unsigned underflows = 0;
+  for (unsigned offset = 0; offset < 22; offset++) {
+    const FifoRun run = fifo_case(77, 24, 20, true, offset);
+    const int64_t aligned = static_cast<int64_t>(run.first_pop) - run.delivered[run.first_pop];
+    const uint64_t stopped = static_cast<uint64_t>(1000 + aligned);
+    const unsigned entries = run.fill[stopped - 20];
+    const uint64_t last_move = 1200 + offset + 22 * 1049 + 2 * 77 + 2;
+    const uint64_t tick = last_move + (21 - (last_move - 1000) % 22);
+    const bool underflow = tick + 22 * entries <= last_move + 34;
+    underflows += underflow;
+    const unsigned late = underflow ? 8 - entries + (tick == last_move ? 1 : 0) : 0;
+    check(entries >= 1 && entries <= 2, "slow stretch leaves one or two entries");
+    check(run.slips.size() == 1 && run.slips[0].time == stopped && run.slips[0].kind == 0, "one slip per slow stop");
+    check(delivers(run, aligned, stopped, 20 + late, late),
+          underflow ? "an early empty tick is an underflow and the band primes 8 deep"
+                    : "a counted stop after a slow stretch leaves later samples at their T");
+  }
+  check(underflows != 0 && underflows != 22, "some phases of a fill of one underflow and some do not");
+
   for (unsigned period : {20u, 21u}) {
     const FifoRun counted = fifo_case(2000, period, 0);
     const FifoRun blind = fifo_case(2000, period, 0, false);
