@@ -425,7 +425,9 @@ void test_fe_reset_alone(Harness& h) {
   h.expect(!((startup_fault[0] | startup_fault[1]) >> 2 & 1u), "no band reads as down after enable and priming");
 }
 
-// A stopped sample clock empties the FIFO, so the tick of the first missing sample underflows.
+// A stop of 20 sample clocks outlasts the 8 entries in the FIFO. The band stays primed and fills
+// the stop with bad samples from the stall watch's count, with one slip at the tick of the first
+// missing sample.
 void test_fe_stopped_clock(Harness& h) {
   const std::string folder = case_folder("fe_stopped_clock");
   const mls::Scenario scenario = mls::load_scenario(folder);
@@ -445,9 +447,20 @@ void test_fe_stopped_clock(Harness& h) {
   h.lite_write_ok(fe_register(band, 0x18), 0x7);
   h.expect_eq(h.lite_read_ok(fe_register(band, 0x0C)), 0, "no slip before the stop");
 
+  // An underflow would clear the primed bit until the band had 8 entries again.
+  h.cycles(22 * (gap_end + first_stopped - 4 - h.read_time()));
+  unsigned reads = 0;
+  while (h.read_time() < gap_end + first_stopped + 40) {
+    h.expect_eq(h.lite_read_ok(kStatus) >> band & 1u, 1, "band primed through the stop");
+    reads++;
+  }
+  std::printf("STATUS read %u times from T %llu to %llu\n", reads,
+              static_cast<unsigned long long>(gap_end + first_stopped - 4),
+              static_cast<unsigned long long>(gap_end + first_stopped + 40));
+
   const auto record = ring_wait_event(h, events, 0x0E, h.now() + 22 * (first_stopped + 400));
   h.expect_eq(record[2] & 0xFFFFFFFFu, band, "EV_FE_SLIP argument 0 is the band");
-  h.expect_eq(record[2] >> 32, 0, "EV_FE_SLIP argument 1 is underflow");
+  h.expect_eq(record[2] >> 32, 0, "EV_FE_SLIP argument 1 is 0, a stall");
   h.expect_eq(h.lite_read_ok(fe_register(band, 0x0C)), 1, "SLIPS counts one slip");
   h.expect((h.lite_read_ok(fe_register(band, 0x18)) >> 1) & 1u, "FAULT slip flag");
   h.expect((h.lite_read_ok(0x028) >> 6) & 1u, "ERR_STATUS front-end slip");

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -104,14 +105,23 @@ BandModel band_model(Harness& h, unsigned band, uint64_t gap_end, uint64_t last_
   return model;
 }
 
+// Stream sample T - shift is delivered at T from the segment's first T on.
+uint64_t shift_at(const mls::Delivery& delivery, uint64_t time) {
+  uint64_t shift = delivery.segments.front().shift;
+  for (const auto& segment : delivery.segments) {
+    if (segment.from <= time) shift = segment.shift;
+  }
+  return shift;
+}
+
 // The rule-level model must give the outcome that the specification states for stops of whole
-// sample periods: a bad sample at every missing T and every other sample at its own T.
+// sample periods: a bad sample at every missing T and every other sample at the T of its segment.
 void check_model_outcome(Harness& h, const BandModel& model, const mls::Delivery& stated, uint64_t from,
                          uint64_t to) {
   for (uint64_t time = from; time < to; time++) {
     bool hole = false;
     for (const auto& [first, end] : stated.holes) hole = hole || (time >= first && time < end);
-    const int64_t expected = hole ? -1 : static_cast<int64_t>(time - stated.segments.front().shift);
+    const int64_t expected = hole ? -1 : static_cast<int64_t>(time - shift_at(stated, time));
     h.expect_eq(static_cast<uint64_t>(model.at(time)), static_cast<uint64_t>(expected),
                 "model delivery at T " + std::to_string(time) + " equal to the stated outcome");
   }
@@ -390,13 +400,16 @@ void run_overrun(Harness& h, unsigned period) {
 void test_fe_overrun_21(Harness& h) { run_overrun(h, 21); }
 void test_fe_overrun_20(Harness& h) { run_overrun(h, 20); }
 
-// FAST CLOCK BEFORE EACH STOP
-// Once every channel tracks and has measured, the band runs at 20 core cycles a sample until the
-// model's FIFO holds 10 to 14 entries, then at 22 again, and stops. The stops of 1, 8 and 20
-// sample clocks thus begin above the priming level. The stop of 20 empties the FIFO and the band
-// comes back 8 deep, so its fill is first brought to 10 (at 24 cycles a sample when it stands
-// higher) and the stream moves by half a chip. A fill of 15 would overflow. The stream that the
-// tracking model sees is the model's own FIFO run from the edges that the harness drove.
+// FILL BEFORE EACH STOP
+// Once every channel tracks and has measured, the band's clock runs fast or slow until the
+// model's FIFO holds the stop's target fill, then at 22 again, and the band stops. A stop longer
+// than the fill is filled from the stall watch's count, so the later samples keep their true T
+// and the fill comes back. After a fill of one the empty tick can come before the watch counts,
+// and that tick is an underflow: the band primes again and the later samples come 8 entries
+// deep. The stream that the tracking model sees is the model's own FIFO run from the edges that
+// the harness drove. The outcome stated for each stop is derived here from those edges, and
+// every valid measurement's code phase is checked against the scenario's signal at the stream
+// sample that the outcome delivers.
 bool ready_to_stop(const TrackRun& seen, unsigned channels, uint64_t since, uint64_t before) {
   std::vector<unsigned> state(channels, 0);
   std::vector<bool> measured(channels, false);
@@ -413,10 +426,60 @@ bool ready_to_stop(const TrackRun& seen, unsigned channels, uint64_t since, uint
   return true;
 }
 
-void test_fe_fast_stop(Harness& h) {
-  const std::array<uint64_t, 3> lengths = {1, 8, 20};
-  constexpr unsigned kFastPeriod = 20;
-  constexpr unsigned kSlowPeriod = 24;
+constexpr unsigned kFastPeriod = 20;
+constexpr unsigned kSlowPeriod = 24;
+constexpr double kCodeTolerance = 0.2;  // chips, under one sample of code
+
+struct FillStop {
+  uint64_t length = 0;
+  unsigned fill_low = 10;  // target fill, drawn from fill_low to fill_high
+  unsigned fill_high = 14;
+  std::vector<unsigned> gaps;  // for a fill of one, the cycles from the last move to the next tick, drawn
+};
+
+struct StopOutcome {
+  uint64_t move = 0;  // core cycle in which the last write before the stop is seen
+  uint64_t tick = 0;  // cycle of the first tick at or after it
+  unsigned fill = 0;  // fill at that tick, the entries after the last move
+  bool underflow = false;
+  uint64_t late = 0;  // samples by which the stream after the stop comes later
+};
+
+// Core cycle in which the read side first sees the write of the given stream sample.
+uint64_t move_of(Harness& h, unsigned band, int64_t index) {
+  const int64_t lead_in = static_cast<int64_t>(h.fe[band].lead_in());
+  for (const FeEdge& edge : h.fe_edges(band)) {
+    if (static_cast<int64_t>(edge.offered) - lead_in == index) return edge.half / 2 + 2;
+  }
+  throw Failure("no edge recorded for stream sample " + std::to_string(index));
+}
+
+uint64_t tick_after(Harness& h, uint64_t cycle) { return cycle + 21 - (cycle - frame_start(h)) % 22; }
+
+// The watch counts the first missing sample in cycle move + 34 and a tick can take it from the
+// next cycle on. The entries after the last move are popped from its first tick on, so the tick
+// of the first missing sample comes 22 cycles per entry later. When that is too early it
+// underflows, and the band primes again from the first sample after the stop. The first pop
+// then comes at the tick after the eighth entry is seen, one tick more when ticks fall on moves.
+StopOutcome outcome_of(Harness& h, unsigned band, const BandModel& model, const mls::Stop& stop) {
+  StopOutcome outcome;
+  outcome.move = move_of(h, band, static_cast<int64_t>(stop.first) - 1);
+  outcome.tick = tick_after(h, outcome.move);
+  outcome.fill = model.run.fill.at((outcome.tick - frame_start(h)) / 22 + 1);
+  outcome.underflow = outcome.tick + 22 * outcome.fill <= outcome.move + 34;
+  if (outcome.underflow) outcome.late = 8 - outcome.fill + (outcome.tick == outcome.move ? 1 : 0);
+  return outcome;
+}
+
+// Code phase of a measurement less that of the signal at the stream sample delivered at its T.
+double code_error(const mls::Scenario& scenario, const std::vector<uint64_t>& record, uint64_t shift) {
+  const double elapsed = static_cast<double>(record[1]) - static_cast<double>(shift);
+  const double truth = scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed;
+  const double seen = static_cast<double>((record[2] >> 16) & 0x7FFFu) + static_cast<double>(record[2] & 0xFFFFu) / 65536.0;
+  return std::remainder(seen - truth, static_cast<double>(scenario.config.code_len));
+}
+
+void run_fill_stops(Harness& h, const std::vector<FillStop>& plans) {
   TrackCase plan;
   plan.scenario = "track_l1c";
   plan.channels = h.build.channels;
@@ -425,10 +488,13 @@ void test_fe_fast_stop(Harness& h) {
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
   const unsigned band = scenario.config.band;
 
-  // Each stretch is sized from the model's fill at the poll. At 20 cycles a sample the band
-  // writes 22 entries in 20 ticks, so the fill rises by one every 11 samples.
+  // A fast stretch at 20 cycles a sample writes 22 entries in 20 ticks, so the fill rises by one
+  // every 11 samples. A slow stretch that delays the stream by D cycles takes off one entry for
+  // every 22 cycles and moves the ticks D cycles closer to the moves, so the delay is chosen for
+  // both the fill and the gap from move to tick.
   TrackHooks hooks;
   std::vector<mls::Stop> stops;
+  std::vector<unsigned> gaps;
   uint64_t gap_end = 0;
   hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
     if (gap_end == 0) {
@@ -436,20 +502,39 @@ void test_fe_fast_stop(Harness& h) {
       bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the stops");
     }
     const uint64_t since = stops.empty() ? 0 : gap_end + stops.back().first;
-    if (stops.size() == lengths.size() || !ready_to_stop(seen, plan.channels, since, time)) return;
+    if (stops.size() == plans.size() || !ready_to_stop(seen, plan.channels, since, time)) return;
+    const FillStop& next = plans[stops.size()];
     const BandModel now = band_model(bench, band, gap_end, time - 1);
     const uint64_t fill = now.run.fill[time - 2];
-    const uint64_t target = lengths[stops.size()] > 12 ? 10 : 10 + bench.random() % 5;
-    const unsigned period = fill < target ? kFastPeriod : kSlowPeriod;
-    const uint64_t stretch = 11 * (fill < target ? target - fill : fill - target);
     const uint64_t first = time - gap_end + 300 + bench.random() % 50;
-    bench.fe[band].add_period(first, stretch, period);
-    stops.push_back(mls::Stop{first + stretch + 100 + bench.random() % 50, lengths[stops.size()]});
+    uint64_t stretch = 0;
+    if (next.gaps.empty()) {
+      const uint64_t target = next.fill_low + bench.random() % (next.fill_high - next.fill_low + 1);
+      const unsigned period = fill < target ? kFastPeriod : kSlowPeriod;
+      stretch = 11 * (fill < target ? target - fill : fill - target);
+      bench.fe[band].add_period(first, stretch, period);
+      gaps.push_back(0);
+      std::printf("T %llu, fill %llu: %llu samples at %u cycles from stream sample %llu\n",
+                  static_cast<unsigned long long>(time), static_cast<unsigned long long>(fill),
+                  static_cast<unsigned long long>(stretch), period, static_cast<unsigned long long>(first));
+    } else {
+      const unsigned gap = next.gaps[bench.random() % next.gaps.size()];
+      const uint64_t move = bench.fe_edges(band).back().half / 2 + 2;
+      const int64_t delay = 22 * (static_cast<int64_t>(fill) - 1) + static_cast<int64_t>(tick_after(bench, move) - move) - gap;
+      const uint64_t cycles = static_cast<uint64_t>(delay < 0 ? -delay : delay);
+      const unsigned period = delay < 0 ? kFastPeriod : kSlowPeriod;
+      bench.fe[band].add_period(first, cycles / 2, period);
+      bench.fe[band].add_period(first + cycles / 2, cycles % 2, delay < 0 ? 21 : 23);
+      stretch = cycles / 2 + cycles % 2;
+      gaps.push_back(gap);
+      std::printf("T %llu, fill %llu, gap %llu: stream %lld cycles later from stream sample %llu for a fill of 1 and gap %u\n",
+                  static_cast<unsigned long long>(time), static_cast<unsigned long long>(fill),
+                  static_cast<unsigned long long>(tick_after(bench, move) - move), static_cast<long long>(delay),
+                  static_cast<unsigned long long>(first), gap);
+    }
+    stops.push_back(mls::Stop{first + stretch + 100 + bench.random() % 50, next.length});
     bench.fe[band].add_stop(stops.back().first, stops.back().count);
-    std::printf("T %llu, fill %llu: %llu samples at %u cycles from stream sample %llu, stop of %llu from %llu\n",
-                static_cast<unsigned long long>(time), static_cast<unsigned long long>(fill),
-                static_cast<unsigned long long>(stretch), period, static_cast<unsigned long long>(first),
-                static_cast<unsigned long long>(stops.back().count),
+    std::printf("stop of %llu from stream sample %llu\n", static_cast<unsigned long long>(stops.back().count),
                 static_cast<unsigned long long>(stops.back().first));
   };
   BandModel model;
@@ -459,27 +544,27 @@ void test_fe_fast_stop(Harness& h) {
   };
   h.record_fe_edges(band, true);
   TrackResult result = run_case(h, plan, hooks);
-  h.expect_eq(stops.size(), lengths.size(), "stops placed during the run");
-  h.expect(result.last_time > gap_end + stops.back().first + 6000, "the run outlasts the last stop");
+  h.expect(!stops.empty(), "a stop placed during the run");
 
-  // Each stop begins with every channel in TRACK and the FIFO above the priming level.
+  // STATED OUTCOME
+  mls::Delivery stated;
+  stated.segments.push_back(mls::Delivery::Segment{gap_end, gap_end});
+  std::vector<mls::SlipRecord> stated_slips;
+  std::vector<StopOutcome> outcomes;
   for (size_t k = 0; k < stops.size(); k++) {
     const mls::Stop& stop = stops[k];
-    const uint64_t since = k == 0 ? 0 : gap_end + stops[k - 1].first;
-    h.expect(ready_to_stop(result.seen, plan.channels, since, gap_end + stop.first),
-             "every channel tracks and has measured as the stop begins");
-    uint64_t last_edge = 0;
-    for (const FeEdge& edge : h.fe_edges(band)) {
-      if (static_cast<int64_t>(edge.offered) - static_cast<int64_t>(h.fe[band].lead_in()) + 1 ==
-          static_cast<int64_t>(stop.first)) {
-        last_edge = edge.cycle;
-      }
-    }
-    h.expect(last_edge != 0, "edge before the stop recorded");
-    const uint64_t time = h.time_of_edge(last_edge) + 1;
-    std::printf("stop of %llu at T %llu: model fill %u\n", static_cast<unsigned long long>(stop.count),
-                static_cast<unsigned long long>(time), model.run.fill[time]);
-    h.expect(model.run.fill[time] > 8, "the FIFO holds more than the priming level as the stop begins");
+    const StopOutcome outcome = outcome_of(h, band, model, stop);
+    outcomes.push_back(outcome);
+    const uint64_t shift = stated.segments.back().shift;
+    const uint64_t first = shift + stop.first;
+    std::printf("stop of %llu at T %llu: last move in cycle %llu, tick %llu cycles later, fill %u: %s, %llu late\n",
+                static_cast<unsigned long long>(stop.count), static_cast<unsigned long long>(first),
+                static_cast<unsigned long long>(outcome.move), static_cast<unsigned long long>(outcome.tick - outcome.move),
+                outcome.fill, outcome.underflow ? "underflow" : "filled from the count",
+                static_cast<unsigned long long>(outcome.late));
+    stated.holes.emplace_back(first, first + stop.count + outcome.late);
+    stated_slips.push_back(mls::SlipRecord{first, 0});
+    stated.segments.push_back(mls::Delivery::Segment{first + stop.count + outcome.late, shift + outcome.late});
   }
   for (const auto& [first, end] : hooks.delivery.holes) {
     if (first > gap_end) {
@@ -492,16 +577,98 @@ void test_fe_fast_stop(Harness& h) {
                 static_cast<unsigned long long>(segment.shift));
   }
 
-  const std::vector<mls::SlipRecord> slips = model.slips();
-  std::printf("SLIPS %u, GAPS %u, FAULT 0x%x\n", h.lite_read_ok(fe_register(band, kFeSlips)),
-              h.lite_read_ok(fe_register(band, kFeGaps)), h.lite_read_ok(fe_register(band, kFeFault)));
-  compare_slips(h, band, result.seen.events, slips);
-  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), slips.size(), "SLIPS equal to the model's slips");
+  // SIGNAL TRUTH
+  // Every slip is a stop's, at the T of its first missing sample, and every valid measurement
+  // holds the code phase of the stream sample that the stated outcome delivers.
+  const auto slip_events = events_of(result.seen.events, kEventFeSlip);
+  std::printf("EV_FE_SLIP at");
+  for (const auto& record : slip_events) std::printf(" %llu", static_cast<unsigned long long>(record[1]));
+  std::printf(", stated at");
+  for (const auto& slip : stated_slips) std::printf(" %llu", static_cast<unsigned long long>(slip.time));
+  std::printf("\n");
+  std::vector<double> worst(stops.size() + 1, 0);
+  std::vector<unsigned> valid(stops.size() + 1, 0);
+  uint64_t worst_time = 0;
+  double worst_error = 0;
+  for (const auto& record : result.seen.meas) {
+    if (record_channel(record) >= plan.channels || !record_valid(record)) continue;
+    size_t interval = 0;
+    while (interval < stops.size() && record[1] >= gap_end + stops[interval].first) interval++;
+    const double error = code_error(scenario, record, shift_at(stated, record[1]));
+    valid[interval]++;
+    worst[interval] = std::max(worst[interval], std::fabs(error));
+    if (std::fabs(error) > std::fabs(worst_error)) {
+      worst_error = error;
+      worst_time = record[1];
+    }
+  }
+  for (size_t k = 0; k <= stops.size(); k++) {
+    std::printf("%s: %u valid measurements, code phase within %.4f chips of the signal\n",
+                k == 0 ? "before the stops" : ("after stop " + std::to_string(k)).c_str(), valid[k], worst[k]);
+  }
+  for (size_t k = 0; k < stops.size(); k++) {
+    const StopOutcome& outcome = outcomes[k];
+    if (plans[k].gaps.empty()) {
+      h.expect(outcome.fill > 8, "the FIFO holds more than the priming level as the stop begins");
+    } else {
+      h.expect_eq(outcome.fill, 1, "one entry in the FIFO after the last move before the stop");
+      h.expect_eq(outcome.tick - outcome.move, gaps[k], "the planned gap from the last move to the next tick");
+    }
+  }
+  h.expect_eq(slip_events.size(), stated_slips.size(), "one EV_FE_SLIP per stop");
+  for (size_t k = 0; k < slip_events.size(); k++) {
+    h.expect_eq(slip_events[k][1], stated_slips[k].time, "EV_FE_SLIP at the T of the stop's first missing sample");
+    h.expect_eq(slip_events[k][2], band, "EV_FE_SLIP arguments 0 and 1: band, stall");
+  }
+  const uint64_t resumed = read_gap_end(h, band);
+  std::printf("GAP_END %llu, stated %llu\n", static_cast<unsigned long long>(resumed),
+              static_cast<unsigned long long>(stated.segments.back().from));
+  h.expect_eq(resumed, stated.segments.back().from, "GAP_END at the stated T of the first sample after the last stop");
+  h.expect(std::fabs(worst_error) <= kCodeTolerance,
+           "valid measurement at T " + std::to_string(worst_time) + " " + std::to_string(worst_error) +
+               " chips from the code phase of the stated stream sample");
+  h.expect_eq(stops.size(), plans.size(), "stops placed during the run");
+  h.expect(result.last_time > gap_end + stops.back().first + 6000, "the run outlasts the last stop");
+  for (size_t k = 0; k < stops.size(); k++) {
+    const uint64_t since = k == 0 ? 0 : gap_end + stops[k - 1].first;
+    h.expect(ready_to_stop(result.seen, plan.channels, since, gap_end + stops[k].first),
+             "every channel tracks and has measured again as stop " + std::to_string(k + 1) + " begins");
+  }
+  expect_valid_after(h, result.seen, plan.channels, stated.segments.back().from);
+
+  // MODEL
+  h.expect_eq(model.run.dropped, 0, "no write dropped, so every slip is a stop's");
+  check_model_outcome(h, model, stated, gap_end, result.last_time);
+  compare_slips(h, band, result.seen.events, model.slips());
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), model.slips().size(), "SLIPS equal to the model's slips");
   h.expect_eq(read_gap_end(h, band), model_gap_end(model, &scenario, result.last_time), "GAP_END equal to the model's");
   h.expect_eq(h.lite_read_ok(fe_register(band, kFeFault)) >> 1 & 3u, 1, "FAULT slip set, band down clear");
   h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
   list_differences(result);
   compare_case(h, plan, result);
+}
+
+// Stops of 1, 8 and 20 sample clocks after a fill of 10 to 14. The stop of 20 outlasts the fill.
+void test_fe_fast_stop(Harness& h) {
+  std::vector<FillStop> plans(3);
+  plans[0].length = 1;
+  plans[1].length = 8;
+  plans[2].length = 20;
+  run_fill_stops(h, plans);
+}
+
+// A stop of 40 sample clocks after a fill of 12 to 14, then two after a fill of one. The tick
+// after the last move comes 13 or 14 cycles later before the stop of 20, which is counted in time,
+// and 11 or 12 cycles later before the stop of 40, which underflows.
+void test_fe_fast_long_stop(Harness& h) {
+  std::vector<FillStop> plans(3);
+  plans[0].length = 40;
+  plans[0].fill_low = 12;
+  plans[1].length = 20;
+  plans[1].gaps = {13, 14};
+  plans[2].length = 40;
+  plans[2].gaps = {11, 12};
+  run_fill_stops(h, plans);
 }
 
 // T of the first bad sample of a band whose sample-domain reset is taken at the edge of the
@@ -642,6 +809,7 @@ const TestRegistrar kFeOverrun20("fe_overrun_20", test_fe_overrun_20);
 const TestRegistrar kFeSampleResetTrack("fe_sample_reset_track", test_fe_sample_reset_track);
 const TestRegistrar kFeEnableNoSlip("fe_enable_no_slip", test_fe_enable_no_slip);
 const TestRegistrar kFeFastStop("fe_fast_stop", test_fe_fast_stop);
+const TestRegistrar kFeFastLongStop("fe_fast_long_stop", test_fe_fast_long_stop);
 
 }  // namespace
 
