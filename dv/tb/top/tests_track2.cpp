@@ -206,7 +206,7 @@ void compare_case(Harness& h, const TrackCase& plan, const TrackResult& result) 
 namespace {
 
 // FRONT-END FAULTS WHILE TRACKING
-// A gap, then a stopped sample clock whose underflow slips the band. Each fault takes every
+// A gap, then a stopped sample clock whose stall slips the band. Each fault takes every
 // tracking channel back through PULL_IN, and its measurements are invalid until TRACK again.
 void test_track_fe_faults(Harness& h) {
   const std::string name = "track_slip";
@@ -268,13 +268,14 @@ void test_track_fe_faults(Harness& h) {
       return;
     }
     if (phase == 2 && time >= gap_end + stop_end_index + 300) {
-      // The underflow is at the tick of the first missing sample, and the band primes afresh.
+      // The stop of 50 outlasts the fill and is filled from the stall watch's count, with its slip
+      // at the tick of the first missing sample and the first sample after it at its true T.
       slip_time = gap_end + stop_first;
       resumed = read_gap_end(bench, band);
       std::printf("slip expected at %llu, first sample after the stop delivered at %llu (%lld from the old alignment)\n",
                   static_cast<unsigned long long>(slip_time), static_cast<unsigned long long>(resumed),
                   static_cast<long long>(resumed - (gap_end + stop_end_index)));
-      bench.expect(resumed > slip_time && resumed < slip_time + 200, "GAP_END after the stop");
+      bench.expect_eq(resumed, gap_end + stop_end_index, "GAP_END at the true T of the first sample after the stop");
       hooks.delivery.holes.emplace_back(slip_time, resumed);
       hooks.delivery.segments.push_back(mls::Delivery::Segment{resumed, resumed - stop_end_index});
 
@@ -286,12 +287,12 @@ void test_track_fe_faults(Harness& h) {
                   static_cast<long long>(expected));
       bench.expect(counted >= expected - 3 && counted <= expected + 3, "SAMPLES counts the good samples across the stop");
       bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeGaps)) - gaps_before, 0,
-                      "GAPS leaves out the bad samples of the underflow");
+                      "GAPS leaves out the bad samples of the stop");
       bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 1, "SLIPS counts one slip");
       const uint32_t fault = bench.lite_read_ok(fe_register(band, kFeFault));
       bench.expect_eq(fault >> 1 & 3u, 1, "FAULT slip set, band down clear");
       const uint32_t status = bench.lite_read_ok(kStatus);
-      bench.expect_eq(status >> band & 1u, 1, "band primed again");
+      bench.expect_eq(status >> band & 1u, 1, "band primed");
       bench.expect_eq(status >> (2 + band) & 1u, 0, "band not down");
       bench.expect_eq(bench.lite_read_ok(kErrStatus) >> 6 & 3u, 1, "ERR_STATUS front-end slip set, band down clear");
       bench.expect_eq(bench.lite_read_ok(kIrqStatus) >> 8 & 1u, 1, "IRQ_STATUS bit 8 set by the slip");
