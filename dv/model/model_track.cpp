@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <limits>
+#include <set>
 
 #include "mls_model.h"
 
@@ -22,6 +23,7 @@ constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kEventTrack = 0x13;
 constexpr unsigned kEventSync = 0x10;
+constexpr unsigned kEventParity = 0x0A;
 constexpr unsigned kEventLoadLate = 0x05;
 constexpr unsigned kArms = 6;
 constexpr unsigned kCordicSteps = 20;
@@ -122,8 +124,13 @@ struct TrackModel::Channel {
   bool discontinuous = false;
   bool slip_since_measurement = false;
   bool band_mark = false;
-  std::optional<unsigned> corrupted;  // word with a parity error, not read yet
+  std::set<unsigned> corrupted;       // words with a parity error, not read yet
   std::optional<uint64_t> read_at;    // sample of its read, until the dump that holds it
+  std::set<unsigned> stuck;           // words with a parity error that no reload rewrites
+  std::set<unsigned> stuck_held;      // stuck words in the window, read and still bad
+  bool reload_pending = false;        // from the sample after a stuck word's read to the report
+  bool read_again = false;            // a report came, so a held stuck word is missing again
+  bool integration_reload = false;
 
   struct Update {
     uint64_t apply = 0;
@@ -168,6 +175,8 @@ struct TrackModel::Channel {
   bool after_load = false;   // applied, no dump kept since
   uint64_t load_sample = 0;
   uint64_t previous_dump = 0;
+  bool parity_armed = false;  // a successful reload report waits for a dump past its margin
+  uint64_t reload_sample = 0;
   BumpJump bump;
 
   // Secondary sync
@@ -273,6 +282,7 @@ void TrackModel::engine_load(unsigned channel, uint64_t apply, const ChannelStat
   c.sign_count = 0;
   c.synced = false;
   c.match.reset();
+  c.parity_armed = false;
   handover_requests(channel, before, apply);
 }
 
@@ -287,11 +297,36 @@ void TrackModel::handover_end(unsigned target, bool loaded) {
   c.retry_dumps = 0;
 }
 
-void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(channel)->corrupted = word; }
+void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(channel)->corrupted.insert(word); }
+
+void TrackModel::stick_word(unsigned channel, unsigned word) { channels_.at(channel)->stuck.insert(word); }
 
 void TrackModel::reload_failed(unsigned channel, uint64_t time) {
-  Channel& c = *channels_.at(channel);
+  const Channel& c = *channels_.at(channel);
   if (c.state == kIdle || c.state == kError) return;
+  enter_error(channel, time);
+  EventRecord e{};
+  e[0] = 0x03 | uint64_t{channel} << 8 | uint64_t{kEventChanError} << 16;
+  e[1] = time;
+  e[2] = 1;
+  events.push_back(e);
+}
+
+void TrackModel::reload_done(unsigned channel, uint64_t time) {
+  Channel& c = *channels_.at(channel);
+  c.reload_pending = false;
+  c.read_again = true;
+  if (c.state == kIdle || c.state == kError) return;
+
+  // The margin runs from the first report of a fault
+  if (!c.parity_armed) c.reload_sample = time;
+  c.parity_armed = true;
+}
+
+// ERROR ENTRY
+// The loss episode closes without an event, and the status update replaces any posted load.
+void TrackModel::enter_error(unsigned channel, uint64_t sample) {
+  Channel& c = *channels_.at(channel);
   c.state = kError;
   c.counter = 0;
   c.steps = 0;
@@ -303,15 +338,35 @@ void TrackModel::reload_failed(unsigned channel, uint64_t time) {
   c.handover_mark = false;
   c.retry_waiting = false;
   c.load_posted = false;
+  c.parity_armed = false;
   Channel::Update update;
-  update.apply = time + settings_.update_delay;
+  update.apply = sample + settings_.update_delay;
   update.state = kError;
   c.pending = update;
-  EventRecord e{};
-  e[0] = 0x03 | uint64_t{channel} << 8 | uint64_t{kEventChanError} << 16;
-  e[1] = time;
-  e[2] = 1;
-  events.push_back(e);
+}
+
+void TrackModel::stop(unsigned channel, uint64_t stamp) { stops_.emplace(stamp, channel); }
+
+// STOP COMMAND
+// The channel goes to IDLE when the command is served, and its IDLE status applies in the lane
+// UPDATE_DELAY samples after the stamp.
+void TrackModel::serve_stop(unsigned channel, uint64_t stamp) {
+  Channel& c = *channels_.at(channel);
+  const unsigned before = c.state;
+  c.state = kIdle;
+  c.counter = 0;
+  c.steps = 0;
+  c.episode = false;
+  c.bump.clear();
+  c.handover_mark = false;
+  c.retry_waiting = false;
+  c.load_posted = false;
+  c.parity_armed = false;
+  Channel::Update update;
+  update.apply = stamp + settings_.update_delay;
+  update.state = kIdle;
+  c.pending = update;
+  handover_requests(channel, before, stamp);
 }
 
 void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& config) {
@@ -392,6 +447,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.acc.fill(0);
       c.integration_bad = false;
       c.integration_saturated = false;
+      c.integration_reload = false;
       c.discontinuous = true;
     }
     if (update.set_rates) {
@@ -416,6 +472,9 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     c.applied_state = update.state;
     c.applied_slip = update.slip;
   }
+
+  // STOP COMMANDS STAMPED IN THIS SAMPLE
+  for (auto [entry, last] = stops_.equal_range(time); entry != last; ++entry) serve_stop(entry->second, time);
 
   // BAND MARKS
   // A bad sample counts for the measurement of its own snapshot sample.
@@ -467,12 +526,31 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     advance_code(c.phase, c.config, carried);
 
     // READ OF A CORRUPTED WORD
-    if (c.corrupted && c.config.signal == 0) {
+    if (!c.corrupted.empty() && c.config.signal == 0) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
-      if (word != word_before && (word + 1) % words == *c.corrupted) {
-        c.read_at = time;
-        c.corrupted.reset();
+      if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) c.read_at = time;
+    }
+
+    // READS OF A STUCK WORD
+    // The sample after a read up to the report's sample holds the reload flag. After each
+    // report a stuck word still in the window is missing again and read in the next pass.
+    if (c.reload_pending) c.integration_reload = true;
+    if (!c.stuck.empty() && c.config.signal == 0 && c.applied_state != kError) {
+      const unsigned words = (c.config.code_len + 31) / 32;
+      const uint32_t word = c.phase.chip / 32;
+      for (const unsigned stuck : c.stuck) {
+        const bool in_window = stuck == word || stuck == (word + 1) % words || (stuck + 1) % words == word;
+        if (!in_window) {
+          c.stuck_held.erase(stuck);
+          continue;
+        }
+        if (c.stuck_held.count(stuck) != 0 && (c.reload_pending || !c.read_again)) continue;
+        c.stuck_held.insert(stuck);
+        if (!c.read_at) c.read_at = time;
+        c.reload_pending = true;
+        c.read_again = false;
+        break;
       }
     }
 
@@ -492,6 +570,8 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       dump.reload = dump.reload || *c.read_at < time;
       c.read_at.reset();
     }
+    dump.reload = dump.reload || c.integration_reload;
+    c.integration_reload = false;
     dump.bad = dump.fe_fault || dump.parity || dump.reload;
     dump.saturated = c.integration_saturated;
     dump.chip = c.phase.chip;
@@ -555,8 +635,18 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   if (c.state == kIdle || c.state == kError) return;
   if (c.load_posted && (c.state == kPullIn || c.state == kTrack || c.state == kCoast)) return;
   if (c.after_load && dump.sample < c.load_sample) return;
+  const uint64_t begin = c.after_load ? c.load_sample : c.previous_dump + 1;
   c.after_load = false;
   c.previous_dump = dump.sample;
+
+  // PARITY CHECK AFTER A RELOAD
+  // The first dump that begins past the margin disarms the check, and with a parity flag it
+  // enters ERROR in place of its own transition.
+  bool parity_error = false;
+  if (c.parity_armed && wrap32(static_cast<int64_t>(begin) - static_cast<int64_t>(c.reload_sample)) > 16) {
+    parity_error = dump.parity;
+    c.parity_armed = false;
+  }
 
   std::array<int32_t, 12> acc{};
   for (unsigned k = 0; k < 12; k++) acc[k] = static_cast<int32_t>(dump.acc[k]);
@@ -647,7 +737,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   };
 
-  if (discarded) {
+  if (discarded || parity_error) {
     // no state, counter or filter change and no update
   } else if (before == kPullIn) {
     bool locked = false;
@@ -742,6 +832,12 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   }
 
+  // ERROR ON A PARITY FLAG AFTER A RELOAD
+  if (parity_error) {
+    enter_error(index, dump.sample);
+    post = true;
+  }
+
   // LOOP FILTERS
   if (set_rates) {
     const LoopProfile& p = settings_.profiles[c.profile];
@@ -815,6 +911,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     event(kEventSync, synced_now->offset, synced_now->inverted);
     events.back()[3] = synced_now->shift | uint64_t{synced_now->mismatches} << 32;
   }
+  if (dump.parity) event(kEventParity, 0, 0);
+  if (parity_error) event(kEventChanError, 2, 0);
 }
 
 }  // namespace mls

@@ -6,6 +6,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <utility>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -123,6 +124,8 @@ class Harness {
   unsigned lite_write(uint16_t address, uint32_t data, unsigned strobe = 0xF);
   void lite_write_ok(uint16_t address, uint32_t data);
   uint64_t write_at_time(uint64_t time, uint16_t address, uint32_t data);
+  uint64_t write_at_edge(uint64_t edge, uint16_t address, uint32_t data);
+  uint64_t last_start_edge() const { return start_edge_; }
   uint32_t lite_read_ok(uint16_t address);
   uint64_t read_time();
 
@@ -134,6 +137,7 @@ class Harness {
   std::mt19937_64 random;
   FeDriver fe[2];
   HostMemory memory;
+  std::vector<std::pair<uint64_t, uint64_t>> read_beats;  // address and core cycle of every read beat taken
   mls::RegModel regs;
 
  private:

@@ -214,10 +214,15 @@ L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
 burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ
 at the narrowest, the default and the widest arm spacing, a
 setting satellite ending in LOST, parity errors with good and failing
-reloads, a band gap in the integration of a parity error whose reload is
-still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
+reloads, one that its reload does not cure and a stuck word that no reload rewrites, each with its `EV_PARITY` events, a band gap in the
+integration of a parity error whose reload is still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
 (reload failed, lost lock and verification task finished among them), a
 held event ring across two jobs and a confirmation,
+confirmations that end without a dwell on a bad setting or an unsupported
+signal, a CL stage that rejects every candidate, a search of 2-bit
+sign-magnitude samples, a host stop in TRACK, COAST, REACQ and LOST and a
+failed reload in PULL_IN, COAST, REACQ and LOST (`cover_states`), shadow-set
+commits swept through the frame of a dump,
 code loads while channels track, each reset alone in mid-traffic, a core
 reset with bursts in flight, jobs for channels past the build, and
 `random_mix`, a constrained-random mix of L1C, CM and CL jobs with the queue
@@ -321,21 +326,6 @@ but do not fail it.
   registered, dumps carry a front-end fault flag and stalls are counted at
   any fill. The ten scenarios were not run again on this tree, so the
   figure does not include the longer reacquisition.
-- A sample-clock stop that outlasts the FIFO's fill, after the sample clock
-  has run fast enough to fill it above the priming level of 8 entries,
-  ends in the stop's one underflow slip, and the band re-primes at 8
-  entries. The later samples are then delivered early by the fill above 8
-  (at most 8 samples). The slip marks every dependent measurement invalid,
-  but once the channels have passed pull-in again their measurements are
-  valid with that shift in `T`. Carrying the stall count across an empty
-  FIFO would keep the alignment, and is not built.
-- `cl_job_end_of_code` (known): a CL job's confirmation places its CL
-  generator as if the job's replica segment began at CL chip 0 and ignores
-  the job's `cl_chip`, so a confirmed CL job whose segment starts elsewhere
-  rejects its candidates (seed 70, `EV_CONFIRM` flags 0x00 and 0x18). The
-  job settings follow the acquisition section. The fix (the start chip
-  carried into the confirmation task and the generator placed at it) is in
-  neither the specification nor the RTL.
 - `random_mix_fast` (known): acquisition jobs whose replica code rate is
   0.75 chips per sample or more report results that differ from the
   model's (seed 1, a CM job at 0.82 chips per sample with a 2,486-sample
@@ -354,17 +344,27 @@ but do not fail it.
   channel starts, error responses on the master port or writes to a frozen
   shadow set, and checks channel states against the specification rather
   than the tracking model. Its sweep (`make random-sweep`) has not been run.
-- An update whose dumps come closer together than `UPDATE_DELAY` is
-  replaced by the next before it applies. `parity_reload`, `reload_error`
-  and `parity_midtrack_reload` run 93-chip dumps with the default delay of
-  400 samples, so no loop update applies after their start and their checks
-  cannot see a fault in one.
-- The reference model has no ERROR entry for a persistent parity error after
-  a reload (cause 2), and no test reaches it. How long a reload stays
-  pending is not visible at the top level, so the reload flags of the dumps
-  after the one that holds the bad read come from the design's records in
-  `parity_reload`, which checks only that they follow directly and number
-  at most two.
+- The specification does not state how long a reload stays pending, and a
+  successful reload raises no event. The reload flags of the dumps after the
+  one that holds the bad read therefore come from the design's records in
+  `parity_reload`, which checks only that they follow directly and number at
+  most two. `parity_uncured` places the successful reload report that arms
+  the cause 2 check at the last beat of the reload's read burst.
+- A word that stays bad after every reload asks for a reload about every 6
+  samples while it is in the lane's window, because the lane reads it again
+  after each report. The cause 2 margin runs from the first report of the
+  fault, so the first kept dump past it still holds such a read and the
+  channel enters ERROR. `parity_stuck` checks this with 31-chip and 40-chip
+  dumps. This holds only when the first dump past the margin begins before
+  the word leaves the window (about 96 chips after its first read). When it
+  begins later, it holds no read and disarms the check. With 93-chip dumps
+  and word 30 stuck, the dump after the read's dump begins inside the margin
+  and ends where the word leaves the window, and as 93 divides 1,023 every
+  code period repeats this. `parity_stuck_aligned` (seed 111 in `make
+  test`) shows the channel staying in TRACK there with 186 reloads in 9,000
+  samples, as the model does. The
+  tests take each successful report's sample from the last beat of the
+  reload's read burst.
 - No test drives a sample-clock stop whose first writes are dropped on a
   full FIFO. That `fe_fast_stop` fails on the earlier stall rule was
   reasoned, not run. The harness's `frame_zero()` is one core edge after the
@@ -405,19 +405,21 @@ but do not fail it.
 - `make coverage` (in `.ci/run`) gave 98.7 % of lines and 98.6 % of branches
   over the 414 runs of `make test` on commit 0048608, and 87 of 126 cover
   points were hit. Verilator counts a line point per block of statements, not
-  per source line. Nineteen points are out of reach, each with its reason,
-  and twenty are gaps of the tests, listed in `dv/cover/exclusions.txt` with
-  their reasons: the CL stage rejecting every candidate, confirmations
-  refused for a bad or unsupported setting, `EV_CYCLE_SLIP`, a running job
-  aborted, `EV_PARITY` and `ERR_STATUS` bit 3 (the parity tests corrupt code
-  words, yet no `EV_PARITY` reaches the point, and whether the tests or the
-  point is at fault was not found), 2-bit sign-magnitude samples, a dump in
-  the cycle of a shadow-set write or commit (the corner case of a dump
-  meeting host reprogramming is driven near the dump by `commit_on_dump`,
-  but not in the dump's cycle), and ten channel-state changes (a host stop in
-  TRACK, COAST, REACQ or LOST, a failed reload in PULL_IN, COAST, REACQ or
-  LOST, a LOST channel started again, and COAST ending in LOST). The target
-  fails once one of the gaps is hit, so the list stays true.
+  per source line. Since then `cover_states`, `commit_sweep`,
+  `acq_confirm_outcomes` and `acq_l2c_cm_2bit_sm` reach seventeen of the
+  points that were listed as gaps of the tests: eleven channel-state changes
+  and `EV_CYCLE_SLIP`, the confirmations refused for a bad or unsupported
+  setting, the CL stage rejecting every candidate, 2-bit sign-magnitude
+  samples, and a dump in the cycle of a shadow-set commit. Each hit was seen
+  in the coverage data of these tests alone. `EV_JOB_ABORTED` is reserved
+  and never raised, so its point is listed as out of reach, which makes 20
+  such points. `EV_PARITY` and `ERR_STATUS` bit 3 have a source since the
+  loop engine raises `EV_PARITY`, and the parity tests reach them. `make
+  test` and `make coverage` were not run again on the whole list.
+- The sample-format points are cover properties. As a covergroup bound into
+  both front-end ports they were sampled from the L2 port's signals for both
+  instances, so L1 samples did not count. The coverage of the four formats
+  from the whole list was not measured after the change.
 - `.ci/run` is expected to take 40 to 45 minutes on 8 idle cores, more than
   the half hour it aims at, and was not run on this tree. The run is bound by
   its total work, because the stages now share the cores from the start. On
@@ -444,7 +446,7 @@ but do not fail it.
   of `make test` from the times in `dv/tb/top/times.txt`, where a test that
   is not listed takes the typical time of its build. It gives 58 minutes for
   `make test` alone, because those times were taken on cores shared two to
-  three times over and 24 of the 149 top-level tests are listed, so the
+  three times over and 24 of the 158 top-level tests are listed, so the
   estimate above rests on the earlier run's total instead. The half hour
   needs less work, such as faster tests
   that are shown to kill the mutant rows, which were not drawn. The earlier
