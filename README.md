@@ -444,7 +444,7 @@ but do not fail it.
   `verify_unit` (645 CPU seconds against 289). `python3 dv/run_tests.py
   --list dv/tests.txt --top dv/tb/top/tests.txt --plan` gives the schedule
   of `make test` from the times in `dv/tb/top/times.txt`, where a test that
-  is not listed takes the typical time of its build. It gives 58 minutes for
+  is not listed takes the typical time of its build. It gives 60 minutes for
   `make test` alone, because those times were taken on cores shared two to
   three times over and 24 of the 158 top-level tests are listed, so the
   estimate above rests on the earlier run's total instead. The half hour
