@@ -366,10 +366,24 @@ but do not fail it.
   tests take each successful report's sample from the last beat of the
   reload's read burst.
 - No test drives a sample-clock stop whose first writes are dropped on a
-  full FIFO. That `fe_fast_stop` fails on the earlier stall rule was
-  reasoned, not run. The harness's `frame_zero()` is one core edge after the
-  frame start that the specification states, and the front-end tests
-  correct for it.
+  full FIFO. The harness's `frame_zero()` is one core edge after the frame
+  start that the specification states, and the front-end tests correct for
+  it. On the earlier stall rule, `fe_fast_stop` and `fe_fast_long_stop`
+  were run and failed on `GAP_END` (the later samples 2 to 6 samples early),
+  before their code-phase check against the signal was reached, so that
+  check has been seen to pass but not to fail. About four valid
+  measurements fall between two stops. After the stop of `fe_fast_long_stop`
+  that ends in an underflow, the channels stay in PULL_IN for the rest of the
+  run, which the test does not require them to leave.
+- A sample clock that stops for good leaves its band primed, delivering bad
+  samples from the stall count at every tick. The stall count is 5 bits, and
+  counts above 31 (a sample clock 35 % to 49 % off its nominal period soon
+  after a stop) are caught only by an assertion in simulation.
+- The specification does not say what a confirmation or another
+  verification task does with a code word whose parity is bad. On a probe
+  (r4k, not kept as a test) a pilot confirmation that read a corrupted word
+  confirmed its candidate and raised no `EV_PARITY`, because only the loop
+  engine raises it, from tracking dumps.
 - The register block misses hold at BC by 16.4 ps after two attempts (`make
   pnr-regs pnr-corners-regs`). The path runs from `u_chan.seq_channel_r[3]`
   through one inverter to the address of the `u_start_ram` macro, which
