@@ -354,3 +354,62 @@ rows from U1. Where no test covers a row yet, the row says so.
        replica. At 16 samples a chip the load then lies within one sample
        (1/16 chip) of the signal, the narrowest arm offset.
      - ``verify_unit``: reacquisitions with the signal midway between two quarter-chip cells, on the pilot and on CL, loaded from the fine cell next to the signal, and the assertion ``a_reacq_load_fine``. ``top`` tests ``recovery_episode``, ``recovery_episode_narrow`` (``S1`` of 1) and ``recovery_episode_wide`` (``S1`` of 15).
+
+   * - U9
+     - A CL job confirmed at a ``cl_chip`` other than 0. The confirmation
+       placed its CL generator as if the job's replica began at CL chip 0, so
+       every candidate was rejected.
+     - wrong result
+     - The job's ``cl_chip`` rides with its candidates into the confirmation
+       task and its task store, and the CL start position is
+       ``z(n_0)``, which adds ``c0`` and takes back one code period for code
+       points of ``N/2`` or more, in the same serial reduction.
+     - ``verify_unit``: CL jobs at ``cl_chip`` 30 and 300 chips before the end
+       of the CL code. ``top`` tests ``cl_job_end_of_code`` and
+       ``cl_job_code_start``.
+
+   * - U10
+     - A job whose replica code rate is above 3/4 chip a sample. From the
+       first four samples in a row that each move the chip, the replica
+       builder's words mix chips one CM chip early or late.
+     - wrong result
+     - The register block refuses such a push with SLVERR, and the
+       specification limits ``code_rate`` to ``0xC0000000``. The shipped
+       builds run 4 to 16 samples a chip.
+     - ``host_unit``: pushes on both sides of the limit. ``top`` test
+       ``random_mix_fast``.
+
+   * - U11
+     - A code word with a parity error in a tracking channel. Nothing raised
+       ``EV_PARITY``, so ``ERR_STATUS`` bit 3 could never be set and the host
+       saw the fault only in the correlator records.
+     - hidden fault
+     - Every kept dump with the parity flag raises ``EV_PARITY``, which sets
+       ``ERR_STATUS`` bit 3.
+     - ``loop_unit`` (the bench's event check). ``top`` tests
+       ``parity_reload``, ``parity_midtrack_reload``, ``parity_fe_gap`` and
+       ``parity_uncured``.
+
+   * - U12
+     - A code word that no reload rewrites. The lane reads it again within
+       the margin of each reload report and asks for the next reload, each
+       report moved the reload sample, and the channel stayed in TRACK with
+       its dumps set aside and a reload about every 6 samples.
+     - hang
+     - A report while the parity check is armed keeps the first report's
+       sample, so the first kept dump past its margin meets the check while
+       the word is still in the window, and the channel enters ERROR with
+       cause 2. A word that has left the window by then still escapes (listed
+       in the known issues).
+     - ``top`` tests ``parity_stuck`` (31-chip and 40-chip dumps) and
+       ``parity_stuck_aligned`` (the escaping geometry, equal to the model).
+
+   * - U13
+     - A job aborted during its capture. Its result carried a capture start
+       left over from an earlier job, or from power-up, and sums and test
+       flags of a search that did not run.
+     - wrong result
+     - An aborted job's result holds its id, channel and the aborted flag,
+       and every other field is 0.
+     - ``peak_unit``: aborted jobs at random points. ``top`` test
+       ``acq_abort_running``.
