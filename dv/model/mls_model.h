@@ -341,8 +341,8 @@ struct ClStageResult {
 ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at);
 
 // VERIFICATION CM STAGE
-// One CM candidate with eight cells half a composite chip apart. Dwell j uses rates[j mod 3],
-// and the carrier phase at the first dwell is rates[0] (T_0 - reference).
+// One CM or CL candidate with eight cells half a composite chip apart. Dwell j uses
+// rates[j mod 3], and the carrier phase at the first dwell is rates[0] (T_0 - reference).
 struct CmStageSetup {
   ChannelConfig config;
   uint64_t reference = 0;
@@ -354,6 +354,11 @@ struct CmStageSetup {
   unsigned confirm_m = 0;
   unsigned confirm_n = 0;
   unsigned threshold = 0;
+  unsigned signal = 1;  // 1 CM, 2 CL
+  uint32_t cl_chip = 0;     // c0 of a CL job
+  uint32_t code_point = 0;  // p of the candidate
+  unsigned points = 0;      // N
+  uint32_t update_delay = 400;
 };
 
 struct CmStageResult {
@@ -368,8 +373,12 @@ struct CmStageResult {
   uint32_t bad_mask = 0;
   int64_t acc_i = 0;
   int64_t acc_q = 0;
+  uint64_t apply = 0;  // state load of a confirmed CL candidate
+  ChannelState load;
 };
 
+// CL position z(n) of CM chip n for a CL job's candidate
+uint32_t cl_job_position(const CmStageSetup& setup, uint64_t cm_chip);
 CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at);
 uint32_t cl_candidate(unsigned dwell, unsigned cell);
 

@@ -239,16 +239,27 @@ ClStageResult cl_stage(const ClStageSetup& setup, const std::function<Sample(uin
 namespace mls {
 
 // VERIFICATION CM STAGE
+// A CL job's replica carries CL position c0 at its sample 0. A code point of N / 2 or more lies
+// before that sample, so its code period starts CODE_LEN CM chips before c0.
+uint32_t cl_job_position(const CmStageSetup& setup, uint64_t cm_chip) {
+  const ChannelConfig& config = setup.config;
+  const int64_t back = 2 * uint64_t{setup.code_point} >= setup.points ? config.code_len : 0;
+  return wrap_count(int64_t{setup.cl_chip} + static_cast<int64_t>(cm_chip % config.cl_len) - back, config.cl_len);
+}
+
 CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uint64_t)>& sample_at) {
   const ChannelConfig& config = setup.config;
+  const bool cl = setup.signal == 2;
   const int64_t period = 2 * int64_t{config.code_len};
   const std::vector<uint8_t> cm = lfsr_sequence(config.cm_taps, config.cm_init, config.code_len, config.code_len);
+  const std::vector<uint8_t> cl_code =
+      cl ? lfsr_sequence(config.cl_taps, config.cl_init, config.cl_len, config.cl_len) : std::vector<uint8_t>{};
   const int64_t largest = (int64_t{1} << 27) - 1;
-  auto total = [&](uint64_t time, int offset) {
-    const __int128 q = static_cast<__int128>(setup.base) + static_cast<__int128>(setup.code_rate) * (time - setup.reference) +
-                       static_cast<__int128>(offset) * (int64_t{1} << 28);
-    return static_cast<int64_t>(q >> 32);
+  auto phase = [&](uint64_t time, int offset) {
+    return static_cast<unsigned __int128>(setup.base) + static_cast<unsigned __int128>(setup.code_rate) * (time - setup.reference) +
+           static_cast<__int128>(offset) * (int64_t{1} << 28);
   };
+  auto total = [&](uint64_t time, int offset) { return static_cast<int64_t>(phase(time, offset) >> 32); };
 
   // A cell that starts in the period before the centre's waits for chip 0.
   const int64_t centre_start = total(setup.start, 0);
@@ -256,6 +267,29 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
   for (unsigned k = 0; k < 8; k++) {
     const int64_t chips = total(setup.start, 8 * (static_cast<int>(k) - 4));
     known_from[k] = chips / period < centre_start / period ? (centre_start / period) * period : chips;
+  }
+
+  // CL CELLS AT T_0
+  // Each cell keeps its own chip, fraction, flag and CL count, stepped as the unit steps them.
+  struct ClCell {
+    int64_t chip = 0;
+    uint32_t frac = 0;
+    bool known = false;
+    uint32_t count = 0;
+  };
+  std::array<ClCell, 8> cells{};
+  if (cl) {
+    const unsigned __int128 centre = phase(setup.start, 0);
+    const uint32_t count = cl_job_position(setup, static_cast<uint64_t>(centre >> 33));
+    const int64_t into_period = static_cast<int64_t>(centre % (static_cast<unsigned __int128>(period) << 32));
+    for (unsigned k = 0; k < 8; k++) {
+      const int offset = 8 * (static_cast<int>(k) - 4);
+      const unsigned __int128 q = phase(setup.start, offset);
+      cells[k].chip = static_cast<int64_t>((q >> 32) % static_cast<unsigned __int128>(period));
+      cells[k].frac = static_cast<uint32_t>(q);
+      cells[k].known = into_period + int64_t{offset} * (int64_t{1} << 28) >= 0;
+      cells[k].count = count;
+    }
   }
 
   CmStageResult result;
@@ -277,6 +311,32 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
       bool bad = false;
       for (uint64_t time = first_sample; time < first_sample + setup.dwell; time++, carrier += rate) {
         const Sample sample = sample_at(time);
+        std::array<int, 8> values{};
+        for (unsigned k = 0; k < 8; k++) {
+          if (cl) {
+            const ClCell& cell = cells[k];
+            if (cell.known && cell.chip % 2 == 1) values[k] = cl_code.at(cell.count) ? -1 : 1;
+            continue;
+          }
+          const int64_t chips = total(time, 8 * (static_cast<int>(k) - 4));
+          const int64_t chip = chips % period;
+          if (chips >= known_from[k] && chip % 2 == 0) values[k] = cm[static_cast<size_t>(chip / 2)] ? -1 : 1;
+        }
+
+        // CL NCOS
+        for (ClCell& cell : cells) {
+          const uint64_t advanced = uint64_t{cell.frac} + setup.code_rate;
+          cell.frac = static_cast<uint32_t>(advanced);
+          if (!cl || (advanced >> 32) == 0) continue;
+          cell.chip = cell.chip + 1 == period ? 0 : cell.chip + 1;
+          if (cell.chip % 2 == 1) continue;
+          if (!cell.known) {
+            cell.known = cell.chip == 0;
+          } else {
+            cell.count = cell.count + 1 == config.cl_len ? 0 : cell.count + 1;
+          }
+        }
+
         if (sample.bad) {
           bad = true;
           continue;
@@ -286,12 +346,9 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
         int64_t wiped_q = 0;
         wipe(sample, carrier, wiped_i, wiped_q);
         for (unsigned k = 0; k < 8; k++) {
-          const int64_t chips = total(time, 8 * (static_cast<int>(k) - 4));
-          const int64_t chip = chips % period;
-          if (chips < known_from[k] || chip % 2 == 1) continue;
-          const int value = cm[static_cast<size_t>(chip / 2)] ? -1 : 1;
-          acc_i[k] = std::clamp(acc_i[k] + value * wiped_i, -largest, largest);
-          acc_q[k] = std::clamp(acc_q[k] + value * wiped_q, -largest, largest);
+          if (values[k] == 0) continue;
+          acc_i[k] = std::clamp(acc_i[k] + values[k] * wiped_i, -largest, largest);
+          acc_q[k] = std::clamp(acc_q[k] + values[k] * wiped_q, -largest, largest);
         }
       }
       unsigned cell = 0;
@@ -331,6 +388,24 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
     }
     if (result.detections + (rounds - result.rounds) < setup.confirm_m) break;
   }
+  if (!cl || !result.confirmed) return result;
+
+  // STATE LOAD OF A CL CANDIDATE
+  result.apply = setup.start + uint64_t{3} * result.rounds * setup.dwell - 1 + setup.update_delay;
+  const int offset = 8 * (static_cast<int>(result.cell) - 4);
+  const unsigned __int128 q = phase(result.apply, offset);
+  const uint64_t chips = static_cast<uint64_t>(q >> 32);
+  const uint32_t rate = rates[result.bin_step + 1];
+  const int64_t carrier_phase = static_cast<int64_t>(static_cast<int32_t>(rate)) * static_cast<int64_t>(result.apply - setup.reference);
+  ChannelState& load = result.load;
+  load.code_frac = static_cast<uint32_t>(q);
+  load.chip = static_cast<uint32_t>(chips % static_cast<uint64_t>(period));
+  load.epoch = static_cast<uint32_t>((chips / static_cast<uint64_t>(period)) & 0xFFFF);
+  load.carr_cycles = static_cast<int32_t>(static_cast<uint64_t>(carrier_phase) >> 32);
+  load.carr_frac = static_cast<uint32_t>(carrier_phase);
+  load.carr_rate = rate;
+  load.code_rate = setup.code_rate;
+  load.cl_count = cl_job_position(setup, static_cast<uint64_t>(q >> 33));
   return result;
 }
 
