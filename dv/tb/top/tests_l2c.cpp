@@ -1133,9 +1133,11 @@ uint64_t cl_period_samples(const mls::ChannelConfig& config, uint32_t rate) {
   return static_cast<uint64_t>((span + rate - 1) / rate);
 }
 
-void test_cl_job_end_of_code(Harness& h) {
+// With zero the job waits until the truth a quarter window in gives a cl_chip of 0, so the window
+// and the confirmation's CL positions wrap at the end of the CL code.
+void run_cl_job_confirm(Harness& h, const std::string& scenario, bool zero) {
   Bench bench(h);
-  bench.streams("", "l2c_cl_end");
+  bench.streams("", scenario);
   const Stream& l2 = bench.band[1];
   mls::LoopSettings settings = l2c_settings();
   bench.rings_and_loop(settings);
@@ -1143,7 +1145,7 @@ void test_cl_job_end_of_code(Harness& h) {
   program_any(h, 0, config, kL2Profile);
   h.lite_write_ok(kStartLead, kSafeLead);
 
-  // CL JOB WITH CONFIRMATION, THE TRUTH IN THE MIDDLE OF ITS WINDOW
+  // CL JOB WITH CONFIRMATION, THE TRUTH A QUARTER WINDOW IN
   const unsigned points = h.build.fft_points;
   mls::AcqJob job;
   job.id = 0x70;
@@ -1166,36 +1168,120 @@ void test_cl_job_end_of_code(Harness& h) {
   job.confirm_thr = 0x60;
   const double chips = static_cast<double>(job.dwell) * job.code_rate / 8589934592.0;
   const uint32_t cl_len = config.cl_len;
-  const double elapsed = static_cast<double>(h.read_time() + 40) - static_cast<double>(l2.gap_end);
-  const double position = l2.scenario.value("cl_count_at_sample0") - std::floor(l2.scenario.value("chip_at_sample0") / 2) +
-                          (l2.scenario.value("chip_at_sample0") + l2.scenario.value("code_rate") * elapsed) / 2;
-  job.cl_chip = static_cast<uint32_t>(std::fmod(std::llround(position + chips / 4) + 4.0 * cl_len, cl_len));
+  const double cl_rate = l2.scenario.value("code_rate") / 2;
+  auto position_at = [&](uint64_t time) {
+    const double elapsed = static_cast<double>(time) - static_cast<double>(l2.gap_end);
+    return l2.scenario.value("cl_count_at_sample0") - std::floor(l2.scenario.value("chip_at_sample0") / 2) +
+           (l2.scenario.value("chip_at_sample0") + l2.scenario.value("code_rate") * elapsed) / 2;
+  };
+  if (zero) {
+    const double ahead = cl_len - chips / 4 - position_at(h.read_time() + 40);
+    h.expect(ahead > 0 && ahead < 8000, "the truth reaches a cl_chip of 0 within the stream");
+    const uint64_t push_at = h.read_time() + static_cast<uint64_t>(ahead / cl_rate);
+    while (h.read_time() < push_at) h.cycles(22 * 20);
+    job.cl_chip = 0;
+  } else {
+    job.cl_chip = static_cast<uint32_t>(std::fmod(std::llround(position_at(h.read_time() + 40) + chips / 4) + 4.0 * cl_len, cl_len));
+  }
   h.lite_write_ok(kJobWord8, job.cl_chip);
   h.expect_eq(push_job(h, job), 0, "job push");
 
-  // RESULT, CONFIRMATION AND ITS START
+  // RESULT AGAINST THE MODEL
   size_t cursor = 0;
   const uint64_t limit = h.read_time() + 60000;
   const std::vector<uint64_t> result = bench.wait_event(kEventAcqResult, 0, limit, cursor);
   const uint64_t result_seen = h.read_time();
+  const uint64_t capture_start = result[1];
+  std::vector<mls::Sample> dwell_samples;
+  for (uint64_t n = 0; n < job.dwell; n++) dwell_samples.push_back(bench.sample(1, capture_start + n));
+  const mls::AcqRun run = mls::run_job(dwell_samples, nullptr, job, config, l2.scenario.code, kTmboc, 13120, points,
+                                       capture_start);
+  const auto expected = run.result.record();
+  const double truth = position_at(capture_start);
+  const unsigned lag = (points - run.result.code_points.at(0)) % points;
+  std::printf("CL chip %u of %u, truth at the capture start %.1f, model lag %u\n%s\n", job.cl_chip, cl_len, truth, lag,
+              beats_text(result, expected.data(), 16).c_str());
+  h.expect(std::equal(expected.begin(), expected.end(), result.begin()), "EV_ACQ_RESULT equals the model's");
+  h.expect(std::fabs(std::remainder(job.cl_chip - lag * chips / points - truth, cl_len)) < 2.0 && lag <= points / 2,
+           "the model's peak is the truth");
+
+  // EVERY CANDIDATE TESTED AGAINST THE MODEL
+  auto sample_at = [&](uint64_t time) { return bench.sample(1, time); };
+  auto setup_of = [&](unsigned rank, uint64_t first_dwell) {
+    const int bin = static_cast<int8_t>((result.at(4 + rank) >> 24) & 0xFFu);
+    const uint32_t point = static_cast<uint32_t>((result.at(4 + rank) >> 32) & 0xFFFFu);
+    mls::CmStageSetup setup;
+    setup.config = config;
+    setup.reference = capture_start;
+    setup.base = (static_cast<unsigned __int128>(point) * (2 * config.code_len) << 32) / points;
+    setup.code_rate = job.code_rate;
+    for (int s = -1; s <= 1; s++) {
+      const __int128 product = static_cast<__int128>(bin + s) * static_cast<__int128>(job.step);
+      setup.rates[s + 1] = job.carr_word + static_cast<uint32_t>(product >> __builtin_ctz(points));
+    }
+    setup.start = first_dwell;
+    setup.dwell = job.dwell;
+    setup.confirm_m = job.confirm_m;
+    setup.confirm_n = job.confirm_n;
+    setup.threshold = job.confirm_thr;
+    setup.signal = 2;
+    setup.cl_chip = job.cl_chip;
+    setup.code_point = point;
+    setup.points = points;
+    setup.update_delay = settings.update_delay;
+    return setup;
+  };
+  const unsigned candidates = (result[3] >> 12) & 0xFu;
   std::vector<uint64_t> confirm;
   std::vector<uint64_t> first;
+  mls::CmStageResult stage;
   do {
     confirm = bench.wait_event(kEventConfirm, 0, limit, cursor);
     if (first.empty()) first = confirm;
-  } while (!(flags_of(confirm) & 1u) && ((flags_of(confirm) >> 4) & 7u) + 1 < ((result[3] >> 12) & 0xFu));
+    const unsigned tested = (flags_of(confirm) >> 4) & 7u;
+    const mls::CmStageSetup setup = setup_of(tested, confirm[1]);
+    stage = mls::cm_stage(setup, sample_at);
+    const unsigned __int128 centre = setup.base + static_cast<unsigned __int128>(setup.code_rate) * (confirm[1] - capture_start);
+    std::printf("rank %u at T_0 %llu: CL count at T_0 %u\n", tested, static_cast<unsigned long long>(confirm[1]),
+                mls::cl_job_position(setup, static_cast<uint64_t>(centre >> 33)));
+    check_cm_event(h, confirm, stage, tested, setup.code_point);
+  } while (!(flags_of(confirm) & 1u) && ((flags_of(confirm) >> 4) & 7u) + 1 < candidates);
   const uint64_t period = cl_period_samples(config, job.code_rate);
-  std::printf("CL chip %u of %u, result seen at %llu, first dwell of rank 0 at %llu, code period %llu samples\n",
-              job.cl_chip, cl_len, static_cast<unsigned long long>(result_seen), static_cast<unsigned long long>(first[1]),
+  std::printf("result seen at %llu, first dwell of rank 0 at %llu, code period %llu samples\n",
+              static_cast<unsigned long long>(result_seen), static_cast<unsigned long long>(first[1]),
               static_cast<unsigned long long>(period));
-  h.expect(job.cl_chip + 4000 > cl_len && job.cl_chip + 1000 < cl_len, "the CL position is near the end of the CL code");
+  if (!zero) h.expect(job.cl_chip + 4000 > cl_len && job.cl_chip + 1000 < cl_len, "the CL position is near the end of the CL code");
   h.expect(first[1] < result_seen + kSafeLead + period, "the first dwell starts within one code period of T_m");
   h.expect(flags_of(confirm) & 1u, "a candidate is confirmed");
+  h.expect(stage.confirmed, "the model confirms the candidate");
+  const uint64_t true_count = true_cl_count(l2.scenario, l2.gap_end, stage.apply);
+  const int64_t miss = std::llabs(static_cast<int64_t>(stage.load.cl_count) - static_cast<int64_t>(true_count));
+  std::printf("load at %llu: chip %u epoch %u CL position %u, truth %llu\n", static_cast<unsigned long long>(stage.apply),
+              stage.load.chip, stage.load.epoch, stage.load.cl_count, static_cast<unsigned long long>(true_count));
+  h.expect(std::min<int64_t>(miss, cl_len - miss) <= 1, "the model's CL position at the load is the signal's");
 
-  // LOAD AND TRACK
+  // LOAD AND TRACK AGAINST THE MODEL
   bench.run_until(h.read_time() + 30000);
+  h.cycles(22 * 100);
+  bench.drain();
+  const uint64_t last_time = h.read_time();
+  auto model = bench.model();
+  model->add_channel(0, config, l2.scenario.code, kL2Profile);
+  const mls::CmStageResult loaded = stage;
+  Bench::Actions actions;
+  actions.emplace(loaded.apply - 1, [loaded](mls::TrackModel& track) { track.load(0, loaded.apply, loaded.load); });
+  bench.model_run(*model, loaded.apply - 2, last_time, actions);
+  bench.print_states(*model, 0);
+  bool tracked = false;
+  for (const auto& event : model->events) tracked = tracked || ((event[0] >> 16) & 0xFFu) == kEventTrack;
+  h.expect(tracked, "the model reaches TRACK");
+  bench.compare(*model, last_time, false);
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), 2, "the confirmed channel reaches TRACK");
 }
+
+void test_cl_job_end_of_code(Harness& h) { run_cl_job_confirm(h, "l2c_cl_end", false); }
+
+void test_cl_job_code_start(Harness& h) { run_cl_job_confirm(h, "l2c_cl_zero", true); }
 
 // An L2C channel tracks, a blockage takes it through COAST to REACQ, and the CL reacquisition
 // starts near the end of the CL code.
@@ -1306,6 +1392,7 @@ const TestRegistrar kHandoverRetry("l2c_handover_retry", test_l2c_handover_retry
 const TestRegistrar kLoadRefusedHandover("load_refused_handover", test_load_refused_handover);
 const TestRegistrar kLoadRefusedCl("load_refused_cl", test_load_refused_cl);
 const TestRegistrar kClJobEndOfCode("cl_job_end_of_code", test_cl_job_end_of_code);
+const TestRegistrar kClJobCodeStart("cl_job_code_start", test_cl_job_code_start);
 const TestRegistrar kClReacqEndOfCode("cl_reacq_end_of_code", test_cl_reacq_end_of_code);
 const TestRegistrar kHandoverRetryTwice("handover_retry_twice", test_handover_retry_twice);
 const TestRegistrar kHandoverRetryL1Leaves("handover_retry_l1_leaves", test_handover_retry_l1_leaves);
