@@ -256,7 +256,7 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
       cl ? lfsr_sequence(config.cl_taps, config.cl_init, config.cl_len, config.cl_len) : std::vector<uint8_t>{};
   const int64_t largest = (int64_t{1} << 27) - 1;
   auto phase = [&](uint64_t time, int offset) {
-    return static_cast<unsigned __int128>(setup.base) + static_cast<unsigned __int128>(setup.code_rate) * (time - setup.reference) +
+    return static_cast<__int128>(setup.base) + static_cast<__int128>(setup.code_rate) * (time - setup.reference) +
            static_cast<__int128>(offset) * (int64_t{1} << 28);
   };
   auto total = [&](uint64_t time, int offset) { return static_cast<int64_t>(phase(time, offset) >> 32); };
@@ -279,13 +279,13 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
   };
   std::array<ClCell, 8> cells{};
   if (cl) {
-    const unsigned __int128 centre = phase(setup.start, 0);
+    const __int128 centre = phase(setup.start, 0);
     const uint32_t count = cl_job_position(setup, static_cast<uint64_t>(centre >> 33));
-    const int64_t into_period = static_cast<int64_t>(centre % (static_cast<unsigned __int128>(period) << 32));
+    const int64_t into_period = static_cast<int64_t>(centre % (static_cast<__int128>(period) << 32));
     for (unsigned k = 0; k < 8; k++) {
       const int offset = 8 * (static_cast<int>(k) - 4);
-      const unsigned __int128 q = phase(setup.start, offset);
-      cells[k].chip = static_cast<int64_t>((q >> 32) % static_cast<unsigned __int128>(period));
+      const __int128 q = phase(setup.start, offset);
+      cells[k].chip = static_cast<int64_t>((q >> 32) % period);
       cells[k].frac = static_cast<uint32_t>(q);
       cells[k].known = into_period + int64_t{offset} * (int64_t{1} << 28) >= 0;
       cells[k].count = count;
@@ -393,7 +393,7 @@ CmStageResult cm_stage(const CmStageSetup& setup, const std::function<Sample(uin
   // STATE LOAD OF A CL CANDIDATE
   result.apply = setup.start + uint64_t{3} * result.rounds * setup.dwell - 1 + setup.update_delay;
   const int offset = 8 * (static_cast<int>(result.cell) - 4);
-  const unsigned __int128 q = phase(result.apply, offset);
+  const __int128 q = phase(result.apply, offset);
   const uint64_t chips = static_cast<uint64_t>(q >> 32);
   const uint32_t rate = rates[result.bin_step + 1];
   const int64_t carrier_phase = static_cast<int64_t>(static_cast<int32_t>(rate)) * static_cast<int64_t>(result.apply - setup.reference);
