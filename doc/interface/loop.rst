@@ -352,8 +352,13 @@ Events
 
 The engine pushes at most one event per cycle. A dump's lock event
 (``EV_TRACK``, ``EV_LOSS_OF_LOCK`` or ``EV_LOST``) goes first, then its slip
-event, its ``EV_SYNC``, an ``EV_CHAN_ERROR``, and then the late reports of
-lane 0 and lane 1.
+event, its ``EV_SYNC``, its ``EV_PARITY``, an ``EV_CHAN_ERROR``, and then the
+late reports of lane 0 and lane 1.
+
+Every kept dump whose parity flag is set raises one ``EV_PARITY``, whatever
+its class and whether or not it makes a cause 2 entry, so the host sees
+each integration that held a bad code word. A dump that is dropped (its
+channel IDLE or in ERROR) raises none.
 Unused fields are 0.
 
 =====================  ==========================  ===========================  ==============================
@@ -364,6 +369,7 @@ Event                  Channel                     Sample                       
 ``EV_LOST``            the dump's                  dump sample                  0: requests in the episode, 1: ``m``
 ``EV_CYCLE_SLIP``      the dump's                  dump sample                  0: PLL
 ``EV_SYNC``            the dump's                  dump sample                  0: offset, 1: polarity, 2: shift, 3: mismatches
+``EV_PARITY``          the dump's                  dump sample                  none
 ``EV_CHAN_ERROR``      the channel                 dump sample or ``T``         0: cause
 ``EV_LOAD_LATE``       lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
 ``EV_UPDATE_LATE``     lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
@@ -761,8 +767,16 @@ A reload report is taken in the cycle ``i_reload_done`` is high, with the
 channel of its lane and slot and the sample ``T`` of that cycle. Reports are
 served in order as one-cycle programs, after the queued commands and ahead of
 the state loads. A report for a channel that is IDLE or in ERROR when it is
-served is ignored. A successful report stores ``T`` as the channel's reload
-sample and arms the parity check.
+served is ignored. A successful report arms the parity check and, when the
+check was not armed, stores ``T`` as the channel's reload sample. A report
+while the check is armed keeps the earlier sample, so the margin runs from
+the first reload of a fault. A word that the reloads do not cure is read
+again within the margin of each report and asks for the next reload while
+it stays in the lane's window. It meets the check when the first kept dump
+past the first report's margin begins while the word is still in the
+window. A dump that begins after the word has left the window holds no read
+of it and disarms the check, and the reloads start again at the word's next
+read.
 The check compares the integration start of each kept dump, as defined under
 Dump order, with the reload sample, as ``wrap32(start - T) > 16``. The margin
 covers the first passes after a reload, in which the lane fetches the bad

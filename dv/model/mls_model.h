@@ -215,6 +215,10 @@ AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_
 
 std::string describe_record(const std::array<uint64_t, 16>& record);
 
+// Result of a job aborted by the host, wherever the abort came: its id, its channel and the
+// aborted flag, with every other field 0.
+AcqResult aborted_result(const AcqJob& job);
+
 // REGISTER BLOCK
 struct RegResult {
   bool error = false;
@@ -549,8 +553,19 @@ class TrackModel {
   // integration that holds that sample and the reload flag from the next sample on. Reload
   // flags of later dumps come from mark_dump, because the reload's end is set by the DMA.
   void corrupt_word(unsigned channel, unsigned word);
+  // A word with a parity error that the reloads never rewrite. It is read when it enters the
+  // window and again in the sample after each reload report while it stays there, and the
+  // model flags the reload from the sample after each read up to the report.
+  void stick_word(unsigned channel, unsigned word);
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
+  // A successful reload report of the channel, served in sample T. It arms the parity check
+  // and, when the check was not armed, takes T as the reload sample.
+  void reload_done(unsigned channel, uint64_t time);
+  // A stop command served with the given stamp, after the lane's updates of that sample.
+  void stop(unsigned channel, uint64_t stamp);
+  // Loop settings written before sample T, for the dumps of T on.
+  void set_settings(const LoopSettings& settings) { settings_ = settings; }
   // Sample T of both bands.
   void step(const Sample& l1, const Sample& l2, uint64_t time);
 
@@ -583,6 +598,8 @@ class TrackModel {
   void serve_dump(unsigned index, const Dump& dump);
   void handover_requests(unsigned index, unsigned before, uint64_t sample);
   void engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind);
+  void serve_stop(unsigned channel, uint64_t stamp);
+  void enter_error(unsigned channel, uint64_t sample);
 
   Build build_;
   uint64_t tmboc_mask_;
@@ -594,6 +611,7 @@ class TrackModel {
     ChannelConfig config;
   };
   std::vector<Commit> commits_;
+  std::multimap<uint64_t, unsigned> stops_;  // stamp and channel
   std::multimap<unsigned, std::tuple<uint64_t, bool, bool>> marked_dumps_;
   bool snap_enable_ = false;
   uint64_t snap_next_ = 0;

@@ -513,6 +513,21 @@ std::vector<std::vector<uint64_t>> events_with(const std::vector<std::vector<uin
   return chosen;
 }
 
+void compare_parity(Harness& h, const std::vector<std::vector<uint64_t>>& seen_events,
+                    const std::vector<mls::EventRecord>& expected) {
+  constexpr unsigned kEventParity = 0x0A;
+  const auto seen = events_with(seen_events, {kEventParity});
+  std::vector<mls::EventRecord> wanted;
+  for (const auto& record : expected) {
+    if (((record[0] >> 16) & 0xFFu) == kEventParity) wanted.push_back(record);
+  }
+  const uint32_t errors = h.lite_read_ok(kErrStatus);
+  std::printf("EV_PARITY %zu seen, %zu expected; ERR_STATUS 0x%x\n", seen.size(), wanted.size(), errors);
+  h.expect_eq((errors >> 3) & 1u, wanted.empty() ? 0u : 1u, "ERR_STATUS bit 3 follows the model's EV_PARITY");
+  compare_records(h, seen, wanted, "EV_PARITY");
+  h.expect_eq(seen.size(), wanted.size(), "EV_PARITY events");
+}
+
 template <typename Record>
 std::string state_string(const std::vector<Record>& records, unsigned channel) {
   std::string states;
@@ -729,6 +744,8 @@ constexpr unsigned kParityDumpChips = 93;
 
 // Tracks the reference scenario with 93-chip dumps after a code load that corrupts the word
 // about eight words ahead of the start. With a failing reload, the image word answers SLVERR.
+// UPDATE_DELAY is below the dump interval of 372 samples, so every update applies before the
+// next dump and the records after the parity error follow the loops' own updates.
 void run_parity(Harness& h, bool fail_reload) {
   const std::string name = "track_l1c";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
@@ -750,13 +767,16 @@ void run_parity(Harness& h, bool fail_reload) {
   ring_program(h, corr, 1, kCorrRingBase, 8);
   mls::LoopSettings loop = track_settings();
   loop.lock_dumps = 1;
+  loop.update_delay = 200;
   program_loop(h, loop);
+  h.lite_write_ok(kUpdateDelay, loop.update_delay);
   program_channel(h, 0, config);
   h.lite_write_ok(channel_register(0, 0x08), kParityDumpChips);
   h.lite_write_ok(channel_register(0, kCommit), 1);
 
   // CODE LOAD WITH A CORRUPTED WORD
-  const double ahead = scenario.value("chip_at_sample0") + scenario.value("code_rate") * (h.read_time() + 600 - gap_end);
+  const double ahead =
+      scenario.value("chip_at_sample0") + scenario.value("code_rate") * (h.read_time() + 200 + loop.update_delay - gap_end);
   const unsigned word = (static_cast<unsigned>(ahead) / 32 + 8) % primary_words(h);
   write_image(h, kImageBase, scenario.code);
   const uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | word << 16);
@@ -870,7 +890,8 @@ void run_parity(Harness& h, bool fail_reload) {
   // A failing reload ends the channel's dumps within a few dumps of the start.
   h.expect(masked.size() >= expected_count && expected_count >= (fail_reload ? 1u : 21u),
            "every dump of the model has a correlator record");
-  const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, kEventChanError});
+  const auto loop_events = events_with(seen_events, {kEventTrack, kEventLossOfLock, kEventLost, 0x05, 0x06, 0x11, 0x0A, kEventChanError});
+  compare_parity(h, seen_events, model.events);
   compare_records(h, loop_events, model.events, "loop-engine event");
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
   const auto failures = events_with(seen_events, {kEventReloadFail});
