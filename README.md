@@ -311,14 +311,17 @@ but do not fail it.
   registered, dumps carry a front-end fault flag and stalls are counted at
   any fill. The ten scenarios were not run again on this tree, so the
   figure does not include the longer reacquisition.
-- `random_mix_fast` (known): acquisition jobs whose replica code rate is
-  0.75 chips per sample or more report results that differ from the
-  model's (seed 1, a CM job at 0.82 chips per sample with a 2,486-sample
-  dwell). Every job seen at 0.73 chips per sample or less is equal, and the
-  shipped builds use 4 to 16 samples per chip. Whether the replica builder
-  or the model is wrong at these rates was not found, and the specification
-  sets no limit on the replica rate. `random_mix` keeps its rates at two or
-  more samples per chip.
+- `random_mix_fast` (known): the replica builder departs from the
+  specification above 0.75 chips per sample. In seed 1 a CM job at 0.82
+  chips per sample with a 2,486-sample dwell reports a floor sum and
+  candidates that differ from the model's. A separate computation of that
+  job from the specification alone (capture, replica, every transform pass
+  and the peak search, not kept in the tree) gave the model's result bit for
+  bit. The replica unit bench, run by hand with rates that its list does not
+  hold, differs from its own model at `code_rate` 0xC0100000 and above for
+  the pilot, CM and CL, and agrees at 0xC0000000 and below. The shipped
+  builds use 4 to 16 samples per chip, and `random_mix` keeps its rates at
+  two or more samples per chip.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
