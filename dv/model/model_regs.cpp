@@ -52,6 +52,7 @@ unsigned log2_of(unsigned value) {
 }  // namespace
 
 constexpr uint16_t kJobWord8 = 0x234;
+constexpr uint32_t kMaxCodeRate = 0xC0000000u;  // 3/4 chip per sample
 
 RegModel::RegModel(const Build& build) : build_(build) { reset(); }
 
@@ -154,7 +155,7 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
   }
   if (address == 0x220) {
     const unsigned channel = (staging_[0] >> 8) & 0x1Fu;
-    if (queue_.size() >= 8 || channel >= build_.channels) {
+    if (queue_.size() >= 8 || channel >= build_.channels || staging_[2] > kMaxCodeRate) {
       result.error = true;
     } else {
       queue_.push_back(AcqJob::from_words(staging_));

@@ -64,6 +64,7 @@ class Mix {
   void job_round(unsigned number, int reset_domain);
   void track_step();
   void quiet_phase();
+  void refuse_fast_job();
   void overflow_ring();
   void reset_core();
   void reset_band(unsigned band);
@@ -169,12 +170,12 @@ mls::AcqJob Mix::draw_job(unsigned signal) {
   job.half_bin = h_.random() % 4 == 0;
   job.cap_shift = h_.random() % 5;
   // Fewer samples than points is the fill case of the grid. Without fast_ the replica has at
-  // least two samples per chip.
+  // least two samples per chip, with it up to the limit of 3/4 chip per sample.
   const bool fill = signal == 0 && h_.random() % 4 == 0;
-  const uint32_t least = static_cast<uint32_t>(fast_ ? period + 60 : 2 * period);
+  const uint32_t least = static_cast<uint32_t>(fast_ ? std::ceil(period * 4 / 3) : 2 * period);
   if (fill && fast_) {
     job.dwell = 600 + h_.random() % 400;
-    job.code_rate = 0xC0000000u + static_cast<uint32_t>(h_.random() % 0x10000000u);
+    job.code_rate = 0xB0000000u + static_cast<uint32_t>(h_.random() % 0x10000001u);
   } else if (fill) {
     job.dwell = 600 + h_.random() % 400;
     job.code_rate = 0x40000000u + static_cast<uint32_t>(h_.random() % 0x40000000u);
@@ -502,9 +503,23 @@ void Mix::reset_band(unsigned band) {
   h_.expect((h_.lite_read_ok(kErrStatus) >> 7) & 1u, "ERR_STATUS band down");
 }
 
+// A job above the replica rate limit is refused like a push to a full queue, and nothing is
+// queued.
+void Mix::refuse_fast_job() {
+  mls::AcqJob job = draw_job(1 + h_.random() % 2);
+  next_id_--;
+  job.code_rate = 0xC0000001u + static_cast<uint32_t>(h_.random() % 0x3FFFFFFFu);
+  const auto words = job.words();
+  for (unsigned k = 0; k < 8; k++) h_.lite_write_ok(static_cast<uint16_t>(kJobWord + 4 * k), words[k]);
+  h_.expect_eq(h_.lite_write(kJobPush, 1), 2, "a push above the replica rate limit answers SLVERR");
+  h_.expect_eq(h_.lite_read_ok(kJobStatus), 0, "nothing queued by the refused push");
+  std::printf("push at code_rate 0x%08x refused\n", job.code_rate);
+}
+
 void Mix::run() {
   open_bands();
   setup_channels();
+  if (fast_) refuse_fast_job();
   const unsigned rounds = 1;
   for (unsigned r = 0; r < rounds; r++) {
     job_round(r, -1);

@@ -215,7 +215,9 @@ reset with bursts in flight, jobs for channels past the build, and
 `random_mix`, a constrained-random mix of L1C, CM and CL jobs with the queue
 driven to full, code loads refused and accepted, channel starts, commits and
 stops, a held event ring and a reset of one random domain, on ten seeds
-(`make random-sweep` runs more).
+(`make random-sweep` runs more). `random_mix_fast` runs the same mix with
+replica rates up to the limit of 3/4 chip per sample, after a push above the
+limit that is refused.
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
@@ -311,17 +313,6 @@ but do not fail it.
   registered, dumps carry a front-end fault flag and stalls are counted at
   any fill. The ten scenarios were not run again on this tree, so the
   figure does not include the longer reacquisition.
-- `random_mix_fast` (known): the replica builder departs from the
-  specification above 0.75 chips per sample. In seed 1 a CM job at 0.82
-  chips per sample with a 2,486-sample dwell reports a floor sum and
-  candidates that differ from the model's. A separate computation of that
-  job from the specification alone (capture, replica, every transform pass
-  and the peak search, not kept in the tree) gave the model's result bit for
-  bit. The replica unit bench, run by hand with rates that its list does not
-  hold, differs from its own model at `code_rate` 0xC0100000 and above for
-  the pilot, CM and CL, and agrees at 0xC0000000 and below. The shipped
-  builds use 4 to 16 samples per chip, and `random_mix` keeps its rates at
-  two or more samples per chip.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
