@@ -228,7 +228,9 @@ reset with bursts in flight, jobs for channels past the build, and
 `random_mix`, a constrained-random mix of L1C, CM and CL jobs with the queue
 driven to full, code loads refused and accepted, channel starts, commits and
 stops, a held event ring and a reset of one random domain, on ten seeds
-(`make random-sweep` runs more).
+(`make random-sweep` runs more). `random_mix_fast` runs the same mix with
+replica rates up to the limit of 3/4 chip per sample, after a push above the
+limit that is refused.
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
@@ -326,14 +328,6 @@ but do not fail it.
   registered, dumps carry a front-end fault flag and stalls are counted at
   any fill. The ten scenarios were not run again on this tree, so the
   figure does not include the longer reacquisition.
-- `random_mix_fast` (known): acquisition jobs whose replica code rate is
-  0.75 chips per sample or more report results that differ from the
-  model's (seed 1, a CM job at 0.82 chips per sample with a 2,486-sample
-  dwell). Every job seen at 0.73 chips per sample or less is equal, and the
-  shipped builds use 4 to 16 samples per chip. Whether the replica builder
-  or the model is wrong at these rates was not found, and the specification
-  sets no limit on the replica rate. `random_mix` keeps its rates at two or
-  more samples per chip.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
