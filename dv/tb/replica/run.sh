@@ -52,6 +52,8 @@ cases=(
   "cm 1024 327360"
   "pilot 1024 261120 --rate 0x80000"
   "cl 1024 262144 --cl-chip 500 --lfsr-len 1800"
+  "cm 1024 2800 --rate 0xC0000000"
+  "pilot 4096 4092 --code-len 330 --rate 0xC0000000"
 )
 
 for points in 1024 4096; do
