@@ -42,9 +42,11 @@ if [ -n "$unit" ]; then
   grep -v "/$unit.sv$" "$root/rtl/mls_gnss.f" | sed "s|^|$root/rtl/|" > "$folder/sources.f"
   [ "$(wc -l < "$folder/sources.f")" -lt "$(wc -l < "$root/rtl/mls_gnss.f")" ] \
     || { echo "FAIL $test seed $seed ($name gates): $unit.sv is not in rtl/mls_gnss.f"; exit 1; }
-  # The netlist has no parameters left, so the top's parameter overrides on it
-  # are dropped. They must equal those of the netlist.
-  design=(-Wno-PINNOTFOUND -f "$folder/sources.f" "$folder/$unit.v")
+  # The RTL around the netlist takes the build's parameters. Without them it
+  # elaborates as the default build (32 channels) under a harness and model of
+  # this build. The netlist has no parameters left, so the top's overrides on
+  # it are dropped, and they must equal those of the netlist.
+  design=(-Wno-PINNOTFOUND -F "$root/rtl/builds/$name.f" -f "$folder/sources.f" "$folder/$unit.v")
 else
   design=("$netlist")
 fi
