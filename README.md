@@ -264,7 +264,7 @@ they are.
 
 | unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | RTL commit | make target |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
-| front-end port | `mls_fe_port` | 10,106 | 0 | 1,406 | 315.5 | 679.6 | 34.2 | 10.3 | 0 | proved | 89ef9b0 | `make pnr-fe equiv-fe` |
+| front-end port | `mls_fe_port` | 10,106 | 0 | 1,406 | 315.5 | 733.0 | 47.4 | 11.1 | 0 | proved | 85b2c7b | `make pnr-fe equiv-fe` |
 | time base with snapshot | `mls_timebase` | 13,461 | 8 | 2,363 | 47.8 | 668.2 | 9.2 | 4.8 | 0 | proved | 89ef9b0 | `make pnr-timebase equiv-timebase` |
 | capture | `mls_acq_capture` | 3,184 | 0 | 413 | 151.1 | 1,011.6 | 23.2 | 7.3 | 0 | proved | 89ef9b0 | `make pnr-capture equiv-capture` |
 | peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | 89ef9b0 | `make pnr-peak equiv-peak` |
@@ -272,25 +272,39 @@ they are.
 | replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | 89ef9b0 | `make pnr-replica equiv-replica` |
 | correlator lane with code memory (second attempt) | `mls_lane` | 132,385 | 49 | 53,770 | 55.2 | 990.2 | 31.5 | 7.2 | 0 | proved | e53664c | `make pnr-lane equiv-lane` |
 | register block (second attempt) | `mls_regs` | 117,767 | 1 | 15,539 | 519.9 | 1,229.4 | 6.5 | **-16.4** | 0 | proved | 4f89bd3 | `make pnr-regs pnr-corners-regs equiv-regs` |
-| loop engine | `mls_loop` | 146,120 | 2 | 21,491 | 234.3 | 658.3 | 41.9 | 7.6 | 0 | not run | e53664c | `make pnr-loop` |
+| loop engine | `mls_loop` | 142,573 | 2 | 21,260 | 258.7 | 690.5 | 49.6 | 11.9 | 0 | proved | 85b2c7b | `make pnr-loop equiv-loop` |
+| FFT engine | `mls_fft` | 65,387 | 128 | 445,669 | 188.1 | 986.8 | 40.2 | 8.0 | 0 | proved | 85b2c7b | `make pnr-fft equiv-fft` |
+| verification unit | `mls_verify` | 393,195 | 21 | 59,452 | 54.1 | 989.1 | 40.5 | 1.9 | 0 | **no answer** | 85b2c7b | `make pnr-verify equiv-verify` |
 
 The register block's second attempt was laid out with a hold margin of 80 ps,
 which the flow's hold repair could not meet within its buffer limit, and
 the margin is back at 5 ps in `syn/pnr/config.mk`. Its row was timed again
-one corner at a time with `make pnr-corners-regs`. The lane, the register
-block and the loop engine have changed since their rows (module splits, the
-front-end fault flag, the reload flag at the report's sample), and were not
-laid out again. The verification unit (`mls_verify`, about 306,000 cells in
-synthesis) and the FFT engine with its 128 SRAM macros (`mls_fft`) were not
-laid out, for lack of time on the shared machine. `make pnr-verify` and
-`make pnr-fft` run them.
+one corner at a time with `make pnr-corners-regs`. The lane and the register
+block have changed since their rows (module splits, the front-end fault flag,
+the reload flag at the report's sample), and were not laid out again.
+
+The front-end port, the loop engine, the FFT engine and the verification unit
+were laid out on the RTL of commit 85b2c7b, each on two cores of the shared
+machine. The verification unit took 44 minutes, with a peak of 5.1 GB in
+detailed routing.
+
+The verification unit's equivalence check gave no answer (`make
+equiv-verify`, exit 2), which is not a pass. Synthesis had dropped one of
+the eight register-file macros of the dispatch's estimate store
+(`u_dispatch.u_estimate_store`, column 1), because it holds only bits 46 to
+91 of a stored estimate (the top six bits of `cl_state`, all of `cm_state`
+and the low eight bits of `sec_index`), which no logic reads back. The
+checker needs a partner for every macro of the RTL, so synthesis for the
+layout now keeps every macro. The loop engine's netlist is the same byte
+for byte with this setting. A second layout of the verification unit, with
+22 macros, was started on the same RTL.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
-| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | fails (known): correlator records, channel states and loop-engine events equal the model's, but 928 measurement records are written against 116 expected, and record 4 differs |
-| `gate-reset` | whole r1k block from synthesis (927,412 cells on commit 89ef9b0), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit ca9cd4d (not run on this tree): every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 85b2c7b: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's |
+| `gate-reset` | whole r1k block from synthesis (946,649 cells on the RTL of commit 85b2c7b), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit 85b2c7b: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
 | `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
 
 ## Known issues
@@ -362,28 +376,16 @@ but do not fail it.
   leaves it unpadded.
 - The layout's own repair steps still time every port against one latency
   that covers the clock trees of both corners. They pad every input path by
-  that spread (the lane got about 19,000 hold buffers, and the loop engine's
-  hold repair ran into full rows). Only the sign-off timing is per corner.
-- The verification unit and the FFT engine were not laid out, and the loop
-  engine's equivalence check was not run, for lack of time on the shared
-  machine. The lane, the register block and the loop engine have changed
-  since their layouts.
+  that spread (the lane got about 19,000 hold buffers and the loop engine
+  about 22,500). Only the sign-off timing is per corner.
+- The lane and the register block have changed since their layouts and
+  were not laid out again.
 - The port budgets of the unit layouts hold for registered drivers and
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
-- `gate-top-fe` fails (marked known in `dv/tb/gate/tests.txt`). With the
-  routed front-end port in both bands, `track_l1c` seed 16 matches the model in
-  its correlator records, channel states and loop-engine events, but writes
-  928 measurement records where the model gives 116, and record 4 differs.
-  The same test on the RTL passes with 116 records, also from a second
-  power-up seed, and every power-up state of the routed netlist is proved to
-  act as some power-up state of the port's RTL. The parameter override is
-  ruled out (the netlist has the same sample width). The order in which the
-  simulator takes the routed clock-tree buffers against the core clock and
-  the gate harness's own build options are the suspects left. Not run on
-  this tree.
 - The top-level test on the whole synthesized r1k netlist (`make gate-top`)
-  was not run. The netlist holds 927,412 cells, and its Verilator build had
+  was not run. The netlist holds 946,649 cells on the RTL of commit
+  85b2c7b. The Verilator build of an earlier netlist of 927,412 cells had
   taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
   shared machine when it was stopped. The test runs on the routed front-end
   port beside the RTL of the other units instead (`gate-top-fe`).
