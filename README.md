@@ -274,7 +274,7 @@ they are.
 | register block (second attempt) | `mls_regs` | 117,767 | 1 | 15,539 | 519.9 | 1,229.4 | 6.5 | **-16.4** | 0 | proved | 4f89bd3 | `make pnr-regs pnr-corners-regs equiv-regs` |
 | loop engine | `mls_loop` | 142,573 | 2 | 21,260 | 258.7 | 690.5 | 49.6 | 11.9 | 0 | proved | 85b2c7b | `make pnr-loop equiv-loop` |
 | FFT engine | `mls_fft` | 65,387 | 128 | 445,669 | 188.1 | 986.8 | 40.2 | 8.0 | 0 | proved | 85b2c7b | `make pnr-fft equiv-fft` |
-| verification unit | `mls_verify` | 393,195 | 21 | 59,452 | 54.1 | 989.1 | 40.5 | 1.9 | 0 | **no answer** | 85b2c7b | `make pnr-verify equiv-verify` |
+| verification unit | `mls_verify` | 395,670 | 22 | 59,730 | 57.8 | 993.1 | 31.2 | 8.1 | 0 | **not finished** | 85b2c7b | `make pnr-verify equiv-verify` |
 
 The register block's second attempt was laid out with a hold margin of 80 ps,
 which the flow's hold repair could not meet within its buffer limit, and
@@ -285,8 +285,8 @@ the reload flag at the report's sample), and were not laid out again.
 
 The front-end port, the loop engine, the FFT engine and the verification unit
 were laid out on the RTL of commit 85b2c7b, each on two cores of the shared
-machine. The verification unit took 44 minutes, with a peak of 5.1 GB in
-detailed routing.
+machine. The first layout of the verification unit took 44 minutes, with a
+peak of 5.1 GB in detailed routing.
 
 The verification unit's equivalence check gave no answer (`make
 equiv-verify`, exit 2), which is not a pass. Synthesis had dropped one of
@@ -296,8 +296,11 @@ the eight register-file macros of the dispatch's estimate store
 and the low eight bits of `sec_index`), which no logic reads back. The
 checker needs a partner for every macro of the RTL, so synthesis for the
 layout now keeps every macro. The loop engine's netlist is the same byte
-for byte with this setting. A second layout of the verification unit, with
-22 macros, was started on the same RTL.
+for byte with this setting. The verification unit's row is its second
+layout, with all 22 macros. The first had 393,195 cells, 21 macros and
+59,452 um2, and missed no timing (setup 54.1 ps at WC, hold 1.9 ps at BC).
+The equivalence check of the second layout had run for more than 10
+minutes without a verdict when it was stopped, so the unit is not proved.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
@@ -380,6 +383,10 @@ but do not fail it.
   about 22,500). Only the sign-off timing is per corner.
 - The lane and the register block have changed since their layouts and
   were not laid out again.
+- The verification unit is not proved equal to its RTL. The check of its
+  first layout gave no answer, because synthesis had dropped an unread
+  macro, and the check of the second layout, with every macro kept, was
+  stopped before its verdict. `make equiv-verify` runs it again.
 - The port budgets of the unit layouts hold for registered drivers and
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
