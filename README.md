@@ -195,7 +195,7 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the design, worst return to TRACK 68.7 ms after the signal returns (seed 4; the others 37.1 to 63.7 ms), each with one loss event and the side peak corrected, on the RTL of commit ca9cd4d (see known issues). The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the design, worst return to TRACK 68.7 ms after the signal returns (seed 4; the others 37.1 to 63.7 ms), each with one loss event and the side peak corrected, on the RTL of commit ca9cd4d. Seeds 1 to 6 run again on the RTL of commit 85b2c7b, with the reacquisition's fine dwell, all pass: 38.2, 52.6, 45.2, 68.7, 37.2 and 37.1 ms (see known issues). The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | worst +23 ps by the layout estimate on the RTL of this tree (819,089 cells), -504 ps by netlist timing before buffering; +20 ps on the r16k build (RTL of commit 823b3fa) | `make synth`, `make synth-reduced` |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -296,7 +296,7 @@ they are.
 | register block (second attempt) | `mls_regs` | 117,767 | 1 | 15,539 | 519.9 | 1,229.4 | 6.5 | **-16.4** | 0 | proved | 4f89bd3 | `make pnr-regs pnr-corners-regs equiv-regs` |
 | loop engine | `mls_loop` | 142,573 | 2 | 21,260 | 258.7 | 690.5 | 49.6 | 11.9 | 0 | proved | 85b2c7b | `make pnr-loop equiv-loop` |
 | FFT engine | `mls_fft` | 65,387 | 128 | 445,669 | 188.1 | 986.8 | 40.2 | 8.0 | 0 | proved | 85b2c7b | `make pnr-fft equiv-fft` |
-| verification unit | `mls_verify` | 395,670 | 22 | 59,730 | 57.8 | 993.1 | 31.2 | 8.1 | 0 | **not finished** | 85b2c7b | `make pnr-verify equiv-verify` |
+| verification unit | `mls_verify` | 395,670 | 22 | 59,730 | 57.8 | 993.1 | 31.2 | 8.1 | 0 | proved | 85b2c7b | `make pnr-verify equiv-verify` |
 
 The register block's second attempt was laid out with a hold margin of 80 ps,
 which the flow's hold repair could not meet within its buffer limit, and
@@ -321,8 +321,9 @@ layout now keeps every macro. The loop engine's netlist is the same byte
 for byte with this setting. The verification unit's row is its second
 layout, with all 22 macros. The first had 393,195 cells, 21 macros and
 59,452 um2, and missed no timing (setup 54.1 ps at WC, hold 1.9 ps at BC).
-The equivalence check of the second layout had run for more than 10
-minutes without a verdict when it was stopped, so the unit is not proved.
+The equivalence check of the second layout was stopped without a verdict
+after 18 minutes on a loaded machine, and run again alone it proved the
+routed netlist equal to the RTL in about 20 minutes.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
@@ -338,13 +339,18 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-- The recovery figure was measured on the RTL of commit ca9cd4d (tree
-  4f89bd3), not on this tree. Since then every found reacquisition runs one
-  more dwell on 1/16-chip cells before its load (one code period and the
-  start lead, about 10 ms on the L1C pilot), the lane's code-read grant is
-  registered, dumps carry a front-end fault flag and stalls are counted at
-  any fill. The ten scenarios were not run again on this tree, so the
-  figure does not include the longer reacquisition.
+- The ten recovery scenarios were measured on the RTL of commit ca9cd4d
+  (tree 4f89bd3). Seeds 1 to 6 were run again on the RTL of commit 85b2c7b,
+  which adds the reacquisition's fine dwell on 1/16-chip cells, the
+  registered code-read grant of the lanes, the front-end fault flag of the
+  dumps and stalls counted at any fill. Each passed with one loss event and
+  the side peak corrected, and seed 4 is again the worst at 68.7 ms. Seeds 7
+  to 10 were not run again on that commit, for lack of time on the shared
+  machine. The RTL changes after 85b2c7b (the stall count across an empty
+  FIFO, the parity event, the first reload sample kept, the CL job's start
+  chip, the code rate limit and the aborted result) lie on paths that the
+  scenario does not drive (no stall, parity error, CL job, abort or fast
+  code rate), which was reasoned and not run.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
@@ -405,11 +411,16 @@ but do not fail it.
   that spread (the lane got about 19,000 hold buffers and the loop engine
   about 22,500). Only the sign-off timing is per corner.
 - The lane and the register block have changed since their layouts and
-  were not laid out again.
-- The verification unit is not proved equal to its RTL. The check of its
-  first layout gave no answer, because synthesis had dropped an unread
-  macro, and the check of the second layout, with every macro kept, was
-  stopped before its verdict. `make equiv-verify` runs it again.
+  were not laid out again. After commit 85b2c7b the time base (the stall
+  count across an empty FIFO), the loop engine (the parity event and the
+  first reload sample kept), the verification unit (the CL job's start chip
+  in the confirmation task, 20 more bits per task-store entry), the peak
+  search (the aborted result) and the register block (the code rate limit)
+  changed, and their rows were not laid out again.
+- The verification unit's dispatch keeps an estimate-store macro that holds
+  only fields that no logic reads back (the top six bits of `cl_state`,
+  `cm_state` and the low eight bits of `sec_index`). Synthesis for the
+  layout keeps it so that the equivalence check can pair every macro.
 - The port budgets of the unit layouts hold for registered drivers and
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
