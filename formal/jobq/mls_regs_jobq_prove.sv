@@ -67,6 +67,11 @@ module mls_regs_jobq_prove
   assign flush   = i_wr_valid && (i_wr_addr == OFS_CTRL) && i_wr_strb[0] && i_wr_data[0];
   assign full    = (queued == 4'(JOB_QUEUE_DEPTH));
 
+  // A push above the code rate limit is refused like one into a full queue
+  logic rate_bad;
+
+  assign rate_bad = u_dut.staged_job.code_rate > 32'hC000_0000;
+
   // TRACKED ENTRY
   // One push is picked at will and followed by the number of jobs ahead of it.
   logic                 tracking_r;
@@ -130,7 +135,7 @@ module mls_regs_jobq_prove
       queued - 4'(pop)
   ));
   a_full_push_error :
-  assert property (@(posedge i_clk) !started_r || !i_rst_n || (wr_error == (push && full)));
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || (wr_error == (push && (full || rate_bad))));
   a_tracked_inside :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !tracking_r || 4'(ahead_r) < queued);
   a_tracked_stored :
@@ -158,7 +163,7 @@ module mls_regs_jobq_prove
       pop
   )));
   a_full_push_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_error == (push && full));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_error == (push && (full || rate_bad)));
   a_tracked_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r |-> 4'(ahead_r) < queued);
   a_tracked_order :
