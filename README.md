@@ -430,58 +430,28 @@ but do not fail it.
   taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
   shared machine when it was stopped. The test runs on the routed front-end
   port beside the RTL of the other units instead (`gate-top-fe`).
-- `make coverage` (in `.ci/run`) gave 98.7 % of lines and 98.6 % of branches
-  over the 414 runs of `make test` on commit 0048608, and 87 of 126 cover
-  points were hit. Verilator counts a line point per block of statements, not
-  per source line. Since then `cover_states`, `commit_sweep`,
-  `acq_confirm_outcomes` and `acq_l2c_cm_2bit_sm` reach seventeen of the
-  points that were listed as gaps of the tests: eleven channel-state changes
-  and `EV_CYCLE_SLIP`, the confirmations refused for a bad or unsupported
-  setting, the CL stage rejecting every candidate, 2-bit sign-magnitude
-  samples, and a dump in the cycle of a shadow-set commit. Each hit was seen
-  in the coverage data of these tests alone. `EV_JOB_ABORTED` is reserved
-  and never raised, so its point is listed as out of reach, which makes 20
-  such points. `EV_PARITY` and `ERR_STATUS` bit 3 have a source since the
-  loop engine raises `EV_PARITY`, and the parity tests reach them. `make
-  test` and `make coverage` were not run again on the whole list.
-- The sample-format points are cover properties. As a covergroup bound into
-  both front-end ports they were sampled from the L2 port's signals for both
-  instances, so L1 samples did not count. The coverage of the four formats
-  from the whole list was not measured after the change.
-- `.ci/run` is expected to take 40 to 45 minutes on 8 idle cores, more than
-  the half hour it aims at, and was not run on this tree. The run is bound by
-  its total work, because the stages now share the cores from the start. On
-  a clean clone with an empty HOME (commit 0048608) it took 56 minutes on 8
-  cores and 328 CPU minutes, on a machine that ran two recovery scenarios and
-  a synthesis of the default build beside it for its first half hour, when
-  `make test` built every top-level build before its first top-level test and
-  the mutants ran after it. 328 CPU minutes on 8 cores take at least 41
-  minutes. By part, on one core of a shared machine: a top-level build with
-  coverage takes about 270 CPU seconds (36 CPU minutes for the eight), the 30
-  mutant rows about 77 CPU minutes (one run of the row's unit test each,
-  without coverage, from 74 s for `host_unit` to 289 s for `verify_unit`,
-  which has six rows), and the longest top-level tests measured so far 300 s
-  (`sync_data`), 275 s (`recovery_setting`) and 213 s (`recovery_episode`).
-  With the compiler cache the two `capture_unit` rows took 59 CPU seconds
-  instead of 154, since 15 of their 24 compiles were found in the cache. A
-  row whose run is long, such as one of `verify_unit`, saves less, so the
-  mutants are expected to take about 50 CPU minutes and the whole run about
-  300 CPU minutes. The longest chain, the r1k build (192 s with two compiler jobs) and
-  `l2c_handover_abort` (610 s on a loaded machine), is about 13 minutes.
-  In `make test` the unit tests collect coverage, which more than doubles
-  `verify_unit` (645 CPU seconds against 289). `python3 dv/run_tests.py
-  --list dv/tests.txt --top dv/tb/top/tests.txt --plan` gives the schedule
-  of `make test` from the times in `dv/tb/top/times.txt`, where a test that
-  is not listed takes the typical time of its build. It gives 60 minutes for
-  `make test` alone, because those times were taken on cores shared two to
-  three times over and 24 of the 158 top-level tests are listed, so the
-  estimate above rests on the earlier run's total instead. The half hour
-  needs less work, such as faster tests
-  that are shown to kill the mutant rows, which were not drawn. The earlier
-  run failed `make test` on two entries and `make coverage` on twenty cover
-  points without a reason. The register bench's job-queue case,
-  `reacq_refusals_lost` and the list of gaps were changed after it, and each
-  was run again alone.
+- `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,383 of 1,401) and
+  98.6 % of branches (2,275 of 2,308) over the 437 runs of `make test` on
+  commit 94a6c16, and 106 of 126 cover points were hit. The other 20 are out
+  of reach, each with its reason in `dv/cover/exclusions.txt`, and no point
+  is listed as a gap of the tests. Verilator counts a line point per block of
+  statements, not per source line. `EV_JOB_ABORTED` is reserved and never
+  raised, so its point is among those out of reach.
+- `.ci/run` took 66 minutes on a clean clone with an empty HOME (commit
+  94a6c16, 8 cores), more than the half hour it aims at. The machine also
+  ran four recovery scenarios, an equivalence check of the verification
+  unit and the unit proofs beside it for about its first 40 minutes. `make
+  test` (172 entries, with coverage) took 66 minutes, `make coverage` and the
+  30 mutant rows finished with it, since the rows run beside the tests, and
+  the checks beside them. That run failed `make formal` and `make
+  formal-sim` on the job-queue proof, which did not yet expect the refusal
+  of a push above the code rate limit. The proof was fixed after it, and
+  `make formal` (13 proofs) and `make formal-sim` were run again in full
+  and passed, but `.ci/run` was not run again. The run is bound by its
+  total work: a top-level build with coverage takes about 270 CPU seconds,
+  `verify_unit` with coverage took 26 minutes on the loaded machine, and its
+  six mutant rows took 5 to 22 minutes each. The half hour needs less work,
+  such as faster tests that are shown to kill the `verify_unit` rows.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. The
   test was run on 20 more seeds (301 to 320, c32 build, RTL of commit
