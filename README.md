@@ -202,12 +202,14 @@ The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
 acquisition at 1,024 to 65,536 points (a peak across the code-phase wrap, a
 half-bin pass, a CM data flip at mid-dwell, CL jobs across their window,
-refused code loads during a job), tracking of every channel at once on the
+refused code loads during a job, a job aborted in its capture, CL jobs
+confirmed at a start chip near the end of the CL code and at 0), tracking of every channel at once on the
 r1k and r16k builds, with 2-bit samples (r2k) and on the 10,230-chip code
 (l10k), a gap and a stopped sample clock while channels track, sample-clock
 stops of 1 to 20 samples while channels track and inside a dwell, stops of 1,
-8 and 20 samples after a fast sample clock has filled the FIFO above its
-priming level, a sample clock at 20 and at 21 core cycles, a sample-domain
+8, 20 and 40 samples after a fast sample clock has filled the FIFO above its
+priming level and stops after a fill of one entry, each checked against the
+signal's true `T`, a sample clock at 20 and at 21 core cycles, a sample-domain
 reset in mid-track and a band enable while the other band tracks, L2C tracking after a CM job and its CL stage, host
 L2C starts with code steps both ways, handover, handover abort and retry, an
 L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
