@@ -362,7 +362,7 @@ but do not fail it.
 - `random_mix` does not draw jobs with confirmation or capture reuse, L2C
   channel starts, error responses on the master port or writes to a frozen
   shadow set, and checks channel states against the specification rather
-  than the tracking model. Its sweep (`make random-sweep`) has not been run.
+  than the tracking model. Its sweep was run on 40 seeds (`make random-sweep SWEEP_SEEDS=40`, seeds 1001 to 1040, commit 95c1560), and all passed. The default of 100 seeds was not run.
 - The specification does not state how long a reload stays pending, and a
   successful reload raises no event. The reload flags of the dumps after the
   one that holds the bad read therefore come from the design's records in
