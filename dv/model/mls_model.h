@@ -550,9 +550,10 @@ class TrackModel {
   }
   // A word of the channel's primary code that holds a parity error. Its first read, in the
   // sample whose advance moves the prompt into the word before it, sets the parity flag of the
-  // integration that holds that sample and the reload flag from the next sample on. Reload
-  // flags of later dumps come from mark_dump, because the reload's end is set by the DMA.
-  void corrupt_word(unsigned channel, unsigned word);
+  // integration that holds that sample and the reload flag from the next sample on. With
+  // reported set the reload stays pending up to the report given to reload_done, otherwise
+  // the reload flags of later dumps come from mark_dump.
+  void corrupt_word(unsigned channel, unsigned word, bool reported = false);
   // A word with a parity error that the reloads never rewrite. It is read when it enters the
   // window and again in the sample after each reload report while it stays there, and the
   // model flags the reload from the sample after each read up to the report.
@@ -560,7 +561,8 @@ class TrackModel {
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
   // A successful reload report of the channel, served in sample T. It arms the parity check
-  // and, when the check was not armed, takes T as the reload sample.
+  // and, when the check was not armed, takes T as the reload sample. A report that finds
+  // RELOAD_LIMIT reloads since the code was last clean for an epoch enters ERROR instead.
   void reload_done(unsigned channel, uint64_t time);
   // A stop command served with the given stamp, after the lane's updates of that sample.
   void stop(unsigned channel, uint64_t stamp);
@@ -600,6 +602,7 @@ class TrackModel {
   void engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind);
   void serve_stop(unsigned channel, uint64_t stamp);
   void enter_error(unsigned channel, uint64_t sample);
+  void report_error(unsigned channel, uint64_t time, unsigned cause);
 
   Build build_;
   uint64_t tmboc_mask_;

@@ -505,6 +505,73 @@ void test_stop_and_parity_check() {
   check(!dumps_after_stop && model->state(1) == 0, "a stopped channel keeps no dump");
 }
 
+// RELOAD LIMIT
+// Four channels on zero samples stay in PULL_IN and take successful reload reports. With
+// 93-chip dumps and a quarter chip per sample, an epoch is 11 dumps, and dump 10 ends the first.
+void test_reload_limit() {
+  Build build;
+  build.channels = 4;
+  LoopSettings settings;
+  ChannelConfig config;
+  config.code_len = 1023;
+  config.dump_chips = 93;
+  ChannelCode code;
+  std::mt19937 random(7);
+  for (unsigned k = 0; k < config.code_len; k++) {
+    code.pilot.push_back(random() & 1u);
+    code.data.push_back(random() & 1u);
+  }
+  TrackStart start;
+  start.code_rate = 1u << 30;
+  start.chip = 10;
+  TrackModel preview(build, 0x20000051u, settings);
+  preview.add_channel(0, config, code, 0);
+  preview.start(0, 100, start);
+  const Sample zero{0, 0, false};
+  for (uint64_t time = 100; time < 14000; time++) preview.step(zero, Sample{}, time);
+  std::vector<uint64_t> dumps;
+  for (const auto& record : preview.corr_records) dumps.push_back(record[1]);
+  check(dumps.size() > 30 && dumps[10] == 4551 && dumps[21] == dumps[10] + 4092, "epochs end at dumps 10 and 21");
+  if (dumps.size() <= 30) return;
+
+  // REPORTS PER CHANNEL
+  // Channel 0 takes nine reports in the first epoch. Channel 1 takes eight, then a clean
+  // epoch, then nine. Channel 2 takes eight and one in the next epoch. Channel 3 takes eight
+  // and one two epochs later, with a reload flag on the dump that ends the epoch between.
+  std::multimap<uint64_t, unsigned> reports;
+  for (unsigned k = 0; k < 9; k++) reports.emplace(dumps[1] + 10 + 20 * k, 0);
+  for (unsigned channel = 1; channel < 4; channel++) {
+    for (unsigned k = 0; k < 8; k++) reports.emplace(dumps[1] + 10 + 20 * k, channel);
+  }
+  for (unsigned k = 0; k < 9; k++) reports.emplace(dumps[23] + 10 + 20 * k, 1);
+  reports.emplace(dumps[15], 2);
+  reports.emplace(dumps[23], 3);
+  TrackModel model(build, 0x20000051u, settings);
+  for (unsigned channel = 0; channel < 4; channel++) {
+    model.add_channel(channel, config, code, 0);
+    model.start(channel, 100, start);
+  }
+  model.mark_dump(3, dumps[21], false, true);
+  for (uint64_t time = 100; time < 14000; time++) {
+    for (auto [entry, last] = reports.equal_range(time - 1); entry != last; ++entry) model.reload_done(entry->second, time - 1);
+    model.step(zero, Sample{}, time);
+  }
+
+  // ERROR ENTRIES
+  std::vector<uint64_t> error_at(4, 0);
+  for (const auto& event : model.events) {
+    if (((event[0] >> 16) & 0xFFu) != 0x16) continue;
+    const unsigned channel = (event[0] >> 8) & 0xFFu;
+    check(event[2] == 3 && error_at[channel] == 0, "one EV_CHAN_ERROR with cause 3 per channel");
+    error_at[channel] = event[1];
+  }
+  check(error_at[0] == dumps[1] + 10 + 20 * 8, "the ninth report enters ERROR");
+  check(error_at[1] == dumps[23] + 10 + 20 * 8, "a clean epoch clears the count");
+  check(error_at[2] == dumps[15], "an epoch that holds reports keeps the count");
+  check(error_at[3] == dumps[23], "a reload flag on the dump that ends an epoch keeps the count");
+  for (unsigned channel = 0; channel < 4; channel++) check(model.state(channel) == 6, "every channel ends in ERROR");
+}
+
 // TRACKING MODEL STARTED AT THE SCENARIO TRUTH
 int track_chain(const std::string& folder) {
   const Scenario scenario = load_scenario(folder);
@@ -696,6 +763,7 @@ int main(int argc, char** argv) {
   test_order(2048);
   test_loop_arithmetic();
   test_stop_and_parity_check();
+  test_reload_limit();
   std::printf("model self-test: %s (%d failures)\n", failures == 0 ? "PASS" : "FAIL", failures);
   return failures == 0 ? 0 : 1;
 }

@@ -26,6 +26,7 @@ constexpr unsigned kEventSync = 0x10;
 constexpr unsigned kEventParity = 0x0A;
 constexpr unsigned kEventLoadLate = 0x05;
 constexpr unsigned kArms = 6;
+constexpr unsigned kReloadLimit = 8;
 constexpr unsigned kCordicSteps = 20;
 
 int32_t cordic_angle(unsigned step) {
@@ -125,6 +126,7 @@ struct TrackModel::Channel {
   bool slip_since_measurement = false;
   bool band_mark = false;
   std::set<unsigned> corrupted;       // words with a parity error, not read yet
+  bool reports_fed = false;           // the test passes every reload report of a corrupted word
   std::optional<uint64_t> read_at;    // sample of its read, until the dump that holds it
   std::set<unsigned> stuck;           // words with a parity error that no reload rewrites
   std::set<unsigned> stuck_held;      // stuck words in the window, read and still bad
@@ -177,6 +179,8 @@ struct TrackModel::Channel {
   uint64_t previous_dump = 0;
   bool parity_armed = false;  // a successful reload report waits for a dump past its margin
   uint64_t reload_sample = 0;
+  unsigned reloads = 0;  // successful reports since the code was last clean for an epoch
+  bool dirty = false;
   BumpJump bump;
 
   // Secondary sync
@@ -283,6 +287,8 @@ void TrackModel::engine_load(unsigned channel, uint64_t apply, const ChannelStat
   c.synced = false;
   c.match.reset();
   c.parity_armed = false;
+  c.reloads = 0;
+  c.dirty = false;
   handover_requests(channel, before, apply);
 }
 
@@ -297,19 +303,27 @@ void TrackModel::handover_end(unsigned target, bool loaded) {
   c.retry_dumps = 0;
 }
 
-void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(channel)->corrupted.insert(word); }
+void TrackModel::corrupt_word(unsigned channel, unsigned word, bool reported) {
+  Channel& c = *channels_.at(channel);
+  c.corrupted.insert(word);
+  c.reports_fed = c.reports_fed || reported;
+}
 
 void TrackModel::stick_word(unsigned channel, unsigned word) { channels_.at(channel)->stuck.insert(word); }
 
-void TrackModel::reload_failed(unsigned channel, uint64_t time) {
-  const Channel& c = *channels_.at(channel);
-  if (c.state == kIdle || c.state == kError) return;
+void TrackModel::report_error(unsigned channel, uint64_t time, unsigned cause) {
   enter_error(channel, time);
   EventRecord e{};
   e[0] = 0x03 | uint64_t{channel} << 8 | uint64_t{kEventChanError} << 16;
   e[1] = time;
-  e[2] = 1;
+  e[2] = cause;
   events.push_back(e);
+}
+
+void TrackModel::reload_failed(unsigned channel, uint64_t time) {
+  const Channel& c = *channels_.at(channel);
+  if (c.state == kIdle || c.state == kError) return;
+  report_error(channel, time, 1);
 }
 
 void TrackModel::reload_done(unsigned channel, uint64_t time) {
@@ -317,6 +331,14 @@ void TrackModel::reload_done(unsigned channel, uint64_t time) {
   c.reload_pending = false;
   c.read_again = true;
   if (c.state == kIdle || c.state == kError) return;
+
+  // RELOAD LIMIT
+  if (c.reloads >= kReloadLimit) {
+    report_error(channel, time, 3);
+    return;
+  }
+  c.reloads++;
+  c.dirty = true;
 
   // The margin runs from the first report of a fault
   if (!c.parity_armed) c.reload_sample = time;
@@ -362,6 +384,8 @@ void TrackModel::serve_stop(unsigned channel, uint64_t stamp) {
   c.retry_waiting = false;
   c.load_posted = false;
   c.parity_armed = false;
+  c.reloads = 0;
+  c.dirty = false;
   Channel::Update update;
   update.apply = stamp + settings_.update_delay;
   update.state = kIdle;
@@ -525,17 +549,22 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     bool carried = false;
     advance_code(c.phase, c.config, carried);
 
+    // The sample after a read up to the report's sample holds the reload flag
+    if (c.reload_pending) c.integration_reload = true;
+
     // READ OF A CORRUPTED WORD
     if (!c.corrupted.empty() && c.config.signal == 0) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
-      if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) c.read_at = time;
+      if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) {
+        c.read_at = time;
+        c.reload_pending = c.reload_pending || c.reports_fed;
+      }
     }
 
     // READS OF A STUCK WORD
-    // The sample after a read up to the report's sample holds the reload flag. After each
-    // report a stuck word still in the window is missing again and read in the next pass.
-    if (c.reload_pending) c.integration_reload = true;
+    // After each report a stuck word still in the window is missing again and read in the
+    // next pass.
     if (!c.stuck.empty() && c.config.signal == 0 && c.applied_state != kError) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
@@ -638,6 +667,13 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   const uint64_t begin = c.after_load ? c.load_sample : c.previous_dump + 1;
   c.after_load = false;
   c.previous_dump = dump.sample;
+
+  // CLEAN EPOCHS CLEAR THE RELOAD COUNT
+  c.dirty = c.dirty || dump.parity || dump.reload;
+  if (dump.chip < c.config.dump_chips) {
+    if (!c.dirty) c.reloads = 0;
+    c.dirty = false;
+  }
 
   // PARITY CHECK AFTER A RELOAD
   // The first dump that begins past the margin disarms the check, and with a parity flag it
