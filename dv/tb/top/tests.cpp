@@ -245,6 +245,18 @@ uint32_t start_load(Harness& h, uint64_t base, unsigned words, uint32_t command)
   return status;
 }
 
+// The DMA raises reload done 44 cycles after the handshake of the reload's last R beat, so
+// two samples after that beat's sample.
+std::vector<uint64_t> reload_reports(const Harness& h, uint64_t image, unsigned words, uint64_t after) {
+  const uint64_t last_beat = image + 8 * (words + 32 - 1);
+  std::vector<uint64_t> reports;
+  for (const auto& [address, cycle] : h.read_beats) {
+    const uint64_t time = h.time_of_edge(cycle);
+    if (address == last_beat && time > after) reports.push_back(time + 2);
+  }
+  return reports;
+}
+
 void load_code(Harness& h, Ring& events, unsigned channel, const mls::ChannelCode& code) {
   write_image(h, kImageBase, code);
   const uint32_t status = start_load(h, kImageBase, primary_words(h), channel);

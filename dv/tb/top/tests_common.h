@@ -126,6 +126,9 @@ inline unsigned primary_words(const Harness& h) { return (h.build.code_chips + 3
 
 void write_image(Harness& h, uint64_t base, const mls::ChannelCode& code);
 uint32_t start_load(Harness& h, uint64_t base, unsigned words, uint32_t command);
+// Sample T of every successful reload report of an image after a given sample, from the
+// read beats of the image's last word.
+std::vector<uint64_t> reload_reports(const Harness& h, uint64_t image, unsigned words, uint64_t after);
 void load_code(Harness& h, Ring& events, unsigned channel, const mls::ChannelCode& code);
 void run_acquisition(Harness& h, const AcqSettings& settings);
 inline std::string case_folder(const std::string& name) { return std::string(CASES_OUT) + "/" + name; }

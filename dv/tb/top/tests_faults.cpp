@@ -311,15 +311,10 @@ void test_parity_uncured(Harness& h) {
   const uint64_t last_time = h.read_time();
 
   // RELOAD OF THE SHORT LOAD AFTER THE READ OF WORD 23
-  // Successful reloads raise no event, so the report's sample is taken from the last beat of
-  // the reload's read burst. The outcome holds for any report up to 16 samples before the
-  // next dump, which the flags below confirm.
-  const uint64_t last_beat = kShortImage + 8 * (kLastWords + 32 - 1);
-  uint64_t reload_at = 0;
-  for (const auto& [address, cycle] : h.read_beats) {
-    const uint64_t time = h.time_of_edge(cycle);
-    if (address == last_beat && time > stamp && reload_at == 0) reload_at = time + 1;
-  }
+  // The outcome holds for any report up to 16 samples before the next dump, which the check
+  // below confirms.
+  const std::vector<uint64_t> reports = reload_reports(h, kShortImage, kLastWords, stamp);
+  const uint64_t reload_at = reports.empty() ? 0 : reports[0];
   std::string states;
   size_t first_parity = seen_corr.size();
   for (size_t k = 0; k < seen_corr.size(); k++) {
@@ -340,11 +335,12 @@ void test_parity_uncured(Harness& h) {
   model.add_channel(0, config, scenario.code, 0);
   model.start(0, stamp, start);
   model.set_snapshots(snap_epoch, kSnapSamples);
-  model.corrupt_word(0, kCuredWord);
-  model.corrupt_word(0, kUncuredWord);
+  model.corrupt_word(0, kCuredWord, true);
+  model.corrupt_word(0, kUncuredWord, true);
   const StreamSource source(scenario, gap_end);
+  size_t next = 0;
   for (uint64_t time = stamp; time <= last_time; time++) {
-    if (reload_at != 0 && time == reload_at + 1) model.reload_done(0, reload_at);
+    for (; next < reports.size() && reports[next] + 1 == time; next++) model.reload_done(0, reports[next]);
     const mls::Sample sample = source.at(time);
     model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
   }
@@ -391,22 +387,20 @@ void test_parity_uncured(Harness& h) {
 }
 
 // PARITY ERROR THAT NO RELOAD REWRITES
-// A full load puts a parity error into word 28, and a load of 26 primary words without one
-// becomes the channel's last load, so every reload leaves word 28 bad. The lane reads the word
-// when it enters the window and again after each reload report while it stays there. The
-// margin runs from the first report, so the first kept dump that begins past it holds one of
-// those reads and must take the channel to ERROR with cause 2. The word is read at chip 864.
-// With 40-chip dumps the next dump begins at chip 880, past the margin. With 31-chip dumps the
-// next one begins at chip 868, inside the margin, and the one after it at chip 899. Both end
-// inside the word's pass through the window, which lasts to chip 960.
-void run_stuck(Harness& h, unsigned dump_chips, unsigned stuck_word, bool enters_error) {
+// A full load puts a parity error into the stuck word, and a load of 26 primary words without
+// one becomes the channel's last load, so every reload leaves that word bad. The lane reads
+// the word when it enters the window and again after each reload report while it stays there,
+// about every 6 samples. The channel must enter ERROR by the ninth successful report, with
+// cause 3 or with cause 2 when a flagged dump past the first report's margin comes first. The
+// model decides which, from the report samples of the read trace.
+void run_stuck(Harness& h, unsigned dump_chips, unsigned stuck_word) {
   const std::string name = "track_l1c";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
   const unsigned band = scenario.config.band;
   const unsigned format = static_cast<unsigned>(scenario.value("format"));
   constexpr unsigned kLastWords = 26;
   constexpr uint32_t kSnapSamples = 500;
-  constexpr unsigned kMostReloads = 50;  // one pass through the window takes about 64
+  constexpr unsigned kReloadLimit = 8;
   mls::ChannelConfig config = scenario.config;
   config.dump_chips = dump_chips;
 
@@ -478,7 +472,7 @@ void run_stuck(Harness& h, unsigned dump_chips, unsigned stuck_word, bool enters
     for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
     for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
   };
-  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, read_at + (enters_error ? 3000 : 9000));
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, read_at + 3000);
   while (h.read_time() < end_time) {
     h.cycles(22 * 500);
     drain();
@@ -488,14 +482,7 @@ void run_stuck(Harness& h, unsigned dump_chips, unsigned stuck_word, bool enters
   const uint64_t last_time = h.read_time();
 
   // RELOAD REPORTS
-  // Successful reloads raise no event, so each report's sample is taken from the last beat of
-  // its read burst.
-  const uint64_t last_beat = kShortImage + 8 * (kLastWords + 32 - 1);
-  std::vector<uint64_t> reports;
-  for (const auto& [address, cycle] : h.read_beats) {
-    const uint64_t time = h.time_of_edge(cycle);
-    if (address == last_beat && time > stamp) reports.push_back(time + 1);
-  }
+  const std::vector<uint64_t> reports = reload_reports(h, kShortImage, kLastWords, stamp);
   std::string states;
   for (const auto& record : seen_corr) {
     std::printf("dump %llu state %u bad %d parity %d reload %d\n", static_cast<unsigned long long>(record[1]),
@@ -536,7 +523,35 @@ void run_stuck(Harness& h, unsigned dump_chips, unsigned stuck_word, bool enters
   }
   std::printf("model states %s; correlator records %zu seen, %zu expected; measurement records %zu seen, %zu expected\n",
               expected_states.c_str(), masked.size(), expected.size(), seen_meas.size(), model.meas_records.size());
-  h.expect_eq(model.state(0), enters_error ? kStateError : kStateTrack, enters_error ? "the model enters ERROR" : "the model stays in TRACK");
+  size_t agree = 0;
+  while (agree < masked.size() && agree < expected.size() &&
+         std::equal(expected[agree].begin(), expected[agree].end(), masked[agree].begin())) {
+    agree++;
+  }
+  std::printf("the first %zu correlator records equal the model's\n", agree);
+
+  // ERROR ENTRY WITHIN THE RELOAD LIMIT
+  // The model's entry must come by the ninth report, and the design's must equal it.
+  unsigned cause = 0;
+  uint64_t model_error_at = 0;
+  for (const auto& event : model.events) {
+    if (((event[0] >> 16) & 0xFFu) != kEventChanError || cause != 0) continue;
+    cause = static_cast<unsigned>(event[2] & 0xFFFFFFFFu);
+    model_error_at = event[1];
+  }
+  std::printf("model enters ERROR with cause %u at %llu\n", cause, static_cast<unsigned long long>(model_error_at));
+  h.expect(cause == 2 || cause == 3, "the model enters ERROR with cause 2 or 3");
+  h.expect(reports.size() > kReloadLimit && model_error_at <= reports[kReloadLimit],
+           "the model enters ERROR by the ninth successful report");
+  h.expect(cause != 3 || model_error_at == reports[kReloadLimit], "the model's cause 3 entry is at the ninth report");
+  h.expect_eq(errors.size(), 1, "one EV_CHAN_ERROR");
+  h.expect_eq(errors[0][2] & 0xFFFFFFFFu, cause, "EV_CHAN_ERROR argument 0 is the model's cause");
+  h.expect_eq(errors[0][1], model_error_at, "EV_CHAN_ERROR at the model's sample");
+  h.expect(before_error >= 2, "the word is read again after a reload, so it is stuck");
+  h.expect(before_error <= kReloadLimit + 1, "the channel enters ERROR by the ninth successful report");
+  h.expect(states.find('2') != std::string::npos, "the channel tracks before the error");
+
+  // EVERY RECORD AND EVENT
   h.expect(states == expected_states, "the state sequence equals the model's");
   compare_records(h, masked, expected, "correlator record");
   h.expect_eq(masked.size(), expected.size(), "correlator records");
@@ -548,34 +563,32 @@ void run_stuck(Harness& h, unsigned dump_chips, unsigned stuck_word, bool enters
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
   h.expect(events_with(seen_events, {kEventReloadFail}).empty(), "no reload fails");
   h.expect_eq(h.lite_read_ok(kErrStatus) & (1u << 1 | 1u << 4), 0, "ERR_STATUS holds no code read or reload error");
-  if (!enters_error) {
-    h.expect(errors.empty(), "no EV_CHAN_ERROR");
-    h.expect(reports.size() >= 20, "the word is read again after each reload");
-    h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
-    return;
-  }
-
-  // ERROR ENTRY WITH CAUSE 2 AFTER A FEW RELOADS
-  h.expect_eq(errors.size(), 1, "one EV_CHAN_ERROR");
-  h.expect(!errors.empty() && (errors[0][2] & 0xFFFFFFFFu) == 2, "EV_CHAN_ERROR argument 0 is cause 2");
-  h.expect(states.find('2') != std::string::npos, "the channel tracks before the error");
-  h.expect(before_error >= 2, "the word is read again after a reload, so it is stuck");
-  h.expect(before_error <= kMostReloads, "the channel enters ERROR within a few reloads");
+  h.expect_eq(model.state(0), kStateError, "the model ends in ERROR");
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateError, "STATE reads ERROR");
 }
 
+// Word 28 is read at chip 864. With 40-chip dumps the next dump begins at chip 880, past the
+// margin. With 31-chip dumps the next one begins at chip 868, inside the margin, and the one
+// after it at chip 899. Both end inside the word's pass through the window, which lasts to
+// chip 960.
 void test_parity_stuck(Harness& h) {
   const bool inside_margin = (h.random() & 1u) != 0;
-  run_stuck(h, inside_margin ? 31 : 40, 28, true);
+  run_stuck(h, inside_margin ? 31 : 40, 28);
 }
 
 // STUCK WORD WHOSE PASS ENDS WITH A DUMP
 // With 93-chip dumps a dump ends at chip 930, two chips after the read of word 30 at chip 928,
 // so the next dump begins inside the first report's margin. That dump ends at the end of the
 // code period, where the word leaves the window, and the dump after it holds no read and
-// disarms the check. The pass repeats in every period, so the channel stays in TRACK while the
-// lane asks for a reload about every 6 samples of each pass.
-void test_parity_stuck_aligned(Harness& h) { run_stuck(h, 93, 30, false); }
+// disarms the cause 2 check. As 93 divides 1,023, every period repeats this, and only the
+// reload limit ends it.
+void test_parity_stuck_aligned(Harness& h) { run_stuck(h, 93, 30); }
+
+// STUCK WORD INSIDE ONE LONG DUMP
+// With 341-chip dumps word 27 is read at chip 832 and leaves the window at chip 928, both
+// inside the dump from chip 682 to the end of the code. That dump began before the first
+// report, and the next one holds no read and disarms the cause 2 check.
+void test_parity_stuck_long(Harness& h) { run_stuck(h, 341, 27); }
 
 // FRONT-END FAULT BESIDE A CODE FAULT
 // The scenario's gap starts five samples after the lane reads word 13, which is loaded with a
@@ -838,6 +851,7 @@ const TestRegistrar kParityFeGap("parity_fe_gap", test_parity_fe_gap);
 const TestRegistrar kParityUncured("parity_uncured", test_parity_uncured);
 const TestRegistrar kParityStuck("parity_stuck", test_parity_stuck);
 const TestRegistrar kParityStuckAligned("parity_stuck_aligned", test_parity_stuck_aligned);
+const TestRegistrar kParityStuckLong("parity_stuck_long", test_parity_stuck_long);
 }  // namespace
 
 }  // namespace tb

@@ -814,46 +814,39 @@ void run_parity(Harness& h, bool fail_reload) {
     fetch_at++;
   }
 
-  // MODEL WITH THE CORRUPTED WORD AND THE REPORTED RELOAD FLAGS
-  // The model places the read of the word and flags its dump. How long the reload stays
-  // pending is set by the DMA, so the dumps after it take the reported reload flag and must
-  // follow the read's dump directly.
+  // MODEL WITH THE CORRUPTED WORD AND THE RELOAD REPORT
+  // The reload flag runs from the sample after the read up to the report, whose sample follows
+  // from the read trace for a good reload and from EV_RELOAD_FAIL for a failing one.
   mls::TrackModel model(h.build, 0x20000051u, loop);
   model.add_channel(0, config, scenario.code, 0);
   model.start(0, stamp, start);
-  model.corrupt_word(0, word);
+  model.corrupt_word(0, word, true);
+  const std::vector<uint64_t> reports =
+      fail_reload ? std::vector<uint64_t>{} : reload_reports(h, kImageBase, primary_words(h), stamp);
+  uint64_t error_at = 0;
+  for (const auto& record : seen_events) {
+    if (event_code(record) == kEventReloadFail && error_at == 0) error_at = record[1];
+  }
   unsigned flagged = 0;
   unsigned reload_only = 0;
-  bool reload_run = false;
-  bool reload_apart = false;
   uint64_t first_flagged = 0;
   uint64_t before_flagged = 0;
   uint64_t previous = 0;
   for (const auto& record : seen_corr) {
     const bool parity = (record[0] >> 25) & 1u;
     const bool reload = (record[0] >> 28) & 1u;
-    if (parity) {
-      if (flagged++ == 0) {
-        first_flagged = record[1];
-        before_flagged = previous;
-      }
-      reload_run = true;
-    } else if (reload) {
-      model.mark_dump(0, record[1], false, true);
-      reload_only++;
-      reload_apart = reload_apart || !reload_run;
-    } else {
-      reload_run = false;
+    if (parity && flagged++ == 0) {
+      first_flagged = record[1];
+      before_flagged = previous;
     }
+    reload_only += reload && !parity;
     previous = record[1];
   }
-  uint64_t error_at = 0;
-  for (const auto& record : seen_events) {
-    if (event_code(record) == kEventChanError) error_at = record[1];
-  }
   const StreamSource source(scenario, gap_end);
+  size_t next = 0;
   for (uint64_t time = stamp; time <= last_time; time++) {
     if (error_at != 0 && time == error_at + 1) model.reload_failed(0, error_at);
+    for (; next < reports.size() && reports[next] + 1 == time; next++) model.reload_done(0, reports[next]);
     const mls::Sample sample = source.at(time);
     model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
   }
@@ -863,20 +856,23 @@ void run_parity(Harness& h, bool fail_reload) {
                 static_cast<unsigned long long>(record[1]), static_cast<unsigned long long>(record[2]));
   }
   std::printf("ERR_STATUS 0x%x\n", h.lite_read_ok(kErrStatus));
-  std::printf("%u dumps flagged from %llu, previous dump %llu, word fetched near %llu, %u dumps with the reload flag alone\n",
+  std::printf("%u dumps flagged from %llu, previous dump %llu, word fetched near %llu, %u dumps with the reload flag alone, "
+              "report at %llu\n",
               flagged, static_cast<unsigned long long>(first_flagged), static_cast<unsigned long long>(before_flagged),
-              static_cast<unsigned long long>(fetch_at), reload_only);
+              static_cast<unsigned long long>(fetch_at), reload_only,
+              static_cast<unsigned long long>(reports.empty() ? error_at : reports[0]));
   // A failing reload puts the channel in ERROR before the dump that holds the read ends, and
   // the dumps of a channel in ERROR are dropped.
   if (!fail_reload) {
     h.expect(flagged >= 1 && flagged <= 2, "one or two dumps carry the parity flag");
     h.expect(before_flagged < fetch_at + 8 && first_flagged + 8 >= fetch_at,
              "the flagged dump holds the fetch of the corrupted word");
-    h.expect(!reload_apart && reload_only <= 2, "the reload flag runs on from the read's dump for at most two dumps");
+    h.expect_eq(reports.size(), 1, "one reload after the read");
   }
 
   // RECORDS AGAINST THE MODEL
-  // The accumulators of a flagged dump hold zeroed chips whose count depends on the reload time.
+  // The flags of every dump are compared. The accumulators of a flagged dump hold zeroed chips
+  // that the model does not place.
   std::vector<std::vector<uint64_t>> masked = seen_corr;
   std::vector<mls::CorrRecord> expected = model.corr_records;
   for (size_t k = 0; k < masked.size() && k < expected.size(); k++) {
