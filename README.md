@@ -371,27 +371,24 @@ but do not fail it.
   channel starts, error responses on the master port or writes to a frozen
   shadow set, and checks channel states against the specification rather
   than the tracking model. Its sweep was run on 40 seeds (`make random-sweep SWEEP_SEEDS=40`, seeds 1001 to 1040, commit 95c1560), and all passed. The default of 100 seeds was not run.
-- The specification does not state how long a reload stays pending, and a
-  successful reload raises no event. The reload flags of the dumps after the
-  one that holds the bad read therefore come from the design's records in
-  `parity_reload`, which checks only that they follow directly and number at
-  most two. `parity_uncured` places the successful reload report that arms
-  the cause 2 check at the last beat of the reload's read burst.
+- A successful reload raises no event. The tests take each report's sample
+  `T` from the read trace, as the sample of the handshake of the reload's
+  last R beat plus 2, and the model flags the reload from the sample after
+  the bad read up to `T`. `parity_reload`, `parity_uncured` and the
+  stuck-word tests compare every dump's reload flag with the model.
+  `parity_midtrack_reload` and `parity_fe_gap` still take the reload flags
+  of the dumps after the read's dump from the design's records. In the runs
+  of `parity_reload` the report falls well inside the read's dump, so the
+  exact `T` is not exercised there.
 - A word that stays bad after every reload asks for a reload about every 6
   samples while it is in the lane's window, because the lane reads it again
-  after each report. The cause 2 margin runs from the first report of the
-  fault, so the first kept dump past it still holds such a read and the
-  channel enters ERROR. `parity_stuck` checks this with 31-chip and 40-chip
-  dumps. This holds only when the first dump past the margin begins before
-  the word leaves the window (about 96 chips after its first read). When it
-  begins later, it holds no read and disarms the check. With 93-chip dumps
-  and word 30 stuck, the dump after the read's dump begins inside the margin
-  and ends where the word leaves the window, and as 93 divides 1,023 every
-  code period repeats this. `parity_stuck_aligned` (seed 111 in `make
-  test`) shows the channel staying in TRACK there with 186 reloads in 9,000
-  samples, as the model does. The
-  tests take each successful report's sample from the last beat of the
-  reload's read burst.
+  after each report. The reload limit ends this at the ninth successful
+  report, unless cause 2 comes first. `parity_stuck` uses 31-chip and
+  40-chip dumps with word 28 stuck. `parity_stuck_aligned` (93-chip dumps,
+  word 30) and `parity_stuck_long` (341-chip dumps, word 27) are geometries
+  in which the dump length divides 1,023 and the first dump past the cause 2
+  margin holds no read, so only the limit takes the channel to ERROR. Each
+  test takes the cause and the sample of the entry from the model.
 - No test drives a sample-clock stop whose first writes are dropped on a
   full FIFO. The harness's `frame_zero()` is one core edge after the frame
   start that the specification states, and the front-end tests correct for

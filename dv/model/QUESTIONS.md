@@ -93,8 +93,16 @@ specification says otherwise.
     next pass. A slot whose pass of the report's sample `T` comes after the
     report's cycle could read it in sample `T`. The model reads it in sample
     `T + 1`, so sample `T` carries the reload flag and the read only the
-    parity flag. The tests take `T` from the last read beat of each reload,
-    which leaves the same one-sample doubt.
+    parity flag. The tests take `T` as the sample of the last R beat's
+    handshake plus 2 (DMA, Report timing), so only the lane's side of this
+    doubt is left.
+43. **Reload report and an epoch's last dump in the same sample.** When a
+    successful report has the sample `T` of a kept dump that ends an epoch,
+    the order of the two decides whether the report's dirty flag counts for
+    the epoch that ends or for the next one. That dump carries the reload
+    flag either way, so only the next epoch's clearing of the count depends
+    on it. The model serves the report after the dumps of its sample, so the
+    next epoch is dirty.
 
 ## Recovery
 
@@ -111,13 +119,16 @@ specification says otherwise.
     ``B = T_e + 1``. Both together would state them two samples after the
     dump. The model takes the estimate's sample as ``dump sample + 1`` and
     states every phase from it with ``e = T - T_e``.
-33. **Dump flags after a parity error.** Which dumps carry the bad and parity
-    flags depends on the reload time, which no record reports. The model takes
-    the flags of those dumps from the correlator records, and the tests check
-    that the first flagged dump holds the fetch of the corrupted word. Their
-    accumulators are not compared.
+33. **Dump flags after a parity error.** The model flags the reload from the
+    sample after the read up to the report's `T`, taken from the read trace,
+    in `parity_reload`, `parity_uncured` and the stuck-word tests.
+    `parity_midtrack_reload` and `parity_fe_gap` still take the reload flags
+    of the dumps after the read's dump from the correlator records. The
+    model does not zero the chips of a bad word, so the accumulators of a
+    flagged dump are not compared, apart from `parity_uncured`, whose
+    flagged dumps use no chip of a bad word.
 34. **Sample of a failed reload.** The model enters ERROR after the dumps of
-    the sample of ``EV_CHAN_ERROR``.
+    the sample of ``EV_RELOAD_FAIL``, which is the report's `T`.
 
 ## L2C
 
