@@ -173,12 +173,34 @@ and holds it until it sees the answer. The DMA serves host loads first and
 then the lowest requesting channel. A reload repeats the channel's last
 accepted load and is not checked against the channel state. It answers
 with a one-cycle ``reload done`` for the lane, with the slot and an ``ok``
-flag, after the last word is written. The lane must drop its request within
-two cycles of the answer. A reload fails when the channel has never been
-loaded (argument 0 is 2) or on an error response (argument 0 is 1). A
-failed reload answers ``ok`` low, records ``EV_RELOAD_FAIL`` and sets
-``IRQ_STATUS`` bit 7 and ``ERR_STATUS`` bit 4, and an error response also
-sets ``ERR_STATUS`` bit 1.
+flag. The lane must drop its request within two cycles of the answer. A
+reload fails when the channel has never been loaded (argument 0 is 2) or on
+an error response (argument 0 is 1). A failed reload answers ``ok`` low,
+records ``EV_RELOAD_FAIL`` and sets ``IRQ_STATUS`` bit 7 and ``ERR_STATUS``
+bit 4, and an error response also sets ``ERR_STATUS`` bit 1.
+
+Report timing. The answer of a reload comes at a fixed point, so that its
+sample ``T`` follows from the AXI read trace:
+
+* A successful reload raises ``reload done`` exactly 44 cycles (two frames)
+  after the cycle of the handshake of the last R beat of its read, which is
+  the beat with ``RLAST`` of its last burst. Its ``T`` is therefore the
+  sample of that handshake plus 2. No other traffic, record or AXI write
+  moves it.
+* A failed reload raises ``reload done`` in the cycle in which it offers its
+  ``EV_RELOAD_FAIL``, so its ``T`` is the sample field of that event.
+
+The delay covers the wait of the last words for the code memory. After the
+last beat at most four words are still on their way (two in the DMA's own
+buffer and two in the lane's write hold), and the hold writes a word only
+in a spare cycle of the code memory that the write port wins. A frame of 22
+cycles holds at least six consecutive spare cycles, because the lane reads
+at most one word in each of its 16 slot passes, and the round robin gives
+the write port one cycle in any four in which it asks. The last word is
+therefore in the hold, where every reader already sees it, at most 42
+cycles after the handshake. An assertion checks that the DMA's buffer is
+empty when the delay ends. The word may still wait in the hold after the
+answer, and a read of it returns the new word.
 
 Interrupt and error flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~
