@@ -78,6 +78,8 @@ module mls_dma_axi_rd
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;
   localparam logic [ID_W-1:0] READ_ID = ID_W'(4);
   localparam int unsigned SETTLE_CYCLES = 2;
+  localparam int unsigned REPORT_CYCLES = 2 * FRAME_CYCLES;  // last R beat to reload done
+  localparam int unsigned REPORT_W = $clog2(REPORT_CYCLES);
 
   // REFUSAL AND FAILURE REASONS IN ARGUMENT 0
   localparam logic [31:0] WHY_NOT_IDLE = 32'd1;
@@ -132,6 +134,14 @@ module mls_dma_axi_rd
   logic [1:0] result_r;
   logic [31:0] why_r;
   logic [$clog2(SETTLE_CYCLES+1)-1:0] settle_r;
+
+  // RELOAD REPORT DELAY
+  logic report_wait_r;
+  logic [REPORT_W-1:0] report_count_r;
+  logic last_beat;
+  logic drained;
+  logic report_due;
+  logic reload_report;
 
   // READ ADDRESS
   logic ar_valid_r;
@@ -248,6 +258,29 @@ module mls_dma_axi_rd
   assign r_take = i_m_rvalid && o_m_rready;
   assign rlast_take = r_take && i_m_rlast;
 
+  // REPORT POINT
+  // A successful reload answers a fixed time after its last beat, so its sample follows from the
+  // read trace alone. The lane's write hold takes the last word within the delay, and the
+  // answer waits for the buffer only if that bound is ever broken, which an assertion reports.
+  assign last_beat = (state_r == LD_RUN) && r_take && (r_left_r == BEAT_W'(1));
+  assign drained = (r_left_r == '0) && (reads_r == '0) && !ar_valid_r && (cw_count_r == '0);
+  assign report_due = report_wait_r && (report_count_r == '0);
+  assign reload_report = (state_r == LD_RUN) && is_reload_r && !failed_r && report_due && drained;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_wait_r  <= 1'b0;
+      report_count_r <= '0;
+    end else if (state_r != LD_RUN) begin
+      report_wait_r <= 1'b0;
+    end else if (last_beat) begin
+      report_wait_r  <= 1'b1;
+      report_count_r <= REPORT_W'(REPORT_CYCLES - 1);
+    end else if (report_wait_r && (report_count_r != '0)) begin
+      report_count_r <= report_count_r - 1'b1;
+    end
+  end
+
   // LOAD SEQUENCE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,15 +333,18 @@ module mls_dma_axi_rd
           if (r_take && (i_m_rresp != RESP_OKAY)) begin
             failed_r <= 1'b1;
           end
-          if (((r_left_r == '0) || failed_r) && (reads_r == '0) && !ar_valid_r &&
-              (cw_count_r == '0)) begin
+          if (reload_report) begin
+            state_r  <= LD_SETTLE;
+            settle_r <= '0;
+          end else if (!(is_reload_r && !failed_r) && ((r_left_r == '0) || failed_r) &&
+                       (reads_r == '0) && !ar_valid_r && (cw_count_r == '0)) begin
             state_r  <= LD_EVENT;
             result_r <= failed_r ? 2'd2 : 2'd1;
           end
         end
         LD_EVENT: begin
           if (!ev_valid_r) begin
-            ev_valid_r <= !(is_reload_r && !failed_r);
+            ev_valid_r <= 1'b1;
             state_r    <= LD_SETTLE;
             settle_r   <= '0;
           end
@@ -484,7 +520,7 @@ module mls_dma_axi_rd
                                                                 (result_r == 2'd2));
     o_err_refused = finish && !is_reload_r && (result_r == 2'd3);
     for (int lane = 0; lane < LANES; lane++) begin
-      o_reload_done[lane] = finish && is_reload_r && (lane_r == 1'(lane));
+      o_reload_done[lane] = ((finish && is_reload_r) || reload_report) && (lane_r == 1'(lane));
       o_reload_slot[lane] = slot_r;
       o_reload_ok[lane]   = !failed_r;
     end
@@ -526,6 +562,18 @@ module mls_dma_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_count_r <= 2'd2);
   a_one_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_load_busy));
+
+  // The bound rests on the lane's code memory, whose write port wins one spare cycle in four.
+  a_report_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LD_RUN) && is_reload_r && !failed_r && report_due |-> drained);
+  a_report_after_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reload_report |-> $past(
+      last_beat, REPORT_CYCLES
+  ));
+  a_event_not_for_good_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LD_EVENT) |-> !(is_reload_r && !failed_r));
 `endif
 
 endmodule
