@@ -37,6 +37,7 @@ package mls_pkg;
   localparam int unsigned JUMP_LATENCY_MAX = 512;  // cycles from acceptance to response
   localparam int unsigned L2C_STEP_LEAD = 128;  // samples from an L2C step's jump request to its apply
   localparam int unsigned L2C_STEP_LEAD_W = 7;
+  localparam int unsigned RELOAD_LIMIT = 8;  // successful reloads without a clean epoch
 
   // SCALAR TYPES
   typedef logic signed [LEVEL_W-1:0] level_t;

@@ -116,8 +116,10 @@ module mls_loop
   reload_report_t report;
   logic           cmd_run;
   logic           vload_run;
-  logic           report_error;
+  logic           report_fail;
   logic           report_arm;
+  logic           report_limit;
+  logic           report_error;
   logic           start_load;
   logic           stop_run;
   logic           handover_mark [CHANNELS];
@@ -148,7 +150,7 @@ module mls_loop
       .i_report_pop   (start_report),
       .o_cmd_run      (cmd_run),
       .o_vload_run    (vload_run),
-      .o_report_error (report_error),
+      .o_report_error (report_fail),
       .o_report_arm   (report_arm),
       .o_cmd_drops    (cmd_drops)
   );
@@ -447,26 +449,37 @@ module mls_loop
     fsm_set_keep = applied_run && applied_reacq;
   end
 
-  // PARITY AFTER A RELOAD
+  // PARITY AFTER A RELOAD AND RELOAD LIMIT
   logic parity_fault;
+  logic epoch_end;
+  logic at_limit;
+
+  assign epoch_end = dump_r.phase.chip < i_chan_cfg[INDEX_W'(dump_r.channel)].dump_chips;
 
   mls_loop_parity #(
       .CHANNELS(CHANNELS)
   ) u_parity (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_arm          (report_arm),
-      .i_arm_channel  (INDEX_W'(report.channel)),
-      .i_arm_sample   (report.sample[31:0]),
-      .i_read         (first_step),
-      .i_commit       (commit),
-      .i_channel      (INDEX_W'(dump_r.channel)),
-      .i_start        (integration_start),
-      .i_parity       (dump_r.parity),
-      .o_fault        (parity_fault),
-      .i_clear        (fsm_set),
-      .i_clear_channel(INDEX_W'(fsm_set_channel))
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_report        (report_arm),
+      .i_report_channel(INDEX_W'(report.channel)),
+      .i_report_sample (report.sample[31:0]),
+      .o_limit         (at_limit),
+      .i_read          (first_step),
+      .i_commit        (commit),
+      .i_channel       (INDEX_W'(dump_r.channel)),
+      .i_start         (integration_start),
+      .i_parity        (dump_r.parity),
+      .i_reload        (dump_r.reload),
+      .i_epoch_end     (epoch_end),
+      .o_fault         (parity_fault),
+      .i_clear         (fsm_set),
+      .i_clear_channel (INDEX_W'(fsm_set_channel))
   );
+
+  // A successful report at the limit enters ERROR in the same program as a failed one.
+  assign report_limit = report_arm && at_limit;
+  assign report_error = report_fail || report_limit;
 
   assign fsm_error = commit && parity_fault;
 
@@ -518,6 +531,18 @@ module mls_loop
   );
 
   // EVENTS
+  logic [31:0] error_cause;
+
+  always_comb begin
+    if (report_limit) begin
+      error_cause = CAUSE_RELOAD_LIMIT;
+    end else if (report_fail) begin
+      error_cause = CAUSE_RELOAD_FAIL;
+    end else begin
+      error_cause = CAUSE_PARITY;
+    end
+  end
+
   mls_loop_events #(
       .LANE_CHANNELS(LANE_CHANNELS)
   ) u_events (
@@ -542,7 +567,7 @@ module mls_loop
       .i_error        (report_error || fsm_error),
       .i_error_channel(report_error ? report.channel : dump_r.channel),
       .i_error_sample (report_error ? report.sample : dump_r.sample),
-      .i_error_cause  (report_error ? CAUSE_RELOAD_FAIL : CAUSE_PARITY),
+      .i_error_cause  (error_cause),
       .o_error_free   (error_free),
       .i_upd_late     (i_upd_late),
       .i_load_refused (i_load_refused),
@@ -652,6 +677,15 @@ module mls_loop
   endproperty
   a_error_dump_dropped :
   assert property (p_error_dump_dropped);
+
+  property p_limit_from_served_report;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (report_error || fsm_error) && (error_cause == CAUSE_RELOAD_LIMIT) |->
+        start_report && report.ok && (o_chan_state[INDEX_W'(report.channel)] != ST_IDLE) &&
+        (o_chan_state[INDEX_W'(report.channel)] != ST_ERROR);
+  endproperty
+  a_limit_from_served_report :
+  assert property (p_limit_from_served_report);
 
   // A code fault in the same dump never keeps a front-end fault from ending TRACK.
   property p_fault_leaves_track;

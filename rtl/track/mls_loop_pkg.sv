@@ -206,5 +206,6 @@ package mls_loop_pkg;
   // ERROR CAUSES
   localparam logic [31:0] CAUSE_RELOAD_FAIL = 32'd1;
   localparam logic [31:0] CAUSE_PARITY = 32'd2;
+  localparam logic [31:0] CAUSE_RELOAD_LIMIT = 32'd3;
 
 endpackage
