@@ -399,10 +399,10 @@ rows from U1. Where no test covers a row yet, the row says so.
      - A report while the parity check is armed keeps the first report's
        sample, so the first kept dump past its margin meets the check while
        the word is still in the window, and the channel enters ERROR with
-       cause 2. A word that has left the window by then still escapes (listed
-       in the known issues).
+       cause 2. A word that has left the window by then is caught by the
+       reload limit (U14).
      - ``top`` tests ``parity_stuck`` (31-chip and 40-chip dumps) and
-       ``parity_stuck_aligned`` (the escaping geometry, equal to the model).
+       ``parity_stuck_aligned``.
 
    * - U13
      - A job aborted during its capture. Its result carried a capture start
@@ -413,3 +413,32 @@ rows from U1. Where no test covers a row yet, the row says so.
        and every other field is 0.
      - ``peak_unit``: aborted jobs at random points. ``top`` test
        ``acq_abort_running``.
+
+   * - U14
+     - A stuck word with 93-chip dumps (word 30). The dump after the read's
+       dump begins inside the cause 2 margin and ends where the word leaves
+       the window, so no kept dump past the margin holds a read, and as 93
+       divides 1,023 every code period repeats this. The channel stayed in
+       TRACK with a reload about every 48 samples.
+     - hang
+     - The engine counts successful reload reports per channel and clears
+       the count only after a whole epoch of clean kept dumps. A report that
+       finds ``RELOAD_LIMIT`` (8) reloads enters ERROR with cause 3, so a
+       stuck word ends in ERROR at its ninth report at the latest in every
+       geometry.
+     - ``loop_unit`` (the count and the cause 3 entry). ``top`` test
+       ``parity_stuck_aligned`` once its expected outcome follows the rule.
+
+   * - U15
+     - A test that computes the sample of a successful reload report from
+       the AXI trace. Reload done waited for the last words to drain into
+       the code memory's hold, whose spare cycles depend on the lane's reads
+       and the other readers, and for any earlier load event still waiting
+       for the event ring. The report could move by several samples.
+     - untestable rule
+     - A successful reload raises reload done exactly 44 cycles (two
+       frames) after the handshake of its last R beat, which covers the
+       worst drain of 42 cycles. An assertion checks that the DMA's buffer
+       is empty at that point.
+     - ``host_unit`` (``code_load_and_reload``) and the ``top`` parity tests
+       run with the DMA's timing assertions.

@@ -761,6 +761,8 @@ Cause   Entry
 1       the DMA reports a failed reload of the channel (``i_reload_ok`` 0)
 2       a kept dump has the parity flag, and its integration began more than 16 samples
         after the channel's last successful reload report
+3       a successful reload report finds ``RELOAD_LIMIT`` reloads since the channel's code
+        was last seen clean for a whole epoch
 ======  ==============================================================================
 
 A reload report is taken in the cycle ``i_reload_done`` is high, with the
@@ -776,7 +778,7 @@ it stays in the lane's window. It meets the check when the first kept dump
 past the first report's margin begins while the word is still in the
 window. A dump that begins after the word has left the window holds no read
 of it and disarms the check, and the reloads start again at the word's next
-read.
+read. The reload limit below then ends the fault.
 The check compares the integration start of each kept dump, as defined under
 Dump order, with the reload sample, as ``wrap32(start - T) > 16``. The margin
 covers the first passes after a reload, in which the lane fetches the bad
@@ -784,12 +786,35 @@ words again and still reports their parity. The first
 kept dump that passes this comparison disarms the check after it is applied.
 An applied start command or state load, and a stop command, also disarm it.
 
-The sample of a cause 1 entry is the ``T`` of its report. A cause 2 entry is made by the dump itself, in place of the dump's own
-transition, and its sample is the dump sample. In both cases the channel goes
+Reload limit. The engine keeps per channel a count of successful reload
+reports and a dirty flag. ``RELOAD_LIMIT`` is 8.
+
+* A successful report that is served and finds the count below
+  ``RELOAD_LIMIT`` adds one to the count and sets the dirty flag. One that
+  finds the count at ``RELOAD_LIMIT`` makes a cause 3 entry instead.
+* Every kept dump with the parity flag or the reload flag sets the dirty
+  flag.
+* A kept dump that ends an epoch (as defined under Signs) first adds its own
+  flags to the dirty flag. When the dirty flag is then clear, the count is
+  cleared. The dirty flag is cleared after that.
+* An applied start command, an applied state load and a stop command clear
+  both.
+
+A whole epoch of clean kept dumps, in which every word of the code was read,
+therefore clears the count. A word that no reload rewrites is read in every
+epoch and keeps the count, so its channel enters ERROR at its ninth
+successful report at the latest, whatever the dump length and the word's
+place in the code. Cause 2 can come first. The count and the flag are flops
+beside the parity check and cost the dump program no step.
+
+The sample of a cause 1 or cause 3 entry is the ``T`` of its report. A
+cause 2 entry is made by the dump itself, in place of the dump's own
+transition, and its sample is the dump sample. In every case the channel goes
 to ERROR, any loss episode closes without an event, and one ``EV_CHAN_ERROR``
 is raised with the cause as argument 0. The entry posts a status update with
 ``set_rates`` 0, rates 0, state ERROR and the apply sample ``sample +
-UPDATE_DELAY``. The ``EV_RELOAD_FAIL`` of cause 1 comes from the DMA.
+UPDATE_DELAY``. The ``EV_RELOAD_FAIL`` of cause 1 comes from the DMA. A
+cause 3 entry raises no ``EV_RELOAD_FAIL``, because its reload succeeded.
 
 A channel in ERROR drops its dumps, posts nothing and raises no request. Only
 a stop command takes it out, to IDLE.

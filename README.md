@@ -171,7 +171,8 @@ unit:
   loads that take effect at the lane's applied report, a pull-in limit on
   every entry into PULL_IN, dumps with only a parity error or a pending reload
   set aside while a front-end fault takes its own rule, bump-jump, handover requests, aborts and retries at a set interval,
-  ERROR on a failed reload or a persistent parity error, correlator records
+  ERROR on a failed reload, a persistent parity error or a ninth reload
+  without a clean epoch, correlator records
   and events, and assertions that each loss episode has one event, leaves
   REACQ within its bound and that a refused load changes no state.
 - DMA and registers: AXI4 master with bursts that never cross 4 KB and
