@@ -11,7 +11,8 @@ enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3, REACQ = 4, LOST = 5, E
 enum EventCode { EV_LOSS_OF_LOCK = 0x03, EV_LOST = 0x04, EV_LOAD_LATE = 0x05, EV_UPDATE_LATE = 0x06,
                  EV_PARITY = 0x0A, EV_SYNC = 0x10, EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13, EV_CHAN_ERROR = 0x16 };
 enum TaskKind { TASK_CONFIRM = 0, TASK_HANDOVER = 1, TASK_REACQ = 2 };
-enum ErrorCause { CAUSE_RELOAD_FAIL = 1, CAUSE_PARITY = 2 };
+enum ErrorCause { CAUSE_RELOAD_FAIL = 1, CAUSE_PARITY = 2, CAUSE_RELOAD_LIMIT = 3 };
+constexpr unsigned kReloadLimit = 8;
 
 struct Profile {
   int32_t pll_k0 = 0, pll_k1 = 0, pll_k2 = 0, fll_k = 0, dll_k0 = 0, dll_k1 = 0, aid_ratio = 0;
@@ -198,6 +199,8 @@ struct Channel {
   unsigned found_offset = 0, found_shift = 0, found_mismatches = 0;
   bool armed = false;
   uint32_t reload_sample = 0;
+  unsigned reloads = 0;  // successful reports since the code was last clean for an epoch
+  bool dirty = false;
 };
 
 // A load posted to the lane and not yet reported on.
@@ -365,9 +368,14 @@ struct Model {
   void reload_report(unsigned c, bool ok, uint64_t t) {
     Channel &ch = chan[c];
     if (ch.state == IDLE || ch.state == ERROR) return;
-    if (ok) {
+    if (ok && ch.reloads == kReloadLimit) {
+      enter_error(c, CAUSE_RELOAD_LIMIT, t);
+      verify_load[c] = false;
+    } else if (ok) {
       if (!ch.armed) ch.reload_sample = uint32_t(t);
       ch.armed = true;
+      ch.reloads++;
+      ch.dirty = true;
     } else {
       enter_error(c, CAUSE_RELOAD_FAIL, t);
       verify_load[c] = false;
@@ -438,6 +446,8 @@ struct Model {
     posted[c].valid = false;
     clear_sync(chan[c]);
     chan[c].armed = false;
+    chan[c].reloads = 0;
+    chan[c].dirty = false;
     chan[c].state = IDLE;
     chan[c].episode = false;
     chan[c].attempts = 0;
@@ -676,6 +686,17 @@ struct Model {
     const bool reload_after = int32_t(start_sample - ch.reload_sample) > 16;
     const bool fault = ch.armed && reload_after && d.parity;
     if (reload_after) ch.armed = false;
+
+    // RELOAD LIMIT
+    // A dump that ends an epoch clears the count when neither it nor any dump since the last
+    // epoch end carried a code fault.
+    const bool code_fault = d.parity || d.reload;
+    if (d.ph_chip < cfg[d.channel].dump_chips) {
+      if (!ch.dirty && !code_fault) ch.reloads = 0;
+      ch.dirty = false;
+    } else if (code_fault) {
+      ch.dirty = true;
+    }
     if (fault) {
       next = ERROR;
       count = 0;

@@ -1400,6 +1400,98 @@ void test_errors(Harness &h, std::mt19937_64 &rng) {
   h.run(10);
 }
 
+// RELOAD LIMIT
+// A word that every reload leaves bad, with reload-flagged dumps in every epoch, enters ERROR with
+// cause 3 at its ninth report. A clean epoch and a restart each clear the count.
+void test_reload_limit(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned stuck = 1, cleaned = lc + 1, restarted = 2;
+  const unsigned all[3] = {stuck, cleaned, restarted};
+  constexpr unsigned kEpochChips = 40;
+  for (unsigned c : all) {
+    h.command(c, 1, Phase());
+    ChanCfg k;
+    k.dump_chips = kEpochChips;
+    h.set_config(c, k);
+  }
+  h.run(10);
+  for (unsigned c : all) h.command(c, 2, start_phase(c));
+  h.run(unsigned(kUpdateDelay + 20) * kFrameCycles);
+  Signal s;
+  s.freq = 0.0005;
+  s.code = 0.02;
+  uint64_t at = h.time;
+  auto dump = [&](unsigned c, bool epoch_end, bool reload) {
+    Dump d = make_dump(c, at, s, rng);
+    d.reload = reload;
+    d.ph_chip = epoch_end ? 10 : 100;
+    h.push_epoch(d);
+    h.drain();
+    at += 10;
+  };
+  auto reload = [&](unsigned c) {
+    h.reload(c, true);
+    h.run(3);
+  };
+  auto error_cause = [&](unsigned c) {
+    unsigned cause = 0;
+    for (auto &e : h.model.events[c]) cause = e.code == EV_CHAN_ERROR ? e.args[0] : cause;
+    return cause;
+  };
+
+  // Eight reloads, each followed by a flagged epoch.
+  for (unsigned k = 0; k < kReloadLimit; k++) {
+    for (unsigned c : all) {
+      reload(c);
+      dump(c, false, true);
+      dump(c, true, true);
+    }
+  }
+  for (unsigned c : all) h.check(h.model.chan[c].state != ERROR, "eight reloads keep the channel out of ERROR");
+
+  // The ninth report of the stuck word enters ERROR at its own sample.
+  const uint64_t ninth = h.time;
+  const size_t events_before = h.model.events[stuck].size();
+  reload(stuck);
+  h.check(h.model.chan[stuck].state == ERROR && error_cause(stuck) == CAUSE_RELOAD_LIMIT,
+          "the ninth reload enters ERROR with cause 3");
+  const Event *entry = find_event(h.model.events[stuck], EV_CHAN_ERROR, events_before);
+  h.check(entry != nullptr && entry->sample == ninth, "the cause 3 entry takes the report's sample");
+
+  // A flagged dump that ends an epoch keeps the count, a clean epoch clears it.
+  dump(cleaned, false, false);
+  dump(cleaned, true, true);
+  reload(cleaned);
+  h.check(h.model.chan[cleaned].state == ERROR && error_cause(cleaned) == CAUSE_RELOAD_LIMIT,
+          "an epoch that ends on a flagged dump keeps the count");
+  h.command(cleaned, 1, Phase());
+  h.run(5);
+  h.command(cleaned, 2, start_phase(cleaned));
+  h.run(unsigned(kUpdateDelay + 20) * kFrameCycles);
+  at = std::max(at, h.time);
+  for (unsigned k = 0; k < kReloadLimit; k++) {
+    reload(cleaned);
+    dump(cleaned, false, true);
+  }
+  dump(cleaned, true, false);
+  dump(cleaned, false, false);
+  dump(cleaned, true, false);
+  reload(cleaned);
+  h.check(h.model.chan[cleaned].state != ERROR, "a whole clean epoch clears the count");
+
+  // A stop and a start clear the count.
+  h.command(restarted, 1, Phase());
+  h.run(5);
+  h.command(restarted, 2, start_phase(restarted));
+  h.run(unsigned(kUpdateDelay + 20) * kFrameCycles);
+  at = std::max(at, h.time);
+  reload(restarted);
+  h.check(h.model.chan[restarted].state != ERROR, "a restart clears the count");
+  compare_all(h, "reload limit");
+  for (unsigned c : all) h.command(c, 1, Phase());
+  h.run(10);
+}
+
 // STATE LOADS
 // Every kind of load refused once by the lane and then applied by its re-run, dumps dropped while
 // a load is posted, refusals that recur through a whole REACQ stay, code-fault dumps in TRACK and
@@ -1699,6 +1791,7 @@ int main(int argc, char **argv) {
   test_sync_burst(h, rng);
   test_handover(h, rng);
   test_errors(h, rng);
+  test_reload_limit(h, rng);
   test_loads(h, rng);
   test_retry(h, rng);
   for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_LOST, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE, EV_SYNC,
