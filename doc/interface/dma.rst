@@ -200,7 +200,8 @@ the write port one cycle in any four in which it asks. The last word is
 therefore in the hold, where every reader already sees it, at most 42
 cycles after the handshake. An assertion checks that the DMA's buffer is
 empty when the delay ends. The word may still wait in the hold after the
-answer, and a read of it returns the new word.
+answer, and a read of it returns the new word. The channel's ``load busy``
+flag stays raised until the answer.
 
 Interrupt and error flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~
