@@ -372,27 +372,25 @@ but do not fail it.
   channel starts, error responses on the master port or writes to a frozen
   shadow set, and checks channel states against the specification rather
   than the tracking model. Its sweep was run on 40 seeds (`make random-sweep SWEEP_SEEDS=40`, seeds 1001 to 1040, commit 95c1560), and all passed. The default of 100 seeds was not run.
-- The specification does not state how long a reload stays pending, and a
-  successful reload raises no event. The reload flags of the dumps after the
-  one that holds the bad read therefore come from the design's records in
+- A successful reload raises no event. The DMA notes state its report's
+  sample from the read trace, but the tests do not use that rule yet. The
+  reload flags of the dumps after the one that holds the bad read come from
+  the design's records in
   `parity_reload`, which checks only that they follow directly and number at
   most two. `parity_uncured` places the successful reload report that arms
   the cause 2 check at the last beat of the reload's read burst.
 - A word that stays bad after every reload asks for a reload about every 6
-  samples while it is in the lane's window, because the lane reads it again
-  after each report. The cause 2 margin runs from the first report of the
-  fault, so the first kept dump past it still holds such a read and the
-  channel enters ERROR. `parity_stuck` checks this with 31-chip and 40-chip
-  dumps. This holds only when the first dump past the margin begins before
-  the word leaves the window (about 96 chips after its first read). When it
-  begins later, it holds no read and disarms the check. With 93-chip dumps
-  and word 30 stuck, the dump after the read's dump begins inside the margin
-  and ends where the word leaves the window, and as 93 divides 1,023 every
-  code period repeats this. `parity_stuck_aligned` (seed 111 in `make
-  test`) shows the channel staying in TRACK there with 186 reloads in 9,000
-  samples, as the model does. The
-  tests take each successful report's sample from the last beat of the
-  reload's read burst.
+  to 8 samples while it is in the lane's window, because the lane reads it
+  again after each report. The loop engine counts these reports, and the
+  ninth one without a clean epoch in between takes the channel to ERROR with
+  cause 3, whatever the dump length. On this RTL `parity_stuck` (seeds 109
+  and 110) and `parity_stuck_aligned` (seed 111) fail, because the
+  reference model they compare against has no reload limit yet. It still
+  expects the cause 2 entry of the next dump past the margin, or TRACK for
+  93-chip dumps, where the design enters ERROR at the ninth report. These
+  tests also take each successful report's sample as one sample after the
+  last beat of the reload's read burst, while the DMA notes now put it two
+  samples after.
 - No test drives a sample-clock stop whose first writes are dropped on a
   full FIFO. The harness's `frame_zero()` is one core edge after the frame
   start that the specification states, and the front-end tests correct for
