@@ -567,10 +567,19 @@ module mls_dma_axi_rd
   a_report_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == LD_RUN) && is_reload_r && !failed_r && report_due |-> drained);
+  logic [REPORT_W:0] since_last_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (last_beat) begin
+      since_last_beat_r <= '0;
+    end else if (since_last_beat_r != '1) begin
+      since_last_beat_r <= since_last_beat_r + 1'b1;
+    end
+  end
+
   a_report_after_last_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reload_report |-> $past(
-      last_beat, REPORT_CYCLES
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reload_report |-> (32'(since_last_beat_r) == REPORT_CYCLES - 1));
   a_event_not_for_good_reload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == LD_EVENT) |-> !(is_reload_r && !failed_r));
