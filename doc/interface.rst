@@ -208,7 +208,8 @@ band, in core cycles:
   still carry. With no entry carrying missing samples that is 16 at most.
   More needs a nearly full FIFO whose entries carry missing samples, which
   only a sample clock that runs fast soon after a stop, or one of 35 to 43
-  core cycles a sample, can leave. Counts above 31 are not supported.
+  core cycles a sample, can leave. The count and the count of an entry hold
+  31 at most, and a stop that needs more is lost, as stated below.
 * The watch counts a missing sample 12 core cycles after the move that it
   misses would have been seen, and a tick can take it from the next cycle
   on. The tick that needs that sample comes after every entry that was in
@@ -235,9 +236,45 @@ writes are dropped, because the FIFO was full before it, also raises the
 overflow slip of those drops.
 
 The priority at a tick of a primed band is: a pending overflow, an empty
-FIFO (a bad sample from the watch's count, or else an underflow), missing
-samples due on the next entry, and then the pop of the next entry. An entry
-discarded after an overflow takes its missing samples with it.
+FIFO (a bad sample from the watch's count, or else an underflow), a next
+entry that carries a lost stop, missing samples due on the next entry, and
+then the pop of the next entry. An entry discarded after an overflow takes
+its missing samples with it.
+
+Lost stops. When the watch would count a 32nd missing sample, that is when
+it counts one in a cycle in which the count stands at 31 and no tick takes
+from it, the count stays at 31 and the stop is lost. With the last move
+before the stop seen in cycle ``s``, the 32nd count comes in cycle
+``s + 716``. The stop is therefore lost when the move that ends it comes
+after that cycle and the tick of its first missing sample comes after it
+too. A count in the cycle of that tick leaves the count at 31, because the
+tick takes from the count first. A lost stop is an underflow at the ``T`` of
+its first missing sample:
+
+* The entries ahead of the stop are delivered first, with the bad samples
+  that they carry, so they keep their true ``T``.
+* If the stop is still going at the tick of its first missing sample, that
+  tick finds the FIFO empty and is an underflow as stated under Slips. The
+  count is not used.
+* If the move that ends the stop is seen first, in the cycle of that tick
+  at the latest, its entry carries the lost mark in place of a count, and
+  the watch counts afresh from that move. At the tick where that entry is
+  next, the band delivers a bad sample, takes the underflow slip and pops
+  nothing. From the next core cycle on it discards one entry per cycle,
+  except in the last cycle of a frame, until a cycle finds its fill at 0,
+  and it primes from the cycle after that one. An entry that arrives during
+  the discards is discarded like the others, with the missing samples that
+  it carries.
+* Either way the band then delivers bad samples until it has primed again on
+  8 new entries, as after any underflow. A clock that stops for good with
+  its count lost therefore leaves the band unprimed.
+
+The slip of a lost stop is the slip of that stop: it adds one to ``SLIPS``,
+sets the slip flag of ``FAULT`` and records ``EV_FE_SLIP`` with argument 1
+at 0 at the ``T`` of the first missing sample, and it marks every capture,
+dump and measurement that holds its bad samples like any underflow. A later
+stop whose entry is discarded behind a lost one raises no slip of its own,
+and neither does a lost stop whose entry is discarded after an overflow.
 
 A band that goes down is not a stall. The watch disarms, and the band
 returns as stated under Resets and primes afresh. A reset of a sample

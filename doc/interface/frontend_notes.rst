@@ -63,8 +63,9 @@ Counters
 ~~~~~~~~
 
 ``SAMPLES``, ``SATURATED`` and ``GAPS`` count entries read from the FIFO.
-Entries discarded after an overflow and entries drained from a disabled band
-are counted too, because they are read like any other entry. Bad samples
+Entries discarded after an overflow or behind a lost stop and entries drained
+from a disabled band are counted too, because they are read like any other
+entry. Bad samples
 that the time base inserts (band not primed, slip, stall, down or disabled) are not
 FIFO entries and are not counted in ``GAPS``. ``GAP_END`` is 0 after a core
 reset, and the first good sample after the reset sets it.
