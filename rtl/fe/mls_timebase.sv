@@ -96,6 +96,8 @@ module mls_timebase
   logic                       stall_due                                       [  BANDS];
   logic                       stall_first                                     [  BANDS];
   logic                       count_due                                       [  BANDS];
+  logic                       count_lost                                      [  BANDS];
+  logic                       head_lost                                       [  BANDS];
   logic                       insert                                          [  BANDS];
   logic                       take                                            [  BANDS];
 
@@ -202,12 +204,15 @@ module mls_timebase
                 state_nxt[band]     = BAND_TRIM;
                 slip[band]          = 1'b1;
                 slip_overflow[band] = 1'b1;
-              end else if (fill_empty[band] && count_due[band]) begin
+              end else if (fill_empty[band] && count_due[band] && !count_lost[band]) begin
                 insert[band] = 1'b1;
                 take[band]   = 1'b1;
                 slip[band]   = stall_first[band];
               end else if (fill_empty[band]) begin
                 state_nxt[band] = BAND_PRIME;
+                slip[band]      = 1'b1;
+              end else if (head_lost[band]) begin
+                state_nxt[band] = BAND_FLUSH;
                 slip[band]      = 1'b1;
               end else if (stall_due[band]) begin
                 insert[band] = 1'b1;
@@ -223,6 +228,15 @@ module mls_timebase
               o_fe_pop[band] = !frame_last_r;
             end else begin
               state_nxt[band] = BAND_RUN;
+            end
+          end
+          // A pop in the last frame cycle is a delivery for the port, so the
+          // discards skip that cycle.
+          BAND_FLUSH: begin
+            if (!fill_empty[band]) begin
+              o_fe_pop[band] = !frame_last_r;
+            end else begin
+              state_nxt[band] = BAND_PRIME;
             end
           end
           default: begin
@@ -300,7 +314,9 @@ module mls_timebase
   // entry that ends the stop, in a side table indexed like the FIFO, and are
   // delivered as bad samples ahead of it. A stop that outlasts the FIFO takes
   // its bad samples straight from the count at the empty ticks, so the entry
-  // carries only what is left.
+  // carries only what is left. A stop whose count would pass the width is
+  // lost: the count holds at its top and the entry that ends the stop takes
+  // a lost mark, which turns the stop into an underflow.
   for (genvar band = 0; band < BANDS; band++) begin : g_stall
     logic [     FILL_W-1:0] fill_expect_r;  // fill if the pointer does not move
     logic [FIFO_ADDR_W-1:0] head_r;  // slot of the entry at the head
@@ -312,9 +328,13 @@ module mls_timebase
     logic                   armed_r;
     logic [    QUIET_W-1:0] quiet_r;
     logic [     MISS_W-1:0] missing_r;
+    logic                   lost_r;
     logic [     MISS_W-1:0] owed_r                                              [FIFO_DEPTH];
+    logic                   owed_lost_r                                         [FIFO_DEPTH];
     logic [     MISS_W-1:0] head_owed;
     logic [     MISS_W-1:0] arrive_owed;
+    logic                   arrive_lost;
+    logic                   missing_full;
     logic                   inserting_r;
 
     assign watch_ok[band] = i_glb_cfg.band_enable[band] && !i_fe_down[band] && o_primed[band];
@@ -326,13 +346,17 @@ module mls_timebase
     // The count still stands in the cycle after an underflow, when the band
     // is already unprimed, so an entry seen then must not take it.
     assign arrive_owed = watch_ok[band] ? missing_r : '0;
+    assign arrive_lost = watch_ok[band] && lost_r;
 
     // An entry that arrives into an empty FIFO is at the head in the same
     // cycle, before its count is in the table.
     assign head_owed = (fill_expect_r == '0) ? arrive_owed : owed_r[head_r];
+    assign head_lost[band] = (fill_expect_r == '0) ? arrive_lost : owed_lost_r[head_r];
     assign stall_due[band] = (head_owed != '0);
     assign stall_first[band] = !inserting_r;
     assign count_due[band] = watch_ok[band] && armed_r && (missing_r != '0);
+    assign count_lost[band] = lost_r;
+    assign missing_full = (missing_r == '1);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -342,6 +366,7 @@ module mls_timebase
         armed_r       <= 1'b0;
         quiet_r       <= '0;
         missing_r     <= '0;
+        lost_r        <= 1'b0;
         inserting_r   <= 1'b0;
       end else begin
         fill_expect_r <= i_fe_fill[band] - FILL_W'(o_fe_pop[band]);
@@ -365,10 +390,16 @@ module mls_timebase
         // A take and a count in the same cycle leave the count as it was.
         if (!watch_ok[band] || !armed_r || move) begin
           missing_r <= '0;
-        end else if (miss && !take[band]) begin
+        end else if (miss && !take[band] && !missing_full) begin
           missing_r <= missing_r + MISS_W'(1);
         end else if (take[band] && !miss) begin
           missing_r <= missing_r - MISS_W'(1);
+        end
+
+        if (!watch_ok[band] || !armed_r || move) begin
+          lost_r <= 1'b0;
+        end else if (miss && !take[band] && missing_full) begin
+          lost_r <= 1'b1;
         end
 
         if (!watch_ok[band] || o_fe_pop[band]) begin
@@ -383,7 +414,8 @@ module mls_timebase
     // needs no reset. A band that is not watched arrives with a count of 0.
     always_ff @(posedge i_clk) begin
       if (arrive) begin
-        owed_r[next_slot_r] <= arrive_owed;
+        owed_r[next_slot_r]      <= arrive_owed;
+        owed_lost_r[next_slot_r] <= arrive_lost;
       end
       if (insert[band] && !take[band]) begin
         owed_r[head_r] <= head_owed - MISS_W'(1);
@@ -671,15 +703,64 @@ module mls_timebase
     assert property (p_pointer_steps_by_one);
 
     // The count grows no faster than the ticks take from it once the FIFO is
-    // empty, so it stays within what the FIFO owed after the last move.
+    // empty, so it stays within what the FIFO owed after the last move, and it
+    // can only be lost where that is more than the count holds.
     property p_missing_bounded;
       @(posedge i_clk) disable iff (!i_rst_n)
-        g_stall[band].armed_r && !moved_r
-        |-> (32'(g_stall[band].missing_r) <= owing_at_move_r)
-            && (owing_at_move_r < (32'd1 << MISS_W));
+        g_stall[band].armed_r && !moved_r |-> (32'(g_stall[band].missing_r) <= owing_at_move_r);
     endproperty
     a_missing_bounded :
     assert property (p_missing_bounded);
+
+    property p_lost_needs_deep_fifo;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        g_stall[band].lost_r && !moved_r |-> (owing_at_move_r >= (32'd1 << MISS_W));
+    endproperty
+    a_lost_needs_deep_fifo :
+    assert property (p_lost_needs_deep_fifo);
+
+    // LOST STOPS
+    property p_count_saturates;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        g_stall[band].miss && !take[band] && g_stall[band].missing_full
+        |=> g_stall[band].missing_full && g_stall[band].lost_r;
+    endproperty
+    a_count_saturates :
+    assert property (p_count_saturates);
+
+    property p_lost_at_full_count;
+      @(posedge i_clk) disable iff (!i_rst_n) g_stall[band].lost_r |-> g_stall[band].missing_full;
+    endproperty
+    a_lost_at_full_count :
+    assert property (p_lost_at_full_count);
+
+    property p_no_take_from_lost_count;
+      @(posedge i_clk) disable iff (!i_rst_n) take[band] |-> !g_stall[band].lost_r;
+    endproperty
+    a_no_take_from_lost_count :
+    assert property (p_no_take_from_lost_count);
+
+    property p_lost_entry_never_used;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (deliver[band] || (insert[band] && !take[band])) |-> !head_lost[band];
+    endproperty
+    a_lost_entry_never_used :
+    assert property (p_lost_entry_never_used);
+
+    property p_flush_after_underflow_slip;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (state_nxt[band] == BAND_FLUSH) && (state_r[band] != BAND_FLUSH)
+        |-> slip[band] && !slip_overflow[band] && head_lost[band];
+    endproperty
+    a_flush_after_underflow_slip :
+    assert property (p_flush_after_underflow_slip);
+
+    property p_flush_ends_empty;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (state_r[band] == BAND_FLUSH) && (state_nxt[band] == BAND_PRIME) |-> fill_empty[band];
+    endproperty
+    a_flush_ends_empty :
+    assert property (p_flush_ends_empty);
 
     // A take in a cycle that the watch counts in leaves the count as it was.
     property p_take_sees_count_before_addition;

@@ -69,11 +69,12 @@ package mls_pkg;
     ST_ERROR   = 3'd6
   } chan_state_e;
 
-  typedef enum logic [1:0] {
-    BAND_OFF   = 2'd0,
-    BAND_PRIME = 2'd1,
-    BAND_RUN   = 2'd2,
-    BAND_TRIM  = 2'd3
+  typedef enum logic [2:0] {
+    BAND_OFF   = 3'd0,
+    BAND_PRIME = 3'd1,
+    BAND_RUN   = 3'd2,
+    BAND_TRIM  = 3'd3,
+    BAND_FLUSH = 3'd4
   } band_state_e;
 
   // CARRIER TABLE
