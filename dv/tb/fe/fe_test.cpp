@@ -106,6 +106,7 @@ struct Tick {
   uint32_t samples = 0;  // SAMPLES and GAPS as seen in the tick's first cycle
   uint32_t gaps = 0;
   bool primed = false;
+  uint64_t decided = 0;  // core cycle of the last frame cycle that chose the sample
 };
 
 struct Capture {
@@ -131,6 +132,18 @@ struct StallResult {
   int missing = 0;
   int mismatches = 0;
   int unprimed = 0;  // ticks checked while the band was not primed
+};
+
+struct LostResult {
+  int lost = 0;
+  int missing = 0;  // bad samples of the stops before the lost one
+  int mismatches = 0;
+  int slips = 0;
+  int unprimed = 0;  // bad ticks between the lost stop and the first pop after it
+  bool flushed = false;
+  uint32_t discarded = 0;
+  uint64_t lost_time = 0;
+  size_t resume_write = 0;
 };
 
 // Samples that the stall rule counts missing for a still pointer between two moves `cycles` apart.
@@ -405,6 +418,9 @@ class Bench {
         driven[band].push_back(pending_[band]);
         edge_times[band].push_back(when);
         next_rise_[band] = when + period_[band];
+        // A period set since the last falling edge also places the coming one, so that a much
+        // shorter period cannot bring two rising edges without a falling one.
+        next_fall_[band] = when + period_[band] / 2;
       } else {
         (band == 0 ? dut_->i_l1_clk : dut_->i_l2_clk) = 0;
         clock_high_[band] = false;
@@ -516,6 +532,7 @@ class Bench {
       tick_log[band].push_back(Tick{time, level, from_fifo, hist_missed(band), blanked(band),
                                     half(dut_->o_sample_count, band), half(dut_->o_gap_count, band),
                                     primed_now[band]});
+      tick_log[band].back().decided = cycle - 1;
       if (from_fifo) {
         fifo_samples[band].push_back(Delivered{level, time});
         if (level.bad) {
@@ -862,6 +879,158 @@ class Bench {
       slip_events++;
     }
     check(slip_events == result.stalls, "stall slip events", slip_events, result.stalls);
+    return result;
+  }
+
+  // Core cycle in which the read side first sees driven sample `index` in the fill.
+  uint64_t seen_cycle(int band, size_t index) const { return edge_times[band][index] / kCorePeriod + 2; }
+
+  // Ticks from `from_time` on against the stall rule with lost stops. A stop whose 32nd count,
+  // 716 cycles after the move before it, comes before the tick of its first missing sample is an
+  // underflow there. If the entry that ends the stop is in the FIFO by then, that entry and every
+  // later one are discarded, one a cycle outside the last frame cycle, until the fill is 0. The
+  // band then primes on 8 new entries. The stream must have no stop after the lost one.
+  LostResult check_lost_stream(int band, uint64_t from_time) {
+    LostResult result;
+    struct Slot {
+      Level level;
+      bool missing;
+      size_t write;  // the driven sample, or the last one before the stop
+    };
+    std::vector<Slot> slots;
+    for (size_t index = 0; index < driven[band].size(); index++) {
+      if (index > 0) {
+        const uint64_t pause = seen_cycle(band, index) - seen_cycle(band, index - 1);
+        for (int k = 0; k < missing_for_pause(pause); k++) slots.push_back(Slot{Level{}, true, index - 1});
+      }
+      slots.push_back(Slot{expect_level(driven[band][index], band), false, index});
+    }
+
+    const std::vector<Tick>& log = tick_log[band];
+    size_t first = 0;
+    while (first < log.size() && log[first].time < from_time) first++;
+    constexpr size_t kWindow = 12;
+    size_t position = slots.size();
+    for (size_t start = 0; first + kWindow <= log.size() && start + kWindow <= slots.size(); start++) {
+      bool same = true;
+      for (size_t k = 0; k < kWindow && same; k++) {
+        same = !slots[start + k].missing && slots[start + k].level == log[first + k].level;
+      }
+      if (same) {
+        position = start;
+        break;
+      }
+    }
+    if (position == slots.size()) {
+      fail("stream could not be lined up with the stall rule", band, from_time);
+      return result;
+    }
+
+    // Expected ticks: the stall rule up to a lost stop, then bad samples up to the first pop.
+    std::vector<uint64_t> expected_slips;
+    uint32_t good = 0;
+    size_t tick = first;
+    size_t slot = position;
+    size_t resume = 0;  // driven sample delivered first after the lost stop
+    for (; tick < log.size() && slot < slots.size(); tick++, slot++) {
+      const Slot& here = slots[slot];
+      const bool stop_starts = here.missing && !slots[slot - 1].missing;
+      if (stop_starts) {
+        const size_t before = here.write;
+        const uint64_t count_32 = seen_cycle(band, before) + 716;
+        const bool ends_later = before + 1 >= driven[band].size() || seen_cycle(band, before + 1) > count_32;
+        if (ends_later && count_32 < log[tick].decided) {
+          result.lost++;
+          result.lost_time = log[tick].time;
+          expected_slips.push_back(log[tick].time);
+          resume = before + 1;
+          break;
+        }
+        expected_slips.push_back(log[tick].time);
+      }
+      if (!(here.level == log[tick].level)) {
+        if (result.mismatches == 0 && std::getenv("FE_DEBUG")) {
+          for (size_t k = tick > 40 ? tick - 40 : 0; k < tick + 5 && k < log.size(); k++) {
+            const Slot& other = slots[slot + k - tick];
+            std::printf("  T%llu got %d %d %d exp %d %d %d write %zu\n", static_cast<unsigned long long>(log[k].time),
+                        log[k].level.i, log[k].level.q, log[k].level.bad, other.level.i, other.level.q,
+                        other.level.bad, other.write);
+          }
+        }
+        if (result.mismatches == 0) fail("delivered sample differs from the stall rule", band, log[tick].time);
+        result.mismatches++;
+      }
+      if (here.missing) {
+        result.missing++;
+      } else if (tick > first) {
+        good++;
+      }
+    }
+
+    uint32_t discarded = 0;
+    if (result.lost > 0 && resume < driven[band].size()) {
+      const uint64_t decided = log[tick].decided;
+      check(log[tick].level.bad && !log[tick].from_fifo, "lost stop delivered a sample", band, log[tick].time);
+      uint64_t prime_from = decided + 1;
+      if (seen_cycle(band, resume) <= decided) {
+        // Discards from the cycle after the tick, counted against the fill as the core sees it.
+        result.flushed = true;
+        size_t next = resume;
+        for (uint64_t cycle_now = decided + 1;; cycle_now++) {
+          size_t seen = next;
+          while (seen < driven[band].size() && seen_cycle(band, seen) <= cycle_now) seen++;
+          if (seen == next) {
+            prime_from = cycle_now + 1;
+            break;
+          }
+          if ((cycle_now - decided) % kFrame != 0) {
+            next++;
+            discarded++;
+          }
+        }
+        resume = next;
+      }
+      if (resume + 7 >= driven[band].size()) {
+        fail("too few samples after the lost stop", band, resume);
+        return result;
+      }
+      const uint64_t primed = std::max(prime_from, seen_cycle(band, resume + 7)) + 1;
+      result.resume_write = resume;
+      for (tick++; tick < log.size() && log[tick].decided < primed; tick++) {
+        check(log[tick].level.bad && !log[tick].from_fifo, "sample before the band primed again", band,
+              log[tick].time);
+        result.unprimed++;
+      }
+      for (size_t write = resume; tick < log.size() && write < driven[band].size(); tick++, write++) {
+        if (!(expect_level(driven[band][write], band) == log[tick].level)) {
+          if (result.mismatches == 0) fail("sample after priming again", band, log[tick].time);
+          result.mismatches++;
+        }
+        good++;
+      }
+    }
+    const size_t last = std::min(tick, log.size()) - 1;
+    result.discarded = discarded;
+    check(log[last].samples - log[first].samples == good + discarded, "SAMPLES against the lost stop",
+          log[last].samples - log[first].samples, good + discarded);
+
+    std::vector<uint64_t> seen_slips;
+    for (uint64_t time : slip_frames[band]) {
+      if (time >= from_time) seen_slips.push_back(time);
+    }
+    check(seen_slips == expected_slips, "slip frames against the lost stop", seen_slips.size(),
+          expected_slips.size());
+    int slip_events = 0;
+    for (const Event& event : events) {
+      if (event.code != kEvFeSlip || static_cast<int>(event.args[0]) != band || event.sample < from_time) continue;
+      bool listed = false;
+      for (uint64_t time : expected_slips) listed = listed || time == event.sample;
+      check(listed && event.args[1] == 0, "stall or lost stop slip event", event.sample, event.args[1]);
+      slip_events++;
+    }
+    result.slips = slip_events;
+    check(slip_events == static_cast<int>(expected_slips.size()), "slip events against the lost stop",
+          slip_events, expected_slips.size());
     return result;
   }
 
@@ -2023,6 +2192,54 @@ int drop_on_full(uint32_t seed) {
   return finish(bench);
 }
 
+// Three stops of 30 samples, each followed by a burst at 5 core cycles a sample until the fill is 14,
+// leave the FIFO owing more ticks than the stall count holds. The fourth stop then passes 31 before
+// the tick of its first missing sample. A long one is still going at that tick and underflows, and
+// a shorter one ends first, so its entry and those behind it are discarded before the band primes.
+int lost_stop(uint32_t seed, int length, bool flushed) {
+  Bench bench("lost stop of " + std::to_string(length), seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  // The line-up window of 12 ticks must end before the first stop reaches the output.
+  const uint64_t from_time = bench.now_time() - 40;
+  bench.run_cycles(seed % kFrame);
+  bench.set_period(0, 5 * kCorePeriod);
+  for (int round = 0; round < 3; round++) {
+    bench.delay_clock(0, 30 * kSamplePeriod);
+    bench.run_edges(0, 1);
+    for (int guard = 0; bench.fill(0) < 14 && guard < 100 * kFrame; guard++) bench.run_cycles(1);
+  }
+  bench.set_period(0, kSamplePeriod);
+  bench.delay_clock(0, static_cast<uint64_t>(length) * kSamplePeriod);
+  bench.run_samples(length + 250);
+
+  const LostResult result = bench.check_lost_stream(0, from_time);
+  bench.check(result.lost == 1, "lost stops", result.lost);
+  bench.check(result.flushed == flushed, flushed ? "lost stop not discarded" : "lost stop discarded",
+              result.flushed, result.discarded);
+  bench.check(result.missing >= 84 && result.missing <= 90, "missing samples of the first three stops",
+              result.missing);
+  bench.check(result.mismatches == 0, "stream against the lost stop", result.mismatches);
+  bench.check(result.unprimed >= 7, "re-primed on 8 entries", result.unprimed);
+  bench.check(bench.slip_count(0) == 4, "SLIPS", bench.slip_count(0));
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == 4, "underflow or stall slip events",
+              bench.count_events(kEvFeSlip, 0, 0));
+  bench.check(bench.count_events(kEvFeSlip, 0, 1) == 0, "overflow slip in the bursts");
+  bench.check(bench.primed_now[0], "band not primed after the lost stop");
+  bench.check_slip_events();
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  if (std::getenv("FE_DEBUG")) {
+    std::printf("  lost at T%llu, flushed %d, discarded %u, unprimed %d, missing %d\n",
+                static_cast<unsigned long long>(result.lost_time), result.flushed, result.discarded,
+                result.unprimed, result.missing);
+  }
+  return finish(bench);
+}
+
+int lost_stop_underflow(uint32_t seed) { return lost_stop(seed, 80, false); }
+int lost_stop_discarded(uint32_t seed) { return lost_stop(seed, 34, true); }
+
 // EV_FE_DOWN carries the T of the band's first bad sample.
 void check_down_time(Bench& bench, int band) {
   for (const Event& event : bench.events) {
@@ -2082,12 +2299,18 @@ int main(int argc, char** argv) {
       {"dead_clock", dead_clock},
       {"stop_tie_underflow", stop_tie_underflow},
       {"stop_tie_counted", stop_tie_counted},
+      {"lost_stop_underflow", lost_stop_underflow},
+      {"lost_stop_discarded", lost_stop_discarded},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
   int failed = 0;
+  // A second argument runs only the scenario of that name, with the seed it has in the full list.
+  const char* only = argc > 2 ? argv[2] : nullptr;
+  uint32_t position = 0;
   for (const Entry& entry : scenarios) {
-    const uint32_t seed = base_seed * 7919u + static_cast<uint32_t>(passed + failed) * 104729u;
+    const uint32_t seed = base_seed * 7919u + position++ * 104729u;
+    if (only != nullptr && std::string(only) != entry.name) continue;
     const int failures = entry.run(seed);
     std::printf("%s w%d c%d %s\n", failures ? "FAIL" : "PASS", SAMPLE_WIDTH, CHANNELS, entry.name);
     (failures ? failed : passed)++;
