@@ -413,3 +413,20 @@ rows from U1. Where no test covers a row yet, the row says so.
        and every other field is 0.
      - ``peak_unit``: aborted jobs at random points. ``top`` test
        ``acq_abort_running``.
+
+   * - U14
+     - A sample-clock stop after the clock has run fast, with a nearly full
+       FIFO whose entries carry missing samples. The FIFO owes more than 31
+       ticks, so the 5-bit stall count wraps and the stop is filled in with
+       a few bad samples, or none. Every later sample is then delivered early
+       and the measurements that hold them stay valid. Only an assertion in
+       simulation caught the case.
+     - wrong result
+     - The count saturates at 31 and the stop is lost. A lost stop is an
+       underflow slip at the ``T`` of its first missing sample, after the
+       entries ahead of it. If its entry has arrived by then, that entry and
+       every later one are discarded before the band primes again.
+     - ``fe_unit``: ``lost_stop_underflow`` and ``lost_stop_discarded``
+       (three stops of 30 samples with bursts at 5 core cycles a sample
+       before a fourth of 80 or 34), against the rule computed in the bench
+       from the driven edge times.

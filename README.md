@@ -403,9 +403,12 @@ but do not fail it.
   that ends in an underflow, the channels stay in PULL_IN for the rest of the
   run, which the test does not require them to leave.
 - A sample clock that stops for good leaves its band primed, delivering bad
-  samples from the stall count at every tick. The stall count is 5 bits, and
-  counts above 31 (a sample clock 35 % to 49 % off its nominal period soon
-  after a stop) are caught only by an assertion in simulation.
+  samples from the stall count at every tick. The stall count is 5 bits. A
+  stop that would count past 31 (a sample clock far off its nominal period
+  soon after a stop) is a lost stop, an underflow at its first missing
+  sample, so the samples after it lose their true `T`. The unit bench covers
+  a lost stop that is still going at that tick and one that has ended, but
+  not a 32nd count in the cycle of that tick.
 - The specification does not say what a confirmation or another
   verification task does with a code word whose parity is bad. On a probe
   (r4k, not kept as a test) a pilot confirmation that read a corrupted word
