@@ -275,8 +275,11 @@ module mls_lane
   end
 
   // STAGE 2: NCO ADVANCE AND CODE FETCH
+  // The code carry of the advance is taken from the applied state a cycle early, so the 32-bit add
+  // is not in series with the chip, window and fetch choice of stage 2.
   stime_t      s2_time_r;
   slot_state_t s2_state_r;
+  logic        s2_code_carry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,10 +290,11 @@ module mls_lane
   end
 
   always_ff @(posedge i_clk) begin
-    s2_slot_r   <= s1_slot_r;
-    s2_time_r   <= s1_time_r;
-    s2_state_r  <= s1_state;
-    s2_status_r <= s1_status;
+    s2_slot_r       <= s1_slot_r;
+    s2_time_r       <= s1_time_r;
+    s2_state_r      <= s1_state;
+    s2_status_r     <= s1_status;
+    s2_code_carry_r <= add_carry(s1_state.phase.code_frac, s1_state.phase.code_rate);
   end
 
   logic                              s2_dump;
@@ -313,6 +317,7 @@ module mls_lane
       .CODE_WORDS(CODE_WORDS)
   ) u_nco (
       .i_state          (s2_state_r),
+      .i_code_carry     (s2_code_carry_r),
       .i_status         (s2_status_r),
       .i_cfg            (i_chan_cfg[s2_slot_r]),
       .i_slot           (s2_slot_r),
@@ -552,6 +557,17 @@ module mls_lane
   endproperty
   a_l2c_step_placed :
   assert property (p_l2c_step_placed);
+
+  logic s2_code_carry;
+
+  assign s2_code_carry = (33'(s2_state_r.phase.code_frac) + 33'(s2_state_r.phase.code_rate))
+                      >= 33'h1_0000_0000;
+
+  property p_code_carry_early;
+    @(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> (s2_code_carry_r == s2_code_carry);
+  endproperty
+  a_code_carry_early :
+  assert property (p_code_carry_early);
 
   property p_ahead_in_step;
     @(posedge i_clk) disable iff (!i_rst_n)

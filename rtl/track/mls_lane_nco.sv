@@ -6,6 +6,7 @@ module mls_lane_nco
     parameter int unsigned CODE_WORDS = 32
 ) (
     input  slot_state_t                         i_state,
+    input  logic                                i_code_carry,  // carry of code_frac + code_rate
     input  chan_status_t                        i_status,
     input  chan_cfg_t                           i_cfg,
     input  logic         [    SLOT_W-1:0]       i_slot,
@@ -195,7 +196,7 @@ module mls_lane_nco
 
   assign carr_sum = {1'b0, phase.carr_frac} + {1'b0, phase.carr_rate};
   assign code_sum = {1'b0, phase.code_frac} + {1'b0, phase.code_rate};
-  assign carry = code_sum[32];
+  assign carry = i_code_carry;
   assign code_span = is_l1c ? {1'b0, i_cfg.code_len} : {i_cfg.code_len, 1'b0};
   assign chip_up = phase.chip + CHIP_W'(1);
   assign wrap = {1'b0, chip_up} == code_span;
@@ -240,13 +241,20 @@ module mls_lane_nco
   end
 
   // CODE FETCH FOR THE ADVANCED WINDOW
-  window_addr_t              window;
-  logic         [WINDOW-1:0] word_need;
-  logic         [WINDOW-1:0] sec_need;
+  // Both windows are formed from the registered state, and the carry only selects between them.
+  logic         [     CHIP_W-1:0] chip_moved;
+  logic         [SEC_INDEX_W-1:0] sec_moved;
+  window_addr_t                   window_held;
+  window_addr_t                   window_moved;
+  window_addr_t                   window;
+  logic         [     WINDOW-1:0] word_need;
+  logic         [     WINDOW-1:0] sec_need;
 
-  assign window = window_of(
-      o_state.phase.chip, o_state.phase.sec_index, i_cfg.code_len, i_cfg.sec_len
-  );
+  assign chip_moved = wrap ? '0 : chip_up;
+  assign sec_moved = wrap ? sec_next(phase.sec_index, i_cfg.sec_len) : phase.sec_index;
+  assign window_held = window_of(phase.chip, phase.sec_index, i_cfg.code_len, i_cfg.sec_len);
+  assign window_moved = window_of(chip_moved, sec_moved, i_cfg.code_len, i_cfg.sec_len);
+  assign window = carry ? window_moved : window_held;
 
   always_comb begin
     for (int k = 0; k < int'(WINDOW); k++) begin
@@ -294,6 +302,7 @@ module mls_lane_nco
   logic unused_bits;
   assign unused_bits = ^{unused_cm_chip, unused_cl_chip, unused_cm_pilot, unused_cm_data,
                          unused_cl_pilot, unused_cl_data, i_status.slip, i_status.sync,
-                         i_status.sec_invert, source_unused, phase.carr_cycles, i_cfg};
+                         i_status.sec_invert, source_unused, phase.carr_cycles, code_sum[32],
+                         i_cfg};
 
 endmodule

@@ -121,6 +121,22 @@ package mls_lane_pkg;
     return result;
   endfunction
 
+  // Carry out of a 32-bit add as a five-level tree of generate and propagate pairs, written out so
+  // that synthesis does not take it from the ripple chain of a full sum.
+  function automatic logic add_carry(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] generate_bits;
+    logic [31:0] propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a | b;
+    for (int level = 1; level <= 5; level++) begin
+      for (int i = 0; i < (32 >> level); i++) begin
+        generate_bits[i]  = generate_bits[2*i+1] | (propagate_bits[2*i+1] & generate_bits[2*i]);
+        propagate_bits[i] = propagate_bits[2*i+1] & propagate_bits[2*i];
+      end
+    end
+    return generate_bits[0];
+  endfunction
+
   function automatic logic sec_value(input code_word_t word, input logic [5:0] position);
     logic [63:0] bits;
     bits = {word.pilot, word.data};
