@@ -196,7 +196,7 @@ Each figure names the make target that measured it.
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the design, worst return to TRACK 68.7 ms after the signal returns (seed 4; the others 37.1 to 63.7 ms), each with one loss event and the side peak corrected, on the RTL of commit ca9cd4d. Seeds 1 to 6 run again on the RTL of commit 85b2c7b, with the reacquisition's fine dwell, all pass: 38.2, 52.6, 45.2, 68.7, 37.2 and 37.1 ms (see known issues). The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | **missed** on the RTL of this tree (commit 2c82610): worst -160 ps by the layout estimate (824,055 cells), on the lane's state to code-fetch address path, -1,044 ps by netlist timing before buffering. +23 ps on the RTL of commit 85b2c7b (819,089 cells). +20 ps on the r16k build (RTL of commit 823b3fa) | `make synth`, `make synth-reduced` |
+| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit 4a496d9: worst +59 ps by the layout estimate (822,158 cells, 637,013 um2), in the verification unit's dwell energy, -1,012 ps by netlist timing before buffering. The r16k build meets with +29 ps (746,546 cells, 259,280 um2), in the verification unit's prop products. On commit 2c82610 the default build missed by 160 ps on the lane's state to code-fetch address path | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -341,14 +341,6 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it.
 
-- `make synth` fails on the RTL of this tree (commit 2c82610): the default
-  build misses 2,777 ps by 160 ps by the layout estimate, on
-  `g_lane[0].u_lane.s2_state_r` through the code window to the lane's
-  `s3_fetch_addr_r`, which synthesis built as a ripple chain of about 20 full
-  adders. The same run on commit 85b2c7b met the clock with +23 ps, and no
-  lane file changed between the two, so the margin of this path depends on
-  how synthesis builds the rest of the block. Splitting its add in the RTL
-  was not done. See `syn/README.rst`.
 - The ten recovery scenarios were measured on the RTL of commit ca9cd4d
   (tree 4f89bd3). Seeds 1 to 6 were run again on the RTL of commit 85b2c7b,
   which adds the reacquisition's fine dwell on 1/16-chip cells, the
