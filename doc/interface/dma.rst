@@ -200,7 +200,7 @@ Status bit             Set by
 ``ERR_STATUS`` 0       error response to a record write
 ``ERR_STATUS`` 1       error response to a code read (load or reload)
 ``ERR_STATUS`` 2       host load refused
-``ERR_STATUS`` 3       an ``EV_PARITY`` event offered by the loop engine
+``ERR_STATUS`` 3       an ``EV_PARITY`` event offered by the loop engine or verification
 ``ERR_STATUS`` 4       reload failed
 ``ERR_STATUS`` 5       an ``EV_LOAD_LATE`` event offered by the loop engine or verification
 =====================  ================================================

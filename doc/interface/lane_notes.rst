@@ -187,6 +187,10 @@ Flags
   before the report's cycle in the frame still flags that sample, through a
   per-slot mark that the report sets and the next frame start clears, so the
   last flagged sample is the report's ``T`` whatever the slot.
+* The verification unit can raise a slot's reload request for a bad word of
+  its own reads (Verification, Code parity). It raises the request at the
+  first frame start after that read and whatever the failed-reload hold, so
+  the reload flag starts at the sample after the read here too.
 * A bad sample sets the front-end fault flag of its integration, whatever
   the parity and reload flags, so a dump whose integration holds a bad sample
   and a code fault carries both flags. The dump is bad when any of the three

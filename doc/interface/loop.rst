@@ -369,7 +369,7 @@ Event                  Channel                     Sample                       
 ``EV_LOST``            the dump's                  dump sample                  0: requests in the episode, 1: ``m``
 ``EV_CYCLE_SLIP``      the dump's                  dump sample                  0: PLL
 ``EV_SYNC``            the dump's                  dump sample                  0: offset, 1: polarity, 2: shift, 3: mismatches
-``EV_PARITY``          the dump's                  dump sample                  none
+``EV_PARITY``          the dump's                  dump sample                  0: 0
 ``EV_CHAN_ERROR``      the channel                 dump sample or ``T``         0: cause
 ``EV_LOAD_LATE``       lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot
 ``EV_UPDATE_LATE``     lane and ``i_late_slot``    ``T`` at the report          0: lane, 1: slot

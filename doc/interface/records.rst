@@ -126,7 +126,7 @@ Code   Name                    Meaning
 0x07   ``EV_HANDOVER_ABORT``   an L2C handover was aborted
 0x08   ``EV_HANDOVER_DONE``    an L2C handover succeeded
 0x09   ``EV_REACQ_DONE``       a reacquisition task succeeded
-0x0A   ``EV_PARITY``           a code-memory parity error
+0x0A   ``EV_PARITY``           a code-memory parity error (argument 0: 0 tracking read, 1 verification read)
 0x0B   ``EV_RELOAD_FAIL``      a code reload failed
 0x0C   ``EV_LOAD_DONE``        a host code load finished
 0x0D   ``EV_LOAD_ERROR``       a host code load failed on an AXI error

@@ -283,6 +283,7 @@ arg 0      3:0      rounds run ``D``
 arg 0      7:4      detections
 arg 0      11:8     rounds with a bad sample
 arg 0      14:12    strongest cell ``b`` of the strongest dwell of the last round
+arg 0      15       code fault, no dwell reported (Code parity)
 arg 0      31:16    candidate code point
 arg 1      14:0     bit ``j`` set when round ``j`` was a detection
 arg 1      30:16    bit ``16 + j`` set when round ``j`` had a bad sample
@@ -597,6 +598,7 @@ id         7:0      0
 flags      0        estimate found, with a state load
 flags      6:4      0
 sample     63:0     ``T_0``, or ``B`` when no dwell ran
+arg 0      15       code fault, no dwell reported (Code parity)
 arg 0      18:16    fine cell ``b_f`` of the load when found, otherwise 0
 arg 0      31:19    0
 =========  =======  ===============================================
@@ -774,6 +776,72 @@ request flag or by a rerun flag, and in the cycles between a grant and the
 start of its task. The top level refuses a host code load into a channel
 whose bit is set, as it does for a channel whose code an acquisition job
 holds.
+
+Code parity
+~~~~~~~~~~~
+
+Only L1C pilot tasks read the code memory. These are the confirmation of an
+L1C pilot job and the reacquisition of a channel set to L1C, with its fine
+dwell. CM, CL and handover tasks use their generators, read no code memory
+and have no parity rule.
+
+The unit checks the parity of every word that returns to a pilot task while
+the task fetches its start words, waits for ``T_0`` or runs its dwells, the
+fine dwell included. These are the words that can enter the window. A word
+is bad when the parity of either half fails, as for a tracking read. The
+unit sees a read in the cycle in which its word returns (``i_cr_rvalid``),
+and ``T`` below is the sample of that cycle. A word that returns after the
+task has left its dwells (a word fetched ahead while the last round was
+decided) is used by no dwell. It is dropped and not checked.
+
+A bad read ends the current attempt at the candidate at once. Every dwell of
+the attempt since its ``T_0`` is discarded, so its rounds, detections and bad
+rounds count for nothing, are not reported and make no state load. The
+first bad read of a task then does the following:
+
+* The unit raises one ``EV_PARITY`` with the task's channel, the sample
+  ``T``, argument 0 of 1 and argument 1 holding the index of the word in the
+  channel's code area (0 for chips 0 to 31). The loop engine's
+  ``EV_PARITY`` has argument 0 of 0.
+* The unit raises the reload request of the channel's lane slot at the first
+  frame start after the bad read, so the slot's request is high from the
+  sample after ``T`` and the lane's reload flag rule holds for the slot's
+  dumps up to the report. The request is raised whatever the slot's
+  failed-reload hold. A request that is already high stays high. The DMA
+  repeats the channel's last code load as for a tracking read.
+* The task waits for the first reload report of its lane and slot that comes
+  after that frame start. A report in the cycle of the frame start itself
+  does not count, and the request stays high for the next reload.
+* On a successful report the task takes a new ``T_m`` by the rules of
+  Dwells, with ``T_s`` the sample of the cycle after the report, and tests
+  the same candidate again from its first dwell with rounds and detections
+  from zero.
+
+A task has one reload. A bad read after it raises its ``EV_PARITY`` but no
+reload request. Such a read, or a failed report (``ok`` 0), ends the task
+with a code fault:
+
+* The task produces the candidate's ``EV_CONFIRM`` or ``EV_REACQ_DONE`` with
+  arg 0 bit 15 set and makes no state load.
+* Every dwell result field of the event is 0. These are flags 0, 3 and 7 and
+  arg 0 bits 3:0, 7:4, 11:8, 14:12 and 18:16, and arguments 1 to 3. The
+  channel, id, rank and code point are reported as usual.
+* The sample is the ``T_0`` of the attempt that read the bad word. When that
+  attempt had run no dwell the sample is ``T_c`` for a confirmation and
+  ``B`` for a reacquisition. A failed report takes the attempt of the first
+  bad read.
+* A confirmation task tests no further candidate. A reacquisition task ends
+  as a failed one, so the loop engine's attempts and time-outs apply.
+
+A code fault counts in neither ``CONFIRMED`` nor ``REJECTED``. A
+reacquisition with a code fault counts in ``REACQ_FAILED``. The discarded
+dwells add nothing to ``BAD_DWELLS``.
+
+The ``EV_PARITY`` events of a group wait in a buffer of two entries and
+leave on the unit's event output ahead of the group's later events, so none
+is dropped and none holds up the task. The DMA sets ``ERR_STATUS`` bit 3
+when it takes one. While the task waits for its report it keeps its group,
+and the channel's ``o_code_busy`` bit stays set.
 
 Registers
 ~~~~~~~~~
