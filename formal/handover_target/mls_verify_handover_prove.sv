@@ -40,6 +40,10 @@ module mls_verify_handover_prove
   logic          cr_ready   [   LANES];
   logic          cr_rvalid  [   LANES];
   code_word_t    cr_rdata   [   LANES];
+  logic          cr_ok      [   LANES];
+  logic [SLOTS-1:0] reload_raise[LANES];
+  logic          reload_done[   LANES];
+  logic [SLOT_W-1:0] reload_slot[LANES];
   logic          cr_valid   [   LANES];
   code_addr_t    cr_addr    [   LANES];
   logic [CHANNELS-1:0] code_busy;
@@ -61,6 +65,9 @@ module mls_verify_handover_prove
       cr_ready[lane]  = i_cr_ready[lane];
       cr_rvalid[lane] = i_cr_rvalid[lane];
       cr_rdata[lane]  = i_cr_rdata[lane];
+      cr_ok[lane]       = 1'b1;
+      reload_done[lane] = 1'b0;
+      reload_slot[lane] = '0;
     end
   end
 
@@ -102,6 +109,11 @@ module mls_verify_handover_prove
       .o_cr_addr      (cr_addr),
       .i_cr_rvalid    (cr_rvalid),
       .i_cr_rdata     (cr_rdata),
+      .i_cr_ok        (cr_ok),
+      .o_reload_raise (reload_raise),
+      .i_reload_done  (reload_done),
+      .i_reload_slot  (reload_slot),
+      .i_reload_ok    (reload_done),
       .o_event_valid  (event_valid),
       .i_event_ready  (i_event_ready),
       .o_event        (event_out)

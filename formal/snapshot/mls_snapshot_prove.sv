@@ -143,6 +143,8 @@ module mls_snapshot_prove
         .i_cr_addr        (cr_addr),
         .o_cr_rvalid      (cr_rvalid),
         .o_cr_rdata       (cr_rdata),
+        .o_cr_ok          (),
+        .i_verify_reload  ('0),
         .o_reload_req     (reload_req),
         .i_reload_done    (1'b0),
         .i_reload_slot    ('0),

@@ -190,6 +190,8 @@ module mls_gnss
   code_addr_t          cr_addr [LANES][CODE_READERS];
   logic                cr_rvalid [LANES][CODE_READERS];
   code_word_t          cr_rdata [LANES];
+  logic                cr_ok [LANES];
+  logic [SLOTS-1:0]    ver_reload [LANES];
   logic                rep_cr_valid;
   logic                rep_cr_ready;
   logic                rep_cr_lane;
@@ -564,6 +566,8 @@ module mls_gnss
       .i_cr_addr        (cr_addr[lane]),
       .o_cr_rvalid      (cr_rvalid[lane]),
       .o_cr_rdata       (cr_rdata[lane]),
+      .o_cr_ok          (cr_ok[lane]),
+      .i_verify_reload  (ver_reload[lane]),
       .o_reload_req     (reload_req[lane]),
       .i_reload_done    (reload_done[lane]),
       .i_reload_slot    (reload_slot[lane]),
@@ -667,6 +671,11 @@ module mls_gnss
     .o_cr_addr       (ver_cr_addr),
     .i_cr_rvalid     (ver_cr_rvalid),
     .i_cr_rdata      (cr_rdata),
+    .i_cr_ok         (cr_ok),
+    .o_reload_raise  (ver_reload),
+    .i_reload_done   (reload_done),
+    .i_reload_slot   (reload_slot),
+    .i_reload_ok     (reload_ok),
     .o_event_valid   (ver_ev_valid),
     .i_event_ready   (ver_ev_ready),
     .o_event         (ver_ev)

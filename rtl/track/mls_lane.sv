@@ -45,6 +45,8 @@ module mls_lane
     input  code_addr_t                 i_cr_addr        [CODE_READERS],
     output logic                       o_cr_rvalid      [CODE_READERS],
     output code_word_t                 o_cr_rdata,
+    output logic                       o_cr_ok,
+    input  logic         [  SLOTS-1:0] i_verify_reload,
     output logic         [  SLOTS-1:0] o_reload_req,
     input  logic                       i_reload_done,
     input  logic         [ SLOT_W-1:0] i_reload_slot,
@@ -426,7 +428,8 @@ module mls_lane
       .o_cr_ready     (o_cr_ready),
       .i_cr_addr      (i_cr_addr),
       .o_cr_rvalid    (o_cr_rvalid),
-      .o_cr_rdata     (o_cr_rdata)
+      .o_cr_rdata     (o_cr_rdata),
+      .o_cr_ok        (o_cr_ok)
   );
 
 
@@ -455,6 +458,7 @@ module mls_lane
       .i_push        (s4_push),
       .i_dump_bad    (s4_dump_bad),
       .i_read_error  (s4_read_error),
+      .i_ver_reload  (i_verify_reload),
       .o_reload_req  (reload_req),
       .o_reload_flag (reload_flag),
       .i_reload_done (i_reload_done),

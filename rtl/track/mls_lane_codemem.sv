@@ -21,7 +21,8 @@ module mls_lane_codemem
     output logic       o_cr_ready     [CODE_READERS],
     input  code_addr_t i_cr_addr      [CODE_READERS],
     output logic       o_cr_rvalid    [CODE_READERS],
-    output code_word_t o_cr_rdata
+    output code_word_t o_cr_rdata,
+    output logic       o_cr_ok                         // both halves of o_cr_rdata pass parity
 );
 
   localparam int unsigned AREA_WORDS = 1 << $clog2(CODE_WORDS + SEC_WORDS);
@@ -260,6 +261,7 @@ module mls_lane_codemem
   assign o_lane_word     = read_data[$bits(code_word_t)-1:0];
   assign o_lane_pilot_ok = ~^{read_data[MEM_WIDTH-1], o_lane_word.pilot};
   assign o_lane_data_ok  = ~^{read_data[MEM_WIDTH-2], o_lane_word.data};
+  assign o_cr_ok         = o_lane_pilot_ok && o_lane_data_ok;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -26,6 +26,7 @@ module mls_lane_control
     input  logic                      i_push,
     input  logic                      i_dump_bad,
     input  logic                      i_read_error,
+    input  logic         [ SLOTS-1:0] i_ver_reload,       // raised at a frame start
     output logic         [ SLOTS-1:0] o_reload_req,
     output logic         [ SLOTS-1:0] o_reload_flag,
     input  logic                      i_reload_done,
@@ -146,6 +147,14 @@ module mls_lane_control
       if (i_read_error && !reload_failed_r[i_wb_slot]) begin
         reload_req_r[i_wb_slot] <= 1'b1;
       end
+
+      // A verification request ignores the failed-reload hold, because its task waits for a
+      // report. Coming after the report, it keeps a request raised in the report's cycle.
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (i_ver_reload[s]) begin
+          reload_req_r[s] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -167,6 +176,23 @@ module mls_lane_control
   endproperty
   a_mark_one_frame :
   assert property (p_mark_one_frame);
+
+  // The reload flag of a verification request starts with a frame, so no slot sees it halfway.
+  property p_verify_reload_at_tick;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_ver_reload != '0) |-> i_tick;
+  endproperty
+  a_verify_reload_at_tick :
+  assert property (p_verify_reload_at_tick);
+
+  property p_verify_reload_raised;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_ver_reload != '0) |=> ((reload_req_r & $past(
+        i_ver_reload
+    )) == $past(
+        i_ver_reload
+    ));
+  endproperty
+  a_verify_reload_raised :
+  assert property (p_verify_reload_raised);
 `endif
 
 endmodule

@@ -40,6 +40,11 @@ module mls_verify
     output code_addr_t                   o_cr_addr      [   LANES],
     input  logic                         i_cr_rvalid    [   LANES],
     input  code_word_t                   i_cr_rdata     [   LANES],
+    input  logic                         i_cr_ok        [   LANES],
+    output logic          [   SLOTS-1:0] o_reload_raise [   LANES],
+    input  logic                         i_reload_done  [   LANES],
+    input  logic          [  SLOT_W-1:0] i_reload_slot  [   LANES],
+    input  logic                         i_reload_ok    [   LANES],
     output logic                         o_event_valid,
     input  logic                         i_event_ready,
     output event_t                       o_event
@@ -179,6 +184,10 @@ module mls_verify
   logic         [GROUPS-1:0] fetch_accept;
   logic         [GROUPS-1:0] fetch_rvalid;
   logic         [      31:0] fetch_pilot        [GROUPS];
+  logic         [GROUPS-1:0] fetch_ok;
+  logic         [GROUPS-1:0] reload_raise;
+  logic         [GROUPS-1:0] reload_report;
+  logic         [GROUPS-1:0] reload_ok;
   logic         [GROUPS-1:0] load_valid;
   state_load_t               load               [GROUPS];
   logic         [GROUPS-1:0] load_grant;
@@ -271,6 +280,10 @@ module mls_verify
         .i_fetch_accept  (fetch_accept[group]),
         .i_fetch_rvalid  (fetch_rvalid[group]),
         .i_fetch_pilot   (fetch_pilot[group]),
+        .i_fetch_ok      (fetch_ok[group]),
+        .o_reload_raise  (reload_raise[group]),
+        .i_reload_report (reload_report[group]),
+        .i_reload_ok     (reload_ok[group]),
         .o_jump_valid    (jump_valid[group]),
         .o_jump_taps     (jump_taps[group]),
         .o_jump_init     (jump_init[group]),
@@ -415,6 +428,28 @@ module mls_verify
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_pilot
     assign fetch_pilot[group] = group_lane[group] ? i_cr_rdata[1].pilot : i_cr_rdata[0].pilot;
+    assign fetch_ok[group]    = group_lane[group] ? i_cr_ok[1] : i_cr_ok[0];
+  end
+
+  // CODE RELOADS
+  for (genvar group = 0; group < GROUPS; group++) begin : g_reload
+    logic lane;
+
+    assign lane = group_lane[group];
+    assign reload_report[group] = i_reload_done[lane] &&
+                                  (i_reload_slot[lane] == group_addr[group].slot);
+    assign reload_ok[group] = i_reload_ok[lane];
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_reload_raise[lane] = '0;
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      if (reload_raise[group]) begin
+        o_reload_raise[group_lane[group]][group_addr[group].slot] = 1'b1;
+      end
+    end
   end
 
   // GENERATOR PLACEMENT
@@ -597,7 +632,8 @@ module mls_verify
   assign confirm_event = event_take && (picked_event.code == EV_CONFIRM);
   assign reacq_event = event_take && (picked_event.code == EV_REACQ_DONE);
   assign count_confirmed = confirm_event && picked_event.flags[FLAG_CONFIRMED];
-  assign count_rejected = confirm_event && !picked_event.flags[FLAG_CONFIRMED] && !no_dwells;
+  assign count_rejected = confirm_event && !picked_event.flags[FLAG_CONFIRMED] && !no_dwells &&
+                          !picked_event.args[0][ARG_CODE_FAULT];
   assign count_found = reacq_event && picked_event.flags[FLAG_CONFIRMED];
   assign count_failed = reacq_event && !picked_event.flags[FLAG_CONFIRMED];
 
@@ -673,6 +709,31 @@ module mls_verify
   endproperty
   a_report_given :
   assert property (p_report_given);
+
+  // Two groups never hold one channel, so no two raise the same slot.
+  logic [SLOTS-1:0] raise_seen   [LANES];
+  logic             raise_unique;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      raise_seen[lane] = '0;
+    end
+    raise_unique = 1'b1;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (reload_raise[group]) begin
+        if (raise_seen[group_lane[group]][group_addr[group].slot]) begin
+          raise_unique = 1'b0;
+        end
+        raise_seen[group_lane[group]][group_addr[group].slot] = 1'b1;
+      end
+    end
+  end
+
+  property p_one_raise_per_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) raise_unique;
+  endproperty
+  a_one_raise_per_slot :
+  assert property (p_one_raise_per_slot);
 
   property p_report_cleared_handover;
     @(posedge i_clk) disable iff (!i_rst_n) report_take |-> abort_report_r[report_index];

@@ -137,17 +137,20 @@ module mls_verify_dwells
   // ROUND OF THREE BINS OR SWEEP OF TEN DWELLS
   // The fine dwell is decided on its strongest cell alone and is not a round.
   logic               deciding;
+  logic               restart;
   logic               best_lean;
   logic [ CELL_W-1:0] final_index;
   logic [ROUND_W-1:0] final_bin;
 
   assign deciding = ((i_state == TASK_DWELL) || (i_state == TASK_CL_DWELL)) && decide_done &&
                     !fine_r;
+  assign restart = (i_state == TASK_SETUP) || (i_state == TASK_CL_ENTER) ||
+                   (i_state == TASK_RELOAD);
 
   mls_verify_tally u_tally (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_restart    ((i_state == TASK_SETUP) || (i_state == TASK_CL_ENTER)),
+      .i_restart    (restart),
       .i_decided    (deciding),
       .i_sweep      (cl_stage_r),
       .i_dwell_bad  (dwell_bad_r),
@@ -233,7 +236,7 @@ module mls_verify_dwells
     if (!i_rst_n) begin
       fine_r         <= 1'b0;
       fine_decided_r <= 1'b0;
-    end else if (i_start || (i_state == TASK_SETUP)) begin
+    end else if (i_start || (i_state == TASK_SETUP) || (i_state == TASK_RELOAD)) begin
       fine_r         <= 1'b0;
       fine_decided_r <= 1'b0;
     end else begin

@@ -182,7 +182,8 @@ package mls_verify_pkg;
     TASK_CL_PLACE,
     TASK_CL_ARM,
     TASK_CL_DWELL,
-    TASK_ABORT
+    TASK_ABORT,
+    TASK_RELOAD
   } task_state_e;
 
   // ABORT REASONS
@@ -196,6 +197,8 @@ package mls_verify_pkg;
   localparam int unsigned FLAG_BAD_SETTING = 2;
   localparam int unsigned FLAG_BIN_BELOW = 3;
   localparam int unsigned FLAG_BIN_ABOVE = 7;
+  localparam int unsigned ARG_CODE_FAULT = 15;  // bit of argument 0
+  localparam int unsigned PARITY_EVENTS = 2;  // parity events a task can raise
 
   // BIN RATE
   // A two-bit bin index can name a fourth bin, which never occurs. It reads the

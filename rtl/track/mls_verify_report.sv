@@ -46,6 +46,8 @@ module mls_verify_report
     input  logic                     i_aborting,
     input  logic   [            1:0] i_abort_reason,
     input  logic                     i_load_sent,
+    input  logic                     i_code_fault,
+    input  stime_t                   i_fault_sample,
     input  stime_t                   i_start_sample,
     input  logic   [            3:0] i_dwells,
     input  logic   [            3:0] i_detections,
@@ -169,6 +171,19 @@ module mls_verify_report
       o_event.args[1][16+:DWELL_MAX] = i_bad_bits;
       o_event.args[2] = 32'(signed'(i_best_i));
       o_event.args[3] = 32'(signed'(i_best_q));
+
+      // CODE FAULT
+      if (i_code_fault) begin
+        o_event.flags[FLAG_CONFIRMED] = 1'b0;
+        o_event.flags[FLAG_BIN_BELOW] = 1'b0;
+        o_event.flags[FLAG_BIN_ABOVE] = 1'b0;
+        o_event.sample                = i_fault_sample;
+        o_event.args[0][15:0]         = 16'(1) << ARG_CODE_FAULT;
+        o_event.args[0][31:16]        = i_cand_point;
+        o_event.args[1]               = '0;
+        o_event.args[2]               = '0;
+        o_event.args[3]               = '0;
+      end
     end
   end
 

@@ -39,6 +39,10 @@ module mls_verify_seq
     input logic i_place_quiet,
     input logic i_place_busy,
     input logic i_step_done,
+    input logic i_parity_bad,    // a checked code read failed its parity
+    input logic i_code_fault,
+    input logic i_report_take,   // the reload report the task waits for
+    input logic i_report_ok,
     input logic i_load_valid,
     input logic i_load_grant,
     input logic i_event_grant,
@@ -119,8 +123,9 @@ module mls_verify_seq
   assign last_rank = (4'(rank_r) + 4'd1 >= i_count);
   assign target_lost = i_handover && !i_target_free;
   assign cl_follows = i_confirmed && i_cm_like && !i_cl_stage;
-  assign task_over   = aborting_r || (!cl_follows && (i_confirmed || i_unsupported ||
-                                                      i_setting_bad_r || last_rank || i_cl_stage));
+  assign task_over   = aborting_r || i_code_fault ||
+                       (!cl_follows && (i_confirmed || i_unsupported || i_setting_bad_r ||
+                                        last_rank || i_cl_stage));
 
   always_comb begin
     state_nxt = state_r;
@@ -233,6 +238,13 @@ module mls_verify_seq
           state_nxt = TASK_EVENT;
         end
       end
+      TASK_RELOAD: begin
+        if (i_code_fault) begin
+          state_nxt = TASK_EVENT;
+        end else if (i_report_take) begin
+          state_nxt = i_report_ok ? TASK_WAIT_CODE : TASK_EVENT;
+        end
+      end
       TASK_EVENT: begin
         if (i_event_grant) begin
           if (task_over) begin
@@ -248,6 +260,9 @@ module mls_verify_seq
         state_nxt = TASK_IDLE;
       end
     endcase
+    if (i_parity_bad) begin
+      state_nxt = TASK_RELOAD;
+    end
     if (abort_take) begin
       state_nxt = TASK_ABORT;
     end
@@ -276,5 +291,29 @@ module mls_verify_seq
   assign o_abort_take   = abort_take;
   assign o_target_lost  = target_lost;
   assign o_event_last   = (state_r == TASK_EVENT) && task_over;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_parity_in_attempt;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_parity_bad |-> (state_r == TASK_FETCH) || (state_r == TASK_ARM) || (state_r == TASK_DWELL);
+  endproperty
+  a_parity_in_attempt :
+  assert property (p_parity_in_attempt);
+
+  property p_no_load_after_fault;
+    @(posedge i_clk) disable iff (!i_rst_n) i_code_fault |-> !i_load_valid;
+  endproperty
+  a_no_load_after_fault :
+  assert property (p_no_load_after_fault);
+
+  property p_reload_leads_to_retry_or_end;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == TASK_RELOAD) && (state_nxt != TASK_RELOAD) |->
+        (state_nxt == TASK_WAIT_CODE) || (state_nxt == TASK_EVENT);
+  endproperty
+  a_reload_leads_to_retry_or_end :
+  assert property (p_reload_leads_to_retry_or_end);
+`endif
 
 endmodule

@@ -46,6 +46,12 @@ module mls_verify_task
     input  logic              i_fetch_accept,
     input  logic              i_fetch_rvalid,
     input  logic [      31:0] i_fetch_pilot,
+    input  logic              i_fetch_ok,      // the returned word passes parity
+
+    // CODE RELOAD
+    output logic o_reload_raise,   // raise the channel's lane reload request, at a tick
+    input  logic i_reload_report,  // reload report of the channel's lane and slot
+    input  logic i_reload_ok,
 
     // GENERATOR PLACEMENT
     output logic              o_jump_valid,
@@ -466,8 +472,125 @@ module mls_verify_task
       .o_pairs         (pairs)
   );
 
+  // CODE PARITY
+  // A bad read ends the attempt. The first one of a task raises the lane's reload request at
+  // the next tick and the task waits for the report that follows. The parity events wait in a
+  // buffer of their own, so the retry never waits for the event output.
+  logic                parity_checked;
+  logic                parity_bad;
+  logic                reload_used_r;
+  logic                raise_pending_r;
+  logic                report_armed_r;
+  logic                report_take;
+  logic                code_fault_r;
+  stime_t              fault_sample_r;
+  logic   [WORD_W-1:0] read_word_r;
+  logic                restarted_r;  // stale dwell results may still arrive
+  stime_t              parity_sample_r                                      [PARITY_EVENTS];
+  logic   [WORD_W-1:0] parity_word_r                                        [PARITY_EVENTS];
+  logic   [       1:0] parity_count_r;
+  logic                parity_head_r;
+  logic                parity_pending;
+  logic                parity_pop;
+  logic                task_event_grant;
+  event_t              task_event;
+  event_t              parity_event;
+
+  assign parity_checked = i_fetch_rvalid && !composite &&
+                          ((state_r == TASK_FETCH) || (state_r == TASK_ARM) ||
+                           (state_r == TASK_DWELL));
+  assign parity_bad = parity_checked && !i_fetch_ok;
+  assign report_take = report_armed_r && i_reload_report;
+  assign o_reload_raise = raise_pending_r && i_tick;
+
+  always_ff @(posedge i_clk) begin
+    if (o_fetch_valid && i_fetch_accept) begin
+      read_word_r <= o_fetch_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reload_used_r   <= 1'b0;
+      raise_pending_r <= 1'b0;
+      report_armed_r  <= 1'b0;
+      code_fault_r    <= 1'b0;
+      restarted_r     <= 1'b0;
+    end else if (i_start) begin
+      reload_used_r   <= 1'b0;
+      raise_pending_r <= 1'b0;
+      report_armed_r  <= 1'b0;
+      code_fault_r    <= 1'b0;
+      restarted_r     <= 1'b0;
+    end else begin
+      if (parity_bad && !reload_used_r) begin
+        reload_used_r   <= 1'b1;
+        raise_pending_r <= 1'b1;
+      end else if (o_reload_raise) begin
+        raise_pending_r <= 1'b0;
+      end
+
+      if (o_reload_raise) begin
+        report_armed_r <= 1'b1;
+      end else if (report_take) begin
+        report_armed_r <= 1'b0;
+      end
+
+      if ((parity_bad && reload_used_r) || (report_take && !i_reload_ok)) begin
+        code_fault_r <= 1'b1;
+      end
+
+      if (parity_bad) begin
+        restarted_r <= 1'b1;
+      end else if (frame_init) begin
+        restarted_r <= 1'b0;
+      end
+    end
+  end
+
+  // The attempt of a start word has no T_0 yet, and a fine dwell follows its attempt's T_0.
+  always_ff @(posedge i_clk) begin
+    if (parity_bad) begin
+      fault_sample_r <= ((state_r == TASK_DWELL) || fine_r) ? event_start : capture_start_r;
+    end
+  end
+
+  // PARITY EVENTS
+  assign parity_pending   = parity_count_r != '0;
+  assign parity_pop       = parity_pending && i_event_grant;
+  assign task_event_grant = i_event_grant && !parity_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parity_count_r <= '0;
+      parity_head_r  <= 1'b0;
+    end else begin
+      parity_count_r <= parity_count_r + 2'(parity_bad) - 2'(parity_pop);
+      if (parity_pop) begin
+        parity_head_r <= !parity_head_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (parity_bad) begin
+      parity_sample_r[parity_head_r^parity_count_r[0]] <= i_time;
+      parity_word_r[parity_head_r^parity_count_r[0]]   <= read_word_r;
+    end
+  end
+
+  always_comb begin
+    parity_event         = '0;
+    parity_event.code    = EV_PARITY;
+    parity_event.channel = 8'(channel_r);
+    parity_event.sample  = parity_sample_r[parity_head_r];
+    parity_event.args[0] = 32'd1;
+    parity_event.args[1] = 32'(parity_word_r[parity_head_r]);
+  end
+
   // SEQUENCE
   logic       step_done;
+  logic       task_event_last;
   logic       aborting_r;
   logic [1:0] abort_reason_r;
   logic       load_sent_r;
@@ -507,9 +630,13 @@ module mls_verify_task
       .i_place_quiet  (place_quiet),
       .i_place_busy   (place_busy),
       .i_step_done    (step_done),
+      .i_parity_bad   (parity_bad),
+      .i_code_fault   (code_fault_r),
+      .i_report_take  (report_take),
+      .i_report_ok    (i_reload_ok),
       .i_load_valid   (o_load_valid),
       .i_load_grant   (i_load_grant),
-      .i_event_grant  (i_event_grant),
+      .i_event_grant  (task_event_grant),
       .o_state        (state_r),
       .o_state_nxt    (state_nxt),
       .o_rank         (rank_r),
@@ -518,8 +645,10 @@ module mls_verify_task
       .o_load_sent    (load_sent_r),
       .o_abort_take   (abort_take),
       .o_target_lost  (target_lost),
-      .o_event_last   (o_event_last)
+      .o_event_last   (task_event_last)
   );
+
+  assign o_event_last = task_event_last && !parity_pending;
 
   assign prop_start   = ((state_r == TASK_WAIT_CODE) && !i_load_busy) || (state_r == TASK_ALIGN) ||
                         (state_r == TASK_CL_SETUP) || place_prop_start ||
@@ -566,6 +695,8 @@ module mls_verify_task
       .i_aborting      (aborting_r),
       .i_abort_reason  (abort_reason_r),
       .i_load_sent     (load_sent_r),
+      .i_code_fault    (code_fault_r),
+      .i_fault_sample  (fault_sample_r),
       .i_start_sample  (event_start),
       .i_dwells        (dwells),
       .i_detections    (detections),
@@ -580,11 +711,12 @@ module mls_verify_task
       .i_best_cand     (best_cand),
       .i_best_i        (best_i),
       .i_best_q        (best_q),
-      .o_event         (o_event)
+      .o_event         (task_event)
   );
 
   assign o_load_valid  = (state_r == TASK_LOAD) && !target_lost && !abort_take;
-  assign o_event_valid = (state_r == TASK_EVENT);
+  assign o_event_valid = parity_pending || (state_r == TASK_EVENT);
+  assign o_event       = parity_pending ? parity_event : task_event;
   assign o_loaded      = load_sent_r;
   assign o_busy        = (state_r != TASK_IDLE) || fetch_inflight;
   assign o_channel     = channel_r;
@@ -638,10 +770,49 @@ module mls_verify_task
 
   property p_results_only_while_running;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_result_valid |-> (state_r == TASK_DWELL) || (state_r == TASK_CL_DWELL) || aborting_r;
+      i_result_valid |-> (state_r == TASK_DWELL) || (state_r == TASK_CL_DWELL) || aborting_r ||
+                         restarted_r;
   endproperty
   a_results_only_while_running :
   assert property (p_results_only_while_running);
+
+  // No state load comes from an attempt that read a bad word, until its reload is reported.
+  property p_no_load_while_reloading;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == TASK_RELOAD) || (raise_pending_r || report_armed_r) |-> !o_load_valid;
+  endproperty
+  a_no_load_while_reloading :
+  assert property (p_no_load_while_reloading);
+
+  property p_one_reload;
+    @(posedge i_clk) disable iff (!i_rst_n) parity_bad && reload_used_r |=> !raise_pending_r;
+  endproperty
+  a_one_reload :
+  assert property (p_one_reload);
+
+  property p_raise_at_tick_only;
+    @(posedge i_clk) disable iff (!i_rst_n) o_reload_raise |-> i_tick && (state_r == TASK_RELOAD);
+  endproperty
+  a_raise_at_tick_only :
+  assert property (p_raise_at_tick_only);
+
+  property p_parity_buffer_room;
+    @(posedge i_clk) disable iff (!i_rst_n) parity_bad |-> (parity_count_r < 2'(PARITY_EVENTS));
+  endproperty
+  a_parity_buffer_room :
+  assert property (p_parity_buffer_room);
+
+  property p_pilot_reads_only;
+    @(posedge i_clk) disable iff (!i_rst_n) parity_bad |-> !composite;
+  endproperty
+  a_pilot_reads_only :
+  assert property (p_pilot_reads_only);
+
+  property p_idle_with_no_parity_event;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == TASK_IDLE) |-> !parity_pending;
+  endproperty
+  a_idle_with_no_parity_event :
+  assert property (p_idle_with_no_parity_event);
 `endif
 
 endmodule
