@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <set>
 #include <map>
 #include <random>
 #include <string>
@@ -76,6 +77,15 @@ struct HandoverEnd {
 struct Response {
   uint64_t due;
   uint32_t pilot;
+  bool ok;  // parity of the word
+  unsigned channel, word;
+};
+
+// A read that returned a word with bad parity, or a reload request or report of a lane slot.
+struct CodeNote {
+  uint64_t cycle, sample;
+  unsigned channel, word;
+  bool ok;
 };
 
 class Bench {
@@ -150,16 +160,40 @@ class Bench {
     top_->i_l1_bad = x.bad;
     top_->i_load_busy = (t < busy_until_) ? busy_mask_ : 0;
 
-    unsigned ready = 0, rvalid = 0;
+    unsigned ready = 0, rvalid = 0, read_ok = 3;
     for (unsigned lane = 0; lane < 2; lane++) {
       if (rng_() % 4 != 0) ready |= 1u << lane;
       if (!pending_[lane].empty() && pending_[lane].front().due <= cycle_) {
+        const Response& r = pending_[lane].front();
         rvalid |= 1u << lane;
-        set_pilot(lane, pending_[lane].front().pilot);
+        set_pilot(lane, r.pilot);
+        if (!r.ok) {
+          read_ok &= ~(1u << lane);
+          bad_reads_.push_back({cycle_, t, r.channel, r.word, false});
+        }
       }
     }
     top_->i_cr_ready = ready;
     top_->i_cr_rvalid = rvalid;
+    top_->i_cr_ok = read_ok;
+
+    // reload reports
+    unsigned done = 0, done_ok = 0, done_slot = 0;
+    for (auto it = reloads_.begin(); it != reloads_.end(); ++it) {
+      if (it->cycle == cycle_) {
+        unsigned lane = it->channel / LANE_CHANNELS;
+        done |= 1u << lane;
+        if (it->ok) done_ok |= 1u << lane;
+        done_slot |= (it->channel % LANE_CHANNELS) << (4 * lane);
+        if (it->ok && reload_cures_) bad_words_[it->channel].clear();
+        reports_.push_back({cycle_, t, it->channel, 0, it->ok});
+        reloads_.erase(it);
+        break;
+      }
+    }
+    top_->i_reload_done = done;
+    top_->i_reload_ok = done_ok;
+    top_->i_reload_slot = done_slot;
     top_->i_event_ready = (rng_() % 3) != 0;
 
     top_->i_clk = 0;
@@ -171,6 +205,14 @@ class Bench {
     }
     if (top_->o_hend_valid) {
       hends_.push_back({cycle_, top_->o_hend_target, top_->o_hend_loaded != 0});
+    }
+    for (unsigned lane = 0; lane < 2; lane++) {
+      for (unsigned slot = 0; slot < 16; slot++) {
+        if (!((top_->o_reload_raise >> (16 * lane + slot)) & 1)) continue;
+        unsigned channel = lane * LANE_CHANNELS + slot;
+        raises_.push_back({cycle_, t, channel, 0, top_->i_tick != 0});
+        reloads_.push_back({cycle_ + reload_delay_, 0, channel, 0, reload_ok_});
+      }
     }
     if (top_->o_event_valid && top_->i_event_ready) {
       event_shown_ = false;
@@ -216,7 +258,15 @@ class Bench {
           unsigned chip = 32 * word + j;
           if (channel < CHANNELS && chip < CODE_LEN && code_[channel][chip]) pilot |= 1u << j;
         }
-        pending_[lane].push_back({cycle_ + READ_DELAY, pilot});
+        bool ok = true;
+        if (channel < CHANNELS) {
+          if (channel == corrupt_channel_ && corrupt_read_ >= 0 && corrupt_read_-- == 0) {
+            bad_words_[channel].insert(word);
+          }
+          if (channel == corrupt_channel_ && corrupt_all_) bad_words_[channel].insert(word);
+          ok = bad_words_[channel].count(word) == 0;
+        }
+        pending_[lane].push_back({cycle_ + READ_DELAY, pilot, ok, channel, word});
         reads_++;
       }
     }
@@ -293,6 +343,28 @@ class Bench {
   void set_sigma(double s) { sigma_ = s; }
   void set_bad(uint64_t from, uint64_t to) { bad_from_ = from; bad_to_ = to; }
   void set_busy(unsigned mask, uint64_t until) { busy_mask_ = mask; busy_until_ = until; }
+
+  // CODE FAULTS
+  // The word of the channel's read number n from now on is stored with bad parity. With every
+  // set, each word the channel reads is bad. A successful reload clears them when it cures.
+  void corrupt_read(unsigned channel, int n) { corrupt_channel_ = channel; corrupt_read_ = n; }
+  void corrupt_every_word(unsigned channel, bool every) {
+    corrupt_channel_ = channel;
+    corrupt_all_ = every;
+  }
+  void set_reload(uint64_t delay, bool ok, bool cures) {
+    reload_delay_ = delay;
+    reload_ok_ = ok;
+    reload_cures_ = cures;
+  }
+  void clear_code_faults() {
+    corrupt_read_ = -1;
+    corrupt_all_ = false;
+    for (auto& words : bad_words_) words.clear();
+  }
+  std::vector<CodeNote>& bad_reads() { return bad_reads_; }
+  std::vector<CodeNote>& raises() { return raises_; }
+  std::vector<CodeNote>& reports() { return reports_; }
 
   void submit(unsigned id, unsigned channel, unsigned signal, const Job& job, uint64_t start,
               const std::vector<Candidate>& cands, bool capture_bad = false, unsigned band = 0) {
@@ -618,6 +690,17 @@ class Bench {
   std::vector<Component> components_;
   std::vector<Sample> samples_;
   std::deque<Response> pending_[2];
+  unsigned corrupt_channel_ = 0;
+  int corrupt_read_ = -1;
+  bool corrupt_all_ = false;
+  std::set<unsigned> bad_words_[CHANNELS];
+  uint64_t reload_delay_ = 300;
+  bool reload_ok_ = true;
+  bool reload_cures_ = true;
+  std::vector<CodeNote> reloads_;  // reports still due, by cycle
+  std::vector<CodeNote> bad_reads_;
+  std::vector<CodeNote> raises_;
+  std::vector<CodeNote> reports_;
   std::vector<Event> events_;
   std::vector<Load> loads_;
   std::vector<HandoverEnd> hends_;
@@ -1656,6 +1739,104 @@ int main(int argc, char** argv) {
     bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
   }
 
+  // CODE PARITY OF PILOT READS
+  {
+    struct Case {
+      const char* name;
+      int corrupt_read;  // read of the channel that finds the bad word, -1 for every read
+      bool reload_ok;
+      bool cures;
+    };
+    const Case cases[] = {
+        {"parity cured", 5, true, true},
+        {"parity reload failed", 0, false, false},
+        {"parity not cured", -1, true, false},
+    };
+    const unsigned channel = 3;
+    unsigned id = 40;
+    for (const Case& c : cases) {
+      std::string name = c.name;
+      bench.run_samples(50);
+      size_t events_before = bench.events().size();
+      size_t loads_before = bench.loads().size();
+      size_t bad_before = bench.bad_reads().size();
+      size_t raises_before = bench.raises().size();
+      size_t reports_before = bench.reports().size();
+      Job job = make_job(1, 1, 0x80);
+      Candidate cand0{613, 3, bench.now()};
+      Candidate cand1{200, -1, cand0.capture_start};
+      Component signal = signal_for(s, channel, job, cand0, 1, 2.5);
+      signal.until = cand0.capture_start + 60000;
+      bench.add_component(signal);
+      bench.set_reload(300, c.reload_ok, c.cures);
+      if (c.corrupt_read >= 0) {
+        bench.corrupt_read(channel, c.corrupt_read);
+      } else {
+        bench.corrupt_every_word(channel, true);
+      }
+      bench.submit(id, channel, 0, job, cand0.capture_start, {cand0, cand1});
+      bool done = bench.wait_code(0x02, events_before, 1, 60000);
+      bench.run_samples(200);
+      bench.check(done, name + ": candidate event");
+      bench.clear_code_faults();
+
+      std::vector<Event> parity = bench.events_of(0x0A, events_before);
+      std::vector<Event> confirms = bench.events_of(0x02, events_before);
+      size_t bad_reads = bench.bad_reads().size() - bad_before;
+      size_t raises = bench.raises().size() - raises_before;
+      size_t reports = bench.reports().size() - reports_before;
+      bool cured = c.reload_ok && c.cures;
+      bench.check(bad_reads == (cured || !c.reload_ok ? 1u : 2u), name + ": bad reads seen");
+      bench.check(parity.size() == bad_reads, name + ": one EV_PARITY per bad read");
+      for (size_t k = 0; k < parity.size() && k < bad_reads; k++) {
+        const CodeNote& bad = bench.bad_reads()[bad_before + k];
+        const Event& e = parity[k];
+        bench.check(e.channel == channel && e.id == 0 && e.flags == 0,
+                    name + ": EV_PARITY channel, id and flags");
+        bench.check(e.sample == bad.sample, name + ": EV_PARITY sample of the bad read");
+        bench.check(e.args[0] == 1 && e.args[1] == bad.word && e.args[2] == 0 && e.args[3] == 0,
+                    name + ": EV_PARITY arguments (verification read, word)");
+      }
+      bench.check(raises == 1 && reports == 1, name + ": one reload per task");
+      if (raises == 1 && bad_reads >= 1) {
+        const CodeNote& raise = bench.raises()[raises_before];
+        const CodeNote& bad = bench.bad_reads()[bad_before];
+        bench.check(raise.ok && raise.channel == channel, name + ": request raised at a tick");
+        bench.check(raise.sample == bad.sample + 1, name + ": request from the sample after the read");
+      }
+      bench.check(confirms.size() == 1, name + ": one candidate event");
+      if (confirms.empty()) continue;
+      const Event& e = confirms[0];
+      bool parity_first = true;
+      for (const Event& p : parity) parity_first = parity_first && p.shown < e.shown;
+      bench.check(parity_first, name + ": EV_PARITY ahead of the candidate event");
+      if (cured) {
+        Outcome m = bench.check_event(name, e, channel, id, 0, job, cand0);
+        bench.check(m.confirmed, name + ": model confirms the retried candidate");
+        if (reports == 1) {
+          const CodeNote& report = bench.reports()[reports_before];
+          uint64_t after_report = (report.cycle + 1) / FRAME;
+          bench.check(e.sample >= after_report + START_LEAD, name + ": retry starts after the report");
+        }
+        bench.check(bench.loads().size() == loads_before + 1, name + ": one state load");
+        if (bench.loads().size() > loads_before) {
+          bench.check_load(name, bench.loads()[loads_before], channel, m);
+        }
+      } else {
+        bench.check(e.channel == channel && e.id == id && e.flags == 0,
+                    name + ": code fault event, candidate not confirmed, rank 0");
+        bench.check(e.sample == cand0.capture_start, name + ": code fault sample is T_c");
+        bench.check(e.args[0] == ((1u << 15) | (cand0.point << 16)) && e.args[1] == 0 &&
+                        e.args[2] == 0 && e.args[3] == 0,
+                    name + ": code fault arguments");
+        bench.check(bench.loads().size() == loads_before, name + ": no state load");
+      }
+      bench.check((bench.code_busy() & (1u << channel)) == 0, name + ": channel code released");
+      id++;
+    }
+    bench.set_reload(300, true, true);
+  }
+
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
   {
     size_t events_before = bench.events().size();
@@ -1681,7 +1862,11 @@ int main(int argc, char** argv) {
     unsigned confirmed = 0, rejected = 0, bad = 0;
     for (const Event& e : bench.events()) {
       if (e.code != 0x02 || (e.flags & 6)) continue;
-      if (e.flags & 1) confirmed++; else rejected++;
+      if (e.flags & 1) {
+        confirmed++;
+      } else if (!(e.args[0] & (1u << 15))) {
+        rejected++;
+      }
       bad += (e.args[0] >> 8) & 0xF;
     }
     bench.check(bench.reg_read(0x010) == confirmed, "CONFIRMED count");

@@ -107,6 +107,13 @@ module tb_verify
     output logic [     LANES*9-1:0] o_cr_word,
     input  logic [       LANES-1:0] i_cr_rvalid,
     input  logic [    LANES*32-1:0] i_cr_pilot,
+    input  logic [       LANES-1:0] i_cr_ok,
+
+    // CODE RELOADS
+    output logic [  LANES*SLOTS-1:0] o_reload_raise,
+    input  logic [       LANES-1:0] i_reload_done,
+    input  logic [LANES*SLOT_W-1:0] i_reload_slot,
+    input  logic [       LANES-1:0] i_reload_ok,
 
     // EVENTS
     output logic         o_event_valid,
@@ -136,6 +143,11 @@ module tb_verify
   code_addr_t    cr_addr   [   LANES];
   logic          cr_rvalid [   LANES];
   code_word_t    cr_rdata  [   LANES];
+  logic          cr_ok     [   LANES];
+  logic [SLOTS-1:0] reload_raise[LANES];
+  logic          reload_done[LANES];
+  logic [SLOT_W-1:0] reload_slot[LANES];
+  logic          reload_ok [   LANES];
   event_t        ev;
 
   always_comb begin
@@ -230,6 +242,11 @@ module tb_verify
     assign cr_rvalid[lane]                = i_cr_rvalid[lane];
     assign cr_rdata[lane].pilot           = i_cr_pilot[lane*32+:32];
     assign cr_rdata[lane].data            = ~i_cr_pilot[lane*32+:32];
+    assign cr_ok[lane]                    = i_cr_ok[lane];
+    assign o_reload_raise[lane*SLOTS+:SLOTS] = reload_raise[lane];
+    assign reload_done[lane]              = i_reload_done[lane];
+    assign reload_slot[lane]              = i_reload_slot[lane*SLOT_W+:SLOT_W];
+    assign reload_ok[lane]                = i_reload_ok[lane];
   end
 
   mls_verify #(
@@ -270,6 +287,11 @@ module tb_verify
       .o_cr_addr      (cr_addr),
       .i_cr_rvalid    (cr_rvalid),
       .i_cr_rdata     (cr_rdata),
+      .i_cr_ok        (cr_ok),
+      .o_reload_raise (reload_raise),
+      .i_reload_done  (reload_done),
+      .i_reload_slot  (reload_slot),
+      .i_reload_ok    (reload_ok),
       .o_event_valid  (o_event_valid),
       .i_event_ready  (i_event_ready),
       .o_event        (ev)
