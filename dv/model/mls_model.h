@@ -506,6 +506,66 @@ class SampleSource {
 ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& settings, const ChannelConfig& config,
                        const ChannelCode& code, uint64_t tmboc_mask, uint64_t first_dwell, const SampleSource& source);
 
+// VERIFICATION PILOT STAGE
+// One L1C pilot candidate on eight cells cell_step sixteenths of a chip apart. Q at sample T
+// is base + code_rate (T - reference) + d 2^28, and the carrier phase is carrier +
+// rate (T - reference). Dwell j uses rates[j mod 3].
+struct PilotStageSetup {
+  ChannelConfig config;
+  uint64_t reference = 0;
+  unsigned __int128 base = 0;
+  uint64_t carrier = 0;  // 2^-32 cycle, at the reference
+  uint32_t code_rate = 0;
+  std::array<uint32_t, 3> rates{};  // bins m - 1, m and m + 1
+  int cell_step = 1;                // 1 for a confirmation, 4 for a reacquisition
+  uint64_t start = 0;               // T_0
+  uint32_t dwell = 0;
+  unsigned confirm_m = 0;
+  unsigned confirm_n = 0;
+  unsigned threshold = 0;
+  uint32_t update_delay = 400;
+
+  unsigned __int128 phase(uint64_t time, int sixteenths) const;
+  uint64_t carrier_at(uint32_t rate, uint64_t time) const;
+  ChannelState state_at(uint64_t time, int sixteenths, uint32_t rate) const;
+  int offset(unsigned cell) const;
+};
+
+struct PilotStageResult {
+  bool confirmed = false;
+  unsigned rounds = 0;
+  unsigned detections = 0;
+  unsigned bad_rounds = 0;
+  unsigned cell = 0;
+  int bin_step = 0;
+  uint32_t detection_mask = 0;
+  uint32_t bad_mask = 0;
+  int64_t acc_i = 0;
+  int64_t acc_q = 0;
+  uint64_t end = 0;    // last sample of the last dwell
+  uint64_t apply = 0;  // state load of a confirmed candidate
+  ChannelState load;
+};
+
+PilotStageResult pilot_stage(const PilotStageSetup& setup, const ChannelCode& code, uint64_t tmboc_mask,
+                             const std::function<Sample(uint64_t)>& sample_at);
+PilotStageSetup confirm_setup(const AcqJob& job, const ChannelConfig& config, unsigned points, uint64_t capture_start,
+                              unsigned code_point, int bin, uint32_t half_bin_word = 13120);
+PilotStageSetup reacq_setup(const ReacqRequest& request, const ReacqSettings& settings, const ChannelConfig& config);
+
+// PARITY OF VERIFICATION READS
+// A bad word ends the attempt that reads it. read is set when an attempt from T_0 that runs
+// up to the end sample reads the word, and latest is the sample by which it must be read.
+struct WordRead {
+  bool read = false;
+  bool start_word = false;  // read before T_0
+  uint64_t latest = 0;
+};
+
+WordRead first_read(const PilotStageSetup& setup, uint64_t start, uint64_t end, unsigned word);
+// First sample at or after from that starts a code period at d = 0
+uint64_t period_start(const PilotStageSetup& setup, uint64_t from);
+
 // TRACKING CHAIN
 struct TrackStart {
   uint32_t carr_rate = 0;
@@ -524,6 +584,14 @@ enum class LoadKind { kStart, kConfirm, kHandover, kReacq };
 using CorrRecord = std::array<uint64_t, 16>;
 using MeasRecord = std::array<uint64_t, 8>;
 using EventRecord = std::array<uint64_t, 16>;
+
+EventRecord confirm_event(const AcqJob& job, unsigned rank, unsigned code_point, const PilotStageResult& result,
+                          uint64_t start);
+// EV_PARITY of a verification read, argument 0 = 1 and argument 1 = the word
+EventRecord verify_parity_event(unsigned channel, uint64_t sample, unsigned word);
+// EV_CONFIRM and EV_REACQ_DONE of a task ended by a code fault (argument 0 bit 15)
+EventRecord code_fault_confirm(const AcqJob& job, unsigned rank, unsigned code_point, uint64_t sample);
+EventRecord code_fault_reacq(unsigned channel, uint64_t sample);
 
 class TrackModel {
  public:
@@ -557,6 +625,9 @@ class TrackModel {
   // window and again in the sample after each reload report while it stays there, and the
   // model flags the reload from the sample after each read up to the report.
   void stick_word(unsigned channel, unsigned word);
+  // A reload asked for by a verification task whose read found a parity error in sample T,
+  // called before sample T + 1. The dumps carry the reload flag from there up to the report.
+  void reload_requested(unsigned channel);
   // A failed reload report of the channel, served in sample T.
   void reload_failed(unsigned channel, uint64_t time);
   // A successful reload report of the channel, served in sample T. It arms the parity check

@@ -120,112 +120,26 @@ ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& setting
     return outcome;
   }
 
-  // CELLS AT THE FIRST DWELL
-  LaneChannel replica(config, code, tmboc_mask, 28);
-  std::array<ChannelState, kCells> cells{};
-  for (unsigned k = 0; k < kCells; k++) {
-    const CodePoint point = code_at(request, period, first_dwell, 4 * (static_cast<int>(k) - 4));
-    cells[k].chip = point.chip;
-    cells[k].code_frac = point.frac;
-  }
-  uint32_t carrier = static_cast<uint32_t>(carrier_at(request, bin_rate(-1), first_dwell));
-
-  // ROUNDS OF THREE DWELLS
-  unsigned rounds = 0;
-  unsigned detections = 0;
-  unsigned bad_rounds = 0;
-  uint64_t detection_bits = 0;
-  uint64_t bad_bits = 0;
-  int last_step = 0;
-  unsigned last_cell = 0;
-  int64_t last_i = 0;
-  int64_t last_q = 0;
-  uint64_t time = first_dwell;
-  bool confirmed = false;
-  while (true) {
-    uint64_t best_power = 0;
-    bool best_passes = false;
-    bool round_bad = false;
-    for (int dwell = 0; dwell < 3; dwell++) {
-      const int step = dwell - 1;
-      const uint32_t carrier_rate = bin_rate(step);
-      std::array<int64_t, kCells> acc_i{};
-      std::array<int64_t, kCells> acc_q{};
-      uint64_t energy = 0;
-      bool bad = false;
-      for (uint32_t n = 0; n < length; n++, time++) {
-        const Sample sample = source.at(time);
-        if (sample.bad) {
-          bad = true;
-        } else {
-          energy += static_cast<uint64_t>(sample.i * sample.i + sample.q * sample.q);
-          int64_t wiped_i = 0;
-          int64_t wiped_q = 0;
-          wipe(sample, carrier, wiped_i, wiped_q);
-          for (unsigned k = 0; k < kCells; k++) {
-            const int value = replica.arm_value(2, cells[k]);
-            acc_i[k] = std::clamp(acc_i[k] + value * wiped_i, -kCellLimit, kCellLimit);
-            acc_q[k] = std::clamp(acc_q[k] + value * wiped_q, -kCellLimit, kCellLimit);
-          }
-        }
-        carrier += carrier_rate;
-        for (ChannelState& cell : cells) {
-          const uint64_t advanced = uint64_t{cell.code_frac} + rate;
-          cell.code_frac = static_cast<uint32_t>(advanced);
-          if (advanced >> 32) cell.chip = cell.chip + 1 == period ? 0 : cell.chip + 1;
-        }
-      }
-
-      // DWELL DECISION
-      unsigned strongest = 0;
-      uint64_t power = 0;
-      for (unsigned k = 0; k < kCells; k++) {
-        const uint64_t cell_power = static_cast<uint64_t>(acc_i[k] * acc_i[k] + acc_q[k] * acc_q[k]);
-        if (cell_power > power) {
-          power = cell_power;
-          strongest = k;
-        }
-      }
-      const bool passes = static_cast<unsigned __int128>(16) * power >=
-                          static_cast<unsigned __int128>(225) * settings.threshold * energy;
-      round_bad = round_bad || bad;
-      if (dwell == 0 || power > best_power) {
-        best_power = power;
-        best_passes = passes;
-        last_step = step;
-        last_cell = strongest;
-        last_i = acc_i[strongest];
-        last_q = acc_q[strongest];
-      }
-    }
-
-    // ROUND DECISION
-    const bool detection = best_passes && !round_bad;
-    if (detection) {
-      detections++;
-      detection_bits |= uint64_t{1} << rounds;
-    }
-    if (round_bad) {
-      bad_rounds++;
-      bad_bits |= uint64_t{1} << (16 + rounds);
-    }
-    rounds++;
-    if (detections >= settings.m) {
-      confirmed = true;
-      break;
-    }
-    if (detections + (settings.n - rounds) < settings.m) break;
-  }
+  // ROUNDS
+  PilotStageSetup setup = reacq_setup(request, settings, config);
+  setup.start = first_dwell;
+  const PilotStageResult rounds =
+      pilot_stage(setup, code, tmboc_mask, [&](uint64_t time) { return source.at(time); });
+  const int last_step = rounds.bin_step;
+  const unsigned last_cell = rounds.cell;
 
   // EVENT
-  outcome.end = time - 1;
-  const uint64_t flags = uint64_t{confirmed} | uint64_t{last_step == -1} << 3 | uint64_t{last_step == 1} << 7;
+  outcome.end = rounds.end;
+  const uint64_t flags = uint64_t{rounds.confirmed} | uint64_t{last_step == -1} << 3 | uint64_t{last_step == 1} << 7;
   outcome.event[0] |= flags << 32;
   outcome.event[1] = first_dwell;
-  const uint64_t arg0 = rounds | detections << 4 | bad_rounds << 8 | uint64_t{last_cell} << 12;
-  outcome.event[2] = arg0 | (detection_bits | bad_bits) << 32;
-  outcome.event[3] = low32(last_i) | low32(last_q) << 32;
-  if (!confirmed) return outcome;
+  const uint64_t arg0 = rounds.rounds | rounds.detections << 4 | rounds.bad_rounds << 8 | uint64_t{last_cell} << 12;
+  outcome.event[2] = arg0 | uint64_t{rounds.detection_mask | rounds.bad_mask} << 32;
+  outcome.event[3] = low32(rounds.acc_i) | low32(rounds.acc_q) << 32;
+  if (!rounds.confirmed) return outcome;
+  const uint64_t time = rounds.end + 1;
+  LaneChannel replica(config, code, tmboc_mask, 28);
+  std::array<ChannelState, kCells> cells{};
 
   // FINE DWELL START
   const uint32_t carrier_rate = bin_rate(last_step);
@@ -243,7 +157,7 @@ ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& setting
     cells[k].chip = point.chip;
     cells[k].code_frac = point.frac;
   }
-  carrier = static_cast<uint32_t>(carrier_at(request, carrier_rate, fine_start));
+  uint32_t carrier = static_cast<uint32_t>(carrier_at(request, carrier_rate, fine_start));
   std::array<int64_t, kCells> fine_i{};
   std::array<int64_t, kCells> fine_q{};
   for (uint64_t t = fine_start; t < fine_start + length; t++) {

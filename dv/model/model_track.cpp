@@ -301,6 +301,8 @@ void TrackModel::corrupt_word(unsigned channel, unsigned word) { channels_.at(ch
 
 void TrackModel::stick_word(unsigned channel, unsigned word) { channels_.at(channel)->stuck.insert(word); }
 
+void TrackModel::reload_requested(unsigned channel) { channels_.at(channel)->reload_pending = true; }
+
 void TrackModel::reload_failed(unsigned channel, uint64_t time) {
   const Channel& c = *channels_.at(channel);
   if (c.state == kIdle || c.state == kError) return;

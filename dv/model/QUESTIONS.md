@@ -159,6 +159,25 @@ specification says otherwise.
     the `T` of `EV_FE_DOWN` as that sample, and the first good sample after the
     band primes again is at its true `T`.
 
+## Code parity
+
+43. **Code-fault sample of a word read in the first dwell.** "When that
+    attempt had run no dwell" is read as: the bad word returned before the
+    attempt's `T_0`. A word read while the first dwell runs gives the
+    attempt's `T_0`.
+44. **Sample of a verification read.** The sample of a verification
+    `EV_PARITY` depends on when the word returns, so the model takes it from
+    the design and checks that it lies in its attempt. That is from the end
+    of the capture (a confirmation) or `B` (a reacquisition), or from the
+    reload report for a second attempt, up to the first sample at which a cell
+    uses a chip of the word, and before `T_0` for a start word. The first
+    attempt's `T_0` is not reported, so its window allows one missed start.
+45. **Reload report of a verification read.** A successful reload raises no
+    event, so the tests take its report from the last beat of the reload's
+    read burst, with the one-sample doubt of question 42. The reload flag of
+    the lane's dumps and the earliest `T_0` of the second attempt are taken
+    from that sample.
+
 ## Closed
 
 * Retry of a failed handover: the loop engine now retries every
