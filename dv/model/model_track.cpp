@@ -311,6 +311,8 @@ void TrackModel::corrupt_word(unsigned channel, unsigned word, bool reported) {
 
 void TrackModel::stick_word(unsigned channel, unsigned word) { channels_.at(channel)->stuck.insert(word); }
 
+void TrackModel::reload_requested(unsigned channel) { channels_.at(channel)->reload_pending = true; }
+
 void TrackModel::report_error(unsigned channel, uint64_t time, unsigned cause) {
   enter_error(channel, time);
   EventRecord e{};
