@@ -62,10 +62,16 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
+# The steps read the WC libraries alone. Before the clock tree and global route
+# steps, scenes.tcl gives every sign-off corner a mode and a scene of its own,
+# so that hold is repaired against the port timing of each corner.
 export CORNER  = WC
-export CORNERS = $(PNR_CORNERS)
+export CORNERS =
+export PNR_CORNERS
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export PRE_CTS_TCL          = $(PNR_HOME)/scenes.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/scenes.tcl
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = $(or $(PNR_UTIL_$(UNIT)),$(PNR_UTIL_DEFAULT))
