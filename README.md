@@ -275,7 +275,9 @@ parasitics of the finished layout (`syn/pnr/corners.tcl`). Each corner is
 timed in a run of its own, with only that corner's libraries loaded, so that
 the virtual copies of the clock follow that corner's clock tree. With both
 corners in one run every port path was charged the spread of the clock
-tree's latency between them (140 to 230 ps). `make pnr-corners-<unit>` times
+tree's latency between them (140 to 230 ps). For the same reason the clock
+tree and global route steps, which repair hold, time each corner in a mode of
+its own (`syn/pnr/scenes.tcl`, see `syn/README.rst`). `make pnr-corners-<unit>` times
 and checks a finished layout again. `make equiv` then proves the routed
 netlist equal to the unit's RTL, macros compared at their pins.
 
@@ -288,9 +290,9 @@ they are.
 
 | unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | RTL commit | make target |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
-| front-end port | `mls_fe_port` | 10,106 | 0 | 1,406 | 315.5 | 733.0 | 47.4 | 11.1 | 0 | proved | 85b2c7b | `make pnr-fe equiv-fe` |
-| time base with snapshot | `mls_timebase` | 13,461 | 8 | 2,363 | 47.8 | 668.2 | 9.2 | 4.8 | 0 | proved | 89ef9b0 | `make pnr-timebase equiv-timebase` |
-| capture | `mls_acq_capture` | 3,184 | 0 | 413 | 151.1 | 1,011.6 | 23.2 | 7.3 | 0 | proved | 89ef9b0 | `make pnr-capture equiv-capture` |
+| front-end port | `mls_fe_port` | 9,824 | 0 | 1,385 | 315.7 | 733.4 | 47.5 | 11.1 | 0 | proved | 4fd759b | `make pnr-fe equiv-fe` |
+| time base with snapshot | `mls_timebase` | 12,084 | 8 | 2,295 | 149.1 | 717.4 | 52.5 | 7.2 | 0 | proved | 4fd759b | `make pnr-timebase equiv-timebase` |
+| capture | `mls_acq_capture` | 3,103 | 0 | 406 | 149.3 | 1,044.6 | 33.6 | 7.2 | 0 | proved | 4fd759b | `make pnr-capture equiv-capture` |
 | peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | 89ef9b0 | `make pnr-peak equiv-peak` |
 | DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | 89ef9b0 | `make pnr-dma equiv-dma` |
 | replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | 89ef9b0 | `make pnr-replica equiv-replica` |
@@ -307,9 +309,10 @@ one corner at a time with `make pnr-corners-regs`. The lane and the register
 block have changed since their rows (module splits, the front-end fault flag,
 the reload flag at the report's sample), and were not laid out again.
 
-The front-end port, the loop engine, the FFT engine and the verification unit
-were laid out on the RTL of commit 85b2c7b, each on two cores of the shared
-machine. The first layout of the verification unit took 44 minutes, with a
+The front-end port, the time base and the capture unit were laid out again
+on the RTL of commit 4fd759b with hold repaired per corner. The loop engine,
+the FFT engine and the verification unit were laid out on the RTL of commit
+85b2c7b, each on two cores of the shared machine. The first layout of the verification unit took 44 minutes, with a
 peak of 5.1 GB in detailed routing.
 
 The verification unit's equivalence check gave no answer (`make
