@@ -525,7 +525,9 @@ void run_reacq_parity(Harness& h, bool cured) {
   compare_records(h, seen_corr, model.corr_records, "correlator record");
   size_t expected_count = 0;
   for (const auto& record : model.corr_records) expected_count += record[1] + 50 < last_time;
-  h.expect(seen_corr.size() >= expected_count && expected_count >= 10, "every dump of the model has a correlator record");
+  // The stuck run ends before the lane reaches the word, so it holds fewer dumps.
+  h.expect(seen_corr.size() >= expected_count && expected_count >= (cured ? 10u : 8u),
+           "every dump of the model has a correlator record");
   std::vector<mls::EventRecord> loop_parity;
   for (const auto& record : model.events) {
     if (((record[0] >> 16) & 0xFFu) == kEventParity) loop_parity.push_back(record);
