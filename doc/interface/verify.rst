@@ -420,7 +420,9 @@ cycle:
 * an abort clears a pending handover of its channel.
 
 A request that sets the flag also stores its estimate for the channel,
-replacing the one stored before. A reacquisition request that leaves a
+replacing the one stored before. Only the fields that a task reads are
+stored: ``sample``, ``carr_cycles``, ``carr_frac``, ``carr_rate``, ``epoch``,
+``chip``, ``code_frac``, ``code_rate`` and ``cl_count``, 275 bits a channel. A reacquisition request that leaves a
 pending handover in place stores nothing. A served request starts a task
 with the estimate stored last for its channel and is counted in ``SERVED``.
 When a new request of the same channel arrives in the cycle its flag is
@@ -460,8 +462,8 @@ set to L2C on CL.
 
 The estimate gives the sample ``B``, the carrier phase (``carr_cycles``,
 ``carr_frac``), the carrier rate ``F_e``, the ``epoch``, ``chip`` and
-``code_frac``, the code rate ``R`` and, for CL, ``cl_state`` and
-``cl_count``. The other estimate fields are not used. The phase fields are
+``code_frac``, the code rate ``R`` and, for CL, ``cl_count``. The other
+estimate fields are not used. The phase fields are
 the phase at ``B``. The loop engine sets ``B`` to the sample after the last
 sample of the dump that the estimate comes from, so the phase fields, which
 are the state after that dump, describe ``B`` with no sample added or

@@ -29,7 +29,7 @@ module mls_verify_target_prove
   confirm_task_t                 start_task;
   task_e                         start_kind;
   logic                          start_repeat;
-  estimate_t                     estimate;
+  stored_est_t                   estimate;
   logic                          start_abort;
   logic          [ GROUP_W-1:0]  start_abort_group;
   logic                          abort_clears;

@@ -102,7 +102,7 @@ module mls_verify
   confirm_task_t                start_task;
   task_e                        start_kind;
   logic                         start_repeat;
-  estimate_t                    stored_estimate;
+  stored_est_t                  stored_estimate;
   reacq_cfg_t                   reacq_cfg;
   logic                         start_abort;
   logic          [ GROUP_W-1:0] start_abort_group;

@@ -31,7 +31,7 @@ module mls_verify_dispatch
     output confirm_task_t o_start_task,
     output task_e o_start_kind,
     output logic o_start_repeat,
-    output estimate_t o_estimate,
+    output stored_est_t o_estimate,
     output logic o_start_abort,  // stop the task started last cycle
     output logic [GROUP_W-1:0] o_start_abort_group,
     output logic o_abort_clears,  // the abort removed a pending handover
@@ -291,8 +291,8 @@ module mls_verify_dispatch
     end else begin
       request_task.signal_type = (launch_signal == SIG_L1C) ? ACQ_PILOT : ACQ_CL;
     end
-    request_task.carr_word = o_estimate.phase.carr_rate;
-    request_task.code_rate = o_estimate.phase.code_rate;
+    request_task.carr_word = o_estimate.carr_rate;
+    request_task.code_rate = o_estimate.code_rate;
     request_task.dwell       = ((launch_signal == SIG_L1C) && (launch_kind_r != TASK_HANDOVER)) ?
                                i_reacq.dwell : i_reacq.dwell_l2;
     request_task.step = 40'(i_reacq.step);
@@ -320,9 +320,10 @@ module mls_verify_dispatch
   // ESTIMATE STORE
   // The write lags the request by one cycle, as the read lags its grant, so a
   // request in the cycle of its channel's grant still leaves the earlier estimate to the task.
-  logic      req_store;
-  logic      store_write_r;
-  estimate_t store_data_r;
+  logic                      req_store;
+  logic                      store_write_r;
+  logic        [INDEX_W-1:0] store_index_r;
+  stored_est_t               store_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -334,17 +335,26 @@ module mls_verify_dispatch
 
   always_ff @(posedge i_clk) begin
     if (req_store) begin
-      store_data_r <= i_req;
+      store_index_r            <= INDEX_W'(i_req.channel);
+      store_data_r.sample      <= i_req.sample;
+      store_data_r.carr_cycles <= i_req.phase.carr_cycles;
+      store_data_r.carr_frac   <= i_req.phase.carr_frac;
+      store_data_r.carr_rate   <= i_req.phase.carr_rate;
+      store_data_r.epoch       <= i_req.phase.epoch;
+      store_data_r.chip        <= i_req.phase.chip;
+      store_data_r.code_frac   <= i_req.phase.code_frac;
+      store_data_r.code_rate   <= i_req.phase.code_rate;
+      store_data_r.cl_count    <= i_req.phase.cl_count;
     end
   end
 
   mls_ram_1r1w #(
       .WORDS(CHANNELS),
-      .WIDTH($bits(estimate_t))
+      .WIDTH($bits(stored_est_t))
   ) u_estimate_store (
       .i_clk  (i_clk),
       .i_we   (i_rst_n && store_write_r),
-      .i_waddr(INDEX_W'(store_data_r.channel)),
+      .i_waddr(store_index_r),
       .i_wdata(store_data_r),
       .i_re   (i_rst_n && pick_store_r && pick_request_r),
       .i_raddr(pick_index_r),
@@ -530,7 +540,14 @@ module mls_verify_dispatch
   assign o_count_rerun       = 2'(rerun_started_r) + 2'(rerun_request);
 
   logic unused_bits;
-  assign unused_bits = ^{i_cand, i_cand_job, o_estimate.phase};
+  assign unused_bits = ^{
+    i_cand,
+    i_cand_job,
+    i_req.phase.chip_mod33,
+    i_req.phase.sec_index,
+    i_req.phase.cm_state,
+    i_req.phase.cl_state
+  };
 
   logic unused_cfg;
   always_comb begin
@@ -562,9 +579,21 @@ module mls_verify_dispatch
   a_launch_channel_idle :
   assert property (p_launch_channel_idle);
 
+  // The store holds no channel, so the check keeps its own record of the
+  // channels that have an estimate written.
+  logic [CHANNELS-1:0] estimate_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      estimate_written_r <= '0;
+    end else if (store_write_r) begin
+      estimate_written_r[store_index_r] <= 1'b1;
+    end
+  end
+
   property p_estimate_of_channel;
     @(posedge i_clk) disable iff (!i_rst_n)
-      launch_r && launch_request_r |-> (INDEX_W'(o_estimate.channel) == launch_index_r);
+      pick_store_r && pick_request_r |-> estimate_written_r[pick_index_r];
   endproperty
   a_estimate_of_channel :
   assert property (p_estimate_of_channel);

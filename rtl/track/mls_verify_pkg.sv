@@ -108,6 +108,22 @@ package mls_verify_pkg;
   localparam logic [1:0] SPACING_FINE = 2'd0;  // 1/16 chip, fine dwell of a pilot search
   localparam logic [1:0] SPACING_FINE_COMPOSITE = 2'd1;  // 1/8 composite chip, of a CL search
 
+  // STORED ESTIMATE
+  // The fields of an estimate that a reacquisition or a handover reads. The
+  // secondary index and the generator states are not stored, because a task
+  // places its generators from the chip and the CL count.
+  typedef struct packed {
+    stime_t sample;
+    logic signed [31:0] carr_cycles;
+    logic [31:0]        carr_frac;
+    logic [31:0]        carr_rate;
+    logic [EPOCH_W-1:0] epoch;
+    logic [CHIP_W-1:0]  chip;
+    logic [31:0]        code_frac;
+    logic [31:0]        code_rate;
+    logic [19:0]        cl_count;
+  } stored_est_t;
+
   // CONFIRMATION TASK
   typedef struct packed {
     logic [7:0]                         id;

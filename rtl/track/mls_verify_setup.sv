@@ -23,7 +23,7 @@ module mls_verify_setup
     input logic                       i_start,
     input confirm_task_t              i_task,
     input task_e                      i_kind,
-    input estimate_t                  i_estimate,
+    input stored_est_t                i_estimate,
     input logic                       i_setup,      // first state of a candidate
     input logic                       i_rates,      // state after it
     input logic                       i_wait_code,
@@ -122,16 +122,16 @@ module mls_verify_setup
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       if (i_kind == TASK_REACQ) begin
-        est_epoch_r <= i_estimate.phase.epoch;
-        est_carr_r  <= {i_estimate.phase.carr_cycles, i_estimate.phase.carr_frac};
+        est_epoch_r <= i_estimate.epoch;
+        est_carr_r  <= {i_estimate.carr_cycles, i_estimate.carr_frac};
       end else begin
         est_epoch_r <= '0;
         est_carr_r  <= '0;
       end
-      est_chip_r     <= i_estimate.phase.chip;
-      est_frac_r     <= i_estimate.phase.code_frac;
-      est_rate_r     <= i_estimate.phase.carr_rate;
-      est_cl_count_r <= i_estimate.phase.cl_count;
+      est_chip_r     <= i_estimate.chip;
+      est_frac_r     <= i_estimate.code_frac;
+      est_rate_r     <= i_estimate.carr_rate;
+      est_cl_count_r <= i_estimate.cl_count;
     end
   end
 
@@ -296,7 +296,9 @@ module mls_verify_setup
   assign o_carr_rate     = carr_rate_r;
 
   logic unused_bits;
-  assign unused_bits = ^{i_task, i_estimate, i_glb_cfg};
+  // Only the dispatch reads the sample and the code rate of the estimate. Every
+  // other field is read here, so lint reports a stored field that nothing reads.
+  assign unused_bits = ^{i_task, i_estimate.sample, i_estimate.code_rate, i_glb_cfg};
 
 `ifndef SYNTHESIS
   property p_estimate_chip_in_period;

@@ -28,7 +28,7 @@ module mls_verify_task
     input  logic          i_start,
     input  confirm_task_t i_task,
     input  task_e         i_kind,
-    input  estimate_t     i_estimate,  // reacquisition and handover
+    input  stored_est_t   i_estimate,  // reacquisition and handover
     input  logic          i_abort,     // handover abort for this group's channel
     output logic          o_busy,
     output chan_t         o_channel,
