@@ -52,12 +52,9 @@ read_lef -library $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef {*}$macro_lefs
 
 # DESIGN
 # Registers keep their polarity so that the equivalence check pairs them.
-# Macros stay even where nothing reads them, because eqcheck needs a partner
-# for every macro of the reference. One column of the verification unit's
-# estimate store holds only fields that are never read back.
 set_thread_count $threads
 set_memory_limit 4096
-set_design_rules -same_polarity -keep_macros
+set_design_rules -same_polarity
 read_rtl -top $top {*}$parameters {*}$sources
 read_sdc $sdc
 
