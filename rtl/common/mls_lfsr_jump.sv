@@ -245,10 +245,12 @@ module mls_lfsr_jump
 
   always_ff @(posedge i_clk) begin
     for (int u = 0; u < int'(UNITS); u++) begin
-      read_group_r[u] <= unit_group[u];
-      read_bit_r[u] <= unit_bit[u];
-      read_last_r[u]  <= (unit_group[u] == GROUP_W'(GROUPS - 1))
-                      && (unit_stage_r[u] == STAGE_W'(STAGES - 1));
+      if (unit_active_r[u]) begin
+        read_group_r[u] <= unit_group[u];
+        read_bit_r[u] <= unit_bit[u];
+        read_last_r[u]  <= (unit_group[u] == GROUP_W'(GROUPS - 1))
+                        && (unit_stage_r[u] == STAGE_W'(STAGES - 1));
+      end
 
       if (dispatch && (next_unit == UNIT_W'(u))) begin
         unit_set_r[u]      <= head_set;
@@ -451,8 +453,10 @@ module mls_lfsr_jump
       track_tail_r  <= '0;
       outstanding_r <= '0;
     end else begin
-      for (int k = 0; k < int'(TRACK_DEPTH); k++) begin
-        track_age_r[k] <= track_age_r[k] + 32'd1;
+      if (outstanding_r != '0) begin
+        for (int k = 0; k < int'(TRACK_DEPTH); k++) begin
+          track_age_r[k] <= track_age_r[k] + 32'd1;
+        end
       end
       if (accept) begin
         track_tag_r[track_tail_r] <= i_req_tag;
@@ -512,6 +516,17 @@ module mls_lfsr_jump
   endproperty
   a_build_exclusive :
   assert property (p_build_exclusive);
+
+  // An idle unit holds its read stage.
+  for (genvar u = 0; u < int'(UNITS); u++) begin : g_idle_hold
+    property p_read_held;
+      @(posedge i_clk) disable iff (!i_rst_n) !unit_active_r[u] |=> $stable(
+          {read_group_r[u], read_bit_r[u], read_last_r[u]}
+      );
+    endproperty
+    a_read_held :
+    assert property (p_read_held);
+  end
 `endif
 
 endmodule
