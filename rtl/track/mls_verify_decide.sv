@@ -55,14 +55,16 @@ module mls_verify_decide
   end
 
   always_ff @(posedge i_clk) begin
-    part_index_r <= i_result.index;
-    part_acc_r   <= {i_result.acc_i, i_result.acc_q};
-    i_high_r     <= (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]);
-    i_cross_r    <= (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_i[HALF_W-1:0]);
-    i_low_r      <= (2 * HALF_W)'(mag_i[HALF_W-1:0]) * (2 * HALF_W)'(mag_i[HALF_W-1:0]);
-    q_high_r     <= (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]);
-    q_cross_r    <= (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_q[HALF_W-1:0]);
-    q_low_r      <= (2 * HALF_W)'(mag_q[HALF_W-1:0]) * (2 * HALF_W)'(mag_q[HALF_W-1:0]);
+    if (i_result_valid) begin
+      part_index_r <= i_result.index;
+      part_acc_r   <= {i_result.acc_i, i_result.acc_q};
+      i_high_r     <= (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]);
+      i_cross_r    <= (2 * HALF_W)'(mag_i[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_i[HALF_W-1:0]);
+      i_low_r      <= (2 * HALF_W)'(mag_i[HALF_W-1:0]) * (2 * HALF_W)'(mag_i[HALF_W-1:0]);
+      q_high_r     <= (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]);
+      q_cross_r    <= (2 * HALF_W)'(mag_q[ACC_W-2:HALF_W]) * (2 * HALF_W)'(mag_q[HALF_W-1:0]);
+      q_low_r      <= (2 * HALF_W)'(mag_q[HALF_W-1:0]) * (2 * HALF_W)'(mag_q[HALF_W-1:0]);
+    end
   end
 
   // POWER
@@ -80,11 +82,13 @@ module mls_verify_decide
   end
 
   always_ff @(posedge i_clk) begin
-    power_index_r <= part_index_r;
-    power_acc_r <= part_acc_r;
-    power_r       <= (POWER_W'(i_high_r) << (2 * HALF_W)) + (POWER_W'(i_cross_r) << (HALF_W + 1)) +
-                     POWER_W'(i_low_r) + (POWER_W'(q_high_r) << (2 * HALF_W)) +
-                     (POWER_W'(q_cross_r) << (HALF_W + 1)) + POWER_W'(q_low_r);
+    if (part_valid_r) begin
+      power_index_r <= part_index_r;
+      power_acc_r <= part_acc_r;
+      power_r       <= (POWER_W'(i_high_r) << (2 * HALF_W)) + (POWER_W'(i_cross_r) << (HALF_W + 1)) +
+                       POWER_W'(i_low_r) + (POWER_W'(q_high_r) << (2 * HALF_W)) +
+                       (POWER_W'(q_cross_r) << (HALF_W + 1)) + POWER_W'(q_low_r);
+    end
   end
 
   // BEST CELL
@@ -217,6 +221,23 @@ module mls_verify_decide
   endproperty
   a_cells_in_order :
   assert property (p_cells_in_order);
+
+  // IDLE HOLD
+  property p_part_held;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_result_valid |=> $stable(
+        {part_index_r, part_acc_r, i_high_r, i_cross_r, i_low_r, q_high_r, q_cross_r, q_low_r}
+    );
+  endproperty
+  a_part_held :
+  assert property (p_part_held);
+
+  property p_power_held;
+    @(posedge i_clk) disable iff (!i_rst_n) !part_valid_r |=> $stable(
+        {power_index_r, power_acc_r, power_r}
+    );
+  endproperty
+  a_power_held :
+  assert property (p_power_held);
 `endif
 
 endmodule

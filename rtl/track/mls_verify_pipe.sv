@@ -77,7 +77,9 @@ module mls_verify_pipe
       s1_slot_r  <= '0;
     end else begin
       s1_valid_r <= issue;
-      s1_slot_r  <= issue_slot;
+      if (issue) begin
+        s1_slot_r <= issue_slot;
+      end
     end
   end
 
@@ -157,12 +159,16 @@ module mls_verify_pipe
       s2_slot_r  <= '0;
     end else begin
       s2_valid_r <= s1_valid_r;
-      s2_slot_r  <= s1_slot_r;
+      if (s1_valid_r) begin
+        s2_slot_r <= s1_slot_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s2_state_r <= s1_state;
+    if (s1_valid_r) begin
+      s2_state_r <= s1_state;
+    end
   end
 
   assign s2_ctl   = i_ctl[s2_slot_r[SLOT_W-1]];
@@ -254,25 +260,29 @@ module mls_verify_pipe
       s3_slot_r  <= '0;
     end else begin
       s3_valid_r <= s2_valid_r;
-      s3_slot_r  <= s2_slot_r;
+      if (s2_valid_r) begin
+        s3_slot_r <= s2_slot_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s3_neg_r              <= s2_neg;
-    s3_bad_r              <= s2_sample.bad;
-    s3_zero_r             <= s2_zero;
-    s3_i_r                <= s2_sample.i;
-    s3_q_r                <= s2_sample.q;
-    s3_cos_r              <= carrier_cos(s2_state_r.carr_frac[31:27]);
-    s3_sin_r              <= carrier_sin(s2_state_r.carr_frac[31:27]);
-    s3_state_r.carr_frac  <= s2_state_r.carr_frac + s2_ctl.carr_rate;
-    s3_state_r.code       <= s2_code_next;
-    s3_state_r.lfsr_valid <= s2_lfsr_valid;
-    s3_state_r.lfsr       <= s2_lfsr;
-    s3_state_r.lfsr_count <= s2_lfsr_count;
-    s3_state_r.acc_i      <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_i;
-    s3_state_r.acc_q      <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_q;
+    if (s2_valid_r) begin
+      s3_neg_r              <= s2_neg;
+      s3_bad_r              <= s2_sample.bad;
+      s3_zero_r             <= s2_zero;
+      s3_i_r                <= s2_sample.i;
+      s3_q_r                <= s2_sample.q;
+      s3_cos_r              <= carrier_cos(s2_state_r.carr_frac[31:27]);
+      s3_sin_r              <= carrier_sin(s2_state_r.carr_frac[31:27]);
+      s3_state_r.carr_frac  <= s2_state_r.carr_frac + s2_ctl.carr_rate;
+      s3_state_r.code       <= s2_code_next;
+      s3_state_r.lfsr_valid <= s2_lfsr_valid;
+      s3_state_r.lfsr       <= s2_lfsr;
+      s3_state_r.lfsr_count <= s2_lfsr_count;
+      s3_state_r.acc_i      <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_i;
+      s3_state_r.acc_q      <= s2_ctl.dwell_first ? '0 : s2_state_r.acc_q;
+    end
   end
 
   assign s3_wipe_i = WIPE_W'(s3_i_r) * WIPE_W'(s3_cos_r) + WIPE_W'(s3_q_r) * WIPE_W'(s3_sin_r);
@@ -296,21 +306,25 @@ module mls_verify_pipe
       s4_slot_r  <= '0;
     end else begin
       s4_valid_r <= s3_valid_r;
-      s4_slot_r  <= s3_slot_r;
+      if (s3_valid_r) begin
+        s4_slot_r <= s3_slot_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s4_state_r <= s3_state_r;
-    if (s3_bad_r || s3_zero_r) begin
-      s4_wipe_i_r <= '0;
-      s4_wipe_q_r <= '0;
-    end else if (s3_neg_r) begin
-      s4_wipe_i_r <= -s3_wipe_i;
-      s4_wipe_q_r <= -s3_wipe_q;
-    end else begin
-      s4_wipe_i_r <= s3_wipe_i;
-      s4_wipe_q_r <= s3_wipe_q;
+    if (s3_valid_r) begin
+      s4_state_r <= s3_state_r;
+      if (s3_bad_r || s3_zero_r) begin
+        s4_wipe_i_r <= '0;
+        s4_wipe_q_r <= '0;
+      end else if (s3_neg_r) begin
+        s4_wipe_i_r <= -s3_wipe_i;
+        s4_wipe_q_r <= -s3_wipe_q;
+      end else begin
+        s4_wipe_i_r <= s3_wipe_i;
+        s4_wipe_q_r <= s3_wipe_q;
+      end
     end
   end
 
@@ -358,10 +372,13 @@ module mls_verify_pipe
     end
   end
 
+  // The result is read only in the cycle its valid bit is set.
   always_ff @(posedge i_clk) begin
-    result_r.index <= s4_slot_r[CELL_W-1:0];
-    result_r.acc_i <= s4_acc_i;
-    result_r.acc_q <= s4_acc_q;
+    if (s4_valid_r && s4_ctl.dwell_last) begin
+      result_r.index <= s4_slot_r[CELL_W-1:0];
+      result_r.acc_i <= s4_acc_i;
+      result_r.acc_q <= s4_acc_q;
+    end
   end
 
   assign o_result_valid = result_valid_r;
@@ -398,7 +415,9 @@ module mls_verify_pipe
     end else begin
       issue_delay_r <= {issue_delay_r[WRITE_LATENCY-3:0], issue};
     end
-    slot_delay_r <= {slot_delay_r[WRITE_LATENCY-3:0], issue_slot};
+    if (issue || (issue_delay_r != '0)) begin
+      slot_delay_r <= {slot_delay_r[WRITE_LATENCY-3:0], issue_slot};
+    end
   end
 
   initial begin
@@ -452,6 +471,47 @@ module mls_verify_pipe
   endproperty
   a_pipeline_drained :
   assert property (p_pipeline_drained);
+
+  // IDLE HOLD
+  property p_stage1_held;
+    @(posedge i_clk) disable iff (!i_rst_n) !issue |=> $stable(
+        s1_slot_r
+    );
+  endproperty
+  a_stage1_held :
+  assert property (p_stage1_held);
+
+  property p_stage2_held;
+    @(posedge i_clk) disable iff (!i_rst_n) !s1_valid_r |=> $stable(
+        {s2_slot_r, s2_state_r}
+    );
+  endproperty
+  a_stage2_held :
+  assert property (p_stage2_held);
+
+  property p_stage3_held;
+    @(posedge i_clk) disable iff (!i_rst_n) !s2_valid_r |=> $stable(
+        {s3_slot_r, s3_state_r, s3_i_r, s3_q_r, s3_cos_r, s3_sin_r, s3_neg_r, s3_bad_r, s3_zero_r}
+    );
+  endproperty
+  a_stage3_held :
+  assert property (p_stage3_held);
+
+  property p_stage4_held;
+    @(posedge i_clk) disable iff (!i_rst_n) !s3_valid_r |=> $stable(
+        {s4_slot_r, s4_state_r, s4_wipe_i_r, s4_wipe_q_r}
+    );
+  endproperty
+  a_stage4_held :
+  assert property (p_stage4_held);
+
+  property p_result_held;
+    @(posedge i_clk) disable iff (!i_rst_n) !(s4_valid_r && s4_ctl.dwell_last) |=> $stable(
+        result_r
+    );
+  endproperty
+  a_result_held :
+  assert property (p_result_held);
 `endif
 
 endmodule
