@@ -319,8 +319,14 @@ the eight register-file macros of the dispatch's estimate store
 91 of a stored estimate (the top six bits of `cl_state`, all of `cm_state`
 and the low eight bits of `sec_index`), which no logic reads back. The
 checker needs a partner for every macro of the RTL, so synthesis for the
-layout now keeps every macro. The loop engine's netlist is the same byte
-for byte with this setting. The verification unit's row is its second
+layout was set to keep every macro. The estimate store now holds only the
+fields that a task reads (275 bits, six macros), and that setting is gone.
+Without it, the layout synthesis (`make pnr-synth-<unit>`) of every unit
+that has macros kept all of them, the netlist and the reference having the
+same macros: 20 in the verification unit, 49 in the lane, 128 in the FFT
+engine, 18 in the DMA, 8 in the time base, 4 in the replica builder, 2 in the
+loop engine and 1 in the register block. The verification unit was not laid
+out or checked again after this change. The verification unit's row is its second
 layout, with all 22 macros. The first had 393,195 cells, 21 macros and
 59,452 um2, and missed no timing (setup 54.1 ps at WC, hold 1.9 ps at BC).
 The equivalence check of the second layout was stopped without a verdict
