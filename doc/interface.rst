@@ -293,4 +293,6 @@ A measurement is valid only as stated under Measurements.
 
 .. include:: interface/verify.rst
 
+.. include:: interface/verify_notes.rst
+
 .. include:: interface/dma.rst

@@ -53,7 +53,7 @@ def main():
         by_register[(unit, module, match.group(1))] += count
     if points == 0:
         sys.exit("no toggle points in " + sys.argv[1])
-    print(f"register toggles over {cycles} cycles")
+    print(f"register toggles over {cycles} cycles: {sum(by_unit.values())}")
     for label, _ in UNITS + [("other", None)]:
         if label in by_unit or label != "other":
             print(f"  {label:28s} {by_unit[label]:12d}")
@@ -62,6 +62,8 @@ def main():
         print(f"  {module:28s} {count:12d}")
     print("busiest registers")
     for (unit, module, register), count in by_register.most_common(40):
+        if count == 0:
+            break
         print(f"  {unit:28s} {module:24s} {register:28s} {count:10d}")
 
 

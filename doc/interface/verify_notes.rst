@@ -1,0 +1,67 @@
+Verification unit notes
+-----------------------
+
+These notes add what the verification unit does where Verification leaves a
+choice. We expect them to move into Verification once they are agreed.
+
+Estimate store
+~~~~~~~~~~~~~~
+
+The dispatch keeps one estimate a channel, written one cycle after its
+request. A word holds only the fields that a task reads (Requests from the
+loop engine), 275 bits, so the store of the default build is six 32 x 46
+register files. The store holds no channel number, because the channel is
+its address. Lint checks that every stored field is read: the group setup
+lists only ``sample`` and ``code_rate`` as unused, which the dispatch reads
+itself, so a field added to the word and read nowhere is reported.
+
+Idle registers
+~~~~~~~~~~~~~~
+
+While the channels track, the verification unit, the capture, the replica
+builder and the FFT engine mostly have nothing to do. Their registers load
+only with a valid bit or a busy state, so they hold their values while idle:
+
+* each stage of a correlator pipe loads with the valid bit of the stage
+  before it, and its result only in the cycle whose result valid it carries;
+* the product and power stages of a group's decision load with the valid bit
+  of the pipe result and of the product stage;
+* the read stage of each jump engine unit loads only while the unit is
+  active. The response age counters of the engine's checks count only while
+  a response is outstanding.
+
+Every held register keeps the value of the last valid cycle, and nothing
+reads it before the next one, so every output and result is unchanged.
+Assertions at the end of ``mls_verify_pipe``, ``mls_verify_decide`` and
+``mls_lfsr_jump`` check that the held registers are stable while idle. The
+phase counter of the jump engine still runs, because the engine's units
+start at fixed offsets from it.
+
+We counted register toggles with ``dv/activity/run.sh``, a toggle-coverage
+build of the r1k top level limited to these units and the jump engines. It
+clears the counts at one cycle and writes them 20,000 cycles later, and
+``dv/activity/activity.py`` adds up the toggles of every ``_r`` register.
+The windows were:
+
+* ``track_l1c`` seed 16, from cycle 1,000,000, with four channels tracking;
+* ``recovery_episode`` seed 33, from cycle 2,000,000, after its
+  reacquisitions have loaded.
+
+===============================  ==============  ==============  ==============  ==============
+Register toggles, 20,000 cycles  track_l1c       track_l1c       recovery        recovery
+                                 before          after           before          after
+===============================  ==============  ==============  ==============  ==============
+Task groups (decision stages)    1,746,152       0               1,219,222       0
+Correlator pipes                 2,656,128       0               2,439,005       0
+Jump engines (four)              1,880,011       120,000         1,879,985       120,000
+Capture, replica, FFT engine     0               0               0               0
+Total                            6,282,291       120,000         5,538,212       120,000
+Of the total, check registers    1,920,011       0               1,919,981       0
+===============================  ==============  ==============  ==============  ==============
+
+The four jump engines are those of the verification unit, the replica
+builder and the two lanes. The check registers are the pipe's write-back slot
+record and the jump engines' response ages, which exist in simulation only. What remains after
+the change is the two-bit phase counter of each jump engine. Neither test
+runs an FFT acquisition, so the capture, the replica builder and the FFT
+engine had not run before either window. Their RTL was left as it was.
