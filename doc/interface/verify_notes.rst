@@ -45,23 +45,29 @@ The windows were:
 
 * ``track_l1c`` seed 16, from cycle 1,000,000, with four channels tracking;
 * ``recovery_episode`` seed 33, from cycle 2,000,000, after its
-  reacquisitions have loaded.
+  reacquisitions have loaded;
+* ``acq_confirm_outcomes`` seed 125, from cycle 2,700,000, after two FFT
+  jobs and their confirmations, while one group runs the dwells of a CL
+  stage.
 
-===============================  ==============  ==============  ==============  ==============
-Register toggles, 20,000 cycles  track_l1c       track_l1c       recovery        recovery
-                                 before          after           before          after
-===============================  ==============  ==============  ==============  ==============
-Task groups (decision stages)    1,746,152       0               1,219,222       0
-Correlator pipes                 2,656,128       0               2,439,005       0
-Jump engines (four)              1,880,011       120,000         1,879,985       120,000
-Capture, replica, FFT engine     0               0               0               0
-Total                            6,282,291       120,000         5,538,212       120,000
-Of the total, check registers    1,920,011       0               1,919,981       0
-===============================  ==============  ==============  ==============  ==============
+In the table, the task groups are counted without their pipes, and the four
+jump engines are those of the verification unit, the replica builder and the
+two lanes. The check registers are the pipe's write-back slot record and the
+jump engines' response ages, which exist in simulation only.
 
-The four jump engines are those of the verification unit, the replica
-builder and the two lanes. The check registers are the pipe's write-back slot
-record and the jump engines' response ages, which exist in simulation only. What remains after
-the change is the two-bit phase counter of each jump engine. Neither test
-runs an FFT acquisition, so the capture, the replica builder and the FFT
-engine had not run before either window. Their RTL was left as it was.
+========================  ======  ===========  =========  ============  =====================  =========  =============
+Window, 20,000 cycles     RTL     Task groups  Pipes      Jump engines  Capture, replica, FFT  Total      Of it, checks
+========================  ======  ===========  =========  ============  =====================  =========  =============
+``track_l1c``             before  1,746,152    2,656,128  1,880,011     0                      6,282,291  1,920,011
+``track_l1c``             after   0            0          120,000       0                      120,000    0
+``recovery_episode``      before  1,219,222    2,439,005  1,879,985     0                      5,538,212  1,919,981
+``recovery_episode``      after   0            0          120,000       0                      120,000    0
+``acq_confirm_outcomes``  before  2,159,892    3,725,034  1,879,975     0                      7,764,901  1,919,971
+``acq_confirm_outcomes``  after   5,284        1,292,707  120,000       0                      1,417,991  80,000
+========================  ======  ===========  =========  ============  =====================  =========  =============
+
+What remains in the idle windows is the two-bit phase counter of each jump
+engine. In the last window the rest is the work of the running CL stage. The
+capture, the replica builder outside its jump engine and the FFT engine had
+no register toggle in any window before the change, including the one after
+the FFT jobs, so their RTL was left as it was.
