@@ -426,8 +426,9 @@ rows from U1. Where no test covers a row yet, the row says so.
        finds ``RELOAD_LIMIT`` (8) reloads enters ERROR with cause 3, so a
        stuck word ends in ERROR at its ninth report at the latest in every
        geometry.
-     - ``loop_unit`` (the count and the cause 3 entry). ``top`` test
-       ``parity_stuck_aligned`` once its expected outcome follows the rule.
+     - ``loop_unit`` (the count and the cause 3 entry). ``top`` tests
+       ``parity_stuck_aligned`` (93-chip dumps), ``parity_stuck_long``
+       (341-chip dumps) and ``parity_stuck``, each against the model.
 
    * - U15
      - A test that computes the sample of a successful reload report from
@@ -459,3 +460,58 @@ rows from U1. Where no test covers a row yet, the row says so.
        (three stops of 30 samples with bursts at 5 core cycles a sample
        before a fourth of 80 or 34), against the rule computed in the bench
        from the driven edge times.
+
+   * - U17
+     - A pilot confirmation or reacquisition that reads an L1C code word with
+       bad parity. The task decided from the corrupted word, could confirm a
+       candidate and load a channel from it, and raised nothing (seen on a
+       4,096-point build).
+     - wrong result
+     - The verification unit checks the parity of every pilot read. A bad
+       word ends the attempt, raises ``EV_PARITY`` with argument 0 at 1 and
+       has the lane reload the channel's code once. After a good report the
+       candidate is tested again from its first dwell. A failed report or a
+       second bad word ends the task with a code fault and no load.
+     - ``verify_unit`` (cured, failed report, still bad). ``top`` tests
+       ``confirm_parity_cured``, ``confirm_parity_stuck``,
+       ``reacq_parity_cured`` and ``reacq_parity_stuck``, each against the
+       model.
+
+   * - U18
+     - The dispatch's estimate store kept fields that no task reads,
+       among them a whole register-file column. Synthesis dropped that
+       macro, the equivalence check then had no partner for it and gave no
+       verdict, and keeping every macro left dead register files in the
+       layout.
+     - sign-off blocker, area
+     - The store holds only the 275 bits that a task reads, six register
+       files in place of eight, and the setting that kept unread macros is
+       gone. Lint flags a stored field that nothing reads.
+     - ``make lint``, ``verify_unit``, the ``top`` reacquisition and
+       handover tests. The layout and equivalence of the verification unit
+       on this store are part of the sign-off runs.
+
+   * - U19
+     - Tracking with no verification task running. The correlator pipes,
+       the groups' decision stages and the jump engines' read stages loaded
+       every cycle, about 6.3 million register toggles in 20,000 cycles of
+       ``track_l1c``.
+     - power, no functional fault
+     - Each stage loads only with its valid bit, or while its unit is
+       active, and assertions check that the held registers stay stable
+       while idle. The same window then counts 120,000 toggles.
+     - Assertions in every test. The toggle count of ``dv/activity/``
+       (verification notes).
+
+   * - U20
+     - ``make synth`` on the default build. The lane's fetch address took the
+       32-bit code-phase add, the chip increment and wrap, the word window
+       and the fetch choice in one cycle, and missed the clock by 160 ps.
+       Its slack moved with the synthesis of the rest of the block.
+     - missed target
+     - The carry of the code-phase add is formed in the stage before and
+       registered, and the window is formed for both carry outcomes, so the
+       carry only selects.
+     - ``make synth`` and ``make synth-reduced`` (timing met). ``lane_unit``
+       and the ``top`` tracking tests, with an assertion that the early
+       carry equals the add's.
