@@ -768,6 +768,8 @@ class Bench {
     dut->i_rst_n = 0;
     dut->i_reload_ok = 0;
     dut->i_reload_slot = 0;
+    // The bench raises no reload on behalf of the verification unit
+    dut->i_verify_reload = 0;
     for (int k = 0; k < 4; k++) tick();
     dut->i_rst_n = 1;
   }
