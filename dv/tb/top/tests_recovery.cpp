@@ -691,13 +691,61 @@ void test_recovery_setting(Harness& h) {
 }
 
 // SECONDARY-CODE SYNC
+// Prompt polarity of every epoch after each channel's sync against the model's record of the same
+// dump. Every mismatch is listed before the record comparison stops the test at the first one.
+void check_sync_epochs(Harness& h, const EpisodeRun& run, const EpisodeModel& model, unsigned channels,
+                       unsigned epochs_after_sync) {
+  std::vector<uint64_t> sync_at(channels, 0);
+  for (const auto& record : model.track->events) {
+    if (((record[0] >> 16) & 0xFFu) == 0x10) sync_at.at((record[0] >> 8) & 0xFFu) = record[1];
+  }
+  std::map<std::pair<unsigned, uint64_t>, const mls::CorrRecord*> expected;
+  for (const auto& record : model.track->corr_records) {
+    expected[{static_cast<unsigned>((record[0] >> 8) & 0xFFu), record[1]}] = &record;
+  }
+  auto prompt_sign = [](uint64_t beat) { return static_cast<int32_t>(beat & 0xFFFFFFFFu) < 0 ? -1 : 1; };
+  unsigned mismatches = 0;
+  unsigned fewest = std::numeric_limits<unsigned>::max();
+  for (unsigned c = 0; c < channels; c++) {
+    unsigned epochs = 0;
+    for (const auto& record : run.corr) {
+      if (record_channel(record) != c || sync_at[c] == 0 || record[1] <= sync_at[c]) continue;
+      const auto found = expected.find({c, record[1]});
+      const bool wiped = (record[0] >> 27) & 1u;
+      if (found == expected.end()) {
+        std::printf("SYNC CASE channel %u epoch %u sample %llu: no model record\n", c, epochs + 1,
+                    static_cast<unsigned long long>(record[1]));
+        mismatches++;
+        continue;
+      }
+      epochs++;
+      const auto& model_record = *found->second;
+      const int seen = prompt_sign(record[4]);
+      const int wanted = prompt_sign(model_record[4]);
+      const bool model_wiped = (model_record[0] >> 27) & 1u;
+      if (seen != wanted || wiped != model_wiped) {
+        std::printf("SYNC CASE channel %u epoch %u after sync at %llu, sample %llu: prompt I sign expected %+d seen %+d, "
+                    "resolved expected %d seen %d\n",
+                    c, epochs, static_cast<unsigned long long>(sync_at[c]), static_cast<unsigned long long>(record[1]),
+                    wanted, seen, model_wiped, wiped);
+        mismatches++;
+      }
+    }
+    fewest = std::min(fewest, epochs);
+  }
+  std::printf("sync epochs checked: at least %u per channel after its sync, %u mismatches\n", fewest, mismatches);
+  h.expect(fewest >= epochs_after_sync, "at least " + std::to_string(epochs_after_sync) + " epochs after sync on every channel");
+  h.expect_eq(mismatches, 0, "prompt polarity after sync equal to the model's on every channel");
+}
+
 // Every channel tracks the same signal and collects 32 prompt signs after TRACK, so all of them
 // resolve the secondary code on the same dump. This needs every start to apply inside one
 // integration, since a channel whose start applies before the dump boundary keeps a short
 // first dump and takes one more dump to lock.
-void run_sync(Harness& h, unsigned channels) {
-  EpisodePlan plan = episode_plan("track_sync");
-  plan.length = 168000;
+void run_sync(Harness& h, unsigned channels, const std::string& scenario_name, uint64_t length,
+              unsigned epochs_after_sync) {
+  EpisodePlan plan = episode_plan(scenario_name);
+  plan.length = length;
   plan.channels = channels;
   plan.snap_period = 8184;
   plan.loop.prompt_min = 0;
@@ -706,6 +754,7 @@ void run_sync(Harness& h, unsigned channels) {
   const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
   const EpisodeRun run = run_episode_design(h, plan, scenario);
   const EpisodeModel model = run_episode_model(h, plan, scenario, run);
+  check_sync_epochs(h, run, model, channels, epochs_after_sync);
   compare_episode(h, run, model, plan.channels);
 
   // SYNC EVENTS, POLARITY AND RECORDS AFTER SYNC
@@ -733,7 +782,10 @@ void run_sync(Harness& h, unsigned channels) {
   h.expect(latency > 0 && latency <= kLatencyTarget, "worst update latency within the target");
 }
 
-void test_sync_data(Harness& h) { run_sync(h, h.build.channels); }
+void test_sync_data(Harness& h) { run_sync(h, h.build.channels, "track_sync", 168000, 0); }
+
+// The channels sync near T 152,900, so the run goes on for 24 epochs more.
+void test_sync_all(Harness& h) { run_sync(h, h.build.channels, "track_sync_long", 258000, 20); }
 
 // PARITY ERRORS AND RELOADS
 constexpr uint16_t kCmdDrops = 0x49C;
@@ -927,7 +979,7 @@ void test_reload_error(Harness& h) { run_parity(h, true); }
 
 namespace {
 const TestRegistrar sync_data("sync_data", test_sync_data);
-const TestRegistrar sync_all("sync_all", test_sync_data);
+const TestRegistrar sync_all("sync_all", test_sync_all);
 const TestRegistrar parity_reload("parity_reload", test_parity_reload);
 const TestRegistrar reload_error("reload_error", test_reload_error);
 const TestRegistrar recovery_setting("recovery_setting", test_recovery_setting);
