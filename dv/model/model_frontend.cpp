@@ -129,11 +129,13 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
   constexpr uint64_t kPriming = 8;
   constexpr uint64_t kDepth = 16;
   constexpr unsigned kFirstCount = 34;  // quiet cycles to the first missing sample
+  constexpr unsigned kMostMissing = 31;
   struct Entry {
     int64_t index = 0;
     uint64_t seen = 0;  // first core cycle with the entry in the read side's fill
     unsigned missing = 0;
     bool slipped = false;
+    bool lost = false;
   };
   FifoRun run;
   run.delivered.assign(last_time + 1, -1);
@@ -148,8 +150,10 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
   bool armed = false;
   bool overflow = false;  // a drop seen in this frame
   bool discarding = false;
+  bool flushing = false;  // discards behind a lost stop, until a cycle finds the fill at 0
   unsigned quiet = 0;
   unsigned pending = 0;
+  bool lost = false;  // the count of the stop being counted passed 31
   bool stop_slipped = false;  // the stop being counted has raised its slip
   const uint64_t first_cycle = writes.empty() ? frame_zero : std::min(writes.front().half / 2, frame_zero);
   const uint64_t last_cycle = frame_zero + 22 * last_time;
@@ -164,6 +168,7 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
       if (entries.size() - read >= kDepth) {
         drops.push_back(core_after + 2);
         run.dropped++;
+        run.dropped_indices.push_back(writes[next_write].index);
       } else {
         entries.push_back(Entry{writes[next_write].index, core_after + 1, 0, false});
       }
@@ -172,11 +177,13 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     // Read side view of the write pointer and the drops
     bool moved = false;
     if (visible < entries.size() && entries[visible].seen <= cycle) {
-      if (primed && pending != 0) {
-        entries[visible].missing = pending;
+      if (primed && (pending != 0 || lost)) {
+        entries[visible].missing = lost ? 0 : pending;
+        entries[visible].lost = lost;
         entries[visible].slipped = stop_slipped;
       }
       pending = 0;
+      lost = false;
       stop_slipped = false;
       visible++;
       moved = true;
@@ -186,19 +193,38 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     overflow = overflow || dropped;
     const uint64_t fill = visible - reads.size();
 
-    // Stall watch. A tick in this cycle sees the count before the watch adds to it.
+    // Stall watch. A tick in this cycle sees the count before the watch adds to it, so a count at
+    // 31 takes the addition only when such a tick takes one from it.
+    const bool tick = cycle >= frame_zero && (cycle - frame_zero) % 22 == 21;
     const unsigned counted = pending;
+    const bool taken = tick && primed && !overflow && fill == 0 && armed && counted != 0 && !lost;
     if (armed) {
       if (moved || (dropped && drops_active)) {
         quiet = 0;
       } else {
         quiet++;
-        if (quiet == kFirstCount || (quiet > kFirstCount && (quiet - kFirstCount) % 22 == 0)) pending++;
+        if (quiet == kFirstCount || (quiet > kFirstCount && (quiet - kFirstCount) % 22 == 0)) {
+          if (pending < kMostMissing || taken) {
+            pending++;
+          } else {
+            if (!lost) run.lost_stops++;
+            lost = true;
+          }
+        }
+      }
+    }
+
+    // Discards behind a lost stop, one per cycle outside the last cycle of a frame
+    if (flushing) {
+      if (fill == 0) {
+        flushing = false;
+      } else if (!tick) {
+        reads.push_back(cycle + 1);
+        run.discarded++;
       }
     }
 
     // Discards after an overflow, one per cycle while the fill is above the priming level
-    const bool tick = cycle >= frame_zero && (cycle - frame_zero) % 22 == 21;
     if (discarding && !tick && fill > kPriming) {
       reads.push_back(cycle + 1);
       run.discarded++;
@@ -207,19 +233,24 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     }
 
     // Tick
-    bool primed_next = primed || fill >= kPriming;
+    bool primed_next = !flushing && (primed || fill >= kPriming);
     if (tick) {
       const uint64_t time = (cycle - frame_zero) / 22 + 1;
       run.fill[time] = static_cast<uint8_t>(fill);
       if (primed && overflow) {
         run.slips.push_back(SlipRecord{time, 1});
         discarding = true;
-      } else if (primed && fill == 0 && armed && counted != 0) {
+      } else if (primed && fill == 0 && armed && counted != 0 && !lost) {
         if (!stop_slipped) run.slips.push_back(SlipRecord{time, 0});
         stop_slipped = true;
         pending--;
       } else if (primed && fill == 0) {
         run.slips.push_back(SlipRecord{time, 0});
+        primed_next = false;
+      } else if (primed && entries[reads.size()].lost) {
+        if (!entries[reads.size()].slipped) run.slips.push_back(SlipRecord{time, 0});
+        run.lost_entries++;
+        flushing = true;
         primed_next = false;
       } else if (primed && entries[reads.size()].missing != 0) {
         Entry& head = entries[reads.size()];
@@ -239,6 +270,7 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     if (!armed) {
       quiet = 0;
       pending = 0;
+      lost = false;
       stop_slipped = false;
     }
     run.most_missing = std::max(run.most_missing, pending);

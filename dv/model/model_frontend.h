@@ -110,10 +110,13 @@ struct FifoRun {
   std::vector<SlipRecord> slips;
   std::vector<int64_t> delivered;  // stream index delivered at each T, -1 for a bad sample
   uint64_t dropped = 0;
+  std::vector<int64_t> dropped_indices;  // stream index of every dropped write
   uint64_t discarded = 0;
   uint64_t entries_read = 0;  // popped and discarded
   uint64_t first_pop = 0;     // T of the first delivered entry
   unsigned most_missing = 0;  // largest count of missing samples that the stall watch held
+  unsigned lost_stops = 0;    // counts of missing samples that would have passed 31
+  unsigned lost_entries = 0;  // lost stops ended by their move before the tick of their first missing sample
   std::vector<uint8_t> fill;  // read side's fill at each tick, before its pop
   std::vector<uint64_t> reads;  // core edges of pops and discards
 };

@@ -98,6 +98,37 @@ void test_fifo() {
   }
   check(underflows != 0 && underflows != 22, "some phases of a fill of one underflow and some do not");
 
+  // Six stops of 40, each followed by 13 samples at 12 cycles. The sixth count would pass 31, so
+  // that stop is lost: one underflow slip at its first missing sample and a band primed afresh.
+  // A sixth stop of 60 is still going at that tick, and one of 32 often ends before it.
+  unsigned ended_first = 0;
+  for (unsigned last : {32u, 60u}) {
+    for (unsigned offset = 0; offset < 22; offset++) {
+      std::vector<FifoWrite> writes;
+      uint64_t half = 2 * (1200 + offset) + 1;
+      int64_t index = -50;
+      for (; index < 1000; index++) writes.push_back(FifoWrite{half += 44, index});
+      for (unsigned k = 0; k < 6; k++) {
+        const unsigned length = k == 5 ? last : 40;
+        half += 44 * length;
+        index += length;
+        for (unsigned n = 0; k < 5 && n < 13; n++, index++) writes.push_back(FifoWrite{half += 24, index});
+      }
+      for (; index < 2950; index++) writes.push_back(FifoWrite{half += 44, index});
+      const FifoRun run = fifo_run(writes, 1000, 2800);
+      check(run.lost_stops == 1 && run.most_missing == 31 && run.dropped == 0, "the sixth count passes 31 and is lost");
+      bool stalls = run.slips.size() == 6;
+      for (const SlipRecord& slip : run.slips) stalls = stalls && slip.kind == 0;
+      check(stalls, "one stall slip per stop, the lost one included");
+      bool contiguous = true;
+      for (uint64_t time = 2001; time < 2800; time++) contiguous = contiguous && run.delivered[time] == run.delivered[time - 1] + 1;
+      check(contiguous && run.fill[2700] >= 8 && run.fill[2700] <= 9, "the band primes afresh after the lost stop");
+      if (last == 60) check(run.lost_entries == 0, "a lost stop still going at its tick is an empty tick");
+      ended_first += run.lost_entries;
+    }
+  }
+  check(ended_first != 0, "some phases of a lost stop of 32 end before its tick");
+
   for (unsigned period : {20u, 21u}) {
     const FifoRun counted = fifo_case(2000, period, 0);
     const FifoRun blind = fifo_case(2000, period, 0, false);
