@@ -677,6 +677,402 @@ void test_fe_fast_long_stop(Harness& h) {
   run_fill_stops(h, plans);
 }
 
+// STOPS ON A FULL FIFO
+struct Stretch {
+  uint64_t first = 0;  // stream sample
+  uint64_t count = 0;
+  unsigned period = 22;
+  bool stopped = false;
+};
+
+// Writes from the edges recorded so far, then the planned ones up to the given stream sample.
+// Sample j rises 2 period(j) half cycles after sample j - 1, and a stopped sample has no edge.
+std::vector<mls::FifoWrite> planned_writes(Harness& h, unsigned band, const std::vector<Stretch>& plan, uint64_t end) {
+  std::vector<mls::FifoWrite> writes = band_writes(h, band, 0);
+  const FeEdge& last = h.fe_edges(band).back();
+  uint64_t half = last.half;
+  for (uint64_t index = last.offered - h.fe[band].lead_in() + 1; index < end; index++) {
+    unsigned period = 22;
+    bool stopped = false;
+    for (const Stretch& stretch : plan) {
+      if (index < stretch.first || index >= stretch.first + stretch.count) continue;
+      if (stretch.stopped) {
+        stopped = true;
+      } else {
+        period = stretch.period;
+      }
+    }
+    half += 2 * period;
+    if (!stopped) writes.push_back(mls::FifoWrite{half, static_cast<int64_t>(index)});
+  }
+  return writes;
+}
+
+mls::FifoRun planned_run(Harness& h, unsigned band, const std::vector<Stretch>& plan, uint64_t end) {
+  const std::vector<mls::FifoWrite> writes = planned_writes(h, band, plan, end);
+  return mls::fifo_run(writes, frame_start(h), (writes.back().half / 2 - frame_start(h)) / 22);
+}
+
+void apply_plan(Harness& h, unsigned band, const std::vector<Stretch>& plan) {
+  for (const Stretch& stretch : plan) {
+    if (stretch.stopped) {
+      h.fe[band].add_stop(stretch.first, stretch.count);
+    } else {
+      h.fe[band].add_period(stretch.first, stretch.count, stretch.period);
+    }
+  }
+}
+
+constexpr uint64_t kFullStopSpacing = 4000;
+
+bool dropped(const mls::FifoRun& run, uint64_t index) {
+  return std::find(run.dropped_indices.begin(), run.dropped_indices.end(), static_cast<int64_t>(index)) !=
+         run.dropped_indices.end();
+}
+
+// T of the tick that handles a drop at the given sample edge. The read side sees the drop in
+// the cycle that begins at the third core edge after it.
+uint64_t overflow_time(Harness& h, uint64_t half) {
+  return (tick_after(h, half / 2 + 3) - frame_start(h)) / 22 + 1;
+}
+
+// Once every channel tracks and has measured, the band runs at 20 cycles a sample until its FIFO
+// is full and stops right after the stretch, three times 4,000 samples apart. Each stretch length
+// is chosen on the model's run of the planned edges, so that the first write after the stop is
+// dropped, because it judges the fill by the reads made before the stop. That stop must raise its
+// own stall slip at the T of its first missing sample and the overflow slip of the drop.
+void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
+  TrackCase plan;
+  plan.scenario = "track_l1c";
+  plan.channels = h.build.channels;
+  plan.length = 40000;
+  plan.irq_enable = 1u << 8;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const unsigned band = scenario.config.band;
+
+  TrackHooks hooks;
+  std::vector<mls::Stop> fasts;
+  std::vector<mls::Stop> stops;
+  uint64_t gap_end = 0;
+  hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
+    if (gap_end == 0) {
+      gap_end = hooks.delivery.segments.front().from;
+      bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the stops");
+    }
+    if (!stops.empty() || !ready_to_stop(seen, plan.channels, 0, time)) return;
+    const BandModel now = band_model(bench, band, gap_end, time - 1);
+    const uint64_t fill = now.run.fill[time - 2];
+    const uint64_t shortest = 11 * (16 - std::min<uint64_t>(fill, 16));
+
+    // Shortest stretch before each stop whose first write after the stop is dropped
+    std::vector<Stretch> chosen;
+    for (size_t k = 0; k < lengths.size(); k++) {
+      mls::Stop fast{time - gap_end + 300 + kFullStopSpacing * k + bench.random() % 50, 0};
+      mls::Stop stop;
+      bool found = false;
+      std::vector<Stretch> trial;
+      for (uint64_t count = shortest; count < shortest + 88 && !found; count++) {
+        fast.count = count;
+        stop = mls::Stop{fast.first + count, lengths[k]};
+        trial = chosen;
+        trial.push_back(Stretch{fast.first, fast.count, kFastPeriod, false});
+        trial.push_back(Stretch{stop.first, stop.count, 22, true});
+        found = dropped(planned_run(bench, band, trial, stop.first + stop.count + 40), stop.first + stop.count);
+      }
+      bench.expect(found, "a fast stretch after which the first write of the stop is dropped");
+      chosen = trial;
+      fasts.push_back(fast);
+      stops.push_back(stop);
+      std::printf("T %llu, fill %llu: %llu samples at %u cycles from stream sample %llu, then a stop of %llu\n",
+                  static_cast<unsigned long long>(time), static_cast<unsigned long long>(fill),
+                  static_cast<unsigned long long>(fast.count), kFastPeriod, static_cast<unsigned long long>(fast.first),
+                  static_cast<unsigned long long>(stop.count));
+    }
+    apply_plan(bench, band, chosen);
+  };
+  BandModel model;
+  hooks.finish = [&](Harness& bench, uint64_t last_time) {
+    model = band_model(bench, band, gap_end, last_time);
+    hooks.delivery = mls::delivery_of(model.run);
+  };
+  h.record_fe_edges(band, true);
+  TrackResult result = run_case(h, plan, hooks);
+  h.expect_eq(stops.size(), lengths.size(), "stops placed during the run");
+  h.expect(result.last_time > gap_end + stops.back().first + 6000, "the run outlasts the last stop");
+
+  // STATED OUTCOME OF EACH STOP
+  // The stall slip is at the first bad T after the last sample before the stop that is not an
+  // overflow slip's, and an overflow slip is at the tick that handles the stop's first drop.
+  std::vector<uint64_t> overflow_times;
+  for (const auto& slip : model.run.slips) {
+    if (slip.kind == 1) overflow_times.push_back(slip.time);
+  }
+  auto is_overflow = [&](uint64_t time) {
+    return std::find(overflow_times.begin(), overflow_times.end(), time) != overflow_times.end();
+  };
+  const auto slip_events = events_of(result.seen.events, kEventFeSlip);
+  std::vector<uint64_t> last_befores;
+  for (const mls::Stop& stop : stops) {
+    uint64_t last_before = 0;
+    for (uint64_t time = 0; time < model.run.delivered.size(); time++) {
+      const int64_t index = model.run.delivered[time];
+      if (index >= 0 && index < static_cast<int64_t>(stop.first)) last_before = time;
+    }
+    last_befores.push_back(last_before);
+  }
+  for (size_t k = 0; k < stops.size(); k++) {
+    const mls::Stop& stop = stops[k];
+    const uint64_t resumed = stop.first + stop.count;
+    unsigned dropped_after = 0;
+    while (dropped(model.run, resumed + dropped_after)) dropped_after++;
+    unsigned dropped_before = 0;
+    for (int64_t index : model.run.dropped_indices) dropped_before += index >= static_cast<int64_t>(fasts[k].first) &&
+                                                                      index < static_cast<int64_t>(stop.first);
+    const uint64_t last_before = last_befores[k];
+    uint64_t first_missing = last_before + 1;
+    while (model.at(first_missing) >= 0 || is_overflow(first_missing)) first_missing++;
+    uint64_t drop_half = 0;
+    for (const FeEdge& edge : h.fe_edges(band)) {
+      if (edge.offered == resumed + h.fe[band].lead_in()) drop_half = edge.half;
+    }
+    const uint64_t overflow = overflow_time(h, drop_half);
+    const uint64_t next = k + 1 < stops.size() ? last_befores[k + 1] + 1 : result.last_time + 1;
+    std::vector<uint64_t> stalls;
+    for (const auto& record : slip_events) {
+      if ((record[2] >> 32) == 0 && record[1] > last_before && record[1] < next) stalls.push_back(record[1]);
+    }
+    bool overflow_seen = false;
+    for (const auto& record : slip_events) overflow_seen = overflow_seen || (record[1] == overflow && (record[2] >> 32) == 1);
+    std::printf("stop %zu (%llu samples): %u drops in the stretch, %u first writes after the stop dropped, last sample before "
+                "it at T %llu, first missing at T %llu, overflow of the first drop at T %llu\n",
+                k + 1, static_cast<unsigned long long>(stop.count), dropped_before, dropped_after,
+                static_cast<unsigned long long>(last_before), static_cast<unsigned long long>(first_missing),
+                static_cast<unsigned long long>(overflow));
+    const std::string name = "stop " + std::to_string(k + 1);
+    h.expect(dropped_after > 0, name + ": the first write after the stop is dropped");
+    h.expect(is_overflow(overflow), name + ": the model's overflow slip at the tick that handles the first drop");
+    h.expect(overflow_seen, name + ": EV_FE_SLIP overflow at the tick that handles the first drop");
+    h.expect_eq(stalls.size(), 1, name + ": one stall EV_FE_SLIP");
+    h.expect_eq(stalls.front(), first_missing, name + ": stall EV_FE_SLIP at the T of the first missing sample");
+  }
+
+  // MODEL
+  compare_slips(h, band, result.seen.events, model.slips());
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), model.slips().size(), "SLIPS equal to the model's slips");
+  const uint64_t gap_end_seen = read_gap_end(h, band);
+  const uint64_t gap_end_model = model_gap_end(model, &scenario, result.last_time);
+  std::printf("GAP_END %llu, model %llu\n", static_cast<unsigned long long>(gap_end_seen),
+              static_cast<unsigned long long>(gap_end_model));
+  h.expect_eq(gap_end_seen, gap_end_model, "GAP_END equal to the model's");
+  const uint32_t fault = h.lite_read_ok(fe_register(band, kFeFault));
+  const uint32_t gaps = h.lite_read_ok(fe_register(band, kFeGaps));
+  h.expect_eq(fault & 7u, (gaps != 0 ? 1u : 0u) | 2u, "FAULT slip set, band down clear, gap seen as GAPS shows");
+  h.expect_eq(h.lite_read_ok(kIrqStatus) >> 8 & 1u, 1, "IRQ_STATUS front-end fault set");
+  h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
+
+  // SIGNAL TRUTH
+  // Every valid measurement holds the code phase of the stream sample that the model delivers at its T.
+  std::vector<double> worst(stops.size() + 1, 0);
+  std::vector<unsigned> valid(stops.size() + 1, 0);
+  uint64_t worst_time = 0;
+  double worst_error = 0;
+  for (const auto& record : result.seen.meas) {
+    if (record_channel(record) >= plan.channels || !record_valid(record)) continue;
+    size_t interval = 0;
+    while (interval < stops.size() && record[1] >= gap_end + stops[interval].first) interval++;
+    const double error = code_error(scenario, record, shift_at(hooks.delivery, record[1]));
+    valid[interval]++;
+    worst[interval] = std::max(worst[interval], std::fabs(error));
+    if (std::fabs(error) > std::fabs(worst_error)) {
+      worst_error = error;
+      worst_time = record[1];
+    }
+  }
+  for (size_t k = 0; k <= stops.size(); k++) {
+    std::printf("%s: %u valid measurements, code phase within %.4f chips of the signal\n",
+                k == 0 ? "before the stops" : ("after stop " + std::to_string(k)).c_str(), valid[k], worst[k]);
+  }
+  for (const auto& segment : hooks.delivery.segments) {
+    std::printf("model: from T %llu, stream sample T - %llu\n", static_cast<unsigned long long>(segment.from),
+                static_cast<unsigned long long>(segment.shift));
+  }
+  h.expect(std::fabs(worst_error) <= kCodeTolerance,
+           "valid measurement at T " + std::to_string(worst_time) + " " + std::to_string(worst_error) +
+               " chips from the code phase of the model's stream sample");
+  h.expect(ready_to_stop(result.seen, plan.channels, 0, gap_end + fasts.front().first),
+           "every channel tracks and has measured as the first fast stretch begins");
+  list_differences(result);
+  compare_case(h, plan, result);
+}
+
+// Stops of 1, 6 and 24 sample clocks on a full FIFO. The stop of 24 outlasts the fill.
+void test_fe_full_stop(Harness& h) { run_full_stops(h, {1, 6, 24}); }
+
+// LOST STOP
+// Five stops of 40 sample clocks, each followed by 13 samples at 12 cycles, so every entry that
+// ends a stop carries the missing samples still due while the FIFO fills behind it. The count of
+// the sixth stop would pass 31, so that stop is lost and is an underflow at the T of its first
+// missing sample. With ended_first the sixth stop is 32 to 36 samples long and its move is seen
+// before that tick, so its entry carries the lost mark and the FIFO is flushed. Otherwise the
+// sixth stop lasts 60 samples and that tick finds the FIFO empty.
+constexpr unsigned kLostStops = 6;
+constexpr unsigned kLostFastPeriod = 12;
+constexpr uint64_t kLostFastCount = 13;
+
+std::vector<Stretch> lost_plan(uint64_t first, uint64_t last_length) {
+  std::vector<Stretch> plan;
+  for (unsigned k = 0; k < kLostStops; k++) {
+    const uint64_t length = k + 1 == kLostStops ? last_length : 40;
+    plan.push_back(Stretch{first, length, 22, true});
+    first += length;
+    if (k + 1 < kLostStops) {
+      plan.push_back(Stretch{first, kLostFastCount, kLostFastPeriod, false});
+      first += kLostFastCount;
+    }
+  }
+  return plan;
+}
+
+void run_lost_stop(Harness& h, bool ended_first) {
+  TrackCase plan;
+  plan.scenario = "track_l1c";
+  plan.channels = h.build.channels;
+  plan.length = 40000;
+  plan.irq_enable = 1u << 8;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const unsigned band = scenario.config.band;
+
+  TrackHooks hooks;
+  std::vector<Stretch> chosen;
+  std::vector<mls::Stop> stops;
+  uint64_t gap_end = 0;
+  uint64_t samples_before = 0;
+  uint64_t time_before = 0;
+  hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
+    if (gap_end == 0) {
+      gap_end = hooks.delivery.segments.front().from;
+      bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the stops");
+    }
+    if (!chosen.empty() || !ready_to_stop(seen, plan.channels, 0, time)) return;
+    const uint64_t first = time - gap_end + 300 + bench.random() % 50;
+    std::vector<uint64_t> lengths = {60};
+    if (ended_first) lengths = {32, 33, 34, 35, 36};
+    bool found = false;
+    for (uint64_t length : lengths) {
+      chosen = lost_plan(first, length);
+      const uint64_t end = chosen.back().first + chosen.back().count;
+      const mls::FifoRun run = planned_run(bench, band, chosen, end + 100);
+      std::printf("planned last stop of %llu: %u lost, %u ended by their move, most missing %u, %llu dropped\n",
+                  static_cast<unsigned long long>(length), run.lost_stops, run.lost_entries, run.most_missing,
+                  static_cast<unsigned long long>(run.dropped));
+      found = run.lost_stops == 1 && (run.lost_entries == 1) == ended_first;
+      if (found) break;
+    }
+    bench.expect(found, ended_first ? "a last stop whose move is seen before its lost tick" : "a lost last stop");
+    apply_plan(bench, band, chosen);
+    for (const Stretch& stretch : chosen) {
+      if (stretch.stopped) stops.push_back(mls::Stop{stretch.first, stretch.count});
+    }
+    samples_before = read_mid_frame(bench, fe_register(band, kFeSamples), time_before);
+    std::printf("T %llu: six stops from stream sample %llu, the last of %llu\n", static_cast<unsigned long long>(time),
+                static_cast<unsigned long long>(first), static_cast<unsigned long long>(stops.back().count));
+  };
+  BandModel model;
+  uint64_t samples_after = 0;
+  uint64_t time_after = 0;
+  mls::FifoRun counted;
+  hooks.finish = [&](Harness& bench, uint64_t last_time) {
+    samples_after = read_mid_frame(bench, fe_register(band, kFeSamples), time_after);
+    counted = mls::fifo_run(band_writes(bench, band, 0), frame_start(bench), time_after + 1);
+    model = band_model(bench, band, gap_end, last_time);
+    hooks.delivery = mls::delivery_of(model.run);
+  };
+  h.record_fe_edges(band, true);
+  TrackResult result = run_case(h, plan, hooks);
+  h.expect_eq(stops.size(), kLostStops, "stops placed during the run");
+  h.expect(result.last_time > gap_end + stops.back().first + 6000, "the run outlasts the last stop");
+
+  // STATED OUTCOME
+  // One stall slip per stop at the T of its first missing sample, the lost one included, and no
+  // overflow. The band primes again after the lost stop, so the later samples come late.
+  std::printf("model: %u lost stops, %u ended by their move, most missing %u, %llu dropped, %llu discarded\n",
+              model.run.lost_stops, model.run.lost_entries, model.run.most_missing,
+              static_cast<unsigned long long>(model.run.dropped), static_cast<unsigned long long>(model.run.discarded));
+  h.expect_eq(model.run.lost_stops, 1, "the model loses one stop");
+  h.expect_eq(model.run.lost_entries, ended_first ? 1 : 0, ended_first ? "the lost stop's entry carries the mark" :
+                                                                           "the lost stop is still going at its tick");
+  h.expect_eq(model.run.dropped, 0, "no write dropped");
+  const auto slip_events = events_of(result.seen.events, kEventFeSlip);
+  h.expect_eq(slip_events.size(), kLostStops, "one EV_FE_SLIP per stop");
+  for (size_t k = 0; k < stops.size() && k < slip_events.size(); k++) {
+    uint64_t last_before = 0;
+    for (uint64_t time = 0; time < model.run.delivered.size(); time++) {
+      const int64_t index = model.run.delivered[time];
+      if (index >= 0 && index < static_cast<int64_t>(stops[k].first)) last_before = time;
+    }
+    std::printf("stop %zu (%llu samples): last sample before it at T %llu, EV_FE_SLIP at %llu\n", k + 1,
+                static_cast<unsigned long long>(stops[k].count), static_cast<unsigned long long>(last_before),
+                static_cast<unsigned long long>(slip_events[k][1]));
+    h.expect_eq(slip_events[k][1], last_before + 1, "EV_FE_SLIP " + std::to_string(k) + " at the T of the first missing sample");
+    h.expect_eq(slip_events[k][2], band, "EV_FE_SLIP " + std::to_string(k) + " arguments 0 and 1: band, underflow");
+  }
+  const uint64_t resumed = stops.back().first + stops.back().count;
+  uint64_t resumed_at = 0;
+  for (uint64_t time = 0; time < model.run.delivered.size(); time++) {
+    if (model.run.delivered[time] >= static_cast<int64_t>(resumed) && resumed_at == 0) resumed_at = time;
+  }
+  std::printf("first sample delivered after the lost stop: stream sample %lld at T %llu\n",
+              static_cast<long long>(model.at(resumed_at)), static_cast<unsigned long long>(resumed_at));
+
+  // MODEL
+  compare_slips(h, band, result.seen.events, model.slips());
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), model.slips().size(), "SLIPS equal to the model's slips");
+  const uint64_t gap_end_seen = read_gap_end(h, band);
+  const uint64_t gap_end_model = model_gap_end(model, &scenario, result.last_time);
+  std::printf("GAP_END %llu, model %llu\n", static_cast<unsigned long long>(gap_end_seen),
+              static_cast<unsigned long long>(gap_end_model));
+  h.expect_eq(gap_end_seen, gap_end_model, "GAP_END equal to the model's");
+  h.expect_eq(gap_end_model, resumed_at, "GAP_END at the first sample after the lost stop");
+  const uint32_t fault = h.lite_read_ok(fe_register(band, kFeFault));
+  const uint32_t gaps = h.lite_read_ok(fe_register(band, kFeGaps));
+  h.expect_eq(fault & 7u, (gaps != 0 ? 1u : 0u) | 2u, "FAULT slip set, band down clear, gap seen as GAPS shows");
+  h.expect_eq(h.lite_read_ok(kIrqStatus) >> 8 & 1u, 1, "IRQ_STATUS front-end fault set");
+  h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
+  const uint64_t expected_samples = model_reads(h, counted, time_after) - model_reads(h, counted, time_before);
+  std::printf("SAMPLES went up by %llu from T %llu to %llu, model %llu\n",
+              static_cast<unsigned long long>(samples_after - samples_before), static_cast<unsigned long long>(time_before),
+              static_cast<unsigned long long>(time_after), static_cast<unsigned long long>(expected_samples));
+  h.expect_eq(samples_after - samples_before, expected_samples, "SAMPLES equal to the model's entries read and discarded");
+
+  // SIGNAL TRUTH
+  uint64_t worst_time = 0;
+  double worst_error = 0;
+  unsigned valid_after = 0;
+  for (const auto& record : result.seen.meas) {
+    if (record_channel(record) >= plan.channels || !record_valid(record)) continue;
+    const double error = code_error(scenario, record, shift_at(hooks.delivery, record[1]));
+    valid_after += record[1] > resumed_at;
+    if (std::fabs(error) > std::fabs(worst_error)) {
+      worst_error = error;
+      worst_time = record[1];
+    }
+  }
+  for (const auto& segment : hooks.delivery.segments) {
+    std::printf("model: from T %llu, stream sample T - %llu\n", static_cast<unsigned long long>(segment.from),
+                static_cast<unsigned long long>(segment.shift));
+  }
+  std::printf("%u valid measurements after the lost stop, worst code error %.4f chips at T %llu\n", valid_after,
+              worst_error, static_cast<unsigned long long>(worst_time));
+  h.expect(std::fabs(worst_error) <= kCodeTolerance,
+           "valid measurement at T " + std::to_string(worst_time) + " " + std::to_string(worst_error) +
+               " chips from the code phase of the model's stream sample");
+  list_differences(result);
+  compare_case(h, plan, result);
+}
+
+void test_fe_lost_stop(Harness& h) { run_lost_stop(h, true); }
+void test_fe_lost_stop_empty(Harness& h) { run_lost_stop(h, false); }
+
 // T of the first bad sample of a band whose sample-domain reset is taken at the edge of the
 // given stream sample: the core sees the band down in cycle floor(h / 2) + 2 of that edge.
 uint64_t down_time(Harness& h, unsigned band, uint64_t index) {
@@ -816,6 +1212,9 @@ const TestRegistrar kFeSampleResetTrack("fe_sample_reset_track", test_fe_sample_
 const TestRegistrar kFeEnableNoSlip("fe_enable_no_slip", test_fe_enable_no_slip);
 const TestRegistrar kFeFastStop("fe_fast_stop", test_fe_fast_stop);
 const TestRegistrar kFeFastLongStop("fe_fast_long_stop", test_fe_fast_long_stop);
+const TestRegistrar kFeFullStop("fe_full_stop", test_fe_full_stop);
+const TestRegistrar kFeLostStop("fe_lost_stop", test_fe_lost_stop);
+const TestRegistrar kFeLostStopEmpty("fe_lost_stop_empty", test_fe_lost_stop_empty);
 
 }  // namespace
 

@@ -392,8 +392,18 @@ but do not fail it.
   samples, as the model does. The
   tests take each successful report's sample from the last beat of the
   reload's read burst.
-- No test drives a sample-clock stop whose first writes are dropped on a
-  full FIFO. The harness's `frame_zero()` is one core edge after the frame
+- `fe_full_stop` stops the sample clock right after a stretch at 20 cycles a
+  sample has filled the FIFO, three times, and on seeds 118 to 120 exactly one
+  write after each stop was dropped, never two. Each overflow before and
+  after a stop moves the stream by about five samples, so the channels stay
+  in PULL_IN after the first stop and no valid measurement after it is
+  checked against the signal. The later samples are checked against the
+  model's delivery, `GAP_END` and the records of the tracking model. The
+  lost-stop tests `fe_lost_stop` and `fe_lost_stop_empty` fail on the RTL of
+  this tree on the assertion that bounds the stall count
+  (`a_missing_bounded`), because the time base has no lost stop yet. They
+  are marked as known issues. The harness's `frame_zero()` is one core
+  edge after the frame
   start that the specification states, and the front-end tests correct for
   it. On the earlier stall rule, `fe_fast_stop` and `fe_fast_long_stop`
   were run and failed on `GAP_END` (the later samples 2 to 6 samples early),
