@@ -399,11 +399,14 @@ but do not fail it.
   in PULL_IN after the first stop and no valid measurement after it is
   checked against the signal. The later samples are checked against the
   model's delivery, `GAP_END` and the records of the tracking model. The
-  lost-stop tests `fe_lost_stop` and `fe_lost_stop_empty` fail on the RTL of
-  this tree on the assertion that bounds the stall count
-  (`a_missing_bounded`), because the time base has no lost stop yet. They
-  are marked as known issues. The harness's `frame_zero()` is one core
-  edge after the frame
+  lost-stop tests `fe_lost_stop` (seed 121) and `fe_lost_stop_empty` (seed
+  123) stop on the assertion that bounds the stall count
+  (`a_missing_bounded`) on the RTL of commit 4fd759b, whose time base has no
+  lost stop, and are marked as known issues. With the time base of commit
+  e855617 both pass, with slips, `SLIPS`, `GAP_END`, `SAMPLES` and every
+  record equal to the model's, but the channels stay in PULL_IN after the
+  lost stop, so no measurement after it is checked against the signal. The
+  harness's `frame_zero()` is one core edge after the frame
   start that the specification states, and the front-end tests correct for
   it. On the earlier stall rule, `fe_fast_stop` and `fe_fast_long_stop`
   were run and failed on `GAP_END` (the later samples 2 to 6 samples early),
