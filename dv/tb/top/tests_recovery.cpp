@@ -784,7 +784,7 @@ void run_sync(Harness& h, unsigned channels, const std::string& scenario_name, u
 
 void test_sync_data(Harness& h) { run_sync(h, h.build.channels, "track_sync", 168000, 0); }
 
-// The channels sync near T 152,900, so the run goes on for 24 epochs more.
+// The channels sync near T 157,000, about 25 epochs before the end of the run.
 void test_sync_all(Harness& h) { run_sync(h, h.build.channels, "track_sync_long", 258000, 20); }
 
 // PARITY ERRORS AND RELOADS
