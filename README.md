@@ -479,9 +479,15 @@ but do not fail it.
   secondary bit four epochs after sync, and the cause was not found. The
   test was run on 20 more seeds (301 to 320, c32 build, RTL of commit
   e92f39b, each with `dv/tb/top/run.sh sync_all SEED c32`) and every one
-  passes, so the failure was not repeated. Only seed 32 runs in `make test`.
-  The channels sync near sample 152,900 of the run's 168,000, so each run
-  checks fewer than four epochs after sync.
+  passes, so the failure was not repeated. The test now runs 258,000 samples
+  of the scenario `track_sync_long`, and the channels sync near `T`
+  157,000, so it checks the prompt polarity of at least 26 epochs of every
+  channel after its sync against the model, and fails below 20. One run
+  takes 235 to 315 CPU seconds without coverage. Seeds 32 and 321 to 340
+  were run on the RTL of commit 4fd759b with
+  `DV_COVERAGE=0 dv/tb/top/run.sh sync_all SEED c32`, and every one
+  passed, so the failure was not repeated there either. Only seed 32 runs
+  in `make test`.
 - While the channels track, the eight task groups of the verification unit
   toggle with no task running, about 15 % of the simulation time of a
   recovery scenario by a profile of seed 1. The peak search's candidate lists
