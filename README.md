@@ -391,8 +391,18 @@ but do not fail it.
   in which the dump length divides 1,023 and the first dump past the cause 2
   margin holds no read, so only the limit takes the channel to ERROR. Each
   test takes the cause and the sample of the entry from the model.
-- No test drives a sample-clock stop whose first writes are dropped on a
-  full FIFO. The harness's `frame_zero()` is one core edge after the frame
+- `fe_full_stop` stops the sample clock right after a stretch at 20 cycles a
+  sample has filled the FIFO, three times, and on seeds 118 to 120 exactly one
+  write after each stop was dropped, never two. Each overflow before and
+  after a stop moves the stream by about five samples, so the channels stay
+  in PULL_IN after the first stop and no valid measurement after it is
+  checked against the signal. The later samples are checked against the
+  model's delivery, `GAP_END` and the records of the tracking model. The
+  lost-stop tests `fe_lost_stop` (seed 121) and `fe_lost_stop_empty` (seed
+  123) check slips, `SLIPS`, `GAP_END`, `SAMPLES` and every record against
+  the model, but the channels stay in PULL_IN after the lost stop, so no
+  measurement after it is checked against the signal. The
+  harness's `frame_zero()` is one core edge after the frame
   start that the specification states, and the front-end tests correct for
   it. On the earlier stall rule, `fe_fast_stop` and `fe_fast_long_stop`
   were run and failed on `GAP_END` (the later samples 2 to 6 samples early),
@@ -468,9 +478,15 @@ but do not fail it.
   secondary bit four epochs after sync, and the cause was not found. The
   test was run on 20 more seeds (301 to 320, c32 build, RTL of commit
   e92f39b, each with `dv/tb/top/run.sh sync_all SEED c32`) and every one
-  passes, so the failure was not repeated. Only seed 32 runs in `make test`.
-  The channels sync near sample 152,900 of the run's 168,000, so each run
-  checks fewer than four epochs after sync.
+  passes, so the failure was not repeated. The test now runs 258,000 samples
+  of the scenario `track_sync_long`, and the channels sync near `T`
+  157,000, so it checks the prompt polarity of at least 26 epochs of every
+  channel after its sync against the model, and fails below 20. One run
+  takes 235 to 315 CPU seconds without coverage. Seeds 32 and 321 to 340
+  were run on the RTL of commit 4fd759b with
+  `DV_COVERAGE=0 dv/tb/top/run.sh sync_all SEED c32`, and every one
+  passed, so the failure was not repeated there either. Only seed 32 runs
+  in `make test`.
 - While the channels track, the eight task groups of the verification unit
   toggle with no task running, about 15 % of the simulation time of a
   recovery scenario by a profile of seed 1. The peak search's candidate lists
