@@ -72,6 +72,11 @@ uint64_t HostMemory::read64(uint64_t address) const {
   return found == words.end() ? 0 : found->second;
 }
 
+unsigned HostMemory::response(uint64_t address) const {
+  if (decode_beats.count(address) != 0) return 3;
+  return error_beats.count(address) != 0 ? 2 : 0;
+}
+
 void HostMemory::write64(uint64_t address, uint64_t data, uint8_t strobe) {
   uint64_t& word = words[address & ~uint64_t{7}];
   for (unsigned b = 0; b < 8; b++) {
@@ -406,7 +411,7 @@ void Harness::axi_slave_before() {
     Burst& burst = writes_.front();
     const uint64_t address = burst.address + 8 * burst.done;
     memory.write64(address, top_->o_m_wdata, top_->o_m_wstrb);
-    burst.error = burst.error || memory.error_beats.count(address) != 0;
+    if (burst.error == 0) burst.error = memory.response(address);
     burst.done++;
     expect(top_->o_m_wlast == (burst.done == burst.beats), "WLAST on the last beat only");
   }
@@ -468,7 +473,7 @@ void Harness::axi_slave_after() {
   top_->i_m_bvalid = b_ready;
   if (b_ready) {
     top_->i_m_bid = write_responses_.front().id;
-    top_->i_m_bresp = write_responses_.front().error ? 2 : 0;
+    top_->i_m_bresp = write_responses_.front().error;
   }
   const bool r_ready = !reads_.empty() && cycle_ >= reads_.front().ready_cycle;
   top_->i_m_rvalid = r_ready;
@@ -477,7 +482,7 @@ void Harness::axi_slave_after() {
     const uint64_t address = burst.address + 8 * burst.done;
     top_->i_m_rid = burst.id;
     top_->i_m_rdata = memory.read64(address);
-    top_->i_m_rresp = memory.error_beats.count(address) ? 2 : 0;
+    top_->i_m_rresp = memory.response(address);
     top_->i_m_rlast = burst.done + 1 == burst.beats;
   }
 }

@@ -79,7 +79,9 @@ class HostMemory {
  public:
   uint64_t read64(uint64_t address) const;
   void write64(uint64_t address, uint64_t data, uint8_t strobe);
-  std::set<uint64_t> error_beats;  // beat addresses that answer SLVERR
+  unsigned response(uint64_t address) const;
+  std::set<uint64_t> error_beats;   // beat addresses that answer SLVERR
+  std::set<uint64_t> decode_beats;  // beat addresses that answer DECERR
   std::map<uint64_t, uint64_t> words;
 };
 
@@ -88,7 +90,7 @@ struct Burst {
   uint64_t address = 0;
   unsigned beats = 0;
   unsigned done = 0;
-  bool error = false;
+  unsigned error = 0;  // BRESP of the first beat that answers an error
   uint64_t ready_cycle = 0;
 };
 
