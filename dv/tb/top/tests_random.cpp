@@ -3,7 +3,10 @@
 #include <cstdio>
 #include <deque>
 #include <fstream>
+#include <functional>
 #include <iterator>
+#include <map>
+#include <memory>
 #include <unistd.h>
 
 #include "tests_common.h"
@@ -21,7 +24,25 @@ constexpr unsigned kTrackChannel = 2;
 constexpr unsigned kSpareChannel = 3;
 constexpr uint32_t kUpdateDelay = 400;
 constexpr uint32_t kDumpSamples = 4092;  // 1,023 chips at a quarter chip per sample
-constexpr unsigned kDumpsRunning = 4;    // well short of LOCK_DUMPS and PULLIN_LIMIT
+constexpr unsigned kDumpsRunning = 4;    // well short of PULLIN_LIMIT
+constexpr uint32_t kLoadedSamples = 16000;  // tracking after a confirmed load
+constexpr uint32_t kSnapPeriod = 16368;
+constexpr uint16_t kSnapEpochLo = 0x040;
+constexpr uint16_t kSnapEpochHi = 0x044;
+constexpr uint16_t kSnapPeriodRegister = 0x048;
+constexpr uint16_t kSnapCtrl = 0x04C;
+constexpr uint16_t kCoastCtrl = 0x4A0;
+constexpr uint16_t kStartCl = 0x58;
+constexpr unsigned kEventConfirm = 0x02;
+
+unsigned flags_of(const std::vector<uint64_t>& record) { return (record[0] >> 32) & 0xFFu; }
+uint32_t argument_of(const std::vector<uint64_t>& record, unsigned index) {
+  return static_cast<uint32_t>(record[2 + index / 2] >> (32 * (index % 2)));
+}
+bool loop_event(unsigned code) {
+  return code == 0x03 || code == 0x04 || code == 0x05 || code == 0x06 || code == 0x07 || code == 0x08 ||
+         code == 0x09 || code == 0x10 || code == 0x11 || code == 0x12 || code == 0x13 || code == 0x16;
+}
 
 // BAND STREAMS
 // Each band repeats the samples of one scenario, so the model knows every sample by index.
@@ -39,6 +60,22 @@ struct Expected {
   unsigned code = 0;
   unsigned channel = 0;
   uint32_t argument = 0;
+  bool any_argument = false;
+};
+
+// Confirmation task that a job's result is expected to start
+struct Task {
+  mls::AcqJob job;
+  std::vector<uint64_t> result;
+  unsigned candidates = 0;
+  unsigned next_rank = 0;
+};
+
+// Write to a frozen shadow set, judged once the model knows the channel's dumps
+struct FrozenWrite {
+  uint64_t stamp = 0;  // of the commit
+  uint64_t after = 0;  // T read after the write
+  unsigned resp = 0;
 };
 
 struct Pending {
@@ -55,19 +92,29 @@ class Mix {
   void open_bands();
   void setup_channels();
   mls::AcqJob draw_job(unsigned signal);
+  void draw_confirm(mls::AcqJob& job, bool real);
   unsigned push(const mls::AcqJob& job);
   void load(unsigned channel, const mls::ChannelCode* code, uint64_t base, unsigned expect_reason);
+  void failed_load(unsigned channel);
   void process(const std::vector<uint64_t>& record);
   void drain();
   void check_result(const std::vector<uint64_t>& record);
+  void check_confirm(const std::vector<uint64_t>& record);
   void settle(const std::string& when);
   void job_round(unsigned number, int reset_domain);
   void track_step();
+  void configure_track_channel(bool l2c);
+  uint64_t stamped_write(uint16_t address, uint32_t data);
+  void stop_channel(unsigned channel);
   void quiet_phase();
   void refuse_fast_job();
   void overflow_ring();
+  void ring_write_error();
   void reset_core();
   void reset_band(unsigned band);
+  void at(uint64_t time, std::function<void()> action) { actions_.emplace(time, std::move(action)); }
+  void advance_model(uint64_t until);
+  void compare_model(const std::string& when);
 
   Harness& h_;
   bool fast_ = false;  // replica rates up to one chip per sample
@@ -75,6 +122,8 @@ class Mix {
   mls::ChannelConfig config_[4];
   mls::ChannelCode code_[4];
   Ring events_;
+  Ring corr_;
+  Ring meas_;
   std::deque<Pending> pending_;
   std::deque<Expected> loads_;
   unsigned next_id_ = 1;
@@ -85,9 +134,37 @@ class Mix {
   int fe_band_ = -1;  // band reset in this round, whose front-end events are allowed
   unsigned checked_ = 0;
 
+  // Capture reuse
+  bool have_capture_ = false;  // an accepted job has captured since the last reset
+  mls::AcqJob last_job_;
+  mls::Buffer last_capture_;
+  uint64_t last_start_ = 0;
+  unsigned reused_ = 0;
+
+  // Confirmation
+  std::map<unsigned, std::deque<Task>> tasks_;
+  std::map<unsigned, uint64_t> loaded_;  // channel and apply sample of a confirmed load
+  bool confirm_drawn_[2] = {false, false};
+  unsigned confirms_ = 0;
+  unsigned confirmed_ = 0;
+
+  // Tracking model
+  mls::LoopSettings settings_ = track_settings();
+  FrameClock clock_;
+  std::unique_ptr<mls::TrackModel> model_;
+  uint64_t model_time_ = 0;
+  std::multimap<uint64_t, std::function<void()>> actions_;
+  std::vector<std::vector<uint64_t>> seen_corr_;
+  std::vector<std::vector<uint64_t>> seen_meas_;
+  std::vector<std::vector<uint64_t>> seen_loop_;
+  std::vector<FrozenWrite> frozen_;
+  unsigned master_errors_ = 0;
+
   // Host start and stop of the tracking channel
   enum class Track { kIdle, kStarted, kCommitted, kDone };
   Track track_ = Track::kIdle;
+  bool track_l2c_ = false;
+  unsigned starts_l2c_ = 0;
   uint64_t apply_ = 0;
   uint64_t stop_at_ = 0;
   uint64_t commit_at_ = 0;
@@ -138,23 +215,117 @@ void Mix::open_bands() {
 }
 
 // Channel 0 is the L1C pilot job channel, 1 the L2C job channel, 2 is started and stopped by the
-// host on the L1 band, and 3 takes shadow sets while IDLE.
+// host on either band, and 3 takes shadow sets and failed loads while IDLE.
 void Mix::setup_channels() {
   config_[0] = bands_[0].scenario.config;
   config_[1] = bands_[1].scenario.config;
   config_[kTrackChannel] = bands_[0].scenario.config;
   config_[kTrackChannel].sec_len = 0;
   config_[kSpareChannel] = bands_[0].scenario.config;
-  for (unsigned c = 0; c < 4; c++) program_channel(h_, c, config_[c]);
+  for (unsigned c = 0; c < 4; c++) {
+    config_[c].dump_chips = config_[c].code_len;
+    program_channel(h_, c, config_[c]);
+  }
   code_[0] = bands_[0].scenario.code;
   code_[kTrackChannel] = bands_[0].scenario.code;
   code_[1] = bands_[1].scenario.code;
+  code_[kSpareChannel] = bands_[0].scenario.code;
 
+  // Rings and loop
   ring_program(h_, events_, 2, kEventRingBase, 2 + h_.random() % 4);
+  ring_program(h_, corr_, 1, kCorrRingBase, 8);
+  ring_program(h_, meas_, 0, kMeasRingBase, 8);
   drops_base_ = h_.lite_read_ok(ring_register(2, kRingDrops));
+  program_loop(h_, settings_);
+  h_.lite_write_ok(kCoastCtrl, settings_.coast_window | settings_.return_dumps << 16);
   load(0, &code_[0], kImageBase, 0);
   load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
   std::printf("event ring of %u records\n", 1u << events_.log2_records);
+
+  // Model from the first snapshot on
+  calibrate(h_, clock_);
+  model_ = std::make_unique<mls::TrackModel>(h_.build, kTmboc, settings_);
+  for (unsigned c = 0; c < 4; c++) model_->add_channel(c, config_[c], code_[c], 0);
+  model_time_ = h_.read_time();
+  const uint64_t epoch = model_time_ + 2000;
+  h_.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(epoch));
+  h_.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(epoch >> 32));
+  h_.lite_write_ok(kSnapPeriodRegister, kSnapPeriod);
+  h_.lite_write_ok(kSnapCtrl, 1);
+  model_->set_snapshots(epoch, kSnapPeriod);
+}
+
+// TRACKING MODEL
+// Host commands and confirmed loads are handed to the model in time order, before the sample
+// that serves them.
+void Mix::advance_model(uint64_t until) {
+  for (; model_time_ <= until; model_time_++) {
+    while (!actions_.empty() && actions_.begin()->first <= model_time_) {
+      auto action = std::move(actions_.begin()->second);
+      actions_.erase(actions_.begin());
+      action();
+    }
+    model_->step(bands_[0].at(model_time_), bands_[1].at(model_time_), model_time_);
+  }
+}
+
+void Mix::compare_model(const std::string& when) {
+  h_.cycles(22 * 200);
+  drain();
+  for (auto& record : ring_drain(h_, corr_)) seen_corr_.push_back(record);
+  for (auto& record : ring_drain(h_, meas_)) seen_meas_.push_back(record);
+  const uint64_t last = h_.read_time();
+  advance_model(last);
+  const mls::TrackModel& model = *model_;
+
+  size_t corr = 0;
+  size_t meas = 0;
+  size_t loop = 0;
+  for (const auto& record : model.corr_records) corr += record[1] + 50 < last;
+  for (const auto& record : model.meas_records) meas += record[1] + 50 < last;
+  for (const auto& record : model.events) loop += record[1] + 50 < last;
+  std::printf("%s: correlator records %zu seen, %zu expected; measurement records %zu, %zu; loop events %zu, %zu\n",
+              when.c_str(), seen_corr_.size(), corr, seen_meas_.size(), meas, seen_loop_.size(), loop);
+  h_.expect(seen_corr_.size() >= corr, "every dump of the model has a correlator record " + when);
+  h_.expect(seen_meas_.size() >= meas && meas > 0, "every snapshot of the model has its measurement records " + when);
+  h_.expect(seen_loop_.size() >= loop, "every loop-engine event of the model is seen " + when);
+  compare_records(h_, seen_corr_, model.corr_records, "correlator record");
+  compare_records(h_, seen_meas_, model.meas_records, "measurement record");
+  compare_records(h_, seen_loop_, model.events, "loop-engine event");
+  for (unsigned c = 0; c < 4; c++) {
+    h_.expect_eq(h_.lite_read_ok(channel_register(c, kChannelState)), model.state(c),
+                 "channel " + std::to_string(c) + " STATE equal to the model's " + when);
+  }
+
+  // A write to the frozen set may land after the dump that applies the set
+  for (const FrozenWrite& write : frozen_) {
+    bool applied = false;
+    for (const auto& record : model.corr_records) {
+      const unsigned channel = (record[0] >> 8) & 0xFFu;
+      applied = applied || (channel == kTrackChannel && record[1] > write.stamp && record[1] <= write.after);
+    }
+    if (!applied) h_.expect_eq(write.resp, 2, "a write to a frozen shadow set answers SLVERR");
+    std::printf("write to the frozen set of commit %llu answered %u%s\n", static_cast<unsigned long long>(write.stamp),
+                write.resp, applied ? ", after a dump that may have applied it" : "");
+  }
+  frozen_.clear();
+}
+
+uint64_t Mix::stamped_write(uint16_t address, uint32_t data) {
+  const uint64_t stamp = h_.read_time() + 12;
+  if (!write_in_sample(h_, clock_, stamp, address, data)) {
+    std::printf("write 0x%04x answered after sample %llu\n", address, static_cast<unsigned long long>(stamp));
+  }
+  return stamp;
+}
+
+void Mix::stop_channel(unsigned channel) {
+  const uint64_t stamp = stamped_write(channel_register(channel, kChannelCmd), 1);
+  at(stamp, [this, channel, stamp]() { model_->stop(channel, stamp); });
+  uint32_t seen = 1;
+  for (unsigned k = 0; k < 16 && seen != 0; k++) seen = h_.lite_read_ok(channel_register(channel, kChannelState));
+  h_.expect_eq(seen, 0, "a stopped channel is IDLE");
+  std::printf("channel %u stopped at stamp %llu\n", channel, static_cast<unsigned long long>(stamp));
 }
 
 // JOBS
@@ -196,13 +367,35 @@ mls::AcqJob Mix::draw_job(unsigned signal) {
   return job;
 }
 
+// A real confirmation takes one or two rounds a candidate to bound its dwells, and its low
+// threshold lets noise candidates confirm too, so that most tasks end in a load. A bad setting
+// runs no dwell.
+void Mix::draw_confirm(mls::AcqJob& job, bool real) {
+  job.confirm = true;
+  job.confirm_thr = real ? 0x08 + h_.random() % 0x28 : h_.random() % 0x100;
+  if (real) {
+    job.confirm_m = 1;
+    job.confirm_n = 1 + h_.random() % 2;
+  } else if (h_.random() % 2) {
+    job.confirm_m = 0;
+    job.confirm_n = h_.random() % 16;
+  } else {
+    job.confirm_m = 2 + h_.random() % 14;
+    job.confirm_n = h_.random() % job.confirm_m;
+  }
+}
+
 unsigned Mix::push(const mls::AcqJob& job) {
   const auto words = job.words();
   for (unsigned k = 0; k < 8; k++) h_.lite_write_ok(static_cast<uint16_t>(kJobWord + 4 * k), words[k]);
   if (job.signal == 2) h_.lite_write_ok(kJobWord8, job.cl_chip);
   const unsigned resp = h_.lite_write(kJobPush, 1);
   h_.expect(resp == 0 || resp == 2, "JOB_PUSH answers OKAY or SLVERR");
-  if (resp == 0) pending_.push_back(Pending{job, code_[job.channel]});
+  if (resp == 0) {
+    pending_.push_back(Pending{job, code_[job.channel]});
+    last_job_ = job;
+    have_capture_ = true;
+  }
   return resp;
 }
 
@@ -223,6 +416,23 @@ void Mix::load(unsigned channel, const mls::ChannelCode* code, uint64_t base, un
   }
 }
 
+// A load that meets an error response on one beat of its image
+void Mix::failed_load(unsigned channel) {
+  const uint64_t beat = kOtherImage + 8 * (h_.random() % (primary_words(h_) + 32));
+  const bool decode = h_.random() % 2;
+  (decode ? h_.memory.decode_beats : h_.memory.error_beats).insert(beat);
+  const uint32_t status = start_load(h_, kOtherImage, primary_words(h_), channel);
+  h_.memory.decode_beats.clear();
+  h_.memory.error_beats.clear();
+  const std::string what = "load into channel " + std::to_string(channel) + " with " + (decode ? "DECERR" : "SLVERR");
+  h_.expect_eq(status & 0xEu, 0x4u, what + ": LOAD_STATUS AXI error");
+  h_.expect((h_.lite_read_ok(kErrStatus) >> 1) & 1u, what + ": ERR_STATUS code read error");
+  h_.lite_write_ok(kErrStatus, 0x2);
+  loads_.push_back(Expected{kEventLoadError, channel, 0, true});
+  master_errors_++;
+  std::printf("%s on image word %llu\n", what.c_str(), static_cast<unsigned long long>((beat - kOtherImage) / 8));
+}
+
 // EVENTS
 void Mix::process(const std::vector<uint64_t>& record) {
   const unsigned code = (record[0] >> 16) & 0xFFu;
@@ -232,12 +442,20 @@ void Mix::process(const std::vector<uint64_t>& record) {
     check_result(record);
     return;
   }
-  if (code == kEventLoadDone || code == kEventLoadRefused) {
+  if (code == kEventConfirm) {
+    check_confirm(record);
+    return;
+  }
+  if (loop_event(code)) {
+    seen_loop_.push_back(record);
+    return;
+  }
+  if (code == kEventLoadDone || code == kEventLoadRefused || code == kEventLoadError) {
     // Load events of the drop buffer may be missing only where the ring had no room.
     while (!loads_.empty()) {
       const Expected head = loads_.front();
       loads_.pop_front();
-      const bool same = head.code == code && head.argument == argument &&
+      const bool same = head.code == code && (head.any_argument || head.argument == argument) &&
                         (head.argument == 3 || head.channel == channel);
       if (same) return;
       dropped_++;
@@ -253,6 +471,8 @@ void Mix::process(const std::vector<uint64_t>& record) {
 }
 
 void Mix::drain() {
+  for (auto& record : ring_drain(h_, corr_)) seen_corr_.push_back(record);
+  for (auto& record : ring_drain(h_, meas_)) seen_meas_.push_back(record);
   if (held_ && h_.now() < hold_end_) return;
   if (held_) std::printf("event ring released at cycle %llu\n", static_cast<unsigned long long>(h_.now()));
   held_ = false;
@@ -268,10 +488,15 @@ void Mix::check_result(const std::vector<uint64_t>& record) {
   const Band& band = bands_[job.band];
   const uint64_t start = record.at(1);
   h_.expect(start >= band.gap_end && start + job.dwell <= band.gap_end + band.length, "capture inside the stream");
+  if (job.reuse) h_.expect_eq(start, last_start_, "job " + std::to_string(job.id) + " reports the reused capture start");
   std::vector<mls::Sample> dwell;
-  for (uint32_t n = 0; n < job.dwell; n++) dwell.push_back(band.at(start + n));
-  const mls::AcqRun run =
-      mls::run_job(dwell, nullptr, job, config_[job.channel], entry.code, kTmboc, kHalfBin, h_.build.fft_points, start);
+  for (uint32_t n = 0; n < job.dwell && !job.reuse; n++) dwell.push_back(band.at(start + n));
+  const mls::AcqRun run = mls::run_job(dwell, job.reuse ? &last_capture_ : nullptr, job, config_[job.channel],
+                                       entry.code, kTmboc, kHalfBin, h_.build.fft_points, start);
+  if (!job.reuse) {
+    last_capture_ = run.capture;
+    last_start_ = start;
+  }
   const auto expected = run.result.record();
   bool same = true;
   for (unsigned beat = 0; beat < 16; beat++) same = same && record[beat] == expected[beat];
@@ -284,7 +509,7 @@ void Mix::check_result(const std::vector<uint64_t>& record) {
     std::printf("expected:\n%s", mls::describe_record(expected).c_str());
 
     // Nearby captures and the other half-bin setting, to tell a misplaced capture from a wrong result
-    for (int shift = -6; shift <= 6; shift++) {
+    for (int shift = -6; shift <= 6 && !job.reuse; shift++) {
       for (int half = 0; half < 2; half++) {
         mls::AcqJob other = job;
         other.half_bin = half != 0;
@@ -298,11 +523,127 @@ void Mix::check_result(const std::vector<uint64_t>& record) {
       }
     }
   }
-  std::printf("job %u signal %u dwell %u rate 0x%08x bins %d+%u cap_shift %u half_bin %d window %u: %s\n", job.id,
+  std::printf("job %u signal %u dwell %u rate 0x%08x bins %d+%u cap_shift %u half_bin %d window %u%s%s: %s\n", job.id,
               job.signal, job.dwell, job.code_rate, job.bin_first, job.bin_count, job.cap_shift, job.half_bin, job.window,
-              same ? "equal" : "differs");
+              job.reuse ? " reuse" : "", job.confirm ? " confirm" : "", same ? "equal" : "differs");
   h_.expect(same, "job " + std::to_string(job.id) + " result equals the model's EV_ACQ_RESULT");
   checked_++;
+  reused_ += job.reuse;
+
+  // A confirmation task starts from a good, complete result with candidates
+  const mls::AcqResult& result = run.result;
+  if (job.confirm && !result.capture_bad && !result.aborted && !result.candidates.empty()) {
+    Task task;
+    task.job = job;
+    task.result = record;
+    task.candidates = static_cast<unsigned>(result.candidates.size());
+    tasks_[job.channel].push_back(task);
+  }
+}
+
+// EV_CONFIRM of a task. CL candidates are compared with the model's stage, and pilot candidates
+// with the decision rules, since the model has no pilot stage. A confirmed load goes to the
+// tracking model.
+void Mix::check_confirm(const std::vector<uint64_t>& record) {
+  const unsigned channel = (record[0] >> 8) & 0xFFu;
+  auto& queue = tasks_[channel];
+  h_.expect(!queue.empty(), "EV_CONFIRM of channel " + std::to_string(channel) + " belongs to a task");
+  Task& task = queue.front();
+  const mls::AcqJob& job = task.job;
+  const unsigned flags = flags_of(record);
+  const unsigned points = h_.build.fft_points;
+  const std::string what = "EV_CONFIRM of job " + std::to_string(job.id);
+  h_.expect_eq((record[0] >> 24) & 0xFFu, job.id, what + ": id");
+  confirms_++;
+
+  // Bad setting
+  if (job.confirm_m == 0 || job.confirm_m > job.confirm_n || job.dwell < 16) {
+    h_.expect_eq(flags & 0x7u, 0x4u, what + ": bad setting flag");
+    h_.expect_eq(record[1], task.result[1], what + ": sample T_c");
+    h_.expect_eq(argument_of(record, 0) & 0xFFFFu, 0, what + ": no round run");
+    h_.expect_eq(argument_of(record, 1), 0, what + ": no round masks");
+    std::printf("%s: bad setting M %u N %u\n", what.c_str(), job.confirm_m, job.confirm_n);
+    queue.pop_front();
+    return;
+  }
+
+  const unsigned rank = (flags >> 4) & 7u;
+  h_.expect_eq(rank, task.next_rank, what + ": candidates in rank order");
+  const uint64_t entry = task.result.at(4 + rank);
+  const uint32_t point = (entry >> 32) & 0xFFFFu;
+  const int bin = static_cast<int8_t>((entry >> 24) & 0xFFu);
+  const uint32_t arg0 = argument_of(record, 0);
+  h_.expect_eq(arg0 >> 16, point, what + ": code point of the candidate");
+  const bool confirmed = flags & 1u;
+  const uint64_t first = record[1];
+  const unsigned rounds = arg0 & 0xFu;
+  const uint32_t carrier = job.carr_word + (job.half_bin ? kHalfBin : 0u);
+  auto rate_of = [&](int step) {
+    const __int128 product = static_cast<__int128>(bin + step) * static_cast<__int128>(job.step);
+    return carrier + static_cast<uint32_t>(product >> __builtin_ctz(points));
+  };
+
+  if (job.signal == 2) {
+    mls::CmStageSetup setup;
+    setup.config = config_[channel];
+    setup.reference = task.result[1];
+    setup.base = (static_cast<unsigned __int128>(point) * (2 * setup.config.code_len) << 32) / points;
+    setup.code_rate = job.code_rate;
+    for (int step = -1; step <= 1; step++) setup.rates[step + 1] = rate_of(step);
+    setup.start = first;
+    setup.dwell = job.dwell;
+    setup.confirm_m = job.confirm_m;
+    setup.confirm_n = job.confirm_n;
+    setup.threshold = job.confirm_thr;
+    setup.signal = 2;
+    setup.cl_chip = job.cl_chip;
+    setup.code_point = point;
+    setup.points = points;
+    setup.update_delay = kUpdateDelay;
+    const mls::CmStageResult stage = mls::cm_stage(setup, [&](uint64_t time) { return bands_[1].at(time); });
+    const unsigned expected_flags = uint32_t{stage.confirmed} | (stage.bin_step < 0 ? 8u : 0u) | rank << 4 |
+                                    (stage.bin_step > 0 ? 0x80u : 0u);
+    const uint32_t expected_arg0 =
+        stage.rounds | stage.detections << 4 | stage.bad_rounds << 8 | stage.cell << 12 | point << 16;
+    h_.expect_eq(flags, expected_flags, what + ": flags equal to the model's");
+    h_.expect_eq(arg0, expected_arg0, what + ": rounds, detections and cell equal to the model's");
+    h_.expect_eq(argument_of(record, 1), stage.detection_mask | stage.bad_mask, what + ": round masks");
+    h_.expect_eq(argument_of(record, 2), static_cast<uint32_t>(stage.acc_i), what + ": I of the strongest cell");
+    h_.expect_eq(argument_of(record, 3), static_cast<uint32_t>(stage.acc_q), what + ": Q of the strongest cell");
+    if (stage.confirmed) {
+      const mls::ChannelState phase = stage.load;
+      at(stage.apply - kUpdateDelay, [this, channel, apply = stage.apply, phase]() { model_->load(channel, apply, phase); });
+      loaded_[channel] = stage.apply;
+    }
+  } else {
+    // Pilot decision rules
+    const unsigned detections = (arg0 >> 4) & 0xFu;
+    const unsigned bad = (arg0 >> 8) & 0xFu;
+    const uint32_t masks = argument_of(record, 1);
+    h_.expect(first >= task.result[1] + job.dwell, what + ": dwells after the capture");
+    h_.expect(rounds >= 1 && rounds <= job.confirm_n, what + ": rounds within confirm_n");
+    h_.expect_eq(static_cast<unsigned>(__builtin_popcount(masks & 0x7FFFu)), detections, what + ": detection mask");
+    h_.expect_eq(static_cast<unsigned>(__builtin_popcount(masks >> 16)), bad, what + ": bad-round mask");
+    h_.expect_eq((masks & 0x7FFFu) >> rounds, 0, what + ": no detection past the rounds run");
+    if (confirmed) {
+      h_.expect_eq(detections, job.confirm_m, what + ": confirmed at M detections");
+      h_.expect(!((flags >> 3) & 1u && (flags >> 7) & 1u), what + ": one bin step");
+      const uint64_t apply = first + 3ull * rounds * job.dwell - 1 + kUpdateDelay;
+      const mls::ChannelState phase = confirmed_load(job, config_[channel], points, task.result, record, apply);
+      at(apply - kUpdateDelay, [this, channel, apply, phase]() { model_->load(channel, apply, phase); });
+      loaded_[channel] = apply;
+    } else {
+      h_.expect(detections + (job.confirm_n - rounds) < job.confirm_m, what + ": rejected when M cannot be reached");
+    }
+  }
+  std::printf("%s rank %u point %u bin %d: %s after %u rounds, T_0 %llu\n", what.c_str(), rank, point, bin,
+              confirmed ? "confirmed" : "rejected", rounds, static_cast<unsigned long long>(first));
+  confirmed_ += confirmed;
+  if (confirmed || rank + 1 == task.candidates) {
+    queue.pop_front();
+  } else {
+    task.next_rank++;
+  }
 }
 
 // Every load event that the ring did not write is counted in DROPS.
@@ -316,44 +657,80 @@ void Mix::settle(const std::string& when) {
 }
 
 // HOST START, COMMIT AND STOP OF THE TRACKING CHANNEL
+// The IDLE channel takes the set of the band it is started on, which applies at once.
+void Mix::configure_track_channel(bool l2c) {
+  mls::ChannelConfig& config = config_[kTrackChannel];
+  config = bands_[l2c ? 1 : 0].scenario.config;
+  config.sec_len = 0;
+  config.dump_chips = config.code_len;
+  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t words[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
+                            config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
+  for (unsigned k = 0; k < 9; k++) h_.lite_write_ok(channel_register(kTrackChannel, static_cast<uint16_t>(4 * k)), words[k]);
+  const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kCommit), 1);
+  model_->commit(kTrackChannel, stamp, config);
+  h_.expect_eq(h_.lite_read_ok(channel_register(kTrackChannel, kCommit)), 0, "commit of an idle channel applies at once");
+  track_l2c_ = l2c;
+}
+
 void Mix::track_step() {
   const uint16_t state = channel_register(kTrackChannel, kChannelState);
   const uint64_t time = h_.read_time();
   if (track_ == Track::kIdle) {
-    const uint32_t words[] = {static_cast<uint32_t>(std::llround(
-                                  bands_[0].scenario.value("doppler_cycles_per_sample") * 4294967296.0)),
-                              0x40000000u, static_cast<uint32_t>(h_.random() % config_[kTrackChannel].code_len),
-                              static_cast<uint32_t>(h_.random()), static_cast<uint32_t>(h_.random() % 0x10000),
-                              static_cast<uint32_t>(h_.random())};
+    const bool l2c = h_.random() % 2;
+    if (l2c != track_l2c_) configure_track_channel(l2c);
+    const mls::ChannelConfig& config = config_[kTrackChannel];
+    const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
+    mls::TrackStart start;
+    start.carr_rate = static_cast<uint32_t>(
+        std::llround(bands_[l2c ? 1 : 0].scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+    start.code_rate = 0x40000000u;
+    start.chip = static_cast<uint32_t>(h_.random() % chips);
+    start.code_frac = static_cast<uint32_t>(h_.random());
+    start.epoch = static_cast<uint32_t>(h_.random() % 0x10000);
+    start.carr_frac = static_cast<uint32_t>(h_.random());
+    start.cl_count = l2c ? static_cast<uint32_t>(h_.random() % config.cl_len) : 0;
+    const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
     for (unsigned k = 0; k < 6; k++) {
       h_.lite_write_ok(channel_register(kTrackChannel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
     }
-    const uint64_t before = h_.read_time();
-    h_.lite_write_ok(channel_register(kTrackChannel, kChannelCmd), 2);
+    if (l2c) h_.lite_write_ok(channel_register(kTrackChannel, kStartCl), start.cl_count);
+    const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kChannelCmd), 2);
+    at(stamp, [this, stamp, start]() { model_->start(kTrackChannel, stamp, start); });
     h_.expect_eq(h_.lite_read_ok(state), 0, "STATE reads IDLE until the start applies");
-    apply_ = before + kUpdateDelay;
+    apply_ = stamp + kUpdateDelay;
     commit_at_ = apply_ + 20 + h_.random() % kDumpSamples;
     stop_at_ = apply_ + (kDumpsRunning - 1) * kDumpSamples + h_.random() % kDumpSamples;
     track_ = Track::kStarted;
-    std::printf("channel %u started near T %llu\n", kTrackChannel, static_cast<unsigned long long>(before));
+    starts_l2c_ += l2c;
+    std::printf("channel %u started on %s at stamp %llu\n", kTrackChannel, l2c ? "L2C" : "L1C",
+                static_cast<unsigned long long>(stamp));
     return;
   }
   if (track_ == Track::kDone) return;
   if (time < apply_ + 40) return;
-  h_.expect_eq(h_.lite_read_ok(state), 1, "a started channel in PULL_IN");
   if (h_.random() % 2) load(kTrackChannel, nullptr, kOtherImage, 1);
   if (track_ == Track::kStarted && time >= commit_at_) {
-    // Shadow set at a random point between dumps
+    // Shadow set at a random point between dumps, then a write to the frozen set
     mls::ChannelConfig& config = config_[kTrackChannel];
     config.arm_s1 = 1 + h_.random() % 8;
-    config.arm_s2 = config.arm_s1 + 1 + h_.random() % 8;
+    config.arm_s2 = config.arm_s1 + 1 + h_.random() % (16 - config.arm_s1);
     const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
     h_.lite_write_ok(channel_register(kTrackChannel, 0x00), cfg);
-    h_.lite_write_ok(channel_register(kTrackChannel, kCommit), 1);
-    commit_at_ = h_.read_time();
+    commit_at_ = stamped_write(channel_register(kTrackChannel, kCommit), 1);
+    model_->commit(kTrackChannel, commit_at_, config);
     commit_pending_ = true;
     track_ = Track::kCommitted;
-    std::printf("shadow set committed near T %llu\n", static_cast<unsigned long long>(commit_at_));
+    const uint16_t offset = static_cast<uint16_t>(4 * (h_.random() % 9));
+    const uint32_t values[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
+                               config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
+    FrozenWrite write;
+    write.stamp = commit_at_;
+    write.resp = h_.lite_write(channel_register(kTrackChannel, offset), values[offset / 4]);
+    write.after = h_.read_time();
+    frozen_.push_back(write);
+    std::printf("shadow set committed at stamp %llu, frozen write to 0x%02x\n",
+                static_cast<unsigned long long>(commit_at_), offset);
     return;
   }
   if (commit_pending_) {
@@ -365,22 +742,24 @@ void Mix::track_step() {
     }
   }
   if (track_ == Track::kCommitted && !commit_pending_ && time >= stop_at_) {
-    h_.lite_write_ok(channel_register(kTrackChannel, kChannelCmd), 1);
-    uint32_t seen = 1;
-    for (unsigned k = 0; k < 16 && seen != 0; k++) seen = h_.lite_read_ok(state);
-    h_.expect_eq(seen, 0, "a stopped channel is IDLE");
+    stop_channel(kTrackChannel);
     track_ = Track::kDone;
     load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
-    std::printf("channel %u stopped near T %llu\n", kTrackChannel, static_cast<unsigned long long>(h_.read_time()));
   }
 }
 
 // ROUNDS
+// A round either holds the event ring or tracks, because a held ring drops loop-engine events.
+// Reset rounds neither hold, track, confirm nor reuse.
 void Mix::job_round(unsigned number, int reset_domain) {
   const unsigned quiet_band = reset_domain >= 1 ? static_cast<unsigned>(reset_domain - 1) : 2;
   const bool fill = reset_domain >= 0 || h_.random() % 2 != 0;
   const unsigned count = fill ? 9 : 2 + h_.random() % 6;
-  std::printf("round %u: %u jobs%s\n", number, count, fill ? " driving the queue to full" : "");
+  const bool hold = reset_domain < 0 && h_.random() % 3 == 0;
+  const bool tracking = reset_domain < 0 && !hold;
+  std::printf("round %u: %u jobs%s%s\n", number, count, fill ? " driving the queue to full" : "",
+              tracking ? " with tracking" : "");
+  confirm_drawn_[0] = confirm_drawn_[1] = false;
 
   // Pushes, with a load into the pilot channel after each of its pushes
   unsigned refused = 0;
@@ -388,7 +767,38 @@ void Mix::job_round(unsigned number, int reset_domain) {
     unsigned signal = h_.random() % 3;
     if (quiet_band == 0) signal = 1 + h_.random() % 2;
     if (quiet_band == 1) signal = 0;
-    const mls::AcqJob job = draw_job(signal);
+    mls::AcqJob job = draw_job(signal);
+    if (reset_domain < 0 && have_capture_ && last_job_.band == job.band && h_.random() % 4 == 0) {
+      job.reuse = true;
+      job.dwell = last_job_.dwell;
+      job.code_rate = last_job_.code_rate;
+      job.step = last_job_.step;
+      job.carr_word = last_job_.carr_word;
+      job.half_bin = last_job_.half_bin;
+      job.cap_shift = last_job_.cap_shift;
+    }
+
+    // Real confirmations only on the pilot and CL, once a channel in a round. A wide window
+    // keeps at most three candidates, and a pilot job is set on the signal's code rate and
+    // bins so that its peak is likely to confirm.
+    const bool real = tracking && signal != 1 && !job.reuse && !confirm_drawn_[job.channel] && h_.random() % 2;
+    if (real) {
+      draw_confirm(job, true);
+      const unsigned points = h_.build.fft_points;
+      job.window = points / 3 + h_.random() % (points / 6 + 1);
+      if (signal == 0) {
+        job.dwell = 4 * config_[0].code_len;
+        job.code_rate = 0x40000000u;
+        job.step = mls::grid_step(points, job.dwell);
+        job.bin_first = -3;
+        job.bin_count = 6;
+        const double offset = (static_cast<int>(h_.random() % 3) - 1 + (h_.random() % 100) / 100.0) / job.dwell;
+        const double centre = bands_[0].scenario.value("doppler_cycles_per_sample") + offset;
+        job.carr_word = static_cast<uint32_t>(static_cast<int64_t>(std::llround(centre * 4294967296.0)));
+      }
+    } else if (reset_domain < 0 && h_.random() % 8 == 0) {
+      draw_confirm(job, false);
+    }
     const unsigned resp = push(job);
     if (resp != 0) {
       refused++;
@@ -398,27 +808,43 @@ void Mix::job_round(unsigned number, int reset_domain) {
       std::printf("push %u refused with %u jobs queued after it\n", k, queued);
       break;
     }
-    if (job.channel == 0 && h_.random() % 3 == 0) load(0, nullptr, kOtherImage, 2);
+    if (real) confirm_drawn_[job.channel] = true;
+    if (job.channel == 0 && !confirm_drawn_[0] && h_.random() % 3 == 0) load(0, nullptr, kOtherImage, 2);
   }
   if (fill) h_.expect(refused == 1, "a queue driven to full refuses a push");
 
-  // Ring held for a while. Not in a reset round, whose front-end events would compete for room.
-  if (reset_domain < 0 && h_.random() % 2) {
+  // Ring held for a while
+  if (hold) {
     held_ = true;
     hold_end_ = h_.now() + h_.random() % 400'000;
     std::printf("event ring held until cycle %llu\n", static_cast<unsigned long long>(hold_end_));
   }
-  const bool track = reset_domain < 0 && track_ == Track::kIdle && h_.random() % 2;
+  const bool track = tracking && track_ == Track::kIdle && h_.random() % 3 != 0;
   if (track) track_step();
   const uint64_t reset_at = h_.now() + 10'000 + h_.random() % 150'000;
   bool reset_done = false;
 
+  auto tasks_left = [this]() {
+    for (const auto& entry : tasks_) {
+      if (!entry.second.empty()) return true;
+    }
+    return false;
+  };
   const uint64_t deadline = h_.now() + 40'000'000;
-  while (!pending_.empty() || (track && track_ != Track::kDone) || (reset_domain >= 0 && !reset_done)) {
+  while (!pending_.empty() || tasks_left() || !loaded_.empty() || (track && track_ != Track::kDone) ||
+         (reset_domain >= 0 && !reset_done)) {
     h_.expect(h_.now() < deadline, "round ends before the deadline");
     h_.cycles(2000 + h_.random() % 4000);
     drain();
     if (track) track_step();
+    for (auto entry = loaded_.begin(); entry != loaded_.end();) {
+      if (h_.read_time() < entry->second + kLoadedSamples) {
+        ++entry;
+        continue;
+      }
+      stop_channel(entry->first);
+      entry = loaded_.erase(entry);
+    }
     if (reset_domain >= 0 && !reset_done && h_.now() >= reset_at) {
       reset_done = true;
       if (reset_domain == 0) {
@@ -427,32 +853,79 @@ void Mix::job_round(unsigned number, int reset_domain) {
       }
       reset_band(static_cast<unsigned>(reset_domain - 1));
     }
-    if (!held_ && h_.random() % 8 == 0) load(h_.build.channels + h_.random() % (32 - h_.build.channels), nullptr,
-                                              kOtherImage, 3);
+    if (!held_ && h_.random() % 8 == 0) {
+      load(h_.build.channels + h_.random() % (32 - h_.build.channels), nullptr, kOtherImage, 3);
+    } else if (!held_ && h_.random() % 64 == 0) {
+      failed_load(kSpareChannel);
+    }
   }
   held_ = false;
   settle("after round " + std::to_string(number));
   h_.expect_eq(h_.lite_read_ok(kJobStatus), 0, "queue empty and no job running after the round");
+  if (reset_domain < 0) compare_model("after round " + std::to_string(number));
   check_reads_against_model(h_);
 }
 
-// Accepted and refused loads with no job queued, and a shadow set of an IDLE channel.
+// Accepted, failed and refused loads with no job queued, a shadow set of an IDLE channel and
+// a record write that meets an error response.
 void Mix::quiet_phase() {
   if (h_.random() % 2) {
+    failed_load(0);
     for (auto& bit : code_[0].pilot) bit = h_.random() & 1u;
     load(0, &code_[0], kImageBase, 0);
-    std::printf("new pilot code loaded into channel 0\n");
+    model_->add_channel(0, config_[0], code_[0], 0);
+    std::printf("new pilot code loaded into channel 0 after a failed load\n");
   }
   if (h_.random() % 2) {
     mls::ChannelConfig& config = config_[kSpareChannel];
     config.arm_s1 = h_.random() % 16;
-    config.arm_s2 = h_.random() % 32;
+    config.arm_s2 = h_.random() % 17;
     config.cm_taps = static_cast<uint32_t>(h_.random());
     config.cm_init = static_cast<uint32_t>(h_.random());
     program_channel(h_, kSpareChannel, config);
   }
-  if (h_.random() % 2) overflow_ring();
+  if (h_.random() % 2) failed_load(kSpareChannel);
+  const unsigned ring_case = h_.random() % 3;
+  if (ring_case == 1) overflow_ring();
+  if (ring_case == 2) ring_write_error();
   settle("after the quiet phase");
+}
+
+// An error response to one beat of the next event record stops the ring. The record after it
+// is dropped, and a restart clears the indices.
+void Mix::ring_write_error() {
+  settle("before the ring write error");
+  const uint32_t size = 1u << events_.log2_records;
+  const uint32_t issued = h_.lite_read_ok(ring_register(2, kRingIssueIndex));
+  const uint64_t slot = events_.base + 128ull * (issued % size);
+  const bool decode = h_.random() % 2;
+  (decode ? h_.memory.decode_beats : h_.memory.error_beats).insert(slot + 8 * (h_.random() % 16));
+  const uint32_t drops_before = h_.lite_read_ok(ring_register(2, kRingDrops));
+  const unsigned beyond = h_.build.channels + h_.random() % (32 - h_.build.channels);
+  for (unsigned k = 0; k < 2; k++) {
+    const uint32_t status = start_load(h_, kOtherImage, primary_words(h_), beyond);
+    h_.expect_eq(status & 0xEu, 0x8u, "load beyond the build refused");
+    h_.lite_write_ok(kErrStatus, 0x4);
+    h_.cycles(1000);
+  }
+  const std::string what = std::string("event ring after a ") + (decode ? "DECERR" : "SLVERR") + " on a record write";
+  h_.expect_eq(h_.lite_read_ok(ring_register(2, kRingStatus)) & 1u, 1, what + ": STATUS stopped");
+  h_.expect_eq(h_.lite_read_ok(ring_register(2, kRingWriteIndex)), issued, what + ": WR_INDEX unchanged");
+  h_.expect_eq(h_.lite_read_ok(ring_register(2, kRingIssueIndex)), issued, what + ": ISSUE_INDEX set back");
+  h_.expect_eq(h_.lite_read_ok(ring_register(2, kRingDrops)) - drops_before, 1, what + ": the next record dropped");
+  h_.expect(h_.lite_read_ok(kErrStatus) & 1u, what + ": ERR_STATUS record write error");
+  dropped_++;
+  h_.memory.decode_beats.clear();
+  h_.memory.error_beats.clear();
+
+  // Restart
+  h_.lite_write_ok(kErrStatus, 0x1);
+  h_.lite_write_ok(ring_register(2, kRingCtrl), events_.log2_records << 8);
+  for (unsigned k = 0; k < 50 && (h_.lite_read_ok(ring_register(2, kRingStatus)) & 2u); k++) h_.cycles(100);
+  ring_program(h_, events_, 2, kEventRingBase, events_.log2_records);
+  h_.expect_eq(h_.lite_read_ok(ring_register(2, kRingStatus)), 0, what + ": restart clears the stop");
+  master_errors_++;
+  std::printf("%s, ring restarted\n", what.c_str());
 }
 
 // The host holds the ring while more load events arrive than it has room for.
@@ -483,6 +956,7 @@ void Mix::reset_core() {
   h_.expect_eq(h_.lite_read_ok(kCtrl), 0, "CTRL cleared by the core reset");
   check_reads_against_model(h_);
   pending_.clear();
+  have_capture_ = false;
 }
 
 void Mix::reset_band(unsigned band) {
@@ -520,14 +994,19 @@ void Mix::run() {
   open_bands();
   setup_channels();
   if (fast_) refuse_fast_job();
-  const unsigned rounds = 1;
+  const unsigned rounds = 2;
   for (unsigned r = 0; r < rounds; r++) {
     job_round(r, -1);
     quiet_phase();
   }
+  // The model is not run through the reset round, whose snapshots are therefore stopped.
+  h_.lite_write_ok(kSnapCtrl, 0);
   const int domain = static_cast<int>(h_.random() % 3);
   job_round(rounds, domain);
-  std::printf("%u results equal to the model's, reset of %s\n", checked_,
+  std::printf("%u results equal to the model's (%u reusing the capture), %u EV_CONFIRM (%u confirmed), %zu correlator "
+              "and %zu measurement records, %zu loop-engine events, %u L2C starts, %u master-port errors, reset of %s\n",
+              checked_, reused_, confirms_, confirmed_, seen_corr_.size(), seen_meas_.size(), seen_loop_.size(),
+              starts_l2c_, master_errors_,
               domain == 0 ? "the core" : domain == 1 ? "the L1 sample domain" : "the L2 sample domain");
 }
 
