@@ -819,7 +819,8 @@ void Mix::job_round(unsigned number, int reset_domain) {
     hold_end_ = h_.now() + h_.random() % 400'000;
     std::printf("event ring held until cycle %llu\n", static_cast<unsigned long long>(hold_end_));
   }
-  const bool track = tracking && track_ == Track::kIdle && h_.random() % 3 != 0;
+  if (track_ == Track::kDone) track_ = Track::kIdle;
+  const bool track = tracking && h_.random() % 4 != 0;
   if (track) track_step();
   const uint64_t reset_at = h_.now() + 10'000 + h_.random() % 150'000;
   bool reset_done = false;
