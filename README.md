@@ -227,12 +227,19 @@ failed reload in PULL_IN, COAST, REACQ and LOST (`cover_states`), shadow-set
 commits swept through the frame of a dump,
 code loads while channels track, each reset alone in mid-traffic, a core
 reset with bursts in flight, jobs for channels past the build, and
-`random_mix`, a constrained-random mix of L1C, CM and CL jobs with the queue
-driven to full, code loads refused and accepted, channel starts, commits and
-stops, a held event ring and a reset of one random domain, on ten seeds
-(`make random-sweep` runs more). `random_mix_fast` runs the same mix with
-replica rates up to the limit of 3/4 chip per sample, after a push above the
-limit that is refused.
+`random_mix`, a constrained-random mix of L1C, CM and CL jobs on ten seeds
+(`make random-sweep` runs more). It drives the queue to full, reuses the
+previous capture, and confirms pilot and CL candidates, whose loads then
+track until the host stops the channel. It also draws confirmations with a
+bad setting, code loads that are refused, accepted or failed on SLVERR or
+DECERR, L1C and L2C channel starts, commits with a write to the frozen set,
+stops, an event ring that is held or stopped by an error response and then
+restarted, and a reset of one random domain. Every result, CL
+confirmation, correlator and measurement record, loop-engine event, channel
+state and register read is compared with the reference model, and pilot
+confirmations are checked against the decision rules. `random_mix_fast` runs
+the same mix with replica rates up to the limit of 3/4 chip per sample, after
+a push above the limit that is refused.
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
@@ -367,10 +374,25 @@ but do not fail it.
   `recovery_episode`, `recovery_episode_narrow` and `recovery_episode_wide`
   (r1k, seed 33) was 0.082 chip, with `S1` of 15. The fine dwell's start
   sample is not reported, so the benches recover it from the load.
-- `random_mix` does not draw jobs with confirmation or capture reuse, L2C
-  channel starts, error responses on the master port or writes to a frozen
-  shadow set, and checks channel states against the specification rather
-  than the tracking model. Its sweep was run on 40 seeds (`make random-sweep SWEEP_SEEDS=40`, seeds 1001 to 1040, commit 95c1560), and all passed. The default of 100 seeds was not run.
+- `random_mix` checks the EV_CONFIRM of a pilot candidate against the
+  decision rules only (rank order, code point, rounds, detections and their
+  masks), because the model has no pilot confirmation stage. The load of a
+  confirmed pilot candidate is formed from the event and then tracked by the
+  model. CL candidates are compared field by field with the model's stage.
+- `random_mix` draws no CM confirmation (and so no CL stage), handover,
+  reacquisition, parity error or reload, and no error response on the
+  correlator or measurement ring. Confirmations, capture reuse and channel
+  starts are drawn only in rounds without a reset, and a round that holds
+  the event ring starts and confirms nothing, because a held ring drops
+  loop-engine events. The tracking model is not run through the reset round.
+- In `random_mix` the bands repeat short scenario files (12,000 samples on
+  L1 and 40,000 on L2), the host starts the channel at a random code phase
+  and confirmations use a low threshold that mostly confirms noise
+  candidates. Channels therefore stay in PULL_IN, and on the ten seeds of
+  `make test` no loop-engine event was raised, so that comparison was empty.
+  A write to a frozen shadow set is not checked when the model places a dump
+  of the channel between the commit and the write, because the set may have
+  applied by then.
 - The specification does not state how long a reload stays pending, and a
   successful reload raises no event. The reload flags of the dumps after the
   one that holds the bad read therefore come from the design's records in
