@@ -242,7 +242,7 @@ void Mix::setup_channels() {
   load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
   std::printf("event ring of %u records\n", 1u << events_.log2_records);
 
-  // Model from the first snapshot on
+  // Model and snapshots
   calibrate(h_, clock_);
   model_ = std::make_unique<mls::TrackModel>(h_.build, kTmboc, settings_);
   for (unsigned c = 0; c < 4; c++) model_->add_channel(c, config_[c], code_[c], 0);
