@@ -389,10 +389,13 @@ but do not fail it.
   L1 and 40,000 on L2), the host starts the channel at a random code phase
   and confirmations use a low threshold that mostly confirms noise
   candidates. Channels therefore stay in PULL_IN, and on the ten seeds of
-  `make test` no loop-engine event was raised, so that comparison was empty.
-  A write to a frozen shadow set is not checked when the model places a dump
-  of the channel between the commit and the write, because the set may have
-  applied by then.
+  `make test` and the 30 of the sweep no loop-engine event was raised, so
+  that comparison was empty. A write to a frozen shadow set is not checked
+  when the model places a dump of the channel between the commit and the
+  write, because the set may have applied by then.
+- The sweep of `random_mix` was run on 30 seeds (`make random-sweep
+  SWEEP_SEEDS=30 JOBS=2`, seeds 1001 to 1030, commit 8d7006a), and all
+  passed. The default of 100 seeds was not run.
 - The specification does not state how long a reload stays pending, and a
   successful reload raises no event. The reload flags of the dumps after the
   one that holds the bad read therefore come from the design's records in
