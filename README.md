@@ -122,7 +122,9 @@ unit:
 - Time base: 22-cycle frame, priming to 8 entries, underflow and overflow
   slips with re-priming and events, sample-clock stalls counted at any FIFO
   fill and filled with bad samples at their true sample times, one slip per
-  stop, stated pointer-crossing latencies, 64-bit sample time, gap-end
+  stop, a stop that would count past 31 missing samples taken as an
+  underflow at its first missing sample, stated pointer-crossing latencies,
+  64-bit sample time, gap-end
   register, double-buffered snapshots with whole-snapshot drops.
 - Acquisition: capture with band select, mixer NCO and half-bin offset onto
   an exact point grid, replica builder for the L1C pilot (TMBOC), zero-filled
@@ -151,8 +153,11 @@ unit:
   cell before the load, exact state loads, re-runs of refused loads that
   repeat the task that made them (a handover re-run checks its target
   again), an end report of every handover task to
-  the loop engine, and CL-job and CL-reacquisition generators placed at
-  their start chips by the jump engine.
+  the loop engine, CL-job and CL-reacquisition generators placed at
+  their start chips by the jump engine, and a parity check of every pilot
+  code read, whose bad word ends the attempt with `EV_PARITY`, one reload of
+  the channel's code and a retry, or a code fault with no load. Idle
+  correlator pipes, decision stages and jump engines hold their registers.
 - Correlator lanes: 16 slots per lane, carrier and code NCOs, five pilot arms
   and a data arm, L1C TMBOC and BOC(1,1), L2C CL and CM with zero fill, L2C
   code steps both ways and state loads at any CM and CL position through a
@@ -176,7 +181,8 @@ unit:
   and events, and assertions that each loss episode has one event, leaves
   REACQ within its bound and that a refused load changes no state.
 - DMA and registers: AXI4 master with bursts that never cross 4 KB and
-  registered data outputs, code loads and reloads, three record rings with
+  registered data outputs, code loads and reloads (a successful reload
+  reported exactly two frames after its last read beat), three record rings with
   issue and write indices, AXI4-Lite register block, job queue (a job for a
   channel past `CHANNELS` is refused), shadow sets
   applied at dump boundaries (two banks below the 4,096-bit register-array
@@ -359,17 +365,13 @@ Every item is a line and a reason. Tests marked as known issues in
 but do not fail it.
 
 - The ten recovery scenarios were measured on the RTL of commit ca9cd4d
-  (tree 4f89bd3). Seeds 1 to 6 were run again on the RTL of commit 85b2c7b,
-  which adds the reacquisition's fine dwell on 1/16-chip cells, the
-  registered code-read grant of the lanes, the front-end fault flag of the
-  dumps and stalls counted at any fill. Each passed with one loss event and
-  the side peak corrected, and seed 4 is again the worst at 68.7 ms. Seeds 7
-  to 10 were not run again on that commit, for lack of time on the shared
-  machine. The RTL changes after 85b2c7b (the stall count across an empty
-  FIFO, the parity event, the first reload sample kept, the CL job's start
-  chip, the code rate limit and the aborted result) lie on paths that the
-  scenario does not drive (no stall, parity error, CL job, abort or fast
-  code rate), which was reasoned and not run.
+  (tree 4f89bd3), and seeds 1 to 6 again on the RTL of commit 85b2c7b, each
+  with one loss event and the side peak corrected (seed 4 the worst at 68.7
+  ms). They have not been run on the RTL of this tree, which adds the
+  parity check of verification reads, the reload limit, the fixed reload
+  report timing, lost stall stops, the smaller estimate store, the idle
+  holds of the verification pipes, decision stages and jump engines, and
+  the lane's early code carry.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
@@ -443,31 +445,31 @@ but do not fail it.
   sample, so the samples after it lose their true `T`. The unit bench covers
   a lost stop that is still going at that tick and one that has ended, but
   not a 32nd count in the cycle of that tick.
-- The specification does not say what a confirmation or another
-  verification task does with a code word whose parity is bad. On a probe
-  (r4k, not kept as a test) a pilot confirmation that read a corrupted word
-  confirmed its candidate and raised no `EV_PARITY`, because only the loop
-  engine raises it, from tracking dumps.
-- The register block misses hold at BC by 16.4 ps after two attempts (`make
-  pnr-regs pnr-corners-regs`). The path runs from `u_chan.seq_channel_r[3]`
-  through one inverter to the address of the `u_start_ram` macro, which
-  needs 50 ps of hold, and the layout's hold repair on estimated wires
-  leaves it unpadded.
-- The layout's own repair steps still time every port against one latency
-  that covers the clock trees of both corners. They pad every input path by
-  that spread (the lane got about 19,000 hold buffers and the loop engine
-  about 22,500). Only the sign-off timing is per corner.
-- The lane and the register block have changed since their layouts and
-  were not laid out again. After commit 85b2c7b the time base (the stall
-  count across an empty FIFO), the loop engine (the parity event and the
-  first reload sample kept), the verification unit (the CL job's start chip
-  in the confirmation task, 20 more bits per task-store entry), the peak
-  search (the aborted result) and the register block (the code rate limit)
-  changed, and their rows were not laid out again.
-- The verification unit's dispatch keeps an estimate-store macro that holds
-  only fields that no logic reads back (the top six bits of `cl_state`,
-  `cm_state` and the low eight bits of `sec_index`). Synthesis for the
-  layout keeps it so that the equivalence check can pair every macro.
+- The parity rule of verification reads is tested on one word position
+  each: `confirm_parity_cured` and `confirm_parity_stuck` (r4k) on words read
+  in the first dwell, and `reacq_parity_cured` and `reacq_parity_stuck` (r1k)
+  on a start word. No test reads a bad word in the fine dwell of a
+  reacquisition, a word fetched ahead that returns after the dwells have
+  ended is dropped unchecked, and two bad words in one attempt end the task
+  with a code fault before its reload, which no test drives.
+- The register block missed hold at BC by 16.4 ps on its last layout (RTL
+  of commit 4f89bd3, a hold margin of 80 ps whose repair stopped at its
+  buffer limit), on `u_chan.seq_channel_r[3]` through one inverter to the
+  address of the `u_start_ram` macro. Hold is now repaired per corner with a
+  margin of 5 ps, and the register block has not been laid out with it, so
+  whether the path closes is not known. A falling-edge address register
+  would give that macro about half a period of hold, and was not built.
+- Hold is repaired per corner (`syn/README.rst`). That was measured on the
+  capture unit, the front-end port and the time base only (hold buffers
+  from 89, 360 and 3,297 down to 8, 79 and 1,461). The lane (about 19,000
+  hold buffers) and the loop engine (about 22,500) have not been laid out
+  with it. Placement and routing now time the WC corner only, and hold is
+  repaired at each corner before the clock tree and before global routing.
+- The layout table does not describe the RTL of this tree. Every row was
+  laid out on an earlier commit, and the lane, the loop engine, the DMA, the
+  time base, the verification unit and the common jump engine have changed
+  since their rows. The units have not been laid out, checked for
+  equivalence or simulated at gate level on this RTL.
 - The port budgets of the unit layouts hold for registered drivers and
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
@@ -500,22 +502,15 @@ but do not fail it.
   six mutant rows took 5 to 22 minutes each. The half hour needs less work,
   such as faster tests that are shown to kill the `verify_unit` rows.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
-  secondary bit four epochs after sync, and the cause was not found. The
-  test was run on 20 more seeds (301 to 320, c32 build, RTL of commit
-  e92f39b, each with `dv/tb/top/run.sh sync_all SEED c32`) and every one
-  passes, so the failure was not repeated. The test now runs 258,000 samples
-  of the scenario `track_sync_long`, and the channels sync near `T`
-  157,000, so it checks the prompt polarity of at least 26 epochs of every
-  channel after its sync against the model, and fails below 20. One run
-  takes 235 to 315 CPU seconds without coverage. Seeds 32 and 321 to 340
-  were run on the RTL of commit 4fd759b with
-  `DV_COVERAGE=0 dv/tb/top/run.sh sync_all SEED c32`, and every one
-  passed, so the failure was not repeated there either. Only seed 32 runs
-  in `make test`.
-- While the channels track, the eight task groups of the verification unit
-  toggle with no task running, about 15 % of the simulation time of a
-  recovery scenario by a profile of seed 1. The peak search's candidate lists
-  hold their registers when idle. The verification groups are unchanged.
+  secondary bit four epochs after sync. It has not been seen again. The test
+  now runs 258,000 samples of a longer scenario and compares the prompt sign
+  and the resolved bit of every epoch after sync with the model, at least 26
+  epochs a channel, and it passed on seeds 32 and 321 to 340 (c32, 21 runs,
+  RTL of commit 4fd759b, each with `dv/tb/top/run.sh sync_all SEED c32`) and
+  on seed 32 on the RTL of this tree. A reading of the sync task, the
+  pending update that raises sync and the lane's secondary fetch, shift and
+  wipe found no fault, and the cause is not known. Only seed 32 runs in
+  `make test`, about 5 minutes of CPU.
 - `verify_target` proves the verification dispatch only, and
   `handover_target` proves the target check of a handover at its load (also
   in a re-run) on the whole verification unit with its datapath blocks cut.
