@@ -298,6 +298,7 @@ netlist equal to the unit's RTL, macros compared at their pins.
 The rows were laid out on earlier commits, and the RTL of this tree has
 changed in several units since (see known issues), so the table is not yet
 the sign-off of this tree.
+
 Every figure below was measured by `make pnr-<unit>` and `make
 equiv-<unit>` on the RTL of the commit in its row. Cells are standard cells
 after routing, without tap and fill cells. Area counts standard cells and
