@@ -37,7 +37,11 @@ class Task:
 
 
 def parse_list(path):
-    """Lines 'name | time-out | command [| flags]', where the flags are 'known' and 'slots=N'."""
+    """Lines 'name | time-out | command [| flags]'.
+
+    The flags are 'known', 'slots=N', 'needs=NAME' for an entry that waits until NAME has passed, and
+    'build' for an entry that only prepares others and is not counted as a test.
+    """
     tests = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -49,12 +53,15 @@ def parse_list(path):
                 sys.exit(f"{path}:{number}: expected 'name | timeout | command [| flags]'")
             flags = fields[3].split() if len(fields) == 4 else []
             slots = 1
+            needs = []
             for flag in flags:
                 if flag.startswith("slots="):
                     slots = int(flag.split("=", 1)[1])
-                elif flag != "known":
+                elif flag.startswith("needs="):
+                    needs.append(flag.split("=", 1)[1])
+                elif flag not in ("known", "build"):
                     sys.exit(f"{path}:{number}: unknown flag '{flag}'")
-            tests.append((fields[0], int(fields[1]), fields[2], "known" in flags, slots))
+            tests.append((fields[0], int(fields[1]), fields[2], "known" in flags, slots, needs, "build" in flags))
     return tests
 
 
@@ -170,9 +177,18 @@ def main():
 
     tasks = []
     if args.list:
-        for name, timeout, command, known, slots in parse_list(args.list):
+        entries = parse_list(args.list)
+        by_name = {}
+        for name, timeout, command, known, slots, _, build in entries:
             seconds = times.get((name, "-", "-"), timeout / 3)
-            tasks.append(Task(name, command, timeout, slots=min(slots, jobs), seconds=seconds, known=known))
+            by_name[name] = Task(name, command, timeout, slots=min(slots, jobs), seconds=seconds, known=known,
+                                 counted=not build)
+            tasks.append(by_name[name])
+        for name, _, _, _, _, needs, _ in entries:
+            for need in needs:
+                if need not in by_name:
+                    sys.exit(f"{args.list}: {name} needs '{need}', which is not listed")
+                by_name[name].needs.append(by_name[need])
     if args.top:
         out = os.path.abspath(args.top_out or os.path.join(args.build, "top"))
         tasks += top_tasks(args.top, out, args.top_timeout, times, min(args.build_jobs, jobs))

@@ -5,7 +5,23 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${VERIFY_BUILD:-${TMPDIR:-/tmp}/verify-tb}
-mkdir -p "$build"
+
+# ARGUMENTS
+# No argument builds and runs every block, --build only builds, and a part number builds if needed
+# and runs that part, with its log and coverage data in VERIFY_OUT.
+part=""
+case "${1:-}" in
+  "") out=${VERIFY_OUT:-$build} ;;
+  --build) out=${VERIFY_OUT:-$build} ;;
+  [1-9]) part=$1 out=${VERIFY_OUT:-$build/part$1} ;;
+  *) echo "usage: run.sh [--build | PART]"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
+mkdir -p "$build" "$out"
+
+# BUILD
+# Parts that share a build folder take turns, and the bench is compiled only when a source has changed.
+exec 9> "$build/build.lock"
+flock 9
 source "$root/dv/cover/unit.sh" "$build" tb_verify
 # This testbench never calls final(), so its data is written at exit.
 export DV_COVERAGE_AT_EXIT=1
@@ -44,18 +60,30 @@ rtl=(
 if ! verilator "${cover_args[@]}" --cc --exe --build -j "${JOBS:-2}" --assert -Wall -Wno-fatal \
     --top-module tb_verify -Mdir "$build/obj" -o tb_verify \
     -CFLAGS "-O2 -std=c++17 -I$here" \
-    "${rtl[@]}" "$here/tb_verify.cpp" > "$build/build.log" 2>&1; then
-  tail -n 40 "$build/build.log"
+    "${rtl[@]}" "$here/tb_verify.cpp" > "$out/build.log" 2>&1; then
+  tail -n 40 "$out/build.log"
   echo "build of the testbench failed"
   echo "0 passed, 1 failed"
   exit 1
 fi
+flock -u 9
+[ "${1:-}" = "--build" ] && exit 0
 
-"$build/obj/tb_verify" 2>&1 | tee "$build/run.log"
+# RUN
+plusargs=()
+if [ -n "$part" ]; then
+  plusargs=("+part=$part")
+  if [ -n "${DV_COVERAGE_DIR:-}" ]; then
+    export DV_COVERAGE_DIR="$out/coverage"
+    rm -rf "$DV_COVERAGE_DIR"
+    mkdir -p "$DV_COVERAGE_DIR"
+  fi
+fi
+"$build/obj/tb_verify" "${plusargs[@]}" 2>&1 | tee "$out/run.log"
 status=${PIPESTATUS[0]}
 
 # An assertion stops the simulation before the summary line.
-if ! tail -n 1 "$build/run.log" | grep -Eq '^[0-9]+ passed, [0-9]+ failed$'; then
+if ! tail -n 1 "$out/run.log" | grep -Eq '^[0-9]+ passed, [0-9]+ failed$'; then
   echo "testbench stopped early with status $status"
   echo "0 passed, 1 failed"
   exit 1

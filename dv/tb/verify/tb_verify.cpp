@@ -35,6 +35,8 @@ const uint32_t CM_INIT = 0x0123ABCD;
 const uint32_t CL_TAPS = 0x05D1B2A7;
 const uint32_t CL_INIT = 0x00F0E1D3;
 const uint32_t CL_LEN = 75 * CODE_LEN;  // the CL code is 75 CM periods
+const int PARTS = 4;
+const uint64_t PART_START = 1u << 20;  // first sample of every part after the first
 
 // SIGNAL
 struct Component {
@@ -130,7 +132,8 @@ class Bench {
   int failed() const { return failed_; }
 
   // CLOCK
-  void reset() {
+  void reset(uint64_t first_sample = 0) {
+    cycle_ = first_sample * FRAME;
     top_->i_rst_n = 0;
     top_->i_tmboc_mask = TMBOC_MASK;
     top_->i_update_delay = UPDATE_DELAY;
@@ -290,6 +293,13 @@ class Bench {
   }
 
   uint64_t now() const { return cycle_ / FRAME; }
+
+  bool carries(unsigned channel) const {
+    for (const Component& c : components_) {
+      if (c.channel == channel) return true;
+    }
+    return false;
+  }
 
   // SAMPLES
   Sample sample_at(uint64_t t) {
@@ -781,12 +791,25 @@ Component signal_for(const Settings& s, unsigned channel, const Job& job, const 
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+
+  // PARTS
+  // +part=N runs only the blocks of part N, from a reset of its own, and without it every block runs.
+  // The later parts start at PART_START because some blocks place their captures up to 74 CM periods
+  // before the current sample.
+  const std::string part_arg = Verilated::commandArgsPlusMatch("part=");
+  const int part = part_arg.empty() ? 0 : std::atoi(part_arg.c_str() + 6);
+  if (!part_arg.empty() && (part < 1 || part > PARTS)) {
+    std::printf("FAIL: %s names no part\n0 passed, 1 failed\n", part_arg.c_str());
+    return 1;
+  }
+  auto runs = [part](int which) { return part == 0 || part == which; };
+
   Bench bench(12345);
-  bench.reset();
+  bench.reset(part > 1 ? PART_START : 0);
   const Settings& s = bench.settings();
 
   // REGISTERS
-  {
+  if (runs(1)) {
     bench.check(bench.reg_read(0x000) == START_LEAD, "START_LEAD reset value");
     bench.check(bench.reg_access(true, 0x000, 24, nullptr), "START_LEAD write");
     bench.check(bench.reg_read(0x000) == 24, "START_LEAD read back");
@@ -808,7 +831,7 @@ int main(int argc, char** argv) {
   }
 
   // STRONG SIGNAL AND NOISE, TWO TASKS AT ONCE
-  {
+  if (runs(1)) {
     bench.run_samples(200);
     Job job_a = make_job(3, 4, 0x80);
     Candidate cand_a{613, 3, 40};
@@ -844,7 +867,7 @@ int main(int argc, char** argv) {
   }
 
   // RERUN OF A CHANNEL'S LAST TASK
-  {
+  if (runs(1)) {
     bench.check(bench.reg_read(0x024) == 0, "no rerun pending after reset");
     bench.rerun(3);
     bench.run_samples(1);
@@ -885,7 +908,7 @@ int main(int argc, char** argv) {
   }
 
   // SECOND CANDIDATE, HALF BIN, REQUEST FLAGS WHILE BUSY
-  {
+  if (runs(1)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     Job job = make_job(2, 2, 0x60, true);
@@ -937,7 +960,7 @@ int main(int argc, char** argv) {
   }
 
   // BAD SAMPLES AND A CODE LOAD IN PROGRESS
-  {
+  if (runs(1)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     Job job = make_job(2, 4, 0x80);
@@ -962,7 +985,7 @@ int main(int argc, char** argv) {
   }
 
   // THRESHOLD NEAR THE NOISE FLOOR
-  {
+  if (runs(1)) {
     size_t events_before = bench.events().size();
     Job job = make_job(3, 5, 0x38);
     uint64_t start = bench.now() - 2000;
@@ -978,7 +1001,7 @@ int main(int argc, char** argv) {
   }
 
   // CARRIER ONE BIN ABOVE THE CANDIDATE, SECONDARY CODE FLIPS
-  {
+  if (runs(2)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     Job job = make_job(2, 3, 0x80);
@@ -1004,7 +1027,7 @@ int main(int argc, char** argv) {
   }
 
   // CL CANDIDATE SEVERAL PERIODS AFTER ITS CAPTURE
-  {
+  if (runs(2)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     Job job = make_job(2, 3, 0x80);
@@ -1030,18 +1053,20 @@ int main(int argc, char** argv) {
   }
 
   // REACQUISITION AROUND AN ESTIMATE, NOISE, L2C AND HANDOVER REQUESTS
-  {
+  if (runs(2)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     uint32_t found_before = bench.reg_read(0x038);
     uint32_t failed_before = bench.reg_read(0x03C);
     ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 2, 3, 0x80};
 
-    // Channel 2 still carries the signal of the first test. The estimate lies
-    // 10/16 chip behind it and one step above its carrier.
+    // Channel 2 carries the signal of the first test, which is added here when
+    // part 2 runs alone. The estimate lies 10/16 chip behind it and one step
+    // above its carrier.
     Job job_a = make_job(3, 4, 0x80);
     Candidate cand_a{613, 3, 40};
     Component signal = signal_for(s, 2, job_a, cand_a, 1, 2.5);
+    if (!bench.carries(2)) bench.add_component(signal);
     uint32_t true_rate = carrier_rate(s, job_a, cand_a, 0);
     Estimate near = estimate_for(signal, bench.now() - 700, -10, true_rate + r.step);
     // Channel 3 has no L1C signal 300 chips away from its own.
@@ -1049,7 +1074,8 @@ int main(int argc, char** argv) {
     Component other = signal_for(s, 3, job_3, Candidate{55, 0, 0}, 0, 2.5);
     Estimate far = estimate_for(other, bench.now() - 50, 300 * 16, job_3.carr_word);
 
-    // REACQ_CTRL still holds M > N_d, so the handover runs no dwell.
+    // With M > N_d in REACQ_CTRL the handover runs no dwell.
+    bench.check(bench.reg_access(true, 0x034, 0x1234, nullptr), "REACQ_CTRL write");
     bench.request(1, 0, near);
     bench.run_samples(1);
     std::vector<Event> handover = bench.events_of(0x08, events_before);
@@ -1123,7 +1149,7 @@ int main(int argc, char** argv) {
   }
 
   // CL REACQUISITION OF AN L2C CHANNEL
-  {
+  if (runs(2)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     // One round of three dwells. A second CL signal starts with the CL count
@@ -1177,7 +1203,7 @@ int main(int argc, char** argv) {
   // handover that replaced a pending reacquisition, channel 2 a handover that
   // is stopped in its CL stage, and channel 3 a handover that is cleared
   // while pending.
-  {
+  if (runs(3)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
@@ -1185,6 +1211,9 @@ int main(int argc, char** argv) {
     const uint32_t if_l2 = 0x01800000;
     bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
                 "REACQ_CTRL write");
+    bench.check(bench.reg_access(true, 0x02C, r.dwell, nullptr), "REACQ_DWELL write");
+    bench.check(bench.reg_access(true, 0x030, r.step, nullptr), "REACQ_STEP write");
+    bench.check(bench.reg_access(true, 0x040, r.dwell_l2, nullptr), "REACQ_DWELL_L2 write");
     bench.check(bench.reg_access(true, 0x044, if_l1, nullptr), "HO_IF_L1 write");
     bench.check(bench.reg_access(true, 0x048, if_l2, nullptr), "HO_IF_L2 write");
     bench.check(bench.reg_read(0x044) == if_l1 && bench.reg_read(0x048) == if_l2,
@@ -1409,7 +1438,7 @@ int main(int argc, char** argv) {
   // Both first dwells start in the last CM period of the CL code. A lead of
   // 228 samples covers every start step, so no start is missed wherever the
   // CL position lies.
-  {
+  if (runs(4)) {
     const unsigned lead = 228;
     const uint64_t period = 2 * DWELL;  // samples in a CM period
     bench.check(bench.reg_access(true, 0x000, lead, nullptr), "START_LEAD write");
@@ -1447,6 +1476,8 @@ int main(int argc, char** argv) {
     ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
     bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
                 "REACQ_CTRL write");
+    bench.check(bench.reg_access(true, 0x02C, r.dwell, nullptr), "REACQ_DWELL write");
+    bench.check(bench.reg_access(true, 0x030, r.step, nullptr), "REACQ_STEP write");
     bench.check(bench.reg_access(true, 0x040, r.dwell_l2, nullptr), "REACQ_DWELL_L2 write");
     const uint32_t true_rate = 0x00E00000;
     Component tail;
@@ -1515,7 +1546,7 @@ int main(int argc, char** argv) {
   // Channel 0 finds no CM signal, channel 3 finds CM but no CL, and channel 2
   // finds both but its target leaves IDLE before the load. Channel 1 is
   // aborted at every cycle from its request to its first task cycle.
-  {
+  if (runs(4)) {
     size_t events_before = bench.events().size();
     size_t loads_before = bench.loads().size();
     ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
@@ -1658,7 +1689,7 @@ int main(int argc, char** argv) {
   // starts in the next period, where the generator sits at the replica's
   // start. Channel 1's candidate lies in the lower half, ahead of a replica
   // start 300 chips before the end, and its generator wraps past the end.
-  {
+  if (runs(4)) {
     const unsigned lead = 228;
     const uint64_t period = 2 * DWELL;
     bench.check(bench.reg_access(true, 0x000, lead, nullptr), "START_LEAD write");
@@ -1740,7 +1771,7 @@ int main(int argc, char** argv) {
   }
 
   // CODE PARITY OF PILOT READS
-  {
+  if (runs(4)) {
     struct Case {
       const char* name;
       int corrupt_read;  // read of the channel that finds the bad word, -1 for every read
@@ -1838,7 +1869,7 @@ int main(int argc, char** argv) {
   }
 
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
-  {
+  if (runs(4)) {
     size_t events_before = bench.events().size();
     Job job = make_job(1, 1, 0x80);
     bench.submit(11, 1, 3, job, 1234, {Candidate{5, 0, 1234}});
@@ -1858,6 +1889,7 @@ int main(int argc, char** argv) {
   }
 
   // COUNTERS
+  // Every part ends with these checks on its own events.
   {
     unsigned confirmed = 0, rejected = 0, bad = 0;
     for (const Event& e : bench.events()) {
@@ -1873,7 +1905,8 @@ int main(int argc, char** argv) {
     bench.check(bench.reg_read(0x014) == rejected, "REJECTED count");
     bench.check(bench.reg_read(0x018) == bad, "BAD_DWELLS count");
     bench.check((bench.reg_read(0x004) & 0xFF) == 0, "all groups idle");
-    bench.check(bench.reads() > 0, "code memory was read");
+    // Part 3 runs only CM and CL tasks, which never read the code memory.
+    if (part != 3) bench.check(bench.reads() > 0, "code memory was read");
     bench.check(bench.stray_reads() == 0, "code reads address populated slots only");
     bench.check_handover_ends();
   }
