@@ -23,8 +23,6 @@ mkdir -p "$build" "$out"
 exec 9> "$build/build.lock"
 flock 9
 source "$root/dv/cover/unit.sh" "$build" tb_verify
-# This testbench never calls final(), so its data is written at exit.
-export DV_COVERAGE_AT_EXIT=1
 
 rtl=(
   "$root/rtl/lint/waivers.vlt"

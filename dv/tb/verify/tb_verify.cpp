@@ -117,7 +117,10 @@ class Bench {
       state = lfsr_next(state, CL_TAPS);
     }
   }
-  ~Bench() { delete top_; }
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
 
   void check(bool ok, const std::string& what) {
     if (ok) {
