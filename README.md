@@ -97,6 +97,13 @@ by the times in `dv/tb/top/times.txt`. `python3 dv/run_tests.py --list
 dv/tests.txt --top dv/tb/top/tests.txt --jobs 8 --plan` prints the schedule
 that these times give, without running anything.
 
+The verification unit's testbench is built once (`verify_build`) and its
+blocks run as four parts side by side, `verify_unit_1` to `verify_unit_4`.
+Each part starts from a reset of its own and prints its own summary line,
+and `make coverage` merges the data of all four. `dv/tb/verify/run.sh N`
+builds the bench if a source has changed and runs part `N`, and without an
+argument it runs every block in one process.
+
 `.ci/run` installs what the tests need and runs `make tools-check`. It then
 runs `make test`, with `make lint`, `make elab`, `make formal`, `make
 formal-sim` and `make mutants` beside it. The mutant rows run at once, but
@@ -439,7 +446,11 @@ but do not fail it.
   of reach, each with its reason in `dv/cover/exclusions.txt`, and no point
   is listed as a gap of the tests. Verilator counts a line point per block of
   statements, not per source line. `EV_JOB_ABORTED` is reserved and never
-  raised, so its point is among those out of reach.
+  raised, so its point is among those out of reach. The verification unit's
+  bench wrote its data in that run after it had deleted its model, so its
+  counts were read from freed memory and may overstate the coverage of the
+  verification unit. The bench now writes its data from `final()`, and
+  `make coverage` has not been run again since.
 - `.ci/run` took 66 minutes on a clean clone with an empty HOME (commit
   94a6c16, 8 cores), more than the half hour it aims at. The machine also
   ran four recovery scenarios, an equivalence check of the verification
@@ -452,9 +463,28 @@ but do not fail it.
   `make formal` (13 proofs) and `make formal-sim` were run again in full
   and passed, but `.ci/run` was not run again. The run is bound by its
   total work: a top-level build with coverage takes about 270 CPU seconds,
-  `verify_unit` with coverage took 26 minutes on the loaded machine, and its
-  six mutant rows took 5 to 22 minutes each. The half hour needs less work,
-  such as faster tests that are shown to kill the `verify_unit` rows.
+  `verify_unit` with coverage took 26 minutes on the loaded machine as one
+  process, and its six mutant rows took 5 to 22 minutes each, since each
+  row ran the whole bench.
+
+  We now run the verification bench as four parts from one build. With
+  coverage they took 66 to 108 CPU seconds each and 346 together, against
+  359 for the whole bench in one process on the same loaded machine. On
+  the verification unit the four parts reach the same 366 of 374 lines as
+  the whole bench and 640 of 664 branches against its 641. The branch
+  missed is the wait for the event grant in `TASK_EVENT`
+  (`mls_verify_seq.sv`), which the whole bench reached once, by its random
+  event-ready pattern. Each of the six verification mutant rows runs only
+  the shortest part that was seen to kill it. We also measured 29 top-level tests that had the default
+  time of their build (one seed of most families, on the r1k build). They
+  ran without coverage, so they are low for `make test`, and 26 of them
+  took less than the default of 120 CPU seconds. With these times `--plan`
+  gives 3,457 s (58 minutes) on 8 idle cores and 26,959 core-seconds,
+  against 3,712 s and 29,061 core-seconds before. This is an estimate from
+  `dv/tb/top/times.txt` only, and `.ci/run` is still to be timed on an idle
+  machine. Of the estimate, 16,150 core-seconds are 108 top-level tests
+  that still have the default time, and the mutant rows, which run beside
+  `make test`, are not in it. The half hour needs about half of this work.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync, and the cause was not found. The
   test was run on 20 more seeds (301 to 320, c32 build, RTL of commit
