@@ -24,7 +24,9 @@ constexpr unsigned kTrackChannel = 2;
 constexpr unsigned kSpareChannel = 3;
 constexpr uint32_t kUpdateDelay = 400;
 constexpr uint32_t kDumpSamples = 4092;  // 1,023 chips at a quarter chip per sample
-constexpr unsigned kDumpsRunning = 4;    // well short of PULLIN_LIMIT
+constexpr unsigned kDumpsRunning = 10;   // enough to reach TRACK from a start on the signal
+constexpr uint32_t kSettled = 1600;      // samples after a dump that STATE is compared
+constexpr uint32_t kCodeOffset = 0x20000000u;  // largest start error, 1/8 chip
 constexpr uint32_t kLoadedSamples = 16000;  // tracking after a confirmed load
 constexpr uint32_t kSnapPeriod = 16368;
 constexpr uint16_t kSnapEpochLo = 0x040;
@@ -45,7 +47,9 @@ bool loop_event(unsigned code) {
 }
 
 // BAND STREAMS
-// Each band repeats the samples of one scenario, so the model knows every sample by index.
+// Each band repeats the samples of one scenario, so the model knows every sample by index. Both
+// files hold a whole number of code periods and carrier cycles, so a channel keeps its lock across
+// the join (the code moves by about 0.1 chip there).
 struct Band {
   mls::Scenario scenario;
   std::vector<mls::Sample> levels;
@@ -104,6 +108,8 @@ class Mix {
   void job_round(unsigned number, int reset_domain);
   void track_step();
   void configure_track_channel(bool l2c);
+  mls::TrackStart truth(bool l2c, uint64_t apply) const;
+  bool check_track_state();
   uint64_t stamped_write(uint16_t address, uint32_t data);
   void stop_channel(unsigned channel);
   void quiet_phase();
@@ -169,10 +175,12 @@ class Mix {
   uint64_t stop_at_ = 0;
   uint64_t commit_at_ = 0;
   bool commit_pending_ = false;
+  bool state_checked_ = false;
+  unsigned track_states_ = 0;  // STATE compared while the model is in TRACK
 };
 
 void Mix::open_bands() {
-  const char* names[2] = {"acq_l1c_pilot", "l2c_cl"};
+  const char* names[2] = {"random_l1c", "random_l2c"};
   unsigned ctrl = 0;
   uint64_t longest = 0;
   for (unsigned b = 0; b < 2; b++) {
@@ -673,38 +681,84 @@ void Mix::configure_track_channel(bool l2c) {
   track_l2c_ = l2c;
 }
 
+// Signal state at sample A from the scenario truth, taken inside the repeated file
+mls::TrackStart Mix::truth(bool l2c, uint64_t apply) const {
+  const Band& band = bands_[l2c ? 1 : 0];
+  const mls::Scenario& scenario = band.scenario;
+  const double elapsed = static_cast<double>((apply - band.gap_end) % band.levels.size());
+  const double period = l2c ? 2.0 * scenario.config.code_len : scenario.config.code_len;
+  const double first = scenario.value("chip_at_sample0");
+  const double chips = first + scenario.value("code_rate") * elapsed;
+  const double cycles = scenario.value("doppler_cycles_per_sample") * elapsed;
+  mls::TrackStart start;
+  start.chip = static_cast<uint32_t>(std::fmod(std::floor(chips), period));
+  start.epoch = static_cast<uint32_t>(std::floor(chips / period)) & 0xFFFFu;
+  start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+  start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  if (l2c) {
+    const uint64_t moved = static_cast<uint64_t>(std::floor(chips / 2)) - static_cast<uint64_t>(std::floor(first / 2));
+    start.cl_count = static_cast<uint32_t>((static_cast<uint64_t>(scenario.value("cl_count_at_sample0")) + moved) %
+                                           scenario.config.cl_len);
+  }
+  return start;
+}
+
+// The model runs 1,000 samples behind T, because an EV_CONFIRM still on its way may hand it a
+// load before that. STATE is compared only between kSettled after a dump and the next dump.
+bool Mix::check_track_state() {
+  drain();
+  const uint64_t time = h_.read_time();
+  advance_model(time - 1000);
+  uint64_t last_dump = 0;
+  for (const auto& record : model_->corr_records) {
+    if (((record[0] >> 8) & 0xFFu) == kTrackChannel) last_dump = std::max<uint64_t>(last_dump, record[1]);
+  }
+  if (last_dump == 0 || time < last_dump + kSettled || time + 200 > last_dump + kDumpSamples) return false;
+  const unsigned expected = model_->state(kTrackChannel);
+  h_.expect_eq(h_.lite_read_ok(channel_register(kTrackChannel, kChannelState)), expected,
+               "channel " + std::to_string(kTrackChannel) + " STATE equal to the model's before the stop");
+  track_states_ += expected == 2;
+  std::printf("channel %u in state %u before the stop, dump at %llu\n", kTrackChannel, expected,
+              static_cast<unsigned long long>(last_dump));
+  return true;
+}
+
 void Mix::track_step() {
   const uint16_t state = channel_register(kTrackChannel, kChannelState);
   const uint64_t time = h_.read_time();
   if (track_ == Track::kIdle) {
     const bool l2c = h_.random() % 2;
     if (l2c != track_l2c_) configure_track_channel(l2c);
+    // Start on the signal, up to 1/8 chip early or late
     const mls::ChannelConfig& config = config_[kTrackChannel];
+    const uint64_t stamp = h_.read_time() + 20;
+    mls::TrackStart start = truth(l2c, stamp + kUpdateDelay);
+    const int64_t error = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+    const int64_t fraction = static_cast<int64_t>(start.code_frac) + error;
     const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
-    mls::TrackStart start;
-    start.carr_rate = static_cast<uint32_t>(
-        std::llround(bands_[l2c ? 1 : 0].scenario.value("doppler_cycles_per_sample") * 4294967296.0));
-    start.code_rate = 0x40000000u;
-    start.chip = static_cast<uint32_t>(h_.random() % chips);
-    start.code_frac = static_cast<uint32_t>(h_.random());
-    start.epoch = static_cast<uint32_t>(h_.random() % 0x10000);
-    start.carr_frac = static_cast<uint32_t>(h_.random());
-    start.cl_count = l2c ? static_cast<uint32_t>(h_.random() % config.cl_len) : 0;
+    if (fraction < 0) start.chip = (start.chip + chips - 1) % chips;
+    if (fraction >= 0x100000000ll) start.chip = (start.chip + 1) % chips;
+    start.code_frac = static_cast<uint32_t>(fraction);
     const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
     for (unsigned k = 0; k < 6; k++) {
       h_.lite_write_ok(channel_register(kTrackChannel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
     }
     if (l2c) h_.lite_write_ok(channel_register(kTrackChannel, kStartCl), start.cl_count);
-    const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kChannelCmd), 2);
+    if (!write_in_sample(h_, clock_, stamp, channel_register(kTrackChannel, kChannelCmd), 2)) {
+      std::printf("start command answered after sample %llu\n", static_cast<unsigned long long>(stamp));
+    }
     at(stamp, [this, stamp, start]() { model_->start(kTrackChannel, stamp, start); });
     h_.expect_eq(h_.lite_read_ok(state), 0, "STATE reads IDLE until the start applies");
     apply_ = stamp + kUpdateDelay;
     commit_at_ = apply_ + 20 + h_.random() % kDumpSamples;
     stop_at_ = apply_ + (kDumpsRunning - 1) * kDumpSamples + h_.random() % kDumpSamples;
     track_ = Track::kStarted;
+    state_checked_ = false;
     starts_l2c_ += l2c;
-    std::printf("channel %u started on %s at stamp %llu\n", kTrackChannel, l2c ? "L2C" : "L1C",
-                static_cast<unsigned long long>(stamp));
+    std::printf("channel %u started on %s at stamp %llu, chip %u, %lld/2^32 chip off the signal\n", kTrackChannel,
+                l2c ? "L2C" : "L1C", static_cast<unsigned long long>(stamp), start.chip, static_cast<long long>(error));
     return;
   }
   if (track_ == Track::kDone) return;
@@ -742,6 +796,9 @@ void Mix::track_step() {
     }
   }
   if (track_ == Track::kCommitted && !commit_pending_ && time >= stop_at_) {
+    // A channel with no dumps left (LOST) never meets the window, so the wait is bounded.
+    if (!state_checked_) state_checked_ = check_track_state();
+    if (!state_checked_ && time < stop_at_ + 2 * kDumpSamples) return;
     stop_channel(kTrackChannel);
     track_ = Track::kDone;
     load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
@@ -820,7 +877,7 @@ void Mix::job_round(unsigned number, int reset_domain) {
     std::printf("event ring held until cycle %llu\n", static_cast<unsigned long long>(hold_end_));
   }
   if (track_ == Track::kDone) track_ = Track::kIdle;
-  const bool track = tracking && h_.random() % 4 != 0;
+  const bool track = tracking;
   if (track) track_step();
   const uint64_t reset_at = h_.now() + 10'000 + h_.random() % 150'000;
   bool reset_done = false;
@@ -1004,10 +1061,13 @@ void Mix::run() {
   h_.lite_write_ok(kSnapCtrl, 0);
   const int domain = static_cast<int>(h_.random() % 3);
   job_round(rounds, domain);
+  unsigned tracks = 0;
+  for (const auto& record : seen_loop_) tracks += ((record[0] >> 16) & 0xFFu) == kEventTrack;
   std::printf("%u results equal to the model's (%u reusing the capture), %u EV_CONFIRM (%u confirmed), %zu correlator "
-              "and %zu measurement records, %zu loop-engine events, %u L2C starts, %u master-port errors, reset of %s\n",
-              checked_, reused_, confirms_, confirmed_, seen_corr_.size(), seen_meas_.size(), seen_loop_.size(),
-              starts_l2c_, master_errors_,
+              "and %zu measurement records, %zu loop-engine events (%u EV_TRACK), %u TRACK states compared, %u L2C "
+              "starts, %u master-port errors, reset of %s\n",
+              checked_, reused_, confirms_, confirmed_, seen_corr_.size(), seen_meas_.size(), seen_loop_.size(), tracks,
+              track_states_, starts_l2c_, master_errors_,
               domain == 0 ? "the core" : domain == 1 ? "the L1 sample domain" : "the L2 sample domain");
 }
 

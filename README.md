@@ -387,14 +387,17 @@ but do not fail it.
   starts are drawn only in rounds without a reset, and a round that holds
   the event ring starts and confirms nothing, because a held ring drops
   loop-engine events. The tracking model is not run through the reset round.
-- In `random_mix` the bands repeat short scenario files (12,000 samples on
-  L1 and 40,000 on L2), the host starts the channel at a random code phase
-  and confirmations use a low threshold that mostly confirms noise
-  candidates. Channels therefore stay in PULL_IN, and on the ten seeds of
-  `make test` and the 30 of the sweep no loop-engine event was raised, so
-  that comparison was empty. A write to a frozen shadow set is not checked
-  when the model places a dump of the channel between the commit and the
-  write, because the set may have applied by then.
+- In `random_mix` the bands repeat the `random_l1c` and `random_l2c`
+  files, which hold 64 L1C code periods and one CL period. Both hold a
+  whole number of carrier cycles, and the code moves by about 0.1 chip at
+  the join. In every tracking round the host starts channel 2 on the
+  signal, up to 1/8 chip off, and stops it after 10 to 11 dumps, once
+  `STATE` has been compared with the model between two dumps. The
+  L2C start runs with the L1 code aiding of profile 0. Confirmations use
+  a low threshold that mostly confirms noise candidates, so the confirmed
+  loads of channels 0 and 1 stay in PULL_IN. A write to a frozen shadow set
+  is not checked when the model places a dump of the channel between the
+  commit and the write, because the set may have applied by then.
 - The sweep of `random_mix` was run on 30 seeds (`make random-sweep
   SWEEP_SEEDS=30 JOBS=2`, seeds 1001 to 1030, commit 8d7006a), and all
   passed. The default of 100 seeds was not run.
