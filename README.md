@@ -393,7 +393,10 @@ but do not fail it.
   the join. In every tracking round the host starts channel 2 on the
   signal, up to 1/8 chip off, and stops it after 10 to 11 dumps, once
   `STATE` has been compared with the model between two dumps. The
-  L2C start runs with the L1 code aiding of profile 0. Confirmations use
+  L2C start runs with the L1 code aiding of profile 0. On seeds 201 to 210
+  every start reached TRACK, and EV_TRACK was compared on nine seeds (seed
+  202 held the event ring in both rounds). No loss of lock, COAST or REACQ
+  is raised, because the signal never fades. Confirmations use
   a low threshold that mostly confirms noise candidates, so the confirmed
   loads of channels 0 and 1 stay in PULL_IN. A write to a frozen shadow set
   is not checked when the model places a dump of the channel between the
