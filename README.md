@@ -391,7 +391,7 @@ but do not fail it.
   files, which hold 64 L1C code periods and one CL period. Both hold a
   whole number of carrier cycles, and the code moves by about 0.1 chip at
   the join. In every tracking round the host starts channel 2 on the
-  signal, up to 1/8 chip off, and stops it after 10 to 11 dumps, once
+  signal, up to 1/8 chip off, and stops it after 9 to 11 dumps, once
   `STATE` has been compared with the model between two dumps. The
   L2C start runs with the L1 code aiding of profile 0. On seeds 201 to 210
   every start reached TRACK, and EV_TRACK was compared on nine seeds (seed
@@ -403,7 +403,10 @@ but do not fail it.
   commit and the write, because the set may have applied by then.
 - The sweep of `random_mix` was run on 30 seeds (`make random-sweep
   SWEEP_SEEDS=30 JOBS=2`, seeds 1001 to 1030, commit 8d7006a), and all
-  passed. The default of 100 seeds was not run.
+  passed. After the tracking starts moved onto the signal (commit 5500770),
+  seeds 1001 to 1010 were run on the r1k testbench with the command line of
+  the sweep. All passed, and each compared at least one EV_TRACK. The
+  default of 100 seeds was not run.
 - A successful reload raises no event. The tests take each report's sample
   `T` from the read trace, as the sample of the handshake of the reload's
   last R beat plus 2, and the model flags the reload from the sample after
