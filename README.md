@@ -302,71 +302,44 @@ its own (`syn/pnr/scenes.tcl`, see `syn/README.rst`). `make pnr-corners-<unit>` 
 and checks a finished layout again. `make equiv` then proves the routed
 netlist equal to the unit's RTL, macros compared at their pins.
 
-The rows were laid out on earlier commits, and the RTL of this tree has
-changed in several units since (see known issues), so the table is not yet
-the sign-off of this tree.
+Every figure below was measured by `make pnr-<unit> PNR_CORES=2` and `make
+equiv-<unit>` on commit 57f0cb2, whose RTL is the RTL of this tree, with hold
+repaired per corner. Cells are standard cells after routing, without tap and
+fill cells. Area counts standard cells and macros. Slacks are in ps. Every
+unit passed `syn/pnr/check.py` (every net routed, no router DRC violation, no
+negative setup or hold slack at WC or BC), and every routed netlist was
+proved equal to its RTL.
 
-Every figure below was measured by `make pnr-<unit>` and `make
-equiv-<unit>` on the RTL of the commit in its row. Cells are standard cells
-after routing, without tap and fill cells. Area counts standard cells and
-macros. Slacks are in ps. The rows timed on 89ef9b0 were timed with both
-corners in one run, as described above, so their port paths read worse than
-they are.
+| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | make target |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| front-end port | `mls_fe_port` | 9,824 | 0 | 1,385 | 315.7 | 733.4 | 47.5 | 11.1 | 0 | proved | `make pnr-fe equiv-fe` |
+| time base with snapshot | `mls_timebase` | 12,388 | 8 | 2,330 | 122.9 | 737.7 | 53.2 | 10.8 | 0 | proved | `make pnr-timebase equiv-timebase` |
+| capture | `mls_acq_capture` | 3,103 | 0 | 406 | 149.3 | 1,044.6 | 33.6 | 7.2 | 0 | proved | `make pnr-capture equiv-capture` |
+| peak search | `mls_peak` | 40,147 | 0 | 5,385 | 239.3 | 853.1 | 37.1 | 5.7 | 0 | proved | `make pnr-peak equiv-peak` |
+| DMA | `mls_dma` | 52,562 | 18 | 8,700 | 639.9 | 902.0 | 28.7 | 6.6 | 0 | proved | `make pnr-dma equiv-dma` |
+| replica builder | `mls_replica` | 35,943 | 4 | 10,708 | 217.4 | 1,062.8 | 46.1 | 12.1 | 0 | proved | `make pnr-replica equiv-replica` |
+| correlator lane with code memory | `mls_lane` | 113,418 | 49 | 52,282 | 217.0 | 1,069.6 | 30.2 | 4.2 | 0 | proved | `make pnr-lane equiv-lane` |
+| register block | `mls_regs` | 79,936 | 1 | 11,952 | 566.1 | 1,350.5 | 47.2 | 9.7 | 0 | proved | `make pnr-regs equiv-regs` |
+| loop engine | `mls_loop` | 124,401 | 2 | 19,830 | 316.7 | 718.5 | 25.6 | 9.5 | 0 | proved | `make pnr-loop equiv-loop` |
+| FFT engine | `mls_fft` | 55,676 | 128 | 444,660 | 205.8 | 968.5 | 40.4 | 7.6 | 0 | proved | `make pnr-fft equiv-fft` |
+| verification unit | `mls_verify` | 399,436 | 20 | 61,149 | 71.0 | 671.8 | 15.2 | 4.0 | 0 | proved | `make pnr-verify equiv-verify` |
 
-| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | RTL commit | make target |
-| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
-| front-end port | `mls_fe_port` | 9,824 | 0 | 1,385 | 315.7 | 733.4 | 47.5 | 11.1 | 0 | proved | 4fd759b | `make pnr-fe equiv-fe` |
-| time base with snapshot | `mls_timebase` | 12,084 | 8 | 2,295 | 149.1 | 717.4 | 52.5 | 7.2 | 0 | proved | 4fd759b | `make pnr-timebase equiv-timebase` |
-| capture | `mls_acq_capture` | 3,103 | 0 | 406 | 149.3 | 1,044.6 | 33.6 | 7.2 | 0 | proved | 4fd759b | `make pnr-capture equiv-capture` |
-| peak search | `mls_peak` | 41,389 | 0 | 5,483 | 214.9 | 729.0 | 33.2 | 6.8 | 0 | proved | 89ef9b0 | `make pnr-peak equiv-peak` |
-| DMA | `mls_dma` | 67,909 | 18 | 9,851 | 425.4 | 675.9 | 11.8 | 5.2 | 0 | proved | 89ef9b0 | `make pnr-dma equiv-dma` |
-| replica builder | `mls_replica` | 36,753 | 4 | 10,735 | 107.7 | 932.2 | 29.3 | 12.1 | 0 | proved | 89ef9b0 | `make pnr-replica equiv-replica` |
-| correlator lane with code memory (second attempt) | `mls_lane` | 132,385 | 49 | 53,770 | 55.2 | 990.2 | 31.5 | 7.2 | 0 | proved | e53664c | `make pnr-lane equiv-lane` |
-| register block (second attempt) | `mls_regs` | 117,767 | 1 | 15,539 | 519.9 | 1,229.4 | 6.5 | **-16.4** | 0 | proved | 4f89bd3 | `make pnr-regs pnr-corners-regs equiv-regs` |
-| loop engine | `mls_loop` | 142,573 | 2 | 21,260 | 258.7 | 690.5 | 49.6 | 11.9 | 0 | proved | 85b2c7b | `make pnr-loop equiv-loop` |
-| FFT engine | `mls_fft` | 65,387 | 128 | 445,669 | 188.1 | 986.8 | 40.2 | 8.0 | 0 | proved | 85b2c7b | `make pnr-fft equiv-fft` |
-| verification unit | `mls_verify` | 395,670 | 22 | 59,730 | 57.8 | 993.1 | 31.2 | 8.1 | 0 | proved | 85b2c7b | `make pnr-verify equiv-verify` |
-
-The register block's second attempt was laid out with a hold margin of 80 ps,
-which the flow's hold repair could not meet within its buffer limit, and
-the margin is back at 5 ps in `syn/pnr/config.mk`. Its row was timed again
-one corner at a time with `make pnr-corners-regs`. The lane and the register
-block have changed since their rows (module splits, the front-end fault flag,
-the reload flag at the report's sample), and were not laid out again.
-
-The front-end port, the time base and the capture unit were laid out again
-on the RTL of commit 4fd759b with hold repaired per corner. The loop engine,
-the FFT engine and the verification unit were laid out on the RTL of commit
-85b2c7b, each on two cores of the shared machine. The first layout of the verification unit took 44 minutes, with a
-peak of 5.1 GB in detailed routing.
-
-The verification unit's equivalence check gave no answer (`make
-equiv-verify`, exit 2), which is not a pass. Synthesis had dropped one of
-the eight register-file macros of the dispatch's estimate store
-(`u_dispatch.u_estimate_store`, column 1), because it holds only bits 46 to
-91 of a stored estimate (the top six bits of `cl_state`, all of `cm_state`
-and the low eight bits of `sec_index`), which no logic reads back. The
-checker needs a partner for every macro of the RTL, so synthesis for the
-layout was set to keep every macro. The estimate store now holds only the
-fields that a task reads (275 bits, six macros), and that setting is gone.
-Without it, the layout synthesis (`make pnr-synth-<unit>`) of every unit
-that has macros kept all of them, the netlist and the reference having the
-same macros: 20 in the verification unit, 49 in the lane, 128 in the FFT
-engine, 18 in the DMA, 8 in the time base, 4 in the replica builder, 2 in the
-loop engine and 1 in the register block. The verification unit was not laid
-out or checked again after this change. The verification unit's row is its second
-layout, with all 22 macros. The first had 393,195 cells, 21 macros and
-59,452 um2, and missed no timing (setup 54.1 ps at WC, hold 1.9 ps at BC).
-The equivalence check of the second layout was stopped without a verdict
-after 18 minutes on a loaded machine, and run again alone it proved the
-routed netlist equal to the RTL in about 20 minutes.
+The eleven layouts ran three at a time on two cores each, beside other
+work, and took about 55 minutes in all. Hold repaired per corner put 5,126
+hold buffers into the lane and 3,338 into the loop engine, where their last
+layouts with one shared mode had about 19,000 and 22,500 (`syn/README.rst`
+gives every unit's count). The register block, which missed hold at BC by
+16.4 ps on its last layout, now meets it with +9.7 ps and no RTL change.
+The verification unit's store has six register-file macros, and synthesis
+for the layout keeps every macro without a setting of its own, so the
+equivalence check pairs all 20.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
 | `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 85b2c7b: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's |
-| `gate-reset` | whole r1k block from synthesis (946,649 cells on the RTL of commit 85b2c7b), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit 85b2c7b: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-reset` | whole r1k block from synthesis (962,454 cells on commit 57f0cb2, the RTL of this tree), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on commit 57f0cb2: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
 | `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
 
 ## Known issues
@@ -472,33 +445,25 @@ but do not fail it.
   reacquisition, a word fetched ahead that returns after the dwells have
   ended is dropped unchecked, and two bad words in one attempt end the task
   with a code fault before its reload, which no test drives.
-- The register block missed hold at BC by 16.4 ps on its last layout (RTL
-  of commit 4f89bd3, a hold margin of 80 ps whose repair stopped at its
-  buffer limit), on `u_chan.seq_channel_r[3]` through one inverter to the
-  address of the `u_start_ram` macro. Hold is now repaired per corner with a
-  margin of 5 ps, and the register block has not been laid out with it, so
-  whether the path closes is not known. A falling-edge address register
-  would give that macro about half a period of hold, and was not built.
-- Hold is repaired per corner (`syn/README.rst`). That was measured on the
-  capture unit, the front-end port and the time base only (hold buffers
-  from 89, 360 and 3,297 down to 8, 79 and 1,461). The lane (about 19,000
-  hold buffers) and the loop engine (about 22,500) have not been laid out
-  with it. Placement and routing now time the WC corner only, and hold is
-  repaired at each corner before the clock tree and before global routing.
-- The layout table does not describe the RTL of this tree. Every row was
-  laid out on an earlier commit, and the lane, the loop engine, the DMA, the
-  time base, the verification unit and the common jump engine have changed
-  since their rows. The units have not been laid out, checked for
-  equivalence or simulated at gate level on this RTL.
+- Hold is repaired per corner, and the hold-buffer counts of the shared
+  mode are known only for five units (`syn/README.rst`), because the other
+  layouts of that mode were not kept. Placement and routing time the WC
+  corner only, and hold is repaired at each corner before the clock tree and
+  before global routing.
+- The r16k build meets the clock by +2 ps by the layout estimate (`make
+  synth-reduced`), on a verification group's 64-bit carrier product, the
+  same path that had +29 ps before the changes of this tree outside that
+  unit. Its margin moves with how synthesis builds the rest of the block.
 - The port budgets of the unit layouts hold for registered drivers and
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
 - The top-level test on the whole synthesized r1k netlist (`make gate-top`)
-  was not run. The netlist holds 946,649 cells on the RTL of commit
-  85b2c7b. The Verilator build of an earlier netlist of 927,412 cells had
-  taken 10 GB and only 2 minutes 44 seconds of CPU in 13 minutes on the
-  shared machine when it was stopped. The test runs on the routed front-end
-  port beside the RTL of the other units instead (`gate-top-fe`).
+  was not run. The netlist holds 962,454 cells on commit 57f0cb2. The
+  Verilator build of an earlier netlist of 927,412 cells had taken 10 GB and
+  only 2 minutes 44 seconds of CPU in 13 minutes on the shared machine when
+  it was stopped, and the machine was not free for it alone. The test runs
+  on the routed front-end port beside the RTL of the other units instead
+  (`gate-top-fe`), and `gate-reset` runs on the whole netlist.
 - `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,383 of 1,401) and
   98.6 % of branches (2,275 of 2,308) over the 437 runs of `make test` on
   commit 94a6c16, and 106 of 126 cover points were hit. The other 20 are out
