@@ -338,7 +338,7 @@ Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
-| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 57f0cb2 (the RTL of this tree): 4 loop-engine events, the channel states and 116 measurement records equal the model's |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 57f0cb2 (the RTL of this tree): 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's |
 | `gate-reset` | whole r1k block from synthesis (962,454 cells on commit 57f0cb2, the RTL of this tree), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on commit 57f0cb2: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
 | `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
 
