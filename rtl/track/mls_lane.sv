@@ -567,8 +567,12 @@ module mls_lane
   assign s2_code_carry = (33'(s2_state_r.phase.code_frac) + 33'(s2_state_r.phase.code_rate))
                       >= 33'h1_0000_0000;
 
+  // A slot whose state was never loaded holds unknown phases in a four-state simulator, and its
+  // carry means nothing, so only known phases are compared.
   property p_code_carry_early;
-    @(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> (s2_code_carry_r == s2_code_carry);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && !$isunknown({s2_state_r.phase.code_frac, s2_state_r.phase.code_rate})
+      |-> (s2_code_carry_r == s2_code_carry);
   endproperty
   a_code_carry_early :
   assert property (p_code_carry_early);
