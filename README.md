@@ -464,51 +464,35 @@ but do not fail it.
   it was stopped, and the machine was not free for it alone. The test runs
   on the routed front-end port beside the RTL of the other units instead
   (`gate-top-fe`), and `gate-reset` runs on the whole netlist.
-- `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,383 of 1,401) and
-  98.6 % of branches (2,275 of 2,308) over the 437 runs of `make test` on
-  commit 94a6c16, and 106 of 126 cover points were hit. The other 20 are out
+- `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,416 of 1,434) and
+  98.1 % of branches (2,339 of 2,384) over the 454 runs of `make test` on
+  commit 5aebf20, and 106 of 126 cover points were hit. The other 20 are out
   of reach, each with its reason in `dv/cover/exclusions.txt`, and no point
   is listed as a gap of the tests. Verilator counts a line point per block of
   statements, not per source line. `EV_JOB_ABORTED` is reserved and never
-  raised, so its point is among those out of reach. The verification unit's
-  bench wrote its data in that run after it had deleted its model, so its
-  counts were read from freed memory and may overstate the coverage of the
-  verification unit. The bench now writes its data from `final()`, and
-  `make coverage` has not been run again since.
-- `.ci/run` took 66 minutes on a clean clone with an empty HOME (commit
-  94a6c16, 8 cores), more than the half hour it aims at. The machine also
-  ran four recovery scenarios, an equivalence check of the verification
-  unit and the unit proofs beside it for about its first 40 minutes. `make
-  test` (172 entries, with coverage) took 66 minutes, `make coverage` and the
-  30 mutant rows finished with it, since the rows run beside the tests, and
-  the checks beside them. That run failed `make formal` and `make
-  formal-sim` on the job-queue proof, which did not yet expect the refusal
-  of a push above the code rate limit. The proof was fixed after it, and
-  `make formal` (13 proofs) and `make formal-sim` were run again in full
-  and passed, but `.ci/run` was not run again. The run is bound by its
-  total work: a top-level build with coverage takes about 270 CPU seconds,
-  `verify_unit` with coverage took 26 minutes on the loaded machine as one
-  process, and its six mutant rows took 5 to 22 minutes each, since each
-  row ran the whole bench.
-
-  We now run the verification bench as four parts from one build. With
-  coverage they took 66 to 108 CPU seconds each and 346 together, against
-  359 for the whole bench in one process on the same loaded machine. On
-  the verification unit the four parts reach the same 366 of 374 lines as
-  the whole bench and 640 of 664 branches against its 641. The branch
-  missed is the wait for the event grant in `TASK_EVENT`
-  (`mls_verify_seq.sv`), which the whole bench reached once, by its random
-  event-ready pattern. Each of the six verification mutant rows runs only
-  the shortest part that was seen to kill it. We also measured 29 top-level tests that had the default
-  time of their build (one seed of most families, on the r1k build). They
-  ran without coverage, so they are low for `make test`, and 26 of them
-  took less than the default of 120 CPU seconds. With these times `--plan`
-  gives 3,457 s (58 minutes) on 8 idle cores and 26,959 core-seconds,
-  against 3,712 s and 29,061 core-seconds before. This is an estimate from
-  `dv/tb/top/times.txt` only, and `.ci/run` is still to be timed on an idle
-  machine. Of the estimate, 16,150 core-seconds are 108 top-level tests
-  that still have the default time, and the mutant rows, which run beside
-  `make test`, are not in it. The half hour needs about half of this work.
+  raised, so its point is among those out of reach. Earlier figures counted
+  the verification unit's bench from freed memory (its data was written
+  after its model was deleted), which is fixed. The four parts of that bench
+  reach one branch fewer of the verification unit than the whole bench did
+  in one process: the wait for the event grant in `TASK_EVENT`
+  (`mls_verify_seq.sv`), which the whole bench reached once by its random
+  event-ready pattern.
+- `.ci/run` took 42 minutes (2,538 s) on a clean clone with an empty HOME
+  (commit 5aebf20, 8 cores), more than the half hour it aims at. For its
+  first 20 minutes the machine also ran layouts, an equivalence check and a
+  synthesis of the r1k block, and later a top-level build of the r1k netlist
+  and random seeds at the lowest priority. `make test` (185 entries, with
+  coverage), `make coverage`, the 30 mutant rows, `make lint`, `make elab`
+  and `make formal` passed. `make formal-sim` failed on the lane slot
+  harness: the lane's new check of its early code carry compared the
+  unknown phases of slots that the harness never loads. The check now skips
+  unknown phases, and `make formal-sim` passed in full after it. The
+  verification bench runs as four parts from one build, and each of its six
+  mutant rows runs only the shortest part that was seen to kill it. By
+  `dv/run_tests.py --plan` the tests are about 27,000 core-seconds, 108
+  top-level tests of them still at their build's default time, so the half
+  hour needs about half of this work, for example shorter top-level tests
+  shown to cover the same points and the FFT rows pointed at one size.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. It has not been seen again. The test
   now runs 258,000 samples of a longer scenario and compares the prompt sign
