@@ -391,8 +391,11 @@ but do not fail it.
   SWEEP_SEEDS=30 JOBS=2`, seeds 1001 to 1030, commit 8d7006a), and all
   passed. After the tracking starts moved onto the signal (commit 5500770),
   seeds 1001 to 1010 were run on the r1k testbench with the command line of
-  the sweep. All passed, and each compared at least one EV_TRACK. The
-  default of 100 seeds was not run.
+  the sweep. All passed, and each compared at least one EV_TRACK. On commit
+  5aebf20 (this tree's RTL but for one simulation check of the lane) seeds
+  1001 to 1024 were run with the sweep's command line at the lowest
+  priority beside other runs, and all passed. The sweep was stopped there,
+  so the default of 100 seeds was not run.
 - A successful reload raises no event. The tests take each report's sample
   `T` from the read trace, as the sample of the handshake of the reload's
   last R beat plus 2, and the model flags the reload from the sample after
