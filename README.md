@@ -303,8 +303,11 @@ and checks a finished layout again. `make equiv` then proves the routed
 netlist equal to the unit's RTL, macros compared at their pins.
 
 Every figure below was measured by `make pnr-<unit> PNR_CORES=2` and `make
-equiv-<unit>` on commit 57f0cb2, whose RTL is the RTL of this tree, with hold
-repaired per corner. Cells are standard cells after routing, without tap and
+equiv-<unit>` on commit 57f0cb2, with hold repaired per corner. The RTL of
+this tree differs from it only in one simulation check of the lane (its
+early code carry is compared on known phases only), and the lane's layout
+synthesis (`make pnr-synth-lane`) gives the same netlist byte for byte on
+both. Cells are standard cells after routing, without tap and
 fill cells. Area counts standard cells and macros. Slacks are in ps. Every
 unit passed `syn/pnr/check.py` (every net routed, no router DRC violation, no
 negative setup or hold slack at WC or BC), and every routed netlist was
@@ -338,8 +341,8 @@ Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
-| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 57f0cb2 (the RTL of this tree): 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's |
-| `gate-reset` | whole r1k block from synthesis (962,454 cells on commit 57f0cb2, the RTL of this tree), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on commit 57f0cb2: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 57f0cb2: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's |
+| `gate-reset` | whole r1k block from synthesis (962,454 cells on commit 57f0cb2), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on commit 57f0cb2: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
 | `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
 
 ## Known issues
