@@ -210,7 +210,7 @@ Each figure names the make target that measured it.
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the design, worst return to TRACK 68.7 ms after the signal returns (seed 4; the others 37.1 to 63.7 ms), each with one loss event and the side peak corrected, on the RTL of commit ca9cd4d. Seeds 1 to 6 run again on the RTL of commit 85b2c7b, with the reacquisition's fine dwell, all pass: 38.2, 52.6, 45.2, 68.7, 37.2 and 37.1 ms (see known issues). The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit b996f1a (the RTL of this tree): worst +82 ps by the layout estimate (843,321 cells, 639,846 um2), in the loop engine's datapath adder, -991 ps by netlist timing before buffering. The r16k build meets with +2 ps (762,256 cells, 261,860 um2), in a verification group's carrier product. On commit 2c82610 the default build missed by 160 ps on the lane's state to code-fetch address path | `make synth` (default), `make synth-reduced` (r16k) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit b996f1a (this tree but for one simulation check of the lane): worst +82 ps by the layout estimate (843,321 cells, 639,846 um2), in the loop engine's datapath adder, -991 ps by netlist timing before buffering. The r16k build meets with +2 ps (762,256 cells, 261,860 um2), in a verification group's carrier product. On commit 2c82610 the default build missed by 160 ps on the lane's state to code-fetch address path | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
