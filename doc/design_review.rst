@@ -7,7 +7,7 @@ plan as first written, with the fix that is now in the specification and the
 test that covers it. A second reading of the plan added rows S1 to S6, and a
 reading of the changed plan added the rows from T1. A reading of the plan
 changes after the second build, with the block's specification, added the
-rows from U1, and the rows from U9 on are faults that tests, probes,
+rows from U1, and the rows from U14 on are faults that tests, probes,
 profiles and synthesis found in the built block. Where no test covers a row
 yet, the row says so.
 
