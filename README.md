@@ -467,7 +467,11 @@ but do not fail it.
   was not run. The netlist holds 962,454 cells on commit 57f0cb2. The
   Verilator build of an earlier netlist of 927,412 cells had taken 10 GB and
   only 2 minutes 44 seconds of CPU in 13 minutes on the shared machine when
-  it was stopped, and the machine was not free for it alone. The test runs
+  it was stopped. On commit 57f0cb2 a build for the shorter `acq_l2c_cm`
+  (seed 8, which compares a job's result with the model) ran at the lowest
+  priority beside `.ci/run` with one compile job. Its Verilator front end
+  held 10 GB and had used 17 CPU minutes in 55 minutes when it was stopped,
+  because the machine was not free for it alone. The test runs
   on the routed front-end port beside the RTL of the other units instead
   (`gate-top-fe`), and `gate-reset` runs on the whole netlist.
 - `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,416 of 1,434) and
