@@ -34,6 +34,11 @@ class Task:
         self.rank = None
         self.status = None
         self.folder = None
+        # Build folders whose compiler intermediates are removed once this task and every task that
+        # waits for it have ended, and whether those waiting tasks only run what was built.
+        self.prune = []
+        self.prune_early = False
+        self.ended = False
 
 
 def parse_list(path):
@@ -98,6 +103,8 @@ def top_tasks(path, out, timeout, times, build_jobs):
                                  seconds=times.get(("build", "-", build), TYPICAL_BUILD),
                                  counted=False)
             builds[build].folder = os.path.join(out, "runs", f"build_{build}")
+            builds[build].prune = [os.path.join(out, f"build_{build}")]
+            builds[build].prune_early = True
             tasks.append(builds[build])
         task = Task(f"top:{test}:{seed}:{build}", ["bash", TOP_RUN, "--run", test, seed, build], timeout, env,
                     seconds=times.get((test, seed, build), TYPICAL_TEST.get(build, 300)),
@@ -136,6 +143,33 @@ def plan(waiting, jobs):
         now, task = running.pop(0)
         free += task.slots
     return ends
+
+
+# COMPILER INTERMEDIATES
+# Precompiled headers, objects and archives are most of a build folder and are not read once the
+# executable is linked. A disk that fills is a failed run, so they are removed as soon as no task
+# can compile in that folder again.
+INTERMEDIATES = (".gch", ".o", ".a", ".d")
+
+
+def prune(folder):
+    for base, _, names in os.walk(folder):
+        for name in names:
+            if name.endswith(INTERMEDIATES):
+                try:
+                    os.remove(os.path.join(base, name))
+                except OSError:
+                    pass
+
+
+def prune_ended(task):
+    """Prunes the folders of the tasks that have now ended with every task that waits for them."""
+    for candidate in [task] + task.needs:
+        if not candidate.ended:
+            continue
+        if candidate.prune_early and candidate.status == "pass" or all(f.ended for f in candidate.followers):
+            for folder in candidate.prune + ([candidate.folder] if candidate.folder else []):
+                prune(folder)
 
 
 def run_task(task, build):
@@ -183,6 +217,7 @@ def main():
             seconds = times.get((name, "-", "-"), timeout / 3)
             by_name[name] = Task(name, command, timeout, slots=min(slots, jobs), seconds=seconds, known=known,
                                  counted=not build)
+            by_name[name].folder = os.path.join(os.path.abspath(args.build), name)
             tasks.append(by_name[name])
         for name, _, _, _, _, needs, _ in entries:
             for need in needs:
@@ -229,7 +264,11 @@ def main():
     state = {"free": jobs, "done": []}
 
     def worker(task):
-        status, seconds, log_path = run_task(task, args.build)
+        # A failure of the runner itself is the task's failure, so that the run still ends.
+        try:
+            status, seconds, log_path = run_task(task, args.build)
+        except Exception as error:  # noqa: BLE001
+            status, seconds, log_path = f"fail (runner error: {error})", 0.0, os.devnull
         with lock:
             state["free"] += task.slots
             state["done"].append((task, status, seconds, log_path))
@@ -240,6 +279,8 @@ def main():
     def report(task, status, seconds, log_path):
         nonlocal passed, failed, expected
         task.status = "pass" if status == "pass" else "fail"
+        task.ended = True
+        prune_ended(task)
         if not task.counted:
             if status != "pass":
                 print(f"{task.name:40s} {'FAIL, ' + status:40s} {seconds:7.1f} s")

@@ -210,7 +210,13 @@ def main():
         if name in earlier:
             outcome, seconds, note = "pass", earlier[name], " (from the test run)"
         else:
-            outcome, seconds = run_test(base, test["command"], os.path.join(build, "clean", name), test["timeout"])
+            clean = os.path.join(build, "clean", name)
+            outcome, seconds = run_test(base, test["command"], clean, test["timeout"])
+            for entry in os.listdir(clean):
+                if entry != "test.log":
+                    shutil.rmtree(os.path.join(clean, entry), ignore_errors=True)
+                    if os.path.exists(os.path.join(clean, entry)):
+                        os.remove(os.path.join(clean, entry))
             note = ""
         print(f"unmodified {name:10s} {outcome:12s} {seconds:7.1f} s{note}", flush=True)
         if outcome == "pass":
@@ -241,7 +247,12 @@ def main():
         limit = test.get("limit") or max(test["timeout"] or 0, 1800)
         outcome, seconds = run_test(tree, test["command"], os.path.join(folder, "out"), limit)
         verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
-        return row, verdict, os.path.join(folder, "out", "test.log"), seconds
+        # Only the log is kept, so that the rows' builds do not fill the disk.
+        log = os.path.join(folder, "test.log")
+        shutil.move(os.path.join(folder, "out", "test.log"), log)
+        shutil.rmtree(os.path.join(folder, "out"))
+        shutil.rmtree(tree)
+        return row, verdict, log, seconds
 
     # Rows of the longest tests first, so that none of them starts last.
     rows.sort(key=lambda row: tests[row["test"]].get("seconds") or tests[row["test"]]["timeout"] or 0, reverse=True)
