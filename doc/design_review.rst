@@ -37,7 +37,7 @@ yet, the row says so.
      - A task states its load for its last dwell end plus ``UPDATE_DELAY``
        and propagates every field to that sample. A late state load is
        refused with an event and the task runs again.
-     - ``lane_unit``: a late state load is refused. ``verify_unit``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. ``top`` test ``l2c_handover_burst`` (c32 build): a handover whose last dwell ends just after a 31-channel dump burst reaches TRACK with the model's phase at the load sample.
+     - ``lane_unit``: a late state load is refused. ``verify_unit_1``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. ``top`` test ``l2c_handover_burst`` (c32 build): a handover whose last dwell ends just after a 31-channel dump burst reaches TRACK with the model's phase at the load sample. The test prints where the last dwell ends after the burst but does not check it.
    * - R3
      - Measurement validity ignored the lock state, and reading the loop
        engine's state at record time depended on its queue position.
@@ -51,21 +51,21 @@ yet, the row says so.
      - missed target
      - The loop engine reads the table in code-memory spare cycles in a
        background task outside the per-dump program.
-     - ``loop_unit``: 32 channels reaching sync on the same dump, worst update 1,792 cycles after its dump. ``top`` test ``sync_data``: every channel syncs with records equal to the model's. ``top`` test ``sync_all`` (c32 build) is a known issue, see the README.
+     - ``loop_unit``: 32 channels reaching sync on the same dump, worst update 1,792 cycles after its dump. ``top`` test ``sync_data``: every channel syncs with records equal to the model's. ``top`` test ``sync_all`` (c32 build): all 32 channels sync on the same dump, with the prompt sign and resolved bit of every later epoch equal to the model's.
    * - R5
      - Half-chip confirmation cells leave the BOC main lobe up to a quarter
        chip from the nearest cell, so M-of-N fails at 40 dB-Hz.
      - missed target
      - L1C pilot confirmation uses 1/16-chip cells from -4/16 to +3/16. CM
        and CL keep half-chip cells.
-     - ``verify_unit``: L1C pilot confirmation with 1/16-chip cells.
+     - ``verify_unit_1``: L1C pilot confirmation with 1/16-chip cells.
    * - R6
      - Reduced builds needed dwells of several code periods, giving several
        equal peaks. The second peak was a copy and every job was rejected.
      - wrong result
      - The dwell is exactly one code period. With fewer samples than points
        a sample fills every point that starts inside it.
-     - ``top`` tests ``acq_l1c_pilot`` and ``acq_l2c_cm``: one-period dwells at 1,024, 2,048 and 4,096 points, result records equal to the model's. ``capture_unit``: fill and accumulate cases.
+     - ``top`` tests ``acq_l1c_pilot``, ``acq_l2c_cm`` and ``acq_l2c_cm_2bit`` (r2k): one-period dwells at 1,024, 2,048 and 4,096 points, result records equal to the model's. ``capture_unit``: fill and accumulate cases.
    * - R7
      - PULL_IN had no limit, so a false return from COAST could hold a
        channel for ever or loop through new events and attempt counts.
@@ -79,7 +79,7 @@ yet, the row says so.
      - wrong result
      - A handover starts only for an IDLE or LOST L2C channel, replaces a
        pending reacquisition, and the unit holds one task per channel.
-     - ``verify_unit``: a reacquisition replaced by a handover, a handover refused for a channel that is not IDLE or LOST. ``top`` tests ``l2c_l1_blockage`` (no state load on the tracking L2C channel) and ``l2c_handover_abort`` (abort, event, retry, no stale load).
+     - ``verify_unit_1``: a reacquisition replaced by a handover. ``verify_unit_3`` and ``verify_unit_4``: a handover refused for a channel that is not IDLE or LOST. ``top`` tests ``l2c_l1_blockage`` (no state load on the tracking L2C channel) and ``l2c_handover_abort`` (abort, event, retry, no stale load).
    * - R9
      - A core reset in mid-burst leaves the fabric owed W beats and holding
        stale R and B beats that corrupt the next burst.
@@ -108,7 +108,7 @@ yet, the row says so.
        RAM that gives 22.
      - missed throughput
      - One 16-word RAM per pipeline.
-     - Assertion in the verification pipelines that every active correlator is served once per sample, on in ``verify_unit``.
+     - Assertions ``a_served_once`` and ``a_served_every_sample`` in ``mls_verify_pipe``, on in ``verify_unit_1`` to ``verify_unit_4`` and every ``top`` test.
    * - R13
      - A rounded capture step gives one point too few.
      - wrong result
@@ -141,7 +141,7 @@ yet, the row says so.
        rejects the satellite.
      - missed detection
      - Confirmation tests every candidate at bins m-1, m and m+1 and loads the carrier of the strongest.
-     - ``verify_unit``: a signal one bin away from the candidate, with secondary flips.
+     - ``verify_unit_2``: a signal one bin away from the candidate, with secondary flips.
    * - S2
      - A FIFO slip shifts the stream by one sample while a channel tracks,
        and measurements before the next dump are still reported valid.
@@ -152,7 +152,7 @@ yet, the row says so.
        it, and a dump with a bad sample takes a tracking channel back to
        PULL_IN, so measurements stay invalid until the channel has passed
        pull-in on dumps after the fault.
-     - ``lane_unit`` (mark set by bad samples and slips, restarted at the entry into TRACK), ``loop_unit`` (bad dumps against its bench model, which has the faulted-dump rows) and ``fe_unit``. Top-level: ``track_fe_faults`` (a gap and a stopped sample clock while four channels track, every state and measurement record against the model) and ``fe_short_stop`` (a stop shorter than the FIFO fill, a known failure).
+     - ``lane_unit`` (mark set by bad samples and slips, restarted at the entry into TRACK), ``loop_unit`` (bad dumps against its bench model, which has the faulted-dump rows) and ``fe_unit``. Top-level: ``track_fe_faults`` (a gap and a stopped sample clock while four channels track, every state and measurement record against the model) and ``fe_short_stop`` (a stop of three samples raises one slip at the tick of its first missing sample).
    * - S3
      - A dump's update overwrites a pending state load in the single pending
        register before its sample.
@@ -172,13 +172,13 @@ yet, the row says so.
        read pointers inconsistent.
      - data corruption
      - The write side clears its pointers until it has seen the core's request low, and the read side waits for that acknowledgement before it raises its request. The power-up reset order is stated.
-     - ``fe_unit``: core resets of one to five cycles. Proof ``cdc_fifo`` (``make formal``). Assertion that each reset clears its pointers.
+     - ``fe_unit`` (``core_reset``): a core reset of 2 cycles and one of 91 at the seed that ``make test`` uses. The short reset's length is 1 to 5 cycles by seed. Proof ``cdc_fifo`` (``make formal``). Assertion that each reset clears its pointers.
    * - S6
      - A CM job with confirmation cannot lead to tracking, because the CL
        phase is never resolved, and a CL job averages 12 chips per point.
      - feature gap
      - After a confirmed CM candidate the verification unit tests the 75 CL candidates at CM-period spacing and loads the lane with the CL position. A CL job searches a zero-padded CL segment (row T3).
-     - ``verify_unit``: CL stage with the true candidate at several periods and with none. ``top`` test ``l2c_cm_confirm_cl``: a CM job reaches L2C TRACK with the model's CL position.
+     - ``verify_unit_3``: CL stage with the true candidate at several periods and with none. ``top`` test ``l2c_cm_confirm_cl``: a CM job reaches L2C TRACK with the model's CL position.
    * - T1
      - The slot pipeline is allowed to grow for timing. Built 24 stages deep,
        slot 3 reads its state at 22f+3, writes it at 22f+27 and reads it
@@ -187,7 +187,7 @@ yet, the row says so.
      - From a slot's state read to its write-back landing in the RAM takes at
        most 21 cycles, RAM latency included, in the lanes and in the
        verification pipelines.
-     - Assertions in ``mls_lane`` and ``mls_verify_pipe``, on in every lane, verification and top-level test. ``top`` tests ``track_l1c`` (r1k and r16k): code phases equal to the model's.
+     - Assertions ``a_slot_turnaround`` in ``mls_lane`` and ``a_write_back_in_budget`` in ``mls_verify_pipe``, on in every lane, verification and top-level test. ``top`` tests ``track_l1c`` (r1k and r16k): code phases equal to the model's.
    * - T2
      - A CM channel at chip 5,000 steps back one chip. A jump of S - 1 from
        the current state gives the state at 15,229, not 4,999, because the
@@ -256,7 +256,7 @@ yet, the row says so.
      - Serving a load only posts it. The state, marks, episode and counters
        change at the lane's applied report, a refusal leaves the channel as
        it was, and every entry into PULL_IN starts the pull-in limit.
-     - ``loop_unit``: a refused load of each kind and its re-run applied. ``top`` tests ``load_refused_confirm``, ``load_refused_cl``, ``load_refused_handover``, ``load_refused_reacq`` (known, see README), ``reacq_rerun``, ``l2c_handover``, ``track_l1c``.
+     - ``loop_unit``: a refused load of each kind and its re-run applied. ``top`` tests ``load_refused_confirm``, ``load_refused_cl``, ``load_refused_handover``, ``load_refused_reacq``, ``reacq_rerun``, ``l2c_handover``, ``track_l1c``.
    * - U3
      - A refused reacquisition load restarts the REACQ time-out at its post.
        With refusals recurring the count never reaches the time-out and no
@@ -280,14 +280,16 @@ yet, the row says so.
        keeps per target a handover in flight and a retry wait, counts
        ``HANDOVER_RETRY`` dumps of the L1C channel from a failed end, and
        drops the wait when that channel leaves TRACK.
-     - ``loop_unit``: two failed ends then a success, the wait dropped on a loss of lock. ``verify_unit``: the end report of every outcome (load posted, both
+     - ``loop_unit``: two failed ends then a success, the wait dropped on a loss of lock. ``verify_unit_3`` and ``verify_unit_4``: the end report of every outcome (load posted, both
        CM candidates rejected, CL stage rejects, bad setting, target not
        IDLE at the start and at the load, running task stopped, pending
        handover cleared, rerun stopped), aborts in each cycle from the
        request to the task's first cycle, and the assertions
        ``a_report_owed`` and ``a_report_given``. ``top`` tests
-       ``l2c_handover``, ``l2c_handover_abort``, ``l2c_handover_retry`` and
-       ``l2c_l1_blockage``.
+       ``l2c_handover``, ``l2c_handover_abort``, ``l2c_handover_retry``,
+       ``l2c_l1_blockage``, ``handover_retry_twice`` (two failed ends, then
+       a load) and ``handover_retry_l1_leaves`` (the wait dropped when the
+       L1C channel loses lock).
 
    * - U5
      - A dump spoiled by a pending code reload has bad set and parity clear,
@@ -297,7 +299,7 @@ yet, the row says so.
      - Dumps carry a reload flag, also in the correlator record. A dump with
        its parity or reload flag set is set aside and the channel keeps its
        state. The persistent-parity rule still ends in ERROR.
-     - ``loop_unit``: reload-flagged dumps in TRACK. ``lane_unit``: a reload that spans a dump boundary. ``top`` tests ``parity_midtrack_reload``, ``fe_fault_pullin_limit``, ``parity_reload``, ``reload_error``.
+     - ``loop_unit``: reload-flagged dumps in TRACK. ``lane_unit``: a reload that spans a dump boundary. ``top`` tests ``parity_midtrack_reload`` (a reload-flagged dump in TRACK), ``parity_reload`` (a parity error in mid-track), ``parity_uncured`` (the persistent-parity rule) and ``fe_fault_pullin_limit`` (a front-end fault still leaves TRACK).
    * - U6
      - A sample-clock stop that ends while the band's FIFO holds more than
        the priming level of 8 entries, after the sample clock has run fast.
@@ -325,7 +327,9 @@ yet, the row says so.
        ``stall_eight_phases``. ``top`` tests ``fe_fast_stop`` (the fill
        raised to 10 to 14 entries before stops of 1, 8 and 20 samples while
        channels track), ``fe_overrun_20`` and ``fe_overrun_21`` (each also
-       tells a watch that misses the drops apart) and ``fe_stall_track``.
+       tells a watch that misses the drops apart), ``fe_fast_long_stop``
+       (a stop that empties the FIFO, and an underflow after a fill of one),
+       ``fe_full_stop`` (stops on a full FIFO) and ``fe_stall_track``.
 
    * - U7
      - A band gap that falls into the integration of a parity-marked read
@@ -355,7 +359,7 @@ yet, the row says so.
        powers, since cells between the same two samples see the same
        replica. At 16 samples a chip the load then lies within one sample
        (1/16 chip) of the signal, the narrowest arm offset.
-     - ``verify_unit``: reacquisitions with the signal midway between two quarter-chip cells, on the pilot and on CL, loaded from the fine cell next to the signal, and the assertion ``a_reacq_load_fine``. ``top`` tests ``recovery_episode``, ``recovery_episode_narrow`` (``S1`` of 1) and ``recovery_episode_wide`` (``S1`` of 15).
+     - ``verify_unit_2``: reacquisitions with the signal midway between two quarter-chip cells, on the pilot and on CL, loaded from the fine cell next to the signal, and the assertion ``a_reacq_load_fine``. ``top`` tests ``recovery_episode``, ``recovery_episode_narrow`` (``S1`` of 1) and ``recovery_episode_wide`` (``S1`` of 15).
 
    * - U9
      - A CL job confirmed at a ``cl_chip`` other than 0. The confirmation
@@ -366,7 +370,7 @@ yet, the row says so.
        task and its task store, and the CL start position is
        ``z(n_0)``, which adds ``c0`` and takes back one code period for code
        points of ``N/2`` or more, in the same serial reduction.
-     - ``verify_unit``: CL jobs at ``cl_chip`` 30 and 300 chips before the end
+     - ``verify_unit_4``: CL jobs at ``cl_chip`` 30 and 300 chips before the end
        of the CL code. ``top`` tests ``cl_job_end_of_code`` and
        ``cl_job_code_start``.
 
@@ -403,7 +407,7 @@ yet, the row says so.
        the word is still in the window, and the channel enters ERROR with
        cause 2. A word that has left the window by then is caught by the
        reload limit (U14).
-     - ``top`` tests ``parity_stuck`` (31-chip and 40-chip dumps) and
+     - ``top`` tests ``parity_stuck`` (31-chip or 40-chip dumps, drawn from the seed) and
        ``parity_stuck_aligned``.
 
    * - U13
@@ -443,8 +447,11 @@ yet, the row says so.
        frames) after the handshake of its last R beat, which covers the
        worst drain of 42 cycles. An assertion checks that the DMA's buffer
        is empty at that point.
-     - ``host_unit`` (``code_load_and_reload``) and the ``top`` parity tests
-       run with the DMA's timing assertions.
+     - ``host_unit`` (``code_load_and_reload``) and the ``top`` parity tests,
+       with the assertions ``a_report_in_time`` and
+       ``a_report_after_last_beat`` on. The second checks the delay against
+       the RTL's own constant, and the tests take each report's sample from
+       the read trace by the stated rule.
 
    * - U16
      - A sample-clock stop after the clock has run fast, with a nearly full
@@ -461,7 +468,10 @@ yet, the row says so.
      - ``fe_unit``: ``lost_stop_underflow`` and ``lost_stop_discarded``
        (three stops of 30 samples with bursts at 5 core cycles a sample
        before a fourth of 80 or 34), against the rule computed in the bench
-       from the driven edge times.
+       from the driven edge times. ``top`` tests ``fe_lost_stop`` and
+       ``fe_lost_stop_empty``: slips, ``SLIPS``, ``GAP_END``, ``SAMPLES``
+       and every record against the model. No test drives a 32nd count in
+       the cycle of the lost stop's tick.
 
    * - U17
      - A pilot confirmation or reacquisition that reads an L1C code word with
@@ -474,10 +484,11 @@ yet, the row says so.
        has the lane reload the channel's code once. After a good report the
        candidate is tested again from its first dwell. A failed report or a
        second bad word ends the task with a code fault and no load.
-     - ``verify_unit`` (cured, failed report, still bad). ``top`` tests
+     - ``verify_unit_4`` (cured, failed report, still bad). ``top`` tests
        ``confirm_parity_cured``, ``confirm_parity_stuck``,
        ``reacq_parity_cured`` and ``reacq_parity_stuck``, each against the
-       model.
+       model. No test reads a bad word in a reacquisition's fine dwell or
+       two bad words in one attempt.
 
    * - U18
      - The dispatch's estimate store kept fields that no task reads,
@@ -489,9 +500,9 @@ yet, the row says so.
      - The store holds only the 275 bits that a task reads, six register
        files in place of eight, and the setting that kept unread macros is
        gone. Lint flags a stored field that nothing reads.
-     - ``make lint``, ``verify_unit``, the ``top`` reacquisition and
-       handover tests. The layout and equivalence of the verification unit
-       on this store are part of the sign-off runs.
+     - ``make lint``, ``verify_unit_1`` to ``verify_unit_4``, the ``top``
+       reacquisition and handover tests. ``make pnr-verify`` and ``make
+       equiv-verify`` ran on this store and paired all 20 macros.
 
    * - U19
      - Tracking with no verification task running. The correlator pipes,
@@ -502,8 +513,12 @@ yet, the row says so.
      - Each stage loads only with its valid bit, or while its unit is
        active, and assertions check that the held registers stay stable
        while idle. The same window then counts 120,000 toggles.
-     - Assertions in every test. The toggle count of ``dv/activity/``
-       (verification notes).
+     - The held-register assertions of the verification pipes
+       (``a_stage1_held`` to ``a_stage4_held``, ``a_result_held``), decision stages
+       (``a_part_held``, ``a_power_held``) and jump engines
+       (``a_read_held``), on in every test. No test checks the toggle
+       count. It was measured with ``dv/activity/run.sh`` (verification
+       notes), which no make target runs and which has no limit to fail on.
 
    * - U20
      - ``make synth`` on the default build. The lane's fetch address took the
