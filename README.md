@@ -349,7 +349,7 @@ Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
-but do not fail it.
+but do not fail it. No test is marked so in this tree.
 
 - The ten recovery scenarios were measured on the RTL of commit ca9cd4d
   (tree 4f89bd3), and seeds 1 to 6 again on the RTL of commit 85b2c7b, each
@@ -363,33 +363,47 @@ but do not fail it.
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
   `recovery_episode`, `recovery_episode_narrow` and `recovery_episode_wide`
-  (r1k, seed 33) was 0.082 chip, with `S1` of 15. The fine dwell's start
-  sample is not reported, so the benches recover it from the load.
+  (r1k, seed 33) was 0.082 chip, with `S1` of 15. `EV_REACQ_DONE` does not
+  report the fine dwell's start sample, so the verification unit bench
+  derives it from the load's apply sample and the top-level tests take it
+  from the model.
 - `random_mix` checks the EV_CONFIRM of a pilot candidate against the
   decision rules only (rank order, code point, rounds, detections and their
-  masks), because the model has no pilot confirmation stage. The load of a
-  confirmed pilot candidate is formed from the event and then tracked by the
-  model. CL candidates are compared field by field with the model's stage.
-- `random_mix` draws no CM confirmation (and so no CL stage), handover,
-  reacquisition, parity error or reload, and no error response on the
-  correlator or measurement ring. Confirmations, capture reuse and channel
-  starts are drawn only in rounds without a reset, and a round that holds
-  the event ring starts and confirms nothing, because a held ring drops
-  loop-engine events. The tracking model is not run through the reset round.
-- In `random_mix` the bands repeat the `random_l1c` and `random_l2c`
-  files, which hold 64 L1C code periods and one CL period. Both hold a
-  whole number of carrier cycles, and the code moves by about 0.1 chip at
-  the join. In every tracking round the host starts channel 2 on the
-  signal, up to 1/8 chip off, and stops it after 9 to 11 dumps, once
-  `STATE` has been compared with the model between two dumps. The
-  L2C start runs with the L1 code aiding of profile 0. On seeds 201 to 210
-  every start reached TRACK, and EV_TRACK was compared on nine seeds (seed
-  202 held the event ring in both rounds). No loss of lock, COAST or REACQ
-  is raised, because the signal never fades. Confirmations use
-  a low threshold that mostly confirms noise candidates, so the confirmed
-  loads of channels 0 and 1 stay in PULL_IN. A write to a frozen shadow set
-  is not checked when the model places a dump of the channel between the
-  commit and the write, because the set may have applied by then.
+  masks). The model's pilot confirmation stage, which the verification
+  parity tests use, is not run there, so the strongest cell and the sums of
+  a pilot candidate are not compared. The load of a confirmed pilot
+  candidate is formed from the event and then tracked by the model. CL
+  candidates are compared field by field with the model's stage.
+- `random_mix` draws confirmations of CM jobs only with a bad setting, which
+  end without a dwell, so it runs no CM stage and no CL stage after one. It
+  draws no handover, reacquisition, parity error or reload, and no error
+  response on the correlator or measurement ring. Confirmations, capture
+  reuse and channel starts are drawn only in rounds without a reset, and a
+  round that holds the event ring starts no channel and runs no confirmation
+  dwell, because a held ring drops loop-engine events. The tracking model is
+  not run through the reset round.
+- In `random_mix` the bands repeat the `random_l1c` and `random_l2c` files,
+  which hold 64 L1C code periods and one CL period. Both hold a whole number
+  of carrier cycles, and the code moves by about 0.1 chip at the join. In
+  every tracking round the host starts channel 2 on the signal, up to 1/8
+  chip off, and stops it after 9 to 11 dumps, once `STATE` has been compared
+  with the model between two dumps. The L2C start runs with the L1 code
+  aiding of profile 0. On seeds 201 to 210 every start reached TRACK, and
+  EV_TRACK was compared on nine seeds (seed 202 held the event ring in both
+  rounds). No loss of lock, COAST or REACQ is raised, because the signal
+  never fades. The host stops a confirmed load of channel 0 or 1 about
+  16,000 samples after it applies, about four dumps of channel 0, and these
+  loads stay in PULL_IN. Their low confirmation threshold also lets noise
+  candidates confirm. A write to a frozen shadow set is not checked when the
+  model places a dump of the channel between the commit and the write,
+  because the set may have applied by then.
+- The register checks of the top-level tests (the read of every mapped
+  register against the model, and the SLVERR sweep of `unmapped_slverr`)
+  leave out the loop-engine and verification windows (0x400 to 0x5FF),
+  because the register model does not hold them. Their registers and
+  unmapped offsets are checked by the loop-engine and verification unit
+  benches, and at the top level only through the registers that single tests
+  use.
 - The sweep of `random_mix` was run on 30 seeds (`make random-sweep
   SWEEP_SEEDS=30 JOBS=2`, seeds 1001 to 1030, commit 8d7006a), and all
   passed. After the tracking starts moved onto the signal (commit 5500770),
@@ -404,62 +418,67 @@ but do not fail it.
   last R beat plus 2, and the model flags the reload from the sample after
   the bad read up to `T`. `parity_reload`, `parity_uncured` and the
   stuck-word tests compare every dump's reload flag with the model.
-  `parity_midtrack_reload` and `parity_fe_gap` still take the reload flags
-  of the dumps after the read's dump from the design's records. In the runs
+  `parity_midtrack_reload` and `parity_fe_gap` take the parity and reload
+  flags of every flagged dump from the design's records, and `cover_states`
+  takes from them the reload flag of every dump that has it without the
+  parity flag, so those flags are not compared with the model. In the runs
   of `parity_reload` the report falls well inside the read's dump, so the
   exact `T` is not exercised there.
 - A word that stays bad after every reload asks for a reload about every 6
   samples while it is in the lane's window, because the lane reads it again
   after each report. The reload limit ends this at the ninth successful
-  report, unless cause 2 comes first. `parity_stuck` uses 31-chip and
-  40-chip dumps with word 28 stuck. `parity_stuck_aligned` (93-chip dumps,
-  word 30) and `parity_stuck_long` (341-chip dumps, word 27) are geometries
-  in which the dump length divides 1,023 and the first dump past the cause 2
-  margin holds no read, so only the limit takes the channel to ERROR. Each
-  test takes the cause and the sample of the entry from the model.
-- `fe_full_stop` stops the sample clock right after a stretch at 20 cycles a
-  sample has filled the FIFO, three times, and on seeds 118 to 120 exactly one
-  write after each stop was dropped, never two. Each overflow before and
-  after a stop moves the stream by about five samples, so the channels stay
-  in PULL_IN after the first stop and no valid measurement after it is
-  checked against the signal. The later samples are checked against the
-  model's delivery, `GAP_END` and the records of the tracking model. The
-  lost-stop tests `fe_lost_stop` (seed 121) and `fe_lost_stop_empty` (seed
-  123) check slips, `SLIPS`, `GAP_END`, `SAMPLES` and every record against
-  the model, but the channels stay in PULL_IN after the lost stop, so no
-  measurement after it is checked against the signal. The
-  harness's `frame_zero()` is one core edge after the frame
-  start that the specification states, and the front-end tests correct for
-  it. On the earlier stall rule, `fe_fast_stop` and `fe_fast_long_stop`
-  were run and failed on `GAP_END` (the later samples 2 to 6 samples early),
-  before their code-phase check against the signal was reached, so that
-  check has been seen to pass but not to fail. About four valid
-  measurements fall between two stops. After the stop of `fe_fast_long_stop`
-  that ends in an underflow, the channels stay in PULL_IN for the rest of the
-  run, which the test does not require them to leave.
+  report, unless cause 2 comes first. `parity_stuck` keeps word 28 stuck and
+  draws 31-chip or 40-chip dumps from its seed, so its two seeds in `make
+  test` (109 and 110) are not sure to run both lengths.
+  `parity_stuck_aligned` (93-chip dumps, word 30) and `parity_stuck_long`
+  (341-chip dumps, word 27) are geometries in which the dump length divides
+  1,023 and the first dump past the cause 2 margin holds no read, so only
+  the limit takes the channel to ERROR. Each test takes the cause and the
+  sample of the entry from the model.
+- After some stops the channels stay in PULL_IN for the rest of the run, so
+  no measurement after those stops is checked against the signal. In
+  `fe_full_stop` each overflow before and after a stop moves the stream by
+  about five samples, and the channels stay in PULL_IN after the first of
+  its three stops. In `fe_lost_stop` (seed 121) and `fe_lost_stop_empty`
+  (seed 123) they stay in PULL_IN after the lost stop, and in
+  `fe_fast_long_stop` after its last stop, which ends in an underflow. These
+  tests do not require the channels to leave PULL_IN. They check slips,
+  `SLIPS`, `GAP_END` and every record against the model, and the lost-stop
+  tests check `SAMPLES` as well. `fe_full_stop` stops the sample clock right
+  after a stretch at 20 cycles a sample has filled the FIFO, and on seeds
+  118 to 120 exactly one write after each stop was dropped, never two.
+- The code-phase check of `fe_fast_stop` and `fe_fast_long_stop` against the
+  signal has been seen to pass but not to fail. On the earlier stall rule
+  both tests were run and failed on `GAP_END` (the later samples 2 to 6
+  samples early) before that check was reached. About four valid
+  measurements fall between two stops.
+- The harness's `frame_zero()` is one core edge after the frame start that
+  the specification states, and the front-end tests correct for it.
 - A sample clock that stops for good leaves its band primed, delivering bad
-  samples from the stall count at every tick. The stall count is 5 bits. A
-  stop that would count past 31 (a sample clock far off its nominal period
-  soon after a stop) is a lost stop, an underflow at its first missing
-  sample, so the samples after it lose their true `T`. The unit bench covers
-  a lost stop that is still going at that tick and one that has ended, but
-  not a 32nd count in the cycle of that tick.
-- The parity rule of verification reads is tested on one word position
-  each: `confirm_parity_cured` and `confirm_parity_stuck` (r4k) on words read
-  in the first dwell, and `reacq_parity_cured` and `reacq_parity_stuck` (r1k)
-  on a start word. No test reads a bad word in the fine dwell of a
-  reacquisition, a word fetched ahead that returns after the dwells have
-  ended is dropped unchecked, and two bad words in one attempt end the task
-  with a code fault before its reload, which no test drives.
+  samples from the stall count at every tick. A stopped clock does not make
+  the band down, so the host sees only the stop's one `EV_FE_SLIP` and the
+  bad samples. The stall count is 5 bits. A stop that would count past 31 (a
+  sample clock far off its nominal period soon after a stop) is a lost stop,
+  an underflow at its first missing sample, so the samples after it lose
+  their true `T`. The unit bench covers a lost stop that is still going at
+  that tick and one that has ended, but not a 32nd count in the cycle of
+  that tick.
+- At the top level the parity rule of verification reads is tested on one
+  word each. `confirm_parity_cured` (word 16) and `confirm_parity_stuck`
+  (word 28) on r4k read it in the first dwell, and `reacq_parity_cured` and
+  `reacq_parity_stuck` (r1k) read word 1 as a start word. No test reads a
+  bad word in the fine dwell of a reacquisition. A word fetched ahead that
+  returns after the dwells have ended is dropped unchecked.
 - Hold is repaired per corner, and the hold-buffer counts of the shared
   mode are known only for five units (`syn/README.rst`), because the other
   layouts of that mode were not kept. Placement and routing time the WC
   corner only, and hold is repaired at each corner before the clock tree and
   before global routing.
 - The r16k build meets the clock by +2 ps by the layout estimate (`make
-  synth-reduced`), on a verification group's 64-bit carrier product, the
-  same path that had +29 ps before the changes of this tree outside that
-  unit. Its margin moves with how synthesis builds the rest of the block.
+  synth-reduced`), on a verification group's 64-bit carrier product. The
+  same path had +29 ps on commit 4a496d9, although its own block
+  (`mls_verify_prop.sv`) has not changed since, so its margin moves with how
+  synthesis builds the rest of the block.
 - The port budgets of the unit layouts hold for registered drivers and
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
@@ -527,6 +546,12 @@ but do not fail it.
   number, so a change that makes the unit read them needs another helper.
   The helper assertions of `jump_bound` hold the engine's cycle counts, so a
   change to its schedule needs the same change in the harness.
+- The proofs run on reduced units (`formal/README.rst`). The CDC FIFO is
+  proved at 4 entries of 2 bits with neither reset asserted again after
+  start-up, so the 16-entry FIFO and a later core or band reset run only in
+  its simulator testbench. `verify_target` holds for channel counts that are
+  a power of two, which leaves out the 12 channels of the c12 build.
+  `loop_fsm` runs with 2 channels and recovery settings of at most 3.
 - CL jobs whose points are about one CL chip wide (1,024 points and a
   4,092-sample dwell) do not have the same gain over their window, because
   the grid splits CL chips between points in runs that move with the lag and
@@ -542,16 +567,22 @@ but do not fail it.
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 7 cycles above its worst case of 505
   cycles, and about 768 bits of per-slot jump requests are still in flops.
-- The top level (`mls_gnss.sv`, 771 lines of logic) holds only instances and
-  their connections and is not split. The twiddle ROM is a generated
-  constant table. Every other module is below about 600 lines of logic.
+- The top level (`mls_gnss.sv`, 780 lines that are neither blank nor
+  comments) holds only instances, their connections and a few continuous
+  assignments, and is not split. The twiddle ROM is a generated constant
+  table. Four other modules pass 600 such lines with their assertions:
+  `mls_verify_task.sv` (736), `mls_timebase.sv` (665), `mls_verify.sv` (647)
+  and `mls_loop.sv` (626). Without the assertions `mls_verify_task.sv` still
+  has 660.
 - The RAM wrappers check their addresses on every edge, reset or not, so a
   four-state simulation of a harness that holds the lane fails at the first
   edge, where the slot counters are still unknown. The lane harnesses turn
   assertions on after that edge.
 - Mutants M11, M12 and M31 left the table because their lines are gone (M11
-  and M12 from the time base, M31 from the verification unit's group select).
-  M31, M32 and M33 were drawn in their places, in that order. M02,
-  M14 and M32 were pointed back at their drawn statements after edits moved them
-  below other lines of the same text, and rows follow their statements into
-  split modules (`dv/mutants/README.rst`).
+  and M12 from the time base, M31 from the verification unit's group
+  select). M31, M32 and M33 were drawn in their places, in that order. M02,
+  M14 and M32 were pointed back at their drawn statements after edits moved
+  them below other lines of the same text, and rows follow their statements
+  into split modules (`dv/mutants/README.rst`). M04 and M07 survive and are
+  waived, because each changes a reset value that every job reloads before
+  it is read.
