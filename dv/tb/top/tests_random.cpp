@@ -550,8 +550,7 @@ void Mix::check_result(const std::vector<uint64_t>& record) {
 }
 
 // EV_CONFIRM of a task. CL candidates are compared with the model's stage, and pilot candidates
-// with the decision rules, since the model has no pilot stage. A confirmed load goes to the
-// tracking model.
+// with the decision rules only. A confirmed load goes to the tracking model.
 void Mix::check_confirm(const std::vector<uint64_t>& record) {
   const unsigned channel = (record[0] >> 8) & 0xFFu;
   auto& queue = tasks_[channel];

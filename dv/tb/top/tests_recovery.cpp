@@ -584,7 +584,7 @@ void compare_episode(Harness& h, const EpisodeRun& run, const EpisodeModel& mode
 // A blockage outlasts the coast window, and the reacquisition finds the signal again once it
 // returns. Its load takes the channel back through PULL_IN to TRACK within the recovery
 // settings' pull-in limit, whatever the arm spacing, because the fine dwell places the load
-// within 1/32 chip of the signal.
+// within 3/16 chip of the signal at four samples a chip.
 void run_recovery_episode(Harness& h, unsigned arm_s1, unsigned arm_s2) {
   EpisodePlan plan = episode_plan("recovery_episode");
   plan.length = 115000;
