@@ -51,10 +51,14 @@ else
   design=("$netlist")
 fi
 
+# DV_VERILATOR replaces the command that builds the model, and DV_GATE_FLAGS
+# adds options to it (both are split into words).
+verilate="${DV_VERILATOR:-verilator}"
+extra="${DV_GATE_FLAGS:-}"
 if [ -z "${DV_NO_BUILD:-}" ] || [ ! -x "$folder/Vtb" ]; then
   # shellcheck disable=SC2046,SC2086
-  verilator --cc --exe --build -j "${DV_JOBS:-2}" -O1 --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss \
+  $verilate --cc --exe --build -j "${DV_JOBS:-2}" -O1 --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss $extra \
     -CFLAGS "-std=c++17 -O1 -I$root/dv/model -I$top -DCASES_OUT=\\\"$out/cases\\\"" $defines \
     --Mdir "$folder" -o Vtb \
     "${design[@]}" \
