@@ -6,6 +6,8 @@ GATE_DIR   = $(abspath $(BUILD))/gate
 GATE_BUILD ?= r1k
 GATE_TEST  ?= track_l1c
 GATE_SEED  ?= 16
+GATE_TOP_TEST ?= acq_l2c_cm
+GATE_TOP_SEED ?= 8
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_FE    = $(PNR_DIR)/flow/results/asap7/mls_fe_port/fe/6_final.v
 
@@ -28,9 +30,20 @@ gate-synth:
 	@$(GATESYN) tools/synth.tcl $(CURDIR) $(GATE_BUILD) $(GATE_DIR)/synth $(JOBS) $(SYNTH_MEMORY_BITS) \
 	  > $(GATE_DIR)/synth/synth.log 2>&1 || { tail -n 30 $(GATE_DIR)/synth/synth.log; echo "gate: synthesis failed"; exit 1; }
 
-# The whole synthesized block in Verilator
+# The whole synthesized block, built by poppy verilate with the harness of the
+# RTL tests. Verilator's front end was stopped on the r1k netlist at 10 GB, and
+# poppy needs about 7 GB. The run is capped and is the first process the
+# kernel kills when memory runs short, so the other jobs on the machine keep
+# theirs. The netlist runs about 400 cycles per CPU second, so the test is the
+# acquisition job (114,000 cycles) and not track_l1c (1,350,000).
+GATE_TOP_BUILD  ?= $(SIMULATOR) verilate
+GATE_TOP_FLAGS  ?=
+GATE_TOP_MEMORY ?= 16000000 # kB of address space
+
 gate-top: gate-synth
-	DV_OUT=$(GATE_DIR)/top DV_JOBS=2 dv/tb/gate/run.sh $(GATE_DIR)/synth/$(TOP).v $(GATE_TEST) $(GATE_SEED) $(GATE_BUILD)
+	echo 1000 > /proc/self/oom_score_adj; ulimit -v $(GATE_TOP_MEMORY); \
+	DV_OUT=$(GATE_DIR)/top DV_JOBS=1 DV_VERILATOR="$(GATE_TOP_BUILD)" DV_GATE_FLAGS="$(GATE_TOP_FLAGS)" \
+	  dv/tb/gate/run.sh $(GATE_DIR)/synth/$(TOP).v $(GATE_TOP_TEST) $(GATE_TOP_SEED) $(GATE_BUILD)
 
 # The routed front-end port (make pnr-fe) in both bands, beside the RTL of the
 # other units. Its parameters are those of the r1k build.
