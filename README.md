@@ -342,8 +342,8 @@ Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 | target | netlist | result |
 | --- | --- | --- |
 | `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 57f0cb2: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's |
-| `gate-reset` | whole r1k block from synthesis (962,454 cells on commit 57f0cb2), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on commit 57f0cb2: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
-| `gate-top` | whole r1k block from synthesis, `track_l1c` seed 16 | not run (see known issues) |
+| `gate-reset` | whole r1k block from synthesis (962,454 cells on commit 57f0cb2), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on commits 57f0cb2 and 13d7e0c: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-top` | whole r1k block from synthesis (962,454 cells), built by the simulator with the harness and model of the RTL tests, `acq_l2c_cm` seed 8 | passed on the RTL of commit 13d7e0c: the 16 beats of the acquisition result record equal the model's (`PASS acq_l2c_cm seed 8 at cycle 114163`) |
 
 ## Known issues
 
@@ -464,16 +464,15 @@ but do not fail it.
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
 - The top-level test on the whole synthesized r1k netlist (`make gate-top`)
-  was not run. The netlist holds 962,454 cells on commit 57f0cb2. The
-  Verilator build of an earlier netlist of 927,412 cells had taken 10 GB and
-  only 2 minutes 44 seconds of CPU in 13 minutes on the shared machine when
-  it was stopped. On commit 57f0cb2 a build for the shorter `acq_l2c_cm`
-  (seed 8, which compares a job's result with the model) ran at the lowest
-  priority beside `.ci/run` with one compile job. Its Verilator front end
-  held 10 GB and had used 17 CPU minutes in 55 minutes when it was stopped,
-  because the machine was not free for it alone. The test runs
-  on the routed front-end port beside the RTL of the other units instead
-  (`gate-top-fe`), and `gate-reset` runs on the whole netlist.
+  is `acq_l2c_cm` seed 8, not `track_l1c`. The netlist runs about 400 core
+  cycles per CPU second, so `track_l1c` (1,346,569 cycles) needs about an
+  hour of CPU. On the shared machine it had 9.6 CPU minutes in 20 minutes,
+  and it was stopped. `track_l1c` runs on the routed front-end port beside
+  the RTL of the other units (`gate-top-fe`). Verilator's front end did not
+  finish the whole netlist (it was stopped at 10 GB after 17 CPU minutes on
+  commit 57f0cb2), so the target builds it with the simulator, which needs
+  about 7 GB (`tools/README.rst`). The simulator does not check its own
+  build of this netlist, and only the test's comparison with the model does.
 - `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,416 of 1,434) and
   98.1 % of branches (2,339 of 2,384) over the 454 runs of `make test` on
   commit 5aebf20, and 106 of 126 cover points were hit. The other 20 are out
