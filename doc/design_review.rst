@@ -120,7 +120,7 @@ yet, the row says so.
        the banks at odd sizes.
      - missed target
      - The radix-2 pass is first.
-     - ``fft_unit`` at 2,048 points, with the bank-conflict assertion on, and a negative test that the assertion fires.
+     - ``fft_unit_2048``, with the bank-conflict assertion on, and ``fft_unit_conflict``, a negative test that the assertion fires.
    * - R15
      - A backward code step or a state load across a word boundary finds only
        the current and next code words cached.
@@ -222,7 +222,7 @@ yet, the row says so.
        output component by 127. Only the first pass of a bin, whose shift
        follows the buffer energies, can saturate, and the saturated
        components are counted in ``EV_ACQ_RESULT``.
-     - ``fft_unit``: full-scale jobs, bit-exact against the model with the saturation count. ``acq_accuracy``: strong-signal captures.
+     - ``fft_unit_1024`` to ``fft_unit_16384``: full-scale jobs, bit-exact against the model with the saturation count. ``acq_accuracy``: strong-signal captures.
    * - T6
      - Blanking ahead of the histogram hides every level at or above the
        blanking threshold from the external AGC and counts blanked samples

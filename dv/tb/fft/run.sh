@@ -5,6 +5,22 @@ BUILD_DIR=${BUILD_DIR:-${TMPDIR:-/tmp}/mls_fft_tb}
 source "$REPO/dv/cover/unit.sh" "$BUILD_DIR" tb_fft_top tb_bank_conflict
 SIZES=${SIZES:-"1024 2048 4096 16384"}
 JOBS=${JOBS:-4}
+
+# PARTS
+# Without arguments the conflict check and every size run. Arguments pick parts (conflict, or a
+# size), so that make test can run the sizes as tests of their own.
+conflict=1
+if [[ $# -gt 0 ]]; then
+  conflict=0
+  SIZES=""
+  for part in "$@"; do
+    case $part in
+      conflict) conflict=1 ;;
+      [1-9]*[0-9]) SIZES="$SIZES $part" ;;
+      *) echo "usage: run.sh [conflict] [SIZE...]"; echo "0 passed, 1 failed"; exit 1 ;;
+    esac
+  done
+fi
 TB="$REPO/dv/tb/fft"
 RTL="$REPO/rtl/pkg/mls_pkg.sv $REPO/rtl/pkg/mls_axi_pkg.sv $REPO/rtl/acq/mls_acq_pkg.sv $REPO/rtl/macros/fakeram*.sv $REPO/rtl/common/mls_ram_1p.sv $REPO/rtl/acq/mls_fft*.sv"
 
@@ -24,21 +40,23 @@ count() {
 }
 
 # BANK CONFLICT ASSERTION MUST FIRE
-conflict_dir="$BUILD_DIR/conflict"
-mkdir -p "$conflict_dir"
-if verilator --binary --assert -Wno-fatal --top-module tb_bank_conflict -Mdir "$conflict_dir" -o sim \
-    $RTL "$TB/tb_bank_conflict.sv" > "$conflict_dir/build.log" 2>&1; then
-  "$conflict_dir/sim" > "$conflict_dir/run.log" 2>&1
-  if grep -q "bank conflict in bank" "$conflict_dir/run.log"; then
-    echo "bank conflict assertion fires on a forced conflict"
-    passed=$((passed + 1))
+if [[ $conflict -eq 1 ]]; then
+  conflict_dir="$BUILD_DIR/conflict"
+  mkdir -p "$conflict_dir"
+  if verilator --binary --assert -Wno-fatal --top-module tb_bank_conflict -Mdir "$conflict_dir" -o sim \
+      $RTL "$TB/tb_bank_conflict.sv" > "$conflict_dir/build.log" 2>&1; then
+    "$conflict_dir/sim" > "$conflict_dir/run.log" 2>&1
+    if grep -q "bank conflict in bank" "$conflict_dir/run.log"; then
+      echo "bank conflict assertion fires on a forced conflict"
+      passed=$((passed + 1))
+    else
+      echo "FAIL bank conflict assertion did not fire"
+      failed=$((failed + 1))
+    fi
   else
-    echo "FAIL bank conflict assertion did not fire"
+    echo "FAIL conflict testbench build, see $conflict_dir/build.log"
     failed=$((failed + 1))
   fi
-else
-  echo "FAIL conflict testbench build, see $conflict_dir/build.log"
-  failed=$((failed + 1))
 fi
 
 # ENGINE AT EACH SIZE
@@ -81,5 +99,7 @@ for points in $SIZES; do
   fi
 done
 
+# A run that checked nothing has failed.
+[[ $((passed + failed)) -eq 0 ]] && failed=1
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -102,7 +102,9 @@ blocks run as four parts side by side, `verify_unit_1` to `verify_unit_4`.
 Each part starts from a reset of its own and prints its own summary line,
 and `make coverage` merges the data of all four. `dv/tb/verify/run.sh N`
 builds the bench if a source has changed and runs part `N`, and without an
-argument it runs every block in one process.
+argument it runs every block in one process. The FFT bench is a build of its
+own at every size, and it runs as five tests, `fft_unit_conflict` for the
+bank-conflict check and `fft_unit_1024` to `fft_unit_16384` for the sizes.
 
 `.ci/run` installs what the tests need and runs `make tools-check`. It then
 runs `make test`, with `make lint`, `make elab`, `make formal`, `make
