@@ -117,6 +117,14 @@ stage failed, and its last line is the count of `make test`. The tests need
 Verilator, a C++ compiler, Python 3 with NumPy and SciPy, slang, SymbiYosys
 with yices and boolector, and the synthesis reader.
 
+Each stage prints its start and end second, counted from the start of the
+run, when it ends. Before the closing count the run prints the same times as
+one table, with the setup (packages and `make tools-check`) as its first row,
+and then the time of the whole run. The table is also kept in
+`build/ci/stages.txt`, one line of name, start and end second per stage. The
+lint, elaboration and formal stages run one after another, so their rows
+show where the checks spend their time beside `make test`.
+
 ## Features
 
 Every unit of the plan is built and runs in the top level. What works, by
