@@ -102,7 +102,9 @@ blocks run as four parts side by side, `verify_unit_1` to `verify_unit_4`.
 Each part starts from a reset of its own and prints its own summary line,
 and `make coverage` merges the data of all four. `dv/tb/verify/run.sh N`
 builds the bench if a source has changed and runs part `N`, and without an
-argument it runs every block in one process.
+argument it runs every block in one process. The FFT bench is a build of its
+own at every size, and it runs as five tests, `fft_unit_conflict` for the
+bank-conflict check and `fft_unit_1024` to `fft_unit_16384` for the sizes.
 
 `.ci/run` installs what the tests need and runs `make tools-check`. It then
 runs `make test`, with `make lint`, `make elab`, `make formal`, `make
@@ -114,6 +116,14 @@ the mutant rows share. Every stage runs, the run fails at its end if any
 stage failed, and its last line is the count of `make test`. The tests need
 Verilator, a C++ compiler, Python 3 with NumPy and SciPy, slang, SymbiYosys
 with yices and boolector, and the synthesis reader.
+
+Each stage prints its start and end second, counted from the start of the
+run, when it ends. Before the closing count the run prints the same times as
+one table, with the setup (packages and `make tools-check`) as its first row,
+and then the time of the whole run. The table is also kept in
+`build/ci/stages.txt`, one line of name, start and end second per stage. The
+lint, elaboration and formal stages run one after another, so their rows
+show where the checks spend their time beside `make test`.
 
 ## Features
 
