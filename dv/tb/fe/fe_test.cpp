@@ -144,6 +144,9 @@ struct LostResult {
   uint32_t discarded = 0;
   uint64_t lost_time = 0;
   size_t resume_write = 0;
+  int64_t tick_offset = 0;  // last stop: its first missing tick less the cycle of its 32nd count
+  int64_t move_offset = 0;  // last stop: the move that ends it less that cycle
+  uint64_t next_time = 0;   // T of the tick after the last one checked against the driven samples
 };
 
 // Samples that the stall rule counts missing for a still pointer between two moves `cycles` apart.
@@ -885,12 +888,41 @@ class Bench {
   // Core cycle in which the read side first sees driven sample `index` in the fill.
   uint64_t seen_cycle(int band, size_t index) const { return edge_times[band][index] / kCorePeriod + 2; }
 
+  // Last frame cycle of the tick that would deliver the first missing sample of a stop after the
+  // newest driven sample. The stall rule's slots are lined up with the ticks from `from_time` on,
+  // and every tick from the last one on delivers the next slot. Returns 0 without a line-up.
+  uint64_t first_missing_tick(int band, uint64_t from_time) {
+    std::vector<StallSlot> slots;
+    for (size_t index = 0; index < driven[band].size(); index++) {
+      if (index > 0) {
+        const uint64_t pause = seen_cycle(band, index) - seen_cycle(band, index - 1);
+        for (int k = 0; k < missing_for_pause(pause); k++) slots.push_back(StallSlot{Level{}, true});
+      }
+      slots.push_back(StallSlot{expect_level(driven[band][index], band), false});
+    }
+    const std::vector<Tick>& log = tick_log[band];
+    size_t first = 0;
+    while (first < log.size() && log[first].time < from_time) first++;
+    constexpr size_t kWindow = 12;
+    for (size_t start = 0; first + kWindow <= log.size() && start + kWindow <= slots.size(); start++) {
+      bool same = true;
+      for (size_t k = 0; k < kWindow && same; k++) {
+        same = !slots[start + k].missing && slots[start + k].level == log[first + k].level;
+      }
+      if (!same) continue;
+      const size_t next = start + (log.size() - first);
+      if (next > slots.size()) return 0;
+      return log.back().decided + kFrame * (slots.size() - next + 1);
+    }
+    return 0;
+  }
+
   // Ticks from `from_time` on against the stall rule with lost stops. A stop whose 32nd count,
   // 716 cycles after the move before it, comes before the tick of its first missing sample is an
   // underflow there. If the entry that ends the stop is in the FIFO by then, that entry and every
   // later one are discarded, one a cycle outside the last frame cycle, until the fill is 0. The
   // band then primes on 8 new entries. The stream must have no stop after the lost one.
-  LostResult check_lost_stream(int band, uint64_t from_time) {
+  LostResult check_lost_stream(int band, uint64_t from_time, bool dead_end = false) {
     LostResult result;
     struct Slot {
       Level level;
@@ -939,6 +971,10 @@ class Bench {
         const size_t before = here.write;
         const uint64_t count_32 = seen_cycle(band, before) + 716;
         const bool ends_later = before + 1 >= driven[band].size() || seen_cycle(band, before + 1) > count_32;
+        result.tick_offset = static_cast<int64_t>(log[tick].decided) - static_cast<int64_t>(count_32);
+        result.move_offset = before + 1 < driven[band].size()
+                                 ? static_cast<int64_t>(seen_cycle(band, before + 1)) - static_cast<int64_t>(count_32)
+                                 : INT64_MAX;
         if (ends_later && count_32 < log[tick].decided) {
           result.lost++;
           result.lost_time = log[tick].time;
@@ -967,6 +1003,9 @@ class Bench {
       }
     }
 
+    result.next_time = tick < log.size() ? log[tick].time : 0;
+    // The slips of a clock that stops for good after the last driven sample are left to the caller.
+    const uint64_t to_time = dead_end && result.next_time != 0 ? result.next_time : UINT64_MAX;
     uint32_t discarded = 0;
     if (result.lost > 0 && resume < driven[band].size()) {
       const uint64_t decided = log[tick].decided;
@@ -1016,13 +1055,14 @@ class Bench {
 
     std::vector<uint64_t> seen_slips;
     for (uint64_t time : slip_frames[band]) {
-      if (time >= from_time) seen_slips.push_back(time);
+      if (time >= from_time && time < to_time) seen_slips.push_back(time);
     }
     check(seen_slips == expected_slips, "slip frames against the lost stop", seen_slips.size(),
           expected_slips.size());
     int slip_events = 0;
     for (const Event& event : events) {
-      if (event.code != kEvFeSlip || static_cast<int>(event.args[0]) != band || event.sample < from_time) continue;
+      if (event.code != kEvFeSlip || static_cast<int>(event.args[0]) != band || event.sample < from_time ||
+          event.sample >= to_time) continue;
       bool listed = false;
       for (uint64_t time : expected_slips) listed = listed || time == event.sample;
       check(listed && event.args[1] == 0, "stall or lost stop slip event", event.sample, event.args[1]);
@@ -2240,6 +2280,154 @@ int lost_stop(uint32_t seed, int length, bool flushed) {
 int lost_stop_underflow(uint32_t seed) { return lost_stop(seed, 80, false); }
 int lost_stop_discarded(uint32_t seed) { return lost_stop(seed, 34, true); }
 
+// LOST STOP AT THE TICK
+// Stops of 30 samples, each followed by a burst at 5 core cycles a sample, raise the ticks that
+// the FIFO owes to 32. A few writes at 26 cycles a sample and one final pause then place the last
+// move before the stop `tick` + 716 cycles before the tick of its first missing sample. The 32nd
+// count comes 716 cycles after that move. The stop is lost only when no tick takes from the
+// count in its cycle and the move that ends the stop comes after it.
+// With `move` at kStillGoing the clock stops for good. Otherwise the stop ends `move` + 716
+// cycles after the last move. A stop that is not lost leaves an entry that carries 31 missing
+// samples, and at 22 cycles a sample the FIFO would overflow behind it, so the clock stops for
+// good after that entry. That last stop owes the same ticks, and its first missing tick comes
+// before its own 32nd count, so it is not lost. A lost stop's entry is discarded and the band
+// primes again on a running clock.
+constexpr int kStillGoing = 1000;
+constexpr int64_t kCount32 = 716;
+
+int lost_tie(uint32_t seed, int tick, int move) {
+  const bool still_going = move == kStillGoing;
+  const bool lost = tick > 0 && move > 0;
+  const bool flushed = lost && !still_going && move <= tick;
+  const bool dead = !flushed;
+  Bench bench("tick at 32nd count + " + std::to_string(tick) + ", move at " +
+                  (still_going ? std::string("none") : "32nd count + " + std::to_string(move)),
+              seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  const uint64_t from_time = bench.now_time() - 40;
+  bench.run_cycles(seed % kFrame);
+
+  const int64_t target = kCount32 + tick;
+  constexpr uint64_t kBurst = 5;
+  auto owed = [&]() {
+    const uint64_t due = bench.first_missing_tick(0, from_time);
+    return static_cast<int64_t>(due) - static_cast<int64_t>(bench.seen_cycle(0, bench.driven[0].size() - 1));
+  };
+  auto next_pause = [&](uint64_t cycles) {
+    bench.shift_clock(0, static_cast<int64_t>(cycles) - static_cast<int64_t>(kBurst));
+    bench.run_edges(0, 1);
+  };
+
+  // BUILD-UP
+  // The burst ends one entry short of 14, because the newest write is not yet in the fill, and a
+  // FIFO that the write side still judges full would drop the first writes after the next stop.
+  bench.set_period(0, kBurst * kCorePeriod);
+  int rounds = 0;
+  int64_t cycles = 0;
+  for (; rounds < 5 && cycles < target + 10; rounds++) {
+    bench.delay_clock(0, 30 * kSamplePeriod);
+    bench.run_edges(0, 1);
+    cycles = owed();
+    while (bench.fill(0) < 13 && cycles < target + 10) {
+      bench.run_edges(0, 1);
+      cycles = owed();
+    }
+  }
+  bench.check(cycles >= target + 10, "owed ticks after the bursts", static_cast<uint64_t>(cycles),
+              static_cast<uint64_t>(target));
+
+  // APPROACH
+  for (int guard = 0; cycles > target + 12 && guard < 40; guard++) {
+    next_pause(26);
+    cycles = owed();
+  }
+  const int64_t last_pause = cycles + kFrame - target;
+  bench.check(last_pause >= 1 && last_pause <= 34, "last pause before the stop", static_cast<uint64_t>(last_pause));
+  next_pause(static_cast<uint64_t>(last_pause));
+  cycles = owed();
+  bench.check(cycles == target, "last move before the stop", static_cast<uint64_t>(cycles), static_cast<uint64_t>(target));
+  bench.check(bench.slip_count(0) == static_cast<uint32_t>(rounds), "SLIPS before the last stop", bench.slip_count(0));
+  const size_t last_before_stop = bench.driven[0].size() - 1;
+  const uint64_t count_32 = bench.seen_cycle(0, last_before_stop) + kCount32;
+
+  // STOP
+  uint32_t stops = static_cast<uint32_t>(rounds) + 1;
+  if (still_going) {
+    bench.stop_clock(0);
+  } else {
+    bench.shift_clock(0, kCount32 + move - static_cast<int64_t>(kBurst));
+    bench.set_period(0, kSamplePeriod);
+    bench.run_edges(0, 1);
+    if (dead) {
+      bench.stop_clock(0);
+      stops++;
+    }
+  }
+  bench.run_samples(dead ? 120 : 250);
+
+  const LostResult result = bench.check_lost_stream(0, from_time, dead);
+  const uint64_t dead_time = result.next_time;
+  if (!still_going) {
+    bench.check(result.tick_offset == tick, "first missing tick against the 32nd count",
+                static_cast<uint64_t>(result.tick_offset), static_cast<uint64_t>(tick));
+    bench.check(result.move_offset == move, "move that ends the stop against the 32nd count",
+                static_cast<uint64_t>(result.move_offset), static_cast<uint64_t>(move));
+  }
+  bench.check(result.lost == (lost && !still_going ? 1 : 0), "stops lost before the last write", result.lost);
+  bench.check(result.flushed == flushed, flushed ? "lost stop not discarded" : "lost stop discarded",
+              result.flushed, result.discarded);
+  bench.check(result.mismatches == 0, "stream against the stall rule", result.mismatches);
+  if (flushed) bench.check(result.unprimed >= 7, "re-primed on 8 entries", result.unprimed);
+  if (!flushed) bench.check(result.unprimed == 0, "band left primed up to the last write", result.unprimed);
+
+  // A dead clock leaves the band primed and delivering bad samples, or unprimed after a lost count.
+  if (dead) {
+    const Tick* due = nullptr;
+    int stray = 0;
+    for (const Tick& entry : bench.tick_log[0]) {
+      if (entry.time == dead_time) due = &entry;
+      if (entry.time > dead_time && (!entry.level.bad || entry.primed == lost)) stray++;
+    }
+    // An underflow unprimes the band from the cycle after its tick.
+    bench.check(dead_time != 0 && due != nullptr && due->level.bad && due->primed == !lost, "tick after the last write",
+                dead_time);
+    if (still_going && due != nullptr) {
+      const int64_t offset = static_cast<int64_t>(due->decided) - static_cast<int64_t>(count_32);
+      bench.check(offset == tick, "first missing tick against the 32nd count", static_cast<uint64_t>(offset),
+                  static_cast<uint64_t>(tick));
+    }
+    bench.check(stray == 0, lost ? "good or primed sample after a lost count" : "good or unprimed sample after a dead clock",
+                stray);
+    bench.check(!bench.slip_frames[0].empty() && bench.slip_frames[0].back() == dead_time,
+                "last slip at the first missing sample", dead_time);
+    bench.check(bench.primed_now[0] == !lost, lost ? "band primed after a lost count" : "band unprimed by a dead clock");
+  } else {
+    bench.check(bench.primed_now[0], "band not primed at the end");
+  }
+  bench.check(bench.slip_count(0) == stops, "SLIPS", bench.slip_count(0), stops);
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == static_cast<int>(stops), "underflow or stall slip events",
+              bench.count_events(kEvFeSlip, 0, 0));
+  bench.check(bench.count_events(kEvFeSlip, 0, 1) == 0, "overflow slip");
+  bench.check_slip_events();
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  if (std::getenv("FE_DEBUG")) {
+    std::printf("  %d rounds, tick %lld, move %lld, lost %d, flushed %d, discarded %u, unprimed %d, missing %d\n",
+                rounds, static_cast<long long>(result.tick_offset), static_cast<long long>(result.move_offset),
+                result.lost, result.flushed, result.discarded, result.unprimed, result.missing);
+  }
+  return finish(bench);
+}
+
+int lost_tie_tick_before(uint32_t seed) { return lost_tie(seed, -1, kStillGoing); }
+int lost_tie_tick_same(uint32_t seed) { return lost_tie(seed, 0, kStillGoing); }
+int lost_tie_tick_after(uint32_t seed) { return lost_tie(seed, 1, kStillGoing); }
+int lost_tie_move_before(uint32_t seed) { return lost_tie(seed, 6, -1); }
+int lost_tie_move_same(uint32_t seed) { return lost_tie(seed, 6, 0); }
+int lost_tie_move_after(uint32_t seed) { return lost_tie(seed, 6, 1); }
+int lost_tie_move_at_tick(uint32_t seed) { return lost_tie(seed, 1, 1); }
+
 // EV_FE_DOWN carries the T of the band's first bad sample.
 void check_down_time(Bench& bench, int band) {
   for (const Event& event : bench.events) {
@@ -2301,6 +2489,13 @@ int main(int argc, char** argv) {
       {"stop_tie_counted", stop_tie_counted},
       {"lost_stop_underflow", lost_stop_underflow},
       {"lost_stop_discarded", lost_stop_discarded},
+      {"lost_tie_tick_before", lost_tie_tick_before},
+      {"lost_tie_tick_same", lost_tie_tick_same},
+      {"lost_tie_tick_after", lost_tie_tick_after},
+      {"lost_tie_move_before", lost_tie_move_before},
+      {"lost_tie_move_same", lost_tie_move_same},
+      {"lost_tie_move_after", lost_tie_move_after},
+      {"lost_tie_move_at_tick", lost_tie_move_at_tick},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
