@@ -736,12 +736,14 @@ uint64_t overflow_time(Harness& h, uint64_t half) {
   return (tick_after(h, half / 2 + 3) - frame_start(h)) / 22 + 1;
 }
 
-// Once every channel tracks and has measured, the band runs at 20 cycles a sample until its FIFO
-// is full and stops right after the stretch, three times 4,000 samples apart. Each stretch length
-// is chosen on the model's run of the planned edges, so that the first write after the stop is
-// dropped, because it judges the fill by the reads made before the stop. That stop must raise its
-// own stall slip at the T of its first missing sample and the overflow slip of the drop.
-void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
+// Once every channel tracks and has measured, the band runs fast until its FIFO is full and
+// stops right after the stretch, three times 4,000 samples apart. Each stretch length is chosen on
+// the model's run of the planned edges, so that at least the first `drops` writes after the stop
+// are dropped, because the first two judge the fill by the reads made before the stop. That stop
+// must raise its own stall slip at the T of its first missing sample and the overflow slip of
+// every drop.
+void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths, unsigned period = kFastPeriod,
+                    unsigned drops = 1) {
   TrackCase plan;
   plan.scenario = "track_l1c";
   plan.channels = h.build.channels;
@@ -754,6 +756,8 @@ void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
   std::vector<mls::Stop> fasts;
   std::vector<mls::Stop> stops;
   uint64_t gap_end = 0;
+  uint64_t samples_before = 0;
+  uint64_t time_before = 0;
   hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
     if (gap_end == 0) {
       gap_end = hooks.delivery.segments.front().from;
@@ -762,7 +766,7 @@ void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
     if (!stops.empty() || !ready_to_stop(seen, plan.channels, 0, time)) return;
     const BandModel now = band_model(bench, band, gap_end, time - 1);
     const uint64_t fill = now.run.fill[time - 2];
-    const uint64_t shortest = 11 * (16 - std::min<uint64_t>(fill, 16));
+    const uint64_t shortest = (16 - std::min<uint64_t>(fill, 16)) * 22 / (22 - period);
 
     // Shortest stretch before each stop whose first write after the stop is dropped
     std::vector<Stretch> chosen;
@@ -775,23 +779,33 @@ void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
         fast.count = count;
         stop = mls::Stop{fast.first + count, lengths[k]};
         trial = chosen;
-        trial.push_back(Stretch{fast.first, fast.count, kFastPeriod, false});
+        trial.push_back(Stretch{fast.first, fast.count, period, false});
         trial.push_back(Stretch{stop.first, stop.count, 22, true});
-        found = dropped(planned_run(bench, band, trial, stop.first + stop.count + 40), stop.first + stop.count);
+        const mls::FifoRun run = planned_run(bench, band, trial, stop.first + stop.count + 40);
+        unsigned after = 0;
+        while (after < drops && dropped(run, stop.first + stop.count + after)) after++;
+        found = after == drops;
       }
-      bench.expect(found, "a fast stretch after which the first write of the stop is dropped");
+      bench.expect(found, "a fast stretch after which the first " + std::to_string(drops) +
+                              " writes of the stop are dropped");
       chosen = trial;
       fasts.push_back(fast);
       stops.push_back(stop);
       std::printf("T %llu, fill %llu: %llu samples at %u cycles from stream sample %llu, then a stop of %llu\n",
                   static_cast<unsigned long long>(time), static_cast<unsigned long long>(fill),
-                  static_cast<unsigned long long>(fast.count), kFastPeriod, static_cast<unsigned long long>(fast.first),
+                  static_cast<unsigned long long>(fast.count), period, static_cast<unsigned long long>(fast.first),
                   static_cast<unsigned long long>(stop.count));
     }
     apply_plan(bench, band, chosen);
+    samples_before = read_mid_frame(bench, fe_register(band, kFeSamples), time_before);
   };
   BandModel model;
+  uint64_t samples_after = 0;
+  uint64_t time_after = 0;
+  mls::FifoRun counted;
   hooks.finish = [&](Harness& bench, uint64_t last_time) {
+    samples_after = read_mid_frame(bench, fe_register(band, kFeSamples), time_after);
+    counted = mls::fifo_run(band_writes(bench, band, 0), frame_start(bench), time_after + 1);
     model = band_model(bench, band, gap_end, last_time);
     hooks.delivery = mls::delivery_of(model.run);
   };
@@ -831,11 +845,13 @@ void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
     const uint64_t last_before = last_befores[k];
     uint64_t first_missing = last_before + 1;
     while (model.at(first_missing) >= 0 || is_overflow(first_missing)) first_missing++;
-    uint64_t drop_half = 0;
-    for (const FeEdge& edge : h.fe_edges(band)) {
-      if (edge.offered == resumed + h.fe[band].lead_in()) drop_half = edge.half;
+    std::vector<uint64_t> drop_overflows;
+    for (unsigned drop = 0; drop < dropped_after; drop++) {
+      for (const FeEdge& edge : h.fe_edges(band)) {
+        if (edge.offered == resumed + drop + h.fe[band].lead_in()) drop_overflows.push_back(overflow_time(h, edge.half));
+      }
     }
-    const uint64_t overflow = overflow_time(h, drop_half);
+    const uint64_t overflow = drop_overflows.empty() ? 0 : drop_overflows.front();
     const uint64_t next = k + 1 < stops.size() ? last_befores[k + 1] + 1 : result.last_time + 1;
     std::vector<uint64_t> stalls;
     for (const auto& record : slip_events) {
@@ -849,7 +865,14 @@ void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
                 static_cast<unsigned long long>(last_before), static_cast<unsigned long long>(first_missing),
                 static_cast<unsigned long long>(overflow));
     const std::string name = "stop " + std::to_string(k + 1);
-    h.expect(dropped_after > 0, name + ": the first write after the stop is dropped");
+    h.expect(dropped_after >= drops, name + ": the first " + std::to_string(drops) + " writes after the stop are dropped");
+    for (size_t drop = 1; drop < drop_overflows.size(); drop++) {
+      bool seen = false;
+      for (const auto& record : slip_events) seen = seen || (record[1] == drop_overflows[drop] && (record[2] >> 32) == 1);
+      const std::string which = name + ": drop " + std::to_string(drop + 1) + " after the stop";
+      h.expect(is_overflow(drop_overflows[drop]), which + " has the model's overflow slip at the tick that handles it");
+      h.expect(seen, which + " has an EV_FE_SLIP overflow at the tick that handles it");
+    }
     h.expect(is_overflow(overflow), name + ": the model's overflow slip at the tick that handles the first drop");
     h.expect(overflow_seen, name + ": EV_FE_SLIP overflow at the tick that handles the first drop");
     h.expect_eq(stalls.size(), 1, name + ": one stall EV_FE_SLIP");
@@ -869,6 +892,11 @@ void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
   h.expect_eq(fault & 7u, (gaps != 0 ? 1u : 0u) | 2u, "FAULT slip set, band down clear, gap seen as GAPS shows");
   h.expect_eq(h.lite_read_ok(kIrqStatus) >> 8 & 1u, 1, "IRQ_STATUS front-end fault set");
   h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
+  const uint64_t expected_samples = model_reads(h, counted, time_after) - model_reads(h, counted, time_before);
+  std::printf("SAMPLES went up by %llu from T %llu to %llu, model %llu\n",
+              static_cast<unsigned long long>(samples_after - samples_before), static_cast<unsigned long long>(time_before),
+              static_cast<unsigned long long>(time_after), static_cast<unsigned long long>(expected_samples));
+  h.expect_eq(samples_after - samples_before, expected_samples, "SAMPLES equal to the model's entries read and discarded");
 
   // SIGNAL TRUTH
   // Every valid measurement holds the code phase of the stream sample that the model delivers at its T.
@@ -907,6 +935,10 @@ void run_full_stops(Harness& h, const std::vector<uint64_t>& lengths) {
 
 // Stops of 1, 6 and 24 sample clocks on a full FIFO. The stop of 24 outlasts the fill.
 void test_fe_full_stop(Harness& h) { run_full_stops(h, {1, 6, 24}); }
+
+// The same stops after a stretch at 8 cycles a sample, whose length is chosen so that the first
+// two writes after each stop are dropped.
+void test_fe_full_stop_double(Harness& h) { run_full_stops(h, {1, 6, 24}, 8, 2); }
 
 // LOST STOP
 // Five stops of 40 sample clocks, each followed by 13 samples at 12 cycles, so every entry that
@@ -1213,6 +1245,7 @@ const TestRegistrar kFeEnableNoSlip("fe_enable_no_slip", test_fe_enable_no_slip)
 const TestRegistrar kFeFastStop("fe_fast_stop", test_fe_fast_stop);
 const TestRegistrar kFeFastLongStop("fe_fast_long_stop", test_fe_fast_long_stop);
 const TestRegistrar kFeFullStop("fe_full_stop", test_fe_full_stop);
+const TestRegistrar kFeFullStopDouble("fe_full_stop_double", test_fe_full_stop_double);
 const TestRegistrar kFeLostStop("fe_lost_stop", test_fe_lost_stop);
 const TestRegistrar kFeLostStopEmpty("fe_lost_stop_empty", test_fe_lost_stop_empty);
 
