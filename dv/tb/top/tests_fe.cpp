@@ -1105,6 +1105,196 @@ void run_lost_stop(Harness& h, bool ended_first) {
 void test_fe_lost_stop(Harness& h) { run_lost_stop(h, true); }
 void test_fe_lost_stop_empty(Harness& h) { run_lost_stop(h, false); }
 
+// LOST STOP AT ITS TICK
+// The first five stops of the lost-stop plan leave the FIFO owing more than 32 ticks. A stretch
+// at 26 cycles a sample and one sample of a chosen period then place the last move before the
+// sixth stop `tick` + 716 cycles before the tick of its first missing sample, on the model's run
+// of the planned edges. The 32nd count of that stop comes 716 cycles after the move, and the
+// stop of 60 samples is still going at the tick, so it is lost only for a positive `tick`. A
+// count in the tick's own cycle is taken after the tick, so a `tick` of 0 is not lost.
+constexpr unsigned kTieSlowPeriod = 26;
+constexpr uint64_t kTieStop = 60;
+constexpr int64_t kCount32 = 716;
+
+std::vector<Stretch> tie_plan(uint64_t first, uint64_t slow, unsigned last_period) {
+  std::vector<Stretch> plan = lost_plan(first, kTieStop);
+  uint64_t stop_first = plan.back().first;
+  plan.pop_back();
+  if (slow > 0) plan.push_back(Stretch{stop_first, slow, kTieSlowPeriod, false});
+  plan.push_back(Stretch{stop_first + slow, 1, last_period, false});
+  stop_first += slow + 1;
+  plan.push_back(Stretch{stop_first, kTieStop, 22, true});
+  return plan;
+}
+
+// Cycles from the 32nd count of the stop from stream sample `stop_first` to the tick of its
+// first missing sample, which follows the last sample before the stop that the run delivers.
+int64_t tie_offset(Harness& h, const mls::FifoRun& run, const std::vector<mls::FifoWrite>& writes, uint64_t stop_first) {
+  uint64_t move = 0;
+  for (const mls::FifoWrite& write : writes) {
+    if (write.index + 1 == static_cast<int64_t>(stop_first)) move = write.half / 2 + 2;
+  }
+  uint64_t last_before = 0;
+  for (uint64_t time = 0; time < run.delivered.size(); time++) {
+    const int64_t index = run.delivered[time];
+    if (index >= 0 && index < static_cast<int64_t>(stop_first)) last_before = time;
+  }
+  if (move == 0 || last_before == 0) throw Failure("no last move or sample before the stop");
+  const uint64_t tick = frame_start(h) + 22 * (last_before + 1) - 1;
+  return static_cast<int64_t>(tick) - static_cast<int64_t>(move) - kCount32;
+}
+
+void run_lost_tie(Harness& h, int tick) {
+  const bool lost = tick > 0;
+  TrackCase plan;
+  plan.scenario = "track_l1c";
+  plan.channels = h.build.channels;
+  plan.length = 40000;
+  plan.irq_enable = 1u << 8;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const unsigned band = scenario.config.band;
+
+  TrackHooks hooks;
+  std::vector<Stretch> chosen;
+  std::vector<mls::Stop> stops;
+  uint64_t gap_end = 0;
+  uint64_t samples_before = 0;
+  uint64_t time_before = 0;
+  hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
+    if (gap_end == 0) {
+      gap_end = hooks.delivery.segments.front().from;
+      bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the stops");
+    }
+    if (!chosen.empty() || !ready_to_stop(seen, plan.channels, 0, time)) return;
+    const uint64_t first = time - gap_end + 300 + bench.random() % 50;
+
+    // The last sample's period moves its move and leaves the tick of the first missing sample.
+    auto planned_offset = [&](const std::vector<Stretch>& trial, mls::FifoRun& run) {
+      const uint64_t stop_first = trial.back().first;
+      const std::vector<mls::FifoWrite> writes = planned_writes(bench, band, trial, stop_first + kTieStop + 100);
+      run = mls::fifo_run(writes, frame_start(bench), (writes.back().half / 2 - frame_start(bench)) / 22);
+      return tie_offset(bench, run, writes, stop_first);
+    };
+    bool found = false;
+    for (uint64_t slow = 0; slow < 60 && !found; slow++) {
+      mls::FifoRun run;
+      const int64_t period = 22 + planned_offset(tie_plan(first, slow, 22), run) - tick;
+      if (period < 1 || period > 34) continue;
+      const std::vector<Stretch> trial = tie_plan(first, slow, static_cast<unsigned>(period));
+      const int64_t offset = planned_offset(trial, run);
+      if (offset != tick) continue;
+      std::printf("planned: %llu samples at %u cycles, the last at %lld, tick %lld cycles after the 32nd count: %u lost, "
+                  "%u ended by their move, most missing %u, %llu dropped\n",
+                  static_cast<unsigned long long>(slow), kTieSlowPeriod, static_cast<long long>(period),
+                  static_cast<long long>(offset), run.lost_stops, run.lost_entries, run.most_missing,
+                  static_cast<unsigned long long>(run.dropped));
+      found = true;
+      chosen = trial;
+    }
+    bench.expect(found, "a last move " + std::to_string(kCount32 + tick) + " cycles before the first missing tick");
+    apply_plan(bench, band, chosen);
+    for (const Stretch& stretch : chosen) {
+      if (stretch.stopped) stops.push_back(mls::Stop{stretch.first, stretch.count});
+    }
+    samples_before = read_mid_frame(bench, fe_register(band, kFeSamples), time_before);
+    std::printf("T %llu: six stops from stream sample %llu, the last from %llu\n", static_cast<unsigned long long>(time),
+                static_cast<unsigned long long>(first), static_cast<unsigned long long>(stops.back().first));
+  };
+  BandModel model;
+  uint64_t samples_after = 0;
+  uint64_t time_after = 0;
+  mls::FifoRun counted;
+  hooks.finish = [&](Harness& bench, uint64_t last_time) {
+    samples_after = read_mid_frame(bench, fe_register(band, kFeSamples), time_after);
+    counted = mls::fifo_run(band_writes(bench, band, 0), frame_start(bench), time_after + 1);
+    model = band_model(bench, band, gap_end, last_time);
+    hooks.delivery = mls::delivery_of(model.run);
+  };
+  h.record_fe_edges(band, true);
+  TrackResult result = run_case(h, plan, hooks);
+  h.expect_eq(stops.size(), kLostStops, "stops placed during the run");
+  h.expect(result.last_time > gap_end + stops.back().first + 6000, "the run outlasts the last stop");
+
+  // STATED OUTCOME
+  // The recorded edges give the planned cycles. Each stop raises one stall slip at the T of its
+  // first missing sample, and only a count that no tick takes from is lost.
+  const int64_t offset = tie_offset(h, model.run, band_writes(h, band, 0), stops.back().first);
+  std::printf("model: tick %lld cycles after the 32nd count, %u lost stops, %u ended by their move, most missing %u, "
+              "%llu dropped, %llu discarded\n",
+              static_cast<long long>(offset), model.run.lost_stops, model.run.lost_entries, model.run.most_missing,
+              static_cast<unsigned long long>(model.run.dropped), static_cast<unsigned long long>(model.run.discarded));
+  h.expect_eq(static_cast<uint64_t>(offset + kCount32), static_cast<uint64_t>(tick + kCount32),
+              "cycles from the last move to the first missing tick");
+  h.expect_eq(model.run.lost_stops, lost ? 1 : 0, lost ? "the model loses the last stop" : "the model loses no stop");
+  h.expect_eq(model.run.lost_entries, 0, "the last stop is still going at its tick");
+  h.expect_eq(model.run.most_missing, 31, "the count reaches 31");
+  const auto slip_events = events_of(result.seen.events, kEventFeSlip);
+  std::vector<std::vector<uint64_t>> stall_events;
+  for (const auto& record : slip_events) {
+    if ((record[2] >> 32) == 0) stall_events.push_back(record);
+  }
+  h.expect(stall_events.size() >= kLostStops, "a stall EV_FE_SLIP for every stop");
+  for (size_t k = 0; k < stops.size() && k < stall_events.size(); k++) {
+    uint64_t last_before = 0;
+    for (uint64_t time = 0; time < model.run.delivered.size(); time++) {
+      const int64_t index = model.run.delivered[time];
+      if (index >= 0 && index < static_cast<int64_t>(stops[k].first)) last_before = time;
+    }
+    std::printf("stop %zu (%llu samples): last sample before it at T %llu, EV_FE_SLIP at %llu\n", k + 1,
+                static_cast<unsigned long long>(stops[k].count), static_cast<unsigned long long>(last_before),
+                static_cast<unsigned long long>(stall_events[k][1]));
+    h.expect_eq(stall_events[k][1], last_before + 1, "EV_FE_SLIP " + std::to_string(k) + " at the T of the first missing sample");
+  }
+  // A stop that is not lost leaves an entry carrying 31 missing samples, and the writes behind it
+  // overflow the FIFO. A lost stop primes again from an empty FIFO and drops nothing.
+  if (lost) h.expect_eq(model.run.dropped, 0, "no write dropped after the lost stop");
+  if (!lost) h.expect(model.run.dropped > 0, "writes dropped behind the entry that carries the count");
+
+  // MODEL
+  compare_slips(h, band, result.seen.events, model.slips());
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), model.slips().size(), "SLIPS equal to the model's slips");
+  const uint64_t gap_end_seen = read_gap_end(h, band);
+  const uint64_t gap_end_model = model_gap_end(model, &scenario, result.last_time);
+  std::printf("GAP_END %llu, model %llu\n", static_cast<unsigned long long>(gap_end_seen),
+              static_cast<unsigned long long>(gap_end_model));
+  h.expect_eq(gap_end_seen, gap_end_model, "GAP_END equal to the model's");
+  const uint32_t fault = h.lite_read_ok(fe_register(band, kFeFault));
+  const uint32_t gaps = h.lite_read_ok(fe_register(band, kFeGaps));
+  h.expect_eq(fault & 7u, (gaps != 0 ? 1u : 0u) | 2u, "FAULT slip set, band down clear, gap seen as GAPS shows");
+  h.expect_eq(h.lite_read_ok(kIrqStatus) >> 8 & 1u, 1, "IRQ_STATUS front-end fault set");
+  h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
+  const uint64_t expected_samples = model_reads(h, counted, time_after) - model_reads(h, counted, time_before);
+  std::printf("SAMPLES went up by %llu from T %llu to %llu, model %llu\n",
+              static_cast<unsigned long long>(samples_after - samples_before), static_cast<unsigned long long>(time_before),
+              static_cast<unsigned long long>(time_after), static_cast<unsigned long long>(expected_samples));
+  h.expect_eq(samples_after - samples_before, expected_samples, "SAMPLES equal to the model's entries read and discarded");
+
+  // SIGNAL TRUTH
+  uint64_t worst_time = 0;
+  double worst_error = 0;
+  for (const auto& record : result.seen.meas) {
+    if (record_channel(record) >= plan.channels || !record_valid(record)) continue;
+    const double error = code_error(scenario, record, shift_at(hooks.delivery, record[1]));
+    if (std::fabs(error) > std::fabs(worst_error)) {
+      worst_error = error;
+      worst_time = record[1];
+    }
+  }
+  for (const auto& segment : hooks.delivery.segments) {
+    std::printf("model: from T %llu, stream sample T - %llu\n", static_cast<unsigned long long>(segment.from),
+                static_cast<unsigned long long>(segment.shift));
+  }
+  h.expect(std::fabs(worst_error) <= kCodeTolerance,
+           "valid measurement at T " + std::to_string(worst_time) + " " + std::to_string(worst_error) +
+               " chips from the code phase of the model's stream sample");
+  list_differences(result);
+  compare_case(h, plan, result);
+}
+
+void test_fe_lost_tie_early(Harness& h) { run_lost_tie(h, -1); }
+void test_fe_lost_tie(Harness& h) { run_lost_tie(h, 0); }
+void test_fe_lost_tie_late(Harness& h) { run_lost_tie(h, 1); }
+
 // T of the first bad sample of a band whose sample-domain reset is taken at the edge of the
 // given stream sample: the core sees the band down in cycle floor(h / 2) + 2 of that edge.
 uint64_t down_time(Harness& h, unsigned band, uint64_t index) {
@@ -1248,6 +1438,9 @@ const TestRegistrar kFeFullStop("fe_full_stop", test_fe_full_stop);
 const TestRegistrar kFeFullStopDouble("fe_full_stop_double", test_fe_full_stop_double);
 const TestRegistrar kFeLostStop("fe_lost_stop", test_fe_lost_stop);
 const TestRegistrar kFeLostStopEmpty("fe_lost_stop_empty", test_fe_lost_stop_empty);
+const TestRegistrar kFeLostTieEarly("fe_lost_tie_early", test_fe_lost_tie_early);
+const TestRegistrar kFeLostTie("fe_lost_tie", test_fe_lost_tie);
+const TestRegistrar kFeLostTieLate("fe_lost_tie_late", test_fe_lost_tie_late);
 
 }  // namespace
 
