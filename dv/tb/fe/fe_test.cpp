@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vmls_fe_tb.h"
+#include "model_frontend.h"
 #include "verilated.h"
 
 #ifndef SAMPLE_WIDTH
@@ -304,6 +305,22 @@ class Bench {
   }
 
   uint64_t now_time() const { return dut_->o_time; }
+
+  uint64_t next_rise(int band) const { return next_rise_[band]; }
+
+  uint64_t gap_end(int band) const {
+    return (static_cast<uint64_t>(dut_->o_gap_end[2 * band + 1]) << 32) | dut_->o_gap_end[2 * band];
+  }
+
+  // Core cycle of frame cycle 0 of T = 0, from the time base's own count.
+  uint64_t frame_zero() const { return cycle - dut_->o_frame_cycle - kFrame * dut_->o_time; }
+
+  // SAMPLES in frame cycle 16, after the discards of the frame and before its tick, with its T.
+  uint32_t samples_mid_frame(int band, uint64_t& time) {
+    while (frame_cycle() != 16) run_cycles(1);
+    time = now_time();
+    return static_cast<uint32_t>(dut_->o_sample_count >> (32 * band));
+  }
 
   unsigned frame_cycle() const { return dut_->o_frame_cycle; }
 
@@ -2428,6 +2445,184 @@ int lost_tie_move_same(uint32_t seed) { return lost_tie(seed, 6, 0); }
 int lost_tie_move_after(uint32_t seed) { return lost_tie(seed, 6, 1); }
 int lost_tie_move_at_tick(uint32_t seed) { return lost_tie(seed, 1, 1); }
 
+// FULL FIFO BEFORE A STOP
+// Writes from driven sample `first` on, then the planned edges, for the model. Half cycles are
+// used there, with core edge e at 2e, and a sample edge falls between two core edges.
+std::vector<mls::FifoWrite> model_writes(const Bench& bench, int band, size_t first, const std::vector<uint64_t>& planned) {
+  std::vector<mls::FifoWrite> writes;
+  auto add = [&](uint64_t edge) {
+    writes.push_back(mls::FifoWrite{2 * (edge / kCorePeriod) + 1, static_cast<int64_t>(writes.size())});
+  };
+  for (size_t index = first; index < bench.edge_times[band].size(); index++) add(bench.edge_times[band][index]);
+  for (uint64_t edge : planned) add(edge);
+  return writes;
+}
+
+// A burst at 5 core cycles a sample fills the FIFO and the clock stops for `length` sample periods
+// after it, so the pause from the last write to the next is 22 (`length` + 1) cycles. The first two writes after the stop judge the fill by the reads made before it, so both are
+// dropped when the write side saw the FIFO full at the last two writes of the burst. The burst
+// length is chosen on the model's run of the planned edges. The stop raises its stall slip at the
+// T of its first missing sample and an overflow slip for each drop, and the stream, the slips,
+// SLIPS, SAMPLES and GAP_END are the model's.
+int full_stop_double(uint32_t seed, uint64_t length) {
+  constexpr uint64_t kBurst = 5;
+  constexpr unsigned kDrops = 2;
+  Bench bench("two drops after a stop of " + std::to_string(length), seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  bench.run_cycles(seed % kFrame);
+  uint64_t time_before = 0;
+  const uint32_t samples_before = bench.samples_mid_frame(0, time_before);
+
+  // The first entry written after the reset is the first one delivered.
+  size_t first = bench.driven[0].size();
+  for (size_t start_index = 0; start_index + 6 <= bench.driven[0].size() && bench.fifo_samples[0].size() >= 6;
+       start_index++) {
+    bool same = true;
+    for (size_t k = 0; k < 6 && same; k++) {
+      same = bench.fifo_samples[0][k].level == Level{spec_level(bench.driven[0][start_index + k].i, 0),
+                                                     spec_level(bench.driven[0][start_index + k].q, 0), false};
+    }
+    if (same) {
+      first = start_index;
+      break;
+    }
+  }
+  bench.check(first < bench.driven[0].size(), "first delivered sample not found");
+  const uint64_t frame_zero = bench.frame_zero();
+
+  // PLAN
+  auto planned_edges = [&](uint64_t burst) {
+    std::vector<uint64_t> edges;
+    uint64_t edge = bench.next_rise(0);
+    for (uint64_t k = 0; k < burst; k++, edge += kBurst * kCorePeriod) edges.push_back(edge);
+    edge += (length + 1) * kSamplePeriod - kBurst * kCorePeriod;
+    for (int k = 0; k < 200; k++, edge += kSamplePeriod) edges.push_back(edge);
+    return edges;
+  };
+  auto horizon = [&](const std::vector<mls::FifoWrite>& writes) {
+    return (writes.back().half / 2 - frame_zero) / kFrame - 2;
+  };
+  uint64_t burst = 0;
+  for (uint64_t trial = 4; trial < 40 && burst == 0; trial++) {
+    const std::vector<mls::FifoWrite> writes = model_writes(bench, 0, first, planned_edges(trial));
+    const mls::FifoRun run = mls::fifo_run(writes, frame_zero, horizon(writes));
+    const int64_t resumed = static_cast<int64_t>(bench.driven[0].size() - first + trial);
+    unsigned after = 0;
+    for (int64_t index : run.dropped_indices) after += index >= resumed;
+    bool leading = true;
+    for (unsigned k = 0; k < kDrops; k++) {
+      leading = leading && std::find(run.dropped_indices.begin(), run.dropped_indices.end(), resumed + k) !=
+                               run.dropped_indices.end();
+    }
+    if (leading && after == kDrops) burst = trial;
+  }
+  bench.check(burst != 0, "a burst after which the first two writes of the stop are dropped");
+  const std::vector<uint64_t> plan = planned_edges(burst);
+  const size_t planned_from = bench.driven[0].size();
+
+  // BURST AND STOP
+  bench.set_period(0, kBurst * kCorePeriod);
+  bench.run_edges(0, burst);
+  bench.shift_clock(0, static_cast<int64_t>(kFrame * (length + 1) - kBurst));
+  bench.set_period(0, kSamplePeriod);
+  bench.run_samples(length + 200);
+  uint64_t time_after = 0;
+  const uint32_t samples_after = bench.samples_mid_frame(0, time_after);
+  bool as_planned = bench.edge_times[0].size() >= planned_from + plan.size();
+  for (size_t k = 0; as_planned && k < plan.size(); k++) as_planned = bench.edge_times[0][planned_from + k] == plan[k];
+  bench.check(as_planned, "sample edges as planned");
+
+  // MODEL
+  const std::vector<mls::FifoWrite> writes = model_writes(bench, 0, first, {});
+  const uint64_t last_time = time_after;
+  const mls::FifoRun model = mls::fifo_run(writes, frame_zero, last_time + 2);
+  const int64_t resumed = static_cast<int64_t>(planned_from - first + burst);
+  unsigned dropped_after = 0;
+  while (std::find(model.dropped_indices.begin(), model.dropped_indices.end(), resumed + dropped_after) !=
+         model.dropped_indices.end()) {
+    dropped_after++;
+  }
+  bench.check(dropped_after == kDrops, "writes dropped after the stop", dropped_after, kDrops);
+  bench.check(model.first_pop == bench.fifo_samples[0].front().time, "the model's first pop at the design's",
+              model.first_pop, bench.fifo_samples[0].front().time);
+
+  // The model's slips as stated: an overflow slip at the tick that handles each drop, and one stall
+  // slip at the T after the last sample before the stop.
+  uint64_t last_before = 0;
+  for (uint64_t time = 0; time <= last_time; time++) {
+    if (model.delivered[time] >= 0 && model.delivered[time] < resumed) last_before = time;
+  }
+  std::vector<uint64_t> stalls;
+  for (const mls::SlipRecord& slip : model.slips) {
+    if (slip.kind == 0) stalls.push_back(slip.time);
+  }
+  bench.check(stalls.size() == 1 && stalls.front() == last_before + 1, "the model's stall slip at the first missing sample",
+              stalls.empty() ? 0 : stalls.front(), last_before + 1);
+  for (unsigned k = 0; k < kDrops; k++) {
+    const uint64_t seen = writes[static_cast<size_t>(resumed) + k].half / 2 + 3;
+    const uint64_t handled = (seen - frame_zero) / kFrame + 1;
+    bool found = false;
+    for (const mls::SlipRecord& slip : model.slips) found = found || (slip.kind == 1 && slip.time == handled);
+    bench.check(found, "the model's overflow slip for a drop after the stop", k, handled);
+  }
+
+  // DESIGN AGAINST THE MODEL
+  int mismatches = 0;
+  uint64_t gap_end = 0;
+  bool previous_bad = true;
+  for (const Tick& tick : bench.tick_log[0]) {
+    if (tick.time > last_time) break;
+    const int64_t index = model.delivered[tick.time];
+    Level expected;
+    if (index >= 0) {
+      const Driven& value = bench.driven[0][first + static_cast<size_t>(index)];
+      expected = Level{spec_level(value.i, 0), spec_level(value.q, 0), false};
+    }
+    if (!(expected == tick.level)) {
+      if (mismatches == 0) bench.check(false, "delivered sample differs from the model", tick.time, index);
+      mismatches++;
+    }
+    if (!expected.bad && previous_bad) gap_end = tick.time;
+    previous_bad = expected.bad;
+  }
+  bench.check(mismatches == 0, "samples that differ from the model", mismatches);
+  std::vector<std::pair<uint64_t, unsigned>> seen_slips;
+  for (const Event& event : bench.events) {
+    if (event.code == kEvFeSlip && event.args[0] == 0 && event.sample <= last_time) {
+      seen_slips.emplace_back(event.sample, event.args[1]);
+    }
+  }
+  std::vector<std::pair<uint64_t, unsigned>> model_slips;
+  for (const mls::SlipRecord& slip : model.slips) model_slips.emplace_back(slip.time, slip.kind);
+  bench.check(seen_slips == model_slips, "EV_FE_SLIP against the model's slips", seen_slips.size(), model_slips.size());
+  bench.check(bench.slip_count(0) == model.slips.size(), "SLIPS against the model", bench.slip_count(0), model.slips.size());
+  uint64_t frame_slips = 0;
+  for (uint64_t time : bench.slip_frames[0]) frame_slips += time <= last_time;
+  bench.check(frame_slips == model.slips.size(), "slip frames against the model", frame_slips, model.slips.size());
+  bench.check(bench.gap_end(0) == gap_end, "GAP_END against the model", bench.gap_end(0), gap_end);
+  auto reads_to = [&](uint64_t time) {
+    const uint64_t edge = frame_zero + kFrame * time + 12;
+    return static_cast<uint64_t>(std::upper_bound(model.reads.begin(), model.reads.end(), edge) - model.reads.begin());
+  };
+  const uint64_t expected_samples = reads_to(time_after) - reads_to(time_before);
+  bench.check(samples_after - samples_before == expected_samples, "SAMPLES against the model's entries read",
+              samples_after - samples_before, expected_samples);
+  bench.check(bench.primed_now[0], "band not primed at the end");
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  if (std::getenv("FE_DEBUG")) {
+    std::printf("  burst %llu, %llu dropped, %llu discarded, %zu slips, last before the stop T%llu, SAMPLES +%u\n",
+                static_cast<unsigned long long>(burst), static_cast<unsigned long long>(model.dropped),
+                static_cast<unsigned long long>(model.discarded), model.slips.size(),
+                static_cast<unsigned long long>(last_before), samples_after - samples_before);
+  }
+  return finish(bench);
+}
+
+int full_stop_double_1(uint32_t seed) { return full_stop_double(seed, 1); }
+int full_stop_double_24(uint32_t seed) { return full_stop_double(seed, 24); }
+
 // EV_FE_DOWN carries the T of the band's first bad sample.
 void check_down_time(Bench& bench, int band) {
   for (const Event& event : bench.events) {
@@ -2496,6 +2691,8 @@ int main(int argc, char** argv) {
       {"lost_tie_move_same", lost_tie_move_same},
       {"lost_tie_move_after", lost_tie_move_after},
       {"lost_tie_move_at_tick", lost_tie_move_at_tick},
+      {"full_stop_double_1", full_stop_double_1},
+      {"full_stop_double_24", full_stop_double_24},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;

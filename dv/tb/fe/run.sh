@@ -21,6 +21,7 @@ sources=(
   "$root/rtl/fe/mls_timebase.sv"
   "$here/mls_fe_tb.sv"
 )
+models=($(ls "$root"/dv/model/model_*.cpp | grep -v model_test.cpp) "$root/dv/model/scenario_io.cpp")
 
 passed=0
 failed=0
@@ -33,8 +34,8 @@ for config in "4 8" "2 32"; do
   if ! verilator "${cover_args[@]}" --cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module mls_fe_tb \
       -GSAMPLE_WIDTH="$width" -GCHANNELS="$channels" \
-      -CFLAGS "-O2 -std=c++17 -DSAMPLE_WIDTH=$width -DCHANNELS=$channels" \
-      --Mdir "$dir" -o fe_test "${sources[@]}" "$here/fe_test.cpp" > "$dir/build.log" 2>&1; then
+      -CFLAGS "-O2 -std=c++17 -DSAMPLE_WIDTH=$width -DCHANNELS=$channels -I$root/dv/model" \
+      --Mdir "$dir" -o fe_test "${sources[@]}" "$here/fe_test.cpp" "${models[@]}" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "build w$width c$channels failed"
     failed=$((failed + 1))
