@@ -1106,21 +1106,22 @@ void test_fe_lost_stop(Harness& h) { run_lost_stop(h, true); }
 void test_fe_lost_stop_empty(Harness& h) { run_lost_stop(h, false); }
 
 // LOST STOP AT ITS TICK
-// The first five stops of the lost-stop plan leave the FIFO owing more than 32 ticks. A stretch
-// at 26 cycles a sample and one sample of a chosen period then place the last move before the
-// sixth stop `tick` + 716 cycles before the tick of its first missing sample, on the model's run
-// of the planned edges. The 32nd count of that stop comes 716 cycles after the move, and the
+// The first five stops of the lost-stop plan leave the FIFO owing more than 32 ticks. A stretch at
+// 26, 30 or 34 cycles a sample and one sample of a chosen period then place the last move before
+// the sixth stop `tick` + 716 cycles before the tick of its first missing sample, on the model's
+// run of the planned edges. The 32nd count of that stop comes 716 cycles after the move, and the
 // stop of 60 samples is still going at the tick, so it is lost only for a positive `tick`. A
 // count in the tick's own cycle is taken after the tick, so a `tick` of 0 is not lost.
-constexpr unsigned kTieSlowPeriod = 26;
+constexpr unsigned kTieSlowPeriods[] = {26, 30, 34};
+constexpr uint64_t kTieSlowMost = 20;
 constexpr uint64_t kTieStop = 60;
 constexpr int64_t kCount32 = 716;
 
-std::vector<Stretch> tie_plan(uint64_t first, uint64_t slow, unsigned last_period) {
+std::vector<Stretch> tie_plan(uint64_t first, uint64_t slow, unsigned slow_period, unsigned last_period) {
   std::vector<Stretch> plan = lost_plan(first, kTieStop);
   uint64_t stop_first = plan.back().first;
   plan.pop_back();
-  if (slow > 0) plan.push_back(Stretch{stop_first, slow, kTieSlowPeriod, false});
+  if (slow > 0) plan.push_back(Stretch{stop_first, slow, slow_period, false});
   plan.push_back(Stretch{stop_first + slow, 1, last_period, false});
   stop_first += slow + 1;
   plan.push_back(Stretch{stop_first, kTieStop, 22, true});
@@ -1176,16 +1177,18 @@ void run_lost_tie(Harness& h, int tick) {
       return tie_offset(bench, run, writes, stop_first);
     };
     bool found = false;
-    for (uint64_t slow = 0; slow < 60 && !found; slow++) {
+    for (uint64_t attempt = 0; attempt < 3 * kTieSlowMost && !found; attempt++) {
+      const uint64_t slow = attempt % kTieSlowMost;
+      const unsigned slow_period = kTieSlowPeriods[attempt / kTieSlowMost];
       mls::FifoRun run;
-      const int64_t period = 22 + planned_offset(tie_plan(first, slow, 22), run) - tick;
+      const int64_t period = 22 + planned_offset(tie_plan(first, slow, slow_period, 22), run) - tick;
       if (period < 1 || period > 34) continue;
-      const std::vector<Stretch> trial = tie_plan(first, slow, static_cast<unsigned>(period));
+      const std::vector<Stretch> trial = tie_plan(first, slow, slow_period, static_cast<unsigned>(period));
       const int64_t offset = planned_offset(trial, run);
       if (offset != tick) continue;
       std::printf("planned: %llu samples at %u cycles, the last at %lld, tick %lld cycles after the 32nd count: %u lost, "
                   "%u ended by their move, most missing %u, %llu dropped\n",
-                  static_cast<unsigned long long>(slow), kTieSlowPeriod, static_cast<long long>(period),
+                  static_cast<unsigned long long>(slow), slow_period, static_cast<long long>(period),
                   static_cast<long long>(offset), run.lost_stops, run.lost_entries, run.most_missing,
                   static_cast<unsigned long long>(run.dropped));
       found = true;
