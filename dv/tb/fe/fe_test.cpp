@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vmls_fe_tb.h"
+#include "model_frontend.h"
 #include "verilated.h"
 
 #ifndef SAMPLE_WIDTH
@@ -144,6 +145,9 @@ struct LostResult {
   uint32_t discarded = 0;
   uint64_t lost_time = 0;
   size_t resume_write = 0;
+  int64_t tick_offset = 0;  // last stop: its first missing tick less the cycle of its 32nd count
+  int64_t move_offset = 0;  // last stop: the move that ends it less that cycle
+  uint64_t next_time = 0;   // T of the tick after the last one checked against the driven samples
 };
 
 // Samples that the stall rule counts missing for a still pointer between two moves `cycles` apart.
@@ -301,6 +305,22 @@ class Bench {
   }
 
   uint64_t now_time() const { return dut_->o_time; }
+
+  uint64_t next_rise(int band) const { return next_rise_[band]; }
+
+  uint64_t gap_end(int band) const {
+    return (static_cast<uint64_t>(dut_->o_gap_end[2 * band + 1]) << 32) | dut_->o_gap_end[2 * band];
+  }
+
+  // Core cycle of frame cycle 0 of T = 0, from the time base's own count.
+  uint64_t frame_zero() const { return cycle - dut_->o_frame_cycle - kFrame * dut_->o_time; }
+
+  // SAMPLES in frame cycle 16, after the discards of the frame and before its tick, with its T.
+  uint32_t samples_mid_frame(int band, uint64_t& time) {
+    while (frame_cycle() != 16) run_cycles(1);
+    time = now_time();
+    return static_cast<uint32_t>(dut_->o_sample_count >> (32 * band));
+  }
 
   unsigned frame_cycle() const { return dut_->o_frame_cycle; }
 
@@ -885,12 +905,41 @@ class Bench {
   // Core cycle in which the read side first sees driven sample `index` in the fill.
   uint64_t seen_cycle(int band, size_t index) const { return edge_times[band][index] / kCorePeriod + 2; }
 
+  // Last frame cycle of the tick that would deliver the first missing sample of a stop after the
+  // newest driven sample. The stall rule's slots are lined up with the ticks from `from_time` on,
+  // and every tick from the last one on delivers the next slot. Returns 0 without a line-up.
+  uint64_t first_missing_tick(int band, uint64_t from_time) {
+    std::vector<StallSlot> slots;
+    for (size_t index = 0; index < driven[band].size(); index++) {
+      if (index > 0) {
+        const uint64_t pause = seen_cycle(band, index) - seen_cycle(band, index - 1);
+        for (int k = 0; k < missing_for_pause(pause); k++) slots.push_back(StallSlot{Level{}, true});
+      }
+      slots.push_back(StallSlot{expect_level(driven[band][index], band), false});
+    }
+    const std::vector<Tick>& log = tick_log[band];
+    size_t first = 0;
+    while (first < log.size() && log[first].time < from_time) first++;
+    constexpr size_t kWindow = 12;
+    for (size_t start = 0; first + kWindow <= log.size() && start + kWindow <= slots.size(); start++) {
+      bool same = true;
+      for (size_t k = 0; k < kWindow && same; k++) {
+        same = !slots[start + k].missing && slots[start + k].level == log[first + k].level;
+      }
+      if (!same) continue;
+      const size_t next = start + (log.size() - first);
+      if (next > slots.size()) return 0;
+      return log.back().decided + kFrame * (slots.size() - next + 1);
+    }
+    return 0;
+  }
+
   // Ticks from `from_time` on against the stall rule with lost stops. A stop whose 32nd count,
   // 716 cycles after the move before it, comes before the tick of its first missing sample is an
   // underflow there. If the entry that ends the stop is in the FIFO by then, that entry and every
   // later one are discarded, one a cycle outside the last frame cycle, until the fill is 0. The
   // band then primes on 8 new entries. The stream must have no stop after the lost one.
-  LostResult check_lost_stream(int band, uint64_t from_time) {
+  LostResult check_lost_stream(int band, uint64_t from_time, bool dead_end = false) {
     LostResult result;
     struct Slot {
       Level level;
@@ -939,6 +988,10 @@ class Bench {
         const size_t before = here.write;
         const uint64_t count_32 = seen_cycle(band, before) + 716;
         const bool ends_later = before + 1 >= driven[band].size() || seen_cycle(band, before + 1) > count_32;
+        result.tick_offset = static_cast<int64_t>(log[tick].decided) - static_cast<int64_t>(count_32);
+        result.move_offset = before + 1 < driven[band].size()
+                                 ? static_cast<int64_t>(seen_cycle(band, before + 1)) - static_cast<int64_t>(count_32)
+                                 : INT64_MAX;
         if (ends_later && count_32 < log[tick].decided) {
           result.lost++;
           result.lost_time = log[tick].time;
@@ -967,6 +1020,9 @@ class Bench {
       }
     }
 
+    result.next_time = tick < log.size() ? log[tick].time : 0;
+    // The slips of a clock that stops for good after the last driven sample are left to the caller.
+    const uint64_t to_time = dead_end && result.next_time != 0 ? result.next_time : UINT64_MAX;
     uint32_t discarded = 0;
     if (result.lost > 0 && resume < driven[band].size()) {
       const uint64_t decided = log[tick].decided;
@@ -1016,13 +1072,14 @@ class Bench {
 
     std::vector<uint64_t> seen_slips;
     for (uint64_t time : slip_frames[band]) {
-      if (time >= from_time) seen_slips.push_back(time);
+      if (time >= from_time && time < to_time) seen_slips.push_back(time);
     }
     check(seen_slips == expected_slips, "slip frames against the lost stop", seen_slips.size(),
           expected_slips.size());
     int slip_events = 0;
     for (const Event& event : events) {
-      if (event.code != kEvFeSlip || static_cast<int>(event.args[0]) != band || event.sample < from_time) continue;
+      if (event.code != kEvFeSlip || static_cast<int>(event.args[0]) != band || event.sample < from_time ||
+          event.sample >= to_time) continue;
       bool listed = false;
       for (uint64_t time : expected_slips) listed = listed || time == event.sample;
       check(listed && event.args[1] == 0, "stall or lost stop slip event", event.sample, event.args[1]);
@@ -2240,6 +2297,332 @@ int lost_stop(uint32_t seed, int length, bool flushed) {
 int lost_stop_underflow(uint32_t seed) { return lost_stop(seed, 80, false); }
 int lost_stop_discarded(uint32_t seed) { return lost_stop(seed, 34, true); }
 
+// LOST STOP AT THE TICK
+// Stops of 30 samples, each followed by a burst at 5 core cycles a sample, raise the ticks that
+// the FIFO owes to 32. A few writes at 26 cycles a sample and one final pause then place the last
+// move before the stop `tick` + 716 cycles before the tick of its first missing sample. The 32nd
+// count comes 716 cycles after that move. The stop is lost only when no tick takes from the
+// count in its cycle and the move that ends the stop comes after it.
+// With `move` at kStillGoing the clock stops for good. Otherwise the stop ends `move` + 716
+// cycles after the last move. A stop that is not lost leaves an entry that carries 31 missing
+// samples, and at 22 cycles a sample the FIFO would overflow behind it, so the clock stops for
+// good after that entry. That last stop owes the same ticks, and its first missing tick comes
+// before its own 32nd count, so it is not lost. A lost stop's entry is discarded and the band
+// primes again on a running clock.
+constexpr int kStillGoing = 1000;
+constexpr int64_t kCount32 = 716;
+
+int lost_tie(uint32_t seed, int tick, int move) {
+  const bool still_going = move == kStillGoing;
+  const bool lost = tick > 0 && move > 0;
+  const bool flushed = lost && !still_going && move <= tick;
+  const bool dead = !flushed;
+  Bench bench("tick at 32nd count + " + std::to_string(tick) + ", move at " +
+                  (still_going ? std::string("none") : "32nd count + " + std::to_string(move)),
+              seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  const uint64_t from_time = bench.now_time() - 40;
+  bench.run_cycles(seed % kFrame);
+
+  const int64_t target = kCount32 + tick;
+  constexpr uint64_t kBurst = 5;
+  auto owed = [&]() {
+    const uint64_t due = bench.first_missing_tick(0, from_time);
+    return static_cast<int64_t>(due) - static_cast<int64_t>(bench.seen_cycle(0, bench.driven[0].size() - 1));
+  };
+  auto next_pause = [&](uint64_t cycles) {
+    bench.shift_clock(0, static_cast<int64_t>(cycles) - static_cast<int64_t>(kBurst));
+    bench.run_edges(0, 1);
+  };
+
+  // BUILD-UP
+  // The burst ends one entry short of 14, because the newest write is not yet in the fill, and a
+  // FIFO that the write side still judges full would drop the first writes after the next stop.
+  bench.set_period(0, kBurst * kCorePeriod);
+  int rounds = 0;
+  int64_t cycles = 0;
+  for (; rounds < 5 && cycles < target + 10; rounds++) {
+    bench.delay_clock(0, 30 * kSamplePeriod);
+    bench.run_edges(0, 1);
+    cycles = owed();
+    while (bench.fill(0) < 13 && cycles < target + 10) {
+      bench.run_edges(0, 1);
+      cycles = owed();
+    }
+  }
+  bench.check(cycles >= target + 10, "owed ticks after the bursts", static_cast<uint64_t>(cycles),
+              static_cast<uint64_t>(target));
+
+  // APPROACH
+  for (int guard = 0; cycles > target + 12 && guard < 40; guard++) {
+    next_pause(26);
+    cycles = owed();
+  }
+  const int64_t last_pause = cycles + kFrame - target;
+  bench.check(last_pause >= 1 && last_pause <= 34, "last pause before the stop", static_cast<uint64_t>(last_pause));
+  next_pause(static_cast<uint64_t>(last_pause));
+  cycles = owed();
+  bench.check(cycles == target, "last move before the stop", static_cast<uint64_t>(cycles), static_cast<uint64_t>(target));
+  bench.check(bench.slip_count(0) == static_cast<uint32_t>(rounds), "SLIPS before the last stop", bench.slip_count(0));
+  const size_t last_before_stop = bench.driven[0].size() - 1;
+  const uint64_t count_32 = bench.seen_cycle(0, last_before_stop) + kCount32;
+
+  // STOP
+  uint32_t stops = static_cast<uint32_t>(rounds) + 1;
+  if (still_going) {
+    bench.stop_clock(0);
+  } else {
+    bench.shift_clock(0, kCount32 + move - static_cast<int64_t>(kBurst));
+    bench.set_period(0, kSamplePeriod);
+    bench.run_edges(0, 1);
+    if (dead) {
+      bench.stop_clock(0);
+      stops++;
+    }
+  }
+  bench.run_samples(dead ? 120 : 250);
+
+  const LostResult result = bench.check_lost_stream(0, from_time, dead);
+  const uint64_t dead_time = result.next_time;
+  if (!still_going) {
+    bench.check(result.tick_offset == tick, "first missing tick against the 32nd count",
+                static_cast<uint64_t>(result.tick_offset), static_cast<uint64_t>(tick));
+    bench.check(result.move_offset == move, "move that ends the stop against the 32nd count",
+                static_cast<uint64_t>(result.move_offset), static_cast<uint64_t>(move));
+  }
+  bench.check(result.lost == (lost && !still_going ? 1 : 0), "stops lost before the last write", result.lost);
+  bench.check(result.flushed == flushed, flushed ? "lost stop not discarded" : "lost stop discarded",
+              result.flushed, result.discarded);
+  bench.check(result.mismatches == 0, "stream against the stall rule", result.mismatches);
+  if (flushed) bench.check(result.unprimed >= 7, "re-primed on 8 entries", result.unprimed);
+  if (!flushed) bench.check(result.unprimed == 0, "band left primed up to the last write", result.unprimed);
+
+  // A dead clock leaves the band primed and delivering bad samples, or unprimed after a lost count.
+  if (dead) {
+    const Tick* due = nullptr;
+    int stray = 0;
+    for (const Tick& entry : bench.tick_log[0]) {
+      if (entry.time == dead_time) due = &entry;
+      if (entry.time > dead_time && (!entry.level.bad || entry.primed == lost)) stray++;
+    }
+    // An underflow unprimes the band from the cycle after its tick.
+    bench.check(dead_time != 0 && due != nullptr && due->level.bad && due->primed == !lost, "tick after the last write",
+                dead_time);
+    if (still_going && due != nullptr) {
+      const int64_t offset = static_cast<int64_t>(due->decided) - static_cast<int64_t>(count_32);
+      bench.check(offset == tick, "first missing tick against the 32nd count", static_cast<uint64_t>(offset),
+                  static_cast<uint64_t>(tick));
+    }
+    bench.check(stray == 0, lost ? "good or primed sample after a lost count" : "good or unprimed sample after a dead clock",
+                stray);
+    bench.check(!bench.slip_frames[0].empty() && bench.slip_frames[0].back() == dead_time,
+                "last slip at the first missing sample", dead_time);
+    bench.check(bench.primed_now[0] == !lost, lost ? "band primed after a lost count" : "band unprimed by a dead clock");
+  } else {
+    bench.check(bench.primed_now[0], "band not primed at the end");
+  }
+  bench.check(bench.slip_count(0) == stops, "SLIPS", bench.slip_count(0), stops);
+  bench.check(bench.count_events(kEvFeSlip, 0, 0) == static_cast<int>(stops), "underflow or stall slip events",
+              bench.count_events(kEvFeSlip, 0, 0));
+  bench.check(bench.count_events(kEvFeSlip, 0, 1) == 0, "overflow slip");
+  bench.check_slip_events();
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  if (std::getenv("FE_DEBUG")) {
+    std::printf("  %d rounds, tick %lld, move %lld, lost %d, flushed %d, discarded %u, unprimed %d, missing %d\n",
+                rounds, static_cast<long long>(result.tick_offset), static_cast<long long>(result.move_offset),
+                result.lost, result.flushed, result.discarded, result.unprimed, result.missing);
+  }
+  return finish(bench);
+}
+
+int lost_tie_tick_before(uint32_t seed) { return lost_tie(seed, -1, kStillGoing); }
+int lost_tie_tick_same(uint32_t seed) { return lost_tie(seed, 0, kStillGoing); }
+int lost_tie_tick_after(uint32_t seed) { return lost_tie(seed, 1, kStillGoing); }
+int lost_tie_move_before(uint32_t seed) { return lost_tie(seed, 6, -1); }
+int lost_tie_move_same(uint32_t seed) { return lost_tie(seed, 6, 0); }
+int lost_tie_move_after(uint32_t seed) { return lost_tie(seed, 6, 1); }
+int lost_tie_move_at_tick(uint32_t seed) { return lost_tie(seed, 1, 1); }
+
+// FULL FIFO BEFORE A STOP
+// Writes from driven sample `first` on, then the planned edges, for the model. Half cycles are
+// used there, with core edge e at 2e, and a sample edge falls between two core edges.
+std::vector<mls::FifoWrite> model_writes(const Bench& bench, int band, size_t first, const std::vector<uint64_t>& planned) {
+  std::vector<mls::FifoWrite> writes;
+  auto add = [&](uint64_t edge) {
+    writes.push_back(mls::FifoWrite{2 * (edge / kCorePeriod) + 1, static_cast<int64_t>(writes.size())});
+  };
+  for (size_t index = first; index < bench.edge_times[band].size(); index++) add(bench.edge_times[band][index]);
+  for (uint64_t edge : planned) add(edge);
+  return writes;
+}
+
+// A burst at 5 core cycles a sample fills the FIFO and the clock stops for `length` sample periods
+// after it, so the pause from the last write to the next is 22 (`length` + 1) cycles. The first two writes after the stop judge the fill by the reads made before it, so both are
+// dropped when the write side saw the FIFO full at the last two writes of the burst. The burst
+// length is chosen on the model's run of the planned edges. The stop raises its stall slip at the
+// T of its first missing sample and an overflow slip for each drop, and the stream, the slips,
+// SLIPS, SAMPLES and GAP_END are the model's.
+int full_stop_double(uint32_t seed, uint64_t length) {
+  constexpr uint64_t kBurst = 5;
+  constexpr unsigned kDrops = 2;
+  Bench bench("two drops after a stop of " + std::to_string(length), seed);
+  bench.gap_rate = 0.0;
+  start(bench, 3, 0);
+  bench.run_samples(300);
+  bench.run_cycles(seed % kFrame);
+  uint64_t time_before = 0;
+  const uint32_t samples_before = bench.samples_mid_frame(0, time_before);
+
+  // The first entry written after the reset is the first one delivered.
+  size_t first = bench.driven[0].size();
+  for (size_t start_index = 0; start_index + 6 <= bench.driven[0].size() && bench.fifo_samples[0].size() >= 6;
+       start_index++) {
+    bool same = true;
+    for (size_t k = 0; k < 6 && same; k++) {
+      same = bench.fifo_samples[0][k].level == Level{spec_level(bench.driven[0][start_index + k].i, 0),
+                                                     spec_level(bench.driven[0][start_index + k].q, 0), false};
+    }
+    if (same) {
+      first = start_index;
+      break;
+    }
+  }
+  bench.check(first < bench.driven[0].size(), "first delivered sample not found");
+  const uint64_t frame_zero = bench.frame_zero();
+
+  // PLAN
+  auto planned_edges = [&](uint64_t burst) {
+    std::vector<uint64_t> edges;
+    uint64_t edge = bench.next_rise(0);
+    for (uint64_t k = 0; k < burst; k++, edge += kBurst * kCorePeriod) edges.push_back(edge);
+    edge += (length + 1) * kSamplePeriod - kBurst * kCorePeriod;
+    for (int k = 0; k < 200; k++, edge += kSamplePeriod) edges.push_back(edge);
+    return edges;
+  };
+  auto horizon = [&](const std::vector<mls::FifoWrite>& writes) {
+    return (writes.back().half / 2 - frame_zero) / kFrame - 2;
+  };
+  uint64_t burst = 0;
+  for (uint64_t trial = 4; trial < 40 && burst == 0; trial++) {
+    const std::vector<mls::FifoWrite> writes = model_writes(bench, 0, first, planned_edges(trial));
+    const mls::FifoRun run = mls::fifo_run(writes, frame_zero, horizon(writes));
+    const int64_t resumed = static_cast<int64_t>(bench.driven[0].size() - first + trial);
+    unsigned after = 0;
+    for (int64_t index : run.dropped_indices) after += index >= resumed;
+    bool leading = true;
+    for (unsigned k = 0; k < kDrops; k++) {
+      leading = leading && std::find(run.dropped_indices.begin(), run.dropped_indices.end(), resumed + k) !=
+                               run.dropped_indices.end();
+    }
+    if (leading && after == kDrops) burst = trial;
+  }
+  bench.check(burst != 0, "a burst after which the first two writes of the stop are dropped");
+  const std::vector<uint64_t> plan = planned_edges(burst);
+  const size_t planned_from = bench.driven[0].size();
+
+  // BURST AND STOP
+  bench.set_period(0, kBurst * kCorePeriod);
+  bench.run_edges(0, burst);
+  bench.shift_clock(0, static_cast<int64_t>(kFrame * (length + 1) - kBurst));
+  bench.set_period(0, kSamplePeriod);
+  bench.run_samples(length + 200);
+  uint64_t time_after = 0;
+  const uint32_t samples_after = bench.samples_mid_frame(0, time_after);
+  bool as_planned = bench.edge_times[0].size() >= planned_from + plan.size();
+  for (size_t k = 0; as_planned && k < plan.size(); k++) as_planned = bench.edge_times[0][planned_from + k] == plan[k];
+  bench.check(as_planned, "sample edges as planned");
+
+  // MODEL
+  const std::vector<mls::FifoWrite> writes = model_writes(bench, 0, first, {});
+  const uint64_t last_time = time_after;
+  const mls::FifoRun model = mls::fifo_run(writes, frame_zero, last_time + 2);
+  const int64_t resumed = static_cast<int64_t>(planned_from - first + burst);
+  unsigned dropped_after = 0;
+  while (std::find(model.dropped_indices.begin(), model.dropped_indices.end(), resumed + dropped_after) !=
+         model.dropped_indices.end()) {
+    dropped_after++;
+  }
+  bench.check(dropped_after == kDrops, "writes dropped after the stop", dropped_after, kDrops);
+  bench.check(model.first_pop == bench.fifo_samples[0].front().time, "the model's first pop at the design's",
+              model.first_pop, bench.fifo_samples[0].front().time);
+
+  // The model's slips as stated: an overflow slip at the tick that handles each drop, and one stall
+  // slip at the T after the last sample before the stop.
+  uint64_t last_before = 0;
+  for (uint64_t time = 0; time <= last_time; time++) {
+    if (model.delivered[time] >= 0 && model.delivered[time] < resumed) last_before = time;
+  }
+  std::vector<uint64_t> stalls;
+  for (const mls::SlipRecord& slip : model.slips) {
+    if (slip.kind == 0) stalls.push_back(slip.time);
+  }
+  bench.check(stalls.size() == 1 && stalls.front() == last_before + 1, "the model's stall slip at the first missing sample",
+              stalls.empty() ? 0 : stalls.front(), last_before + 1);
+  for (unsigned k = 0; k < kDrops; k++) {
+    const uint64_t seen = writes[static_cast<size_t>(resumed) + k].half / 2 + 3;
+    const uint64_t handled = (seen - frame_zero) / kFrame + 1;
+    bool found = false;
+    for (const mls::SlipRecord& slip : model.slips) found = found || (slip.kind == 1 && slip.time == handled);
+    bench.check(found, "the model's overflow slip for a drop after the stop", k, handled);
+  }
+
+  // DESIGN AGAINST THE MODEL
+  int mismatches = 0;
+  uint64_t gap_end = 0;
+  bool previous_bad = true;
+  for (const Tick& tick : bench.tick_log[0]) {
+    if (tick.time > last_time) break;
+    const int64_t index = model.delivered[tick.time];
+    Level expected;
+    if (index >= 0) {
+      const Driven& value = bench.driven[0][first + static_cast<size_t>(index)];
+      expected = Level{spec_level(value.i, 0), spec_level(value.q, 0), false};
+    }
+    if (!(expected == tick.level)) {
+      if (mismatches == 0) bench.check(false, "delivered sample differs from the model", tick.time, index);
+      mismatches++;
+    }
+    if (!expected.bad && previous_bad) gap_end = tick.time;
+    previous_bad = expected.bad;
+  }
+  bench.check(mismatches == 0, "samples that differ from the model", mismatches);
+  std::vector<std::pair<uint64_t, unsigned>> seen_slips;
+  for (const Event& event : bench.events) {
+    if (event.code == kEvFeSlip && event.args[0] == 0 && event.sample <= last_time) {
+      seen_slips.emplace_back(event.sample, event.args[1]);
+    }
+  }
+  std::vector<std::pair<uint64_t, unsigned>> model_slips;
+  for (const mls::SlipRecord& slip : model.slips) model_slips.emplace_back(slip.time, slip.kind);
+  bench.check(seen_slips == model_slips, "EV_FE_SLIP against the model's slips", seen_slips.size(), model_slips.size());
+  bench.check(bench.slip_count(0) == model.slips.size(), "SLIPS against the model", bench.slip_count(0), model.slips.size());
+  uint64_t frame_slips = 0;
+  for (uint64_t time : bench.slip_frames[0]) frame_slips += time <= last_time;
+  bench.check(frame_slips == model.slips.size(), "slip frames against the model", frame_slips, model.slips.size());
+  bench.check(bench.gap_end(0) == gap_end, "GAP_END against the model", bench.gap_end(0), gap_end);
+  auto reads_to = [&](uint64_t time) {
+    const uint64_t edge = frame_zero + kFrame * time + 12;
+    return static_cast<uint64_t>(std::upper_bound(model.reads.begin(), model.reads.end(), edge) - model.reads.begin());
+  };
+  const uint64_t expected_samples = reads_to(time_after) - reads_to(time_before);
+  bench.check(samples_after - samples_before == expected_samples, "SAMPLES against the model's entries read",
+              samples_after - samples_before, expected_samples);
+  bench.check(bench.primed_now[0], "band not primed at the end");
+  bench.check(bench.breaks(1) == 0 && bench.slip_count(1) == 0, "other band disturbed");
+  if (std::getenv("FE_DEBUG")) {
+    std::printf("  burst %llu, %llu dropped, %llu discarded, %zu slips, last before the stop T%llu, SAMPLES +%u\n",
+                static_cast<unsigned long long>(burst), static_cast<unsigned long long>(model.dropped),
+                static_cast<unsigned long long>(model.discarded), model.slips.size(),
+                static_cast<unsigned long long>(last_before), samples_after - samples_before);
+  }
+  return finish(bench);
+}
+
+int full_stop_double_1(uint32_t seed) { return full_stop_double(seed, 1); }
+int full_stop_double_24(uint32_t seed) { return full_stop_double(seed, 24); }
+
 // EV_FE_DOWN carries the T of the band's first bad sample.
 void check_down_time(Bench& bench, int band) {
   for (const Event& event : bench.events) {
@@ -2301,6 +2684,15 @@ int main(int argc, char** argv) {
       {"stop_tie_counted", stop_tie_counted},
       {"lost_stop_underflow", lost_stop_underflow},
       {"lost_stop_discarded", lost_stop_discarded},
+      {"lost_tie_tick_before", lost_tie_tick_before},
+      {"lost_tie_tick_same", lost_tie_tick_same},
+      {"lost_tie_tick_after", lost_tie_tick_after},
+      {"lost_tie_move_before", lost_tie_move_before},
+      {"lost_tie_move_same", lost_tie_move_same},
+      {"lost_tie_move_after", lost_tie_move_after},
+      {"lost_tie_move_at_tick", lost_tie_move_at_tick},
+      {"full_stop_double_1", full_stop_double_1},
+      {"full_stop_double_24", full_stop_double_24},
   };
   const uint32_t base_seed = argc > 1 ? static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0)) : 1;
   int passed = 0;
