@@ -284,8 +284,10 @@ class LaneChannel {
   std::optional<Dump> process(const Sample& sample, uint64_t time);
   const ChannelState& state() const { return state_; }
   int arm_value(unsigned arm, const ChannelState& at) const;
+  uint32_t arm_chip(unsigned arm, const ChannelState& at) const;  // L1C primary chip of the arm
 
  private:
+  int arm_sixteenths(unsigned arm) const;
   int pilot_value(uint32_t chip, uint32_t frac) const;
   int composite_value(const ChannelState& at, int sixteenths, bool want_cl) const;
   uint32_t period() const;
@@ -620,7 +622,10 @@ class TrackModel {
   // sample whose advance moves the prompt into the word before it, sets the parity flag of the
   // integration that holds that sample and the reload flag from the next sample on. With
   // reported set the reload stays pending up to the report given to reload_done, otherwise
-  // the reload flags of later dumps come from mark_dump.
+  // the reload flags of later dumps come from mark_dump. With reported set the bad copy also
+  // stays in the window up to sample T + 1 of the report, and every sample whose arms use a
+  // chip of it reads that chip as zero and sets the parity flag. Sample T + 1 still uses the
+  // bad copy because the model takes the slot's pass of T to come before the report's cycle.
   void corrupt_word(unsigned channel, unsigned word, bool reported = false);
   // A word with a parity error that the reloads never rewrite. It is read when it enters the
   // window and again in the sample after each reload report while it stays there, and the

@@ -46,9 +46,20 @@ int LaneChannel::pilot_value(uint32_t chip, uint32_t frac) const {
   return bit * subcarrier;
 }
 
-int LaneChannel::arm_value(unsigned arm, const ChannelState& at) const {
+int LaneChannel::arm_sixteenths(unsigned arm) const {
   static const int kSign[] = {1, 1, 0, -1, -1, 0};
-  const int sixteenths = kSign[arm] * static_cast<int>(arm == kVeryEarly || arm == kVeryLate ? config_.arm_s2 : config_.arm_s1);
+  return kSign[arm] * static_cast<int>(arm == kVeryEarly || arm == kVeryLate ? config_.arm_s2 : config_.arm_s1);
+}
+
+uint32_t LaneChannel::arm_chip(unsigned arm, const ChannelState& at) const {
+  uint32_t chip = at.chip;
+  uint32_t frac = at.code_frac;
+  offset_phase(chip, frac, arm_sixteenths(arm), period());
+  return chip;
+}
+
+int LaneChannel::arm_value(unsigned arm, const ChannelState& at) const {
+  const int sixteenths = arm_sixteenths(arm);
   if (config_.signal == 1) return composite_value(at, sixteenths, arm != kData);
   uint32_t chip = at.chip;
   uint32_t frac = at.code_frac;

@@ -127,6 +127,9 @@ struct TrackModel::Channel {
   bool band_mark = false;
   std::set<unsigned> corrupted;       // words with a parity error, not read yet
   bool reports_fed = false;           // the test passes every reload report of a corrupted word
+  std::optional<unsigned> bad_copy;   // corrupted word read and still bad in the window
+  std::optional<uint64_t> reread_at;  // sample whose pass reads the bad copy again
+  bool integration_parity = false;
   std::optional<uint64_t> read_at;    // sample of its read, until the dump that holds it
   std::set<unsigned> stuck;           // words with a parity error that no reload rewrites
   std::set<unsigned> stuck_held;      // stuck words in the window, read and still bad
@@ -330,6 +333,7 @@ void TrackModel::reload_failed(unsigned channel, uint64_t time) {
 
 void TrackModel::reload_done(unsigned channel, uint64_t time) {
   Channel& c = *channels_.at(channel);
+  if (c.bad_copy) c.reread_at = time + 1;
   c.reload_pending = false;
   c.read_again = true;
   if (c.state == kIdle || c.state == kError) return;
@@ -522,6 +526,10 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     const Sample& sample = c.config.band == 0 ? l1 : l2;
 
     // WIPE AND ACCUMULATE
+    if (c.bad_copy && c.reread_at && time > *c.reread_at) {
+      c.bad_copy.reset();
+      c.reread_at.reset();
+    }
     if (sample.bad) {
       c.integration_bad = true;
       c.discontinuous = true;
@@ -532,7 +540,11 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       const int64_t largest = (int64_t{1} << (build_.acc_width - 1)) - 1;
       const int64_t smallest = -(int64_t{1} << (build_.acc_width - 1));
       for (unsigned arm = 0; arm < kArms; arm++) {
-        const int value = c.replica->arm_value(arm, c.phase);
+        int value = c.replica->arm_value(arm, c.phase);
+        if (c.bad_copy && c.replica->arm_chip(arm, c.phase) / 32 == *c.bad_copy) {
+          value = 0;
+          c.integration_parity = true;
+        }
         for (unsigned part = 0; part < 2; part++) {
           int64_t& sum = c.acc[arm + part * kArms];
           sum += (part == 0 ? wiped_i : wiped_q) * value;
@@ -561,6 +573,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) {
         c.read_at = time;
         c.reload_pending = c.reload_pending || c.reports_fed;
+        if (c.reports_fed) c.bad_copy = (word + 1) % words;
       }
     }
 
@@ -602,7 +615,9 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.read_at.reset();
     }
     dump.reload = dump.reload || c.integration_reload;
+    dump.parity = dump.parity || c.integration_parity;
     c.integration_reload = false;
+    c.integration_parity = false;
     dump.bad = dump.fe_fault || dump.parity || dump.reload;
     dump.saturated = c.integration_saturated;
     dump.chip = c.phase.chip;

@@ -121,12 +121,16 @@ specification says otherwise.
     states every phase from it with ``e = T - T_e``.
 33. **Dump flags after a parity error.** The model flags the reload from the
     sample after the read up to the report's `T`, taken from the read trace,
-    in `parity_reload`, `parity_uncured` and the stuck-word tests.
-    `parity_midtrack_reload` and `parity_fe_gap` still take the reload flags
-    of the dumps after the read's dump from the correlator records. The
-    model does not zero the chips of a bad word, so the accumulators of a
-    flagged dump are not compared, apart from `parity_uncured`, whose
-    flagged dumps use no chip of a bad word.
+    in every parity test of the tracking lanes. The bad copy of the word
+    stays in the window until it is read again, which the model places in
+    sample `T + 1` as for a stuck word (question 42), so the good word is
+    first used in sample `T + 2`. Every sample before that whose arms use a
+    chip of the bad copy reads the chip as zero and sets the parity flag. A
+    report whose cycle comes before the slot's pass of `T` could let the
+    design use the good word from `T + 1`, so the boundary tests place the
+    report late in its frame. Which chips the design zeroes is not checked,
+    because the accumulators of a flagged dump are not compared, apart from
+    `parity_uncured`, whose flagged dumps use no chip of a bad word.
 34. **Sample of a failed reload.** The model enters ERROR after the dumps of
     the sample of ``EV_RELOAD_FAIL``, which is the report's `T`.
 
