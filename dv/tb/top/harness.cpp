@@ -456,6 +456,7 @@ void Harness::axi_slave_after() {
   }
   if (fire_mr_) {
     Burst& burst = reads_.front();
+    memory.held_beats.erase(burst.address + 8 * burst.done);
     read_beats.emplace_back(burst.address + 8 * burst.done, cycle_);
     burst.done++;
     burst.ready_cycle = cycle_ + random() % 3;
@@ -475,7 +476,11 @@ void Harness::axi_slave_after() {
     top_->i_m_bid = write_responses_.front().id;
     top_->i_m_bresp = write_responses_.front().error;
   }
-  const bool r_ready = !reads_.empty() && cycle_ >= reads_.front().ready_cycle;
+  bool r_ready = !reads_.empty() && cycle_ >= reads_.front().ready_cycle;
+  if (r_ready) {
+    const auto held = memory.held_beats.find(reads_.front().address + 8 * reads_.front().done);
+    r_ready = held == memory.held_beats.end() || cycle_ >= held->second;
+  }
   top_->i_m_rvalid = r_ready;
   if (r_ready) {
     const Burst& burst = reads_.front();

@@ -82,6 +82,7 @@ class HostMemory {
   unsigned response(uint64_t address) const;
   std::set<uint64_t> error_beats;   // beat addresses that answer SLVERR
   std::set<uint64_t> decode_beats;  // beat addresses that answer DECERR
+  std::map<uint64_t, uint64_t> held_beats;  // beat address and the first cycle it is offered in, once
   std::map<uint64_t, uint64_t> words;
 };
 
