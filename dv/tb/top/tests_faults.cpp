@@ -38,8 +38,9 @@ bool flag(const std::vector<uint64_t>& record, unsigned bit) { return (record[0]
 // the code at chip 928. The word is loaded with a parity error, so its fetch flags one dump.
 // A host load into another channel, started just before the fetch, holds the reload back
 // until after the boundary, so the next dump carries the reload flag. Both dumps must be set
-// aside with the channel kept in TRACK and its phase running on. UPDATE_DELAY is below the
-// dump interval, so the loops' updates apply on either side of the two dumps.
+// aside with the channel kept in TRACK and its phase running on. The model flags both from
+// the read and the report sample of the read trace. UPDATE_DELAY is below the dump interval,
+// so the loops' updates apply on either side of the two dumps.
 void test_parity_midtrack_reload(Harness& h) {
   const std::string name = "track_l1c";
   const mls::Scenario scenario = mls::load_scenario(case_folder(name));
@@ -152,18 +153,24 @@ void test_parity_midtrack_reload(Harness& h) {
   }
   h.expect(tracked && !left, "the channel stays in TRACK through the parity error and the reload");
 
-  // MODEL WITH THE REPORTED FLAGS
+  // RELOAD REPORT
+  const std::vector<uint64_t> reports = reload_reports(h, kImageBase, primary_words(h), stamp);
+  std::printf("reload of word %u reported at %llu\n", kWord,
+              static_cast<unsigned long long>(reports.empty() ? 0 : reports[0]));
+  h.expect_eq(reports.size(), 1, "one reload after the start");
+  h.expect(first_parity < seen_corr.size() && reports[0] > seen_corr[first_parity][1],
+           "the reload is reported after the dump that holds the read");
+
+  // MODEL WITH THE CORRUPTED WORD AND THE REPORT
   mls::TrackModel model(h.build, kTmbocMask, loop);
   model.add_channel(0, config, scenario.code, 0);
   model.start(0, stamp, start);
   model.set_snapshots(snap_epoch, 500);
-  for (const auto& record : seen_corr) {
-    if (flag(record, kFlagParity) || flag(record, kFlagReload)) {
-      model.mark_dump(0, record[1], flag(record, kFlagParity), flag(record, kFlagReload));
-    }
-  }
+  model.corrupt_word(0, kWord, true);
   const StreamSource source(scenario, gap_end);
+  size_t next = 0;
   for (uint64_t time = stamp; time <= last_time; time++) {
+    for (; next < reports.size() && reports[next] + 1 == time; next++) model.reload_done(0, reports[next]);
     const mls::Sample sample = source.at(time);
     model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
   }
@@ -189,8 +196,6 @@ void test_parity_midtrack_reload(Harness& h) {
   h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
   h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError}).empty(), "no failed reload and no ERROR");
   h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
-  h.expect(first_parity + 1 < seen_corr.size() && flag(seen_corr[first_parity + 1], kFlagReload),
-           "the reload is pending at the next dump boundary");
 }
 
 // PARITY ERROR THAT A RELOAD DOES NOT CURE
@@ -721,19 +726,24 @@ void test_parity_fe_gap(Harness& h) {
   const size_t back = mixed < states.size() ? states.find('2', mixed) : std::string::npos;
   h.expect(back != std::string::npos, "the channel returns to TRACK after the fault");
 
-  // MODEL WITH THE REPORTED CODE FLAGS
+  // RELOAD REPORT
+  const std::vector<uint64_t> reports = reload_reports(h, kImageBase, primary_words(h), stamp);
+  std::printf("reload of word %u reported at %llu\n", kWord,
+              static_cast<unsigned long long>(reports.empty() ? 0 : reports[0]));
+  h.expect_eq(reports.size(), 1, "one reload after the start");
+  h.expect(reports[0] > gap_end + kGapFirst, "the reload is reported after the gap begins");
+
+  // MODEL WITH THE CORRUPTED WORD AND THE REPORT
   // The front-end fault comes from the model's own samples.
   mls::TrackModel model(h.build, kTmbocMask, loop);
   model.add_channel(0, config, scenario.code, 0);
   model.start(0, stamp, start);
   model.set_snapshots(snap_epoch, kSnapSamples);
-  for (const auto& record : seen_corr) {
-    if (flag(record, kFlagParity) || flag(record, kFlagReload)) {
-      model.mark_dump(0, record[1], flag(record, kFlagParity), flag(record, kFlagReload));
-    }
-  }
+  model.corrupt_word(0, kWord, true);
   const StreamSource source(scenario, gap_end);
+  size_t next = 0;
   for (uint64_t time = stamp; time <= last_time; time++) {
+    for (; next < reports.size() && reports[next] + 1 == time; next++) model.reload_done(0, reports[next]);
     const mls::Sample sample = source.at(time);
     model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
   }
