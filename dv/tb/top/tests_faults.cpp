@@ -595,6 +595,187 @@ void test_parity_stuck_aligned(Harness& h) { run_stuck(h, 93, 30); }
 // report, and the next one holds no read and disarms the cause 2 check.
 void test_parity_stuck_long(Harness& h) { run_stuck(h, 341, 27); }
 
+// RELOAD REPORT ON A DUMP BOUNDARY
+// With 93-chip dumps word 29 is read at chip 896, and the dump that holds the read ends at
+// chip 930, about 136 samples later. The memory's latency is random, so the last R beat of
+// the reload is held back until the report's T is the last sample of that dump or the first
+// sample of the next one. The model gives the sample of that dump before the run reaches it.
+// The word is in use from chip 928, so its bad copy also flags parity in the dump after the
+// report. The flags of both dumps must equal the model's.
+void run_report_boundary(Harness& h, bool next_dump) {
+  const std::string name = "track_l1c";
+  const mls::Scenario scenario = mls::load_scenario(case_folder(name));
+  const unsigned band = scenario.config.band;
+  const unsigned format = static_cast<unsigned>(scenario.value("format"));
+  constexpr unsigned kDumpChips = 93;
+  constexpr unsigned kWord = 29;
+  constexpr uint32_t kSnapSamples = 500;
+  // The beat is taken mid-frame, after channel 0's pass, so the bad copy is still used in
+  // sample T + 1 as the model has it.
+  constexpr uint64_t kHeldCycle = 10;
+  mls::ChannelConfig config = scenario.config;
+  config.dump_chips = kDumpChips;
+
+  // FRONT END, RINGS AND LOOP
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[band].load_file(case_folder(name) + "/samples.bin");
+  h.fe[band].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, (1u << band) | (format << (2 + band)));
+  h.cycles(22 * (lead_in + 100));
+  const uint64_t gap_end = uint64_t{h.lite_read_ok(fe_register(band, 0x14))} << 32 | h.lite_read_ok(fe_register(band, 0x10));
+  Ring events;
+  Ring corr;
+  Ring meas;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 8);
+  ring_program(h, meas, 0, kMeasRingBase, 8);
+  mls::LoopSettings loop = track_settings();
+  loop.lock_dumps = 1;
+  loop.update_delay = 200;
+  program_loop(h, loop);
+  h.lite_write_ok(0x030, loop.update_delay);
+  program_channel(h, 0, config);
+  h.lite_write_ok(channel_register(0, 0x08), kDumpChips);
+  h.lite_write_ok(channel_register(0, kCommit), 1);
+
+  // CODE LOAD WITH A CORRUPTED WORD
+  write_image(h, kImageBase, scenario.code);
+  const uint32_t status = start_load(h, kImageBase, primary_words(h), 0 | 1u << 8 | kWord << 16);
+  h.expect_eq(status & 0x1Fu, 0x2u, "load with an injected parity error completes");
+  ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+
+  // START ABOUT 500 CHIPS BEFORE THE READ
+  const double chip0 = scenario.value("chip_at_sample0");
+  const double rate = scenario.value("code_rate");
+  auto chips_to_read = [&](uint64_t time) {
+    return std::fmod(32.0 * (kWord - 1) - (chip0 + rate * static_cast<double>(time - gap_end)) + 4.0 * 1023.0, 1023.0);
+  };
+  const uint64_t lead = 12 + loop.update_delay;
+  while (chips_to_read(h.read_time() + lead) < 450.0 || chips_to_read(h.read_time() + lead) > 550.0) h.cycles(22 * 40);
+  FrameClock clock;
+  calibrate(h, clock);
+  mls::TrackStart start;
+  const uint64_t stamp = start_channel(h, clock, scenario, gap_end, 0, start);
+  const uint64_t snap_epoch = h.read_time() + 800;
+  h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(snap_epoch));
+  h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(snap_epoch >> 32));
+  h.lite_write_ok(kSnapPeriod, kSnapSamples);
+  h.lite_write_ok(kSnapCtrl, 1);
+
+  // DUMP OF THE READ FROM THE MODEL
+  // Only the dumps before it post updates that apply before it ends, so the reload report
+  // does not move it.
+  const StreamSource source(scenario, gap_end);
+  uint64_t read_dump = 0;
+  {
+    mls::TrackModel ahead(h.build, kTmbocMask, loop);
+    ahead.add_channel(0, config, scenario.code, 0);
+    ahead.start(0, stamp, start);
+    ahead.corrupt_word(0, kWord, true);
+    size_t seen = 0;
+    for (uint64_t time = stamp; read_dump == 0 && time < stamp + 3 * 4092; time++) {
+      const mls::Sample sample = source.at(time);
+      ahead.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+      for (; seen < ahead.corr_records.size() && read_dump == 0; seen++) {
+        if ((ahead.corr_records[seen][0] >> kFlagParity) & 1u) read_dump = ahead.corr_records[seen][1];
+      }
+    }
+  }
+  const uint64_t report_at = read_dump + (next_dump ? 1 : 0);
+  const uint64_t now = h.read_time();
+  std::printf("dump of the read at %llu, report held for %llu, T now %llu\n", static_cast<unsigned long long>(read_dump),
+              static_cast<unsigned long long>(report_at), static_cast<unsigned long long>(now));
+  h.expect(read_dump > now + 200, "the model's dump of the read lies ahead of the design");
+
+  // HOLD OF THE RELOAD'S LAST BEAT
+  // A successful report comes two samples after the handshake of the last R beat.
+  const uint64_t last_beat = kImageBase + 8 * (primary_words(h) + 32 - 1);
+  h.memory.held_beats[last_beat] = h.frame_zero() + 22 * (report_at - 2) + kHeldCycle;
+
+  // RUN
+  std::vector<std::vector<uint64_t>> seen_corr;
+  std::vector<std::vector<uint64_t>> seen_events;
+  std::vector<std::vector<uint64_t>> seen_meas;
+  auto drain = [&]() {
+    for (auto& record : ring_drain(h, corr)) seen_corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) seen_events.push_back(record);
+    for (auto& record : ring_drain(h, meas)) seen_meas.push_back(record);
+  };
+  const uint64_t end_time = std::min<uint64_t>(gap_end + scenario.samples.size() - 100, read_dump + 3000);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * 500);
+    drain();
+  }
+  h.cycles(22 * 100);
+  drain();
+  const uint64_t last_time = h.read_time();
+
+  // REPORT ON THE BOUNDARY
+  const std::vector<uint64_t> reports = reload_reports(h, kImageBase, primary_words(h), stamp);
+  size_t first_parity = seen_corr.size();
+  for (size_t k = 0; k < seen_corr.size(); k++) {
+    const auto& record = seen_corr[k];
+    std::printf("dump %llu state %u bad %d parity %d reload %d\n", static_cast<unsigned long long>(record[1]),
+                state_of(record), flag(record, kFlagBad), flag(record, kFlagParity), flag(record, kFlagReload));
+    if (flag(record, kFlagParity) && first_parity == seen_corr.size()) first_parity = k;
+  }
+  std::printf("reload of word %u reported at %llu\n", kWord, static_cast<unsigned long long>(reports.empty() ? 0 : reports[0]));
+  h.expect(h.memory.held_beats.empty(), "the held beat is taken");
+  h.expect_eq(reports.size(), 1, "one reload after the start");
+  h.expect_eq(reports[0], report_at,
+              next_dump ? "the report falls on the first sample of the next dump" : "the report falls on the last sample of the read's dump");
+  h.expect(first_parity + 1 < seen_corr.size() && seen_corr[first_parity][1] == read_dump,
+           "the design's dump of the read is the model's");
+
+  // MODEL WITH THE CORRUPTED WORD AND THE REPORT
+  mls::TrackModel model(h.build, kTmbocMask, loop);
+  model.add_channel(0, config, scenario.code, 0);
+  model.start(0, stamp, start);
+  model.set_snapshots(snap_epoch, kSnapSamples);
+  model.corrupt_word(0, kWord, true);
+  size_t next = 0;
+  for (uint64_t time = stamp; time <= last_time; time++) {
+    for (; next < reports.size() && reports[next] + 1 == time; next++) model.reload_done(0, reports[next]);
+    const mls::Sample sample = source.at(time);
+    model.step(band == 0 ? sample : mls::Sample{}, band == 1 ? sample : mls::Sample{}, time);
+  }
+  size_t model_read = model.corr_records.size();
+  for (size_t k = 0; k < model.corr_records.size() && model_read == model.corr_records.size(); k++) {
+    if (model.corr_records[k][1] == read_dump) model_read = k;
+  }
+  h.expect(model_read + 1 < model.corr_records.size(), "the model keeps the dump of the read and the next one");
+  const bool read_reload = (model.corr_records[model_read][0] >> kFlagReload) & 1u;
+  const bool next_reload = (model.corr_records[model_read + 1][0] >> kFlagReload) & 1u;
+  std::printf("model reload flags: %d at %llu, %d at %llu\n", read_reload, static_cast<unsigned long long>(read_dump),
+              next_reload, static_cast<unsigned long long>(model.corr_records[model_read + 1][1]));
+  h.expect(read_reload && next_reload == next_dump, "the model flags the next dump only when T falls in it");
+
+  // RECORDS AGAINST THE MODEL
+  // A flagged dump holds zeroed chips whose count depends on the report's timing, so its
+  // accumulators and discriminators are not compared.
+  std::vector<std::vector<uint64_t>> masked = seen_corr;
+  std::vector<mls::CorrRecord> expected = model.corr_records;
+  for (size_t k = 0; k < masked.size() && k < expected.size(); k++) {
+    if (!flag(masked[k], kFlagParity) && !flag(masked[k], kFlagReload)) continue;
+    for (unsigned beat = 2; beat < 10; beat++) masked[k][beat] = expected[k][beat] = 0;
+  }
+  std::printf("correlator records %zu seen, %zu expected; measurement records %zu seen, %zu expected\n", masked.size(),
+              expected.size(), seen_meas.size(), model.meas_records.size());
+  compare_records(h, masked, expected, "correlator record");
+  compare_records(h, seen_meas, model.meas_records, "measurement record");
+  h.expect(masked.size() + 1 >= expected.size() && masked.size() >= 10, "every dump of the model has a correlator record");
+  h.expect(seen_meas.size() + 1 >= model.meas_records.size() && seen_meas.size() >= 5, "measurement records written");
+  const auto loop_events = events_with(seen_events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x11, kEventParity, kEventChanError});
+  compare_parity(h, seen_events, model.events);
+  compare_records(h, loop_events, model.events, "loop-engine event");
+  h.expect_eq(loop_events.size(), model.events.size(), "loop-engine events");
+  h.expect(events_with(seen_events, {kEventReloadFail, kEventChanError}).empty(), "no failed reload and no ERROR");
+  h.expect_eq(h.lite_read_ok(channel_register(0, kChannelState)), kStateTrack, "STATE reads TRACK");
+}
+
+void test_parity_report_last(Harness& h) { run_report_boundary(h, false); }
+void test_parity_report_next(Harness& h) { run_report_boundary(h, true); }
+
 // FRONT-END FAULT BESIDE A CODE FAULT
 // The scenario's gap starts five samples after the lane reads word 13, which is loaded with a
 // parity error, and a host load of channel 1 holds the reload back, so the gap hits the band
@@ -862,6 +1043,8 @@ const TestRegistrar kParityUncured("parity_uncured", test_parity_uncured);
 const TestRegistrar kParityStuck("parity_stuck", test_parity_stuck);
 const TestRegistrar kParityStuckAligned("parity_stuck_aligned", test_parity_stuck_aligned);
 const TestRegistrar kParityStuckLong("parity_stuck_long", test_parity_stuck_long);
+const TestRegistrar kParityReportLast("parity_report_last", test_parity_report_last);
+const TestRegistrar kParityReportNext("parity_report_next", test_parity_report_next);
 }  // namespace
 
 }  // namespace tb
