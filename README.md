@@ -26,6 +26,13 @@ The core clock is 360.096 MHz, 22 times the sample clock.
        +-------------------------> [ DMA and record rings ] <--> AXI4 master
 ```
 
+This is release 1.0 of the block. Its RTL is that of commit 2989a94. The
+syntheses and the unit layouts ran on commits b996f1a and 57f0cb2, whose RTL
+differs from it only in one simulation check of the lane (`mls_lane.sv`,
+skipped by synthesis), and the lane's layout synthesis gives a byte-identical
+netlist on both. Every other figure below was measured on the RTL of the
+release.
+
 The interface, every register and record, and the sample-exact arithmetic
 are specified in `doc/interface.rst`. The design review is in
 `doc/design_review.rst`. The tool commands of the flow are in `tools/`
@@ -219,7 +226,7 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the design, worst return to TRACK 68.7 ms after the signal returns (seed 4; the others 37.1 to 63.7 ms), each with one loss event and the side peak corrected, on the RTL of commit ca9cd4d. Seeds 1 to 6 run again on the RTL of commit 85b2c7b, with the reacquisition's fine dwell, all pass: 38.2, 52.6, 45.2, 68.7, 37.2 and 37.1 ms (see known issues). The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of the release (commit 13d7e0c), each with one loss event, no LOST and the side peak corrected. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4). Each start took the side peak, and the channel was in TRACK on the main peak from 60.1, 125.1, 65.1, 50.1, 60.1, 50.1, 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and stayed on it after the return. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit b996f1a (this tree but for one simulation check of the lane): worst +82 ps by the layout estimate (843,321 cells, 639,846 um2), in the loop engine's datapath adder, -991 ps by netlist timing before buffering. The r16k build meets with +2 ps (762,256 cells, 261,860 um2), in a verification group's carrier product. On commit 2c82610 the default build missed by 160 ps on the lane's state to code-fetch address path | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -361,14 +368,10 @@ Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
 but do not fail it. No test is marked so in this tree.
 
-- The ten recovery scenarios were measured on the RTL of commit ca9cd4d
-  (tree 4f89bd3), and seeds 1 to 6 again on the RTL of commit 85b2c7b, each
-  with one loss event and the side peak corrected (seed 4 the worst at 68.7
-  ms). They have not been run on the RTL of this tree, which adds the
-  parity check of verification reads, the reload limit, the fixed reload
-  report timing, lost stall stops, the smaller estimate store, the idle
-  holds of the verification pipes, decision stages and jump engines, and
-  the lane's early code carry.
+- The ten recovery scenarios ran as two calls of `make recovery` (`JOBS=5`,
+  seeds 1 to 5 and `SEEDS="6 7 8 9 10"`) beside other runs, about 90 minutes
+  of wall time each. Each scenario has one blockage, so the bound of 100 ms
+  is shown for that one shape of episode.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
@@ -414,15 +417,10 @@ but do not fail it. No test is marked so in this tree.
   unmapped offsets are checked by the loop-engine and verification unit
   benches, and at the top level only through the registers that single tests
   use.
-- The sweep of `random_mix` was run on 30 seeds (`make random-sweep
-  SWEEP_SEEDS=30 JOBS=2`, seeds 1001 to 1030, commit 8d7006a), and all
-  passed. After the tracking starts moved onto the signal (commit 5500770),
-  seeds 1001 to 1010 were run on the r1k testbench with the command line of
-  the sweep. All passed, and each compared at least one EV_TRACK. On commit
-  5aebf20 (this tree's RTL but for one simulation check of the lane) seeds
-  1001 to 1024 were run with the sweep's command line at the lowest
-  priority beside other runs, and all passed. The sweep was stopped there,
-  so the default of 100 seeds was not run.
+- `make random-sweep` ran its default 100 seeds (1001 to 1100) on the RTL of
+  the release (commit 13d7e0c), and all passed (`random_mix: 100 passed of
+  100`). The sweep's runs have no coverage, so its seeds add nothing to the
+  figures of `make coverage`.
 - A successful reload raises no event. The tests take each report's sample
   `T` from the read trace, as the sample of the handshake of the reload's
   last R beat plus 2, and the model flags the reload from the sample after
