@@ -451,11 +451,11 @@ but do not fail it.
   reacquisition, a word fetched ahead that returns after the dwells have
   ended is dropped unchecked, and two bad words in one attempt end the task
   with a code fault before its reload, which no test drives.
-- Hold is repaired per corner, and the hold-buffer counts of the shared
-  mode are known only for five units (`syn/README.rst`), because the other
-  layouts of that mode were not kept. Placement and routing time the WC
-  corner only, and hold is repaired at each corner before the clock tree and
-  before global routing.
+- Hold is repaired per corner. The hold-buffer count of the shared mode is
+  known for ten units (`syn/README.rst`), not for the verification unit, and
+  in the register block and the DMA it is the repair's buffer limit.
+  Placement and routing time the WC corner only, and hold is repaired at
+  each corner before the clock tree and before global routing.
 - The r16k build meets the clock by +2 ps by the layout estimate (`make
   synth-reduced`), on a verification group's 64-bit carrier product, the
   same path that had +29 ps before the changes of this tree outside that
