@@ -451,9 +451,9 @@ but do not fail it.
   reacquisition, a word fetched ahead that returns after the dwells have
   ended is dropped unchecked, and two bad words in one attempt end the task
   with a code fault before its reload, which no test drives.
-- Hold is repaired per corner. The hold-buffer count of the shared mode is
-  known for ten units (`syn/README.rst`), not for the verification unit, and
-  in the register block and the DMA it is the repair's buffer limit.
+- Hold is repaired per corner. In the register block and the DMA the
+  hold-buffer count of the shared mode (`syn/README.rst`) is the repair's
+  buffer limit, so the count that mode needed there is not known.
   Placement and routing time the WC corner only, and hold is repaired at
   each corner before the clock tree and before global routing.
 - The r16k build meets the clock by +2 ps by the layout estimate (`make
