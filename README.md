@@ -468,20 +468,27 @@ but do not fail it. No test is marked so in this tree.
   bad samples. The stall count is 5 bits. A stop that would count past 31 (a
   sample clock far off its nominal period soon after a stop) is a lost stop,
   an underflow at its first missing sample, so the samples after it lose
-  their true `T`. The unit bench covers a lost stop that is still going at
-  that tick and one that has ended, but not a 32nd count in the cycle of
-  that tick.
+  their true `T`. The front-end bench places the 32nd count one cycle
+  before, in and one cycle after the tick and the ending move, and the top
+  tests `fe_lost_tie_early`, `fe_lost_tie` and `fe_lost_tie_late` (seeds 214
+  to 216) do so at the tick.
+- A stop that is not lost at 32 owed ticks leaves an entry that carries 31
+  missing samples. A sample clock that then runs at 22 core cycles must
+  overflow the 16-entry FIFO behind it (four or five drops at the top
+  level), so the specification's statement that the fill returns to where it
+  was does not hold there, and the specification does not say so. The design
+  and the model agree on it.
 - At the top level the parity rule of verification reads is tested on one
   word each. `confirm_parity_cured` (word 16) and `confirm_parity_stuck`
   (word 28) on r4k read it in the first dwell, and `reacq_parity_cured` and
   `reacq_parity_stuck` (r1k) read word 1 as a start word. No test reads a
   bad word in the fine dwell of a reacquisition. A word fetched ahead that
   returns after the dwells have ended is dropped unchecked.
-- Hold is repaired per corner, and the hold-buffer counts of the shared
-  mode are known only for five units (`syn/README.rst`), because the other
-  layouts of that mode were not kept. Placement and routing time the WC
-  corner only, and hold is repaired at each corner before the clock tree and
-  before global routing.
+- Hold is repaired per corner. In the register block and the DMA the
+  hold-buffer count of the shared mode (`syn/README.rst`) is the repair's
+  buffer limit, so the count that mode needed there is not known.
+  Placement and routing time the WC corner only, and hold is repaired at
+  each corner before the clock tree and before global routing.
 - The r16k build meets the clock by +2 ps by the layout estimate (`make
   synth-reduced`), on a verification group's 64-bit carrier product. The
   same path had +29 ps on commit 4a496d9, although its own block
