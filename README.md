@@ -424,14 +424,19 @@ but do not fail it. No test is marked so in this tree.
 - A successful reload raises no event. The tests take each report's sample
   `T` from the read trace, as the sample of the handshake of the reload's
   last R beat plus 2, and the model flags the reload from the sample after
-  the bad read up to `T`. `parity_reload`, `parity_uncured` and the
-  stuck-word tests compare every dump's reload flag with the model.
-  `parity_midtrack_reload` and `parity_fe_gap` take the parity and reload
-  flags of every flagged dump from the design's records, and `cover_states`
-  takes from them the reload flag of every dump that has it without the
-  parity flag, so those flags are not compared with the model. In the runs
-  of `parity_reload` the report falls well inside the read's dump, so the
-  exact `T` is not exercised there.
+  the bad read up to `T`. Every parity test of the lanes compares every
+  dump's parity and reload flags with the model, and `parity_report_last`
+  (seed 135) and `parity_report_next` (seed 136) hold the reload's last beat
+  so that `T` falls on the last sample of the read's dump or on the first of
+  the next, and fail unless it does. They hold the beat to mid-frame, so a
+  report early in the frame of `T` is not tested. `cover_states` still takes
+  the reload flag of a dump that has it without the parity flag from the
+  design's records. The verification parity tests take `T` as the handshake
+  sample plus 1 and use it only for bounds. The 44-cycle report delay is
+  checked by an assertion against the RTL's own constant, so only the top
+  tests, which take `T` by the rule above, would see a wrong constant. The
+  accumulators of flagged dumps are masked in every comparison, so the
+  zeroed chips of a bad word are not checked.
 - A word that stays bad after every reload asks for a reload about every 6
   samples while it is in the lane's window, because the lane reads it again
   after each report. The reload limit ends this at the ninth successful
@@ -454,7 +459,9 @@ but do not fail it. No test is marked so in this tree.
   `SLIPS`, `GAP_END` and every record against the model, and the lost-stop
   tests check `SAMPLES` as well. `fe_full_stop` stops the sample clock right
   after a stretch at 20 cycles a sample has filled the FIFO, and on seeds
-  118 to 120 exactly one write after each stop was dropped, never two.
+  118 to 120 exactly one write after each stop was dropped.
+  `fe_full_stop_double` (seeds 211 to 213) drops two, and fails unless at
+  least two are dropped after each stop. No test drops three or more.
 - The code-phase check of `fe_fast_stop` and `fe_fast_long_stop` against the
   signal has been seen to pass but not to fail. On the earlier stall rule
   both tests were run and failed on `GAP_END` (the later samples 2 to 6
