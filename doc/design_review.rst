@@ -451,7 +451,10 @@ yet, the row says so.
        with the assertions ``a_report_in_time`` and
        ``a_report_after_last_beat`` on. The second checks the delay against
        the RTL's own constant, and the tests take each report's sample from
-       the read trace by the stated rule.
+       the read trace by the stated rule. ``parity_report_last`` and
+       ``parity_report_next`` place that sample on the last sample of the
+       read's dump and on the first of the next, and compare both dumps'
+       reload flags with the model.
 
    * - U16
      - A sample-clock stop after the clock has run fast, with a nearly full
@@ -470,8 +473,11 @@ yet, the row says so.
        before a fourth of 80 or 34), against the rule computed in the bench
        from the driven edge times. ``top`` tests ``fe_lost_stop`` and
        ``fe_lost_stop_empty``: slips, ``SLIPS``, ``GAP_END``, ``SAMPLES``
-       and every record against the model. No test drives a 32nd count in
-       the cycle of the lost stop's tick.
+       and every record against the model. ``fe_unit`` cases
+       ``lost_tie_tick_*`` and ``lost_tie_move_*`` place the 32nd count one
+       cycle before, in and one cycle after the tick and the ending move, and
+       ``top`` tests ``fe_lost_tie_early``, ``fe_lost_tie`` and
+       ``fe_lost_tie_late`` do so at the tick, against the model.
 
    * - U17
      - A pilot confirmation or reacquisition that reads an L1C code word with
