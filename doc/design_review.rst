@@ -329,7 +329,7 @@ yet, the row says so.
        channels track), ``fe_overrun_20`` and ``fe_overrun_21`` (each also
        tells a watch that misses the drops apart), ``fe_fast_long_stop``
        (a stop that empties the FIFO, and an underflow after a fill of one),
-       ``fe_full_stop`` (stops on a full FIFO) and ``fe_stall_track``.
+       ``fe_full_stop`` and ``fe_full_stop_double`` (stops on a full FIFO, with one and two writes dropped after each) and ``fe_stall_track``.
 
    * - U7
      - A band gap that falls into the integration of a parity-marked read
