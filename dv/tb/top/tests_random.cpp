@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdio>
@@ -7,9 +8,11 @@
 #include <iterator>
 #include <map>
 #include <memory>
+#include <type_traits>
 #include <unistd.h>
 
 #include "tests_common.h"
+#include "tests_episode.h"
 
 namespace tb {
 
@@ -90,9 +93,10 @@ struct Pending {
 class Mix {
  public:
   Mix(Harness& h, bool fast) : h_(h), fast_(fast) {}
+  virtual ~Mix() = default;
   void run();
 
- private:
+ protected:
   void open_bands();
   void setup_channels();
   mls::AcqJob draw_job(unsigned signal);
@@ -100,7 +104,7 @@ class Mix {
   unsigned push(const mls::AcqJob& job);
   void load(unsigned channel, const mls::ChannelCode* code, uint64_t base, unsigned expect_reason);
   void failed_load(unsigned channel);
-  void process(const std::vector<uint64_t>& record);
+  virtual void process(const std::vector<uint64_t>& record);
   void drain();
   void check_result(const std::vector<uint64_t>& record);
   void check_confirm(const std::vector<uint64_t>& record);
@@ -119,7 +123,7 @@ class Mix {
   void reset_core();
   void reset_band(unsigned band);
   void at(uint64_t time, std::function<void()> action) { actions_.emplace(time, std::move(action)); }
-  void advance_model(uint64_t until);
+  virtual void advance_model(uint64_t until);
   void compare_model(const std::string& when);
 
   Harness& h_;
@@ -1071,6 +1075,685 @@ void Mix::run() {
               domain == 0 ? "the core" : domain == 1 ? "the L1 sample domain" : "the L2 sample domain");
 }
 
+// LOSS OF LOCK UNDER RANDOM TRAFFIC
+constexpr uint16_t kLossPli = 0x484;
+constexpr uint16_t kPullinLimit = 0x4A4;
+constexpr uint16_t kReacqLimits = 0x4A8;
+constexpr uint16_t kReacqDwellL2 = 0x540;
+constexpr uint16_t kCmdDrops = 0x49C;
+constexpr unsigned kStateLost = 5;
+constexpr unsigned kEventLossOfLock = 0x03;
+constexpr unsigned kEventLost = 0x04;
+constexpr uint64_t kFadeLead = 24000;    // stream samples before the first fade
+constexpr uint64_t kModelLag = 1500;     // samples the model stays behind T between comparisons
+constexpr uint64_t kStateMargin = 50;    // a STATE read is judged only where the model holds its state this long
+constexpr uint32_t kL2Dwell = 2046;
+constexpr uint64_t kTaskLength = 40000;  // longest reacquisition task, request to EV_REACQ_DONE
+
+struct Fade {
+  uint64_t first = 0;  // stream index
+  uint64_t length = 0;
+  double depth = 0;  // share of the samples replaced by noise
+  std::string kind;
+};
+
+struct StateCheck {
+  uint64_t time = 0;
+  unsigned channel = 0;
+  unsigned seen = 0;
+  int before = -1;
+};
+
+struct HostChannel {
+  bool running = false;
+  bool l2c = false;
+  bool committed = false;
+  unsigned starts = 0;
+  uint64_t apply = 0;
+  uint64_t restart_at = 0;
+};
+
+struct TaskRequest {
+  mls::ReacqRequest request;
+  mls::ChannelConfig config;
+};
+
+class BandSource : public mls::SampleSource {
+ public:
+  explicit BandSource(const Band& band) : band_(band) {}
+  mls::Sample at(uint64_t time) const override { return time < band_.gap_end ? mls::Sample{} : band_.at(time); }
+
+ private:
+  const Band& band_;
+};
+
+double unit(std::mt19937_64& random) { return static_cast<double>(random() >> 11) / 9007199254740992.0; }
+
+double gaussian(std::mt19937_64& random) {
+  const double u = 1.0 - unit(random);
+  return std::sqrt(-2.0 * std::log(u)) * std::cos(2.0 * M_PI * unit(random));
+}
+
+uint8_t noise_code(double value, unsigned width, unsigned format) {
+  const int top = (1 << width) - 1;
+  const int level = std::clamp(2 * static_cast<int>(std::floor(value / 2)) + 1, -top, top);
+  if (format == 0) return static_cast<uint8_t>((level + top) / 2);
+  return static_cast<uint8_t>((level < 0 ? 1u << (width - 1) : 0u) | static_cast<unsigned>(std::abs(level) - 1) / 2);
+}
+
+// Channels 2 and 3 are started on the signal by the host, stopped at random and restarted, 3 on
+// either band. Channels 0 and 1 take the acquisition jobs and their confirmed loads. Each band
+// carries its own fades, drawn per seed as stream stretches in which a share of the samples is
+// replaced by noise of the scenario's level.
+class LossMix : public Mix {
+ public:
+  explicit LossMix(Harness& h);
+  void run_loss();
+
+ private:
+  void process(const std::vector<uint64_t>& record) override;
+  void advance_model(uint64_t until) override;
+  void draw_fades();
+  void open_faded_bands();
+  void program_recovery();
+  void configure(unsigned channel, bool l2c);
+  void start(unsigned channel);
+  void stop(unsigned channel, const char* why);
+  void commit_arms();
+  void decide(uint64_t time);
+  void push_job();
+  bool job_channel_free(unsigned channel) const;
+  void resolve_tasks(uint64_t next);
+  mls::ChannelConfig config_at(unsigned channel, uint64_t sample) const;
+  const Fade* fade_at(unsigned band, uint64_t time) const;
+  void compare(const std::string& when, bool final);
+
+  std::vector<Fade> fades_[2];
+  uint64_t run_end_ = 0;  // stream index
+  HostChannel host_[4];
+  mls::ReacqSettings reacq_;
+  std::vector<std::pair<uint64_t, mls::ChannelConfig>> configs_[4];
+  std::vector<std::vector<uint64_t>> done_[4];
+  std::vector<TaskRequest> requests_[4];
+  size_t resolved_[4] = {0, 0, 0, 0};
+  size_t logged_ = 0;
+  std::deque<StateCheck> checks_;
+  bool traffic_ = true;
+
+  // Summary
+  unsigned states_compared_ = 0;
+  unsigned states_skipped_ = 0;
+  unsigned host_starts_ = 0;
+  unsigned host_stops_ = 0;
+  unsigned reacq_found_ = 0;
+  unsigned reacq_missed_ = 0;
+  unsigned cl_tasks_ = 0;
+  unsigned jobs_refused_ = 0;
+};
+
+LossMix::LossMix(Harness& h) : Mix(h, false) {
+  settings_.lock_dumps = 2;
+  settings_.loss_dumps = 2;
+  settings_.prompt_min = 25000;
+  settings_.coast_window = 3;
+  settings_.return_dumps = 2;
+  settings_.pullin_limit = 10;
+  settings_.reacq_timeout = 7;
+  settings_.reacq_attempts = 1;
+  reacq_.dwell = kDumpSamples;
+  reacq_.step = 13120;
+  reacq_.m = 1;
+  reacq_.n = 2;
+  reacq_.threshold = 0x80;
+  reacq_.update_delay = kUpdateDelay;
+}
+
+// FADES
+// L1 gets one fade of each kind in a random order: a short one that COAST rides out, a longer
+// one that ends while the channel waits in REACQ, and one that outlasts the episode. L2 gets
+// short fades and one blockage that outlasts the episode, because the model has no CL
+// reacquisition stage and a CL task is judged only on a blocked signal, where it must find
+// nothing.
+void LossMix::draw_fades() {
+  std::vector<std::string> kinds = {"short", "reacq", "lost"};
+  for (size_t k = kinds.size(); k > 1; k--) std::swap(kinds[k - 1], kinds[h_.random() % k]);
+  uint64_t at = kFadeLead + h_.random() % 8000;
+  for (const std::string& kind : kinds) {
+    Fade fade;
+    fade.first = at;
+    fade.kind = kind;
+    if (kind == "short") {
+      fade.length = 6000 + h_.random() % 2500;
+      fade.depth = 0.8 + 0.2 * unit(h_.random);
+      at += fade.length + 16000 + h_.random() % 8000;
+    } else if (kind == "reacq") {
+      fade.length = 19000 + h_.random() % 6000;
+      fade.depth = 0.85 + 0.15 * unit(h_.random);
+      at += fade.length + 30000 + h_.random() % 8000;
+    } else {
+      fade.length = 52000 + h_.random() % 8000;
+      fade.depth = 0.9 + 0.1 * unit(h_.random);
+      at += fade.length + 14000 + h_.random() % 8000;
+    }
+    fades_[0].push_back(fade);
+  }
+  run_end_ = at;
+
+  std::vector<std::string> l2_kinds = {"short", "short", "lost"};
+  for (size_t k = l2_kinds.size(); k > 1; k--) std::swap(l2_kinds[k - 1], l2_kinds[h_.random() % k]);
+  at = kFadeLead + h_.random() % 20000;
+  for (const std::string& kind : l2_kinds) {
+    Fade fade;
+    fade.first = at;
+    fade.kind = kind;
+    fade.length = kind == "short" ? 1500 + h_.random() % 1500 : 40000 + h_.random() % 8000;
+    fade.depth = kind == "short" ? 0.6 + 0.4 * unit(h_.random) : 1.0;
+    if (fade.first + fade.length + 10000 > run_end_) break;
+    fades_[1].push_back(fade);
+    at += fade.length + 15000 + h_.random() % 30000;
+  }
+  for (unsigned b = 0; b < 2; b++) {
+    for (const Fade& fade : fades_[b]) {
+      std::printf("band %u fade %s from stream sample %llu for %llu samples, %.0f%% of them noise\n", b, fade.kind.c_str(),
+                  static_cast<unsigned long long>(fade.first), static_cast<unsigned long long>(fade.length), 100 * fade.depth);
+    }
+  }
+}
+
+const Fade* LossMix::fade_at(unsigned band, uint64_t time) const {
+  for (const Fade& fade : fades_[band]) {
+    const uint64_t first = bands_[band].gap_end + fade.first;
+    if (time >= first && time < first + fade.length) return &fade;
+  }
+  return nullptr;
+}
+
+// Each band delivers its scenario file once, with the fades applied, so the run must end inside it.
+void LossMix::open_faded_bands() {
+  const char* names[2] = {"random_l1c", "random_l2c"};
+  draw_fades();
+  unsigned ctrl = 0;
+  uint64_t longest = 0;
+  for (unsigned b = 0; b < 2; b++) {
+    Band& band = bands_[b];
+    band.scenario = mls::load_scenario(case_folder(names[b]));
+    h_.expect_eq(band.scenario.config.band, b, "scenario band");
+    const unsigned width = static_cast<unsigned>(band.scenario.value("width"));
+    band.format = static_cast<unsigned>(band.scenario.value("format"));
+    h_.expect_eq(width, h_.build.sample_width, "scenario sample width matches the build");
+    h_.expect(run_end_ + 20000 < band.scenario.samples.size(), "the run ends inside the band's sample file");
+    const double sigma = band.scenario.value("noise_sigma");
+    std::mt19937_64 noise(h_.random());
+    std::vector<char> bytes;
+    bytes.reserve(2 * band.scenario.samples.size());
+    for (uint64_t k = 0; k < band.scenario.samples.size(); k++) {
+      mls::RawSample raw = band.scenario.samples[k];
+      for (const Fade& fade : fades_[b]) {
+        if (k < fade.first || k >= fade.first + fade.length || unit(noise) >= fade.depth) continue;
+        raw.i = noise_code(sigma * gaussian(noise), width, band.format);
+        raw.q = noise_code(sigma * gaussian(noise), width, band.format);
+      }
+      band.levels.push_back(mls::to_level(raw, width, band.format));
+      bytes.push_back(static_cast<char>(raw.i | raw.q << 4));
+      bytes.push_back(static_cast<char>((raw.valid ? 1 : 0) | (raw.stopped ? 2 : 0)));
+    }
+    band.length = band.levels.size();
+    const std::string path = std::string(CASES_OUT) + "/random_loss_" + std::to_string(getpid()) + "_" +
+                             std::to_string(b) + ".bin";
+    {
+      std::ofstream out(path, std::ios::binary);
+      out.write(bytes.data(), static_cast<std::streamsize>(bytes.size()));
+    }
+    h_.fe[b].load_file(path);
+    std::remove(path.c_str());
+    const uint64_t lead_in = 300 + h_.random() % 64;
+    longest = std::max(longest, lead_in);
+    h_.fe[b].set_lead_in(lead_in);
+    ctrl |= (1u << b) | (band.format << (2 + b));
+  }
+  h_.lite_write_ok(kCtrl, ctrl);
+  h_.cycles(22 * (longest + 200));
+  for (unsigned b = 0; b < 2; b++) {
+    h_.expect((h_.lite_read_ok(kStatus) >> b) & 1u, "band primed");
+    bands_[b].gap_end = uint64_t{h_.lite_read_ok(fe_register(b, 0x14))} << 32 | h_.lite_read_ok(fe_register(b, 0x10));
+    h_.expect(bands_[b].gap_end != 0, "GAP_END reports the first stream sample");
+    h_.lite_write_ok(fe_register(b, 0x18), 0x7);
+  }
+}
+
+void LossMix::program_recovery() {
+  h_.lite_write_ok(kLossPli, static_cast<uint32_t>(settings_.loss_pli) & 0xFFFFu);
+  h_.lite_write_ok(kPullinLimit, settings_.pullin_limit);
+  h_.lite_write_ok(kReacqLimits, settings_.reacq_timeout | settings_.reacq_attempts << 16);
+  h_.lite_write_ok(kReacqDwell, reacq_.dwell);
+  h_.lite_write_ok(kReacqStep, reacq_.step);
+  h_.lite_write_ok(kReacqTask, reacq_.m | reacq_.n << 4 | reacq_.threshold << 8);
+  h_.lite_write_ok(kReacqDwellL2, kL2Dwell);
+  h_.expect_eq(h_.lite_read_ok(kReacqLimits), settings_.reacq_timeout | settings_.reacq_attempts << 16,
+               "REACQ_CTRL read back");
+}
+
+mls::ChannelConfig LossMix::config_at(unsigned channel, uint64_t sample) const {
+  mls::ChannelConfig config = configs_[channel].front().second;
+  for (const auto& [stamp, entry] : configs_[channel]) {
+    if (stamp <= sample) config = entry;
+  }
+  return config;
+}
+
+// HOST CHANNELS
+// An IDLE channel takes the set of its band at once.
+void LossMix::configure(unsigned channel, bool l2c) {
+  mls::ChannelConfig& config = config_[channel];
+  config = bands_[l2c ? 1 : 0].scenario.config;
+  if (channel == kTrackChannel) config.sec_len = 0;
+  config.dump_chips = config.code_len;
+  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t words[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
+                            config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
+  for (unsigned k = 0; k < 9; k++) h_.lite_write_ok(channel_register(channel, static_cast<uint16_t>(4 * k)), words[k]);
+  const uint64_t stamp = stamped_write(channel_register(channel, kCommit), 1);
+  model_->commit(channel, stamp, config);
+  configs_[channel].emplace_back(stamp, config);
+  h_.expect_eq(h_.lite_read_ok(channel_register(channel, kCommit)), 0, "commit of an idle channel applies at once");
+  host_[channel].l2c = l2c;
+}
+
+// Start on the signal, up to 1/8 chip early or late
+void LossMix::start(unsigned channel) {
+  HostChannel& host = host_[channel];
+  // Channel 3 changes band at every start after its first
+  const bool l2c = channel == kSpareChannel && (host.starts == 0 ? h_.random() % 2 != 0 : !host.l2c);
+  if (l2c != host.l2c) configure(channel, l2c);
+  const mls::ChannelConfig& config = config_[channel];
+  const uint64_t stamp = h_.read_time() + 20;
+  mls::TrackStart start = truth(l2c, stamp + kUpdateDelay);
+  const int64_t error = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+  const int64_t fraction = static_cast<int64_t>(start.code_frac) + error;
+  const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
+  if (fraction < 0) start.chip = (start.chip + chips - 1) % chips;
+  if (fraction >= 0x100000000ll) start.chip = (start.chip + 1) % chips;
+  start.code_frac = static_cast<uint32_t>(fraction);
+  const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+  for (unsigned k = 0; k < 6; k++) {
+    h_.lite_write_ok(channel_register(channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+  }
+  if (l2c) h_.lite_write_ok(channel_register(channel, kStartCl), start.cl_count);
+  if (!write_in_sample(h_, clock_, stamp, channel_register(channel, kChannelCmd), 2)) {
+    std::printf("start command answered after sample %llu\n", static_cast<unsigned long long>(stamp));
+  }
+  at(stamp, [this, channel, stamp, start]() { model_->start(channel, stamp, start); });
+  host.running = true;
+  host.committed = false;
+  host.apply = stamp + kUpdateDelay;
+  host.starts++;
+  host_starts_++;
+  const Fade* fade = fade_at(l2c ? 1 : 0, host.apply);
+  std::printf("channel %u started on %s at stamp %llu%s\n", channel, l2c ? "L2C" : "L1C",
+              static_cast<unsigned long long>(stamp), fade != nullptr ? (" inside the " + fade->kind + " fade").c_str() : "");
+}
+
+void LossMix::stop(unsigned channel, const char* why) {
+  std::printf("stop of channel %u (%s)\n", channel, why);
+  stop_channel(channel);
+  host_[channel].running = false;
+  host_[channel].restart_at = h_.read_time() + 1000 + h_.random() % 5000;
+  host_stops_++;
+}
+
+// New arm spacing at a random point between dumps, then a write to the frozen set
+void LossMix::commit_arms() {
+  mls::ChannelConfig config = config_[kTrackChannel];
+  config.arm_s1 = 1 + h_.random() % 8;
+  config.arm_s2 = config.arm_s1 + 1 + h_.random() % (16 - config.arm_s1);
+  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  h_.lite_write_ok(channel_register(kTrackChannel, 0x00), cfg);
+  const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kCommit), 1);
+  model_->commit(kTrackChannel, stamp, config);
+  config_[kTrackChannel] = config;
+  configs_[kTrackChannel].emplace_back(stamp, config);
+  const uint16_t offset = static_cast<uint16_t>(4 * (h_.random() % 9));
+  const uint32_t values[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
+                             config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
+  FrozenWrite write;
+  write.stamp = stamp;
+  write.resp = h_.lite_write(channel_register(kTrackChannel, offset), values[offset / 4]);
+  write.after = h_.read_time();
+  frozen_.push_back(write);
+  host_[kTrackChannel].committed = true;
+  std::printf("arms S1 %u S2 %u committed at stamp %llu, frozen write to 0x%02x\n", config.arm_s1, config.arm_s2,
+              static_cast<unsigned long long>(stamp), offset);
+}
+
+bool LossMix::job_channel_free(unsigned channel) const {
+  for (const Pending& entry : pending_) {
+    if (entry.job.channel == channel) return false;
+  }
+  const auto queue = tasks_.find(channel);
+  return (queue == tasks_.end() || queue->second.empty()) && loaded_.count(channel) == 0;
+}
+
+// JOBS
+// A real confirmation is drawn only for a job channel with nothing queued, so that its load
+// and the tracking after it belong to one task.
+void LossMix::push_job() {
+  const unsigned signal = h_.random() % 3;
+  mls::AcqJob job = draw_job(signal);
+  const bool real = signal != 1 && job_channel_free(job.channel) && h_.random() % 2;
+  if (real) {
+    draw_confirm(job, true);
+    const unsigned points = h_.build.fft_points;
+    job.window = points / 3 + h_.random() % (points / 6 + 1);
+    if (signal == 0) {
+      job.dwell = 4 * config_[0].code_len;
+      job.code_rate = 0x40000000u;
+      job.step = mls::grid_step(points, job.dwell);
+      job.bin_first = -3;
+      job.bin_count = 6;
+      const double offset = (static_cast<int>(h_.random() % 3) - 1 + (h_.random() % 100) / 100.0) / job.dwell;
+      const double centre = bands_[0].scenario.value("doppler_cycles_per_sample") + offset;
+      job.carr_word = static_cast<uint32_t>(static_cast<int64_t>(std::llround(centre * 4294967296.0)));
+    }
+  } else if (h_.random() % 8 == 0) {
+    draw_confirm(job, false);
+  }
+  if (push(job) != 0) {
+    next_id_--;
+    jobs_refused_++;
+  }
+}
+
+// One host decision every few thousand samples: stops, restarts, commits and the other traffic
+void LossMix::decide(uint64_t time) {
+  const uint64_t end = bands_[0].gap_end + run_end_;
+  for (unsigned c = kTrackChannel; c < 4; c++) {
+    HostChannel& host = host_[c];
+    if (!host.running) {
+      if (time >= host.restart_at && time + 20000 < end) start(c);
+      continue;
+    }
+    if (time < host.apply + 40) continue;
+    const uint32_t state = h_.lite_read_ok(channel_register(c, kChannelState));
+    if (state == kStateLost && h_.random() % 2) {
+      stop(c, "LOST");
+    } else if (h_.random() % 40 == 0) {
+      stop(c, "at random");
+    } else if (c == kTrackChannel && !host.committed && h_.random() % 4 == 0) {
+      commit_arms();
+    } else if (traffic_ && time < host.apply + 8000 && h_.random() % 4 == 0) {
+      load(c, nullptr, kOtherImage, 1);
+    }
+  }
+  if (!traffic_) return;
+  if (pending_.size() < 4 && h_.random() % 2) push_job();
+  if (h_.random() % 4 == 0) load(h_.build.channels + h_.random() % (32 - h_.build.channels), nullptr, kOtherImage, 3);
+  // A failed load leaves part of the other image in the code memory, so an L1C channel takes its
+  // own code again.
+  const unsigned job_channel = h_.random() % 2;
+  if (h_.random() % 4 == 0 && job_channel_free(job_channel) &&
+      h_.lite_read_ok(channel_register(job_channel, kChannelState)) == 0) {
+    failed_load(job_channel);
+    if (job_channel == 0) load(0, &code_[0], kImageBase, 0);
+  }
+}
+
+// TRACKING MODEL WITH REACQUISITION TASKS
+void LossMix::process(const std::vector<uint64_t>& record) {
+  if (((record[0] >> 16) & 0xFFu) == kEventReacqDone) {
+    done_[(record[0] >> 8) & 3u].push_back(record);
+    return;
+  }
+  Mix::process(record);
+}
+
+// Each request of the model is paired with the channel's next EV_REACQ_DONE, whose sample is the
+// task's first dwell. An L1C task is then decided by the model from that dwell on. The model has
+// no CL reacquisition stage, so a CL task is checked only against the rule that a task on a
+// blocked signal finds nothing.
+void LossMix::resolve_tasks(uint64_t next) {
+  for (unsigned c = 0; c < 4; c++) {
+    while (resolved_[c] < requests_[c].size() && resolved_[c] < done_[c].size()) {
+      const TaskRequest& task = requests_[c][resolved_[c]];
+      const std::vector<uint64_t> done = done_[c][resolved_[c]];
+      resolved_[c]++;
+      const std::string what = "EV_REACQ_DONE of channel " + std::to_string(c) + " for the request at " +
+                               std::to_string(task.request.sample);
+      h_.expect(done[1] >= task.request.sample, what + ": first dwell after the request");
+      if (task.config.signal == 0) {
+        const BandSource source(bands_[task.config.band]);
+        const mls::ReacqOutcome outcome =
+            mls::run_reacq(task.request, reacq_, task.config, code_[c], kTmboc, done[1], source);
+        const bool same = std::equal(outcome.event.begin(), outcome.event.end(), done.begin());
+        h_.expect(same, what + " differs (seen, expected):" + beats_text(done, outcome.event.data(), 16));
+        std::printf("channel %u reacquisition from %llu, first dwell %llu: %s\n", c,
+                    static_cast<unsigned long long>(task.request.sample), static_cast<unsigned long long>(done[1]),
+                    outcome.found ? "found" : "not found");
+        if (outcome.found) {
+          h_.expect(outcome.end + 2 >= next, what + ": reported before the model passed its load");
+          at(outcome.end + 2, [this, c, outcome]() {
+            model_->load(c, outcome.apply, outcome.load, mls::LoadKind::kReacq);
+          });
+          reacq_found_++;
+        } else {
+          reacq_missed_++;
+        }
+        continue;
+      }
+      const Fade* fade = fade_at(task.config.band, task.request.sample);
+      const uint64_t last = done[1] + 3ull * reacq_.n * kL2Dwell;
+      const bool blocked = fade != nullptr && fade->depth >= 1.0 &&
+                           last < bands_[task.config.band].gap_end + fade->first + fade->length;
+      std::printf("channel %u CL reacquisition from %llu, first dwell %llu, %s\n", c,
+                  static_cast<unsigned long long>(task.request.sample), static_cast<unsigned long long>(done[1]),
+                  blocked ? "inside a blockage" : "not inside a blockage");
+      h_.expect(blocked, what + ": a CL task runs inside a blockage, where the test can judge it");
+      h_.expect_eq((done[0] >> 32) & 1u, 0, what + ": a CL task on a blocked signal finds nothing");
+      cl_tasks_++;
+    }
+  }
+}
+
+void LossMix::advance_model(uint64_t until) {
+  resolve_tasks(model_time_);
+  for (; model_time_ <= until; model_time_++) {
+    while (!actions_.empty() && actions_.begin()->first <= model_time_) {
+      auto action = std::move(actions_.begin()->second);
+      actions_.erase(actions_.begin());
+      action();
+    }
+    model_->step(bands_[0].at(model_time_), bands_[1].at(model_time_), model_time_);
+    for (; logged_ < model_->request_log.size(); logged_++) {
+      const mls::ReacqRequest& request = model_->request_log[logged_];
+      requests_[request.channel].push_back(TaskRequest{request, config_at(request.channel, request.sample)});
+      resolve_tasks(model_time_ + 1);
+    }
+
+    // STATE READS
+    for (StateCheck& check : checks_) {
+      if (check.time > model_time_ + kStateMargin) break;
+      if (check.before < 0) check.before = static_cast<int>(model_->state(check.channel));
+    }
+    while (!checks_.empty() && checks_.front().time + kStateMargin <= model_time_) {
+      const StateCheck check = checks_.front();
+      checks_.pop_front();
+      const unsigned state = model_->state(check.channel);
+      if (check.before != static_cast<int>(state)) {
+        states_skipped_++;
+        continue;
+      }
+      h_.expect_eq(check.seen, state,
+                   "channel " + std::to_string(check.channel) + " STATE at T " + std::to_string(check.time) +
+                       " equal to the model's");
+      states_compared_++;
+    }
+  }
+}
+
+// Records, loop-engine events and snapshots up to a cutoff below the model's time. The model
+// stays kModelLag behind T between comparisons, because an EV_CONFIRM or EV_REACQ_DONE still on
+// its way may hand it a load.
+void LossMix::compare(const std::string& when, bool final) {
+  h_.cycles(22 * 200);
+  drain();
+  const uint64_t now = h_.read_time();
+  advance_model(final ? now : now - kModelLag);
+  const uint64_t cutoff = model_time_ - 300;
+  const mls::TrackModel& model = *model_;
+
+  auto seen_before = [cutoff](const std::vector<std::vector<uint64_t>>& records) {
+    std::vector<std::vector<uint64_t>> kept;
+    for (const auto& record : records) {
+      if (record[1] < cutoff) kept.push_back(record);
+    }
+    return kept;
+  };
+  auto expected_before = [cutoff](const auto& records) {
+    std::remove_const_t<std::remove_reference_t<decltype(records)>> kept;
+    for (const auto& record : records) {
+      if (record[1] < cutoff) kept.push_back(record);
+    }
+    return kept;
+  };
+  const auto corr = seen_before(seen_corr_);
+  const auto meas = seen_before(seen_meas_);
+  const auto loop = seen_before(seen_loop_);
+  const auto expected_corr = expected_before(model.corr_records);
+  const auto expected_meas = expected_before(model.meas_records);
+  const auto expected_loop = expected_before(model.events);
+  std::printf("%s, up to T %llu: correlator records %zu seen, %zu expected; measurement records %zu, %zu; loop events "
+              "%zu, %zu\n",
+              when.c_str(), static_cast<unsigned long long>(cutoff), corr.size(), expected_corr.size(), meas.size(),
+              expected_meas.size(), loop.size(), expected_loop.size());
+  compare_records(h_, corr, expected_corr, "correlator record");
+  compare_records(h_, meas, expected_meas, "measurement record");
+  compare_records(h_, loop, expected_loop, "loop-engine event");
+  h_.expect_eq(corr.size(), expected_corr.size(), "correlator records " + when);
+  h_.expect_eq(meas.size(), expected_meas.size(), "measurement records " + when);
+  h_.expect_eq(loop.size(), expected_loop.size(), "loop-engine events " + when);
+
+  // A write to the frozen set may land after the dump that applies the set
+  for (auto write = frozen_.begin(); write != frozen_.end();) {
+    if (write->after >= cutoff) {
+      ++write;
+      continue;
+    }
+    bool applied = false;
+    for (const auto& record : model.corr_records) {
+      const unsigned channel = (record[0] >> 8) & 0xFFu;
+      applied = applied || (channel == kTrackChannel && record[1] > write->stamp && record[1] <= write->after);
+    }
+    if (!applied) h_.expect_eq(write->resp, 2, "a write to a frozen shadow set answers SLVERR");
+    write = frozen_.erase(write);
+  }
+}
+
+void LossMix::run_loss() {
+  open_faded_bands();
+  setup_channels();
+  program_recovery();
+  load(kSpareChannel, &code_[kSpareChannel], kImageBase, 0);
+  for (unsigned c = 0; c < 4; c++) configs_[c].emplace_back(0, config_[c]);
+  host_[kTrackChannel].restart_at = h_.read_time();
+  host_[kSpareChannel].restart_at = h_.read_time() + h_.random() % 3000;
+
+  // RUN
+  const uint64_t end = bands_[0].gap_end + run_end_;
+  uint64_t next_decision = 0;
+  uint64_t next_compare = h_.read_time() + 40000;
+  for (;;) {
+    h_.cycles(2000 + h_.random() % 4000);
+    drain();
+    const uint64_t time = h_.read_time();
+    if (time >= end) break;
+    traffic_ = time + 30000 < end;
+    for (unsigned c = 0; c < 4; c++) {
+      checks_.push_back(StateCheck{time, c, h_.lite_read_ok(channel_register(c, kChannelState))});
+    }
+    if (time >= next_decision) {
+      decide(time);
+      next_decision = time + 2000 + h_.random() % 4000;
+    }
+    for (auto entry = loaded_.begin(); entry != loaded_.end();) {
+      if (time < entry->second + kLoadedSamples) {
+        ++entry;
+        continue;
+      }
+      stop_channel(entry->first);
+      entry = loaded_.erase(entry);
+    }
+    if (time >= next_compare) {
+      compare("at T " + std::to_string(time), false);
+      next_compare = time + 40000;
+    }
+  }
+
+  // END OF THE RUN
+  auto tasks_left = [this]() {
+    for (const auto& entry : tasks_) {
+      if (!entry.second.empty()) return true;
+    }
+    return false;
+  };
+  const uint64_t deadline = h_.now() + 4'000'000;
+  while (!pending_.empty() || tasks_left()) {
+    h_.expect(h_.now() < deadline, "jobs and confirmations end before the deadline");
+    h_.cycles(4000);
+    drain();
+  }
+  const uint64_t last = h_.read_time();
+  for (unsigned c = 0; c < 4; c++) {
+    checks_.push_back(StateCheck{last, c, h_.lite_read_ok(channel_register(c, kChannelState))});
+  }
+  h_.cycles(22 * 2 * kStateMargin);
+  compare("at the end", true);
+  settle("at the end");
+  h_.expect(checks_.empty(), "every STATE read judged");
+  h_.expect_eq(h_.lite_read_ok(kCmdDrops), model_->cmd_drops, "CMD_DROPS equal to the model's dropped loads");
+  for (unsigned c = 0; c < 4; c++) {
+    size_t old = 0;
+    for (const TaskRequest& task : requests_[c]) old += task.request.sample + kTaskLength < last;
+    h_.expect(done_[c].size() <= requests_[c].size(), "every EV_REACQ_DONE of channel " + std::to_string(c) +
+                                                          " belongs to a request of the model");
+    h_.expect(done_[c].size() >= old, "every earlier request of channel " + std::to_string(c) + " has its EV_REACQ_DONE");
+  }
+
+  // SUMMARY
+  unsigned losses = 0;
+  unsigned lost = 0;
+  unsigned tracks = 0;
+  for (const auto& record : model_->events) {
+    const unsigned code = (record[0] >> 16) & 0xFFu;
+    losses += code == kEventLossOfLock;
+    lost += code == kEventLost;
+    tracks += code == kEventTrack;
+  }
+  unsigned returns = 0;
+  unsigned reacqs = 0;
+  unsigned previous[4] = {0, 0, 0, 0};
+  for (const auto& record : model_->corr_records) {
+    const unsigned channel = (record[0] >> 8) & 3u;
+    const unsigned state = (record[0] >> 16) & 7u;
+    returns += previous[channel] == 3 && state == 1;
+    reacqs += previous[channel] != 4 && state == 4;
+    previous[channel] = state;
+  }
+  std::printf("%zu correlator, %zu measurement records and %zu loop-engine events equal to the model's: %u EV_TRACK, %u "
+              "EV_LOSS_OF_LOCK, %u returns from COAST, %u entries into REACQ, %u reacquisitions found and %u not found, "
+              "%u CL tasks on a blocked signal, %u EV_LOST\n",
+              seen_corr_.size(), seen_meas_.size(), seen_loop_.size(), tracks, losses, returns, reacqs, reacq_found_,
+              reacq_missed_, cl_tasks_, lost);
+  std::printf("%u host starts, %u host stops, %u STATE reads compared and %u skipped at a state change, %u results "
+              "equal to the model's, %u EV_CONFIRM (%u confirmed), %u pushes refused, %u master-port errors, %u loads "
+              "dropped by the loop engine\n",
+              host_starts_, host_stops_, states_compared_, states_skipped_, checked_, confirms_, confirmed_, jobs_refused_,
+              master_errors_, model_->cmd_drops);
+}
+
+void test_random_loss(Harness& h) {
+  LossMix mix(h);
+  mix.run_loss();
+}
+
 void test_random_mix(Harness& h) {
   Mix mix(h, false);
   mix.run();
@@ -1083,6 +1766,7 @@ void test_random_mix_fast(Harness& h) {
 
 TestRegistrar random_mix("random_mix", test_random_mix);
 TestRegistrar random_mix_fast("random_mix_fast", test_random_mix_fast);
+TestRegistrar random_loss("random_loss", test_random_loss);
 
 }  // namespace
 
