@@ -270,7 +270,12 @@ confirmation, correlator and measurement record, loop-engine event, channel
 state and register read is compared with the reference model, and pilot
 confirmations are checked against the decision rules. `random_mix_fast` runs
 the same mix with replica rates up to the limit of 3/4 chip per sample, after
-a push above the limit that is refused.
+a push above the limit that is refused. `random_loss` draws fades of the L1 signal that coast and return, go to
+reacquisition or end in LOST, and fades and a blockage of the L2 signal, with
+host stops and restarts of an L1C and an L2C channel and the acquisition,
+confirmation, code-load and frozen-set traffic of `random_mix`. It compares
+every record and loop-engine event, about 4,000 `STATE` reads and every L1C
+reacquisition with the model.
 
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
@@ -403,8 +408,8 @@ but do not fail it. No test is marked so in this tree.
   with the model between two dumps. The L2C start runs with the L1 code
   aiding of profile 0. On seeds 201 to 210 every start reached TRACK, and
   EV_TRACK was compared on nine seeds (seed 202 held the event ring in both
-  rounds). No loss of lock, COAST or REACQ is raised, because the signal
-  never fades. The host stops a confirmed load of channel 0 or 1 about
+  rounds). No loss of lock, COAST or REACQ is raised in `random_mix`,
+  because its signal never fades (`random_loss` draws them). The host stops a confirmed load of channel 0 or 1 about
   16,000 samples after it applies, about four dumps of channel 0, and these
   loads stay in PULL_IN. Their low confirmation threshold also lets noise
   candidates confirm. A write to a frozen shadow set is not checked when the
@@ -421,6 +426,21 @@ but do not fail it. No test is marked so in this tree.
   the release (commit 13d7e0c), and all passed (`random_mix: 100 passed of
   100`). The sweep's runs have no coverage, so its seeds add nothing to the
   figures of `make coverage`.
+- `random_loss` passed on seeds 1 to 10 (seed 4 in `make test`), seeds 1 to
+  3 on earlier draws of the same test. A short fade often causes no loss, so
+  a return from COAST came in only four of the ten seeds. The model has no
+  CL reacquisition stage, so an L2C reacquisition is checked only against
+  the rule that a task whose dwells all lie in a blockage finds nothing, and
+  no L2C channel was found again by one. `REACQ_ATTEMPTS` is 1, so a second
+  attempt is never drawn. Resets, held event rings and error responses on
+  record writes are not drawn, because they drop loop-engine events that
+  could then not be compared. Each model request is paired with the
+  channel's next `EV_REACQ_DONE`, which would pair wrongly if two requests
+  of one channel were queued before a task started. The sweep of
+  `random_mix` ran on a build before `random_loss` was added. That change
+  makes members of the random mix protected and two of its functions
+  virtual, and the log of `random_mix` seed 201 was identical line for line
+  after it.
 - A successful reload raises no event. The tests take each report's sample
   `T` from the read trace, as the sample of the handshake of the reload's
   last R beat plus 2, and the model flags the reload from the sample after
