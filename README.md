@@ -568,8 +568,8 @@ but do not fail it. No test is marked so in this tree.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. It has not been seen again. The test
   now runs 258,000 samples of a longer scenario and compares the prompt sign
-  and the resolved bit of every epoch after sync with the model, at least 26
-  epochs a channel, and it passed on seeds 32 and 321 to 340 (c32, 21 runs,
+  and the resolved bit of every epoch after sync with the model, and fails
+  unless every channel has at least 20 such epochs. It passed on seeds 32 and 321 to 340 (c32, 21 runs,
   RTL of commit 4fd759b, each with `dv/tb/top/run.sh sync_all SEED c32`) and
   on seed 32 on the RTL of this tree. A reading of the sync task, the
   pending update that raises sync and the lane's secondary fetch, shift and
