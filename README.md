@@ -352,8 +352,10 @@ proved equal to its RTL.
 The eleven layouts ran three at a time on two cores each, beside other
 work, and took about 55 minutes in all. Hold repaired per corner put 5,126
 hold buffers into the lane and 3,338 into the loop engine, where their last
-layouts with one shared mode had about 19,000 and 22,500 (`syn/README.rst`
-gives every unit's count). The register block, which missed hold at BC by
+layouts with one shared mode had about 19,000 and 22,500 on earlier RTL.
+Laid out on this RTL with the shared mode, the verification unit took 25,639
+and the FFT 17,114 against 9,886 and 7,152, and the register block and DMA
+reached the repair's buffer limit (`syn/README.rst` gives every unit's count). The register block, which missed hold at BC by
 16.4 ps on its last layout, now meets it with +9.7 ps and no RTL change.
 The verification unit's store has six register-file macros, and synthesis
 for the layout keeps every macro without a setting of its own, so the
