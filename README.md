@@ -537,8 +537,8 @@ but do not fail it. No test is marked so in this tree.
   about 7 GB (`tools/README.rst`). The simulator does not check its own
   build of this netlist, and only the test's comparison with the model does.
 - `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,416 of 1,434) and
-  98.1 % of branches (2,339 of 2,384) over the 454 runs of `make test` on
-  commit 5aebf20, and 106 of 126 cover points were hit. The other 20 are out
+  98.1 % of branches (2,339 of 2,384) over the 481 runs of `make test` on
+  the release (commit 8b910f8), and 106 of 126 cover points were hit. The other 20 are out
   of reach, each with its reason in `dv/cover/exclusions.txt`, and no point
   is listed as a gap of the tests. Verilator counts a line point per block of
   statements, not per source line. `EV_JOB_ABORTED` is reserved and never
@@ -549,24 +549,21 @@ but do not fail it. No test is marked so in this tree.
   in one process: the wait for the event grant in `TASK_EVENT`
   (`mls_verify_seq.sv`), which the whole bench reached once by its random
   event-ready pattern.
-- `.ci/run` took 42 minutes (2,538 s) on a clean clone with an empty HOME
-  (commit 5aebf20, 8 cores), more than the half hour it aims at. For its
-  first 20 minutes the machine also ran layouts, an equivalence check and a
-  synthesis of the r1k block, and later a top-level build of the r1k netlist
-  and random seeds at the lowest priority. `make test` (185 entries, with
-  coverage), `make coverage`, the 30 mutant rows, `make lint`, `make elab`
-  and `make formal` passed. `make formal-sim` failed on the lane slot
-  harness: the lane's new check of its early code carry compared the
-  unknown phases of slots that the harness never loads. The check now skips
-  unknown phases, and `.ci/run` on commit 2989a94, with that fix, passed
-  every stage in 42 minutes (2,514 s), with the same 185 tests, coverage and
-  mutant verdicts. The
-  verification bench runs as four parts from one build, and each of its six
-  mutant rows runs only the shortest part that was seen to kill it. By
-  `dv/run_tests.py --plan` the tests are about 27,000 core-seconds, 108
-  top-level tests of them still at their build's default time, so the half
-  hour needs about half of this work, for example shorter top-level tests
-  shown to cover the same points and the FFT rows pointed at one size.
+- `.ci/run` took 46 minutes (2,747 s) on a clean clone of the release
+  (commit 8b910f8) with an empty HOME, on an 8-core machine that ran nothing
+  else, against the half hour it aims at. Every stage passed: 198 tests, 26
+  mutant rows killed and 4 listed survivors, coverage, lint, elab, formal
+  and formal-sim. `make test` took 2,737 s, and the checks beside it ended
+  at 402 s (lint 188 s, elab 12 s, formal 194 s, formal-sim 8 s). The 179
+  top-level tests are 17,272 of the 18,072 seconds that the 198 tests ran
+  for, eight at a time with coverage, and the longest are `sync_all` (c32,
+  647 s), `l2c_handover_abort` (338 s), `load_refused_cl` (335 s) and
+  `random_loss` (327 s). The 30 mutant rows ran for about 3,300 seconds
+  beside them. The run before this one took 42 minutes with 185 tests.
+  Sharding the verification and FFT benches and pointing their mutant rows
+  at single parts did not bring it to the half hour, because the time is in
+  the top-level tests, and 100 of them still have no measured time in
+  `dv/tb/top/times.txt` for the schedule.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. It has not been seen again. The test
   now runs 258,000 samples of a longer scenario and compares the prompt sign
