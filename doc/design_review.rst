@@ -37,7 +37,7 @@ yet, the row says so.
      - A task states its load for its last dwell end plus ``UPDATE_DELAY``
        and propagates every field to that sample. A late state load is
        refused with an event and the task runs again.
-     - ``lane_unit``: a late state load is refused. ``verify_unit_1``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. ``top`` test ``l2c_handover_burst`` (c32 build): a handover whose last dwell ends just after a 31-channel dump burst reaches TRACK with the model's phase at the load sample. The test prints where the last dwell ends after the burst but does not check it.
+     - ``lane_unit``: a late state load is refused. ``verify_unit_1``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. ``top`` test ``l2c_handover_burst`` (c32 build): a handover whose last dwell ends just after a 31-channel dump burst reaches TRACK with the model's phase at the load sample. The test fails unless the model's last dwell ends at or after the burst's dump sample and its load, two samples later, comes within the 31 x 56 cycles (78 samples) that the loop engine needs for the burst, and unless every L1C channel dumps in that burst.
    * - R3
      - Measurement validity ignored the lock state, and reading the loop
        engine's state at record time depended on its queue position.

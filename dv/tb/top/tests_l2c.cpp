@@ -849,6 +849,7 @@ struct HandoverPlan {
   bool refuse_load = false;     // a short UPDATE_DELAY through the first CL stage
   int expect_retries = -1;      // requests raised by retries, when not negative
   bool expect_load = true;
+  bool end_in_burst = false;    // the last dwell ends while the loop engine serves an L1C dump burst
 };
 
 // What the model of a handover run needs from the design's events, task by task.
@@ -1221,15 +1222,30 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
 
   bench.model_run(*model, first, last_time, actions);
   // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
+  // The loop engine takes 56 cycles for each kept dump, so a burst of every L1C channel keeps it
+  // busy for that many cycles per channel from the burst's sample on. The load is handed over
+  // two samples after the last dwell and meets the burst when it comes inside that time.
+  const uint64_t burst_samples = 56 * l1_channels.size() / 22;
   for (const auto& load : loads) {
     const uint64_t end = load.apply - settings.update_delay;
     uint64_t burst = 0;
     for (const auto& record : model->corr_records) {
       if (record[1] <= end && ((record[0] >> 8) & 0xFFu) == plan.l1_channel) burst = record[1];
     }
-    std::printf("last dwell ends %llu samples after the L1C dumps of %llu\n", static_cast<unsigned long long>(end - burst),
-                static_cast<unsigned long long>(burst));
+    unsigned dumps = 0;
+    for (const auto& record : model->corr_records) {
+      const unsigned channel = (record[0] >> 8) & 0xFFu;
+      dumps += channel != plan.l2_channel && record[1] + 1 >= burst && record[1] <= burst + 1;
+    }
+    std::printf("last dwell ends %llu samples after the L1C dumps of %llu, %u L1C dumps there, served for %llu samples\n",
+                static_cast<unsigned long long>(end - burst), static_cast<unsigned long long>(burst), dumps,
+                static_cast<unsigned long long>(burst_samples));
+    if (!plan.end_in_burst) continue;
+    h.expect_eq(end + 1, load.end, "the load is stated UPDATE_DELAY after the last dwell");
+    h.expect_eq(dumps, l1_channels.size(), "every L1C channel dumps in the burst");
+    h.expect(burst != 0 && end + 2 < burst + burst_samples, "the last dwell ends just after the L1C dump burst");
   }
+  if (plan.end_in_burst) h.expect(!loads.empty(), "a handover load to place after the burst");
 
   for (unsigned c : {plan.l1_channel, plan.l2_channel}) bench.print_states(*model, c);
   // The extra L1C channels only load the loop engine. Their starts can land one sample late on
@@ -1555,6 +1571,7 @@ void test_l2c_handover_burst(Harness& h) {
   // The simulation repeats for a seed, and this lead moves the end of the CL stage of seed 46
   // to a few samples after a burst of L1C dumps.
   plan.start_lead = 16 + 54;
+  plan.end_in_burst = true;
   run_handover(h, plan);
 }
 
