@@ -1,7 +1,8 @@
 Milos-GNSS interface specification
 ==================================
 
-The block is a GPS L1C and L2C acquisition and tracking baseband. It has one
+The block is a GPS L1C and L2C and Galileo E1 OS acquisition and tracking
+baseband. It has one
 core clock domain (``i_clk``, 360.096 MHz) and two sample domains
 (``i_l1_clk`` and ``i_l2_clk``, 16.368 MHz each). The core clock is
 frequency-locked to the sample clocks at exactly 22 to 1, so the core handles
@@ -313,6 +314,8 @@ A measurement is valid only as stated under Measurements.
 .. include:: interface/registers.rst
 
 .. include:: interface/records.rst
+
+.. include:: interface/galileo.rst
 
 .. include:: interface/acquisition.rst
 

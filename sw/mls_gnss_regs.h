@@ -24,11 +24,13 @@
 #define MLS_REG_SNAP_CTRL 0x004Cu
 #define MLS_REG_SNAP_DROPS 0x0050u
 #define MLS_REG_UPDATE_LATENCY 0x0054u
+#define MLS_REG_HALF_BIN_E1 0x005Cu
 
 #define MLS_ID_VALUE 0x4D4C5331u
 #define MLS_UPDATE_DELAY_RESET 400u
 #define MLS_TMBOC_LO_RESET 0x20000051u
 #define MLS_HALF_BIN_WORD_RESET 13120u
+#define MLS_HALF_BIN_E1_RESET 16400u
 
 #define MLS_PARAMS_LOG2_FFT_SHIFT 0
 #define MLS_PARAMS_LOG2_FFT_MASK 0x1Fu
@@ -189,6 +191,7 @@
 #define MLS_SIGNAL_L1C_PILOT 0u
 #define MLS_SIGNAL_CM 1u
 #define MLS_SIGNAL_CL 2u
+#define MLS_SIGNAL_E1C 3u
 
 /* DMA WINDOW: rings 0 measurement, 1 correlator, 2 event */
 #define MLS_RING_MEAS 0u
@@ -301,8 +304,15 @@
 #define MLS_CHAN_START_CARR_FRAC 0x54u
 #define MLS_CHAN_START_CL 0x58u
 
+/* The channel signal is two bits, bit 0 of the code at CFG bit 0 and bit 1 at CFG bit 19. */
 #define MLS_CHAN_CFG_SIGNAL_SHIFT 0
 #define MLS_CHAN_CFG_SIGNAL_MASK 0x1u
+#define MLS_CHAN_CFG_SIGNAL_HI_SHIFT 19
+#define MLS_CHAN_CFG_SIGNAL_HI_MASK 0x1u
+#define MLS_CHAN_SIGNAL_L1C 0u
+#define MLS_CHAN_SIGNAL_L2C 1u
+#define MLS_CHAN_SIGNAL_E1 2u
+#define MLS_CHAN_CFG_SIGNAL(code) ((((code) & 1u) << MLS_CHAN_CFG_SIGNAL_SHIFT) | ((((code) >> 1) & 1u) << MLS_CHAN_CFG_SIGNAL_HI_SHIFT))
 #define MLS_CHAN_CFG_BAND_SHIFT 1
 #define MLS_CHAN_CFG_BAND_MASK 0x1u
 #define MLS_CHAN_CFG_S1_SHIFT 2

@@ -17,8 +17,8 @@ Word  Bits      Field             Meaning
 0     7:0       ``id``            returned in the result
 0     12:8      ``channel``       code source, and the target of confirmation
 0     13        ``band``          0 L1, 1 L2
-0     15:14     ``signal``        0 L1C pilot, 1 CM, 2 CL
-0     16        ``half_bin``      add ``HALF_BIN_WORD`` to the carrier
+0     15:14     ``signal``        0 L1C pilot, 1 CM, 2 CL, 3 E1C
+0     16        ``half_bin``      add the half-bin offset to the carrier
 0     17        ``reuse``         skip the capture, search the previous one
 0     18        ``confirm``       pass the candidates to verification
 0     21:19     ``cap_shift``     capture scaling shift, 0..7
@@ -38,6 +38,15 @@ Word  Bits      Field             Meaning
 8     19:0      ``cl_chip``       first CL chip of the replica (CL jobs only)
 ====  ========  ================  =============================================
 
+Half-bin offset. The job's ``H`` is fixed at its push: ``HALF_BIN_E1`` for
+an E1C job and ``HALF_BIN_WORD`` for the other signals when ``half_bin`` is
+set, and 0 when it is clear. ``H`` goes with the job to its capture, to its
+confirmation and to every re-run of that confirmation, so a register write
+after the push changes none of them.
+
+A push of an E1C job on the L2 band is refused with SLVERR, and nothing is
+queued.
+
 The host must program ``S = ceil(N * 2^32 / L)``, where ``N`` is
 ``FFT_POINTS``. The block does not divide. Bins are ``m = m0 .. m0+B-1``.
 The replica's code rate must not exceed 3/4 chip per sample (``code_rate``
@@ -52,8 +61,8 @@ covers ``L`` consecutive samples ``n = 0 .. L-1`` of the selected band. The
 ``T`` of sample 0 is reported as the capture start.
 
 Mixing. The mixer phase is ``phi_0 = 0`` and ``phi_{n+1} = phi_n + f`` modulo
-2^32, where ``f`` is ``carr_word`` plus ``HALF_BIN_WORD`` when ``half_bin``
-is set. With ``k = phi_n[31:27]`` the carrier table gives
+2^32, where ``f`` is ``carr_word`` plus the job's half-bin offset ``H``.
+With ``k = phi_n[31:27]`` the carrier table gives
 ``c = round(15 cos(2 pi (k + 0.5) / 32))`` and
 ``s = round(15 sin(2 pi (k + 0.5) / 32))`` (rounding half away from zero).
 The mixed sample is ``(I c + Q s) + j (Q c - I s)``.

@@ -57,13 +57,14 @@ Offset   Name                Access  Reset         Fields
 0x030    ``UPDATE_DELAY``    RW      400           samples from a dump to the sample its update applies at
 0x034    ``TMBOC_LO``        RW      0x20000051    TMBOC mask bits 31:0 (bit ``i`` set: chip ``i`` mod 33 is BOC(6,1))
 0x038    ``TMBOC_HI``        RW      0             0 mask bit 32
-0x03C    ``HALF_BIN_WORD``   RW      13120         added to the capture carrier on a half-bin pass
+0x03C    ``HALF_BIN_WORD``   RW      13120         half-bin offset of L1C, CM and CL jobs (50 Hz)
 0x040    ``SNAP_EPOCH_LO``   RW      0             first snapshot sample 31:0
 0x044    ``SNAP_EPOCH_HI``   RW      0             first snapshot sample 63:32
 0x048    ``SNAP_PERIOD``     RW      0             samples between snapshots, 0 for one snapshot
 0x04C    ``SNAP_CTRL``       RW      0             0 enable
 0x050    ``SNAP_DROPS``      RO      0             snapshots dropped whole
 0x054    ``UPDATE_LATENCY``  RO      0             worst cycles from a dump reaching the head of its lane FIFO to its update being posted
+0x05C    ``HALF_BIN_E1``     RW      16400         half-bin offset of E1C jobs (62.5 Hz)
 =======  ==================  ======  ============  =============================================
 
 Interrupts. Each bit of ``IRQ_STATUS`` is set in the cycle after its source
@@ -150,8 +151,9 @@ Offset         Name                Access  Reset   Fields
 =============  ==================  ======  ======  ==============================================
 
 A push is refused with SLVERR, and nothing is queued, when the queue holds 8
-jobs, when the staged ``channel`` field is not below ``CHANNELS``, or when
-the staged ``code_rate`` is above ``0xC0000000`` (Acquisition, Descriptor).
+jobs, when the staged ``channel`` field is not below ``CHANNELS``, when
+the staged ``code_rate`` is above ``0xC0000000`` (Acquisition, Descriptor),
+or when it stages an E1C job on the L2 band.
 
 A pushed job holds its channel's code in use until its search has ended,
 its result has been taken by the event ring and, when ``confirm`` is set,
@@ -174,8 +176,8 @@ the stamp does not apply the set.
 =======  ====================  ======  ======  ==============================================
 Offset   Name                  Access  Reset   Fields
 =======  ====================  ======  ======  ==============================================
-0x00     ``CFG``               RW      0       0 signal (0 L1C, 1 L2C), 1 band, 5:2 S1, 10:6 S2 (at most 16), 12:11 loop profile, 13 automatic handover, 18:14 paired L1C channel
-0x04     ``CODE_LEN``          RW      0       14:0 primary chips (L1C) or CM chips (L2C)
+0x00     ``CFG``               RW      0       0 signal bit 0, 1 band, 5:2 S1, 10:6 S2 (at most 16), 12:11 loop profile, 13 automatic handover, 18:14 paired L1C channel, 19 signal bit 1
+0x04     ``CODE_LEN``          RW      0       14:0 primary chips (L1C, E1) or CM chips (L2C)
 0x08     ``DUMP_CHIPS``        RW      0       14:0 chips per dump (composite chips for L2C), a divisor of the epoch
 0x0C     ``SEC_LEN``           RW      0       10:0 secondary code bits, 0 for none
 0x10     ``CM_TAPS``           RW      0
@@ -194,6 +196,11 @@ Offset   Name                  Access  Reset   Fields
 0x54     ``START_CARR_FRAC``   RW      0       carrier phase fraction, 2^-32 cycle
 0x58     ``START_CL``          RW      0       19:0 CL position in chips
 =======  ====================  ======  ======  ==============================================
+
+The signal code is 0 for L1C, 1 for L2C and 2 for Galileo E1 OS. Code 3 is
+reserved, and a ``CFG`` write that would store it returns SLVERR and changes
+nothing. An L1C or L2C channel written with bit 19 clear keeps the layout of
+earlier releases.
 
 A start command is stamped with the current ``T`` and puts the channel into
 PULL_IN with the start registers as its state at sample

@@ -56,7 +56,8 @@ and the channel's task store keeps for a rerun. For a candidate with code
 point ``p`` and bin ``m``:
 
 * the carrier rate of bin step ``s`` (-1, 0 or +1) is
-  ``F_s = carr_word + HALF_BIN_WORD (when half_bin is set) + floor((m + s) S / N)``,
+  ``F_s = carr_word + H + floor((m + s) S / N)``, with ``H`` the job's
+  half-bin offset fixed at its push (see Acquisition),
   modulo 2^32, where ``(m + s) S`` is the exact signed product and the floor
   rounds toward minus infinity;
 * the code phase at ``T_c`` is ``P_c = p C 2^32 / N`` in units of 2^-32 chip,

@@ -17,11 +17,12 @@ constexpr Field kGlobalRw[] = {
     {0x038, 0x00000001u, 0},          {0x03C, 0xFFFFFFFFu, 13120},
     {0x040, 0xFFFFFFFFu, 0},          {0x044, 0xFFFFFFFFu, 0},
     {0x048, 0xFFFFFFFFu, 0},          {0x04C, 0x00000001u, 0},
+    {0x05C, 0xFFFFFFFFu, 16400},
 };
 
 // CHANNEL READ-WRITE REGISTERS
 constexpr Field kChannelRw[] = {
-    {0x00, 0x0007FFFFu, 0}, {0x04, 0x00007FFFu, 0}, {0x08, 0x00007FFFu, 0}, {0x0C, 0x000007FFu, 0},
+    {0x00, 0x000FFFFFu, 0}, {0x04, 0x00007FFFu, 0}, {0x08, 0x00007FFFu, 0}, {0x0C, 0x000007FFu, 0},
     {0x10, 0xFFFFFFFFu, 0}, {0x14, 0xFFFFFFFFu, 0}, {0x18, 0xFFFFFFFFu, 0}, {0x1C, 0xFFFFFFFFu, 0},
     {0x20, 0x000FFFFFu, 0}, {0x40, 0xFFFFFFFFu, 0}, {0x44, 0xFFFFFFFFu, 0}, {0x48, 0x00007FFFu, 0},
     {0x4C, 0xFFFFFFFFu, 0}, {0x50, 0x0000FFFFu, 0}, {0x54, 0xFFFFFFFFu, 0}, {0x58, 0x000FFFFFu, 0},
@@ -155,7 +156,8 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
   }
   if (address == 0x220) {
     const unsigned channel = (staging_[0] >> 8) & 0x1Fu;
-    if (queue_.size() >= 8 || channel >= build_.channels || staging_[2] > kMaxCodeRate) {
+    const bool e1c_on_l2 = ((staging_[0] >> 14) & 3u) == 3u && ((staging_[0] >> 13) & 1u) == 1u;
+    if (queue_.size() >= 8 || channel >= build_.channels || staging_[2] > kMaxCodeRate || e1c_on_l2) {
       result.error = true;
     } else {
       queue_.push_back(AcqJob::from_words(staging_));
@@ -179,6 +181,13 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
   if (address >= 0x100 && address < 0x180) {
     for (const Field& field : kBandRw) {
       if (field.offset == (address & 0x3Fu)) mask = field.mask;
+    }
+  }
+  if (address >= 0x1000 && (address & 0x7Fu) == 0x00) {
+    const uint32_t merged = (rw_[address] & ~(bytes & mask)) | (data & bytes & mask);
+    if ((merged >> 19 & 1u) && (merged & 1u)) {
+      result.error = true;  // reserved signal code 3
+      return result;
     }
   }
   if (mask != 0) {

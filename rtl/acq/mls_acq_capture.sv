@@ -58,7 +58,7 @@ module mls_acq_capture
   logic         [     31:0] carrier_step;
 
   assign band         = (i_job.band == BAND_L2) ? i_sample.l2 : i_sample.l1;
-  assign carrier_step = i_job.carr_word + (i_job.half_bin ? i_glb_cfg.half_bin_word : 32'd0);
+  assign carrier_step = i_job.carr_word + i_job.half_bin_word;
   assign take         = i_tick && ((state_r == CAP_ARMED) || (state_r == CAP_RUN));
   assign take_last    = taken_r == (i_job.dwell - 1'b1);
 

@@ -572,7 +572,7 @@ module mls_timebase
   // The rest of the global settings belong to other units.
   logic unused_cfg;
   assign unused_cfg = ^{i_glb_cfg.tmboc_mask, i_glb_cfg.update_delay, i_glb_cfg.band_format,
-                        i_glb_cfg.half_bin_word};
+                        i_glb_cfg.half_bin_word, i_glb_cfg.half_bin_word_e1};
 
   assign o_event_valid = event_valid_r;
   assign o_event = event_r;
@@ -623,13 +623,13 @@ module mls_timebase
   end
 
   for (genvar band = 0; band < BANDS; band++) begin : g_stall_check
-    logic [MISS_W-1:0] given_r       [FIFO_DEPTH];
-    logic              given_primed_r[FIFO_DEPTH];
-    logic [MISS_W-1:0] inserted_r;
-    logic [      31:0] owing;
+    logic [     MISS_W-1:0] given_r                                   [FIFO_DEPTH];
+    logic                   given_primed_r                            [FIFO_DEPTH];
+    logic [     MISS_W-1:0] inserted_r;
+    logic [           31:0] owing;
     logic [FIFO_ADDR_W-1:0] depth;  // place of a slot behind the head
-    logic [      31:0] owing_at_move_r;
-    logic              moved_r;
+    logic [           31:0] owing_at_move_r;
+    logic                   moved_r;
 
     always_ff @(posedge i_clk) begin
       if (g_stall[band].arrive) begin
@@ -764,8 +764,9 @@ module mls_timebase
 
     // A take in a cycle that the watch counts in leaves the count as it was.
     property p_take_sees_count_before_addition;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        take[band] && g_stall[band].miss |=> $stable(g_stall[band].missing_r);
+      @(posedge i_clk) disable iff (!i_rst_n) take[band] && g_stall[band].miss |=> $stable(
+          g_stall[band].missing_r
+      );
     endproperty
     a_take_sees_count_before_addition :
     assert property (p_take_sees_count_before_addition);

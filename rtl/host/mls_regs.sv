@@ -109,9 +109,11 @@ module mls_regs
 
   localparam logic [15:0] REG_HALF_BIN_WORD = 16'h003C;
   localparam logic [15:0] REG_UPDATE_LATENCY = 16'h0054;
+  localparam logic [15:0] REG_HALF_BIN_E1 = 16'h005C;
   localparam logic [31:0] UPDATE_DELAY_INIT = 32'(UPDATE_DELAY_RESET);
   localparam logic [31:0] TMBOC_LO_INIT = 32'h2000_0051;
-  localparam logic [31:0] HALF_BIN_INIT = 32'd13120;
+  localparam logic [31:0] HALF_BIN_INIT = 32'd13120;  // 50 Hz, half a bin of a 10 ms dwell
+  localparam logic [31:0] HALF_BIN_E1_INIT = 32'd16400;  // 62.5 Hz, half a bin of an 8 ms dwell
 
   // LOCAL IRQ AND ERROR BITS
   localparam int unsigned IRQ_FE_FAULT = 8;
@@ -159,6 +161,7 @@ module mls_regs
   logic     [           31:0] update_delay_r;
   logic     [           32:0] tmboc_r;
   logic     [           31:0] half_bin_r;
+  logic     [           31:0] half_bin_e1_r;
   stime_t                     snap_epoch_r;
   logic     [           31:0] snap_period_r;
   logic                       snap_enable_r;
@@ -256,25 +259,27 @@ module mls_regs
   mls_regs_jobq #(
       .CHANNELS(CHANNELS)
   ) u_jobq (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_wr_valid     (acc_wr && in_acq),
-      .i_wr_addr      (acc_addr[5:0]),
-      .i_wr_data      (acc_wdata),
-      .i_wr_strb      (acc_wstrb),
-      .o_wr_error     (jobq_wr_error),
-      .i_rd_addr      (acc_addr[5:0]),
-      .o_rd_data      (jobq_rd_data),
-      .o_rd_hit       (jobq_rd_hit),
-      .o_job_valid    (o_job_valid),
-      .i_job_ready    (i_job_ready),
-      .o_job          (o_job),
-      .o_fft_abort    (o_fft_abort),
-      .i_fft_busy     (i_fft_busy),
-      .i_bin_cycles   (i_bin_cycles),
-      .i_search_cycles(i_search_cycles),
-      .o_queued       (jobs_queued),
-      .o_code_busy    (o_queue_code_busy)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_valid        (acc_wr && in_acq),
+      .i_wr_addr         (acc_addr[5:0]),
+      .i_wr_data         (acc_wdata),
+      .i_wr_strb         (acc_wstrb),
+      .o_wr_error        (jobq_wr_error),
+      .i_rd_addr         (acc_addr[5:0]),
+      .o_rd_data         (jobq_rd_data),
+      .o_rd_hit          (jobq_rd_hit),
+      .o_job_valid       (o_job_valid),
+      .i_job_ready       (i_job_ready),
+      .o_job             (o_job),
+      .o_fft_abort       (o_fft_abort),
+      .i_fft_busy        (i_fft_busy),
+      .i_bin_cycles      (i_bin_cycles),
+      .i_search_cycles   (i_search_cycles),
+      .o_queued          (jobs_queued),
+      .o_code_busy       (o_queue_code_busy),
+      .i_half_bin_word   (half_bin_r),
+      .i_half_bin_word_e1(half_bin_e1_r)
   );
 
   // CHANNEL WINDOW
@@ -336,6 +341,7 @@ module mls_regs
         REG_SNAP_CTRL:      local_rdata_nxt = {31'd0, snap_enable_r};
         REG_SNAP_DROPS:     local_rdata_nxt = i_snap_drops;
         REG_UPDATE_LATENCY: local_rdata_nxt = i_update_latency;
+        REG_HALF_BIN_E1:    local_rdata_nxt = half_bin_e1_r;
         default:            local_error_nxt = 1'b1;
       endcase
     end else if (in_fe) begin
@@ -356,6 +362,7 @@ module mls_regs
       update_delay_r <= UPDATE_DELAY_INIT;
       tmboc_r        <= {1'b0, TMBOC_LO_INIT};
       half_bin_r     <= HALF_BIN_INIT;
+      half_bin_e1_r  <= HALF_BIN_E1_INIT;
       snap_epoch_r   <= '0;
       snap_period_r  <= '0;
       snap_enable_r  <= 1'b0;
@@ -378,6 +385,7 @@ module mls_regs
           REG_TMBOC_LO:      tmboc_r[31:0] <= merge(tmboc_r[31:0], acc_wdata, acc_wstrb);
           REG_TMBOC_HI:      tmboc_r[32] <= acc_wstrb[0] ? acc_wdata[0] : tmboc_r[32];
           REG_HALF_BIN_WORD: half_bin_r <= merge(half_bin_r, acc_wdata, acc_wstrb);
+          REG_HALF_BIN_E1:   half_bin_e1_r <= merge(half_bin_e1_r, acc_wdata, acc_wstrb);
           REG_SNAP_EPOCH_LO: begin
             snap_epoch_r[31:0] <= merge(snap_epoch_r[31:0], acc_wdata, acc_wstrb);
           end
@@ -393,15 +401,16 @@ module mls_regs
   end
 
   always_comb begin
-    o_glb_cfg               = '0;
-    o_glb_cfg.tmboc_mask    = tmboc_r;
-    o_glb_cfg.update_delay  = update_delay_r;
-    o_glb_cfg.band_enable   = ctrl_r[1:0];
-    o_glb_cfg.band_format   = ctrl_r[3:2];
-    o_glb_cfg.half_bin_word = half_bin_r;
-    o_glb_cfg.snap_epoch    = snap_epoch_r;
-    o_glb_cfg.snap_period   = snap_period_r;
-    o_glb_cfg.snap_enable   = snap_enable_r;
+    o_glb_cfg                  = '0;
+    o_glb_cfg.tmboc_mask       = tmboc_r;
+    o_glb_cfg.update_delay     = update_delay_r;
+    o_glb_cfg.band_enable      = ctrl_r[1:0];
+    o_glb_cfg.band_format      = ctrl_r[3:2];
+    o_glb_cfg.half_bin_word    = half_bin_r;
+    o_glb_cfg.half_bin_word_e1 = half_bin_e1_r;
+    o_glb_cfg.snap_epoch       = snap_epoch_r;
+    o_glb_cfg.snap_period      = snap_period_r;
+    o_glb_cfg.snap_enable      = snap_enable_r;
   end
 
   // FRONT-END WINDOW

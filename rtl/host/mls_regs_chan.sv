@@ -88,6 +88,7 @@ module mls_regs_chan
   logic [3:0] shadow_index;
   logic [31:0] shadow_old;
   logic [31:0] shadow_merged;
+  logic signal_bad;  // CFG write of the reserved signal code
   logic shadow_write;
   logic commit_write;
   logic cmd_write;
@@ -135,7 +136,8 @@ module mls_regs_chan
     word = '0;
     unique case (index)
       4'd0: begin
-        word[0]     = cfg.signal_type;
+        word[0]     = cfg.signal_type[0];
+        word[19]    = cfg.signal_type[1];
         word[1]     = cfg.band;
         word[5:2]   = cfg.arm_s1;
         word[10:6]  = cfg.arm_s2;
@@ -161,7 +163,7 @@ module mls_regs_chan
     next = cfg;
     unique case (index)
       4'd0: begin
-        next.signal_type   = signal_e'(word[0]);
+        next.signal_type   = signal_e'({word[19], word[0]});
         next.band          = band_e'(word[1]);
         next.arm_s1        = word[5:2];
         next.arm_s2        = word[10:6];
@@ -232,8 +234,10 @@ module mls_regs_chan
   assign shadow_merged = merge(shadow_old, i_acc_wdata, i_acc_wstrb);
   assign cmd_op = i_acc_wdata[1:0];
 
+  // Signal code 3 is reserved, so a CFG write that would store it is refused.
+  assign signal_bad = (shadow_index == 4'd0) && shadow_merged[19] && shadow_merged[0];
   assign shadow_write  = i_acc_valid && i_acc_write && in_range && is_shadow &&
-                         !frozen_view[acc_index];
+                         !frozen_view[acc_index] && !signal_bad;
   assign commit_write  = i_acc_valid && i_acc_write && in_range &&
                          (i_acc_offset == OFS_COMMIT) && i_acc_wstrb[0] && i_acc_wdata[0] &&
                          !frozen_view[acc_index];
@@ -252,7 +256,7 @@ module mls_regs_chan
         error_nxt = 1'b1;
       end else if (is_shadow) begin
         if (i_acc_write) begin
-          error_nxt = frozen_view[acc_index];
+          error_nxt = frozen_view[acc_index] || signal_bad;
         end else begin
           rdata_nxt = shadow_old;
         end

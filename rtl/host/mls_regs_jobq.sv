@@ -28,7 +28,11 @@ module mls_regs_jobq
 
     // STATUS
     output logic [         3:0] o_queued,
-    output logic [CHANNELS-1:0] o_code_busy  // channels named by a queued job
+    output logic [CHANNELS-1:0] o_code_busy, // channels named by a queued job
+
+    // HALF-BIN OFFSETS
+    input logic [31:0] i_half_bin_word,
+    input logic [31:0] i_half_bin_word_e1
 );
 
   localparam int unsigned STAGE_WORDS = 8;
@@ -42,57 +46,61 @@ module mls_regs_jobq
   localparam logic [5:0] OFS_WORD8 = 6'h34;
 
   // STAGING WORDS
-  logic     [    STAGE_WORDS-1:0][31:0] stage_r;
-  logic     [               31:0]       word8_r;
-  acq_job_t                             staged_job;
+  logic [STAGE_WORDS-1:0][31:0] stage_r;
+  logic [31:0] word8_r;
+  acq_job_t staged_job;
 
   // QUEUE
-  acq_job_t                             queue_r                             [JOB_QUEUE_DEPTH];
-  logic     [          PTR_W-1:0]       head_r;
-  logic     [          PTR_W-1:0]       head_nxt;
-  logic     [          PTR_W-1:0]       tail_r;
-  logic     [          PTR_W-1:0]       tail_nxt;
-  logic     [        COUNT_W-1:0]       count_r;
-  logic     [        COUNT_W-1:0]       count_nxt;
-  logic                                 abort_r;
-  logic     [JOB_QUEUE_DEPTH-1:0]       held_r;  // entry holds a queued job
-  logic     [JOB_QUEUE_DEPTH-1:0]       held_nxt;
-  logic     [       CHANNELS-1:0]       code_busy_r;
-  logic     [       CHANNELS-1:0]       code_busy_nxt;
+  acq_job_t queue_r[JOB_QUEUE_DEPTH];
+  logic [PTR_W-1:0] head_r;
+  logic [PTR_W-1:0] head_nxt;
+  logic [PTR_W-1:0] tail_r;
+  logic [PTR_W-1:0] tail_nxt;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic abort_r;
+  logic [JOB_QUEUE_DEPTH-1:0] held_r;  // entry holds a queued job
+  logic [JOB_QUEUE_DEPTH-1:0] held_nxt;
+  logic [CHANNELS-1:0] code_busy_r;
+  logic [CHANNELS-1:0] code_busy_nxt;
 
-  logic                                 stage_write;
-  logic                                 push;
-  logic                                 push_ok;
-  logic                                 pop;
-  logic                                 flush;
-  logic                                 full;
-  logic                                 channel_bad;  // staged channel past CHANNELS
-  logic                                 rate_bad;  // replica code rate above 3/4 chip a sample
+  logic stage_write;
+  logic push;
+  logic push_ok;
+  logic pop;
+  logic flush;
+  logic full;
+  logic channel_bad;  // staged channel past CHANNELS
+  logic rate_bad;  // replica code rate above 3/4 chip a sample
+  logic band_bad;  // E1C job on the L2 band
 
   // DESCRIPTOR DECODE
   always_comb begin
-    staged_job               = '0;
-    staged_job.id            = stage_r[0][7:0];
-    staged_job.channel       = stage_r[0][12:8];
-    staged_job.band          = band_e'(stage_r[0][13]);
-    staged_job.signal_type   = acq_signal_e'(stage_r[0][15:14]);
-    staged_job.half_bin      = stage_r[0][16];
+    staged_job = '0;
+    staged_job.id = stage_r[0][7:0];
+    staged_job.channel = stage_r[0][12:8];
+    staged_job.band = band_e'(stage_r[0][13]);
+    staged_job.signal_type = acq_signal_e'(stage_r[0][15:14]);
+    staged_job.half_bin = stage_r[0][16];
+    staged_job.half_bin_word = !stage_r[0][16] ? 32'd0 :
+                               (staged_job.signal_type == ACQ_E1C) ? i_half_bin_word_e1 :
+                               i_half_bin_word;
     staged_job.reuse_capture = stage_r[0][17];
-    staged_job.confirm       = stage_r[0][18];
-    staged_job.cap_shift     = stage_r[0][21:19];
-    staged_job.carr_word     = stage_r[1];
-    staged_job.code_rate     = stage_r[2];
-    staged_job.dwell         = stage_r[3];
-    staged_job.step          = {stage_r[5][31:24], stage_r[4]};
-    staged_job.bin_count     = stage_r[5][8:0];
-    staged_job.bin_first     = stage_r[5][23:16];
-    staged_job.thr_floor     = stage_r[6][15:0];
-    staged_job.thr_second    = stage_r[6][31:16];
-    staged_job.window        = stage_r[7][15:0];
-    staged_job.confirm_m     = stage_r[7][19:16];
-    staged_job.confirm_n     = stage_r[7][23:20];
-    staged_job.confirm_thr   = stage_r[7][31:24];
-    staged_job.cl_chip       = word8_r[19:0];
+    staged_job.confirm = stage_r[0][18];
+    staged_job.cap_shift = stage_r[0][21:19];
+    staged_job.carr_word = stage_r[1];
+    staged_job.code_rate = stage_r[2];
+    staged_job.dwell = stage_r[3];
+    staged_job.step = {stage_r[5][31:24], stage_r[4]};
+    staged_job.bin_count = stage_r[5][8:0];
+    staged_job.bin_first = stage_r[5][23:16];
+    staged_job.thr_floor = stage_r[6][15:0];
+    staged_job.thr_second = stage_r[6][31:16];
+    staged_job.window = stage_r[7][15:0];
+    staged_job.confirm_m = stage_r[7][19:16];
+    staged_job.confirm_n = stage_r[7][23:20];
+    staged_job.confirm_thr = stage_r[7][31:24];
+    staged_job.cl_chip = word8_r[19:0];
   end
 
   // WRITES
@@ -101,7 +109,8 @@ module mls_regs_jobq
   assign push        = i_wr_valid && (i_wr_addr == OFS_PUSH);
   assign channel_bad = (32'(staged_job.channel) >= CHANNELS);
   assign rate_bad    = (staged_job.code_rate[31:30] == 2'b11) && (staged_job.code_rate[29:0] != '0);
-  assign push_ok     = push && !full && !channel_bad && !rate_bad;
+  assign band_bad    = (staged_job.signal_type == ACQ_E1C) && (staged_job.band == BAND_L2);
+  assign push_ok     = push && !full && !channel_bad && !rate_bad && !band_bad;
   assign flush       = i_wr_valid && (i_wr_addr == OFS_CTRL) && i_wr_strb[0] && i_wr_data[0];
   assign pop         = o_job_valid && i_job_ready;
   assign o_wr_error  = push && !push_ok;
@@ -245,6 +254,8 @@ module mls_regs_jobq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && channel_bad |-> o_wr_error && !push_ok);
   a_bad_rate_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && rate_bad |-> o_wr_error && !push_ok);
+  a_bad_band_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push && band_bad |-> o_wr_error && !push_ok);
   a_queued_rate_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> o_job.code_rate <= 32'hC000_0000);
   a_queued_channel_range :

@@ -49,15 +49,17 @@ package mls_pkg;
     BAND_L2 = 1'b1
   } band_e;
 
-  typedef enum logic {
-    SIG_L1C = 1'b0,
-    SIG_L2C = 1'b1
+  typedef enum logic [1:0] {
+    SIG_L1C = 2'd0,
+    SIG_L2C = 2'd1,
+    SIG_E1  = 2'd2   // Galileo E1 OS, E1C pilot and E1B data
   } signal_e;
 
   typedef enum logic [1:0] {
     ACQ_PILOT = 2'd0,
     ACQ_CM    = 2'd1,
-    ACQ_CL    = 2'd2
+    ACQ_CL    = 2'd2,
+    ACQ_E1C   = 2'd3
   } acq_signal_e;
 
   typedef enum logic [2:0] {
@@ -129,7 +131,7 @@ package mls_pkg;
     logic [1:0]        profile;
     logic              auto_handover;
     chan_t             pair;           // L1C channel that aids this L2C channel
-    logic [CHIP_W-1:0] code_len;       // primary chips (L1C) or CM chips (L2C)
+    logic [CHIP_W-1:0] code_len;       // primary chips (L1C, E1) or CM chips (L2C)
     logic [CHIP_W-1:0] dump_chips;
     logic [10:0]       sec_len;        // secondary bits, 0 for none
     logic [31:0]       cm_taps;
@@ -143,8 +145,9 @@ package mls_pkg;
     logic [32:0] tmboc_mask;
     logic [31:0] update_delay;
     logic [1:0]  band_enable;
-    logic [1:0]  band_format;    // 0 offset binary, 1 sign-magnitude
+    logic [1:0]  band_format;       // 0 offset binary, 1 sign-magnitude
     logic [31:0] half_bin_word;
+    logic [31:0] half_bin_word_e1;
     stime_t      snap_epoch;
     logic [31:0] snap_period;
     logic        snap_enable;
@@ -233,6 +236,7 @@ package mls_pkg;
     band_e             band;
     acq_signal_e       signal_type;
     logic              half_bin;
+    logic [31:0]       half_bin_word;  // offset fixed at the push, zero without half_bin
     logic              reuse_capture;
     logic              confirm;
     logic [2:0]        cap_shift;

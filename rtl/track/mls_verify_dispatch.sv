@@ -91,21 +91,21 @@ module mls_verify_dispatch
   assign head_skip    = queue_skip_r[queue_read_r];
 
   always_comb begin
-    incoming.id          = i_cand_job.id;
-    incoming.channel     = i_cand_job.channel;
-    incoming.band        = i_cand_job.band;
-    incoming.signal_type = i_cand_job.signal_type;
-    incoming.half_bin    = i_cand_job.half_bin;
-    incoming.carr_word   = i_cand_job.carr_word;
-    incoming.code_rate   = i_cand_job.code_rate;
-    incoming.dwell       = i_cand_job.dwell;
-    incoming.step        = i_cand_job.step;
-    incoming.confirm_m   = i_cand_job.confirm_m;
-    incoming.confirm_n   = i_cand_job.confirm_n;
-    incoming.confirm_thr = i_cand_job.confirm_thr;
-    incoming.cl_chip     = i_cand_job.cl_chip;
-    incoming.start       = i_cand.start;
-    incoming.count       = i_cand.count;
+    incoming.id            = i_cand_job.id;
+    incoming.channel       = i_cand_job.channel;
+    incoming.band          = i_cand_job.band;
+    incoming.signal_type   = i_cand_job.signal_type;
+    incoming.half_bin_word = i_cand_job.half_bin_word;
+    incoming.carr_word     = i_cand_job.carr_word;
+    incoming.code_rate     = i_cand_job.code_rate;
+    incoming.dwell         = i_cand_job.dwell;
+    incoming.step          = i_cand_job.step;
+    incoming.confirm_m     = i_cand_job.confirm_m;
+    incoming.confirm_n     = i_cand_job.confirm_n;
+    incoming.confirm_thr   = i_cand_job.confirm_thr;
+    incoming.cl_chip       = i_cand_job.cl_chip;
+    incoming.start         = i_cand.start;
+    incoming.count         = i_cand.count;
     for (int rank = 0; rank < CANDIDATES; rank++) begin
       incoming.cand_points[rank] = i_cand.cands[rank][47-:POINT_W];
       incoming.cand_bins[rank]   = i_cand.cands[rank][31:24];

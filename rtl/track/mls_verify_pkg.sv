@@ -130,16 +130,16 @@ package mls_verify_pkg;
     chan_t                              channel;
     band_e                              band;
     acq_signal_e                        signal_type;
-    logic                               half_bin;
+    logic [31:0]                        half_bin_word;  // fixed at the job's push
     logic [31:0]                        carr_word;
     logic [31:0]                        code_rate;
     logic [31:0]                        dwell;
     logic [39:0]                        step;
     logic [3:0]                         confirm_m;
     logic [3:0]                         confirm_n;
-    logic [7:0]                         confirm_thr;  // Q4.4
-    logic [19:0]                        cl_chip;      // first CL chip of a CL job's replica
-    stime_t                             start;        // capture start
+    logic [7:0]                         confirm_thr;    // Q4.4
+    logic [19:0]                        cl_chip;        // first CL chip of a CL job's replica
+    stime_t                             start;          // capture start
     logic [3:0]                         count;
     logic [CANDIDATES-1:0][POINT_W-1:0] cand_points;
     logic [CANDIDATES-1:0][7:0]         cand_bins;

@@ -83,7 +83,7 @@ module mls_verify_setup
   chan_t                                     channel_r;
   band_e                                     band_r;
   acq_signal_e                               signal_r;
-  logic                                      half_bin_r;
+  logic        [          31:0]              half_bin_word_r;
   logic        [          31:0]              carr_word_r;
   logic        [          31:0]              code_rate_r;
   logic        [          31:0]              dwell_r;
@@ -145,7 +145,7 @@ module mls_verify_setup
       channel_r       <= i_task.channel;
       band_r          <= i_task.band;
       signal_r        <= i_task.signal_type;
-      half_bin_r      <= i_task.half_bin;
+      half_bin_word_r <= i_task.half_bin_word;
       carr_word_r     <= i_task.carr_word;
       code_rate_r     <= i_task.code_rate;
       dwell_r         <= i_task.dwell;
@@ -194,8 +194,7 @@ module mls_verify_setup
   assign cand_bin = bin_r[i_rank];
   assign point_chips = (POINT_W + CHIP_W)'(cand_point) * (POINT_W + CHIP_W)'(nco_len);
   assign bin_product = 49'(cand_bin) * $signed({9'd0, step_r});
-  assign carr_base = handover ? ho_rate_r :
-                     carr_word_r + (half_bin_r ? i_glb_cfg.half_bin_word : 32'd0);
+  assign carr_base = handover ? ho_rate_r : carr_word_r + half_bin_word_r;
   assign unsupported = (kind_r == TASK_CONFIRM) &&
                        ((signal_r != ACQ_PILOT) && (signal_r != ACQ_CM) && (signal_r != ACQ_CL));
   assign cm_like = (signal_r == ACQ_CM);
@@ -261,39 +260,39 @@ module mls_verify_setup
                           (cand_point >= POINT_W'(FFT_POINTS / 2)) ? i_code_len : '0;
 
   // OUTPUTS
-  assign o_kind          = kind_r;
-  assign o_reacq         = reacq;
-  assign o_handover      = handover;
-  assign o_target_free   = (i_target_state == ST_IDLE) || (i_target_state == ST_LOST);
-  assign o_est_epoch     = est_epoch_r;
-  assign o_est_carr      = est_carr_r;
-  assign o_id            = id_r;
-  assign o_channel       = channel_r;
-  assign o_band          = band_r;
-  assign o_code_rate     = code_rate_r;
-  assign o_dwell         = dwell_r;
-  assign o_confirm_m     = confirm_m_r;
-  assign o_confirm_n     = confirm_n_r;
-  assign o_threshold     = threshold_r;
+  assign o_kind = kind_r;
+  assign o_reacq = reacq;
+  assign o_handover = handover;
+  assign o_target_free = (i_target_state == ST_IDLE) || (i_target_state == ST_LOST);
+  assign o_est_epoch = est_epoch_r;
+  assign o_est_carr = est_carr_r;
+  assign o_id = id_r;
+  assign o_channel = channel_r;
+  assign o_band = band_r;
+  assign o_code_rate = code_rate_r;
+  assign o_dwell = dwell_r;
+  assign o_confirm_m = confirm_m_r;
+  assign o_confirm_n = confirm_n_r;
+  assign o_threshold = threshold_r;
   assign o_capture_start = capture_start_r;
-  assign o_count         = count_r;
-  assign o_cand_point    = cand_point;
-  assign o_unsupported   = unsupported;
-  assign o_cm_like       = cm_like;
-  assign o_composite     = composite;
-  assign o_cl            = (signal_r == ACQ_CL);
-  assign o_spacing       = composite ? SPACING_COMPOSITE : reacq ? SPACING_REACQ : SPACING_CONFIRM;
-  assign o_setting_bad   = setting_bad;
+  assign o_count = count_r;
+  assign o_cand_point = cand_point;
+  assign o_unsupported = unsupported;
+  assign o_cm_like = cm_like;
+  assign o_composite = composite;
+  assign o_cl = (signal_r == ACQ_CL);
+  assign o_spacing = composite ? SPACING_COMPOSITE : reacq ? SPACING_REACQ : SPACING_CONFIRM;
+  assign o_setting_bad = setting_bad;
   assign o_setting_bad_r = setting_bad_r;
-  assign o_code_len      = code_len_r;
-  assign o_cm_taps       = cm_taps_r;
-  assign o_cm_init       = cm_init_r;
-  assign o_cl_taps       = cl_taps_r;
-  assign o_cl_init       = cl_init_r;
-  assign o_cl_len        = cl_len_r;
-  assign o_word_count    = word_count_r;
-  assign o_code_start    = code_start_r;
-  assign o_carr_rate     = carr_rate_r;
+  assign o_code_len = code_len_r;
+  assign o_cm_taps = cm_taps_r;
+  assign o_cm_init = cm_init_r;
+  assign o_cl_taps = cl_taps_r;
+  assign o_cl_init = cl_init_r;
+  assign o_cl_len = cl_len_r;
+  assign o_word_count = word_count_r;
+  assign o_code_start = code_start_r;
+  assign o_carr_rate = carr_rate_r;
 
   logic unused_bits;
   // Only the dispatch reads the sample and the code rate of the estimate. Every

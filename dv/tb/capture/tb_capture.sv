@@ -112,6 +112,7 @@ module tb_capture
     job.step              = $bits(job.step)'(step);
     job.band              = band_e'(f[0][0]);
     job.half_bin          = f[1][0];
+    job.half_bin_word     = f[1][0] ? words[1] : 32'd0;
     job.cap_shift         = 3'(f[2]);
 
     frame                 = 0;

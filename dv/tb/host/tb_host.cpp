@@ -60,11 +60,11 @@ const Layout kAcq({{"id", 8}, {"channel", 5}, {"start", 64}, {"capture_bad", 1},
                    {"pass_floor", 1}, {"pass_second", 1}, {"count", 4}, {"floor_sum", 64},
                    {"floor_exponent", 8}, {"saturated", 32}, {"cands", 512}});
 const Layout kJob({{"id", 8}, {"channel", 5}, {"band", 1}, {"signal_type", 2}, {"half_bin", 1},
-                   {"reuse_capture", 1}, {"confirm", 1}, {"cap_shift", 3}, {"carr_word", 32},
+                   {"half_bin_word", 32}, {"reuse_capture", 1}, {"confirm", 1}, {"cap_shift", 3}, {"carr_word", 32},
                    {"code_rate", 32}, {"dwell", 32}, {"step", 40}, {"bin_count", 9},
                    {"bin_first", 8}, {"thr_floor", 16}, {"thr_second", 16}, {"window", 16},
                    {"confirm_m", 4}, {"confirm_n", 4}, {"confirm_thr", 8}, {"cl_chip", 20}});
-const Layout kCfg({{"signal_type", 1}, {"band", 1}, {"arm_s1", 4}, {"arm_s2", 5}, {"profile", 2},
+const Layout kCfg({{"signal_type", 2}, {"band", 1}, {"arm_s1", 4}, {"arm_s2", 5}, {"profile", 2},
                    {"auto_handover", 1}, {"pair", 5}, {"code_len", 15}, {"dump_chips", 15},
                    {"sec_len", 11}, {"cm_taps", 32}, {"cm_init", 32}, {"cl_taps", 32},
                    {"cl_init", 32}, {"cl_len", 20}});
@@ -797,6 +797,7 @@ std::vector<uint32_t> expected_job(const uint32_t* words) {
   put("band", (words[0] >> 13) & 1);
   put("signal_type", (words[0] >> 14) & 3);
   put("half_bin", (words[0] >> 16) & 1);
+  if ((words[0] >> 16) & 1) put("half_bin_word", ((words[0] >> 14) & 3) == 3 ? 16400u : 13120u);
   put("reuse_capture", (words[0] >> 17) & 1);
   put("confirm", (words[0] >> 18) & 1);
   put("cap_shift", (words[0] >> 19) & 7);
@@ -929,7 +930,8 @@ struct ChannelSet {
 ChannelSet random_set(std::mt19937_64& rng) {
   ChannelSet set;
   for (auto& word : set.words) word = uint32_t(rng());
-  set.words[0] &= 0x7FFFF;
+  set.words[0] &= 0xFFFFF;
+  if ((set.words[0] >> 19) & set.words[0] & 1) set.words[0] &= ~(1u << 19);  // signal code 3 is refused
   set.words[1] &= 0x7FFF;
   set.words[2] &= 0x7FFF;
   set.words[3] &= 0x7FF;
@@ -943,9 +945,10 @@ bool applied_matches(Bench& bench, int channel, const ChannelSet& set) {
   auto field = [&](const char* name) {
     return get_bits(cfg, base + kCfg.lsb(name), kCfg.width(name));
   };
-  uint32_t w0 = uint32_t(field("signal_type") | field("band") << 1 | field("arm_s1") << 2 |
+  uint32_t w0 = uint32_t((field("signal_type") & 1) | field("band") << 1 | field("arm_s1") << 2 |
                          field("arm_s2") << 6 | field("profile") << 11 |
-                         field("auto_handover") << 13 | field("pair") << 14);
+                         field("auto_handover") << 13 | field("pair") << 14 |
+                         (field("signal_type") >> 1) << 19);
   return w0 == set.words[0] && field("code_len") == set.words[1] &&
          field("dump_chips") == set.words[2] && field("sec_len") == set.words[3] &&
          field("cm_taps") == set.words[4] && field("cm_init") == set.words[5] &&

@@ -69,11 +69,11 @@ struct Layout {
   }
 };
 
-const Layout kCfg{{{"signal", 1}, {"band", 1}, {"s1", 4}, {"s2", 5}, {"profile", 2}, {"handover", 1},
+const Layout kCfg{{{"signal", 2}, {"band", 1}, {"s1", 4}, {"s2", 5}, {"profile", 2}, {"handover", 1},
                    {"pair", 5}, {"code_len", 15}, {"dump_chips", 15}, {"sec_len", 11}, {"cm_taps", 32},
                    {"cm_init", 32}, {"cl_taps", 32}, {"cl_init", 32}, {"cl_len", 20}}};
 const Layout kGlb{{{"tmboc", 33}, {"update_delay", 32}, {"band_enable", 2}, {"band_format", 2},
-                   {"half_bin", 32}, {"snap_epoch", 64}, {"snap_period", 32}, {"snap_enable", 1}}};
+                   {"half_bin", 32}, {"half_bin_e1", 32}, {"snap_epoch", 64}, {"snap_period", 32}, {"snap_enable", 1}}};
 const Layout kPhase{{{"carr_cycles", 32}, {"carr_frac", 32}, {"carr_rate", 32}, {"epoch", 16}, {"chip", 15},
                      {"code_frac", 32}, {"code_rate", 32}, {"mod33", 6}, {"sec_index", 11}, {"cm_state", 32},
                      {"cl_state", 32}, {"cl_count", 20}}};

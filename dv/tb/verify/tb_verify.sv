@@ -197,6 +197,7 @@ module tb_verify
     cand_job.band        = band_e'(i_job_band);
     cand_job.signal_type = acq_signal_e'(i_job_signal);
     cand_job.half_bin    = i_job_half_bin;
+    cand_job.half_bin_word = i_job_half_bin ? i_half_bin_word : 32'd0;
     cand_job.confirm     = i_job_confirm;
     cand_job.carr_word   = i_job_carr_word;
     cand_job.code_rate   = i_job_code_rate;
