@@ -191,7 +191,8 @@ band, in core cycles:
   entry carries one missing sample less. The entry is popped at the first
   tick after its count is used up. The bad samples therefore take the ``T``
   of the samples that were missed, after every entry that was in the FIFO
-  when the stop began, and the fill is back where it was before the stop.
+  when the stop began. The fill then comes back to the depth of the stop
+  (see Depth below), which is where it was before the stop.
 * A stop that outlasts the entries in the FIFO leaves it empty at the tick
   where the first missing sample is due. While the watch is armed and its
   count holds a missing sample, such a tick is not an underflow: the time
@@ -202,7 +203,7 @@ band, in core cycles:
   the addition, and a sample taken in the cycle of the move that ends the
   stop is taken from the count that the entry carries. The bad samples take
   the ``T`` of the missed samples whatever the length of the stop, and the
-  fill is back where it was before the stop. A clock that stops for good
+  fill comes back to the depth of the stop. A clock that stops for good
   thus leaves the band primed, delivering bad samples.
 * The count never exceeds the entries in the FIFO after the last move
   before the stop together with the missing samples that those entries
@@ -211,6 +212,31 @@ band, in core cycles:
   only a sample clock that runs fast soon after a stop, or one of 35 to 43
   core cycles a sample, can leave. The count and the count of an entry hold
   31 at most, and a stop that needs more is lost, as stated below.
+* Depth. In the cycle of the move that ends a stop with a count ``c`` of 1
+  or more, the depth of the stop is ``d = f + o + c``, where ``f`` is the
+  fill that the core sees in that cycle (the arriving entry included, before
+  a pop in that cycle) and ``o`` is the sum of the missing samples carried
+  by the entries ahead of the arriving one, as they stand at the start of
+  that cycle. ``d`` is the number of ticks that the band needs before it
+  pops the entry after the arriving one, and the fill comes back to ``d``
+  once the bad samples are delivered, because the port writes one entry
+  for every tick.
+* A stop with ``d`` at most 14 is absorbed, and its entry takes the count
+  as above. A fill of 14 leaves a write at a sample clock of 22 core cycles
+  at most 15 entries that it counts as unread (the fill less the pop that
+  precedes the write, and the two reads that the write side does not see
+  yet), so no write is dropped.
+* A stop with ``d`` above 14 is not absorbed, because delivering its bad
+  samples with the port still writing would overflow the FIFO. Its entry
+  takes the lost mark in place of the count, and the stop ends as a lost
+  stop (see Lost stops): the entries ahead are delivered with the bad
+  samples that they carry, and at the tick where the entry is next the band
+  delivers a bad sample, takes an underflow slip, discards and primes
+  afresh. Every count from 1 to 31 thus has one outcome for every fill,
+  absorbed when ``f + o + c`` is at most 14 and lost above it. A stop that
+  has already delivered bad samples from the watch's count at empty ticks
+  (its stall slip) and is lost by its depth raises that underflow slip as
+  well, so it is the one kind of stop with two ``EV_FE_SLIP`` events.
 * The watch counts a missing sample 12 core cycles after the move that it
   misses would have been seen, and a tick can take it from the next cycle
   on. The tick that needs that sample comes after every entry that was in
@@ -232,7 +258,8 @@ band, in core cycles:
   capture, dump and measurement that holds them as any bad sample does.
 
 Every stop therefore raises exactly one ``EV_FE_SLIP``, at the ``T`` of its
-first missing sample, whatever its length and the fill. A stop whose first
+first missing sample, whatever its length and the fill, except a stop lost
+by its depth after bad samples from the count, which raises two. A stop whose first
 writes are dropped, because the FIFO was full before it, also raises the
 overflow slip of those drops.
 
@@ -249,8 +276,10 @@ before the stop seen in cycle ``s``, the 32nd count comes in cycle
 ``s + 716``. The stop is therefore lost when the move that ends it comes
 after that cycle and the tick of its first missing sample comes after it
 too. A count in the cycle of that tick leaves the count at 31, because the
-tick takes from the count first. A lost stop is an underflow at the ``T`` of
-its first missing sample:
+tick takes from the count first. A stop can also be lost by its depth, as
+stated under Stalls, and its entry then takes the lost mark at its move. A
+lost stop is an underflow at the ``T`` of its first missing sample that has
+not been delivered from the count:
 
 * The entries ahead of the stop are delivered first, with the bad samples
   that they carry, so they keep their true ``T``.
