@@ -332,6 +332,22 @@ def make_seed(path):
                        input=bytes(SEED_BYTES), stdout=handle, check=True)
 
 
+def changed_lines(base):
+    """Lines of each RTL file added or changed since commit base, whitespace changes left out."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-w", "-U0", base, "--", *FOLDERS],
+                          capture_output=True, text=True, check=True).stdout
+    changed = {}
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--control", type=int, default=15)
@@ -339,7 +355,10 @@ def main():
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only from lines added or changed since COMMIT")
     args = parser.parse_args()
+    changed = changed_lines(args.changed_since) if args.changed_since else None
 
     existing = []
     if os.path.exists(args.table):
@@ -357,6 +376,8 @@ def main():
         text = open(os.path.join(ROOT, path)).read()
         sizes[unit] = sizes.get(unit, 0) + sum(1 for line in text.splitlines() if line.strip())
         for number, kind, old, new in candidates(path):
+            if changed is not None and number not in changed.get(path, ()):
+                continue
             if (path, old) not in taken:
                 pool.append((unit, path, number, kind, old, new))
     if args.list:
