@@ -192,7 +192,7 @@ band, in core cycles:
   tick after its count is used up. The bad samples therefore take the ``T``
   of the samples that were missed, after every entry that was in the FIFO
   when the stop began. The fill then comes back to the depth of the stop
-  (see Depth below), which is where it was before the stop.
+  (see Depth below).
 * A stop that outlasts the entries in the FIFO leaves it empty at the tick
   where the first missing sample is due. While the watch is armed and its
   count holds a missing sample, such a tick is not an underflow: the time
@@ -221,22 +221,24 @@ band, in core cycles:
   pops the entry after the arriving one, and the fill comes back to ``d``
   once the bad samples are delivered, because the port writes one entry
   for every tick.
-* A stop with ``d`` at most 14 is absorbed, and its entry takes the count
-  as above. A fill of 14 leaves a write at a sample clock of 22 core cycles
-  at most 15 entries that it counts as unread (the fill less the pop that
-  precedes the write, and the two reads that the write side does not see
-  yet), so no write is dropped.
-* A stop with ``d`` above 14 is not absorbed, because delivering its bad
-  samples with the port still writing would overflow the FIFO. Its entry
-  takes the lost mark in place of the count, and the stop ends as a lost
-  stop (see Lost stops): the entries ahead are delivered with the bad
-  samples that they carry, and at the tick where the entry is next the band
-  delivers a bad sample, takes an underflow slip, discards and primes
-  afresh. Every count from 1 to 31 thus has one outcome for every fill,
-  absorbed when ``f + o + c`` is at most 14 and lost above it. A stop that
-  has already delivered bad samples from the watch's count at empty ticks
-  (its stall slip) and is lost by its depth raises that underflow slip as
-  well, so it is the one kind of stop with two ``EV_FE_SLIP`` events.
+* The FIFO absorbs the debt of a stop when no write finds it full while
+  the bad samples go out. At a sample clock of exactly 22 core cycles a
+  write counts as unread the fill before it and the reads of about the two
+  sample periods before it, which the write side does not see yet (see
+  Pointer crossings), so a fill that has come back to 15 makes it find 16.
+  A stop with ``d`` up to 14 is therefore absorbed at that clock, and one
+  with ``d`` of 15 or more is not. A slower clock absorbs a deeper stop,
+  and a faster one can overflow a shallower one.
+* A debt that the FIFO cannot absorb ends in overflow slips as stated
+  under Slips. The write that finds the FIFO full is dropped, the band
+  delivers a bad sample at the tick that ends the frame in which it sees
+  the drop, takes an overflow slip (``SLIPS``, ``FAULT`` and
+  ``EV_FE_SLIP`` with argument 1 at 1) and discards entries down to a fill
+  of 8, each with the missing samples that it carries. The samples after
+  the slip come earlier than their true ``T`` by the samples dropped and
+  discarded, as after any overflow, and the event and the bad sample mark
+  the place. Every count from 1 to 31 at every fill thus has a stated
+  outcome, and a debt is never dropped without an overflow slip.
 * The watch counts a missing sample 12 core cycles after the move that it
   misses would have been seen, and a tick can take it from the next cycle
   on. The tick that needs that sample comes after every entry that was in
@@ -258,10 +260,10 @@ band, in core cycles:
   capture, dump and measurement that holds them as any bad sample does.
 
 Every stop therefore raises exactly one ``EV_FE_SLIP``, at the ``T`` of its
-first missing sample, whatever its length and the fill, except a stop lost
-by its depth after bad samples from the count, which raises two. A stop whose first
-writes are dropped, because the FIFO was full before it, also raises the
-overflow slip of those drops.
+first missing sample, whatever its length and the fill. A stop whose debt
+the FIFO cannot absorb also raises the overflow slips of its drops, and so
+does a stop whose first writes are dropped because the FIFO was full before
+it.
 
 The priority at a tick of a primed band is: a pending overflow, an empty
 FIFO (a bad sample from the watch's count, or else an underflow), a next
@@ -276,10 +278,8 @@ before the stop seen in cycle ``s``, the 32nd count comes in cycle
 ``s + 716``. The stop is therefore lost when the move that ends it comes
 after that cycle and the tick of its first missing sample comes after it
 too. A count in the cycle of that tick leaves the count at 31, because the
-tick takes from the count first. A stop can also be lost by its depth, as
-stated under Stalls, and its entry then takes the lost mark at its move. A
-lost stop is an underflow at the ``T`` of its first missing sample that has
-not been delivered from the count:
+tick takes from the count first. A lost stop is an underflow at the ``T`` of
+its first missing sample:
 
 * The entries ahead of the stop are delivered first, with the bad samples
   that they carry, so they keep their true ``T``.
