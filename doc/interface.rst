@@ -1,7 +1,8 @@
 Milos-GNSS interface specification
 ==================================
 
-The block is a GPS L1C and L2C acquisition and tracking baseband. It has one
+The block is a GPS L1C and L2C and Galileo E1 OS acquisition and tracking
+baseband. It has one
 core clock domain (``i_clk``, 360.096 MHz) and two sample domains
 (``i_l1_clk`` and ``i_l2_clk``, 16.368 MHz each). The core clock is
 frequency-locked to the sample clocks at exactly 22 to 1, so the core handles
@@ -190,7 +191,8 @@ band, in core cycles:
   entry carries one missing sample less. The entry is popped at the first
   tick after its count is used up. The bad samples therefore take the ``T``
   of the samples that were missed, after every entry that was in the FIFO
-  when the stop began, and the fill is back where it was before the stop.
+  when the stop began. The fill then comes back to the depth of the stop
+  (see Depth below).
 * A stop that outlasts the entries in the FIFO leaves it empty at the tick
   where the first missing sample is due. While the watch is armed and its
   count holds a missing sample, such a tick is not an underflow: the time
@@ -201,7 +203,7 @@ band, in core cycles:
   the addition, and a sample taken in the cycle of the move that ends the
   stop is taken from the count that the entry carries. The bad samples take
   the ``T`` of the missed samples whatever the length of the stop, and the
-  fill is back where it was before the stop. A clock that stops for good
+  fill comes back to the depth of the stop. A clock that stops for good
   thus leaves the band primed, delivering bad samples.
 * The count never exceeds the entries in the FIFO after the last move
   before the stop together with the missing samples that those entries
@@ -210,6 +212,33 @@ band, in core cycles:
   only a sample clock that runs fast soon after a stop, or one of 35 to 43
   core cycles a sample, can leave. The count and the count of an entry hold
   31 at most, and a stop that needs more is lost, as stated below.
+* Depth. In the cycle of the move that ends a stop with a count ``c`` of 1
+  or more, the depth of the stop is ``d = f + o + c``, where ``f`` is the
+  fill that the core sees in that cycle (the arriving entry included, before
+  a pop in that cycle) and ``o`` is the sum of the missing samples carried
+  by the entries ahead of the arriving one, as they stand at the start of
+  that cycle. ``d`` is the number of ticks that the band needs before it
+  pops the entry after the arriving one, and the fill comes back to ``d``
+  once the bad samples are delivered, because the port writes one entry
+  for every tick.
+* The FIFO absorbs the debt of a stop when no write finds it full while
+  the bad samples go out. At a sample clock of exactly 22 core cycles a
+  write counts as unread the fill before it and the reads of about the two
+  sample periods before it, which the write side does not see yet (see
+  Pointer crossings), so a fill that has come back to 15 makes it find 16.
+  A stop with ``d`` up to 14 is therefore absorbed at that clock, and one
+  with ``d`` of 15 or more is not. A slower clock absorbs a deeper stop,
+  and a faster one can overflow a shallower one.
+* A debt that the FIFO cannot absorb ends in overflow slips as stated
+  under Slips. The write that finds the FIFO full is dropped, the band
+  delivers a bad sample at the tick that ends the frame in which it sees
+  the drop, takes an overflow slip (``SLIPS``, ``FAULT`` and
+  ``EV_FE_SLIP`` with argument 1 at 1) and discards entries down to a fill
+  of 8, each with the missing samples that it carries. The samples after
+  the slip come earlier than their true ``T`` by the samples dropped and
+  discarded, as after any overflow, and the event and the bad sample mark
+  the place. Every count from 1 to 31 at every fill thus has a stated
+  outcome, and a debt is never dropped without an overflow slip.
 * The watch counts a missing sample 12 core cycles after the move that it
   misses would have been seen, and a tick can take it from the next cycle
   on. The tick that needs that sample comes after every entry that was in
@@ -231,9 +260,10 @@ band, in core cycles:
   capture, dump and measurement that holds them as any bad sample does.
 
 Every stop therefore raises exactly one ``EV_FE_SLIP``, at the ``T`` of its
-first missing sample, whatever its length and the fill. A stop whose first
-writes are dropped, because the FIFO was full before it, also raises the
-overflow slip of those drops.
+first missing sample, whatever its length and the fill. A stop whose debt
+the FIFO cannot absorb also raises the overflow slips of its drops, and so
+does a stop whose first writes are dropped because the FIFO was full before
+it.
 
 The priority at a tick of a primed band is: a pending overflow, an empty
 FIFO (a bad sample from the watch's count, or else an underflow), a next
@@ -313,6 +343,8 @@ A measurement is valid only as stated under Measurements.
 .. include:: interface/registers.rst
 
 .. include:: interface/records.rst
+
+.. include:: interface/galileo.rst
 
 .. include:: interface/acquisition.rst
 
