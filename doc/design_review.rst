@@ -494,7 +494,10 @@ yet, the row says so.
        ``confirm_parity_cured``, ``confirm_parity_stuck``,
        ``reacq_parity_cured`` and ``reacq_parity_stuck``, each against the
        model. No test reads a bad word in a reacquisition's fine dwell or
-       two bad words in one attempt.
+       two bad words in one attempt. The top level cannot reach the first of
+       these, because the fine dwell starts a code period as the first dwell
+       does and its cells read no word that the attempt's first round has
+       not read, and the lane reads every word of the code once a period.
 
    * - U18
      - The dispatch's estimate store kept fields that no task reads,
