@@ -507,6 +507,13 @@ but do not fail it. No test is marked so in this tree.
   level), so the specification's statement that the fill returns to where it
   was does not hold there, and the specification does not say so. The design
   and the model agree on it.
+- `l2c_handover_burst` (c32, seed 46) fails unless the model's last dwell of
+  the handover ends at or after the sample of a dump of all 31 L1C channels
+  and its load, two samples later, comes within the 78 samples (31 times 56
+  cycles) that the loop engine needs for them. It ends 11 samples after the
+  burst. In a copy of the tree with `START_LEAD` 100 samples longer it ended
+  111 samples after the burst and the test failed on this check. The lead is
+  chosen for seed 46, so another seed needs a lead of its own.
 - At the top level the parity rule of verification reads is tested on one
   word each. `confirm_parity_cured` (word 16) and `confirm_parity_stuck`
   (word 28) on r4k read it in the first dwell, and `reacq_parity_cured` and
