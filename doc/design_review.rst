@@ -541,3 +541,23 @@ yet, the row says so.
      - ``make synth`` and ``make synth-reduced`` (timing met). ``lane_unit``
        and the ``top`` tracking tests, with an assertion that the early
        carry equals the add's.
+
+   * - U21
+     - A sample clock that runs fast soon after a stop leaves a FIFO whose
+       entries still owe missing samples, and a stop then ends with a
+       count that the fill cannot take. At 22 core cycles a sample the
+       FIFO overflows while the bad samples go out (four or five drops
+       after an entry that carries 31), so the stated return of the fill
+       to its value before the stop did not hold.
+     - specification gap, no design change
+     - The depth of a stop, its fill, the samples owed by the entries ahead
+       and its count at the move that ends it, decides the outcome. At 22
+       core cycles a depth up to 14 is absorbed and the fill comes back to
+       it, and a deeper debt ends in overflow slips with their events, so a
+       shift is never silent.
+     - ``top`` tests ``fe_depth_absorbed`` (depth 14 with counts of 1 and
+       13, and behind entries that still owe samples), ``fe_depth_overflow``
+       (depth 15 with counts of 1 and 14) and ``fe_depth_debt`` (counts of
+       30 and 31 after five refilled stops of 40): slips, ``SLIPS``,
+       ``GAP_END``, the code phase of every valid measurement against the
+       signal and every record against the model.

@@ -177,6 +177,13 @@ FifoRun fifo_run(const std::vector<FifoWrite>& writes, uint64_t frame_zero, uint
     // Read side view of the write pointer and the drops
     bool moved = false;
     if (visible < entries.size() && entries[visible].seen <= cycle) {
+      // Depth of the stop: the fill with the arriving entry, the samples that the entries ahead
+      // still owe and its own count
+      if (primed && pending != 0 && !lost) {
+        StopDepth stop{entries[visible].index, cycle, pending, static_cast<unsigned>(visible + 1 - reads.size()), 0};
+        for (size_t k = reads.size(); k < visible; k++) stop.owed += entries[k].missing;
+        run.depths.push_back(stop);
+      }
       if (primed && (pending != 0 || lost)) {
         entries[visible].missing = lost ? 0 : pending;
         entries[visible].lost = lost;

@@ -106,6 +106,16 @@ struct FifoWrite {
   int64_t index = 0;  // stream sample
 };
 
+// The depth of a stop is fill + owed + count at the move that ends it.
+struct StopDepth {
+  int64_t index = 0;   // stream sample of the entry whose move ends the stop
+  uint64_t cycle = 0;  // core cycle of that move
+  unsigned count = 0;
+  unsigned fill = 0;  // with the arriving entry, before a pop in that cycle
+  unsigned owed = 0;  // missing samples carried by the entries ahead
+  unsigned depth() const { return fill + owed + count; }
+};
+
 struct FifoRun {
   std::vector<SlipRecord> slips;
   std::vector<int64_t> delivered;  // stream index delivered at each T, -1 for a bad sample
@@ -117,6 +127,7 @@ struct FifoRun {
   unsigned most_missing = 0;  // largest count of missing samples that the stall watch held
   unsigned lost_stops = 0;    // counts of missing samples that would have passed 31
   unsigned lost_entries = 0;  // lost stops ended by their move before the tick of their first missing sample
+  std::vector<StopDepth> depths;  // every stop that ends with a count, at its move
   std::vector<uint8_t> fill;  // read side's fill at each tick, before its pop
   std::vector<uint64_t> reads;  // core edges of pops and discards
 };

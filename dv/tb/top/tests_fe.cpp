@@ -1429,6 +1429,311 @@ void test_fe_enable_no_slip(Harness& h) {
   compare_case(h, plan, result);
 }
 
+// DEPTH OF A STOP
+// Once every channel tracks, each plan builds up a fill or a debt and then stops the band. The
+// stretch lengths are chosen on the model's run of the planned edges so that the last stop ends
+// with the planned count and depth (fill, samples owed by the entries ahead and count) at its
+// move. The band then runs at 22 cycles a sample. A stop of depth 14 or less is absorbed: one
+// stall slip, no drop, the fill back at the depth and every later sample at its T. A deeper one
+// overflows: one stall slip, at least one dropped write with its overflow slip, and the later
+// samples come early. Every shift of the stream comes after a slip in the bad samples before it,
+// or skips only dropped writes whose overflow slip came before it.
+struct DepthStop {
+  uint64_t first_stop = 0;  // after a stretch at 20 cycles, a stop before the second stretch
+  unsigned period = 20;     // cycles a sample of the second stretch
+  uint64_t length = 1;      // the stop whose depth is planned
+  unsigned count = 1;       // its count at the move that ends it
+  unsigned depth = 14;      // 0 for any
+  bool owed = false;        // the entries ahead still owe samples at that move
+  unsigned debts = 0;       // instead, stops of 40 each refilled by 13 samples at 12 cycles
+};
+
+constexpr uint64_t kDepthSpacing = 4000;
+constexpr unsigned kAbsorbed = 14;
+
+const mls::StopDepth* depth_of(const mls::FifoRun& run, const mls::Stop& stop) {
+  for (const auto& depth : run.depths) {
+    if (depth.index == static_cast<int64_t>(stop.first + stop.count)) return &depth;
+  }
+  return nullptr;
+}
+
+// Stretches of one plan from stream sample first, with the stop whose depth is planned last. A
+// plan without a second stretch takes second as samples added to its stop.
+std::vector<Stretch> depth_plan(const DepthStop& target, uint64_t first, uint64_t fast, uint64_t second) {
+  std::vector<Stretch> plan;
+  uint64_t next = first;
+  if (target.debts != 0) {
+    for (unsigned k = 0; k < target.debts; k++) {
+      plan.push_back(Stretch{next, 40, 22, true});
+      plan.push_back(Stretch{next + 40, 13, 12, false});
+      next += 53;
+    }
+    plan.push_back(Stretch{next, fast, 22, true});
+    return plan;
+  }
+  plan.push_back(Stretch{next, fast, kFastPeriod, false});
+  next += fast;
+  if (target.first_stop == 0 && target.period == kFastPeriod) {
+    plan.push_back(Stretch{next, target.length + second, 22, true});
+    return plan;
+  }
+  if (target.first_stop != 0) plan.push_back(Stretch{next, target.first_stop, 22, true});
+  next += target.first_stop;
+  plan.push_back(Stretch{next, second, target.period, false});
+  plan.push_back(Stretch{next + second, target.length, 22, true});
+  return plan;
+}
+
+void run_depth_stops(Harness& h, const std::vector<DepthStop>& plans) {
+  TrackCase plan;
+  plan.scenario = "track_l1c";
+  plan.channels = h.build.channels;
+  plan.length = 40000 + kDepthSpacing * plans.size();
+  plan.irq_enable = 1u << 8;
+  const mls::Scenario scenario = mls::load_scenario(case_folder(plan.scenario));
+  const unsigned band = scenario.config.band;
+
+  // PLANS
+  TrackHooks hooks;
+  std::vector<Stretch> chosen;
+  std::vector<mls::Stop> stops;
+  std::vector<uint64_t> starts;
+  uint64_t gap_end = 0;
+  hooks.poll = [&](Harness& bench, uint64_t time, const TrackRun& seen) {
+    if (gap_end == 0) {
+      gap_end = hooks.delivery.segments.front().from;
+      bench.expect_eq(bench.lite_read_ok(fe_register(band, kFeSlips)), 0, "no slip before the stops");
+    }
+    if (!stops.empty() || !ready_to_stop(seen, plan.channels, 0, time)) return;
+    for (size_t k = 0; k < plans.size(); k++) {
+      const DepthStop& target = plans[k];
+      uint64_t first = time - gap_end + 300 + kDepthSpacing * k + bench.random() % 50;
+
+      // An absorbed stop leaves the fill at its depth, so a stretch at 24 cycles first brings it
+      // back to 8.
+      for (uint64_t slow = 0; k != 0 && slow < 200; slow += 2) {
+        std::vector<Stretch> drained = chosen;
+        if (slow != 0) drained.push_back(Stretch{first, slow, kSlowPeriod, false});
+        const mls::FifoRun run = planned_run(bench, band, drained, first + slow + 40);
+        if (run.fill.back() > 8) continue;
+        chosen = drained;
+        if (slow != 0) std::printf("plan %zu: %llu samples at 24 cycles bring the fill to %u\n", k + 1,
+                                   static_cast<unsigned long long>(slow), run.fill.back());
+        first += slow + 40;
+        break;
+      }
+      const bool two_stage = target.first_stop != 0 || target.period != kFastPeriod;
+      const uint64_t seconds = target.debts != 0 ? 1 : two_stage ? 40 : target.length > 1 ? 12 : 1;
+      bool found = false;
+      std::vector<Stretch> trial;
+      for (uint64_t fast = target.debts != 0 ? 20 : 36; fast < (target.debts != 0 ? 45 : 72) && !found; fast++) {
+        for (uint64_t second = two_stage ? 1 : 0; second < seconds && !found; second++) {
+          trial = chosen;
+          for (const Stretch& stretch : depth_plan(target, first, fast, second)) trial.push_back(stretch);
+          const mls::Stop stop{trial.back().first, trial.back().count};
+          const mls::FifoRun run = planned_run(bench, band, trial, stop.first + stop.count + 60);
+          const mls::StopDepth* depth = depth_of(run, stop);
+          bool clean = true;
+          for (int64_t index : run.dropped_indices) {
+            clean = clean && (index < static_cast<int64_t>(first) || index >= static_cast<int64_t>(stop.first + stop.count));
+          }
+          found = clean && depth != nullptr && run.lost_stops == 0 && depth->count == target.count &&
+                  (target.depth == 0 || depth->depth() == target.depth) && (depth->owed != 0) == target.owed;
+          if (found) {
+            std::printf("T %llu: plan %zu from stream sample %llu, stretches %llu and %llu, stop of %llu with count %u, "
+                        "fill %u and %u owed at its move\n",
+                        static_cast<unsigned long long>(time), k + 1, static_cast<unsigned long long>(first),
+                        static_cast<unsigned long long>(fast), static_cast<unsigned long long>(second),
+                        static_cast<unsigned long long>(stop.count), depth->count, depth->fill, depth->owed);
+          }
+        }
+      }
+      bench.expect(found, "stretches that end stop " + std::to_string(k + 1) + " with count " +
+                              std::to_string(target.count) + " and depth " + std::to_string(target.depth));
+      chosen = trial;
+      starts.push_back(first);
+      stops.push_back(mls::Stop{trial.back().first, trial.back().count});
+    }
+    apply_plan(bench, band, chosen);
+  };
+  BandModel model;
+  hooks.finish = [&](Harness& bench, uint64_t last_time) {
+    model = band_model(bench, band, gap_end, last_time);
+    hooks.delivery = mls::delivery_of(model.run);
+  };
+  h.record_fe_edges(band, true);
+  TrackResult result = run_case(h, plan, hooks);
+  h.expect_eq(stops.size(), plans.size(), "stops placed during the run");
+  h.expect(result.last_time > gap_end + stops.back().first + 14000, "the run outlasts the last stop");
+
+  // STATED OUTCOME OF EACH STOP
+  const auto slip_events = events_of(result.seen.events, kEventFeSlip);
+  for (size_t k = 0; k < stops.size(); k++) {
+    const mls::Stop& stop = stops[k];
+    const std::string name = "stop " + std::to_string(k + 1);
+    const mls::StopDepth* depth = depth_of(model.run, stop);
+    h.expect(depth != nullptr, name + ": the model sees the move that ends it with a count");
+    if (depth == nullptr) continue;
+    const unsigned total = depth->depth();
+    h.expect_eq(depth->count, plans[k].count, name + ": count at the move as planned");
+    if (plans[k].depth != 0) h.expect_eq(total, plans[k].depth, name + ": depth at the move as planned");
+
+    // Samples of this stop lie from the last sample before it to the next plan
+    uint64_t last_before = 0;
+    uint64_t resumed_at = 0;
+    uint64_t window_end = result.last_time + 1;
+    for (uint64_t time = 0; time < model.run.delivered.size(); time++) {
+      const int64_t index = model.run.delivered[time];
+      if (index >= 0 && index < static_cast<int64_t>(stop.first)) last_before = time;
+      if (index >= static_cast<int64_t>(stop.first + stop.count) && resumed_at == 0) resumed_at = time;
+      if (k + 1 < stops.size() && index >= 0 && index < static_cast<int64_t>(starts[k + 1])) window_end = time + 1;
+    }
+    std::string delivered;
+    for (uint64_t time = last_before - 1; time < resumed_at + 24 && time < window_end; time++) {
+      delivered += " " + std::to_string(model.at(time));
+    }
+    std::printf("%s: stream samples from T %llu:%s\n", ("stop " + std::to_string(k + 1)).c_str(),
+                static_cast<unsigned long long>(last_before - 1), delivered.c_str());
+    const uint64_t first_missing = last_before + 1;
+    std::vector<uint64_t> stalls;
+    std::vector<uint64_t> overflows;
+    for (const auto& record : slip_events) {
+      if (record[1] <= last_before || record[1] >= window_end) continue;
+      ((record[2] >> 32) == 1 ? overflows : stalls).push_back(record[1]);
+      h.expect_eq(record[2] & 0xFFFFFFFFu, band, name + ": EV_FE_SLIP argument 0 is the band");
+    }
+    const int64_t next_plan = k + 1 < stops.size() ? static_cast<int64_t>(starts[k + 1]) : INT64_MAX;
+    unsigned drops = 0;
+    for (int64_t index : model.run.dropped_indices) {
+      drops += index >= static_cast<int64_t>(stop.first + stop.count) && index < next_plan;
+    }
+    int64_t later = 0;  // shift of the stream well after the stop
+    const uint64_t settled = std::min<uint64_t>(window_end - 1, resumed_at + 200);
+    if (model.at(settled) >= 0) later = static_cast<int64_t>(settled) - model.at(settled);
+    const int64_t before = static_cast<int64_t>(last_before) - model.at(last_before);
+    // The sample edges after the stop, which run at 22 cycles, fall in one frame cycle
+    const uint64_t edge_cycle = (move_of(h, band, depth->index) - 2 - frame_start(h)) % 22;
+    std::printf("%s (%llu samples): count %u, fill %u, owed %u, depth %u, sample edges in frame cycle %llu; last sample "
+                "before it at T %llu, next at T %llu, shift %lld then %lld, %u drops, stall EV_FE_SLIP at",
+                name.c_str(), static_cast<unsigned long long>(stop.count), depth->count, depth->fill, depth->owed, total,
+                static_cast<unsigned long long>(edge_cycle),
+                static_cast<unsigned long long>(last_before), static_cast<unsigned long long>(resumed_at),
+                static_cast<long long>(before), static_cast<long long>(later), drops);
+    for (uint64_t time : stalls) std::printf(" %llu", static_cast<unsigned long long>(time));
+    std::printf(", overflow at");
+    for (uint64_t time : overflows) std::printf(" %llu", static_cast<unsigned long long>(time));
+    std::printf("\n");
+    h.expect_eq(stalls.size(), 1, name + ": one stall EV_FE_SLIP");
+    h.expect(!stalls.empty() && stalls.front() == first_missing, name + ": stall EV_FE_SLIP at the T of its first missing sample");
+    if (total <= kAbsorbed) {
+      h.expect_eq(drops, 0, name + ": absorbed, no write dropped");
+      h.expect(overflows.empty(), name + ": absorbed, no overflow EV_FE_SLIP");
+      h.expect_eq(later, before, name + ": absorbed, later samples keep their T");
+      h.expect_eq(model.run.fill.at(resumed_at), total, name + ": the fill comes back to the depth");
+    } else {
+      h.expect(drops != 0, name + ": too deep, a write is dropped");
+      h.expect(!overflows.empty() && overflows.front() > first_missing, name + ": an overflow EV_FE_SLIP after the first missing sample");
+      h.expect(later < before, name + ": too deep, later samples come early");
+    }
+  }
+
+  // EVERY SHIFT BEHIND A SLIP
+  // A shift follows a slip in the bad samples before it, or skips only dropped writes, whose
+  // overflow slip came when the drop was seen.
+  for (size_t k = 1; k < hooks.delivery.segments.size(); k++) {
+    const uint64_t from = hooks.delivery.segments[k].from;
+    uint64_t hole_first = from;
+    for (const auto& [first, end] : hooks.delivery.holes) {
+      if (end == from) hole_first = first;
+    }
+    bool slipped = false;
+    for (const auto& record : slip_events) slipped = slipped || (record[1] >= hole_first && record[1] < from);
+    bool skipped_drops = hole_first == from && model.at(from - 1) >= 0;
+    for (int64_t index = model.at(from - 1) + 1; skipped_drops && index < model.at(from); index++) {
+      skipped_drops = std::find(model.run.dropped_indices.begin(), model.run.dropped_indices.end(), index) !=
+                      model.run.dropped_indices.end();
+    }
+    bool overflow_before = false;
+    for (const auto& record : slip_events) overflow_before = overflow_before || ((record[2] >> 32) == 1 && record[1] < from);
+    std::printf("model: from T %llu, stream sample T - %llu, %s\n", static_cast<unsigned long long>(from),
+                static_cast<unsigned long long>(hooks.delivery.segments[k].shift),
+                hole_first != from ? ("after bad samples from T " + std::to_string(hole_first)).c_str()
+                                   : "past dropped writes");
+    h.expect(slipped || (skipped_drops && overflow_before),
+             "the shift from T " + std::to_string(from) + " follows an EV_FE_SLIP in the bad samples before it, or skips only dropped writes");
+  }
+
+  // MODEL
+  compare_slips(h, band, result.seen.events, model.slips());
+  h.expect_eq(h.lite_read_ok(fe_register(band, kFeSlips)), model.slips().size(), "SLIPS equal to the model's slips");
+  const uint64_t gap_end_seen = read_gap_end(h, band);
+  const uint64_t gap_end_model = model_gap_end(model, &scenario, result.last_time);
+  std::printf("GAP_END %llu, model %llu\n", static_cast<unsigned long long>(gap_end_seen),
+              static_cast<unsigned long long>(gap_end_model));
+  h.expect_eq(gap_end_seen, gap_end_model, "GAP_END equal to the model's");
+  const uint32_t fault = h.lite_read_ok(fe_register(band, kFeFault));
+  const uint32_t gaps = h.lite_read_ok(fe_register(band, kFeGaps));
+  h.expect_eq(fault & 7u, (gaps != 0 ? 1u : 0u) | 2u, "FAULT slip set, band down clear, gap seen as GAPS shows");
+  h.expect(events_of(result.seen.events, kEventFeDown).empty(), "a stop raises no EV_FE_DOWN");
+
+  // SIGNAL TRUTH
+  uint64_t worst_time = 0;
+  double worst_error = 0;
+  std::vector<unsigned> valid(stops.size() + 1, 0);
+  for (const auto& record : result.seen.meas) {
+    if (record_channel(record) >= plan.channels || !record_valid(record)) continue;
+    size_t interval = 0;
+    while (interval < stops.size() && record[1] >= gap_end + stops[interval].first) interval++;
+    valid[interval]++;
+    const double error = code_error(scenario, record, shift_at(hooks.delivery, record[1]));
+    if (std::fabs(error) > std::fabs(worst_error)) {
+      worst_error = error;
+      worst_time = record[1];
+    }
+  }
+  for (size_t k = 0; k <= stops.size(); k++) {
+    std::printf("%s: %u valid measurements\n", k == 0 ? "before the stops" : ("after stop " + std::to_string(k)).c_str(),
+                valid[k]);
+  }
+  std::printf("worst code error %.4f chips at T %llu\n", worst_error, static_cast<unsigned long long>(worst_time));
+  h.expect(std::fabs(worst_error) <= kCodeTolerance,
+           "valid measurement at T " + std::to_string(worst_time) + " " + std::to_string(worst_error) +
+               " chips from the code phase of the model's stream sample");
+  // Absorbed stops move no sample, so the valid measurements after the last of them check the T
+  // of every later sample. Every band's channels see the same stream, so one channel is enough.
+  bool every_absorbed = true;
+  for (const DepthStop& target : plans) every_absorbed = every_absorbed && target.depth != 0 && target.depth <= kAbsorbed;
+  if (every_absorbed) h.expect(valid.back() >= 2, "valid measurements after the last stop to check against the signal");
+  list_differences(result);
+  compare_case(h, plan, result);
+}
+
+// Depth 14 from a fill of 13 and a stop of 1, from a stop of 16 to 27 that runs the FIFO empty
+// with a count of 13, and from a stop of 1 behind entries that still owe samples of an earlier stop.
+void test_fe_depth_absorbed(Harness& h) {
+  run_depth_stops(h, {DepthStop{0, 20, 1, 1, 14, false}, DepthStop{0, 20, 16, 13, 14, false},
+                      DepthStop{13, 20, 1, 1, 14, true}});
+}
+
+// Depth 15 from a stop of 1 behind entries that still owe samples, and from a stop of 20 that
+// runs the FIFO empty with a count of 14.
+void test_fe_depth_overflow(Harness& h) {
+  run_depth_stops(h, {DepthStop{13, 20, 1, 1, 15, true}, DepthStop{1, 16, 20, 14, 15, false}});
+}
+
+// Five stops of 40, each refilled at 12 cycles a sample, leave a debt behind which a last stop
+// ends with a count of 30, and in a second plan 31, whatever its depth.
+void test_fe_depth_debt(Harness& h) {
+  DepthStop thirty;
+  thirty.count = 30;
+  thirty.depth = 0;
+  thirty.debts = 5;
+  DepthStop most = thirty;
+  most.count = 31;
+  run_depth_stops(h, {thirty, most});
+}
+
 const TestRegistrar kFeStallTrack("fe_stall_track", test_fe_stall_track);
 const TestRegistrar kFeStallDwell("fe_stall_dwell", test_fe_stall_dwell);
 const TestRegistrar kFeOverrun21("fe_overrun_21", test_fe_overrun_21);
@@ -1444,6 +1749,9 @@ const TestRegistrar kFeLostStopEmpty("fe_lost_stop_empty", test_fe_lost_stop_emp
 const TestRegistrar kFeLostTieEarly("fe_lost_tie_early", test_fe_lost_tie_early);
 const TestRegistrar kFeLostTie("fe_lost_tie", test_fe_lost_tie);
 const TestRegistrar kFeLostTieLate("fe_lost_tie_late", test_fe_lost_tie_late);
+const TestRegistrar kFeDepthAbsorbed("fe_depth_absorbed", test_fe_depth_absorbed);
+const TestRegistrar kFeDepthOverflow("fe_depth_overflow", test_fe_depth_overflow);
+const TestRegistrar kFeDepthDebt("fe_depth_debt", test_fe_depth_debt);
 
 }  // namespace
 
