@@ -233,18 +233,24 @@ module mls_replica_code
   assign load_word      = (bits_left_r == '0) && head_valid;
   assign word_pop       = load_word || (advance && pilot && (bits_left_r == 6'd1));
 
+  logic unused_lfsr_pilot_double;
+  logic unused_lfsr_data_double;
+
   mls_code_gen u_lfsr (
-      .i_frac      ('0),
-      .i_chip_mod33('0),
-      .i_tmboc_mask('0),
-      .i_pilot_bit (1'b0),
-      .i_data_bit  (1'b0),
-      .o_pilot_neg (lfsr_pilot_neg),
-      .o_data_neg  (lfsr_data_neg),
-      .i_lfsr_state(lfsr_r),
-      .i_lfsr_taps (i_lfsr_taps),
-      .o_lfsr_next (lfsr_step),
-      .o_lfsr_chip (lfsr_chip)
+      .i_frac        ('0),
+      .i_chip_mod33  ('0),
+      .i_tmboc_mask  ('0),
+      .i_e1          (1'b0),
+      .i_pilot_bit   (1'b0),
+      .i_data_bit    (1'b0),
+      .o_pilot_neg   (lfsr_pilot_neg),
+      .o_data_neg    (lfsr_data_neg),
+      .o_pilot_double(unused_lfsr_pilot_double),
+      .o_data_double (unused_lfsr_data_double),
+      .i_lfsr_state  (lfsr_r),
+      .i_lfsr_taps   (i_lfsr_taps),
+      .o_lfsr_next   (lfsr_step),
+      .o_lfsr_chip   (lfsr_chip)
   );
 
   always_ff @(posedge i_clk) begin
@@ -367,22 +373,28 @@ module mls_replica_code
   logic [GROUP-1:0] pilot_neg;
   logic [GROUP-1:0] unused_sign;
 
+  logic [GROUP-1:0] unused_sign_pilot_double;
+  logic [GROUP-1:0] unused_sign_data_double;
+
   for (genvar k = 0; k < GROUP; k++) begin : g_sign
     logic [31:0] lfsr_unused;
     logic        chip_unused;
 
     mls_code_gen u_sign (
-        .i_frac      (group_frac_r[k]),
-        .i_chip_mod33(group_mod33_r[group_next_r[k]]),
-        .i_tmboc_mask(i_tmboc_mask),
-        .i_pilot_bit (group_bit_r[group_next_r[k]]),
-        .i_data_bit  (1'b0),
-        .o_pilot_neg (pilot_neg[k]),
-        .o_data_neg  (unused_sign[k]),
-        .i_lfsr_state('0),
-        .i_lfsr_taps ('0),
-        .o_lfsr_next (lfsr_unused),
-        .o_lfsr_chip (chip_unused)
+        .i_frac        (group_frac_r[k]),
+        .i_chip_mod33  (group_mod33_r[group_next_r[k]]),
+        .i_tmboc_mask  (i_tmboc_mask),
+        .i_e1          (1'b0),
+        .i_pilot_bit   (group_bit_r[group_next_r[k]]),
+        .i_data_bit    (1'b0),
+        .o_pilot_neg   (pilot_neg[k]),
+        .o_data_neg    (unused_sign[k]),
+        .o_pilot_double(unused_sign_pilot_double[k]),
+        .o_data_double (unused_sign_data_double[k]),
+        .i_lfsr_state  ('0),
+        .i_lfsr_taps   ('0),
+        .o_lfsr_next   (lfsr_unused),
+        .o_lfsr_chip   (chip_unused)
     );
 
     logic unused_lfsr;

@@ -1,16 +1,19 @@
 // Replica chip arithmetic shared by the lanes, the verification unit and the replica builder.
 module mls_code_gen (
-  input  logic [31:0] i_frac,
-  input  logic [5:0]  i_chip_mod33,
-  input  logic [32:0] i_tmboc_mask,
-  input  logic        i_pilot_bit,
-  input  logic        i_data_bit,
-  output logic        o_pilot_neg,
-  output logic        o_data_neg,
-  input  logic [31:0] i_lfsr_state,
-  input  logic [31:0] i_lfsr_taps,
-  output logic [31:0] o_lfsr_next,
-  output logic        o_lfsr_chip
+    input  logic [31:0] i_frac,
+    input  logic [ 5:0] i_chip_mod33,
+    input  logic [32:0] i_tmboc_mask,
+    input  logic        i_e1,
+    input  logic        i_pilot_bit,
+    input  logic        i_data_bit,
+    output logic        o_pilot_neg,
+    output logic        o_data_neg,
+    output logic        o_pilot_double,
+    output logic        o_data_double,
+    input  logic [31:0] i_lfsr_state,
+    input  logic [31:0] i_lfsr_taps,
+    output logic [31:0] o_lfsr_next,
+    output logic        o_lfsr_chip
 );
 
   // SUBCARRIERS
@@ -18,15 +21,30 @@ module mls_code_gen (
   logic [19:0] boc61_scaled;
   logic        boc61_neg;
   logic        use_boc61;
+  logic        boc_differ;
 
   assign boc11_neg    = i_frac[31];
   assign boc61_scaled = {i_frac[31:16], 3'b000} + {1'b0, i_frac[31:16], 2'b00};
   assign boc61_neg    = boc61_scaled[16];
   assign use_boc61    = (i_chip_mod33 < 6'd33) && i_tmboc_mask[i_chip_mod33];
+  assign boc_differ   = boc11_neg ^ boc61_neg;
 
   // REPLICA SIGNS
-  assign o_pilot_neg = i_pilot_bit ^ (use_boc61 ? boc61_neg : boc11_neg);
-  assign o_data_neg  = i_data_bit ^ boc11_neg;
+  // E1 levels take the sign of the BOC(1,1) term, which always outweighs the
+  // BOC(6,1) term. The E1C pilot is negated to match the signal definition.
+  always_comb begin
+    if (i_e1) begin
+      o_pilot_neg = !(i_pilot_bit ^ boc11_neg);
+    end else begin
+      o_pilot_neg = i_pilot_bit ^ (use_boc61 ? boc61_neg : boc11_neg);
+    end
+  end
+
+  assign o_data_neg = i_data_bit ^ boc11_neg;
+
+  // E1 LEVEL MAGNITUDES
+  assign o_pilot_double = i_e1 && boc_differ;
+  assign o_data_double = i_e1 && !boc_differ;
 
   logic unused_bits;
   assign unused_bits = ^{i_frac[15:0], boc61_scaled[19:17], boc61_scaled[15:0]};

@@ -27,19 +27,25 @@ module mls_lane_arms
   logic [PILOT_ARMS-1:0] lfsr_chip;
   logic [PILOT_ARMS-1:0][31:0] lfsr_next;
 
+  logic [PILOT_ARMS-1:0] unused_e1_pilot_double;
+  logic [PILOT_ARMS-1:0] unused_e1_data_double;
+
   for (genvar a = 0; a < PILOT_ARMS; a++) begin : g_arm
     mls_code_gen u_code_gen (
-        .i_frac      (i_arm_frac[a]),
-        .i_chip_mod33(i_arm_mod33[a]),
-        .i_tmboc_mask(i_tmboc_mask),
-        .i_pilot_bit (i_code_bit[a]),
-        .i_data_bit  (i_code_bit[ARM_DATA]),
-        .o_pilot_neg (pilot_neg[a]),
-        .o_data_neg  (data_neg[a]),
-        .i_lfsr_state(32'd0),
-        .i_lfsr_taps (32'd0),
-        .o_lfsr_next (lfsr_next[a]),
-        .o_lfsr_chip (lfsr_chip[a])
+        .i_frac        (i_arm_frac[a]),
+        .i_chip_mod33  (i_arm_mod33[a]),
+        .i_tmboc_mask  (i_tmboc_mask),
+        .i_e1          (1'b0),
+        .i_pilot_bit   (i_code_bit[a]),
+        .i_data_bit    (i_code_bit[ARM_DATA]),
+        .o_pilot_neg   (pilot_neg[a]),
+        .o_data_neg    (data_neg[a]),
+        .o_pilot_double(unused_e1_pilot_double[a]),
+        .o_data_double (unused_e1_data_double[a]),
+        .i_lfsr_state  (32'd0),
+        .i_lfsr_taps   (32'd0),
+        .o_lfsr_next   (lfsr_next[a]),
+        .o_lfsr_chip   (lfsr_chip[a])
     );
   end
 

@@ -157,32 +157,43 @@ module mls_lane_nco
   logic        unused_cl_pilot;
   logic        unused_cl_data;
 
+  logic        unused_cm_pilot_double;
+  logic        unused_cm_data_double;
+  logic        unused_cl_pilot_double;
+  logic        unused_cl_data_double;
+
   mls_code_gen u_cm_lfsr (
-      .i_frac      (32'd0),
-      .i_chip_mod33(6'd0),
-      .i_tmboc_mask(33'd0),
-      .i_pilot_bit (1'b0),
-      .i_data_bit  (1'b0),
-      .o_pilot_neg (unused_cm_pilot),
-      .o_data_neg  (unused_cm_data),
-      .i_lfsr_state(phase.cm_state),
-      .i_lfsr_taps (i_cfg.cm_taps),
-      .o_lfsr_next (cm_next),
-      .o_lfsr_chip (unused_cm_chip)
+      .i_frac        (32'd0),
+      .i_chip_mod33  (6'd0),
+      .i_tmboc_mask  (33'd0),
+      .i_e1          (1'b0),
+      .i_pilot_bit   (1'b0),
+      .i_data_bit    (1'b0),
+      .o_pilot_neg   (unused_cm_pilot),
+      .o_data_neg    (unused_cm_data),
+      .o_pilot_double(unused_cm_pilot_double),
+      .o_data_double (unused_cm_data_double),
+      .i_lfsr_state  (phase.cm_state),
+      .i_lfsr_taps   (i_cfg.cm_taps),
+      .o_lfsr_next   (cm_next),
+      .o_lfsr_chip   (unused_cm_chip)
   );
 
   mls_code_gen u_cl_lfsr (
-      .i_frac      (32'd0),
-      .i_chip_mod33(6'd0),
-      .i_tmboc_mask(33'd0),
-      .i_pilot_bit (1'b0),
-      .i_data_bit  (1'b0),
-      .o_pilot_neg (unused_cl_pilot),
-      .o_data_neg  (unused_cl_data),
-      .i_lfsr_state(phase.cl_state),
-      .i_lfsr_taps (i_cfg.cl_taps),
-      .o_lfsr_next (cl_next),
-      .o_lfsr_chip (unused_cl_chip)
+      .i_frac        (32'd0),
+      .i_chip_mod33  (6'd0),
+      .i_tmboc_mask  (33'd0),
+      .i_e1          (1'b0),
+      .i_pilot_bit   (1'b0),
+      .i_data_bit    (1'b0),
+      .o_pilot_neg   (unused_cl_pilot),
+      .o_data_neg    (unused_cl_data),
+      .o_pilot_double(unused_cl_pilot_double),
+      .o_data_double (unused_cl_data_double),
+      .i_lfsr_state  (phase.cl_state),
+      .i_lfsr_taps   (i_cfg.cl_taps),
+      .o_lfsr_next   (cl_next),
+      .o_lfsr_chip   (unused_cl_chip)
   );
 
   // ADVANCE

@@ -39,18 +39,24 @@ module mls_verify_lfsr
   logic        unused_data_neg;
   logic        unused_chip;
 
+  logic        unused_cl_pilot_double;
+  logic        unused_cl_data_double;
+
   mls_code_gen u_cl_gen (
-      .i_frac      (32'd0),
-      .i_chip_mod33(6'd0),
-      .i_tmboc_mask(33'd0),
-      .i_pilot_bit (1'b0),
-      .i_data_bit  (1'b0),
-      .o_pilot_neg (unused_neg),
-      .o_data_neg  (unused_data_neg),
-      .i_lfsr_state(o_cl_state),
-      .i_lfsr_taps (i_cl_taps),
-      .o_lfsr_next (cl_next),
-      .o_lfsr_chip (unused_chip)
+      .i_frac        (32'd0),
+      .i_chip_mod33  (6'd0),
+      .i_tmboc_mask  (33'd0),
+      .i_e1          (1'b0),
+      .i_pilot_bit   (1'b0),
+      .i_data_bit    (1'b0),
+      .o_pilot_neg   (unused_neg),
+      .o_data_neg    (unused_data_neg),
+      .o_pilot_double(unused_cl_pilot_double),
+      .o_data_double (unused_cl_data_double),
+      .i_lfsr_state  (o_cl_state),
+      .i_lfsr_taps   (i_cl_taps),
+      .o_lfsr_next   (cl_next),
+      .o_lfsr_chip   (unused_chip)
   );
 
   // GOAL

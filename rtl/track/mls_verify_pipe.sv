@@ -185,18 +185,24 @@ module mls_verify_pipe
     end
   end
 
+  logic unused_e1_pilot_double;
+  logic unused_e1_data_double;
+
   mls_code_gen u_code_gen (
-      .i_frac      (s2_state_r.code.frac),
-      .i_chip_mod33(s2_state_r.code.chip_mod33),
-      .i_tmboc_mask(i_tmboc_mask),
-      .i_pilot_bit (s2_pilot_bit),
-      .i_data_bit  (1'b0),
-      .o_pilot_neg (s2_pilot_neg),
-      .o_data_neg  (s2_data_neg),
-      .i_lfsr_state(s2_state_r.lfsr),
-      .i_lfsr_taps (s2_ctl.lfsr_taps),
-      .o_lfsr_next (s2_lfsr_next),
-      .o_lfsr_chip (s2_lfsr_chip)
+      .i_frac        (s2_state_r.code.frac),
+      .i_chip_mod33  (s2_state_r.code.chip_mod33),
+      .i_tmboc_mask  (i_tmboc_mask),
+      .i_e1          (1'b0),
+      .i_pilot_bit   (s2_pilot_bit),
+      .i_data_bit    (1'b0),
+      .o_pilot_neg   (s2_pilot_neg),
+      .o_data_neg    (s2_data_neg),
+      .o_pilot_double(unused_e1_pilot_double),
+      .o_data_double (unused_e1_data_double),
+      .i_lfsr_state  (s2_state_r.lfsr),
+      .i_lfsr_taps   (s2_ctl.lfsr_taps),
+      .o_lfsr_next   (s2_lfsr_next),
+      .o_lfsr_chip   (s2_lfsr_chip)
   );
 
   assign s2_code_sum = {1'b0, s2_state_r.code.frac} + {1'b0, s2_ctl.code_rate};
