@@ -26,20 +26,14 @@ module mls_code_gen (
   assign boc11_neg    = i_frac[31];
   assign boc61_scaled = {i_frac[31:16], 3'b000} + {1'b0, i_frac[31:16], 2'b00};
   assign boc61_neg    = boc61_scaled[16];
-  assign use_boc61    = (i_chip_mod33 < 6'd33) && i_tmboc_mask[i_chip_mod33];
+  assign use_boc61    = !i_e1 && (i_chip_mod33 < 6'd33) && i_tmboc_mask[i_chip_mod33];
   assign boc_differ   = boc11_neg ^ boc61_neg;
 
   // REPLICA SIGNS
-  // E1 levels take the sign of the BOC(1,1) term, which always outweighs the
-  // BOC(6,1) term. The E1C pilot is negated to match the signal definition.
-  always_comb begin
-    if (i_e1) begin
-      o_pilot_neg = !(i_pilot_bit ^ boc11_neg);
-    end else begin
-      o_pilot_neg = i_pilot_bit ^ (use_boc61 ? boc61_neg : boc11_neg);
-    end
-  end
-
+  // An E1 level takes the sign of its BOC(1,1) term, which always outweighs the BOC(6,1) term, and
+  // the E1C pilot is negated as the signal definition states. The E1 input only steers the
+  // subcarrier select and the BOC(1,1) sign, to keep it off the late BOC(6,1) bit.
+  assign o_pilot_neg = i_pilot_bit ^ (use_boc61 ? boc61_neg : (boc11_neg ^ i_e1));
   assign o_data_neg = i_data_bit ^ boc11_neg;
 
   // E1 LEVEL MAGNITUDES
