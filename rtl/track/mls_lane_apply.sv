@@ -42,9 +42,11 @@ module mls_lane_apply
   // STATE LOAD, SYNC SHIFT AND RATES
   slot_state_t loaded;
   logic        sync_shift;
+  logic        word_signal;
 
+  assign word_signal = word_code(i_cfg.signal_type);
   assign sync_shift = use_update && !i_update.load && i_update.status.sync && !i_status.sync
-                   && (i_cfg.signal_type == SIG_L1C);
+                   && word_signal;
 
   always_comb begin
     loaded = i_state;

@@ -75,8 +75,8 @@ module mls_lane_control
                       || (half_cycle != half_cycle_before);
 
   // inverted pilot replica, reported half a cycle back
-  assign half_cycle = (i_cfg.signal_type == SIG_L1C) && i_status.sync && i_status.sec_invert;
-  assign half_cycle_before = (i_cfg.signal_type == SIG_L1C) && o_status.sync && o_status.sec_invert;
+  assign half_cycle = word_code(i_cfg.signal_type) && i_status.sync && i_status.sec_invert;
+  assign half_cycle_before = word_code(i_cfg.signal_type) && o_status.sync && o_status.sec_invert;
 
   // SNAPSHOT RECORD
   always_ff @(posedge i_clk) begin

@@ -34,12 +34,12 @@ module mls_lane_nco
   localparam int unsigned OFFSET_W = 5;
 
   chan_phase_t phase;
-  logic        is_l1c;
+  logic        word_signal;
   logic        active;
   logic        fetching;  // ERROR stops fetches and with them the reload requests
 
   assign phase = i_state.phase;
-  assign is_l1c = i_cfg.signal_type == SIG_L1C;
+  assign word_signal = word_code(i_cfg.signal_type);
   assign active = i_status.state != ST_IDLE;
   assign fetching = active && (i_status.state != ST_ERROR);
 
@@ -111,7 +111,7 @@ module mls_lane_nco
         o_arm_mod33[a] = mod33_down;
       end
 
-      if (is_l1c) begin
+      if (word_signal) begin
         o_code_nonzero[a] = 1'b1;
         o_code_bit[a]     = source.word.pilot[bit_index];
         o_code_ok[a]      = source.valid && source.pilot_ok;
@@ -132,7 +132,7 @@ module mls_lane_nco
 
     source_unused = source.data_ok;
 
-    if (is_l1c) begin
+    if (word_signal) begin
       o_code_nonzero[ARM_DATA] = 1'b1;
       o_code_bit[ARM_DATA]     = i_state.words[WIN_CUR].word.data[position];
       o_code_ok[ARM_DATA]      = i_state.words[WIN_CUR].valid && i_state.words[WIN_CUR].data_ok;
@@ -208,7 +208,7 @@ module mls_lane_nco
   assign carr_sum = {1'b0, phase.carr_frac} + {1'b0, phase.carr_rate};
   assign code_sum = {1'b0, phase.code_frac} + {1'b0, phase.code_rate};
   assign carry = i_code_carry;
-  assign code_span = is_l1c ? {1'b0, i_cfg.code_len} : {i_cfg.code_len, 1'b0};
+  assign code_span = word_signal ? {1'b0, i_cfg.code_len} : {i_cfg.code_len, 1'b0};
   assign chip_up = phase.chip + CHIP_W'(1);
   assign wrap = {1'b0, chip_up} == code_span;
   assign dump_wrap = (i_state.dump_pos + CHIP_W'(1)) == i_cfg.dump_chips;
@@ -231,12 +231,12 @@ module mls_lane_nco
         o_state.sec[WIN_CUR]    = i_state.sec[WIN_NEXT];
         o_state.sec[WIN_NEXT]   = '0;
       end
-      if (is_l1c && (wrap || (chip_up[4:0] == 5'd0))) begin
+      if (word_signal && (wrap || (chip_up[4:0] == 5'd0))) begin
         o_state.words[WIN_PREV] = i_state.words[WIN_CUR];
         o_state.words[WIN_CUR]  = i_state.words[WIN_NEXT];
         o_state.words[WIN_NEXT] = '0;
       end
-      if (!is_l1c && phase.chip[0]) begin
+      if (!word_signal && phase.chip[0]) begin
         o_state.cl_prev = phase.cl_state[0];
         o_state.cl_prev_valid = 1'b1;
         o_state.phase.cm_state = wrap ? i_cfg.cm_init : cm_next;
@@ -282,7 +282,7 @@ module mls_lane_nco
     o_fetch_index     = 2'(WIN_CUR);
     o_fetch_addr.slot = i_slot;
     o_fetch_addr.word = window.word[WIN_CUR];
-    if (is_l1c && fetching && (word_need != '0)) begin
+    if (word_signal && fetching && (word_need != '0)) begin
       o_fetch_valid = 1'b1;
       if (word_need[WIN_CUR]) begin
         o_fetch_index = 2'(WIN_CUR);
@@ -292,7 +292,7 @@ module mls_lane_nco
         o_fetch_index = 2'(WIN_PREV);
       end
       o_fetch_addr.word = window.word[o_fetch_index];
-    end else if (is_l1c && fetching && (sec_need != '0)) begin
+    end else if (word_signal && fetching && (sec_need != '0)) begin
       o_fetch_valid = 1'b1;
       o_fetch_sec   = 1'b1;
       if (sec_need[WIN_CUR]) begin

@@ -89,13 +89,17 @@ module mls_lane_pending
   window_addr_t                   shift_window;
   window_addr_t                   fill_shift_window;
   logic         [     WINDOW-1:0] shift_have;
+  logic                           fetch_words;
+  logic                           fill_words;
 
+  assign fetch_words = word_code(i_chan_cfg[i_fetch_slot].signal_type);
+  assign fill_words = word_code(i_chan_cfg[i_fill_slot].signal_type);
   assign fetch_shift = i_fetch_valid && valid_r[i_fetch_slot] && !i_fetch_synced
                     && !fetch_update.load && fetch_update.status.sync
-                    && (i_chan_cfg[i_fetch_slot].signal_type == SIG_L1C)
+                    && fetch_words
                     && (i_chan_cfg[i_fetch_slot].sec_len != '0);
   assign fill_shift = valid_r[i_fill_slot] && !fill_update.load && fill_update.status.sync
-                   && (i_chan_cfg[i_fill_slot].signal_type == SIG_L1C)
+                   && fill_words
                    && (i_chan_cfg[i_fill_slot].sec_len != '0);
   assign shift_current = shift_base_r[i_fetch_slot] == i_fetch_sec_index;
   assign fill_shift_base = shift_base_r[i_fill_slot];
@@ -125,8 +129,7 @@ module mls_lane_pending
   // PREFETCH REQUEST
   logic fetch_load;
 
-  assign fetch_load = valid_r[i_fetch_slot] && fetch_update.load
-                   && (i_chan_cfg[i_fetch_slot].signal_type == SIG_L1C);
+  assign fetch_load = valid_r[i_fetch_slot] && fetch_update.load && fetch_words;
 
   always_comb begin
     o_fetch_need = 1'b0;

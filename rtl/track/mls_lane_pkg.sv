@@ -11,7 +11,7 @@ package mls_lane_pkg;
   localparam int unsigned ARM_DATA = 5;
   localparam int unsigned ARM_PROMPT = 2;
   localparam int unsigned ACC_STORE_W = 32;
-  localparam int unsigned WIPE_W = 10;  // |I c + Q s| <= 450
+  localparam int unsigned WIPE_W = 10;  // |I c + Q s| <= 330
   localparam int unsigned STEP_CHIP_W = 5;  // -8..+8 chips from a step
   localparam int unsigned SEC_INDEX_W = 11;
   localparam int unsigned WORD_INDEX_W = 9;
@@ -54,7 +54,14 @@ package mls_lane_pkg;
   typedef struct packed {
     logic nonzero;
     logic negative;
+    logic doubled;   // E1 level of magnitude 2
   } replica_t;
+
+  // SIGNALS WITH CODE WORDS
+  // E1 channels use the L1C code words, window, secondary table and sync shift.
+  function automatic logic word_code(input signal_e signal_type);
+    return (signal_type == SIG_L1C) || (signal_type == SIG_E1);
+  endfunction
 
   // WINDOW ARITHMETIC
   function automatic logic [WORD_INDEX_W-1:0] last_word(input logic [CHIP_W-1:0] code_len);
