@@ -37,6 +37,7 @@ struct Phase {
 
 struct Config {
   bool l2c = false;
+  bool e1 = false;
   int band = 0;
   int s1 = 1;
   int s2 = 1;
@@ -114,6 +115,7 @@ struct Channel {
   int l2c_loads = 0;
   int l2c_steps_dropped = 0;
   int sync_shifts = 0;
+  int e1_doubled = 0;  // E1 arm samples at a level of two
 };
 
 class Lane {
@@ -180,7 +182,30 @@ class Lane {
     return static_cast<uint64_t>(c.cfg.l2c ? 2 * c.cfg.code_len : c.cfg.code_len);
   }
 
-  // Replica value of one arm: +1, -1 or 0; parity_hit reports a zeroed chip.
+  // E1 replica from the signal definition: E1C r = -c (3 sc_a - sc_b) / 2 on the pilot arms, E1B
+  // r = c (3 sc_a + sc_b) / 2 on the data arm. The secondary chip multiplies E1C once synchronized,
+  // and at inverted polarity both E1C and E1B are inverted.
+  int e1_replica(const Channel& c, int s, int arm, uint32_t arm_chip, uint32_t frac) {
+    int sc_a = frac < 0x80000000u ? 1 : -1;
+    int sc_b = (((frac >> 16) * 12u) >> 16) % 2 == 0 ? 1 : -1;
+    int r;
+    if (arm == 5) {
+      int chip = data[s][arm_chip] ? -1 : 1;
+      r = chip * (3 * sc_a + sc_b) / 2;
+      if (c.status.sync && c.status.sec_invert) r = -r;
+    } else {
+      int chip = pilot[s][arm_chip] ? -1 : 1;
+      r = -chip * (3 * sc_a - sc_b) / 2;
+      if (c.status.sync) {
+        int sec_chip = sec[s][c.ph.sec_index] ? -1 : 1;
+        if (c.status.sec_invert) sec_chip = -sec_chip;
+        r *= sec_chip;
+      }
+    }
+    return r;
+  }
+
+  // Replica value of one arm: +-1 or 0 (+-2 on E1); parity_hit reports a zeroed chip.
   int replica(int s, int arm, bool& parity_hit) {
     Channel& c = ch[s];
     const int offsets[5] = {c.cfg.s2, c.cfg.s1, 0, -c.cfg.s1, -c.cfg.s2};
@@ -195,6 +220,11 @@ class Lane {
       if (zeroed[s][arm_chip]) {
         parity_hit = true;
         return 0;
+      }
+      if (c.cfg.e1) {
+        int r = e1_replica(c, s, arm, arm_chip, frac);
+        if (r == 2 || r == -2) c.e1_doubled++;
+        return r;
       }
       bool boc11_neg = frac >= 0x80000000u;
       if (arm == 5) {

@@ -7,6 +7,7 @@ build=${BUILD_DIR:-/tmp/lane/tb}
 seed=${SEED:-1}
 source "$root/dv/cover/unit.sh" "$build"
 samples=${SAMPLES:-70000}
+jobs=${DV_JOBS:-4}
 sources=(
   "$root/rtl/pkg/mls_pkg.sv"
   "$root/rtl/track/mls_lane_pkg.sv"
@@ -45,7 +46,7 @@ for config in "1 8" "0 16"; do
   dir="$build/lane${lane}_s${slots}"
   # The generated makefile also searches the parent of its folder for objects, so that parent holds none.
   mkdir -p "$dir/obj"
-  if ! verilator "${cover_args[@]}" --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique \
+  if ! verilator "${cover_args[@]}" --cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module mls_lane \
       -GLANE="$lane" -GSLOTS_USED="$slots" -GCODE_CHIPS=1023 -GACC_WIDTH=24 -GCODE_READERS=3 \
       -CFLAGS "-O2 -std=c++17 -I$here -DLANE=$lane -DSLOTS_USED=$slots -DCODE_CHIPS=1023 -DACC_WIDTH=24 -DL2C_STEP_LEAD=$lead" \

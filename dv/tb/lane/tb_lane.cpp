@@ -30,6 +30,15 @@ constexpr int kFrame = 22;
 constexpr int kSecWords = 32;
 constexpr int kSatSlot = 4;
 constexpr int kL2cSlot = 6;
+// E1 channels on the 16-slot lane: slot 9 takes the second parity case, slot 10 is synchronized at
+// inverted polarity, slot 11 raises sync with a shift, and slot 13 dumps once per code period.
+constexpr int kE1First = 8;
+constexpr int kE1Last = 13;
+constexpr int kE1ParitySlot = 9;
+constexpr int kE1InvertSlot = 10;
+constexpr int kE1SyncSlot = 11;
+constexpr int kE1PeriodSlot = 13;
+constexpr uint32_t kE1SecLen = 25;
 constexpr uint32_t kSatCodeRate = 1u << 27;  // 32 samples a composite chip
 
 // PACKED STRUCT ACCESS
@@ -193,7 +202,6 @@ class Bench {
   std::deque<std::pair<int, Update>> updates;
   std::vector<std::vector<uint64_t>> image;  // code memory image per slot, in words
   std::vector<std::vector<uint8_t>> written;
-  uint64_t good_word = 0;
   struct ReaderOp {
     bool busy = false;
     int slot = 0, word = 0;
@@ -203,18 +211,25 @@ class Bench {
     uint64_t value = 0;
   } readers[3];
 
-  int parity_slot = 1;
-  int sync_shift = 0;
-  uint32_t parity_word = 10;
-  int reload_state = 0;  // 0 planted, 1 requested, 2 rewritten, 3 done
+  // A corrupt word planted in a slot's code, found by the slot, reloaded and reported done.
+  struct ParityCase {
+    int slot = 0;
+    std::string prefix;  // check names of the case
+    uint32_t word = 10;
+    int state = 0;  // 0 planted, 1 requested, 2 rewritten, 3 done
+    uint64_t good_word = 0;
+    uint64_t rewrite_at = 0;
+    uint64_t dump_at = 0;
+    bool bad_sent = false;  // one bad sample on the slot's band while its reload is pending
+    uint64_t request_sample = 0;
+  };
+  std::vector<ParityCase> parity_cases;
+  std::map<int, int> sync_shift;  // shift posted per slot, until sync applies
+  std::map<int, bool> sync_invert;
   // The reload is reported in the first sample of an integration, so that sample alone sets the
   // flag of its dump. Lane 0 reports it before the parity slot's write-back in the frame, lane 1
   // after it.
   static constexpr int kReloadDoneCycle = kLane == 0 ? 2 : 21;
-  uint64_t rewrite_at = 0;
-  uint64_t parity_dump_at = 0;
-  bool reload_bad_sent = false;  // one bad sample on the parity slot's band while its reload is pending
-  uint64_t reload_request_sample = 0;
   std::vector<uint64_t> boundary_log;
   std::vector<uint64_t> dump_log;
   std::set<std::pair<int, int>> arm_pairs;
@@ -223,13 +238,21 @@ class Bench {
 
   uint64_t rand(uint64_t n) { return rng() % n; }
 
+  ParityCase* parity_case(int slot) {
+    for (auto& p : parity_cases)
+      if (p.slot == slot) return &p;
+    return nullptr;
+  }
+
+  static bool e1_slot(int s) { return s >= kE1First && s <= kE1Last && s < kSlotsUsed; }
+
   void set_cfg() {
     for (int s = 0; s < 16; s++) {
       Bits b(kCfg.width());
       if (s < kSlotsUsed) {
         const Config& c = model.ch[s].cfg;
         auto f = [&](const char* n, uint64_t v) { b.set(kCfg.lsb(n), kCfg.size(n), v); };
-        f("signal", c.l2c);
+        f("signal", c.l2c ? 1 : (c.e1 ? 2 : 0));
         f("band", c.band);
         f("s1", c.s1);
         f("s2", c.s2);
@@ -261,9 +284,11 @@ class Bench {
     }
     // a full-scale constant L2 stream drives the saturation channel
     if (constant_l2) samples[1] = {15, 15, false};
-    if (reload_state == 1 && !reload_bad_sent) {
-      samples[model.ch[parity_slot].cfg.band] = {0, 0, true};
-      reload_bad_sent = true;
+    for (auto& p : parity_cases) {
+      if (p.state == 1 && !p.bad_sent) {
+        samples[model.ch[p.slot].cfg.band] = {0, 0, true};
+        p.bad_sent = true;
+      }
     }
     uint32_t bus = 0;
     for (int b = 0; b < 2; b++) {
@@ -280,12 +305,14 @@ class Bench {
     for (int s = 0; s < kSlotsUsed; s++) {
       Config& c = model.ch[s].cfg;
       c.l2c = (s == 4 || s == 6);
+      c.e1 = e1_slot(s);
       c.band = (s == kSatSlot || s == 5) ? 1 : 0;
       c.s1 = 1;
       c.s2 = 1;
       c.code_len = c.l2c ? 1023 : kCodeChips;
       c.dump_chips = s == kSatSlot ? 2046 : (c.l2c ? 2 * 341 : (s == 3 ? 31 : 93));
-      c.sec_len = c.l2c ? 0 : 100 + s * 37;
+      if (s == kE1PeriodSlot) c.dump_chips = c.code_len;
+      c.sec_len = c.l2c ? 0 : (c.e1 ? kE1SecLen : 100 + s * 37);
       // an all-zero CM code on the saturation channel
       // The L2C channels of a lane share one CM and one CL tap word, so the jump engine holds both.
       c.cm_taps = 0x80000051u;
@@ -313,10 +340,19 @@ class Bench {
         }
       }
     }
-    // a corrupt word that the parity channel will reach
-    good_word = writes[parity_slot * (kCodeWords + kSecWords) + parity_word].data;
-    writes.push_back({parity_slot, static_cast<int>(parity_word), good_word, true});
-    for (uint32_t chip = 32 * parity_word; chip < 32 * parity_word + 32; chip++) model.zeroed[parity_slot][chip] = 1;
+    // a corrupt word that each parity channel will reach
+    parity_cases.push_back({});
+    parity_cases.back().slot = 1;
+    if (e1_slot(kE1ParitySlot)) {
+      parity_cases.push_back({});
+      parity_cases.back().slot = kE1ParitySlot;
+      parity_cases.back().prefix = "E1 ";
+    }
+    for (auto& p : parity_cases) {
+      p.good_word = writes[p.slot * (kCodeWords + kSecWords) + p.word].data;
+      writes.push_back({p.slot, static_cast<int>(p.word), p.good_word, true});
+      for (uint32_t chip = 32 * p.word; chip < 32 * p.word + 32; chip++) model.zeroed[p.slot][chip] = 1;
+    }
     set_cfg();
     set_glb();
   }
@@ -412,12 +448,21 @@ class Bench {
         if (model.cm_seq[slot][k] == got.cm_state) std::printf("  dut cm at position %zu\n", k);
       fail("dump records", "dump differs from the model", sample);
     }
-    if (ok) check(model.ch[slot].cfg.l2c ? "L2C dumps" : "L1C dumps").hits++;
+    if (ok) check(model.ch[slot].cfg.l2c ? "L2C dumps" : (model.ch[slot].cfg.e1 ? "E1 dumps" : "L1C dumps")).hits++;
     if (d.parity) check("parity zeroes chips").hits++;
     if (d.saturated) check("accumulator saturation").hits++;
-    if (slot == parity_slot && d.bad && d.reload && !d.parity && reload_state >= 1) check("dumps bad during reload").hits++;
-    if (slot == parity_slot && reload_state == 3 && !d.bad) check("dumps good after reload").hits++;
-    if (slot == parity_slot && d.fe_fault && d.reload) check("front-end fault beside a pending reload").hits++;
+    if (ok && model.ch[slot].cfg.e1) {
+      const Config& e1 = model.ch[slot].cfg;
+      if (d.status.sync && d.status.sec_invert) check("E1 dumps at inverted polarity").hits++;
+      if (d.status.sync && !d.status.sec_invert) check("E1 dumps at normal polarity").hits++;
+      if (!d.status.sync) check("E1 dumps before sync").hits++;
+      if (e1.dump_chips == e1.code_len && d.phase.chip == 0) check("E1 dumps of a whole code period").hits++;
+    }
+    if (ParityCase* p = parity_case(slot)) {
+      if (d.bad && d.reload && !d.parity && p->state >= 1) check(p->prefix + "dumps bad during reload").hits++;
+      if (p->state == 3 && !d.bad) check(p->prefix + "dumps good after reload").hits++;
+      if (d.fe_fault && d.reload) check(p->prefix + "front-end fault beside a pending reload").hits++;
+    }
     if (crowded) return;
     // the next update, as the loop engine would post it
     Update u;
@@ -445,10 +490,10 @@ class Bench {
     if (c.cfg.l2c && (c.pending || queued(slot))) return;
     u.status = c.status;
     // a later post repeats a sync shift that has not been applied
-    if (slot == 0 && sync_shift > 0 && !c.status.sync) {
+    if (sync_shift.count(slot) && !c.status.sync) {
       u.status.sync = true;
-      u.status.sec_invert = true;
-      u.phase.sec_index = static_cast<uint32_t>(sync_shift);
+      u.status.sec_invert = sync_invert[slot];
+      u.phase.sec_index = static_cast<uint32_t>(sync_shift[slot]);
     }
     post_update(slot, u);
     // walk through every arm spacing
@@ -488,7 +533,7 @@ class Bench {
     check("snapshot records").hits++;
     if (s.band_slip) check("band slip sticky").hits++;
     if (s.status.state != kIdle && s.status.sync && s.status.sec_invert && ok)
-      check("carrier phase at inverted polarity").hits++;
+      check(model.ch[s.slot].cfg.e1 ? "E1 carrier phase at inverted polarity" : "carrier phase at inverted polarity").hits++;
     if (!ok) fail("snapshot records", "snapshot differs from the model", t);
   }
 
@@ -515,16 +560,17 @@ class Bench {
       updates.pop_front();
       write_update(u.first, u.second);
     }
-    if (frame_cycle == kReloadDoneCycle && reload_state == 2 && writes.empty() && parity_dump_at > rewrite_at &&
-        t == parity_dump_at + 1) {
-      dut->i_reload_done = 1;
-      dut->i_reload_slot = parity_slot;
-      dut->i_reload_ok = 1;
-      model.reload_pending[parity_slot] = false;
-      for (uint32_t chip = 32 * parity_word; chip < 32 * parity_word + 32; chip++)
-        model.zeroed[parity_slot][chip] = 0;
-      reload_state = 3;
-      check("parity reload").hits++;
+    for (auto& p : parity_cases) {
+      if (frame_cycle == kReloadDoneCycle && p.state == 2 && writes.empty() && p.dump_at > p.rewrite_at &&
+          t == p.dump_at + 1 && !dut->i_reload_done) {
+        dut->i_reload_done = 1;
+        dut->i_reload_slot = p.slot;
+        dut->i_reload_ok = 1;
+        model.reload_pending[p.slot] = false;
+        for (uint32_t chip = 32 * p.word; chip < 32 * p.word + 32; chip++) model.zeroed[p.slot][chip] = 0;
+        p.state = 3;
+        check(p.prefix + "parity reload").hits++;
+      }
     }
     dut->i_cw_valid = !writes.empty();
     if (!writes.empty()) {
@@ -605,14 +651,18 @@ class Bench {
         model.applied_events.pop_front();
     }
     if (dut->o_boundary_valid) boundary_log.push_back((uint64_t(dut->o_boundary_slot) << 56) | dut->o_boundary_sample);
-    bool requested = (dut->o_reload_req >> parity_slot) & 1u;
-    if ((dut->o_reload_req & ~(1u << parity_slot)) != 0) fail("parity reload", "reload request from a clean slot", t);
-    if (reload_state == 0 && requested) {
-      reload_state = 1;
-      reload_request_sample = t;
-      model.reload_pending[parity_slot] = true;
-      // the integration that holds the read carries the parity flag
-      model.ch[parity_slot].parity = true;
+    uint32_t planted = 0;
+    for (auto& p : parity_cases) planted |= 1u << p.slot;
+    if ((dut->o_reload_req & ~planted) != 0) fail("parity reload", "reload request from a clean slot", t);
+    for (auto& p : parity_cases) {
+      bool requested = (dut->o_reload_req >> p.slot) & 1u;
+      if (p.state == 0 && requested) {
+        p.state = 1;
+        p.request_sample = t;
+        model.reload_pending[p.slot] = true;
+        // the integration that holds the read carries the parity flag
+        model.ch[p.slot].parity = true;
+      }
     }
     tick();
   }
@@ -621,8 +671,9 @@ class Bench {
     frame_cycle = 0;
     new_sample();
     model.process(t, samples, band_slip, snap);
-    if (!model.dumps.empty() && model.dumps.back().slot == parity_slot && model.dumps.back().sample == t)
-      parity_dump_at = t;
+    for (auto& p : parity_cases)
+      for (auto& d : model.dumps)
+        if (d.slot == p.slot && d.sample == t) p.dump_at = t;
     for (frame_cycle = 0; frame_cycle < kFrame; frame_cycle++) cycle();
     t++;
   }
@@ -653,6 +704,7 @@ class Bench {
     for (int s = 0; s < kSlotsUsed; s++) {
       Config& c = model.ch[s].cfg;
       c.l2c = true;
+      c.e1 = false;
       c.code_len = 1023;
       c.dump_chips = 682;
       c.sec_len = 0;
@@ -793,7 +845,7 @@ int main(int argc, char** argv) {
     Update u;
     u.load = true;
     u.apply = start + 3 * s + (b.model.ch[s].cfg.l2c ? kStepLead : 0);
-    uint32_t chip = s == b.parity_slot ? 200 : static_cast<uint32_t>(b.rand(b.model.ch[s].cfg.l2c ? 2046 : 1023));
+    uint32_t chip = b.parity_case(s) ? 200 : static_cast<uint32_t>(b.rand(b.model.ch[s].cfg.l2c ? 2046 : 1023));
     if (s == kSatSlot) chip = 0;
     u.phase = b.start_phase(s, chip);
     if (s == kSatSlot) {
@@ -803,8 +855,8 @@ int main(int argc, char** argv) {
       u.phase.code_rate = kSatCodeRate;
     }
     u.status.state = (s == 3) ? kPullIn : kTrack;
-    u.status.sync = !b.model.ch[s].cfg.l2c && s != 0;
-    u.status.sec_invert = s == 2;
+    u.status.sync = !b.model.ch[s].cfg.l2c && s != 0 && s != kE1SyncSlot;
+    u.status.sec_invert = s == 2 || s == kE1InvertSlot;
     b.post_update(s, u);
     check("state load").hits++;
   }
@@ -852,18 +904,24 @@ int main(int argc, char** argv) {
       b.post_update(0, u);
       check("state load").hits++;
     }
-    // secondary sync on slot 0 with an epoch boundary while the update is pending
-    Channel& synced = b.model.ch[0];
-    if (b.t > reload_load_at + 100 && b.sync_shift == 0 && !b.queued(0) && !synced.pending &&
-        synced.ph.chip >= 1000 && synced.ph.chip < 1010) {
-      b.sync_shift = 1 + static_cast<int>(b.rand(synced.cfg.sec_len - 1));
-      Update u;
-      u.apply = b.t + 100;
-      u.status = synced.status;
-      u.status.sync = true;
-      u.status.sec_invert = true;
-      u.phase.sec_index = static_cast<uint32_t>(b.sync_shift);
-      b.post_update(0, u);
+    // secondary sync on slot 0, and at normal polarity on an E1 slot, with an epoch boundary while
+    // the update is pending
+    for (int s : {0, kE1SyncSlot}) {
+      if (s >= kSlotsUsed) continue;
+      Channel& synced = b.model.ch[s];
+      uint64_t after = s == 0 ? reload_load_at + 100 : start + 2500;
+      if (b.t > after && !b.sync_shift.count(s) && !b.queued(s) && !synced.pending && synced.ph.chip >= 1000 &&
+          synced.ph.chip < 1010) {
+        b.sync_shift[s] = 1 + static_cast<int>(b.rand(synced.cfg.sec_len - 1));
+        b.sync_invert[s] = s == 0;
+        Update u;
+        u.apply = b.t + 100;
+        u.status = synced.status;
+        u.status.sync = true;
+        u.status.sec_invert = b.sync_invert[s];
+        u.phase.sec_index = static_cast<uint32_t>(b.sync_shift[s]);
+        b.post_update(s, u);
+      }
     }
 
     // steps across the code boundary, forward on slot 2 and backward on slot 5
@@ -888,11 +946,13 @@ int main(int argc, char** argv) {
     // Rewrite the corrupt word just before the dump at chip 372 and report the reload in the first
     // sample after that dump, so the reload spans a dump boundary and the next integration holds no
     // zeroed chip.
-    uint32_t chip = b.model.ch[b.parity_slot].ph.chip;
-    if (b.reload_state == 1 && chip >= 32 * (b.parity_word + 1) + 16 && chip < 32 * (b.parity_word + 1) + 20) {
-      b.writes.push_back({b.parity_slot, static_cast<int>(b.parity_word), b.good_word, false});
-      b.reload_state = 2;
-      b.rewrite_at = b.t;
+    for (auto& p : b.parity_cases) {
+      uint32_t chip = b.model.ch[p.slot].ph.chip;
+      if (p.state == 1 && chip >= 32 * (p.word + 1) + 16 && chip < 32 * (p.word + 1) + 20) {
+        b.writes.push_back({p.slot, static_cast<int>(p.word), p.good_word, false});
+        p.state = 2;
+        p.rewrite_at = b.t;
+      }
     }
     b.run_frame();
   }
@@ -924,6 +984,21 @@ int main(int argc, char** argv) {
   check("L2C state loads").hits = l2c.l2c_loads;
   check("late L2C step dropped").hits = l2c.l2c_steps_dropped;
   check("secondary sync shift").hits = b.model.ch[0].sync_shifts;
+  if (kSlotsUsed > kE1Last) {
+    int doubled = 0;
+    for (int s = kE1First; s <= kE1Last; s++) doubled += b.model.ch[s].e1_doubled;
+    check("E1 levels of two").hits = doubled;
+    check("E1 secondary sync shift").hits = b.model.ch[kE1SyncSlot].sync_shifts;
+    for (const char* name : {"E1 dumps", "E1 dumps at normal polarity", "E1 dumps at inverted polarity",
+                             "E1 dumps before sync", "E1 dumps of a whole code period", "E1 carrier phase at inverted polarity"})
+      check(name);
+    for (auto& p : b.parity_cases) {
+      if (p.prefix.empty()) continue;
+      check(p.prefix + "parity reload");
+      check(p.prefix + "dumps bad during reload");
+      check(p.prefix + "dumps good after reload");
+    }
+  }
   check("late rate update").hits = b.late_seen;
   check("late state load").hits = b.refused_seen;
   check("state load reports").hits = b.applied_seen;
