@@ -154,6 +154,46 @@ The CL history bit is unknown after a state load or a code step on an L2C
 channel, so a lagging pilot arm that needs the CL chip before the current
 one reads zero until the first CL chip boundary.
 
+E1 channels
+~~~~~~~~~~~
+
+An E1 channel takes the L1C path through the lane. It keeps the same window
+of three words and three secondary bits, fetches in the same order,
+prefetches the bits of a sync shift, and needs the same 10-sample lead for
+a state load or a sync update. Parity errors, reloads and the half-cycle
+correction of the snapshots work as on L1C. Every lane site that tells the
+signals apart treats E1 as L1C, except the L2C generator placement, which
+stays with L2C alone.
+
+The replica arithmetic gives each E1 arm a sign and a flag for a level of
+2, so the accumulators add either the wiped sample or the wiped sample
+shifted left by one. No multiplier is used.
+
+* The E1C pilot sign is the chip times the BOC(1,1) sign, negated. The E1B
+  data sign is the chip times the BOC(1,1) sign. The BOC(1,1) term always
+  outweighs the BOC(6,1) term, so the sign never depends on BOC(6,1).
+* The pilot level is 2 where BOC(1,1) and BOC(6,1) differ, and the data
+  level is 2 where they agree. Each is 2 on half of every chip.
+* The data sign is inverted while ``sync`` and ``sec_invert`` are both 1.
+  On L1C the data replica is never inverted.
+* The chip index modulo 33 is not used, so an E1 code length need not be a
+  multiple of 33 for the replica (4,092 is one anyway).
+
+The accumulate stage must not get longer for the shift. The arm stage
+therefore forms the negated wipe beside the wipe, from the carrier table
+entry half a turn on (index plus 16), which is the exact negation because
+the table is symmetric. Both are registered into the write-back stage, and
+each accumulator there selects one of ``w``, ``-w``, ``2w`` and ``-2w``
+before its add and clamp. The stage holds no negation of its own, which is
+what pays for the shift. The slot pipeline keeps its stages and its frame
+cycles, so the write-back still lands within the 21-cycle rule.
+
+The lane unit test (``dv/tb/lane/run.sh``) runs six E1 channels in the
+16-slot lane beside L1C and L2C channels. Its model computes the E1 levels
+from the formulas of the tracking rules. The E1 channels include both
+polarities, a sync shift, a parity error with its reload, and a dump per
+code period.
+
 Pending updates
 ~~~~~~~~~~~~~~~
 

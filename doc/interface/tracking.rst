@@ -16,8 +16,8 @@ sample is ``(I c + Q s) + j (Q c - I s)``.
 Code NCO. The code phase is an epoch count, a chip index and a 32-bit
 fraction. After each sample the fraction advances by the code rate. A carry
 out of the fraction advances the chip index, and the chip index wraps to 0
-at the code length (``CODE_LEN`` chips for L1C, twice ``CODE_LEN`` composite
-chips for L2C), where the epoch count advances and wraps at 2^16. The chip
+at the code length (``CODE_LEN`` chips for L1C and E1, twice ``CODE_LEN``
+composite chips for L2C), where the epoch count advances and wraps at 2^16. The chip
 index modulo 33 and the secondary index advance with it (the secondary index
 wraps at ``SEC_LEN``).
 
@@ -31,7 +31,7 @@ lane's code window needs (see the lane notes under Code words). An ``S2``
 above 16 is reserved, and the very early and very late arms are then not
 specified.
 
-Replica values, as signs of +1, -1 or 0:
+Replica values are +1, -1 or 0, and E1 channels also use +2 and -2:
 
 * L1C pilot arms: pilot chip times the TMBOC subcarrier at the arm's phase
   (see Replica), times the secondary bit of the current epoch once the
@@ -41,14 +41,59 @@ Replica values, as signs of +1, -1 or 0:
 * L1C data arm: data chip times the BOC(1,1) subcarrier.
 * L2C pilot arms: the CL chip at odd composite chips, 0 at even chips.
 * L2C data arm: the CM chip at even composite chips, 0 at odd chips.
+* E1 pilot arms (E1C): ``-c (3 sc_a - sc_b) / 2`` at the arm's phase,
+  times the secondary bit once the channel is synchronized, as on L1C.
+* E1 data arm (E1B): ``c (3 sc_a + sc_b) / 2`` at the prompt phase,
+  inverted while ``sync`` and ``sec_invert`` are both 1.
+
+On E1, ``c`` is the pilot or data chip (bit 0 +1, bit 1 -1), ``sc_a`` the
+BOC(1,1) and ``sc_b`` the BOC(6,1) subcarrier as the L1C pilot computes them
+(see Replica). BOC(6,1) is used on every chip and the TMBOC mask is ignored.
+The values for a chip of +1 are below, and a chip of -1 negates them.
+
+========  ========  ==============  ============
+``sc_a``  ``sc_b``  E1C pilot arms  E1B data arm
+========  ========  ==============  ============
++1        +1        -1              +2
++1        -1        -2              +1
+-1        +1        +2              -1
+-1        -1        +1              -2
+========  ========  ==============  ============
 
 Accumulators. Each arm has an I and a Q accumulator of ``ACC_WIDTH`` bits
 that adds the wiped sample times the replica value and saturates. A bad
 sample adds nothing and marks the integration bad.
 
+Accumulator range. A wiped component is at most ``22 m`` in magnitude, where
+``m`` is the largest sample level (15 for 4-bit samples, 3 for 2-bit
+samples) and 22 the largest ``|c| + |s|`` of the carrier table. An E1 level
+of 2 doubles it, so an E1 dump of ``N`` samples cannot saturate while
+``44 m N`` is at most ``2^(ACC_WIDTH-1) - 1``. A 4 ms dump holds 65,472
+samples.
+
+============================  =======  =====  ==========  =============  ===============
+Builds                        Samples  Width  4 ms bound  Limit          Longest dump
+============================  =======  =====  ==========  =============  ===============
+default, r1k, r4k, c32, l10k  4-bit    28     43,211,520  134,217,727    203,360 samples
+r16k                          4-bit    32     43,211,520  2,147,483,647  3,253,763 samples
+r2k, c12                      2-bit    24     8,642,304   8,388,607      63,550 samples
+============================  =======  =====  ==========  =============  ===============
+
+A 4 ms E1 dump fits on every 4-bit build. On the 2-bit builds the bound
+exceeds the limit by 3 percent, so a 4 ms dump can saturate there, while a
+dump of up to 63,550 samples cannot. The bound assumes a level of 2 on every
+sample, but the E1 level is 2 on half of each chip and 1 on the other half,
+so at the nominal code rate a 4 ms dump reaches about 65,472 x 1.5 x 66 =
+6,481,728, which fits. The 2-bit builds also hold codes of at most 1,023
+chips (4,092 samples at 4 samples per chip). A saturated dump is flagged as
+for every signal.
+
 Dumps. An integration holds the samples whose prompt chip index lies in one
 interval ``[k D, (k+1) D)`` with ``D`` = ``DUMP_CHIPS`` (composite chips for
-L2C). The dump is taken after the last such sample: its sample is that
+L2C). On an E1 channel ``DUMP_CHIPS`` must divide ``CODE_LEN``, so no
+integration spans an epoch boundary. With ``DUMP_CHIPS`` equal to
+``CODE_LEN`` the channel dumps once per primary period (4 ms for the
+4,092-chip code). The dump is taken after the last such sample: its sample is that
 sample's ``T``, and its phase fields are the state after that sample's
 advance. Twelve accumulators, the flags and the phase go into the lane's
 16-entry dump FIFO, and the accumulators clear.
@@ -59,8 +104,8 @@ dump, stated for an apply sample ``A``. Before the slot processes sample
 the code step (``d`` sixteenths of a chip, signed), and copies the status
 bits.
 
-* The update that raises ``sync`` on an L1C channel (no state load, ``sync``
-  1 in the update and 0 in the channel) carries the sync shift ``h`` in
+* The update that raises ``sync`` on an L1C or E1 channel (no state load,
+  ``sync`` 1 in the update and 0 in the channel) carries the sync shift ``h`` in
   ``phase.sec_index``. The lane sets the channel's secondary index to
   ``(sec_index + h) mod SEC_LEN`` and uses the table bits of the new index
   from sample ``A`` on. The other phase fields of such an update are
@@ -68,7 +113,9 @@ bits.
 * The inverted polarity is applied as an inversion of the pilot replica. The
   carrier NCO is not stepped at the sync, so it runs half a cycle from the
   true carrier while ``sec_invert`` is 1. The snapshots take the half cycle
-  out of the reported carrier phase (see Snapshots and measurements).
+  out of the reported carrier phase (see Snapshots and measurements). On an
+  E1 channel the data replica is inverted too, so the E1B symbols in the
+  dumps have their true sign at either polarity.
 
 * An update whose apply sample has already been processed is late. A late
   rate update or code step is applied before the next sample the slot
@@ -90,7 +137,9 @@ Code memory. Each lane has one one-port code memory. A channel's area holds
 its primary words (word ``w`` holds pilot chips ``32w .. 32w+31`` in the
 pilot half and data chips in the data half, bit ``j`` for chip ``32w+j``)
 followed by 32 words of secondary table (word ``v`` holds bits
-``64v .. 64v+63``, pilot half high). A parity error on a word read for
+``64v .. 64v+63``, pilot half high). An E1 channel keeps E1C in the pilot
+half and E1B in the data half, and its table holds the E1C secondary code
+with ``SEC_LEN`` 25. Code reads, parity and reloads follow the L1C rules. A parity error on a word read for
 tracking sets the parity flag of the integration that holds the read, so
 that dump is bad, and requests a reload, which repeats the channel's last
 code load. Chips of the bad word that are used before the reload read
@@ -126,7 +175,7 @@ carrier phase (integer cycles, top 16 fraction bits), the rates and the
 applied status bits. All channels are captured on the same sample.
 
 The reported carrier phase is that of the true carrier. While the applied
-status of an L1C channel has both ``sync`` and ``sec_invert`` set, the pilot
+status of an L1C or E1 channel has both ``sync`` and ``sec_invert`` set, the pilot
 replica is inverted, and the report is the NCO phase minus half a cycle:
 2^31 is subtracted from the 64-bit phase (the signed cycle count above the
 32-bit fraction), with a borrow from the cycle count, before the top 16
