@@ -17,9 +17,9 @@ Code NCO. The code phase is an epoch count, a chip index and a 32-bit
 fraction. After each sample the fraction advances by the code rate. A carry
 out of the fraction advances the chip index, and the chip index wraps to 0
 at the code length (``CODE_LEN`` chips for L1C and E1, twice ``CODE_LEN``
-composite chips for L2C), where the epoch count advances and wraps at 2^16. The chip
-index modulo 33 and the secondary index advance with it (the secondary index
-wraps at ``SEC_LEN``).
+composite chips for L2C), where the epoch count advances and wraps at 2^16.
+The chip index modulo 33 and the secondary index advance with it (the
+secondary index wraps at ``SEC_LEN``).
 
 Arms. The pilot arms VE, E, P, L and VL sample the replica at code offsets
 of ``+S2``, ``+S1``, 0, ``-S1`` and ``-S2`` sixteenths of a chip from the
@@ -93,10 +93,10 @@ interval ``[k D, (k+1) D)`` with ``D`` = ``DUMP_CHIPS`` (composite chips for
 L2C). On an E1 channel ``DUMP_CHIPS`` must divide ``CODE_LEN``, so no
 integration spans an epoch boundary. With ``DUMP_CHIPS`` equal to
 ``CODE_LEN`` the channel dumps once per primary period (4 ms for the
-4,092-chip code). The dump is taken after the last such sample: its sample is that
-sample's ``T``, and its phase fields are the state after that sample's
-advance. Twelve accumulators, the flags and the phase go into the lane's
-16-entry dump FIFO, and the accumulators clear.
+4,092-chip code). The dump is taken after the last such sample: its sample
+is that sample's ``T``, and its phase fields are the state after that
+sample's advance. Twelve accumulators, the flags and the phase go into the
+lane's 16-entry dump FIFO, and the accumulators clear.
 
 Pending update. The loop engine posts at most one update per channel per
 dump, stated for an apply sample ``A``. Before the slot processes sample
@@ -105,8 +105,8 @@ the code step (``d`` sixteenths of a chip, signed), and copies the status
 bits.
 
 * The update that raises ``sync`` on an L1C or E1 channel (no state load,
-  ``sync`` 1 in the update and 0 in the channel) carries the sync shift ``h`` in
-  ``phase.sec_index``. The lane sets the channel's secondary index to
+  ``sync`` 1 in the update and 0 in the channel) carries the sync shift
+  ``h`` in ``phase.sec_index``. The lane sets the channel's secondary index to
   ``(sec_index + h) mod SEC_LEN`` and uses the table bits of the new index
   from sample ``A`` on. The other phase fields of such an update are
   ignored, and every later update takes no shift.
@@ -139,12 +139,12 @@ pilot half and data chips in the data half, bit ``j`` for chip ``32w+j``)
 followed by 32 words of secondary table (word ``v`` holds bits
 ``64v .. 64v+63``, pilot half high). An E1 channel keeps E1C in the pilot
 half and E1B in the data half, and its table holds the E1C secondary code
-with ``SEC_LEN`` 25. Code reads, parity and reloads follow the L1C rules. A parity error on a word read for
-tracking sets the parity flag of the integration that holds the read, so
-that dump is bad, and requests a reload, which repeats the channel's last
-code load. Chips of the bad word that are used before the reload read
-zero. The NCOs keep running. A failed reload puts the channel in ERROR with
-an ``EV_RELOAD_FAIL`` event.
+with ``SEC_LEN`` 25. Code reads, parity and reloads follow the L1C rules.
+A parity error on a word read for tracking sets the parity flag of the
+integration that holds the read, so that dump is bad, and requests a reload,
+which repeats the channel's last code load. Chips of the bad word that are
+used before the reload read zero. The NCOs keep running. A failed reload
+puts the channel in ERROR with an ``EV_RELOAD_FAIL`` event.
 
 Reload flag. The reload of a channel is pending from the sample after the
 one whose pass read the bad word, up to and including the sample ``T`` of the
@@ -175,8 +175,8 @@ carrier phase (integer cycles, top 16 fraction bits), the rates and the
 applied status bits. All channels are captured on the same sample.
 
 The reported carrier phase is that of the true carrier. While the applied
-status of an L1C or E1 channel has both ``sync`` and ``sec_invert`` set, the pilot
-replica is inverted, and the report is the NCO phase minus half a cycle:
+status of an L1C or E1 channel has both ``sync`` and ``sec_invert`` set, the
+pilot replica is inverted, and the report is the NCO phase minus half a cycle:
 2^31 is subtracted from the 64-bit phase (the signed cycle count above the
 32-bit fraction), with a borrow from the cycle count, before the top 16
 fraction bits are taken. Otherwise the report is the NCO phase. The NCO itself
