@@ -275,12 +275,14 @@ module mls_verify_dispatch
   // REQUESTED TASK
   // A request takes its search settings from the registers and its signal and
   // band from the channel. A reacquisition of an L2C channel is searched on
-  // CL, and a handover on CM with two candidates.
+  // CL, that of an E1 channel on E1C, and a handover on CM with two candidates.
   band_e   launch_band;
   signal_e launch_signal;
+  logic    handover_e1;
 
   assign launch_band   = i_chan_cfg[launch_index_r].band;
   assign launch_signal = i_chan_cfg[launch_index_r].signal_type;
+  assign handover_e1   = (launch_kind_r == TASK_HANDOVER) && (launch_signal == SIG_E1);
 
   always_comb begin
     request_task         = '0;
@@ -288,15 +290,22 @@ module mls_verify_dispatch
     request_task.band    = launch_band;
     if (launch_kind_r == TASK_HANDOVER) begin
       request_task.signal_type = ACQ_CM;
+      request_task.dwell       = i_reacq.dwell_l2;
+    end else if (launch_signal == SIG_L1C) begin
+      request_task.signal_type = ACQ_PILOT;
+      request_task.dwell       = i_reacq.dwell;
+    end else if (launch_signal == SIG_E1) begin
+      request_task.signal_type = ACQ_E1C;
+      request_task.dwell       = i_reacq.dwell_e1;
     end else begin
-      request_task.signal_type = (launch_signal == SIG_L1C) ? ACQ_PILOT : ACQ_CL;
+      request_task.signal_type = ACQ_CL;
+      request_task.dwell       = i_reacq.dwell_l2;
     end
     request_task.carr_word = o_estimate.carr_rate;
     request_task.code_rate = o_estimate.code_rate;
-    request_task.dwell       = ((launch_signal == SIG_L1C) && (launch_kind_r != TASK_HANDOVER)) ?
-                               i_reacq.dwell : i_reacq.dwell_l2;
     request_task.step = 40'(i_reacq.step);
-    request_task.confirm_m = i_reacq.m;
+    // E1 has no handover, so a handover that names an E1 channel ends with a bad setting.
+    request_task.confirm_m = handover_e1 ? '0 : i_reacq.m;
     request_task.confirm_n = i_reacq.n;
     request_task.confirm_thr = i_reacq.threshold;
     request_task.start = o_estimate.sample;

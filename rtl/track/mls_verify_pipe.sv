@@ -141,7 +141,9 @@ module mls_verify_pipe
   logic                      s2_hit;
   logic                      s2_pilot_bit;
   logic                      s2_pilot_neg;
+  logic                      s2_pilot_double;
   logic                      s2_data_neg;
+  logic                      s2_data_double;
   logic         [      31:0] s2_lfsr_next;
   logic                      s2_lfsr_chip;
   logic         [      32:0] s2_code_sum;
@@ -185,20 +187,17 @@ module mls_verify_pipe
     end
   end
 
-  logic unused_e1_pilot_double;
-  logic unused_e1_data_double;
-
   mls_code_gen u_code_gen (
       .i_frac        (s2_state_r.code.frac),
       .i_chip_mod33  (s2_state_r.code.chip_mod33),
       .i_tmboc_mask  (i_tmboc_mask),
-      .i_e1          (1'b0),
+      .i_e1          (s2_ctl.e1),
       .i_pilot_bit   (s2_pilot_bit),
       .i_data_bit    (1'b0),
       .o_pilot_neg   (s2_pilot_neg),
+      .o_pilot_double(s2_pilot_double),
       .o_data_neg    (s2_data_neg),
-      .o_pilot_double(unused_e1_pilot_double),
-      .o_data_double (unused_e1_data_double),
+      .o_data_double (s2_data_double),
       .i_lfsr_state  (s2_state_r.lfsr),
       .i_lfsr_taps   (s2_ctl.lfsr_taps),
       .o_lfsr_next   (s2_lfsr_next),
@@ -250,6 +249,7 @@ module mls_verify_pipe
   logic                     s3_valid_r;
   logic        [SLOT_W-1:0] s3_slot_r;
   logic                     s3_neg_r;
+  logic                     s3_double_r;
   logic                     s3_bad_r;
   logic                     s3_zero_r;
   level_t                   s3_i_r;
@@ -275,6 +275,7 @@ module mls_verify_pipe
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
       s3_neg_r              <= s2_neg;
+      s3_double_r           <= s2_pilot_double;
       s3_bad_r              <= s2_sample.bad;
       s3_zero_r             <= s2_zero;
       s3_i_r                <= s2_sample.i;
@@ -297,8 +298,8 @@ module mls_verify_pipe
   // STAGE 4 ACCUMULATE
   logic                     s4_valid_r;
   logic        [SLOT_W-1:0] s4_slot_r;
-  logic signed [WIPE_W-1:0] s4_wipe_i_r;
-  logic signed [WIPE_W-1:0] s4_wipe_q_r;
+  logic signed [  WIPE_W:0] s4_wipe_i_r;
+  logic signed [  WIPE_W:0] s4_wipe_q_r;
   cell_state_t              s4_state_r;
   group_ctl_t               s4_ctl;
   logic signed [   ACC_W:0] s4_sum_i;
@@ -325,11 +326,11 @@ module mls_verify_pipe
         s4_wipe_i_r <= '0;
         s4_wipe_q_r <= '0;
       end else if (s3_neg_r) begin
-        s4_wipe_i_r <= -s3_wipe_i;
-        s4_wipe_q_r <= -s3_wipe_q;
+        s4_wipe_i_r <= -((WIPE_W + 1)'(s3_wipe_i) <<< s3_double_r);
+        s4_wipe_q_r <= -((WIPE_W + 1)'(s3_wipe_q) <<< s3_double_r);
       end else begin
-        s4_wipe_i_r <= s3_wipe_i;
-        s4_wipe_q_r <= s3_wipe_q;
+        s4_wipe_i_r <= (WIPE_W + 1)'(s3_wipe_i) <<< s3_double_r;
+        s4_wipe_q_r <= (WIPE_W + 1)'(s3_wipe_q) <<< s3_double_r;
       end
     end
   end
@@ -391,7 +392,7 @@ module mls_verify_pipe
   assign o_result       = result_r;
 
   logic unused_bits;
-  assign unused_bits = ^{s2_data_neg, s1_ctl, s2_ctl, s4_ctl};
+  assign unused_bits = ^{s2_data_neg, s2_data_double, s1_ctl, s2_ctl, s4_ctl};
 
   // SERVICE TRACKING
   logic [SLOTS-1:0] served_r;
@@ -497,7 +498,18 @@ module mls_verify_pipe
 
   property p_stage3_held;
     @(posedge i_clk) disable iff (!i_rst_n) !s2_valid_r |=> $stable(
-        {s3_slot_r, s3_state_r, s3_i_r, s3_q_r, s3_cos_r, s3_sin_r, s3_neg_r, s3_bad_r, s3_zero_r}
+        {
+          s3_slot_r,
+          s3_state_r,
+          s3_i_r,
+          s3_q_r,
+          s3_cos_r,
+          s3_sin_r,
+          s3_neg_r,
+          s3_double_r,
+          s3_bad_r,
+          s3_zero_r
+        }
     );
   endproperty
   a_stage3_held :

@@ -19,11 +19,13 @@ package mls_verify_pkg;
   localparam int unsigned START_LEAD_RESET = 16;
   localparam int unsigned REACQ_DWELL_RESET = 163680;  // one L1C code period at 16.368 MHz
   localparam int unsigned REACQ_DWELL_L2_RESET = 327360;  // one CM period at 16.368 MHz
+  localparam int unsigned REACQ_DWELL_E1_RESET = 65472;  // one E1C period at 16.368 MHz
   localparam int unsigned REACQ_STEP_RESET = 13120;  // 50 Hz at 16.368 MHz
   localparam int unsigned REACQ_M_RESET = 2;
   localparam int unsigned REACQ_N_RESET = 3;
   localparam int unsigned REACQ_THR_RESET = 128;  // 8.0 in Q4.4
   localparam int unsigned FLOOR_GAIN = 225;  // mean of c^2 + s^2 over the carrier table
+  localparam int unsigned THRESHOLD_W = 10;  // Q4.4 threshold after the E1 scaling of 5/2
   localparam int unsigned BINS = 3;  // candidate bin and its two neighbours
   localparam int unsigned BIN_W = 2;
   localparam int unsigned ALIGN_W = 47;  // samples to the next code period, quotient width
@@ -70,6 +72,7 @@ package mls_verify_pkg;
     logic                   dwell_last;
     band_e                  band;
     logic                   composite;       // CM or CL on composite chips
+    logic                   e1;              // E1C replica of levels 1 and 2
     logic [1:0]             spacing;         // cell offset is (k - 4) << spacing sixteenths
     offset_t                centre;          // added to every cell offset
     logic                   cl;
@@ -149,6 +152,7 @@ package mls_verify_pkg;
   typedef struct packed {
     logic [31:0] dwell;      // L1C pilot
     logic [31:0] dwell_l2;   // CL
+    logic [31:0] dwell_e1;   // E1C
     logic [31:0] step;       // carrier word between Doppler offsets
     logic [3:0]  m;
     logic [3:0]  n;

@@ -48,6 +48,7 @@ module mls_verify_regs
   localparam logic [11:0] OFS_REACQ_DWELL_L2 = 12'h040;
   localparam logic [11:0] OFS_HO_IF_L1 = 12'h044;
   localparam logic [11:0] OFS_HO_IF_L2 = 12'h048;
+  localparam logic [11:0] OFS_REACQ_DWELL_E1 = 12'h04C;
 
   // SETTINGS
   logic [15:0] start_lead_r;
@@ -70,6 +71,7 @@ module mls_verify_regs
   // REACQUISITION SETTINGS
   logic [31:0] reacq_dwell_r;
   logic [31:0] reacq_dwell_l2_r;
+  logic [31:0] reacq_dwell_e1_r;
   logic [31:0] reacq_step_r;
   logic [15:0] reacq_ctrl_r;
   logic [31:0] if_l1_r;
@@ -82,6 +84,7 @@ module mls_verify_regs
     if (!i_rst_n) begin
       reacq_dwell_r <= 32'(REACQ_DWELL_RESET);
       reacq_dwell_l2_r <= 32'(REACQ_DWELL_L2_RESET);
+      reacq_dwell_e1_r <= 32'(REACQ_DWELL_E1_RESET);
       reacq_step_r <= 32'(REACQ_STEP_RESET);
       reacq_ctrl_r <= {8'(REACQ_THR_RESET), 4'(REACQ_N_RESET), 4'(REACQ_M_RESET)};
       if_l1_r <= '0;
@@ -93,6 +96,9 @@ module mls_verify_regs
         end
         if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_DWELL_L2)) begin
           reacq_dwell_l2_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
+        end
+        if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_DWELL_E1)) begin
+          reacq_dwell_e1_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
         end
         if (write && i_reg_req.wstrb[lane] && (i_reg_req.addr == OFS_REACQ_STEP)) begin
           reacq_step_r[8*lane+:8] <= i_reg_req.wdata[8*lane+:8];
@@ -114,6 +120,7 @@ module mls_verify_regs
 
   assign o_reacq.dwell     = reacq_dwell_r;
   assign o_reacq.dwell_l2  = reacq_dwell_l2_r;
+  assign o_reacq.dwell_e1  = reacq_dwell_e1_r;
   assign o_reacq.step      = reacq_step_r;
   assign o_reacq.m         = reacq_ctrl_r[3:0];
   assign o_reacq.n         = reacq_ctrl_r[7:4];
@@ -180,6 +187,7 @@ module mls_verify_regs
       OFS_REACQ_DWELL_L2: rdata = reacq_dwell_l2_r;
       OFS_HO_IF_L1:       rdata = if_l1_r;
       OFS_HO_IF_L2:       rdata = if_l2_r;
+      OFS_REACQ_DWELL_E1: rdata = reacq_dwell_e1_r;
 
       default: mapped = 1'b0;
     endcase

@@ -44,24 +44,25 @@ module mls_verify_setup
     output logic [CHIP_W-1:0] o_origin_pair,   // CM chip of the origin, subtracted from the goal's
 
     // TASK FIELDS
-    output logic   [        7:0] o_id,
-    output chan_t                o_channel,
-    output band_e                o_band,
-    output logic   [       31:0] o_code_rate,
-    output logic   [       31:0] o_dwell,
-    output logic   [        3:0] o_confirm_m,
-    output logic   [        3:0] o_confirm_n,
-    output logic   [        7:0] o_threshold,
-    output stime_t               o_capture_start,
-    output logic   [        3:0] o_count,
-    output logic   [POINT_W-1:0] o_cand_point,
-    output logic                 o_unsupported,
-    output logic                 o_cm_like,
-    output logic                 o_composite,
-    output logic                 o_cl,
-    output logic   [        1:0] o_spacing,
-    output logic                 o_setting_bad,
-    output logic                 o_setting_bad_r,
+    output logic   [            7:0] o_id,
+    output chan_t                    o_channel,
+    output band_e                    o_band,
+    output logic   [           31:0] o_code_rate,
+    output logic   [           31:0] o_dwell,
+    output logic   [            3:0] o_confirm_m,
+    output logic   [            3:0] o_confirm_n,
+    output logic   [THRESHOLD_W-1:0] o_threshold,      // Q4.4, scaled for E1
+    output stime_t                   o_capture_start,
+    output logic   [            3:0] o_count,
+    output logic   [    POINT_W-1:0] o_cand_point,
+    output logic                     o_unsupported,
+    output logic                     o_cm_like,
+    output logic                     o_composite,
+    output logic                     o_cl,
+    output logic                     o_e1,
+    output logic   [            1:0] o_spacing,
+    output logic                     o_setting_bad,
+    output logic                     o_setting_bad_r,
 
     // CANDIDATE
     output logic [CHIP_W-1:0]       o_code_len,    // composite chips for CM and CL
@@ -79,37 +80,38 @@ module mls_verify_setup
   localparam int unsigned DWELL_MIN = 16;
 
   // TASK FIELDS
-  logic        [           7:0]              id_r;
-  chan_t                                     channel_r;
-  band_e                                     band_r;
-  acq_signal_e                               signal_r;
-  logic        [          31:0]              half_bin_word_r;
-  logic        [          31:0]              carr_word_r;
-  logic        [          31:0]              code_rate_r;
-  logic        [          31:0]              dwell_r;
-  logic        [          39:0]              step_r;
-  logic        [           3:0]              confirm_m_r;
-  logic        [           3:0]              confirm_n_r;
-  logic        [           7:0]              threshold_r;
-  stime_t                                    capture_start_r;
-  logic        [           3:0]              count_r;
-  logic        [CANDIDATES-1:0][POINT_W-1:0] code_point_r;
-  logic        [CANDIDATES-1:0][        7:0] bin_r;
+  logic        [            7:0]              id_r;
+  chan_t                                      channel_r;
+  band_e                                      band_r;
+  acq_signal_e                                signal_r;
+  logic        [           31:0]              half_bin_word_r;
+  logic        [           31:0]              carr_word_r;
+  logic        [           31:0]              code_rate_r;
+  logic        [           31:0]              dwell_r;
+  logic        [           39:0]              step_r;
+  logic        [            3:0]              confirm_m_r;
+  logic        [            3:0]              confirm_n_r;
+  logic        [            7:0]              threshold_r;
+  logic        [THRESHOLD_W-1:0]              threshold_scaled_r;
+  stime_t                                     capture_start_r;
+  logic        [            3:0]              count_r;
+  logic        [ CANDIDATES-1:0][POINT_W-1:0] code_point_r;
+  logic        [ CANDIDATES-1:0][        7:0] bin_r;
 
   // ESTIMATE
   // A confirmation and a handover start from zero carrier phase and epoch, so
   // the estimate terms are cleared for them and the sums of the task serve every kind.
-  task_e                                     kind_r;
-  logic        [   EPOCH_W-1:0]              est_epoch_r;
-  logic        [    CHIP_W-1:0]              est_chip_r;
-  logic        [          31:0]              est_frac_r;
-  logic        [          63:0]              est_carr_r;
-  logic        [          19:0]              est_cl_count_r;
-  logic        [          19:0]              cl_chip_r;
-  logic        [          31:0]              est_rate_r;
-  logic                                      reacq;
-  logic                                      handover;
-  logic                                      request;
+  task_e                                      kind_r;
+  logic        [    EPOCH_W-1:0]              est_epoch_r;
+  logic        [     CHIP_W-1:0]              est_chip_r;
+  logic        [           31:0]              est_frac_r;
+  logic        [           63:0]              est_carr_r;
+  logic        [           19:0]              est_cl_count_r;
+  logic        [           19:0]              cl_chip_r;
+  logic        [           31:0]              est_rate_r;
+  logic                                       reacq;
+  logic                                       handover;
+  logic                                       request;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,23 +143,25 @@ module mls_verify_setup
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      id_r            <= i_task.id;
-      channel_r       <= i_task.channel;
-      band_r          <= i_task.band;
-      signal_r        <= i_task.signal_type;
+      id_r <= i_task.id;
+      channel_r <= i_task.channel;
+      band_r <= i_task.band;
+      signal_r <= i_task.signal_type;
       half_bin_word_r <= i_task.half_bin_word;
-      carr_word_r     <= i_task.carr_word;
-      code_rate_r     <= i_task.code_rate;
-      dwell_r         <= i_task.dwell;
-      step_r          <= i_task.step;
-      confirm_m_r     <= i_task.confirm_m;
-      confirm_n_r     <= i_task.confirm_n;
-      threshold_r     <= i_task.confirm_thr;
-      cl_chip_r       <= i_task.cl_chip;
+      carr_word_r <= i_task.carr_word;
+      code_rate_r <= i_task.code_rate;
+      // An E1C job's capture holds two code periods, and each confirmation dwell one.
+      dwell_r         <= ((i_kind == TASK_CONFIRM) && (i_task.signal_type == ACQ_E1C)) ?
+                         i_task.dwell >> 1 : i_task.dwell;
+      step_r <= i_task.step;
+      confirm_m_r <= i_task.confirm_m;
+      confirm_n_r <= i_task.confirm_n;
+      threshold_r <= i_task.confirm_thr;
+      cl_chip_r <= i_task.cl_chip;
       capture_start_r <= i_task.start;
-      count_r         <= i_task.count;
-      code_point_r    <= i_task.cand_points;
-      bin_r           <= i_task.cand_bins;
+      count_r <= i_task.count;
+      code_point_r <= i_task.cand_points;
+      bin_r <= i_task.cand_bins;
     end
   end
 
@@ -179,6 +183,8 @@ module mls_verify_setup
   logic        [              31:0]       ho_rate_r;
   logic        [              31:0]       ho_offset;  // L1 Doppler, signed
   logic                                   composite;
+  logic                                   e1;
+  logic        [       POINT_W-1:0]       e1_point;  // twice the point, modulo the point count
   logic        [        CHIP_W-1:0]       nco_len;
   logic        [              31:0]       cm_taps_r;
   logic        [              31:0]       cm_init_r;
@@ -192,15 +198,18 @@ module mls_verify_setup
 
   assign cand_point = code_point_r[i_rank];
   assign cand_bin = bin_r[i_rank];
-  assign point_chips = (POINT_W + CHIP_W)'(cand_point) * (POINT_W + CHIP_W)'(nco_len);
+  assign e1_point = POINT_W'(cand_point << 1) & POINT_W'(FFT_POINTS - 1);
+  assign point_chips = (POINT_W + CHIP_W)'(e1 ? e1_point : cand_point) *
+                       (POINT_W + CHIP_W)'(nco_len);
   assign bin_product = 49'(cand_bin) * $signed({9'd0, step_r});
   assign carr_base = handover ? ho_rate_r : carr_word_r + half_bin_word_r;
-  assign unsupported = (kind_r == TASK_CONFIRM) &&
-                       ((signal_r != ACQ_PILOT) && (signal_r != ACQ_CM) && (signal_r != ACQ_CL));
+  // The job queue refuses E1C on L2, so this guards a job that bypassed it.
+  assign unsupported = (kind_r == TASK_CONFIRM) && e1 && (band_r == BAND_L2);
   assign cm_like = (signal_r == ACQ_CM);
   assign ho_offset = est_rate_r - i_if_l1;
   assign cl_len_needed = 22'(CL_PERIODS) * 22'(i_code_len);
   assign composite = (signal_r == ACQ_CM) || (signal_r == ACQ_CL);
+  assign e1 = (signal_r == ACQ_E1C);
   assign nco_len = composite ? i_code_len << 1 : i_code_len;
   assign setting_bad = (confirm_m_r == '0) || (confirm_m_r > confirm_n_r) ||
                        (dwell_r < 32'(DWELL_MIN)) || (request && (code_rate_r == '0)) ||
@@ -213,15 +222,18 @@ module mls_verify_setup
     if (i_setup) begin
       point_chips_r <= point_chips;
       bin_product_r <= 50'(bin_product);
-      code_len_r    <= nco_len;
-      cm_taps_r     <= i_cm_taps;
-      cm_init_r     <= i_cm_init;
-      cl_taps_r     <= i_cl_taps;
-      cl_init_r     <= i_cl_init;
-      cl_len_r      <= i_cl_len;
-      word_count_r  <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
+      code_len_r <= nco_len;
+      cm_taps_r <= i_cm_taps;
+      cm_init_r <= i_cm_init;
+      cl_taps_r <= i_cl_taps;
+      cl_init_r <= i_cl_init;
+      cl_len_r <= i_cl_len;
+      word_count_r <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
       setting_bad_r <= setting_bad;
-      ho_product_r  <= $signed(ho_offset) * $signed({1'b0, L2_PER_L1});
+      // The E1C replica has a mean square of 5/2, and t/2 rounds down.
+      threshold_scaled_r <= e1 ? (THRESHOLD_W'(threshold_r) << 1) + THRESHOLD_W'(threshold_r >> 1) :
+                                 THRESHOLD_W'(threshold_r);
+      ho_product_r <= $signed(ho_offset) * $signed({1'b0, L2_PER_L1});
     end
     if (i_rates) begin
       ho_rate_r <= i_if_l2 + 32'((ho_product_r + 65'sd2147483648) >>> 32);
@@ -273,7 +285,7 @@ module mls_verify_setup
   assign o_dwell = dwell_r;
   assign o_confirm_m = confirm_m_r;
   assign o_confirm_n = confirm_n_r;
-  assign o_threshold = threshold_r;
+  assign o_threshold = threshold_scaled_r;
   assign o_capture_start = capture_start_r;
   assign o_count = count_r;
   assign o_cand_point = cand_point;
@@ -281,6 +293,7 @@ module mls_verify_setup
   assign o_cm_like = cm_like;
   assign o_composite = composite;
   assign o_cl = (signal_r == ACQ_CL);
+  assign o_e1 = e1;
   assign o_spacing = composite ? SPACING_COMPOSITE : reacq ? SPACING_REACQ : SPACING_CONFIRM;
   assign o_setting_bad = setting_bad;
   assign o_setting_bad_r = setting_bad_r;
