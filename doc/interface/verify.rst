@@ -30,9 +30,10 @@ in rank order. It stops at the first confirmed candidate or after the last
 candidate. Every candidate tested produces one ``EV_CONFIRM`` event. A
 confirmed pilot or CL candidate then produces a state load. A confirmed CM
 candidate goes on to the CL stage, which produces the load when it finds the
-CL phase. The L1C pilot, CM and CL are supported. A job with any other
-signal value ends at once with one event that has the ``unsupported`` flag
-set and no dwells.
+CL phase. Jobs of every signal are confirmed: the L1C pilot, CM, CL and E1C.
+The job queue refuses an E1C job on the L2 band. Should one reach the unit, it
+ends at once with one event that has the ``unsupported`` flag set and no
+dwells.
 
 The unit holds at most one task per channel, whatever its kind. The queue
 head, the per-channel request flags and the per-channel rerun flags (below)
@@ -47,10 +48,12 @@ Candidate
 ~~~~~~~~~
 
 We write ``N`` for ``FFT_POINTS``, ``C`` for the code period in chips,
-which is the channel's ``CODE_LEN`` for the L1C pilot and twice
+which is the channel's ``CODE_LEN`` for the L1C pilot and E1C and twice
 ``CODE_LEN`` composite chips for CM and CL, ``R`` for the job's
-``code_rate``, ``L`` for its ``dwell``, ``S`` for its
-``step`` and ``T_c`` for the capture start sample. For a CL job we write
+``code_rate``, ``L`` for the confirmation dwell, ``S`` for the job's
+``step`` and ``T_c`` for the capture start sample. ``L`` is the job's
+``dwell``, except for E1C, whose capture holds two code periods. An E1C
+confirmation dwell is one period, ``floor(dwell / 2)`` samples. For a CL job we write
 ``c0`` for its ``cl_chip``, which the queue entry keeps with the candidates
 and the channel's task store keeps for a rerun. For a candidate with code
 point ``p`` and bin ``m``:
@@ -61,7 +64,14 @@ point ``p`` and bin ``m``:
   modulo 2^32, where ``(m + s) S`` is the exact signed product and the floor
   rounds toward minus infinity;
 * the code phase at ``T_c`` is ``P_c = p C 2^32 / N`` in units of 2^-32 chip,
-  which is exact because ``N`` is a power of two.
+  which is exact because ``N`` is a power of two;
+* for E1C the dwell ``D = 2 CODE_LEN`` chips lies over the ``N`` points, and
+  the code phase at ``T_c`` is ``P_c = (p D 2^32 / N) mod (CODE_LEN 2^32)``,
+  also exact. The pilot's rule would place every point but 0 wrongly.
+
+For example, with ``N = 1024`` and ``CODE_LEN = 1023`` the E1C points 3,
+256, 511 and 515 lie at 6138/1024, 511.5, 1021 + 2/1024 and 6138/1024
+chips.
 
 A task confirms every candidate at the three bins ``m - 1``, ``m`` and
 ``m + 1``. A secondary code transition inside the capture dwell splits the
@@ -69,7 +79,7 @@ peak between the two bins next to the true carrier, so the candidate's own
 bin can be one bin away from the signal.
 
 The eight cells of the group sit at code offsets of ``d`` sixteenths of a
-chip for cell ``k``. For the L1C pilot ``d = k - 4`` (``-4/16`` to
+chip for cell ``k``. For the L1C pilot and E1C ``d = k - 4`` (``-4/16`` to
 ``+3/16``). For CM and CL ``d = 8 (k - 4)``, half a composite chip apart
 (``-2`` to ``+3/2`` chips). ``C`` must be below 2^15.
 
@@ -131,8 +141,9 @@ The task runs in rounds of three dwells. Dwell ``j`` (from 0) covers the
 ``L`` samples ``T_0 + j L`` to ``T_0 + (j + 1) L - 1`` of the job's band, so
 the dwells are back to back. Dwell ``j`` belongs to round ``floor(j / 3)``
 and uses the carrier rate ``F_s`` with ``s = (j mod 3) - 1``, so a round
-tests ``m - 1``, ``m`` and ``m + 1`` in that order. ``L`` is the job's dwell,
-one code period for the shipped settings.
+tests ``m - 1``, ``m`` and ``m + 1`` in that order. ``L`` is one code period
+for the shipped settings, so an E1C dwell starts on an E1C epoch of the
+candidate and never holds a secondary code or E1B symbol edge.
 
 Correlator arithmetic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -146,12 +157,16 @@ code:
 * for the L1C pilot the replica is the pilot chip at the cell's chip index
   times the TMBOC subcarrier at its fraction and chip modulo 33 (see
   Replica);
+* for E1C the replica is ``-c (3 sc_a - sc_b) / 2`` with ``c`` the pilot chip
+  at the cell's chip index and ``sc_a``, ``sc_b`` the BOC(1,1) and BOC(6,1)
+  signs at its fraction, on every chip (Galileo E1 OS, Replica). Its levels
+  are +-1 and +-2;
 * for CM the replica is the CM chip at even chip indices and 0 at odd ones,
   and for CL it is the CL chip at odd chip indices and 0 at even ones
   (below);
 * the wiped sample uses the carrier table at ``frac[31:27]`` of the cell's
   carrier phase, ``(I c + Q s) + j (Q c - I s)``;
-* the replica sign times the wiped sample is added to the I and Q
+* the replica value times the wiped sample is added to the I and Q
   accumulators, which saturate at +-(2^27 - 1);
 * a bad sample adds nothing;
 * after the sample the carrier fraction advances by the dwell's ``F_s`` and
@@ -229,6 +244,27 @@ mean of 1 in every cell, so ``t`` sets the wanted ratio of signal-plus-noise
 power to noise power in one dwell. The strongest of the 24 noise cells of a
 round is well above 1 (about 3.8 on average), and ``t`` must allow for that.
 
+E1 threshold. The E1C replica has a mean square of 5/2 against 1 for the
+other replicas, so noise alone would pass a threshold 2.5 times as easily.
+Every E1 dwell (E1C confirmations and E1 reacquisitions) is therefore tested
+with ``t_E = 2 t + floor(t / 2)`` in place of ``t``, which is ``5 t / 2``
+rounded down to a sixteenth (1/32 below it when ``t`` is odd). A threshold
+then gives the same false-detection rate for both signals. For noise alone
+``P_k / (225 E)`` is close to exponential with a mean of 1, or 5/2 for E1,
+so a cell passes with probability ``exp(-t / 16)`` for the raw field ``t``
+(``exp(-t_E / 40)`` for E1). At the default ``REACQ_CTRL`` (``t`` of 8.0,
+``M = 2``, ``N_d = 3``) that gives the following rates. The round and task
+figures treat the cells as independent. Neighbouring cells are correlated, so
+the true rates are lower.
+
+===========================  ==============  ================================
+Noise only, default setting  L1C and E1      E1 without the scaling
+===========================  ==============  ================================
+cell passes                  3.4e-4          0.041
+round passes (24 cells)      at most 8.0e-3  at most 0.63
+task loads (2 of 3 rounds)   at most 1.9e-4  at most 0.69
+===========================  ==============  ================================
+
 With ``M = confirm_m`` and ``N_d = confirm_n`` (at most 15) the task runs
 rounds until one of the following holds, tested after every round:
 
@@ -236,8 +272,9 @@ rounds until one of the following holds, tested after every round:
 * the detections plus the rounds left are fewer than ``M``, and the candidate
   is rejected.
 
-A job with ``M = 0``, ``M > N_d`` or ``L < 16`` tests no candidate. It ends
-with one event that has the ``bad setting`` flag set and no dwells.
+A job with ``M = 0``, ``M > N_d`` or ``L < 16`` (the halved dwell for E1C)
+tests no candidate. It ends with one event that has the ``bad setting`` flag
+set and no dwells.
 
 State load
 ~~~~~~~~~~
@@ -274,7 +311,7 @@ Field      Bits     Content
 channel    7:0      job channel
 id         7:0      job id
 flags      0        candidate confirmed
-flags      1        unsupported signal, no dwells
+flags      1        unsupported signal (E1C on L2), no dwells
 flags      2        bad setting, no dwells
 flags      3        strongest dwell of the last round at ``m - 1``
 flags      6:4      candidate rank
@@ -459,8 +496,9 @@ Reacquisition tasks
 A served reacquisition request runs one search around the stored estimate,
 on the channel's band (``CFG`` band). The search covers eight code offsets
 and three carrier rates with the dwells, correlators and M-of-N rounds of a
-confirmation. A channel set to L1C is searched on the pilot and a channel
-set to L2C on CL.
+confirmation. A channel set to L1C is searched on the pilot, a channel set to
+E1 on E1C and a channel set to L2C on CL. An E1 search follows every rule of
+the pilot below, with the E1C replica and the E1 threshold.
 
 The estimate gives the sample ``B``, the carrier phase (``carr_cycles``,
 ``carr_frac``), the carrier rate ``F_e``, the ``epoch``, ``chip`` and
@@ -472,8 +510,8 @@ are the state after that dump, describe ``B`` with no sample added or
 dropped, and the unit states them at ``B`` as they are. The task takes its settings from the registers when
 it starts:
 
-* the dwell ``L`` from ``REACQ_DWELL`` for the pilot and from
-  ``REACQ_DWELL_L2`` for CL;
+* the dwell ``L`` from ``REACQ_DWELL`` for the L1C pilot, from
+  ``REACQ_DWELL_E1`` for E1C and from ``REACQ_DWELL_L2`` for CL;
 * the frequency step ``W`` from ``REACQ_STEP``;
 * ``M``, ``N_d`` and the threshold ``t`` from ``REACQ_CTRL``.
 
@@ -481,7 +519,8 @@ A task with ``M = 0``, ``M > N_d``, ``L < 16`` or ``R = 0`` ends with one
 event that has the ``bad setting`` flag set and no dwells.
 
 Phases. We write ``C`` for the code period in chips as in Candidate
-(``CODE_LEN`` for the pilot, twice ``CODE_LEN`` composite chips for CL) and
+(``CODE_LEN`` for the pilot and E1C, twice ``CODE_LEN`` composite chips for
+CL) and
 ``e = T - B``, which must be less than 2^32. The code phase at a sample
 ``T`` and cell offset ``d`` is stated from
 
@@ -515,6 +554,13 @@ arithmetic and Decision sections with these phases, cells and rates:
 ``T_m`` and ``T_0`` are found in the same way after ``load_busy`` is clear,
 dwell ``j`` uses ``F_s`` with ``s = (j mod 3) - 1``, and the rounds end on the
 same M-of-N rule.
+
+Signals in one search. Every dwell of a task, the fine dwell included, starts
+on an epoch of the channel's own code and lasts the channel's own dwell
+setting. With the reset values that is one code period, so no dwell holds a
+secondary code or E1B symbol edge. Tasks of L1C, E1 and L2C channels share
+nothing but the pipelines, so channels of every signal can be in REACQ at
+once.
 
 Fine dwell. The quarter-chip cells can leave the signal an eighth of a chip
 from cell ``b``, which is outside the early-late range of the narrower arm
@@ -580,8 +626,8 @@ dwell starts within ``START_LEAD + P`` samples when its start is not missed
 load's apply sample is then within
 ``2 START_LEAD + 2 P + (3 N_d + 1) L + UPDATE_DELAY`` samples, plus the
 samples of the two decisions. With ``L`` and ``P`` one code period and
-``N_d = 3`` that is 12 code periods, 120 ms for the pilot and 240 ms for
-CL. The loop engine's REACQ bound (Loss recovery) counts ``REACQ_TIMEOUT``
+``N_d = 3`` that is 12 code periods, 120 ms for the L1C pilot, 48 ms for
+E1C and 240 ms for CL. The loop engine's REACQ bound (Loss recovery) counts ``REACQ_TIMEOUT``
 dumps and does not change, but ``REACQ_TIMEOUT`` must cover this time for a
 found estimate to be loaded inside its attempt.
 
@@ -625,6 +671,9 @@ registers when it starts:
 A task with ``M = 0``, ``M > N_d``, ``L < 256``, ``R = 0`` or ``CL_LEN``
 other than ``75 CODE_LEN`` (the target's fields) ends with one
 ``EV_HANDOVER_DONE`` that has the ``bad setting`` flag set and no dwells.
+E1 has no handover. The loop engine never asks for one, and a handover whose
+target is set to E1 ends in the same way, with its end report's ``loaded``
+clear, so it neither runs a dwell nor reads the channel.
 
 Carrier. The L2 carrier rate is formed from the L1C rate ``F_e`` as
 
@@ -783,10 +832,12 @@ holds.
 Code parity
 ~~~~~~~~~~~
 
-Only L1C pilot tasks read the code memory. These are the confirmation of an
-L1C pilot job and the reacquisition of a channel set to L1C, with its fine
-dwell. CM, CL and handover tasks use their generators, read no code memory
-and have no parity rule.
+Only pilot tasks read the code memory. These are the confirmation of an L1C
+pilot or E1C job and the reacquisition of a channel set to L1C or E1, with
+its fine dwell. An E1 task reads the E1C chips from the pilot half of the
+channel's words. CM, CL and handover tasks use their generators, read no
+code memory and have no parity rule. Every rule below holds for E1 tasks as
+it does for L1C.
 
 The unit checks the parity of every word that returns to a pilot task while
 the task fetches its start words, waits for ``T_0`` or runs its dwells, the
@@ -874,10 +925,12 @@ Offset   Name                Access  Reset   Fields
 0x40     ``REACQ_DWELL_L2``  RW      327360  31:0 samples in a CL reacquisition dwell and a handover dwell
 0x44     ``HO_IF_L1``        RW      0       31:0 L1 intermediate frequency, signed, 2^-32 cycle per sample
 0x48     ``HO_IF_L2``        RW      0       31:0 L2 intermediate frequency, signed, 2^-32 cycle per sample
+0x4C     ``REACQ_DWELL_E1``  RW      65472   31:0 samples in an E1 reacquisition dwell
 =======  ==================  ======  ======  =============================================
 
 Counters are 32 bits and wrap. ``CONFIRMED`` and ``REJECTED`` count the
 candidates of confirmation tasks only, and ``BAD_DWELLS`` counts the rounds
 and sweeps of every kind that contained a bad sample.
 At 16.368 MHz the reset of ``REACQ_DWELL`` is one L1C code period, that of
-``REACQ_DWELL_L2`` one CM period and that of ``REACQ_STEP`` 50 Hz.
+``REACQ_DWELL_E1`` one E1C period (4 ms), that of ``REACQ_DWELL_L2`` one CM
+period and that of ``REACQ_STEP`` 50 Hz.

@@ -15,6 +15,27 @@ its address. Lint checks that every stored field is read: the group setup
 lists only ``sample`` and ``code_rate`` as unused, which the dispatch reads
 itself, so a field added to the word and read nowhere is reported.
 
+E1 cells
+~~~~~~~~
+
+The E1C replica reaches the cells as a sign and a doubling bit from the shared
+replica arithmetic. The pipe registers the bit beside the sign in stage 3 and
+shifts the wiped sample left by one in stage 4, on the way into the
+accumulate register, so the stage count and the 21-cycle slot rule do not
+change. The largest wiped sample is 15 x 22 = 330 (carrier table entries 12
+and 10), or 660 at level 2. A cell can therefore reach the accumulator limit
+of 2^27 - 1 only after 203,360 full-scale samples, so an E1 dwell of one code
+period (65,472 samples at 16.368 MHz) never saturates.
+
+The group forms the E1 threshold ``2 t + floor(t / 2)`` once per candidate, in
+the setup state, and holds it in a 10-bit register. The decision multiplies
+it by 225 as before, so the floor product grows by two bits and the product
+and compare stages keep their registers.
+
+A confirmation takes the E1C code point as ``2 p mod N`` times ``CODE_LEN``,
+so the conversion of Verification (Candidate) costs a shift and the
+existing product, with no divider.
+
 Idle registers
 ~~~~~~~~~~~~~~
 
