@@ -86,6 +86,7 @@ module mls_loop
   logic          [          31:0] reruns;
   logic          [MISMATCH_W-1:0] sync_mismatch;
   logic          [ RECOVER_W-1:0] handover_retry;
+  logic signed   [          15:0] cn0_offset_e1;
 
   mls_loop_regs u_regs (
       .i_clk           (i_clk),
@@ -99,7 +100,8 @@ module mls_loop
       .o_lock_cfg      (lock_cfg),
       .o_recover_cfg   (recover_cfg),
       .o_sync_mismatch (sync_mismatch),
-      .o_handover_retry(handover_retry)
+      .o_handover_retry(handover_retry),
+      .o_cn0_offset_e1 (cn0_offset_e1)
   );
 
   // COMMANDS, STATE LOADS AND RELOAD REPORTS
@@ -125,7 +127,8 @@ module mls_loop
   logic           handover_mark [CHANNELS];
 
   mls_loop_inputs #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS  (CHANNELS),
+      .CODE_CHIPS(CODE_CHIPS)
   ) u_inputs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -139,6 +142,7 @@ module mls_loop
       .i_reload_ok    (i_reload_ok),
       .i_chan_state   (o_chan_state),
       .i_handover_mark(handover_mark),
+      .i_chan_cfg     (i_chan_cfg),
       .o_cmd_valid    (cmd_valid),
       .o_cmd          (cmd),
       .o_vload_valid  (vload_valid),
@@ -298,6 +302,16 @@ module mls_loop
       .o_chan_state      (o_chan_state)
   );
 
+  // C/N0 OFFSET OF THE DUMP'S SIGNAL
+  logic signed [15:0] cn0_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (first_step) begin
+      cn0_offset_r <= (i_chan_cfg[INDEX_W'(dump_r.channel)].signal_type == SIG_E1) ? cn0_offset_e1
+                                                                                  : lock_cfg.cn0_offset;
+    end
+  end
+
   // PROGRAM
   logic signed [         31:0] fll;
   logic signed [         31:0] dll;
@@ -319,7 +333,7 @@ module mls_loop
       .i_word      (word),
       .i_profile   (chan_profile_r),
       .i_cn0_log2  (lock_cfg.cn0_log2),
-      .i_cn0_offset(lock_cfg.cn0_offset),
+      .i_cn0_offset(cn0_offset_r),
       .o_pll       (pll),
       .o_fll       (fll),
       .o_dll       (dll),
@@ -456,6 +470,25 @@ module mls_loop
 
   assign epoch_end = dump_r.phase.chip < i_chan_cfg[INDEX_W'(dump_r.channel)].dump_chips;
 
+  // E1 LENGTHS THE BUILD CANNOT HOLD
+  // Dumps of an E1 channel end on multiples of DUMP_CHIPS, so an epoch that ends at a chip other
+  // than 0 shows a dump length that does not divide the code.
+  chan_cfg_t dump_cfg;
+  logic      length_fault;
+  logic      length_fault_r;
+
+  always_comb begin
+    dump_cfg = i_chan_cfg[INDEX_W'(dump_r.channel)];
+    length_fault = (dump_cfg.signal_type == SIG_E1)
+                && ((32'(dump_cfg.code_len) > CODE_CHIPS) || (dump_cfg.dump_chips == '0)
+                    || (dump_cfg.dump_chips > dump_cfg.code_len)
+                    || (epoch_end && (dump_r.phase.chip != '0)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    length_fault_r <= length_fault;
+  end
+
   mls_loop_parity #(
       .CHANNELS(CHANNELS)
   ) u_parity (
@@ -481,7 +514,7 @@ module mls_loop
   assign report_limit = report_arm && at_limit;
   assign report_error = report_fail || report_limit;
 
-  assign fsm_error = commit && parity_fault;
+  assign fsm_error = commit && (parity_fault || length_fault_r);
 
   // UPDATES, RECORDS AND REQUESTS
   logic      vreq_valid;
@@ -538,6 +571,8 @@ module mls_loop
       error_cause = CAUSE_RELOAD_LIMIT;
     end else if (report_fail) begin
       error_cause = CAUSE_RELOAD_FAIL;
+    end else if (length_fault_r) begin
+      error_cause = CAUSE_LENGTHS;
     end else begin
       error_cause = CAUSE_PARITY;
     end
@@ -657,7 +692,7 @@ module mls_loop
   // Ready is not looked at, because a push that meets a full ring is dropped by design.
   logic unused;
   assign unused = ^{i_corr_ready, i_event_ready, i_glb_cfg, dump_r.status.state, dump_r.status.slip,
-                    dump_r.status.sec_invert, sync_busy, report.ok};
+                    dump_r.status.sec_invert, sync_busy, report.ok, dump_cfg};
 
 `ifndef SYNTHESIS
   property p_one_request;

@@ -45,6 +45,7 @@ module mls_loop_handover
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
   // TRACK ENTRY AND EXIT OF THE PAIRED CHANNEL
+  logic      paired_l1c;
   logic      track;
   logic      stay;  // the dump leaves its channel in TRACK
   estimate_t track_estimate;
@@ -52,7 +53,8 @@ module mls_loop_handover
   chan_t     leave_channel;
 
   always_comb begin
-    track = i_commit && i_ev_track && (i_chan_cfg[INDEX_W'(i_dump_channel)].signal_type == SIG_L1C);
+    paired_l1c = (i_chan_cfg[INDEX_W'(i_dump_channel)].signal_type == SIG_L1C);
+    track = i_commit && i_ev_track && paired_l1c;
     stay = i_commit && (i_next_state == ST_TRACK);
     track_estimate.channel = i_dump_channel;
     track_estimate.sample = i_dump_sample + 1'b1;
@@ -91,7 +93,7 @@ module mls_loop_handover
       paired_marks[c] = mark_r[c] && (pair_r[c] == leave_channel);
       paired_waits[c] = wait_r[c] && (pair_r[c] == leave_channel);
       wait_count_inc[c] = wait_count_r[c] + 1'b1;
-      due[c] = stay && wait_r[c] && (pair_r[c] == track_estimate.channel)
+      due[c] = stay && paired_l1c && wait_r[c] && (pair_r[c] == track_estimate.channel)
             && (wait_count_inc[c] >= retry_target);
     end
   end

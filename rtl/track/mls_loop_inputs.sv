@@ -3,7 +3,8 @@ module mls_loop_inputs
   import mls_pkg::*;
   import mls_loop_pkg::*;
 #(
-    parameter int unsigned CHANNELS = 32
+    parameter int unsigned CHANNELS   = 32,
+    parameter int unsigned CODE_CHIPS = 10230
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -19,6 +20,7 @@ module mls_loop_inputs
     input logic                     i_reload_ok    [   LANES],
     input chan_state_e              i_chan_state   [CHANNELS],
     input logic                     i_handover_mark[CHANNELS],
+    input chan_cfg_t                i_chan_cfg     [CHANNELS],
 
     // QUEUE HEADS
     output logic           o_cmd_valid,
@@ -110,10 +112,28 @@ module mls_loop_inputs
   logic cmd_refused;
   logic vload_refused;
   logic report_ignored;
+  logic cmd_no_room;
+  logic vload_no_room;
+
+  // An E1 start or load whose code or dump length the build cannot hold is dropped as well, so the
+  // lane never reads past the channel's code area.
+  function automatic logic no_room(signal_e signal, logic [CHIP_W-1:0] code_len,
+                                   logic [CHIP_W-1:0] dump_chips);
+    return (signal == SIG_E1)
+        && ((32'(code_len) > CODE_CHIPS) || (dump_chips == '0) || (dump_chips > code_len));
+  endfunction
+
+  chan_cfg_t cmd_cfg;
+  chan_cfg_t vload_cfg;
 
   always_comb begin
-    cmd_refused = (o_cmd.op == CMD_START) && (i_chan_state[INDEX_W'(o_cmd.channel)] == ST_ERROR);
-    vload_refused = (i_chan_state[INDEX_W'(o_vload.channel)] == ST_ERROR)
+    cmd_cfg = i_chan_cfg[INDEX_W'(o_cmd.channel)];
+    vload_cfg = i_chan_cfg[INDEX_W'(o_vload.channel)];
+    cmd_no_room = no_room(cmd_cfg.signal_type, cmd_cfg.code_len, cmd_cfg.dump_chips);
+    vload_no_room = no_room(vload_cfg.signal_type, vload_cfg.code_len, vload_cfg.dump_chips);
+    cmd_refused = (o_cmd.op == CMD_START)
+               && ((i_chan_state[INDEX_W'(o_cmd.channel)] == ST_ERROR) || cmd_no_room);
+    vload_refused = (i_chan_state[INDEX_W'(o_vload.channel)] == ST_ERROR) || vload_no_room
                  || ((o_vload.kind == TASK_HANDOVER) && !i_handover_mark[INDEX_W'(o_vload.channel)])
                  || ((o_vload.kind == TASK_REACQ) && (i_chan_state[INDEX_W'(o_vload.channel)] != ST_REACQ));
     report_ignored = (i_chan_state[INDEX_W'(o_report.channel)] == ST_IDLE)
@@ -137,6 +157,9 @@ module mls_loop_inputs
   end
 
   assign o_cmd_drops = cmd_drops_r;
+
+  logic unused;
+  assign unused = ^{cmd_cfg, vload_cfg};
 
 `ifndef SYNTHESIS
   property p_report_room;

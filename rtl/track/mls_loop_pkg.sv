@@ -27,6 +27,7 @@ package mls_loop_pkg;
   localparam int unsigned SIGN_COUNT_W = 6;
   localparam int unsigned SEC_W = 11;
   localparam int unsigned MISMATCH_W = 6;
+  localparam int unsigned SEC_MIN_E1 = 25;  // shortest E1 table, read circularly under the window
 
   // BUMP-JUMP
   localparam logic signed [7:0] HALF_CHIP = 8'sd8;  // code step in sixteenths of a chip
@@ -207,5 +208,6 @@ package mls_loop_pkg;
   localparam logic [31:0] CAUSE_RELOAD_FAIL = 32'd1;
   localparam logic [31:0] CAUSE_PARITY = 32'd2;
   localparam logic [31:0] CAUSE_RELOAD_LIMIT = 32'd3;
+  localparam logic [31:0] CAUSE_LENGTHS = 32'd4;
 
 endpackage

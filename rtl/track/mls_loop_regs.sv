@@ -14,7 +14,8 @@ module mls_loop_regs
     output lock_cfg_t                      o_lock_cfg,
     output recover_cfg_t                   o_recover_cfg,
     output logic          [MISMATCH_W-1:0] o_sync_mismatch,
-    output logic          [ RECOVER_W-1:0] o_handover_retry
+    output logic          [ RECOVER_W-1:0] o_handover_retry,
+    output logic signed   [          15:0] o_cn0_offset_e1
 );
 
   // OFFSETS
@@ -34,6 +35,7 @@ module mls_loop_regs
   localparam logic [7:0] OFF_BUMP_CTRL = 8'hB0;
   localparam logic [7:0] OFF_SYNC_CTRL = 8'hB4;
   localparam logic [7:0] OFF_HANDOVER_RETRY = 8'hB8;
+  localparam logic [7:0] OFF_CN0_OFFSET_E1 = 8'hBC;
   localparam int unsigned PROFILE_WORDS = 8;
 
   // RESET VALUES
@@ -46,6 +48,10 @@ module mls_loop_regs
   localparam logic [31:0] REACQ_CTRL_RESET = 32'h0003_01F4;  // attempts 3, time-out 500
   localparam logic [31:0] SYNC_CTRL_RESET = 32'h0000_0002;
   localparam logic [31:0] HANDOVER_RETRY_RESET = 32'd50;
+
+  // The reset is 10 log10(10/4) dB, so at one dump per epoch E1 readings at this reset and L1C
+  // readings at the CN0_CTRL reset are off by the same amount.
+  localparam logic [31:0] CN0_OFFSET_E1_RESET = 32'd1019;
 
   logic     [PROFILES-1:0][PROFILE_WORDS-1:0][31:0] profile_r;
   logic     [        31:0]                          lock_pli_r;
@@ -60,6 +66,7 @@ module mls_loop_regs
   logic     [        31:0]                          bump_ctrl_r;
   logic     [        31:0]                          sync_ctrl_r;
   logic     [        31:0]                          handover_retry_r;
+  logic     [        31:0]                          cn0_offset_e1_r;
   reg_rsp_t                                         rsp_r;
 
   logic     [         7:0]                          offset;
@@ -143,6 +150,10 @@ module mls_loop_regs
           read_word  = handover_retry_r;
           write_mask = byte_mask & 32'h0000_FFFF;
         end
+        OFF_CN0_OFFSET_E1: begin
+          read_word  = cn0_offset_e1_r;
+          write_mask = byte_mask & 32'h0000_FFFF;
+        end
         default:         mapped = 1'b0;
       endcase
     end
@@ -164,6 +175,7 @@ module mls_loop_regs
       bump_ctrl_r      <= '0;
       sync_ctrl_r      <= SYNC_CTRL_RESET;
       handover_retry_r <= HANDOVER_RETRY_RESET;
+      cn0_offset_e1_r  <= CN0_OFFSET_E1_RESET;
     end else if (i_reg_req.valid && i_reg_req.write) begin
       if (hit_profile) begin
         profile_r[profile_index][profile_word] <=
@@ -192,6 +204,8 @@ module mls_loop_regs
           sync_ctrl_r <= (sync_ctrl_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           OFF_HANDOVER_RETRY:
           handover_retry_r <= (handover_retry_r & ~write_mask) | (i_reg_req.wdata & write_mask);
+          OFF_CN0_OFFSET_E1:
+          cn0_offset_e1_r <= (cn0_offset_e1_r & ~write_mask) | (i_reg_req.wdata & write_mask);
           default: ;
         endcase
       end
@@ -240,6 +254,7 @@ module mls_loop_regs
   assign o_recover_cfg.bump_limit     = bump_ctrl_r[7:0];
   assign o_sync_mismatch              = sync_ctrl_r[MISMATCH_W-1:0];
   assign o_handover_retry             = handover_retry_r[RECOVER_W-1:0];
+  assign o_cn0_offset_e1              = cn0_offset_e1_r[15:0];
 
 `ifndef SYNTHESIS
   property p_one_response;

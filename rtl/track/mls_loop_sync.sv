@@ -67,12 +67,13 @@ module mls_loop_sync
   logic                         live_snap_r;
 
   always_comb begin
-    cfg        = i_chan_cfg[INDEX_W'(i_dump.channel)];
-    eligible   = (cfg.signal_type == SIG_L1C) && (cfg.sec_len >= 11'(SIGNS)) && !i_word.sync;
+    cfg = i_chan_cfg[INDEX_W'(i_dump.channel)];
+    eligible   = (((cfg.signal_type == SIG_L1C) && (cfg.sec_len >= 11'(SIGNS)))
+               || ((cfg.signal_type == SIG_E1) && (cfg.sec_len >= 11'(SEC_MIN_E1)))) && !i_word.sync;
     ends_epoch = (i_dump.phase.chip < cfg.dump_chips);
-    sign       = i_dump.acc[ARM_P][31];
+    sign = i_dump.acc[ARM_P][31];
     index_next = ((i_word.sign_index + 1'b1) == cfg.sec_len) ? '0 : i_word.sign_index + 1'b1;
-    restart    = (i_word.sign_count != '0) && (i_dump.phase.sec_index != index_next);
+    restart = (i_word.sign_count != '0) && (i_dump.phase.sec_index != index_next);
     kept_count = restart ? '0 : i_word.sign_count;
   end
 
@@ -190,7 +191,8 @@ module mls_loop_sync
 
   // BLOCK OF 32 OFFSETS
   // A block starts at offset 32 j and needs table bits 32 j .. 32 j + 62. Bits at or past the
-  // table length wrap to the start of the table, which the first word keeps.
+  // table length wrap to the start of the table, which the first word keeps. A table shorter than
+  // the window wraps twice, so its first word is kept as two copies of the table end to end.
   logic        [SLICE_W-1:0]                 raw_slice;
   logic        [SLICE_W-1:0]                 wrap_slice;
   logic        [SLICE_W-1:0]                 wrap_mask;
@@ -295,6 +297,8 @@ module mls_loop_sync
     shift_raw = $signed({2'b00, found_offset_r}) + (LEN_W + 2)'(SIGNS) - $signed({2'b00, index_r});
     if (shift_raw < 0) begin
       shift = SEC_W'(shift_raw + $signed({2'b00, length_r}));
+    end else if (shift_raw >= $signed({1'b0, length_r, 1'b0})) begin
+      shift = SEC_W'(shift_raw - $signed({1'b0, length_r, 1'b0}));
     end else if (shift_raw >= $signed({2'b00, length_r})) begin
       shift = SEC_W'(shift_raw - $signed({2'b00, length_r}));
     end else begin
@@ -364,9 +368,18 @@ module mls_loop_sync
     end
   end
 
-  logic upper_lane;
+  logic                 upper_lane;
+  logic [WORD_BITS-1:0] short_table;
+  logic [WORD_BITS-1:0] head_word;
 
   assign upper_lane = (32'(queue_entry.channel) >= LANE_CHANNELS);
+
+  // SHORT TABLE
+  always_comb begin
+    short_table = word_data & ((WORD_BITS'(1) << length_r) - 1'b1);
+    short_table = short_table | (short_table << length_r);
+    head_word   = (length_r < LEN_W'(SIGNS)) ? short_table : word_data;
+  end
 
   // A word advances the two-word buffer. The word after the last one is virtual and reads as zero.
   always_ff @(posedge i_clk) begin
@@ -386,7 +399,7 @@ module mls_loop_sync
       prev_r <= cur_r;
       cur_r  <= word_data;
       if (word_r == '0) begin
-        head_r <= word_data;
+        head_r <= head_word;
       end
     end else if ((task_r == TASK_READ) && (word_r == words_r)) begin
       prev_r <= cur_r;
@@ -498,7 +511,7 @@ module mls_loop_sync
   assert property (p_read_answered);
 
   property p_sync_needs_table;
-    @(posedge i_clk) disable iff (!i_rst_n) (task_r == TASK_READ) |-> (length_r >= LEN_W'(SIGNS));
+    @(posedge i_clk) disable iff (!i_rst_n) (task_r == TASK_READ) |-> (length_r >= LEN_W'(SEC_MIN_E1));
   endproperty
   a_sync_needs_table :
   assert property (p_sync_needs_table);
