@@ -11,8 +11,10 @@ enum State { IDLE = 0, PULL_IN = 1, TRACK = 2, COAST = 3, REACQ = 4, LOST = 5, E
 enum EventCode { EV_LOSS_OF_LOCK = 0x03, EV_LOST = 0x04, EV_LOAD_LATE = 0x05, EV_UPDATE_LATE = 0x06,
                  EV_PARITY = 0x0A, EV_SYNC = 0x10, EV_CYCLE_SLIP = 0x11, EV_TRACK = 0x13, EV_CHAN_ERROR = 0x16 };
 enum TaskKind { TASK_CONFIRM = 0, TASK_HANDOVER = 1, TASK_REACQ = 2 };
-enum ErrorCause { CAUSE_RELOAD_FAIL = 1, CAUSE_PARITY = 2, CAUSE_RELOAD_LIMIT = 3 };
+enum ErrorCause { CAUSE_RELOAD_FAIL = 1, CAUSE_PARITY = 2, CAUSE_RELOAD_LIMIT = 3, CAUSE_LENGTHS = 4 };
 constexpr unsigned kReloadLimit = 8;
+constexpr unsigned kCodeChips = 10230;  // the engine's build in the testbench
+constexpr unsigned kShortestE1Table = 25;
 
 struct Profile {
   int32_t pll_k0 = 0, pll_k1 = 0, pll_k2 = 0, fll_k = 0, dll_k0 = 0, dll_k1 = 0, aid_ratio = 0;
@@ -27,6 +29,7 @@ struct LockCfg {
   uint8_t loss_dumps = 20;
   unsigned cn0_log2 = 5;
   int16_t cn0_offset = 0;
+  int16_t cn0_offset_e1 = 1019;
   uint32_t slip_thr = 0;
 };
 
@@ -42,11 +45,20 @@ struct RecoverCfg {
 
 struct ChanCfg {
   bool l2c = false;
+  bool e1 = false;
+  unsigned code_len = 0;
   unsigned sec_len = 0;
   unsigned dump_chips = 0;
   bool auto_handover = false;
   unsigned pair = 0;
 };
+
+// An E1 channel whose code or dump length the build cannot hold.
+inline bool no_room(const ChanCfg &k) {
+  return k.e1 && (k.code_len > kCodeChips || k.dump_chips == 0 || k.dump_chips > k.code_len);
+}
+
+inline bool is_l1c(const ChanCfg &k) { return !k.l2c && !k.e1; }
 
 struct Dump {
   unsigned channel = 0;
@@ -294,7 +306,7 @@ struct Model {
   }
 
   void reached_track(const Dump &d) {
-    if (cfg[d.channel].l2c) return;
+    if (!is_l1c(cfg[d.channel])) return;
     for (unsigned t = 0; t < channels; t++) {
       const ChanCfg &k = cfg[t];
       if (t == d.channel || !k.l2c || !k.auto_handover || k.pair != d.channel) continue;
@@ -309,7 +321,7 @@ struct Model {
     for (unsigned t = 0; t < channels; t++) {
       if (!wait[t] || mark_pair[t] != d.channel) continue;
       wait_count[t] = std::min(wait_count[t] + 1, 65535u);
-      if (wait_count[t] < target) continue;
+      if (wait_count[t] < target || !is_l1c(cfg[d.channel])) continue;
       wait[t] = false;
       if (free_target(t) && !flight[t]) handover_request(t, d);
     }
@@ -386,7 +398,7 @@ struct Model {
   bool load(unsigned c, uint64_t apply, const Phase &ph, bool reacq = false, bool from_verify = false,
             unsigned kind = TASK_CONFIRM) {
     if (reacq) kind = TASK_REACQ;
-    if (chan[c].state == ERROR || (from_verify && kind == TASK_HANDOVER && !mark[c]) ||
+    if (chan[c].state == ERROR || no_room(cfg[c]) || (from_verify && kind == TASK_HANDOVER && !mark[c]) ||
         (from_verify && kind == TASK_REACQ && chan[c].state != REACQ)) {
       drops++;
       return false;
@@ -555,7 +567,8 @@ struct Model {
       if (v <= 0) v = 1;
       const int64_t dl = int64_t(mitchell(uint64_t(u2))) - int64_t(mitchell(uint64_t(v)));
       const int32_t b = mul_word(dl, 771, 8);
-      int64_t x = sat32(int64_t(b) + lock.cn0_offset);
+      const int16_t offset = cfg[d.channel].e1 ? lock.cn0_offset_e1 : lock.cn0_offset;
+      int64_t x = sat32(int64_t(b) + offset);
       if (x < 0) x = 0;
       if (x > 65535) x = 65535;
       cn0_new = static_cast<uint32_t>(x);
@@ -684,8 +697,15 @@ struct Model {
     // MEMORY FAULT AFTER A RELOAD
     const uint32_t start_sample = uint32_t(ch.prev_sample + 1);
     const bool reload_after = int32_t(start_sample - ch.reload_sample) > 16;
-    const bool fault = ch.armed && reload_after && d.parity;
+    const bool parity_fault = ch.armed && reload_after && d.parity;
     if (reload_after) ch.armed = false;
+
+    // E1 LENGTHS
+    // With a dump length that divides the code every epoch ends at chip 0.
+    const ChanCfg &geometry = cfg[d.channel];
+    const bool length_fault =
+        geometry.e1 && (no_room(geometry) || (d.ph_chip < geometry.dump_chips && d.ph_chip != 0));
+    const bool fault = parity_fault || length_fault;
 
     // RELOAD LIMIT
     // A dump that ends an epoch clears the count when neither it nor any dump since the last
@@ -712,7 +732,7 @@ struct Model {
 
     // SECONDARY SYNC
     const ChanCfg &cf = cfg[d.channel];
-    const bool eligible = !cf.l2c && cf.sec_len >= 32 && !ch.sync;
+    const bool eligible = ((is_l1c(cf) && cf.sec_len >= 32) || (cf.e1 && cf.sec_len >= kShortestE1Table)) && !ch.sync;
     const bool ends_epoch = d.ph_chip < cf.dump_chips;
     bool ev_sync = false;
     if (fault) {
@@ -829,7 +849,7 @@ struct Model {
       e.code = EV_CHAN_ERROR;
       e.channel = d.channel;
       e.sample = d.sample;
-      e.args[0] = CAUSE_PARITY;
+      e.args[0] = length_fault ? CAUSE_LENGTHS : CAUSE_PARITY;
       events[d.channel].push_back(e);
     }
     if (cur == TRACK && next != TRACK) leave(d.channel);

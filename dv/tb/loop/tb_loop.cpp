@@ -64,6 +64,7 @@ struct Harness {
   // Code-memory reads of the sync task. The read port grants every cycle, or only in one cycle
   // per frame as with 16 populated slots and busy neighbours.
   bool read_slow = false;
+  bool table_tail_junk = false;  // bits past the end of a table read inverted, as if it went on
   bool read_due[2] = {false, false};
   unsigned read_slot[2] = {0, 0}, read_word[2] = {0, 0};
   uint64_t reads = 0, first_read = 0, last_read = 0;
@@ -132,6 +133,9 @@ struct Harness {
         for (unsigned b = 0; b < 64; b++) {
           const size_t index = size_t(word) * 64 + b;
           if (word >= 0 && index < t.size() && t[index]) bits |= uint64_t(1) << b;
+          if (word >= 0 && index >= t.size() && table_tail_junk && !t.empty() && !t[index % t.size()]) {
+            bits |= uint64_t(1) << b;
+          }
         }
         top->i_cr_data[lane] = uint32_t(bits);
         top->i_cr_pilot[lane] = uint32_t(bits >> 32);
@@ -447,7 +451,8 @@ struct Harness {
 
   void set_config(unsigned c, const ChanCfg &k) {
     model.cfg[c] = k;
-    top->i_signal[c] = k.l2c;
+    top->i_signal[c] = k.e1 ? 2 : k.l2c ? 1 : 0;
+    top->i_code_len[c] = k.code_len;
     top->i_sec_len[c] = k.sec_len;
     top->i_dump_chips[c] = k.dump_chips;
     top->i_auto[c] = k.auto_handover;
@@ -479,7 +484,7 @@ struct Harness {
     const unsigned lane = d.channel / kLaneChannels;
     d.ph_carr = uint32_t(d.sample * 2654435761u) ^ d.channel;
     d.ph_code = 0x40000000u + uint32_t(d.sample);
-    d.ph_chip = uint32_t(d.sample % 20460);
+    d.ph_chip = model.cfg[d.channel].e1 ? 0 : uint32_t(d.sample % 20460);
     d.ph_frac = uint32_t(d.sample * 40503u) << 8;
     fifo[lane].push_back(d);
     fifo_push[lane].push_back(cycle);
@@ -690,8 +695,12 @@ void test_registers(Harness &h) {
   h.write(0xB8, 0xFFFFFFFF);
   h.check(h.read(0xB8) == 0xFFFF, "HANDOVER_RETRY keeps bits 15:0");
   h.write(0xB8, 50);
-  h.reg_access(true, 0xBC, 1, 0xF, error);
-  h.check(error, "unmapped offset 0xBC returns an error");
+  h.check(h.read(0xBC) == 1019, "CN0_OFFSET_E1 reset");
+  h.write(0xBC, 0xFFFFFFFF);
+  h.check(h.read(0xBC) == 0xFFFF, "CN0_OFFSET_E1 keeps bits 15:0");
+  h.write(0xBC, 1019);
+  h.reg_access(true, 0xC0, 1, 0xF, error);
+  h.check(error, "unmapped offset 0xC0 returns an error");
 }
 
 void configure(Harness &h) {
@@ -731,6 +740,16 @@ void configure(Harness &h) {
     h.model.chan_profile[c] = c % 4;
     h.top->i_profile[c] = c % 4;
   }
+}
+
+// An E1 channel of 1,023-chip codes with one dump per epoch.
+ChanCfg e1_config(unsigned sec_len) {
+  ChanCfg k;
+  k.e1 = true;
+  k.code_len = 1023;
+  k.dump_chips = 1023;
+  k.sec_len = sec_len;
+  return k;
 }
 
 Phase start_phase(unsigned c) {
@@ -858,7 +877,10 @@ void test_commands(Harness &h, std::mt19937_64 &rng) {
   compare_all(h, "commands");
 }
 
-void test_latency(Harness &h, std::mt19937_64 &rng) {
+uint64_t test_latency(Harness &h, std::mt19937_64 &rng, bool e1 = false) {
+  if (e1) {
+    for (unsigned c = 0; c < kChannels; c++) h.set_config(c, e1_config(0));
+  }
   for (unsigned c = 0; c < kChannels; c++) h.command(c, 2, start_phase(c));
   h.run(20);
   const uint64_t sample = h.time + kUpdateDelay + 50;
@@ -879,13 +901,17 @@ void test_latency(Harness &h, std::mt19937_64 &rng) {
   bool order = h.record_order.size() == kChannels;
   for (unsigned i = 0; order && i < kChannels; i++) order = h.record_order[i] == i;
   h.check(order, "simultaneous dumps are served lane 0 first, then lane 1, in slot order");
-  std::printf("latency: %u dumps on one sample, worst dump-to-update %llu cycles (target %llu), "
+  std::printf("latency%s: %u dumps on one sample, worst dump-to-update %llu cycles (target %llu), "
               "worst from FIFO head %llu, UPDATE_LATENCY %u\n",
-              kChannels, (unsigned long long)h.worst_push, (unsigned long long)kLatencyTarget,
+              e1 ? " E1" : "", kChannels, (unsigned long long)h.worst_push, (unsigned long long)kLatencyTarget,
               (unsigned long long)h.worst_head, h.top->o_update_latency);
   h.check(h.worst_push <= kLatencyTarget, "worst dump-to-update within 9,000 cycles");
   h.check(h.worst_push <= 200 * kChannels, "every dump within 200 cycles");
-  compare_all(h, "latency");
+  compare_all(h, e1 ? "latency E1" : "latency");
+  if (e1) {
+    for (unsigned c = 0; c < kChannels; c++) h.set_config(c, ChanCfg());
+  }
+  return h.worst_push;
 }
 
 // A lane 1 dump that reaches its FIFO head before lane 0's dump of the same sample waits for it.
@@ -933,8 +959,11 @@ void test_same_sample(Harness &h, std::mt19937_64 &rng) {
 
 // Loss episodes: a return from COAST, an answered REACQ that locks, an answered REACQ whose
 // pull-in fails and runs out of attempts, and a REACQ that is never answered.
-void test_recovery(Harness &h, std::mt19937_64 &rng) {
+void test_recovery(Harness &h, std::mt19937_64 &rng, bool e1 = false) {
   const unsigned chans[4] = {0, 1, kLaneChannels, kLaneChannels + 1};
+  if (e1) {
+    for (unsigned c : chans) h.set_config(c, e1_config(0));
+  }
   enum { kReturn = 0, kAnswered = 1, kFailed = 2, kSilent = 3 };
   h.write(0xA0, (2u << 16) | 6u);
   h.write(0xA4, 8);
@@ -945,9 +974,10 @@ void test_recovery(Harness &h, std::mt19937_64 &rng) {
   h.model.recover.reacq_timeout = 4;
   h.model.recover.reacq_attempts = 2;
   Signal sig[4];
-  size_t events_before[4];
+  size_t events_before[4], asked[4];
   for (unsigned i = 0; i < 4; i++) {
     events_before[i] = h.model.events[chans[i]].size();
+    asked[i] = h.model.requests[chans[i]].size();
     h.command(chans[i], 2, start_phase(chans[i]));
     sig[i].freq = 0.0005;
     sig[i].code = 0.02;
@@ -968,22 +998,22 @@ void test_recovery(Harness &h, std::mt19937_64 &rng) {
     }
     h.drain();
     for (unsigned i : {unsigned(kAnswered), unsigned(kFailed)}) {
-      if (answered[i] == 0 && !h.model.requests[chans[i]].empty()) {
+      if (answered[i] == 0 && h.model.requests[chans[i]].size() > asked[i]) {
         h.vload(chans[i], h.time + 20, start_phase(chans[i]), true);
         answered[i]++;
       }
     }
   }
   h.drain();
-  compare_all(h, "recovery");
+  compare_all(h, e1 ? "recovery E1" : "recovery");
   h.check(h.model.chan[chans[kReturn]].state == TRACK, "a return from COAST locks again");
-  h.check(h.model.requests[chans[kReturn]].empty(), "a return raises no request");
+  h.check(h.model.requests[chans[kReturn]].size() == asked[kReturn], "a return raises no request");
   h.check(h.model.chan[chans[kAnswered]].state == TRACK, "an answered REACQ locks again");
-  h.check(h.model.requests[chans[kAnswered]].size() == 1, "one request before the answer");
+  h.check(h.model.requests[chans[kAnswered]].size() == asked[kAnswered] + 1, "one request before the answer");
   h.check(h.model.chan[chans[kFailed]].state == LOST, "a failed pull-in ends in LOST");
-  h.check(h.model.requests[chans[kFailed]].size() == 2, "the failed pull-in raised a second request");
+  h.check(h.model.requests[chans[kFailed]].size() == asked[kFailed] + 2, "the failed pull-in raised a second request");
   h.check(h.model.chan[chans[kSilent]].state == LOST, "an unanswered REACQ ends in LOST");
-  h.check(h.model.requests[chans[kSilent]].size() == 2, "a time-out raised a second request");
+  h.check(h.model.requests[chans[kSilent]].size() == asked[kSilent] + 2, "a time-out raised a second request");
   for (unsigned i = 0; i < 4; i++) {
     unsigned loss = 0, lost = 0;
     const auto &ev = h.model.events[chans[i]];
@@ -1001,6 +1031,9 @@ void test_recovery(Harness &h, std::mt19937_64 &rng) {
     for (auto &rec : h.model.records[chans[i]]) dumps += rec.beat[1] > opened && rec.beat[1] <= closed;
     h.check(opened && closed && dumps <= 6 + 8 + 2 * (4 + 8), "an episode ends within its bound");
     h.check(lost == ((i == kFailed || i == kSilent) ? 1u : 0u), "one EV_LOST when attempts run out");
+  }
+  if (e1) {
+    for (unsigned c : chans) h.set_config(c, ChanCfg());
   }
 }
 
@@ -1768,6 +1801,371 @@ void test_checker(Harness &h) {
 
 }  // namespace
 
+// GALILEO E1
+// The team's 25-bit E1C secondary code of the scenarios, first bit first.
+const char kE1Secondary[] = "0101111010100011000110110";
+
+std::vector<uint8_t> e1_table(unsigned len = 25) {
+  std::vector<uint8_t> t;
+  for (unsigned b = 0; b < len; b++) t.push_back(uint8_t(kE1Secondary[b] - '0'));
+  return t;
+}
+
+// Sign window of a table read circularly from an offset, inverted at polarity 1.
+uint32_t circular_window(const std::vector<uint8_t> &t, unsigned offset, bool invert) {
+  uint32_t w = 0;
+  for (unsigned i = 0; i < 32; i++) w |= uint32_t(t[(offset + i) % t.size()] ^ invert) << i;
+  return w;
+}
+
+struct SyncCase {
+  SyncChannel sc;
+  ChanCfg cfg;
+  std::vector<uint8_t> table;
+  bool expect = false;
+  unsigned mismatches = 0;
+};
+
+// Runs the channels from a start through pull-in and enough epochs to fill the window.
+void run_sync_cases(Harness &h, std::vector<SyncCase> &cases, unsigned epochs, std::mt19937_64 &rng,
+                    const char *name) {
+  std::vector<size_t> events_before(cases.size()), updates_before(cases.size());
+  for (auto &k : cases) h.command(k.sc.channel, 1, Phase());
+  for (auto &k : cases) {
+    h.set_config(k.sc.channel, k.cfg);
+    h.model.table[k.sc.channel] = k.table;
+  }
+  h.run(30);
+  for (size_t i = 0; i < cases.size(); i++) {
+    events_before[i] = h.model.events[cases[i].sc.channel].size();
+    updates_before[i] = h.model.updates[cases[i].sc.channel].size();
+    h.command(cases[i].sc.channel, 2, start_phase(cases[i].sc.channel));
+  }
+  h.run(30);
+  h.read_slow = true;
+  h.table_tail_junk = true;
+  const uint64_t base = h.time + kUpdateDelay + 10;
+  const uint64_t period = 300;
+  std::vector<uint64_t> samples;
+  for (unsigned k = 0; k < epochs; k++) {
+    samples.push_back(base + k * period);
+    for (size_t i = 0; i < cases.size(); i++) h.push_epoch(epoch_dump(h, cases[i].sc, k, base + k * period + i, rng));
+    h.drain();
+    h.run(unsigned(period * kFrameCycles / 2));
+  }
+  h.read_slow = false;
+  h.table_tail_junk = false;
+  compare_all(h, name);
+
+  for (size_t i = 0; i < cases.size(); i++) {
+    const SyncChannel &sc = cases[i].sc;
+    const auto &ev = h.model.events[sc.channel];
+    const Event *track = find_event(ev, EV_TRACK, events_before[i]);
+    const Event *sync = find_event(ev, EV_SYNC, events_before[i]);
+    const std::string label = std::string(name) + " channel " + std::to_string(sc.channel);
+    h.check(track != nullptr, label + " reached TRACK");
+    h.check((sync != nullptr) == cases[i].expect, label + (cases[i].expect ? " synchronized" : " did not synchronize"));
+    const std::vector<Update> updates(h.model.updates[sc.channel].begin() + long(updates_before[i]),
+                                      h.model.updates[sc.channel].end());
+    bool carried = false;
+    for (auto &u : updates) carried |= u.sync;
+    h.check(carried == cases[i].expect, label + ": sync bit in the updates");
+    if (!sync || !track) continue;
+    unsigned k_track = 0;
+    while (k_track < samples.size() && samples[k_track] + i != track->sample) k_track++;
+    const unsigned k_last = k_track + 32;
+    const unsigned len = sc.len;
+    const unsigned offset = (sc.true_start + k_last - 31) % len;
+    const unsigned shift = (sc.true_start + len - sc.lane_start) % len;
+    std::printf("%s: offset %u, polarity %u, shift %u, mismatches %u\n", label.c_str(), sync->args[0],
+                sync->args[1], sync->args[2], sync->args[3]);
+    h.check(sync->sample == samples[k_last + 1] + i, label + ": EV_SYNC with the dump after the window");
+    h.check(sync->args[0] == offset, label + ": EV_SYNC offset");
+    h.check(sync->args[1] == uint32_t(sc.invert), label + ": EV_SYNC polarity");
+    h.check(sync->args[2] == shift, label + ": EV_SYNC shift");
+    h.check(sync->args[3] == cases[i].mismatches, label + ": EV_SYNC mismatch count");
+    bool shifted = false;
+    for (auto &u : updates) {
+      if (u.sync && u.ph_sec != 0) {
+        shifted = true;
+        h.check(u.ph_sec == shift && u.invert == sc.invert, label + ": shift and polarity posted to the lane");
+      }
+    }
+    h.check(shifted || shift == 0, label + ": the shift reaches the lane");
+  }
+  for (auto &k : cases) {
+    h.command(k.sc.channel, 1, Phase());
+    h.set_config(k.sc.channel, ChanCfg());
+  }
+  h.run(30);
+}
+
+// The 25-bit table read circularly: both polarities at the mismatch limit of 5, one error above it,
+// an L1C channel and an E1 channel whose tables are too short to be matched, and at a limit of 6 a
+// window that lies midway between two offsets.
+void test_e1_sync(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned pull_in = 5;
+  const std::vector<uint8_t> code = e1_table();
+
+  // Minimum distance between the windows of two offsets or polarities, counted here from the code.
+  unsigned distance = 32, pair_a = 0, pair_b = 0;
+  bool pair_invert = false;
+  for (unsigned a = 0; a < 25; a++) {
+    for (unsigned b = 0; b < 25; b++) {
+      for (bool inv : {false, true}) {
+        if (a == b && !inv) continue;
+        const unsigned d = unsigned(__builtin_popcount(circular_window(code, a, false) ^ circular_window(code, b, inv)));
+        if (d < distance) {
+          distance = d;
+          pair_a = a;
+          pair_b = b;
+          pair_invert = inv;
+        }
+      }
+    }
+  }
+  std::printf("e1 sync: 25-bit table, minimum distance %u in a 32-sign window, unique up to %u mismatches\n",
+              distance, (distance - 1) / 2);
+  h.check(distance == 12, "the 25-bit code has a minimum distance of 12 in the window");
+
+  std::vector<SyncCase> cases(5);
+  cases[0].sc = {1, 25, 13, 19, false, {}};
+  cases[1].sc = {lc + 1, 25, 7, 16, true, {}};
+  cases[2].sc = {2, 25, 0, 11, false, {}};
+  cases[3].sc = {lc + 2, 25, 4, 9, false, {}};
+  cases[4].sc = {3, 24, 5, 2, false, {}};
+  for (unsigned e : {2u, 9u, 15u, 20u, 25u}) {
+    cases[0].sc.errors.push_back(pull_in + e);
+    cases[1].sc.errors.push_back(pull_in + e);
+  }
+  for (unsigned e : {10u, 13u, 17u, 20u, 25u, 30u}) cases[2].sc.errors.push_back(pull_in + e);
+  for (unsigned i = 0; i < 5; i++) {
+    cases[i].cfg = e1_config(cases[i].sc.len);
+    cases[i].table = e1_table(cases[i].sc.len);
+  }
+  cases[3].cfg = ChanCfg();
+  cases[3].cfg.sec_len = 25;
+  cases[3].cfg.dump_chips = 1023;
+  cases[0].expect = cases[1].expect = true;
+  cases[0].mismatches = cases[1].mismatches = 5;
+  h.model.sync_limit = 5;
+  h.write(0xB4, 5);
+  run_sync_cases(h, cases, pull_in + 36, rng, "e1 sync at the limit");
+
+  // The signs differ from the windows of two candidates in six places each. The run stops after
+  // the first window, because later windows leave that midpoint.
+  std::vector<SyncCase> midway(2);
+  midway[0].sc = {1, 25, 12, (pair_a + 25 - pull_in % 25) % 25, false, {}};
+  const uint32_t diff = circular_window(code, pair_a, false) ^ circular_window(code, pair_b, pair_invert);
+  unsigned flipped = 0;
+  for (unsigned i = 0; i < 32 && flipped < distance / 2; i++) {
+    if ((diff >> i) & 1u) {
+      midway[0].sc.errors.push_back(pull_in + i);
+      flipped++;
+    }
+  }
+  midway[1].sc = {lc + 1, 25, 3, 21, true, {}};
+  midway[1].expect = true;
+  for (auto &k : midway) {
+    k.cfg = e1_config(25);
+    k.table = code;
+  }
+  h.model.sync_limit = 6;
+  h.write(0xB4, 6);
+  run_sync_cases(h, midway, pull_in + 33, rng, "e1 sync not unique");
+  h.model.sync_limit = 2;
+  h.write(0xB4, 2);
+}
+
+// An E1 and an L1C channel on the same dumps read C/N0 with their own offsets.
+void test_e1_cn0(Harness &h, std::mt19937_64 &rng) {
+  const unsigned l1c = 0, e1 = kLaneChannels;
+  const int16_t offset_e1 = 4349;
+  for (unsigned c : {l1c, e1}) h.command(c, 1, Phase());
+  h.set_config(e1, e1_config(0));
+  h.write(0xBC, uint32_t(uint16_t(offset_e1)));
+  h.model.lock.cn0_offset_e1 = offset_e1;
+  h.run(10);
+  for (unsigned c : {l1c, e1}) h.command(c, 2, start_phase(c));
+  h.run(30);
+  Signal s;
+  s.freq = 0.0005;
+  s.code = 0.02;
+  uint64_t sample = h.time + kUpdateDelay + 10;
+  for (unsigned k = 0; k < 16; k++) {
+    Dump d = make_dump(l1c, sample, s, rng);
+    h.push(d);
+    d.channel = e1;
+    h.push(d);
+    h.drain();
+    sample += 40;
+  }
+  compare_all(h, "e1 cn0");
+  unsigned compared = 0;
+  bool apart = true;
+  const auto &a = h.got_records[l1c];
+  const auto &b = h.got_records[e1];
+  for (size_t i = a.size() - 16, j = b.size() - 16; i < a.size() && j < b.size(); i++, j++) {
+    const int cn0_l1c = int((a[i].beat[9] >> 32) & 0xFFFF);
+    const int cn0_e1 = int((b[j].beat[9] >> 32) & 0xFFFF);
+    if (cn0_l1c == 0 || cn0_e1 == 0 || cn0_l1c == 65535 || cn0_e1 == 65535) continue;
+    compared++;
+    apart &= cn0_e1 - cn0_l1c == int(offset_e1) - int(h.model.lock.cn0_offset);
+  }
+  h.check(compared >= 8, "C/N0 read on both channels");
+  h.check(apart, "the E1 reading differs from the L1C one by the difference of the offsets");
+  for (unsigned c : {l1c, e1}) {
+    h.command(c, 1, Phase());
+    h.set_config(c, ChanCfg());
+  }
+  h.write(0xBC, 1019);
+  h.model.lock.cn0_offset_e1 = 1019;
+  h.run(10);
+}
+
+// L2C channels paired with an E1 and an L2C channel, and an E1 channel with automatic handover
+// paired with an L1C channel, are never asked for. An L2C channel paired with the L1C channel is.
+void test_e1_handover(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned e1 = 1, l2c = 2, pilot = 3;
+  const unsigned after_e1 = lc + 1, after_l2c = lc + 2, e1_target = lc + 3, control = lc;
+  const unsigned all[7] = {e1, l2c, pilot, after_e1, after_l2c, e1_target, control};
+  for (unsigned c : all) h.command(c, 1, Phase());
+  ChanCfg k;
+  h.set_config(e1, e1_config(0));
+  k.l2c = true;
+  h.set_config(l2c, k);
+  h.set_config(pilot, ChanCfg());
+  k.auto_handover = true;
+  k.pair = e1;
+  h.set_config(after_e1, k);
+  k.pair = l2c;
+  h.set_config(after_l2c, k);
+  k.pair = pilot;
+  h.set_config(control, k);
+  ChanCfg t = e1_config(0);
+  t.auto_handover = true;
+  t.pair = pilot;
+  h.set_config(e1_target, t);
+  h.run(10);
+  size_t before[32];
+  for (unsigned c = 0; c < kChannels; c++) before[c] = h.model.requests[c].size();
+  for (unsigned c : {e1, l2c, pilot}) h.command(c, 2, start_phase(c));
+  h.run(30);
+  Signal s;
+  s.freq = 0.0005;
+  s.code = 0.02;
+  uint64_t sample = h.time + kUpdateDelay + 10;
+  for (unsigned n = 0; n < 8; n++) {
+    for (unsigned c : {e1, l2c, pilot}) h.push(make_dump(c, sample + c, s, rng));
+    h.drain();
+    sample += 40;
+  }
+  compare_all(h, "e1 handover");
+  for (unsigned c : {e1, l2c, pilot}) h.check(h.model.chan[c].state == TRACK, "paired channel reached TRACK");
+  for (unsigned c : {after_e1, after_l2c, e1_target}) {
+    h.check(h.got_requests[c].size() == before[c], "no handover request for channel " + std::to_string(c));
+  }
+  h.check(h.got_requests[control].size() == before[control] + 1, "the L2C partner of the L1C channel is asked");
+
+  // The partner's handover fails, and its retry wait runs out while its pair tracks as an E1
+  // channel. Only the first dump back as an L1C channel asks again.
+  h.write(0xB8, 3);
+  h.model.recover.handover_retry = 3;
+  h.handover_end(control, false);
+  h.run(10);
+  h.set_config(pilot, e1_config(0));
+  for (unsigned n = 0; n < 5; n++) {
+    h.push(make_dump(pilot, sample + pilot, s, rng));
+    h.drain();
+    sample += 40;
+  }
+  h.check(h.model.chan[pilot].state == TRACK, "the pair tracks as an E1 channel");
+  h.check(h.got_requests[control].size() == before[control] + 1, "no retry while the pair is an E1 channel");
+  h.set_config(pilot, ChanCfg());
+  h.push(make_dump(pilot, sample + pilot, s, rng));
+  h.drain();
+  h.check(h.got_requests[control].size() == before[control] + 2, "the retry follows the pair's first L1C dump");
+  h.handover_end(control, false);
+  h.write(0xB8, 50);
+  h.model.recover.handover_retry = 50;
+  h.run(10);
+  for (unsigned c : all) {
+    h.command(c, 1, Phase());
+    h.set_config(c, ChanCfg());
+  }
+  h.run(10);
+  compare_all(h, "e1 handover end");
+}
+
+// E1 starts and loads that the build cannot hold are dropped, and a dump length that does not
+// divide the code takes the channel to ERROR at the first epoch it ends.
+void test_e1_lengths(Harness &h, std::mt19937_64 &rng) {
+  const unsigned lc = kLaneChannels;
+  const unsigned too_long = 1, no_dump = 2, long_dump = 3, l1c_long = lc + 1, odd_dump = lc + 2, divisor = lc + 3;
+  const unsigned all[6] = {too_long, no_dump, long_dump, l1c_long, odd_dump, divisor};
+  for (unsigned c : all) h.command(c, 1, Phase());
+  ChanCfg k = e1_config(0);
+  k.code_len = kCodeChips + 1;
+  h.set_config(too_long, k);
+  k = e1_config(0);
+  k.dump_chips = 0;
+  h.set_config(no_dump, k);
+  k.dump_chips = 1024;
+  h.set_config(long_dump, k);
+  k = ChanCfg();
+  k.code_len = kCodeChips + 1;
+  k.dump_chips = 1023;
+  h.set_config(l1c_long, k);
+  k = e1_config(0);
+  k.dump_chips = 1000;
+  h.set_config(odd_dump, k);
+  k.dump_chips = 341;
+  h.set_config(divisor, k);
+  h.run(10);
+  const uint32_t drops_before = h.read(0x9C);
+  for (unsigned c : all) h.command(c, 2, start_phase(c));
+  h.run(30);
+  h.vload(too_long, h.time + 600, start_phase(too_long));
+  h.vload(no_dump, h.time + 600, start_phase(no_dump), false, TASK_CONFIRM);
+  h.run(30);
+  h.check(h.read(0x9C) == drops_before + 5, "three starts and two loads dropped");
+  h.check(h.model.drops >= 5, "the model drops them too");
+  for (unsigned c : {too_long, no_dump, long_dump}) {
+    h.check(h.top->o_chan_state[c] == IDLE, "a dropped E1 start leaves the channel IDLE");
+  }
+
+  // Dumps every 1,000 chips of a 1,023-chip code end the first epoch at chip 977.
+  Signal s;
+  s.code = 0.02;
+  uint64_t sample = h.time + kUpdateDelay + 10;
+  const unsigned odd_chips[3] = {1000, 977, 954};
+  const unsigned divisor_chips[3] = {341, 682, 0};
+  for (unsigned n = 0; n < 3; n++) {
+    for (unsigned c : {odd_dump, divisor, l1c_long}) {
+      Dump d = make_dump(c, sample + c, s, rng);
+      d.ph_chip = c == odd_dump ? odd_chips[n] : c == divisor ? divisor_chips[n] : 5 + n;
+      h.push_epoch(d);
+    }
+    h.drain();
+    sample += 40;
+  }
+  compare_all(h, "e1 lengths");
+  h.check(h.top->o_chan_state[odd_dump] == ERROR, "a dump length that does not divide the code ends in ERROR");
+  const Event *error = find_event(h.got_events[odd_dump], EV_CHAN_ERROR);
+  h.check(error && error->args[0] == 4 && error->sample == sample - 80 + odd_dump,
+          "EV_CHAN_ERROR with cause 4 at the dump that ends the epoch");
+  h.check(h.top->o_chan_state[divisor] == PULL_IN, "a dump length that divides the code runs on");
+  h.check(h.top->o_chan_state[l1c_long] == PULL_IN, "an L1C start is not checked");
+  for (unsigned c : all) {
+    h.command(c, 1, Phase());
+    h.set_config(c, ChanCfg());
+  }
+  h.run(10);
+  compare_all(h, "e1 lengths end");
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   auto *top = new Vtb_loop;
@@ -1781,10 +2179,13 @@ int main(int argc, char **argv) {
   test_tracking(h, rng);
   test_commands(h, rng);
   h.check(top->o_update_latency == h.worst_head_all, "UPDATE_LATENCY matches the worst head-to-update time");
-  test_latency(h, rng);
+  const uint64_t l1c_worst = test_latency(h, rng);
   h.check(top->o_update_latency == h.worst_head_all, "UPDATE_LATENCY matches after the burst");
+  const uint64_t e1_worst = test_latency(h, rng, true);
+  h.check(e1_worst <= l1c_worst, "E1 dumps take no more cycles than L1C dumps");
   test_same_sample(h, rng);
   test_recovery(h, rng);
+  test_recovery(h, rng, true);
   test_rerun(h);
   test_bump(h, rng);
   test_sync(h, rng);
@@ -1794,6 +2195,10 @@ int main(int argc, char **argv) {
   test_reload_limit(h, rng);
   test_loads(h, rng);
   test_retry(h, rng);
+  test_e1_sync(h, rng);
+  test_e1_cn0(h, rng);
+  test_e1_handover(h, rng);
+  test_e1_lengths(h, rng);
   for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_LOST, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE, EV_SYNC,
                         EV_CHAN_ERROR}) {
     bool seen = false;

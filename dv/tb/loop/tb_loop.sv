@@ -10,7 +10,8 @@ module tb_loop
     input logic [ 4:0] i_frame_cycle,
     input logic [31:0] i_update_delay,
     input logic [ 1:0] i_profile     [CHANNELS],
-    input logic        i_signal      [CHANNELS],
+    input logic [ 1:0] i_signal      [CHANNELS],
+    input logic [14:0] i_code_len    [CHANNELS],
     input logic [10:0] i_sec_len     [CHANNELS],
     input logic [14:0] i_dump_chips  [CHANNELS],
     input logic        i_auto        [CHANNELS],
@@ -185,6 +186,7 @@ module tb_loop
       chan_cfg[c]               = '0;
       chan_cfg[c].profile       = i_profile[c];
       chan_cfg[c].signal_type   = signal_e'(i_signal[c]);
+      chan_cfg[c].code_len      = i_code_len[c];
       chan_cfg[c].sec_len       = i_sec_len[c];
       chan_cfg[c].dump_chips    = i_dump_chips[c];
       chan_cfg[c].auto_handover = i_auto[c];
