@@ -150,9 +150,37 @@ When the count reaches ``2^n``:
    Q8.8.
 #. ``C/N0 = sat32(b + CN0_OFFSET)`` clamped to ``[0, 65535]``, in dB-Hz x 256.
 
-The sums and count then restart at zero. ``CN0_OFFSET`` must be
-``10 log10(1 / 2T)`` for a dump of ``T`` seconds (6,909 for 1 ms). The
-reported C/N0 holds its value between windows and is 0 after a state load.
+The sums and count then restart at zero. ``CN0_OFFSET`` is the offset field
+of ``CN0_CTRL`` for L1C and L2C channels and ``CN0_OFFSET_E1`` for E1
+channels. It must be ``10 log10(1 / 2T)`` for a dump of ``T`` seconds (6,909
+for 1 ms, 5,368 for 4 ms and 4,349 for 10 ms). The reported C/N0 holds its
+value between windows and is 0 after a state load.
+
+With that offset the reading is the C/N0 of the component that the prompt
+arm correlates: the pilot, which carries 3/4 of the L1C power and 1/2 of the
+E1 power. To report the whole signal, the host adds 320 (1.25 dB) for L1C and
+771 (3.01 dB) for E1. The E1 replica differs from the L1C pilot replica as
+follows:
+
+=====================================  ==============  ====================
+Property                               L1C pilot       E1C (3:1 replica)
+=====================================  ==============  ====================
+mean square of the replica             1               5/2
+pilot share of the signal power        3/4             1/2
+correlation with the true waveform     1               ``(3a + b) / 2`` = 1.5810
+loss against a matched replica         0               0.001 dB
+=====================================  ==============  ====================
+
+Here ``a = sqrt(10/11)`` and ``b = sqrt(1/11)``. The loss is
+``10 log10((3a + b)^2 / 10)``, which is below one step of the reading
+(1/256 dB). The estimate is a ratio of the envelope's mean and spread, so the
+replica's gain of 1.58 in amplitude does not enter it.
+
+``CN0_OFFSET_E1`` resets to 1,019 (``10 log10(10/4)``, the ratio of the two
+epochs), so that at one dump per epoch an E1 reading with its reset offset
+and an L1C reading with the reset ``CN0_CTRL`` are off from the pilot's C/N0
+by the same 16.99 dB. At the same total signal power an E1 pilot reads 1.76 dB
+below an L1C pilot with correct offsets, because of its smaller share.
 
 Channel state machine
 ~~~~~~~~~~~~~~~~~~~~~
@@ -227,7 +255,11 @@ recovery below.
 
 A start command or a state load moves the channel to PULL_IN when the lane
 reports the load applied (see State loads), and a stop command moves it to
-IDLE when the command is served. A start command or a state load for a
+IDLE when the command is served. A start command or a state load of an E1
+channel whose ``CODE_LEN`` is above ``CODE_CHIPS``, or whose ``DUMP_CHIPS`` is
+0 or above ``CODE_LEN``, is dropped when it is served and counted in
+``CMD_DROPS``, so the lane never reads past the channel's code area and the
+channel stays as it was. A start command or a state load for a
 channel in ERROR is dropped and counted in ``CMD_DROPS``, so a channel
 leaves ERROR only through a stop command. ``o_chan_state`` shows the state
 at once. The lane sees it through the status bits of the posted update.
@@ -268,7 +300,9 @@ applied.
 Timing. A kept dump takes 55 cycles from its first program step to its
 commit, plus one cycle to start, so 32 dumps that arrive together finish in
 1,792 cycles. A dropped dump takes 3 cycles, a command 1 cycle and an applied
-report 2 cycles.
+report 2 cycles. An E1 dump runs the same program, and 32 E1 dumps that
+arrive together also finish in 1,792 cycles (``latency E1`` in the loop
+testbench, ``loop_unit`` of ``make test``).
 ``UPDATE_LATENCY`` is the largest number of cycles from the first cycle in
 which a dump is at the head of its lane FIFO to the cycle its update is on
 ``o_upd_valid``.
@@ -434,6 +468,7 @@ Offset  Name                Access  Reset       Fields
 0x4B0   ``BUMP_CTRL``       RW      0           7:0 ``BUMP_LIMIT``, 0 for bump-jump off
 0x4B4   ``SYNC_CTRL``       RW      2           5:0 ``SYNC_MISMATCH``, largest mismatch count of a match
 0x4B8   ``HANDOVER_RETRY``  RW      50          15:0 dumps of the L1C channel from a failed handover to its retry
+0x4BC   ``CN0_OFFSET_E1``   RW      1019        15:0 ``CN0_OFFSET`` of E1 channels (signed, dB x 256)
 ======  ==================  ======  ==========  =================================================================
 
 The window, the limit, the time-out and the retry interval count kept dumps.
@@ -596,8 +631,8 @@ correlator record does not show it.
 Secondary-code synchronization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An L1C channel with ``SEC_LEN`` of at least 32 collects one prompt sign per
-code epoch. Once it holds 32 signs, a background task matches them against
+An L1C channel with ``SEC_LEN`` of at least 32, and an E1 channel with
+``SEC_LEN`` of at least 25, collects one prompt sign per code epoch. Once it holds 32 signs, a background task matches them against
 the channel's secondary table and, on a unique match, the engine sets the
 channel's sync state. The lane then wipes the secondary code from the pilot
 arms and the PLL changes to the atan2 discriminator. We write ``L`` for
@@ -607,7 +642,7 @@ Signs. A kept dump ends an epoch when the ``chip`` of its phase is below
 ``DUMP_CHIPS``. Its ``sec_index`` is then the index of the epoch that
 follows. The engine keeps per channel a window ``W`` of 32 sign bits, a count
 ``n`` (0 to 32) and the index ``r`` of the last sign. While the channel's
-sync state is 0, an L1C channel with ``L >= 32`` treats every kept dump that
+sync state is 0, such a channel treats every kept dump that
 ends an epoch as follows:
 
 * When the dump is good and the channel was in TRACK before the dump, the
@@ -645,6 +680,18 @@ No candidate, or two or more, is not an error. The window keeps sliding, and
 the next sign queues a new match. A ``K`` of 16 or more never gives a unique
 match, because every offset is then a candidate of one polarity.
 
+Tables shorter than the window. The E1C table has 25 bits, so the window
+reads it circularly, up to twice past its end. The shortest table accepted is
+25 bits for an E1 channel and 32 bits for an L1C channel. A window with at
+most ``K`` errors gives a unique match whenever ``2K`` is below the minimum
+distance ``d`` between the 32-bit windows of any two offsets or polarities of
+the table, so the largest safe ``K`` is ``(d - 1) / 2``, rounded down. For the
+25-bit E1C code of the test scenarios (``0101111010100011000110110``, first
+bit first) ``d`` is 12, so ``K`` may be at most 5 (``e1 sync`` in the loop
+testbench, and ``dv/scripts/secondary_distance.py``). At ``K`` = 6 a window
+can lie six errors from two candidates and give no match. Another table must
+be checked the same way. The reset ``K`` of 2 suits both signals.
+
 Result. The match of a window that was queued by a dump takes effect at the
 channel's next kept dump that ends an epoch, whatever its flags and state.
 When the match succeeded, that dump sets the channel's sync state with ``p``
@@ -662,7 +709,9 @@ the sample of that update it sets its secondary index to ``(index + h) mod L``
 and fetches the secondary bits again. From then on the pilot replica carries
 the table bit of the current epoch, inverted when ``p`` is 1. The inversion is
 the half-cycle correction, because it turns the carrier phase that the pilot
-arms see by half a cycle. The carrier NCO is not stepped.
+arms see by half a cycle. The carrier NCO is not stepped. On an E1 channel
+the lane inverts the data replica as well while ``p`` is 1, so the E1B
+symbols keep their sign at either lock polarity.
 
 Timing. The task serves one window at a time, in the order the windows were
 queued. It reads the table through the spare cycles of the lane's code memory
@@ -680,14 +729,21 @@ all 32 matches done                      22,581 cycles (1,026 samples)
 worst dump-to-update time in the burst   1,827 cycles
 =======================================  ==============================
 
-An epoch is 4,092 samples on the reduced builds and 163,680 samples on the
-full build.
+An epoch is 4,092 samples on the reduced builds, and 163,680 samples for
+L1C and 65,472 samples for E1 on the full build. A 25-bit table is one word,
+so an E1 window takes fewer cycles than a 2,047-bit one, and a burst that
+holds E1 windows ends sooner than the one above.
 
 Handover requests
 ~~~~~~~~~~~~~~~~~
 
 A channel is a handover target of L1C channel ``q`` when its ``CFG`` has the
-signal L2C, automatic handover set and the paired channel ``q``. The engine
+signal L2C, automatic handover set and the paired channel ``q``. Only an L1C
+channel raises requests and retries. An L2C channel whose paired channel is an
+E1 or L2C channel never gets a request, and automatic handover on an E1
+channel has no effect. A retry wait whose paired channel is no longer L1C
+keeps counting, and its request waits for the first dump of the paired
+channel as an L1C channel. The engine
 keeps three things per target:
 
 * the mark, set while a handover of the target may still hand a load to the
@@ -750,10 +806,56 @@ entry of the target. A state load of kind ``TASK_HANDOVER`` is admitted only
 while its channel's mark is set. Otherwise it is dropped and counted in
 ``CMD_DROPS``, so a load that crossed an abort never reaches the lane.
 
+Galileo E1 channels
+~~~~~~~~~~~~~~~~~~~
+
+An E1 channel runs the program of an L1C channel with an epoch of one primary
+period, ``CODE_LEN`` chips (4 ms). The pilot drives the PLL and the DLL, with
+the Costas discriminator before sync and atan2 after it. Bump-jump, C/N0, the
+lock and loss tests, COAST, REACQ, LOST, ERROR and the reload limit follow
+the L1C rules, counted in the channel's own dumps. What differs:
+
+* C/N0 takes ``CN0_OFFSET_E1``;
+* secondary sync accepts tables from 25 bits, read circularly;
+* the channel raises no handover request;
+* starts, loads and dumps are checked for lengths the build cannot hold
+  (cause 4 under Errors).
+
+Every setting of the window is held as follows. The dump periods are those of
+one dump per epoch (10 ms for L1C, 4 ms for E1).
+
+==========================================  ============  ==========================================================
+Setting                                     Held          Use on E1 channels
+==========================================  ============  ==========================================================
+loop gains, ``ORDER``                       per profile   gains act per dump, so 4 ms dumps need a profile of their own
+``AID_RATIO``                               per profile   1/1540 for both, because E1 and L1C share the L1 carrier
+``CN0_OFFSET``                              per signal    ``CN0_CTRL`` for L1C and L2C, ``CN0_OFFSET_E1`` for E1
+``LOCK_PLI``, ``LOSS_PLI``, ``SLIP_THR``    shared        PLI and PLL are angles, whatever the dump length and replica
+``PROMPT_MIN``                              shared        the envelope's noise floor is the same (see below)
+``SYNC_MISMATCH``                           shared        unique for the 25-bit code up to 5 (see Secondary-code synchronization)
+counts of dumps                             shared        counted in the channel's own dumps
+``HANDOVER_RETRY``                          L1C only      not used
+==========================================  ============  ==========================================================
+
+The noise in ``m`` grows with the square root of the dump length times the
+replica's mean square. A 4 ms dump with a mean square of 5/2 has the noise of
+a 10 ms dump with a mean square of 1, so ``PROMPT_MIN`` set above the noise
+floor gives both signals the same false rate. At the same total power the
+E1 envelope is 5.7 dB lower than the L1C one, which is its lower
+signal-to-noise ratio per dump.
+
+The counts of dumps are ``LOCK_DUMPS``, ``LOSS_DUMPS``, the C/N0 window,
+``COAST_WINDOW``, ``RETURN_DUMPS``, ``PULLIN_LIMIT``, ``REACQ_TIMEOUT``,
+``REACQ_ATTEMPTS`` and ``BUMP_LIMIT``. At 4 ms dumps each of them lasts 0.4 of
+its time on an L1C channel at 10 ms, and the episode bound of Loss recovery
+holds in dumps, with ``P`` the E1 channel's own dump period. ``REACQ_TIMEOUT``
+must still cover the reacquisition task of the channel's signal.
+
 Errors
 ~~~~~~
 
-A channel enters ERROR on a code-memory fault that a reload does not cure:
+A channel enters ERROR on a code-memory fault that a reload does not cure,
+or on an E1 code or dump length that the build cannot hold:
 
 ======  ==============================================================================
 Cause   Entry
@@ -763,6 +865,8 @@ Cause   Entry
         after the channel's last successful reload report
 3       a successful reload report finds ``RELOAD_LIMIT`` reloads since the channel's code
         was last seen clean for a whole epoch
+4       a kept dump of an E1 channel finds a code or dump length that the build cannot
+        hold (see below)
 ======  ==============================================================================
 
 A reload report is taken in the cycle ``i_reload_done`` is high, with the
@@ -807,9 +911,22 @@ successful report at the latest, whatever the dump length and the word's
 place in the code. Cause 2 can come first. The count and the flag are flops
 beside the parity check and cost the dump program no step.
 
+E1 lengths. The dumps of an E1 channel end on multiples of ``DUMP_CHIPS``,
+so with a dump length that divides ``CODE_LEN`` every kept dump that ends an
+epoch has ``chip`` 0. A kept dump of an E1 channel makes a cause 4 entry when
+it ends an epoch at any other chip (``DUMP_CHIPS`` does not divide
+``CODE_LEN``), or when ``CODE_LEN`` is above ``CODE_CHIPS`` or ``DUMP_CHIPS`` is
+0 or above ``CODE_LEN``. A start or load with the last three is dropped before
+it reaches the lane (see Channel state machine), so the dump check catches a
+channel set that was applied at a dump boundary while the channel ran. With a
+dump length that does not divide the code the channel runs until the first
+dump after its first epoch boundary, at most ``DUMP_CHIPS`` chips past it.
+L1C and L2C channels are not checked.
+
 The sample of a cause 1 or cause 3 entry is the ``T`` of its report. A
-cause 2 entry is made by the dump itself, in place of the dump's own
-transition, and its sample is the dump sample. In every case the channel goes
+cause 2 or cause 4 entry is made by the dump itself, in place of the dump's own
+transition, and its sample is the dump sample. A dump that meets both gives
+cause 4. In every case the channel goes
 to ERROR, any loss episode closes without an event, and one ``EV_CHAN_ERROR``
 is raised with the cause as argument 0. The entry posts a status update with
 ``set_rates`` 0, rates 0, state ERROR and the apply sample ``sample +

@@ -212,4 +212,14 @@ modulo 33 is derived from ``START_CHIP`` by the register block, and
 ``START_CL`` is not used. For an L2C start ``START_CHIP`` is the composite
 chip index, and the lane places the CM and CL generators by jump from the
 two positions, so the command carries zero LFSR states. The secondary index
-is zero in both cases.
+is zero in both cases. An E1 start is built as an L1C start. Its chip index
+modulo 33 is derived as well, and the lane does not use it, because E1 has no
+TMBOC.
+
+The loop engine drops an E1 start whose ``CODE_LEN`` is above ``CODE_CHIPS``,
+or whose ``DUMP_CHIPS`` is 0 or above ``CODE_LEN``, and counts it in the loop
+engine's ``CMD_DROPS``, so ``STATE`` stays as it was. The same holds for a
+state load from verification. An E1 channel whose ``DUMP_CHIPS`` does not
+divide ``CODE_LEN`` enters ERROR with ``EV_CHAN_ERROR`` cause 4 at the first
+dump after its first epoch boundary (see Loop engine, Errors). L1C and L2C
+channels are not checked, and their lengths remain the host's to keep.
