@@ -259,7 +259,8 @@ IDLE when the command is served. A start command or a state load of an E1
 channel whose ``CODE_LEN`` is above ``CODE_CHIPS``, or whose ``DUMP_CHIPS`` is
 0 or above ``CODE_LEN``, is dropped when it is served and counted in
 ``CMD_DROPS``, so the lane never reads past the channel's code area and the
-channel stays as it was. A start command or a state load for a
+channel stays as it was. The check reads the channel set that was applied one
+cycle before the start or load is served. A start command or a state load for a
 channel in ERROR is dropped and counted in ``CMD_DROPS``, so a channel
 leaves ERROR only through a stop command. ``o_chan_state`` shows the state
 at once. The lane sees it through the status bits of the posted update.

@@ -115,22 +115,32 @@ module mls_loop_inputs
   logic cmd_no_room;
   logic vload_no_room;
 
+  // E1 LENGTHS
   // An E1 start or load whose code or dump length the build cannot hold is dropped as well, so the
-  // lane never reads past the channel's code area.
+  // lane never reads past the channel's code area. Every channel is checked a cycle ahead to keep
+  // the comparisons off the admission path.
+  logic [CHANNELS-1:0] no_room_r;
+
   function automatic logic no_room(signal_e signal, logic [CHIP_W-1:0] code_len,
                                    logic [CHIP_W-1:0] dump_chips);
     return (signal == SIG_E1)
         && ((32'(code_len) > CODE_CHIPS) || (dump_chips == '0) || (dump_chips > code_len));
   endfunction
 
-  chan_cfg_t cmd_cfg;
-  chan_cfg_t vload_cfg;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      no_room_r <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        no_room_r[c] <=
+            no_room(i_chan_cfg[c].signal_type, i_chan_cfg[c].code_len, i_chan_cfg[c].dump_chips);
+      end
+    end
+  end
 
   always_comb begin
-    cmd_cfg = i_chan_cfg[INDEX_W'(o_cmd.channel)];
-    vload_cfg = i_chan_cfg[INDEX_W'(o_vload.channel)];
-    cmd_no_room = no_room(cmd_cfg.signal_type, cmd_cfg.code_len, cmd_cfg.dump_chips);
-    vload_no_room = no_room(vload_cfg.signal_type, vload_cfg.code_len, vload_cfg.dump_chips);
+    cmd_no_room = no_room_r[INDEX_W'(o_cmd.channel)];
+    vload_no_room = no_room_r[INDEX_W'(o_vload.channel)];
     cmd_refused = (o_cmd.op == CMD_START)
                && ((i_chan_state[INDEX_W'(o_cmd.channel)] == ST_ERROR) || cmd_no_room);
     vload_refused = (i_chan_state[INDEX_W'(o_vload.channel)] == ST_ERROR) || vload_no_room
@@ -157,9 +167,6 @@ module mls_loop_inputs
   end
 
   assign o_cmd_drops = cmd_drops_r;
-
-  logic unused;
-  assign unused = ^{cmd_cfg, vload_cfg};
 
 `ifndef SYNTHESIS
   property p_report_room;
