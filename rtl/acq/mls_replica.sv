@@ -1,4 +1,4 @@
-// Replica builder that writes the L1C pilot or zero-filled CM and CL code on the capture grid.
+// Replica builder for the L1C and E1C pilots and zero-filled CM and CL codes on the capture grid.
 module mls_replica
   import mls_pkg::*;
   import mls_acq_pkg::*;
@@ -130,7 +130,7 @@ module mls_replica
   always_ff @(posedge i_clk) begin
     if (state_r == REP_WAIT) begin
       code_len_r <= chan_cfg.code_len;
-      tmboc_mask_r <= i_glb_cfg.tmboc_mask;
+      tmboc_mask_r <= (i_job.signal_type == ACQ_E1C) ? '0 : i_glb_cfg.tmboc_mask;
       lane_r <= 32'(i_job.channel) >= LANE_CHANNELS;
       slot_r       <= (32'(i_job.channel) >= LANE_CHANNELS) ?
           SLOT_W'(32'(i_job.channel) - LANE_CHANNELS) : SLOT_W'(i_job.channel);

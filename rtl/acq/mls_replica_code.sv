@@ -42,9 +42,11 @@ module mls_replica_code
   localparam logic [5:0] MOD33_LAST = 6'd32;
 
   logic pilot;
+  logic e1c;
   logic composite_even;  // the relevant composite chips are the even ones (CM)
 
-  assign pilot          = i_signal == ACQ_PILOT;
+  assign e1c            = i_signal == ACQ_E1C;
+  assign pilot          = (i_signal == ACQ_PILOT) || e1c;
   assign composite_even = i_signal == ACQ_CM;
 
   // JOB CONSTANTS
@@ -317,6 +319,19 @@ module mls_replica_code
   logic [31:0] sample_index_r;
   logic [31:0] half_dwell_r;
 
+  // E1C PERIOD END
+  // An E1C replica carries one code period from sample 0 and is zero after
+  // the first wrap of the chip count.
+  logic        period_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      period_done_r <= 1'b0;
+    end else if (advance && wrap) begin
+      period_done_r <= 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       sample_index_r <= '0;
@@ -331,12 +346,13 @@ module mls_replica_code
   logic [      2:0] group_count_r;
   logic             group_last_r;
   logic [GROUP-1:0] group_next_r;  // sample sits on the chip after the base
-  logic [     31:0] group_frac_r                                            [GROUP];
+  logic [     31:0] group_frac_r                                                [GROUP];
   logic [      1:0] group_bit_r;
-  logic [      5:0] group_mod33_r                                           [    2];
+  logic [      5:0] group_mod33_r                                               [    2];
   logic [      1:0] group_nonzero_r;
   logic [      1:0] group_negative_r;
   logic [GROUP-1:0] group_blank_r;
+  logic [GROUP-1:0] group_period_r;  // sample lies in the first E1C code period
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -356,9 +372,10 @@ module mls_replica_code
       group_nonzero_r  <= {!relevant_base, relevant_base};
       group_negative_r <= {!relevant_base && lfsr_r[0], relevant_base && lfsr_r[0]};
       for (int k = 0; k < GROUP; k++) begin
-        group_next_r[k]  <= sum[k][32];
-        group_frac_r[k]  <= sum[k][31:0];
-        group_blank_r[k] <= i_segment && (sample_index_r + 32'(k) >= half_dwell_r);
+        group_next_r[k]   <= sum[k][32];
+        group_frac_r[k]   <= sum[k][31:0];
+        group_blank_r[k]  <= i_segment && (sample_index_r + 32'(k) >= half_dwell_r);
+        group_period_r[k] <= !period_done_r && !(sum[k][32] && wrap);
       end
     end
   end
@@ -408,7 +425,10 @@ module mls_replica_code
       out_count_r <= group_count_r;
       out_last_r  <= group_last_r;
       for (int k = 0; k < GROUP; k++) begin
-        if (pilot) begin
+        if (e1c) begin
+          out_nonzero_r[k]  <= group_period_r[k];
+          out_negative_r[k] <= group_period_r[k] && pilot_neg[k];
+        end else if (pilot) begin
           out_nonzero_r[k]  <= 1'b1;
           out_negative_r[k] <= pilot_neg[k];
         end else begin

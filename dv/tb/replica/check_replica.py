@@ -8,9 +8,9 @@ import sys
 
 import numpy as np
 
-PILOT, CM, CL = 0, 1, 2
+PILOT, CM, CL, E1C = 0, 1, 2, 3
 JUMP_LATENCY_MAX = 512  # cycles, mls_pkg
-SIGNALS = {"pilot": PILOT, "cm": CM, "cl": CL}
+SIGNALS = {"pilot": PILOT, "cm": CM, "cl": CL, "e1c": E1C}
 
 
 def lfsr_chips(taps, init, length, count):
@@ -32,8 +32,13 @@ def replica_values(signal, rate, dwell, code_len, code_bits, mask, taps, init, l
     n = np.arange(dwell, dtype=np.uint64)
     phase = n * np.uint64(rate)
     frac = (phase & np.uint64(0xFFFFFFFF)).astype(np.int64)
-    period = code_len if signal == PILOT else 2 * code_len
+    period = code_len if signal in (PILOT, E1C) else 2 * code_len
     chip = ((phase >> np.uint64(32)) % np.uint64(period)).astype(np.int64)
+    if signal == E1C:
+        # One code period with BOC(1,1) only, whatever the TMBOC mask, then zeros.
+        first_period = (phase >> np.uint64(32)) < np.uint64(code_len)
+        values = (1 - 2 * code_bits[chip]) * np.where(frac < (1 << 31), 1, -1)
+        return np.where(first_period, values, 0)
     if signal == PILOT:
         bit = 1 - 2 * code_bits[chip]
         boc11 = np.where(frac < (1 << 31), 1, -1)

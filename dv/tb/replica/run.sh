@@ -54,6 +54,15 @@ cases=(
   "cl 1024 262144 --cl-chip 500 --lfsr-len 1800"
   "cm 1024 2800 --rate 0xC0000000"
   "pilot 4096 4092 --code-len 330 --rate 0xC0000000"
+  "e1c 1024 8184"
+  "e1c 4096 8184"
+  "e1c 4096 2040 --code-len 255"
+  "e1c 1024 8184 --rate 0x40001234 --busy 17"
+  "e1c 1024 8184 --rate 0x3FFFE000"
+  "e1c 1024 4092 --code-len 990 --rate 0xB0000000"
+  "e1c 4096 4092 --code-len 33 --rate 0xC0000000"
+  "e1c 1024 8184 --abort 1 --grant 5 --latency 9"
+  "e1c 1024 32736 --rate 0x10000000"
 )
 
 for points in 1024 4096; do
