@@ -37,6 +37,7 @@ module mls_peak
   localparam int unsigned KEY_W = 25;
   localparam int unsigned LOG_POINTS = $clog2(FFT_POINTS);
   localparam logic [POINT_W-1:0] TAU_MASK = POINT_W'(FFT_POINTS - 1);
+  localparam logic [POINT_W-1:0] HALF_MASK = POINT_W'(FFT_POINTS / 2 - 1);
   localparam int unsigned END_DELAY = 4;  // stream end to final lists and floor
   localparam int unsigned FLOOR_LHS_W = 16 + 9 + LOG_POINTS + 8;
   localparam int unsigned FLOOR_RHS_W = 16 + 64;
@@ -83,6 +84,9 @@ module mls_peak
   logic                   aborted_r;
   logic     [POINT_W-1:0] window_r;
   logic     [  POINT_W:0] window_far_r;
+  logic     [POINT_W-1:0] tau_mask_r;
+  logic                   half;  // E1C job, lags below N/2 only
+  logic     [  POINT_W:0] period;
 
   logic     [       31:0] saturated_r;
 
@@ -96,12 +100,16 @@ module mls_peak
     end
   end
 
+  assign half   = job_r.signal_type == ACQ_E1C;
+  assign period = half ? (POINT_W + 1)'(FFT_POINTS / 2) : (POINT_W + 1)'(FFT_POINTS);
+
   always_ff @(posedge i_clk) begin
-    window_r <= job_r.window;
-    if ({1'b0, job_r.window} >= (POINT_W + 1)'(FFT_POINTS)) begin
+    window_r   <= job_r.window;
+    tau_mask_r <= half ? HALF_MASK : TAU_MASK;
+    if ({1'b0, job_r.window} >= period) begin
       window_far_r <= '0;
     end else begin
-      window_far_r <= (POINT_W + 1)'(FFT_POINTS) - {1'b0, job_r.window};
+      window_far_r <= period - {1'b0, job_r.window};
     end
   end
 
@@ -115,6 +123,7 @@ module mls_peak
   logic [7:0]              pw_bin_r;
   logic [3:0][       15:0] pw_power_r;
   logic [3:0][POINT_W-1:0] pw_tau_r;
+  logic [3:0]              pw_keep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -136,6 +145,9 @@ module mls_peak
     pw_exponent_r <= {in_exponent_r[6:0], 1'b0};
     pw_bin_r      <= in_bin_r;
     pw_tau_r      <= in_tau_r;
+    for (int i = 0; i < LISTS; i++) begin
+      pw_keep_r[i] <= !half || !in_tau_r[i][LOG_POINTS-1];
+    end
     for (int i = 0; i < LISTS; i++) begin
       logic signed [ 7:0] re;
       logic signed [ 7:0] im;
@@ -162,6 +174,7 @@ module mls_peak
   logic [ 3:0][       15:0] key_power_r;
   logic [ 3:0][POINT_W-1:0] key_tau_r;
   logic [ 3:0][  KEY_W-1:0] key_r;
+  logic [ 3:0]              key_keep_r;
   logic [17:0]              key_sum_r;
 
   always_ff @(posedge i_clk) begin
@@ -185,7 +198,9 @@ module mls_peak
     key_bin_r <= pw_bin_r;
     key_power_r <= pw_power_r;
     key_tau_r <= pw_tau_r;
-    key_sum_r <= 18'(pw_power_r[0]) + 18'(pw_power_r[1]) + 18'(pw_power_r[2]) + 18'(pw_power_r[3]);
+    key_keep_r <= pw_keep_r;
+    key_sum_r <= 18'(pw_keep_r[0] ? pw_power_r[0] : '0) + 18'(pw_keep_r[1] ? pw_power_r[1] : '0) +
+                 18'(pw_keep_r[2] ? pw_power_r[2] : '0) + 18'(pw_keep_r[3] ? pw_power_r[3] : '0);
     for (int i = 0; i < LISTS; i++) begin
       logic [ 4:0] lead;
       logic [15:0] mantissa;
@@ -224,8 +239,9 @@ module mls_peak
         .i_rst_n     (i_rst_n),
         .i_window    (window_r),
         .i_window_far(window_far_r),
+        .i_tau_mask  (tau_mask_r),
         .i_clear     (key_job_start_r || merge_done),
-        .i_valid     (key_valid_r),
+        .i_valid     (key_valid_r && key_keep_r[l]),
         .i_key       (key_r[l]),
         .i_tau       (key_tau_r[l]),
         .i_power     (key_power_r[l]),
@@ -345,6 +361,7 @@ module mls_peak
       .i_start     (end_pipe_r[END_DELAY-1]),
       .i_window    (window_r),
       .i_window_far(window_far_r),
+      .i_tau_mask  (tau_mask_r),
       .i_valid     (list_valid),
       .i_key       (list_key),
       .i_tau       (list_tau),
@@ -421,10 +438,15 @@ module mls_peak
       for (int q = 0; q < 4; q++) begin
         floor_part_r[q] <= job_r.thr_floor * floor_sum_r[16*q+:16];
       end
-      floor_lhs_r    <= (FLOOR_LHS_W'(peak_power_r) * FLOOR_LHS_W'(job_r.bin_count)) << (LOG_POINTS + 8);
-      second_lhs_r <= {peak_power_r, 8'd0};
-      second_rhs_r <= job_r.thr_second * second_power_r;
-      floor_shift_r <= 10'(peak_exponent_r) - 10'(ref_exponent_r);
+      // An E1C job counts N/2 points per bin.
+      if (half) begin
+        floor_lhs_r <= (FLOOR_LHS_W'(peak_power_r) * FLOOR_LHS_W'(job_r.bin_count)) << (LOG_POINTS + 7);
+      end else begin
+        floor_lhs_r <= (FLOOR_LHS_W'(peak_power_r) * FLOOR_LHS_W'(job_r.bin_count)) << (LOG_POINTS + 8);
+      end
+      second_lhs_r   <= {peak_power_r, 8'd0};
+      second_rhs_r   <= job_r.thr_second * second_power_r;
+      floor_shift_r  <= 10'(peak_exponent_r) - 10'(ref_exponent_r);
       second_shift_r <= 10'(peak_exponent_r) - 10'(second_exponent_r);
     end
 

@@ -9,7 +9,8 @@ module mls_peak_list
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
     input  logic        [POINT_W-1:0]              i_window,      // W
-    input  logic        [  POINT_W:0]              i_window_far,  // N - W, clamped at 0
+    input  logic        [  POINT_W:0]              i_window_far,  // period - W, clamped at 0
+    input  logic        [POINT_W-1:0]              i_tau_mask,    // period - 1
     input  logic                                   i_clear,
     input  logic                                   i_valid,
     input  logic        [  KEY_W-1:0]              i_key,
@@ -26,7 +27,6 @@ module mls_peak_list
 );
 
   localparam int unsigned POS_W = $clog2(DEPTH + 1);
-  localparam logic [POINT_W-1:0] TAU_MASK = POINT_W'(FFT_POINTS - 1);
 
   // LIST
   logic [  DEPTH-1:0]              valid_r;
@@ -51,9 +51,10 @@ module mls_peak_list
 
   function automatic logic in_window(
       input logic [POINT_W-1:0] tau_a, input logic [POINT_W-1:0] tau_b,
-      input logic [POINT_W-1:0] window, input logic [POINT_W:0] window_far);
+      input logic [POINT_W-1:0] window, input logic [POINT_W:0] window_far,
+      input logic [POINT_W-1:0] tau_mask);
     logic [POINT_W-1:0] distance;
-    distance = (tau_a - tau_b) & TAU_MASK;
+    distance = (tau_a - tau_b) & tau_mask;
     return (distance < window) || ({1'b0, distance} > window_far);
   endfunction
 
@@ -118,7 +119,7 @@ module mls_peak_list
       // comparisons of the incoming point
       for (int j = 0; j < DEPTH; j++) begin
         in_geq[j] = key_r[j] >= i_key;
-        in_win[j] = in_window(i_tau, tau_r[j], i_window, i_window_far);
+        in_win[j] = in_window(i_tau, tau_r[j], i_window, i_window_far, i_tau_mask);
       end
 
       // routing
@@ -138,7 +139,7 @@ module mls_peak_list
           exponent_nxt[i] = dec_exponent_r;
           bin_nxt[i]      = dec_bin_r;
           geq_nxt[i]      = dec_key_r >= i_key;
-          win_nxt[i]      = in_window(i_tau, dec_tau_r, i_window, i_window_far);
+          win_nxt[i]      = in_window(i_tau, dec_tau_r, i_window, i_window_far, i_tau_mask);
         end else begin
           for (int j = 0; j < DEPTH; j++) begin
             if (keep[j] && (target[j] == POS_W'(i))) begin
@@ -188,6 +189,9 @@ module mls_peak_list
   assign o_bin      = bin_r;
 
 `ifndef SYNTHESIS
+  a_tau_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_tau_mask == POINT_W'(FFT_POINTS - 1)) || (i_tau_mask == POINT_W'(FFT_POINTS / 2 - 1)));
   // Entries stay packed at the top and sorted by key.
   property p_packed;
     @(posedge i_clk) disable iff (!i_rst_n) (valid_r & (valid_r + 1'b1)) == '0;

@@ -12,6 +12,7 @@ module mls_peak_merge
     input  logic                                            i_start,
     input  logic [   POINT_W-1:0]                           i_window,
     input  logic [     POINT_W:0]                           i_window_far,
+    input  logic [   POINT_W-1:0]                           i_tau_mask,
     input  logic [     LISTS-1:0][  DEPTH-1:0]              i_valid,
     input  logic [     LISTS-1:0][  DEPTH-1:0][  KEY_W-1:0] i_key,
     input  logic [     LISTS-1:0][  DEPTH-1:0][POINT_W-1:0] i_tau,
@@ -29,13 +30,13 @@ module mls_peak_merge
 
   localparam int unsigned PTR_W = $clog2(DEPTH + 1);
   localparam int unsigned LIST_W = (LISTS > 1) ? $clog2(LISTS) : 1;
-  localparam logic [POINT_W-1:0] TAU_MASK = POINT_W'(FFT_POINTS - 1);
 
   function automatic logic in_window(
       input logic [POINT_W-1:0] tau_a, input logic [POINT_W-1:0] tau_b,
-      input logic [POINT_W-1:0] window, input logic [POINT_W:0] window_far);
+      input logic [POINT_W-1:0] window, input logic [POINT_W:0] window_far,
+      input logic [POINT_W-1:0] tau_mask);
     logic [POINT_W-1:0] distance;
-    distance = (tau_a - tau_b) & TAU_MASK;
+    distance = (tau_a - tau_b) & tau_mask;
     return (distance < window) || ({1'b0, distance} > window_far);
   endfunction
 
@@ -118,7 +119,9 @@ module mls_peak_merge
   always_comb begin
     excluded = 1'b0;
     for (int k = 0; k < CANDIDATES; k++) begin
-      if ((4'(k) < count_r) && in_window(pick_tau_r, kept_tau_r[k], i_window, i_window_far)) begin
+      if ((4'(k) < count_r) && in_window(
+              pick_tau_r, kept_tau_r[k], i_window, i_window_far, i_tau_mask
+          )) begin
         excluded = 1'b1;
       end
     end
@@ -179,6 +182,9 @@ module mls_peak_merge
   end
 
 `ifndef SYNTHESIS
+  a_tau_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid_r |-> (i_tau_mask == POINT_W'(FFT_POINTS - 1)) || (i_tau_mask == POINT_W'(FFT_POINTS / 2 - 1)));
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 4'(CANDIDATES));
   a_start_idle :

@@ -31,8 +31,21 @@ def amplitude_profile(rng, points, style):
     profile = [rng.choice([0, 1, 2, 3, 4, 5, 6]) for _ in range(points)]
     if style == "flat":
         return profile
+    half = points // 2
+    if style == "split":
+        # One peak of an E1C job across the wrap of its lags, lag 0 and N/2 - 1, with strong points
+        # at and above N/2 that the job must not see.
+        height = rng.choice([60, 90, 127])
+        for lag in (0, 1, half - 1, half - 2):
+            profile[lag] = height - rng.randint(0, 30)
+        for lag in (half, half + 1, points - 1, rng.randrange(half, points)):
+            profile[lag] = 127
+        return profile
+    centres = [0, points - 1, 1, points - 2]
+    if style == "half":
+        centres = [0, 1, half - 1, half - 2, half, half + 1, points - 1]
     for _ in range(rng.randint(1, 5)):
-        centre = rng.choice([rng.randrange(points), 0, points - 1, 1, points - 2])
+        centre = rng.choice([rng.randrange(points)] + centres)
         height = rng.choice([20, 40, 60, 90, 127, 40])
         spread = rng.randint(0, 4)
         for offset in range(-spread, spread + 1):
@@ -62,11 +75,12 @@ def point_iq(rng, amplitude):
     return max(-128, min(127, i_val)), max(-128, min(127, q_val))
 
 
-def make_job(rng, job_id, points, log_points):
+def make_job(rng, job_id, points, log_points, signal=0, styles=("flat", "peaks", "peaks", "peaks")):
     bins = rng.randint(1, 4)
     window_choices = [0, 1, 2, 3, 4, 8, 16, points // 2, points + 7, 65535]
     job = {
         "id": job_id & 0xFF,
+        "signal": signal,
         "channel": rng.randrange(32),
         "window": rng.choice(window_choices[:7]) if rng.random() < 0.85 else rng.choice(window_choices),
         "bin_count": bins,
@@ -91,7 +105,7 @@ def make_job(rng, job_id, points, log_points):
 
     beats = []
     cycles = []
-    style = rng.choice(["flat", "peaks", "peaks", "peaks"])
+    style = rng.choice(styles)
     for b in range(bins):
         profile = amplitude_profile(rng, points, style)
         for butterfly in range(points // 4):
@@ -118,7 +132,7 @@ def make_job(rng, job_id, points, log_points):
     if abort_at is not None:
         cycles.append("C 0 0 0 0 1 1 0 0 0 0 0 0 0 0 0 0")
     head = ("J {id} {channel} {window} {bin_count} {thr_floor} {thr_second} {confirm} {start} {capture_bad} "
-            "{saturated}")
+            "{saturated} {signal}")
     lines = [head.format(**job)] + cycles + ["W %d" % rng.randint(0, 20)]
     return job, beats, lines
 
@@ -134,6 +148,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--points", type=int, required=True)
     parser.add_argument("--jobs", type=int, default=40)
+    parser.add_argument("--e1c-jobs", type=int, default=24, help="E1C, CL and L1C jobs with peaks near N/2")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
@@ -141,8 +156,15 @@ def main():
     log_points = args.points.bit_length() - 1
     stimulus = []
     expected = []
-    for job_id in range(args.jobs):
-        job, beats, lines = make_job(rng, job_id, args.points, log_points)
+    # The E1C mix follows the original jobs from a generator of its own, so those keep their stimulus.
+    e1c_rng = random.Random(1000 + args.seed)
+    plan = [(rng, 0, ("flat", "peaks", "peaks", "peaks"))] * args.jobs
+    for _ in range(args.e1c_jobs):
+        signal = e1c_rng.choice([3, 3, 3, 2, 0])
+        styles = ("split", "half", "half", "peaks") if signal == 3 else ("half", "peaks")
+        plan.append((e1c_rng, signal, styles))
+    for job_id, (job_rng, signal, styles) in enumerate(plan):
+        job, beats, lines = make_job(job_rng, job_id, args.points, log_points, signal, styles)
         stimulus += lines
         result = run_job(job, beats, args.points)
         expected.append(result_line("R", job["id"], result))
@@ -169,7 +191,7 @@ def main():
                 failures += 1
                 if failures < 5:
                     print("FAIL %s\n  expected %s\n  got      %s" % (tag, want_line, have_line))
-    print("points=%d seed=%d jobs=%d: %s" % (args.points, args.seed, args.jobs,
+    print("points=%d seed=%d jobs=%d: %s" % (args.points, args.seed, len(plan),
                                              "ok" if failures == 0 else "%d mismatches" % failures))
     return 0 if failures == 0 else 1
 

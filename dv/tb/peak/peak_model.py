@@ -3,6 +3,7 @@
 CANDIDATES = 8
 LIST_DEPTH = 8
 MASK64 = (1 << 64) - 1
+E1C = 3
 
 
 def circular_distance(tau_a, tau_b, points):
@@ -48,8 +49,11 @@ def ratio_at_least(lhs, lhs_exp4, rhs, rhs_exp4):
 
 
 def run_job(job, beats, points):
-    """beats: list of (bin, exponent, [(i, q, tau)] * 4, bin_start, bin_end)."""
+    """beats: list of (bin, exponent, [(i, q, tau)] * 4, bin_start, bin_end).
+
+    An E1C job sees only the lags below N/2, and its window and point count are those of N/2 lags."""
     window = job["window"]
+    period = points // 2 if job["signal"] == E1C else points
     lists = [[] for _ in range(4)]
     floor_sum = 0
     ref_exp = None
@@ -60,10 +64,12 @@ def run_job(job, beats, points):
         if bin_start:
             bin_sum = 0
         for lane, (i_val, q_val, tau) in enumerate(quad):
+            if tau >= period:
+                continue
             power = i_val * i_val + q_val * q_val
             bin_sum += power
             lists[lane] = list_update(
-                lists[lane], Entry(power, exponent, tau, bin_index), window, points
+                lists[lane], Entry(power, exponent, tau, bin_index), window, period
             )
         if bin_end:
             shift = 2 * (exponent - ref_exp)
@@ -81,14 +87,14 @@ def run_job(job, beats, points):
     for _, _, _, entry in ordered:
         if len(kept) == CANDIDATES:
             break
-        if all(not within(entry.tau, k.tau, window, points) for k in kept):
+        if all(not within(entry.tau, k.tau, window, period) for k in kept):
             kept.append(entry)
 
     peak = kept[0] if kept else Entry(0, 0, 0, 0)
     second = kept[1] if len(kept) > 1 else Entry(0, 0, 0, 0)
     bins = job["bin_count"]
     pass_floor = ratio_at_least(
-        peak.power * points * bins * 256, peak.exponent - ref_exp,
+        peak.power * period * bins * 256, peak.exponent - ref_exp,
         job["thr_floor"] * floor_sum, 0,
     )
     pass_second = ratio_at_least(

@@ -162,7 +162,7 @@ module tb_peak
       if (kind == "J") begin
         code = $sscanf(
             line,
-            "J %d %d %d %d %d %d %d %d %d %d",
+            "J %d %d %d %d %d %d %d %d %d %d %d",
             f[0],
             f[1],
             f[2],
@@ -172,7 +172,8 @@ module tb_peak
             f[6],
             stamp,
             f[8],
-            f[9]
+            f[9],
+            f[10]
         );
         job = '0;
         job.id = 8'(f[0]);
@@ -182,6 +183,7 @@ module tb_peak
         job.thr_floor = 16'(f[4]);
         job.thr_second = 16'(f[5]);
         job.confirm = f[6][0];
+        job.signal_type = acq_signal_e'(f[10][1:0]);
         start_time = stamp;
         capture_bad = f[8][0];
         saturated = 32'(f[9]);
