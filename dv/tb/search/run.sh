@@ -1,5 +1,5 @@
 #!/bin/bash
-# Builds the acquisition chain at one size and runs one search, reporting bin and search cycles.
+# Builds the acquisition chain at one size and runs an L1C and an E1C search, reporting bin and search cycles.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
@@ -30,9 +30,18 @@ if ! verilator --cc --exe --build --assert -O2 -j "$jobs" --top-module tb_search
   exit 1
 fi
 
-start=$(date +%s)
-"$dir/obj/tb_search" --points "$points" --chips "$chips" --samples-per-chip "$per_chip" --bins "$bins" \
-  --bin-first "$((-(bins / 2)))" --seed "${SEED:-1}" ${HOLD:+--hold "$HOLD"} | tee "$dir/search.log"
-status=${PIPESTATUS[0]}
-echo "wall time $(( $(date +%s) - start )) s" | tee -a "$dir/search.log"
+# An L1C pilot search, then an E1C search on a dwell of two E1C periods.
+status=0
+for signal in ${SIGNALS:-pilot e1c}; do
+  if [ "$signal" = e1c ]; then
+    args=(--chips "${E1C_CHIPS:-4092}" --e1c)
+  else
+    args=(--chips "$chips")
+  fi
+  start=$(date +%s)
+  "$dir/obj/tb_search" --points "$points" "${args[@]}" --samples-per-chip "$per_chip" --bins "$bins" \
+    --bin-first "$((-(bins / 2)))" --seed "${SEED:-1}" ${HOLD:+--hold "$HOLD"} | tee "$dir/search_$signal.log"
+  [ "${PIPESTATUS[0]}" -eq 0 ] || status=1
+  echo "wall time $(( $(date +%s) - start )) s" | tee -a "$dir/search_$signal.log"
+done
 exit "$status"

@@ -14,6 +14,9 @@ namespace {
 
 constexpr int kFrameCycles = 22;
 constexpr uint64_t kTmbocMask = 0x020000051ULL;
+constexpr int kSignalPilot = 0;
+constexpr int kSignalE1c = 3;
+constexpr int kSecondaryLength = 25;
 
 struct Options {
   int points = 65536;
@@ -22,6 +25,7 @@ struct Options {
   int bins = 161;
   int bin_first = -80;
   int cap_shift = 3;
+  bool e1c = false;  // E1C job on an E1 signal, dwell of two code periods
   long hold = 0;  // cycles the event ring makes the result wait
   long bin_target = 140000;
   long search_target = 23000000;
@@ -46,6 +50,28 @@ int pilot_sign(const std::vector<uint32_t>& words, int chips, uint32_t rate, lon
   int sub = frac < 0x80000000u ? 1 : -1;
   if ((kTmbocMask >> (chip % 33)) & 1) sub = ((((frac >> 16) * 12) >> 16) % 2 == 0) ? 1 : -1;
   return code * sub;
+}
+
+int code_sign(const std::vector<uint32_t>& words, uint64_t chip) {
+  return (words[chip / 32] >> (chip % 32)) & 1 ? -1 : 1;
+}
+
+// E1 signal at sample n with the CBOC weights and the pilot term subtracted, unit power.
+double e1_value(const std::vector<uint32_t>& pilot, const std::vector<uint32_t>& data,
+                const std::vector<int>& secondary, const std::vector<int>& symbols, int chips, uint32_t rate,
+                long n) {
+  const uint64_t position = static_cast<uint64_t>(n) * rate;
+  const uint64_t count = position >> 32;
+  const uint64_t chip = count % static_cast<uint64_t>(chips);
+  const uint64_t epoch = count / static_cast<uint64_t>(chips);
+  const uint32_t frac = static_cast<uint32_t>(position);
+  const double boc11 = frac < 0x80000000u ? 1.0 : -1.0;
+  const double boc61 = ((((frac >> 16) * 12) >> 16) % 2 == 0) ? 1.0 : -1.0;
+  const double a = std::sqrt(10.0 / 11.0);
+  const double b = std::sqrt(1.0 / 11.0);
+  const double e_b = code_sign(data, chip) * symbols[epoch % symbols.size()];
+  const double e_c = code_sign(pilot, chip) * secondary[epoch % kSecondaryLength];
+  return (e_b * (a * boc11 + b * boc61) - e_c * (a * boc11 - b * boc61)) / std::sqrt(2.0);
 }
 
 int odd_level(double value) {
@@ -74,14 +100,16 @@ int main(int argc, char** argv) {
     else if (arg == "--hold") opt.hold = arg_value(a, argc, argv);
     else if (arg == "--max-cycles") opt.max_cycles = arg_value(a, argc, argv);
     else if (arg == "--seed") opt.seed = static_cast<unsigned>(arg_value(a, argc, argv));
+    else if (arg == "--e1c") opt.e1c = true;
   }
 
   // JOB
-  const long dwell = static_cast<long>(opt.chips) * opt.samples_per_chip;
+  const int periods = opt.e1c ? 2 : 1;
+  const long dwell = static_cast<long>(periods) * opt.chips * opt.samples_per_chip;
   const uint32_t rate = static_cast<uint32_t>((1ULL << 32) / opt.samples_per_chip);
   const unsigned __int128 scaled = static_cast<unsigned __int128>(opt.points) << 32;
   const uint64_t step = static_cast<uint64_t>((scaled + dwell - 1) / dwell);
-  const int window = (opt.points + opt.chips - 1) / opt.chips;
+  const int window = (opt.points + periods * opt.chips - 1) / (periods * opt.chips);
 
   std::mt19937_64 rng(opt.seed);
   std::normal_distribution<double> noise(0.0, 4.0);
@@ -89,6 +117,12 @@ int main(int argc, char** argv) {
   std::vector<uint32_t> words(words_used);
   for (auto& w : words) w = static_cast<uint32_t>(rng());
   const long delay = static_cast<long>(rng() % static_cast<uint64_t>(dwell));
+  std::vector<uint32_t> data_words(words_used);
+  for (auto& w : data_words) w = static_cast<uint32_t>(rng());
+  std::vector<int> secondary(kSecondaryLength);
+  for (auto& chip : secondary) chip = (rng() & 1) ? -1 : 1;
+  std::vector<int> symbols(64);
+  for (auto& symbol : symbols) symbol = (rng() & 1) ? -1 : 1;
   const double amplitude = 2.0;
 
   auto dut = std::make_unique<Vtb_search_top>(context.get());
@@ -128,6 +162,7 @@ int main(int argc, char** argv) {
   dut->i_cap_shift = opt.cap_shift;
   dut->i_window = window;
   dut->i_code_len = opt.chips;
+  dut->i_signal = opt.e1c ? kSignalE1c : kSignalPilot;
 
   // RUN
   long frame = 0;
@@ -156,8 +191,10 @@ int main(int argc, char** argv) {
     dut->i_tick = frame == 0 ? 1 : 0;
     dut->i_time = time;
     if (frame == 0) {
-      const int sign = pilot_sign(words, opt.chips, rate, static_cast<long>(time) + delay);
-      dut->i_sample_i = static_cast<uint8_t>(odd_level(amplitude * sign + noise(rng)) & 0x1F);
+      const long n = static_cast<long>(time) + delay;
+      const double value = opt.e1c ? e1_value(words, data_words, secondary, symbols, opt.chips, rate, n)
+                                   : pilot_sign(words, opt.chips, rate, n);
+      dut->i_sample_i = static_cast<uint8_t>(odd_level(amplitude * value + noise(rng)) & 0x1F);
       dut->i_sample_q = static_cast<uint8_t>(odd_level(noise(rng)) & 0x1F);
     }
     dut->i_result_ready = (valid_since >= 0 && cycle - valid_since >= opt.hold) ? 1 : 0;
@@ -205,14 +242,16 @@ int main(int argc, char** argv) {
   const long code_point = static_cast<long>((peak >> 32) & 0xFFFF);
   const int peak_bin = static_cast<int8_t>((peak >> 24) & 0xFF);
   // Sample T carries the code at sample T + delay, so the capture starts at that code phase.
-  const double found_chip = static_cast<double>(code_point) * opt.chips / opt.points;
+  // An E1C dwell holds two code periods, so a point is 2 CODE_LEN / N chips.
+  const double found_chip =
+      std::fmod(static_cast<double>(code_point) * periods * opt.chips / opt.points, static_cast<double>(opt.chips));
   const double true_chip =
       std::fmod(static_cast<double>(capture_start + delay) / opt.samples_per_chip, static_cast<double>(opt.chips));
   double chip_error = std::fabs(found_chip - true_chip);
   chip_error = std::fmin(chip_error, opt.chips - chip_error);
 
-  std::printf("points %d, bins %d, dwell %ld samples, %d samples per chip\n", opt.points, opt.bins, dwell,
-              opt.samples_per_chip);
+  std::printf("%s job: points %d, bins %d, dwell %ld samples, %d samples per chip\n", opt.e1c ? "E1C" : "L1C pilot",
+              opt.points, opt.bins, dwell, opt.samples_per_chip);
   std::printf("capture done at cycle %ld, job end at %ld, result record taken at %ld\n", cap_done_cycle,
               job_end_cycle, result_cycle);
   std::printf("bin cycles: worst %ld of %d bins (target %ld)\n", worst_bin, bins_seen, opt.bin_target);
@@ -233,7 +272,8 @@ int main(int argc, char** argv) {
   check(static_cast<long>(search_cycles) == job_end_cycle - cap_done_cycle - 1,
         "search counter equals the edges after the one that samples the capture end");
   check(peak_bin == 0 && chip_error <= 1.0, "peak at the injected bin and code phase");
-  std::printf("%d passed, %d failed\n", 5 - failures, failures);
+  check(!opt.e1c || code_point == 0 || code_point > opt.points / 2, "E1C peak at a lag below N/2");
+  std::printf("%d passed, %d failed\n", 6 - failures, failures);
   dut->final();
   return failures ? 1 : 0;
 }

@@ -20,6 +20,7 @@ module tb_search_top
     input  logic        [ 2:0] i_cap_shift,
     input  logic        [15:0] i_window,
     input  logic        [14:0] i_code_len,
+    input  logic        [ 1:0] i_signal,
     // SAMPLES AND CODE
     input  logic               i_tick,
     input  stime_t             i_time,
@@ -58,7 +59,7 @@ module tb_search_top
     job.id          = 8'd1;
     job.channel     = '0;
     job.band        = BAND_L1;
-    job.signal_type = ACQ_PILOT;
+    job.signal_type = acq_signal_e'(i_signal);
     job.cap_shift   = i_cap_shift;
     job.carr_word   = i_carr_word;
     job.code_rate   = i_code_rate;
