@@ -27,6 +27,11 @@ Capture
   gives no ``o_done``.
 * ``o_bad`` is 0 after reset and after an abort. A start clears it, and it
   then holds the flag of the dwell so far, which is final with ``o_done``.
+* An E1C job needs nothing of its own in the capture, which takes its band,
+  carrier and half-bin word like any job. Its 8 ms dwell of 130,944 samples
+  puts two samples into a point at 65,536 points. With 1,023-chip codes at 4
+  samples per chip the dwell is 8,184 samples, and each sample fills two
+  points at 16,384 points.
 
 Peak search stream
 ~~~~~~~~~~~~~~~~~~
@@ -42,6 +47,13 @@ Peak search stream
   exponent 0. The peak and the second peak then have power 0 in the ratio
   tests.
 * The result reports ``floor_exponent`` as the power exponent ``2 E_ref``.
+* The lag test of an E1C job is made in the power stage on the top bit of
+  the lag. A dropped point goes to no list and adds 0 to the bin sum. The
+  lists and the merge take the lag mask (``N - 1`` or ``N/2 - 1``) and
+  ``M - W`` from the job.
+* The job's signal reaches the peak search in ``o_pk_job`` of the FFT
+  engine, which carries the whole descriptor with every stream cycle, so the
+  FFT engine is unchanged for E1C jobs.
 
 Job spacing
 ~~~~~~~~~~~
@@ -101,6 +113,10 @@ rather than build a wrong replica.
   request is in flight, because the top selects the response by that lane.
 * An aborted build gives no ``o_done`` and no further point writes.
   ``CODE_LEN`` must be between 1 and ``CODE_CHIPS``.
+* An E1C build reads the pilot words as an L1C build does, through the
+  whole dwell, although it writes zeros after the first period. The period
+  ends at the first wrap of the chip count, and a group that holds the wrap
+  is zero from its first sample on the next chip. ``TMBOC_MASK`` is not used.
 
 CL jobs on a coarse grid
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -160,3 +176,36 @@ At 66 dB-Hz (``dv/tb/accuracy/cl_grid.sh 66``) every job of the 4,096-sample
 rows finds the peak, while the 4,092-sample rows still miss 3 and 8 of 19 at
 one placement each. At 56 dB-Hz a CL job on 1,024 points stays marginal even
 at a good phase.
+
+E1C grid
+~~~~~~~~
+
+The capture and the replica sum the samples of a point, which filters the
+BOC(1,1) subcarrier, and a code phase between two points costs more than
+for a BPSK code, because the BOC(1,1) correlation falls three times as fast
+with the code phase error. We computed the loss of an E1C job against a
+fine grid with ``python3 dv/scripts/e1c_grid.py`` (seed 1, one 4,092-chip
+code). The script forms the E1C component with its CBOC weights at 48
+samples per chip, with white noise on every sample and no front-end filter,
+and sums it and the replica (code times BOC(1,1)) into points. The loss is
+the peak SNR of the point correlation against that of one point per sample
+at the true delay, with the signal's delay stepped across one point.
+
+===============  ==========  ============
+Points per chip  Worst (dB)  Average (dB)
+===============  ==========  ============
+2                13.21       3.77
+3                4.33        3.11
+4                4.30        1.89
+6                2.82        1.26
+8                2.03        0.93
+12               1.30        0.61
+16               0.62        0.41
+===============  ==========  ============
+
+An E1C job loses at most 1 dB on average over the code phase from 8 points
+per chip, which the default build and the 16,384-point build with 1,023-chip
+codes have. At the worst code phase, half a point from the nearest point,
+the loss stays within 1 dB only from 16 points per chip, and at 8 points per
+chip it is 2.0 dB. At one point per chip or fewer the replica sums to 0 in
+every point, so an E1C job finds nothing.

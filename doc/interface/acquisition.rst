@@ -98,6 +98,11 @@ sample, and no carrier. Its value per sample is:
 * CM: composite chip index ``c`` advances at ``code_rate``. Even ``c`` is
   CM chip ``c/2`` (+1 or -1), odd ``c`` is 0.
 * CL: even ``c`` is 0, odd ``c`` is CL chip ``(c-1)/2``.
+* E1C: the pilot chip of the job's channel times the BOC(1,1) sign, as for
+  the L1C pilot but with no BOC(6,1) chip whatever ``TMBOC_MASK`` holds. Only
+  the samples whose chip count ``floor(n code_rate / 2^32)`` is below
+  ``CODE_LEN`` carry it, which is the first code period of the dwell. Every
+  later sample is 0.
 
 The replica point word uses the full range of the word. With
 ``u = ceil(L / N)``, which bounds the number of replica samples in a point,
@@ -127,9 +132,38 @@ A peak at lag ``tau`` in that range puts the CL chip at the capture start at
 ``c0 - tau D / N`` (modulo ``CL_LEN``). A job therefore covers the
 capture-start positions from ``c0 - D/2`` to ``c0``, and a host that wants
 positions from ``a`` to ``a + D/2`` sets ``c0 = a + D/2``. The peak search
-does not restrict the lags. A peak at ``tau`` above ``N/2`` (code points
-from 1 to ``N/2 - 1``) overlaps the segment only in part and must be
-discarded by the host.
+does not restrict the lags of a CL job. A peak at ``tau`` above ``N/2``
+(code points from 1 to ``N/2 - 1``) overlaps the segment only in part and
+must be discarded by the host.
+
+E1C jobs. An E1C job searches the E1C pilot of an E1 channel. The host sets
+the dwell to two E1C code periods (8 ms, 130,944 samples at 16.368 MHz with
+4,092-chip codes), so the dwell holds ``D = 2 CODE_LEN`` chips. The replica
+carries the first period and is 0 over the second. The correlation is then
+linear for lags ``tau`` from 0 to ``N/2 - 1``, and each of these lags
+correlates one whole code period of the capture with the replica, so a
+secondary-code flip anywhere in the capture costs nothing. A lag of ``N/2``
+or more overlaps the replica only in part, and the lag ``tau + N/2``
+repeats the full peak at ``tau`` whenever the secondary chips in the
+capture agree. The peak search therefore takes only the lags below
+``N/2`` of an E1C job (see Peak search).
+
+The result reports the code point ``p = (N - tau) mod N`` as for every
+job. For an E1C candidate the code phase at the capture start is
+
+``(p D / N) mod CODE_LEN`` chips,
+
+which is exact because ``N`` is a power of two. The host and the
+verification unit use this conversion, never the pilot's ``p CODE_LEN / N``.
+For example, on 65,536 points with 4,092-chip codes the code point 65,000
+gives ``65,000 x 8,184 / 65,536 = 8,117.07`` and the code phase 4,025.07
+chips.
+
+Bins of an 8 ms dwell are 125 Hz apart, and ``HALF_BIN_E1`` holds the
+half-bin offset of 62.5 Hz. The point width filters the BOC(1,1)
+subcarrier, so an E1C job needs a fine grid (see E1C grid in the
+acquisition notes). The default build has 8 points per chip with 4,092-chip
+codes, and the 16,384-point build has 8 with 1,023-chip codes.
 
 Programmable LFSR. A generator has a 32-bit state, a 32-bit tap word, an
 initial state and a short-cycle length ``K``. Its chip is ``state[0]``.
@@ -221,7 +255,7 @@ one butterfly, output ``i`` to candidate list ``i``.
 
 Code phase. A peak at lag ``tau`` gives the code phase at the capture start
 as point ``(N - tau) mod N``, which is ``((N - tau) mod N) * code length / N``
-chips. Bin ``m`` corresponds to the carrier ``f + m / L`` cycles/sample.
+chips (for E1C jobs see E1C jobs). Bin ``m`` corresponds to the carrier ``f + m / L`` cycles/sample.
 
 Peak search
 ~~~~~~~~~~~
@@ -229,8 +263,15 @@ Peak search
 Power. A point's power is ``P = I^2 + Q^2`` with exponent ``2 E_bin``. Two
 powers are compared exactly as ``P 4^E``.
 
+Lags. The search takes the points of every lag, except on an E1C job,
+where it takes only the lags ``tau < N/2`` and drops every other point
+before the lists and the floor. We write ``M`` for the number of lags taken
+per bin, which is ``N``, or ``N/2`` on an E1C job. CL jobs take every lag.
+
 Window. Two lags are within the window when their circular distance
-``min(|t1 - t2|, N - |t1 - t2|)`` is less than ``W``.
+``min(|t1 - t2|, M - |t1 - t2|)`` is less than ``W``. On an E1C job the
+window and the merge therefore wrap modulo ``N/2``, so lags 0 and
+``N/2 - 1`` are neighbours.
 
 Lists. Each of the four lists holds up to eight entries (power, exponent,
 lag, bin) in decreasing power, and takes its points in stream order over all
@@ -249,7 +290,7 @@ power (ties: lower list first, then list order) and each is kept when it is
 outside the window of every kept entry, up to eight. The first kept entry is
 the peak and the second is the second peak (power 0 when absent).
 
-Floor. ``Fsum`` is the sum over every point of every bin of ``P`` aligned to
+Floor. ``Fsum`` is the sum over every point taken in every bin of ``P`` aligned to
 the power exponent ``2 E_ref`` of the first bin: a bin with exponent
 ``E_b`` adds ``S_b << 2(E_b - E_ref)`` or ``S_b >> 2(E_ref - E_b)`` (bits
 shifted out are lost), where ``S_b`` is the bin's exact power sum. ``Fsum`` is
@@ -257,7 +298,7 @@ a 64-bit unsigned sum that saturates.
 
 Ratio tests, exactly:
 
-* floor test passes when ``P_peak 4^(E_peak - E_ref) * N * B * 256 >= thr_floor * Fsum``;
+* floor test passes when ``P_peak 4^(E_peak - E_ref) * M * B * 256 >= thr_floor * Fsum``;
 * second test passes when ``P_peak 4^E_peak * 256 >= thr_second * P_second 4^E_second``.
 
 Candidates are the kept entries in order. A candidate reports its code point
