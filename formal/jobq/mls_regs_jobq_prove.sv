@@ -13,7 +13,9 @@ module mls_regs_jobq_prove
     input logic [ 5:0] i_rd_addr,
     input logic        i_job_ready,
     input logic        i_fft_busy,
-    input logic        i_track       // picks the tracked push
+    input logic [31:0] i_half_bin_word,
+    input logic [31:0] i_half_bin_word_e1,
+    input logic        i_track              // picks the tracked push
 );
 
   localparam logic [5:0] OFS_PUSH = 6'h20;
@@ -31,25 +33,27 @@ module mls_regs_jobq_prove
   logic            unused_outputs;
 
   mls_regs_jobq u_dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_wr_valid     (i_wr_valid),
-      .i_wr_addr      (i_wr_addr),
-      .i_wr_data      (i_wr_data),
-      .i_wr_strb      (i_wr_strb),
-      .o_wr_error     (wr_error),
-      .i_rd_addr      (i_rd_addr),
-      .o_rd_data      (rd_data),
-      .o_rd_hit       (rd_hit),
-      .o_job_valid    (job_valid),
-      .i_job_ready    (i_job_ready),
-      .o_job          (job),
-      .o_fft_abort    (fft_abort),
-      .i_fft_busy     (i_fft_busy),
-      .i_bin_cycles   (32'd0),
-      .i_search_cycles(32'd0),
-      .o_queued       (queued),
-      .o_code_busy    (code_busy)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_valid        (i_wr_valid),
+      .i_wr_addr         (i_wr_addr),
+      .i_wr_data         (i_wr_data),
+      .i_wr_strb         (i_wr_strb),
+      .o_wr_error        (wr_error),
+      .i_rd_addr         (i_rd_addr),
+      .o_rd_data         (rd_data),
+      .o_rd_hit          (rd_hit),
+      .o_job_valid       (job_valid),
+      .i_job_ready       (i_job_ready),
+      .o_job             (job),
+      .o_fft_abort       (fft_abort),
+      .i_fft_busy        (i_fft_busy),
+      .i_bin_cycles      (32'd0),
+      .i_search_cycles   (32'd0),
+      .o_queued          (queued),
+      .o_code_busy       (code_busy),
+      .i_half_bin_word   (i_half_bin_word),
+      .i_half_bin_word_e1(i_half_bin_word_e1)
   );
 
   assign unused_outputs = ^{rd_data, rd_hit, fft_abort, code_busy};
@@ -67,10 +71,18 @@ module mls_regs_jobq_prove
   assign flush   = i_wr_valid && (i_wr_addr == OFS_CTRL) && i_wr_strb[0] && i_wr_data[0];
   assign full    = (queued == 4'(JOB_QUEUE_DEPTH));
 
-  // A push above the code rate limit is refused like one into a full queue
+  // A push above the code rate limit, or of an E1C job on L2, is refused like one into a full queue
   logic rate_bad;
+  logic band_bad;
 
   assign rate_bad = u_dut.staged_job.code_rate > 32'hC000_0000;
+  assign band_bad = (u_dut.staged_job.signal_type == ACQ_E1C) && (u_dut.staged_job.band == BAND_L2);
+
+  // The half-bin offset of an accepted push comes from the word of its signal at that cycle
+  logic [31:0] push_half_bin;
+
+  assign push_half_bin = !u_dut.staged_job.half_bin ? 32'd0 :
+      (u_dut.staged_job.signal_type == ACQ_E1C) ? i_half_bin_word_e1 : i_half_bin_word;
 
   // TRACKED ENTRY
   // One push is picked at will and followed by the number of jobs ahead of it.
@@ -135,7 +147,9 @@ module mls_regs_jobq_prove
       queued - 4'(pop)
   ));
   a_full_push_error :
-  assert property (@(posedge i_clk) !started_r || !i_rst_n || (wr_error == (push && (full || rate_bad))));
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || (wr_error == (push && (full || rate_bad || band_bad))));
+  a_half_bin_at_push :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || !push_ok || u_dut.staged_job.half_bin_word == push_half_bin);
   a_tracked_inside :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !tracking_r || 4'(ahead_r) < queued);
   a_tracked_stored :
@@ -153,6 +167,11 @@ module mls_regs_jobq_prove
   cover property (@(posedge i_clk) started_r && i_rst_n && full && push);
   c_tracked_leaves :
   cover property (@(posedge i_clk) started_r && i_rst_n && track_leave && ahead_r == '0 && queued == 4'd8);
+  c_e1c_on_l2 :
+  cover property (@(posedge i_clk) started_r && i_rst_n && push && band_bad && !full && !rate_bad);
+  c_e1c_half_bin_tracked :
+  cover property (@(posedge i_clk) started_r && i_rst_n && track_leave && tracked_r.signal_type == ACQ_E1C &&
+                  tracked_r.half_bin && tracked_r.half_bin_word != i_half_bin_word_e1);
 `else
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued <= 4'(JOB_QUEUE_DEPTH));
@@ -163,7 +182,10 @@ module mls_regs_jobq_prove
       pop
   )));
   a_full_push_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_error == (push && (full || rate_bad)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_error == (push && (full || rate_bad || band_bad)));
+  a_half_bin_at_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_ok |-> u_dut.staged_job.half_bin_word == push_half_bin);
   a_tracked_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r |-> 4'(ahead_r) < queued);
   a_tracked_order :

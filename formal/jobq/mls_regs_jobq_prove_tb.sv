@@ -12,21 +12,25 @@ module mls_regs_jobq_prove_tb;
   logic        [ 5:0] rd_addr;
   logic               job_ready;
   logic               fft_busy;
+  logic        [31:0] half_bin_word;
+  logic        [31:0] half_bin_word_e1;
   logic               track;
   int unsigned        tracked_left;
   int unsigned        refused;
 
   mls_regs_jobq_prove u_prove (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_wr_valid (wr_valid),
-      .i_wr_addr  (wr_addr),
-      .i_wr_data  (wr_data),
-      .i_wr_strb  (wr_strb),
-      .i_rd_addr  (rd_addr),
-      .i_job_ready(job_ready),
-      .i_fft_busy (fft_busy),
-      .i_track    (track)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_wr_valid        (wr_valid),
+      .i_wr_addr         (wr_addr),
+      .i_wr_data         (wr_data),
+      .i_wr_strb         (wr_strb),
+      .i_rd_addr         (rd_addr),
+      .i_job_ready       (job_ready),
+      .i_fft_busy        (fft_busy),
+      .i_half_bin_word   (half_bin_word),
+      .i_half_bin_word_e1(half_bin_word_e1),
+      .i_track           (track)
   );
 
   // CLOCK
@@ -39,17 +43,19 @@ module mls_regs_jobq_prove_tb;
   // Mostly staging writes and pushes, with the engine slow for long stretches so the queue
   // fills, and a rare flush
   initial begin
-    rst_n        = 1'b0;
-    wr_valid     = 1'b0;
-    wr_addr      = '0;
-    wr_data      = '0;
-    wr_strb      = '0;
-    rd_addr      = '0;
-    job_ready    = 1'b0;
-    fft_busy     = 1'b0;
-    track        = 1'b0;
-    tracked_left = 0;
-    refused      = 0;
+    rst_n            = 1'b0;
+    wr_valid         = 1'b0;
+    wr_addr          = '0;
+    wr_data          = '0;
+    wr_strb          = '0;
+    rd_addr          = '0;
+    job_ready        = 1'b0;
+    fft_busy         = 1'b0;
+    half_bin_word    = '0;
+    half_bin_word_e1 = '0;
+    track            = 1'b0;
+    tracked_left     = 0;
+    refused          = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -72,7 +78,11 @@ module mls_regs_jobq_prove_tb;
       rd_addr   = 6'($urandom);
       job_ready = ($urandom_range(99) < (slow ? 10 : 50));
       fft_busy  = 1'($urandom);
-      track     = ($urandom_range(7) == 0);
+      if ($urandom_range(15) == 0) begin
+        half_bin_word    = $urandom;
+        half_bin_word_e1 = $urandom;
+      end
+      track = ($urandom_range(7) == 0);
       @(posedge clk);
       if (u_prove.track_leave) begin
         tracked_left++;
