@@ -180,16 +180,20 @@ at a good phase.
 E1C grid
 ~~~~~~~~
 
-The capture and the replica sum the samples of a point, which filters the
-BOC(1,1) subcarrier, and a code phase between two points costs more than
-for a BPSK code, because the BOC(1,1) correlation falls three times as fast
-with the code phase error. We computed the loss of an E1C job against a
-fine grid with ``python3 dv/scripts/e1c_grid.py`` (seed 1, one 4,092-chip
-code). The script forms the E1C component with its CBOC weights at 48
-samples per chip, with white noise on every sample and no front-end filter,
-and sums it and the replica (code times BOC(1,1)) into points. The loss is
-the peak SNR of the point correlation against that of one point per sample
-at the true delay, with the signal's delay stepped across one point.
+The correlation of an E1C job is taken at whole points of lag, and a code
+phase between two points costs more than for a BPSK code, because the
+BOC(1,1) correlation falls three times as fast with the code phase error.
+We computed the loss of an E1C job against a fine grid with ``python3
+dv/scripts/e1c_grid.py`` (seed 1, one 4,092-chip code). The script forms
+the E1C component with its CBOC weights at 48 samples per chip, with white
+noise on every sample and no front-end filter, and sums it and the replica
+(code times BOC(1,1)) into points. The loss is the peak SNR of the point
+correlation against that of one point per sample at the true delay, with
+the signal's delay stepped across one point. The worst column is the
+largest loss over these delays, and the average column is the loss of the
+SNR averaged over them. With an even number of points per chip the loss
+depends only on the distance from the delay to the nearest point, and the
+point sums themselves cost nothing.
 
 ===============  ==========  ============
 Points per chip  Worst (dB)  Average (dB)
@@ -201,6 +205,7 @@ Points per chip  Worst (dB)  Average (dB)
 8                2.03        0.93
 12               1.30        0.61
 16               0.62        0.41
+24               0.62        0.30
 ===============  ==========  ============
 
 An E1C job loses at most 1 dB on average over the code phase from 8 points

@@ -160,9 +160,8 @@ gives ``65,000 x 8,184 / 65,536 = 8,117.07`` and the code phase 4,025.07
 chips.
 
 Bins of an 8 ms dwell are 125 Hz apart, and ``HALF_BIN_E1`` holds the
-half-bin offset of 62.5 Hz. The point width filters the BOC(1,1)
-subcarrier, so an E1C job needs a fine grid (see E1C grid in the
-acquisition notes). The default build has 8 points per chip with 4,092-chip
+half-bin offset of 62.5 Hz. The BOC(1,1) correlation peak is narrow, so
+an E1C job needs a fine grid (see E1C grid in the acquisition notes). The default build has 8 points per chip with 4,092-chip
 codes, and the 16,384-point build has 8 with 1,023-chip codes.
 
 Programmable LFSR. A generator has a 32-bit state, a 32-bit tap word, an
