@@ -161,8 +161,9 @@ chips.
 
 Bins of an 8 ms dwell are 125 Hz apart, and ``HALF_BIN_E1`` holds the
 half-bin offset of 62.5 Hz. The BOC(1,1) correlation peak is narrow, so
-an E1C job needs a fine grid (see E1C grid in the acquisition notes). The default build has 8 points per chip with 4,092-chip
-codes, and the 16,384-point build has 8 with 1,023-chip codes.
+an E1C job needs a fine grid (see E1C grid in the acquisition notes). The
+default build has 8 points per chip with 4,092-chip codes, and the
+16,384-point build has 8 with 1,023-chip codes.
 
 Programmable LFSR. A generator has a 32-bit state, a 32-bit tap word, an
 initial state and a short-cycle length ``K``. Its chip is ``state[0]``.
@@ -254,7 +255,8 @@ one butterfly, output ``i`` to candidate list ``i``.
 
 Code phase. A peak at lag ``tau`` gives the code phase at the capture start
 as point ``(N - tau) mod N``, which is ``((N - tau) mod N) * code length / N``
-chips (for E1C jobs see E1C jobs). Bin ``m`` corresponds to the carrier ``f + m / L`` cycles/sample.
+chips (for E1C jobs see E1C jobs). Bin ``m`` corresponds to the carrier
+``f + m / L`` cycles/sample.
 
 Peak search
 ~~~~~~~~~~~
@@ -289,8 +291,8 @@ power (ties: lower list first, then list order) and each is kept when it is
 outside the window of every kept entry, up to eight. The first kept entry is
 the peak and the second is the second peak (power 0 when absent).
 
-Floor. ``Fsum`` is the sum over every point taken in every bin of ``P`` aligned to
-the power exponent ``2 E_ref`` of the first bin: a bin with exponent
+Floor. ``Fsum`` is the sum over every point taken in every bin of ``P``
+aligned to the power exponent ``2 E_ref`` of the first bin: a bin with exponent
 ``E_b`` adds ``S_b << 2(E_b - E_ref)`` or ``S_b >> 2(E_ref - E_b)`` (bits
 shifted out are lost), where ``S_b`` is the bin's exact power sum. ``Fsum`` is
 a 64-bit unsigned sum that saturates.
