@@ -214,3 +214,14 @@ codes have. At the worst code phase, half a point from the nearest point,
 the loss stays within 1 dB only from 16 points per chip, and at 8 points per
 chip it is 2.0 dB. At one point per chip or fewer the replica sums to 0 in
 every point, so an E1C job finds nothing.
+
+E1C search time
+~~~~~~~~~~~~~~~
+
+An E1C job takes the same cycles per bin as an L1C job, because a bin's
+passes depend only on ``N``. On the full-size search bench (``make
+search-full``, RTL of commit 910f761) an E1C job on 65,536 points with a
+4,092-chip code and 161 bins took 131,201 cycles in every bin and 21,255,726
+cycles from the end of its capture to the result record. The targets are
+140,000 cycles per bin and 23 million per search. The L1C pilot search of
+the same run took 131,201 cycles per bin and 21,255,742 cycles.
