@@ -27,10 +27,10 @@ and 10), or 660 at level 2. A cell can therefore reach the accumulator limit
 of 2^27 - 1 only after 203,360 full-scale samples, so an E1 dwell of one code
 period (65,472 samples at 16.368 MHz) never saturates.
 
-The group forms the E1 threshold ``2 t + floor(t / 2)`` once per candidate, in
-the setup state, and holds it in a 10-bit register. The decision multiplies
-it by 225 as before, so the floor product grows by two bits and the product
-and compare stages keep their registers.
+The group forms 225 times the threshold, or 225 (2 t + floor(t / 2)) for E1,
+once per candidate in the setup state and holds it in an 18-bit register. The
+decision's floor product takes it from that register and grows by two bits,
+and the product and compare stages keep their registers.
 
 A confirmation takes the E1C code point as ``2 p mod N`` times ``CODE_LEN``,
 so the conversion of Verification (Candidate) costs a shift and the

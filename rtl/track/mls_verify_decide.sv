@@ -8,7 +8,7 @@ module mls_verify_decide
     input logic i_result_valid,
     input cell_result_t i_result,
     input logic [ENERGY_W-1:0] i_energy,
-    input logic [THRESHOLD_W-1:0] i_threshold,  // Q4.4
+    input logic [SCALE_W-1:0] i_floor_scale,  // Q4.4 threshold times FLOOR_GAIN
     output logic o_done,
     output logic o_pass,
     output logic [CELL_W-1:0] o_best_index,
@@ -22,7 +22,6 @@ module mls_verify_decide
   localparam int unsigned HALF_W = 14;
   localparam int unsigned FLOOR_W = 64;
   localparam int unsigned ENERGY_HALF_W = ENERGY_W / 2;
-  localparam int unsigned SCALE_W = 18;
 
   // MAGNITUDES
   // Accumulators saturate symmetrically, so the magnitude fits one bit less.
@@ -140,7 +139,6 @@ module mls_verify_decide
   end
 
   // FLOOR PRODUCT
-  logic [              SCALE_W-1:0] scale;
   logic                             floor_valid_r;
   logic [ENERGY_HALF_W+SCALE_W-1:0] floor_high_r;
   logic [ENERGY_HALF_W+SCALE_W-1:0] floor_low_r;
@@ -149,8 +147,6 @@ module mls_verify_decide
   logic [               CELL_W-1:0] floor_tie_r;
   logic [              2*ACC_W-1:0] floor_acc_r;
   logic                             floor_lean_r;
-
-  assign scale = SCALE_W'(i_threshold) * SCALE_W'(FLOOR_GAIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -162,9 +158,9 @@ module mls_verify_decide
 
   always_ff @(posedge i_clk) begin
     floor_high_r  <= (ENERGY_HALF_W + SCALE_W)'(i_energy[ENERGY_W-1:ENERGY_HALF_W]) *
-                     (ENERGY_HALF_W + SCALE_W)'(scale);
+                     (ENERGY_HALF_W + SCALE_W)'(i_floor_scale);
     floor_low_r   <= (ENERGY_HALF_W + SCALE_W)'(i_energy[ENERGY_HALF_W-1:0]) *
-                     (ENERGY_HALF_W + SCALE_W)'(scale);
+                     (ENERGY_HALF_W + SCALE_W)'(i_floor_scale);
     floor_best_r <= best_power_r;
     floor_index_r <= best_index_r;
     floor_tie_r <= tie_index_r;

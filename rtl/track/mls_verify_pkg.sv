@@ -25,7 +25,7 @@ package mls_verify_pkg;
   localparam int unsigned REACQ_N_RESET = 3;
   localparam int unsigned REACQ_THR_RESET = 128;  // 8.0 in Q4.4
   localparam int unsigned FLOOR_GAIN = 225;  // mean of c^2 + s^2 over the carrier table
-  localparam int unsigned THRESHOLD_W = 10;  // Q4.4 threshold after the E1 scaling of 5/2
+  localparam int unsigned SCALE_W = 18;  // Q4.4 threshold times FLOOR_GAIN, 5/2 of it for E1
   localparam int unsigned BINS = 3;  // candidate bin and its two neighbours
   localparam int unsigned BIN_W = 2;
   localparam int unsigned ALIGN_W = 47;  // samples to the next code period, quotient width

@@ -44,25 +44,25 @@ module mls_verify_setup
     output logic [CHIP_W-1:0] o_origin_pair,   // CM chip of the origin, subtracted from the goal's
 
     // TASK FIELDS
-    output logic   [            7:0] o_id,
-    output chan_t                    o_channel,
-    output band_e                    o_band,
-    output logic   [           31:0] o_code_rate,
-    output logic   [           31:0] o_dwell,
-    output logic   [            3:0] o_confirm_m,
-    output logic   [            3:0] o_confirm_n,
-    output logic   [THRESHOLD_W-1:0] o_threshold,      // Q4.4, scaled for E1
-    output stime_t                   o_capture_start,
-    output logic   [            3:0] o_count,
-    output logic   [    POINT_W-1:0] o_cand_point,
-    output logic                     o_unsupported,
-    output logic                     o_cm_like,
-    output logic                     o_composite,
-    output logic                     o_cl,
-    output logic                     o_e1,
-    output logic   [            1:0] o_spacing,
-    output logic                     o_setting_bad,
-    output logic                     o_setting_bad_r,
+    output logic   [        7:0] o_id,
+    output chan_t                o_channel,
+    output band_e                o_band,
+    output logic   [       31:0] o_code_rate,
+    output logic   [       31:0] o_dwell,
+    output logic   [        3:0] o_confirm_m,
+    output logic   [        3:0] o_confirm_n,
+    output logic   [SCALE_W-1:0] o_floor_scale,    // threshold times FLOOR_GAIN
+    output stime_t               o_capture_start,
+    output logic   [        3:0] o_count,
+    output logic   [POINT_W-1:0] o_cand_point,
+    output logic                 o_unsupported,
+    output logic                 o_cm_like,
+    output logic                 o_composite,
+    output logic                 o_cl,
+    output logic                 o_e1,
+    output logic   [        1:0] o_spacing,
+    output logic                 o_setting_bad,
+    output logic                 o_setting_bad_r,
 
     // CANDIDATE
     output logic [CHIP_W-1:0]       o_code_len,    // composite chips for CM and CL
@@ -80,38 +80,38 @@ module mls_verify_setup
   localparam int unsigned DWELL_MIN = 16;
 
   // TASK FIELDS
-  logic        [            7:0]              id_r;
-  chan_t                                      channel_r;
-  band_e                                      band_r;
-  acq_signal_e                                signal_r;
-  logic        [           31:0]              half_bin_word_r;
-  logic        [           31:0]              carr_word_r;
-  logic        [           31:0]              code_rate_r;
-  logic        [           31:0]              dwell_r;
-  logic        [           39:0]              step_r;
-  logic        [            3:0]              confirm_m_r;
-  logic        [            3:0]              confirm_n_r;
-  logic        [            7:0]              threshold_r;
-  logic        [THRESHOLD_W-1:0]              threshold_scaled_r;
-  stime_t                                     capture_start_r;
-  logic        [            3:0]              count_r;
-  logic        [ CANDIDATES-1:0][POINT_W-1:0] code_point_r;
-  logic        [ CANDIDATES-1:0][        7:0] bin_r;
+  logic        [           7:0]              id_r;
+  chan_t                                     channel_r;
+  band_e                                     band_r;
+  acq_signal_e                               signal_r;
+  logic        [          31:0]              half_bin_word_r;
+  logic        [          31:0]              carr_word_r;
+  logic        [          31:0]              code_rate_r;
+  logic        [          31:0]              dwell_r;
+  logic        [          39:0]              step_r;
+  logic        [           3:0]              confirm_m_r;
+  logic        [           3:0]              confirm_n_r;
+  logic        [           7:0]              threshold_r;
+  logic        [   SCALE_W-1:0]              floor_scale_r;
+  stime_t                                    capture_start_r;
+  logic        [           3:0]              count_r;
+  logic        [CANDIDATES-1:0][POINT_W-1:0] code_point_r;
+  logic        [CANDIDATES-1:0][        7:0] bin_r;
 
   // ESTIMATE
   // A confirmation and a handover start from zero carrier phase and epoch, so
   // the estimate terms are cleared for them and the sums of the task serve every kind.
-  task_e                                      kind_r;
-  logic        [    EPOCH_W-1:0]              est_epoch_r;
-  logic        [     CHIP_W-1:0]              est_chip_r;
-  logic        [           31:0]              est_frac_r;
-  logic        [           63:0]              est_carr_r;
-  logic        [           19:0]              est_cl_count_r;
-  logic        [           19:0]              cl_chip_r;
-  logic        [           31:0]              est_rate_r;
-  logic                                       reacq;
-  logic                                       handover;
-  logic                                       request;
+  task_e                                     kind_r;
+  logic        [   EPOCH_W-1:0]              est_epoch_r;
+  logic        [    CHIP_W-1:0]              est_chip_r;
+  logic        [          31:0]              est_frac_r;
+  logic        [          63:0]              est_carr_r;
+  logic        [          19:0]              est_cl_count_r;
+  logic        [          19:0]              cl_chip_r;
+  logic        [          31:0]              est_rate_r;
+  logic                                      reacq;
+  logic                                      handover;
+  logic                                      request;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,8 +231,9 @@ module mls_verify_setup
       word_count_r <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
       setting_bad_r <= setting_bad;
       // The E1C replica has a mean square of 5/2, and t/2 rounds down.
-      threshold_scaled_r <= e1 ? (THRESHOLD_W'(threshold_r) << 1) + THRESHOLD_W'(threshold_r >> 1) :
-                                 THRESHOLD_W'(threshold_r);
+      floor_scale_r <= SCALE_W'(FLOOR_GAIN) *
+                       (e1 ? (SCALE_W'(threshold_r) << 1) + SCALE_W'(threshold_r >> 1) :
+                             SCALE_W'(threshold_r));
       ho_product_r <= $signed(ho_offset) * $signed({1'b0, L2_PER_L1});
     end
     if (i_rates) begin
@@ -285,7 +286,7 @@ module mls_verify_setup
   assign o_dwell = dwell_r;
   assign o_confirm_m = confirm_m_r;
   assign o_confirm_n = confirm_n_r;
-  assign o_threshold = threshold_scaled_r;
+  assign o_floor_scale = floor_scale_r;
   assign o_capture_start = capture_start_r;
   assign o_count = count_r;
   assign o_cand_point = cand_point;

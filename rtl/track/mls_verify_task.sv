@@ -78,50 +78,50 @@ module mls_verify_task
 
   localparam int unsigned RANK_W = 3;
 
-  task_state_e                         state_r;
-  task_state_e                         state_nxt;
-  logic        [     RANK_W-1:0]       rank_r;
+  task_state_e                     state_r;
+  task_state_e                     state_nxt;
+  logic        [ RANK_W-1:0]       rank_r;
 
   // TASK SETUP
-  task_e                               kind_r;
-  logic                                reacq;
-  logic                                handover;
-  logic                                target_free;
-  logic        [    EPOCH_W-1:0]       est_epoch_r;
-  logic        [           63:0]       est_carr_r;
-  logic        [           19:0]       origin_count;
-  logic        [     CHIP_W-1:0]       origin_pair;
-  logic        [            7:0]       id_r;
-  chan_t                               channel_r;
-  band_e                               band_r;
-  logic        [           31:0]       code_rate_r;
-  logic        [           31:0]       dwell_r;
-  logic        [            3:0]       confirm_m_r;
-  logic        [            3:0]       confirm_n_r;
-  logic        [THRESHOLD_W-1:0]       threshold_r;
-  stime_t                              capture_start_r;
-  logic        [            3:0]       count_r;
-  logic        [    POINT_W-1:0]       cand_point;
-  logic                                unsupported;
-  logic                                cm_like;  // CM stage followed by the CL stage
-  logic                                composite;
-  logic                                cl;
-  logic                                e1;
-  logic        [            1:0]       spacing;
-  logic                                setting_bad;
-  logic                                setting_bad_r;
-  logic        [     CHIP_W-1:0]       code_len_r;  // composite chips for CM and CL
-  logic        [           31:0]       cm_taps_r;
-  logic        [           31:0]       cm_init_r;
-  logic        [           31:0]       cl_taps_r;
-  logic        [           31:0]       cl_init_r;
-  logic        [           19:0]       cl_len_r;
-  logic        [     WORD_W-1:0]       word_count_r;
-  logic        [           47:0]       code_start_r;
-  logic        [       BINS-1:0][31:0] carr_rate_r;
-  logic        [           31:0]       cl_state;
-  logic        [           19:0]       cl_count;
-  logic                                lfsr_ready;  // CL state of the first dwell known
+  task_e                           kind_r;
+  logic                            reacq;
+  logic                            handover;
+  logic                            target_free;
+  logic        [EPOCH_W-1:0]       est_epoch_r;
+  logic        [       63:0]       est_carr_r;
+  logic        [       19:0]       origin_count;
+  logic        [ CHIP_W-1:0]       origin_pair;
+  logic        [        7:0]       id_r;
+  chan_t                           channel_r;
+  band_e                           band_r;
+  logic        [       31:0]       code_rate_r;
+  logic        [       31:0]       dwell_r;
+  logic        [        3:0]       confirm_m_r;
+  logic        [        3:0]       confirm_n_r;
+  logic        [SCALE_W-1:0]       floor_scale_r;
+  stime_t                          capture_start_r;
+  logic        [        3:0]       count_r;
+  logic        [POINT_W-1:0]       cand_point;
+  logic                            unsupported;
+  logic                            cm_like;  // CM stage followed by the CL stage
+  logic                            composite;
+  logic                            cl;
+  logic                            e1;
+  logic        [        1:0]       spacing;
+  logic                            setting_bad;
+  logic                            setting_bad_r;
+  logic        [ CHIP_W-1:0]       code_len_r;  // composite chips for CM and CL
+  logic        [       31:0]       cm_taps_r;
+  logic        [       31:0]       cm_init_r;
+  logic        [       31:0]       cl_taps_r;
+  logic        [       31:0]       cl_init_r;
+  logic        [       19:0]       cl_len_r;
+  logic        [ WORD_W-1:0]       word_count_r;
+  logic        [       47:0]       code_start_r;
+  logic        [   BINS-1:0][31:0] carr_rate_r;
+  logic        [       31:0]       cl_state;
+  logic        [       19:0]       cl_count;
+  logic                            lfsr_ready;  // CL state of the first dwell known
 
   mls_verify_setup #(
       .FFT_POINTS(FFT_POINTS),
@@ -162,7 +162,7 @@ module mls_verify_task
       .o_dwell        (dwell_r),
       .o_confirm_m    (confirm_m_r),
       .o_confirm_n    (confirm_n_r),
-      .o_threshold    (threshold_r),
+      .o_floor_scale  (floor_scale_r),
       .o_capture_start(capture_start_r),
       .o_count        (count_r),
       .o_cand_point   (cand_point),
@@ -309,7 +309,7 @@ module mls_verify_task
       .i_composite   (composite),
       .i_spacing     (spacing),
       .i_start_sample(start_sample_r),
-      .i_threshold   (threshold_r),
+      .i_floor_scale (floor_scale_r),
       .i_m           (confirm_m_r),
       .i_n           (confirm_n_r),
       .i_result_valid(i_result_valid),
