@@ -672,8 +672,10 @@ A task with ``M = 0``, ``M > N_d``, ``L < 256``, ``R = 0`` or ``CL_LEN``
 other than ``75 CODE_LEN`` (the target's fields) ends with one
 ``EV_HANDOVER_DONE`` that has the ``bad setting`` flag set and no dwells.
 E1 has no handover. The loop engine never asks for one, and a handover whose
-target is set to E1 ends in the same way, with its end report's ``loaded``
-clear, so it neither runs a dwell nor reads the channel.
+target is set to E1 ends in the same way, with ``loaded`` clear in its end
+report, so it neither runs a dwell nor reads the channel. When such a target
+is not IDLE or LOST, the task ends with ``EV_HANDOVER_ABORT`` instead, as any
+handover does.
 
 Carrier. The L2 carrier rate is formed from the L1C rate ``F_e`` as
 

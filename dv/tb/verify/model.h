@@ -39,7 +39,7 @@ struct Job {
   unsigned m;
   unsigned n;
   unsigned threshold;  // Q4.4
-  unsigned signal = 0;  // 0 L1C pilot, 1 CM, 2 CL
+  unsigned signal = 0;  // 0 L1C pilot, 1 CM, 2 CL, 3 E1C
   uint32_t cl_chip = 0;  // CL position of the replica's first odd composite chip
 };
 
@@ -90,11 +90,35 @@ inline int table_sin(unsigned k) {
   return static_cast<int>(std::round(15.0 * std::sin(2.0 * M_PI * (k + 0.5) / 32.0)));
 }
 
+const unsigned SIGNAL_E1C = 3;
+
+inline bool composite_signal(const Job& job) { return job.signal == 1 || job.signal == 2; }
+
 // CM and CL run on composite chips, two per CM chip.
 inline Settings nco_settings(const Settings& s, const Job& job) {
   Settings n = s;
-  if (job.signal != 0) n.code_len = 2 * s.code_len;
+  if (composite_signal(job)) n.code_len = 2 * s.code_len;
   return n;
+}
+
+// Code phase of a code point at the capture start, 2^-32 chip. An E1C dwell holds D = 2 CODE_LEN
+// chips over the N points, and the phase is (p D / N) mod CODE_LEN.
+inline s128 point_phase(const Settings& s, const Job& job, unsigned point) {
+  if (job.signal == SIGNAL_E1C) {
+    s128 chips = (s128(point) * 2 * s.code_len) << (32 - s.log2_points);
+    return chips % (s128(s.code_len) << 32);
+  }
+  return (s128(point) * nco_settings(s, job).code_len) << (32 - s.log2_points);
+}
+
+// Threshold of an E1 task, scaled by the replica's mean square of 5/2 as 2 t + floor(t / 2).
+inline unsigned scaled_threshold(const Job& job) {
+  return job.signal == SIGNAL_E1C ? 2 * job.threshold + job.threshold / 2 : job.threshold;
+}
+
+// An E1C job's capture holds two code periods, and a confirmation dwell is one of them.
+inline uint32_t confirm_dwell(const Job& job) {
+  return job.signal == SIGNAL_E1C ? job.dwell / 2 : job.dwell;
 }
 
 inline uint32_t lfsr_next(uint32_t state, uint32_t taps) {
@@ -124,7 +148,8 @@ inline uint32_t carrier_rate(const Settings& s, const Job& job, const Candidate&
 // Code phase in 2^-32 chip at a sample, plus an offset in sixteenths of a chip.
 inline s128 code_total(const Settings& s, const Job& job, const Candidate& cand, uint64_t sample,
                        int sixteenths) {
-  s128 start = (s128(cand.point) * s.code_len) << (32 - s.log2_points);
+  s128 start = job.signal == SIGNAL_E1C ? point_phase(s, job, cand.point)
+                                         : (s128(cand.point) * s.code_len) << (32 - s.log2_points);
   s128 elapsed = s128(sample - cand.capture_start);
   return start + s128(job.code_rate) * elapsed + s128(sixteenths) * (s128(1) << 28);
 }
@@ -167,12 +192,13 @@ inline void cl_at(const Settings& s, const Search& sr, u128 pair, uint32_t* stat
 
 inline Search confirm_search(const Settings& s, const Job& job, const Candidate& cand) {
   Search sr;
-  sr.code_start = (s128(cand.point) * nco_settings(s, job).code_len) << (32 - s.log2_points);
+  sr.code_start = point_phase(s, job, cand.point);
   sr.reference = cand.capture_start;
   sr.carr_start = 0;
   for (int b = 0; b < 3; b++) sr.rates[b] = carrier_rate(s, job, cand, b - 1);
-  sr.spacing = job.signal != 0 ? 8 : 1;
+  sr.spacing = composite_signal(job) ? 8 : 1;
   sr.job = job;
+  sr.job.dwell = confirm_dwell(job);
   // A CL job's replica carries cl_chip on its first odd chip, but the point gives the code phase
   // only modulo the period. A point in the upper half lies before the replica's start, which the
   // code phase then counts as the first CM chip of the second period.
@@ -220,6 +246,17 @@ inline bool aligned(const Settings& s, const Job& job, const Candidate& cand, ui
   return u128(total) % period < u128(job.code_rate);
 }
 
+// E1C replica -c (3 sc_a - sc_b) / 2 at one code phase, with sc_a the BOC(1,1) and sc_b the
+// BOC(6,1) subcarrier of the chip and c the chip sign. BOC(6,1) is +1 when
+// floor(frac[31:16] * 12 / 2^16) is even.
+inline int e1c_replica(const std::vector<uint8_t>& code, unsigned chip, uint32_t frac) {
+  int c = code[chip] ? -1 : 1;
+  int sc_a = (frac < 0x80000000u) ? 1 : -1;
+  unsigned twelfth = ((frac >> 16) * 12u) >> 16;
+  int sc_b = (twelfth % 2 == 0) ? 1 : -1;
+  return -c * (3 * sc_a - sc_b) / 2;
+}
+
 // Replica sign of the L1C pilot at one code phase.
 inline int pilot_replica(const Settings& s, const std::vector<uint8_t>& code, unsigned chip,
                          uint32_t frac, unsigned mod33) {
@@ -240,7 +277,8 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
   const int cells = 8;
   const int bins = 3;
   const Job& job = sr.job;
-  const bool composite = job.signal != 0;
+  const bool composite = composite_signal(job);
+  const bool e1 = job.signal == SIGNAL_E1C;
   const bool cl = job.signal == 2;
   const int spacing = sr.spacing;
   const Settings n_s = nco_settings(s, job);
@@ -304,6 +342,8 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
           if (composite) {
             bool on = c.valid && (c.chip % 2 == (cl ? 1u : 0u));
             r = on ? ((c.lfsr & 1) ? -1 : 1) : 0;
+          } else if (e1) {
+            r = e1c_replica(code, c.chip, c.frac);
           } else {
             r = pilot_replica(s, code, c.chip, c.frac, c.mod33);
           }
@@ -351,7 +391,7 @@ inline Outcome run_search(const Settings& s, const Search& sr, const std::vector
       for (int k = 0; k < cells; k++) fine_powers[k] = powers[k];
       u128 below = best > 0 ? powers[best - 1] : 0;
       u128 above = best + 1 < unsigned(cells) ? powers[best + 1] : 0;
-      bool pass = best_power * 16 >= u128(job.threshold) * 225u * energy;
+      bool pass = best_power * 16 >= u128(scaled_threshold(job)) * 225u * energy;
       round_bad = round_bad || bad;
       if (b == 0 || best_power > round_power) {
         round_power = best_power;
@@ -445,6 +485,7 @@ struct ReacqSettings {
   unsigned m;
   unsigned n;
   unsigned threshold;
+  uint32_t dwell_e1 = 0;  // E1C
 };
 
 // The estimate's code phase counts epoch and chip from zero; its carrier
@@ -453,10 +494,10 @@ struct ReacqSettings {
 // half composite chip apart. The bins are the estimate's rate and one step
 // either side. An L2C channel is searched on CL from the estimate's CL state.
 inline Search reacq_search(const Settings& s, const Estimate& e, const ReacqSettings& r,
-                           bool l2c = false) {
+                           bool l2c = false, bool e1 = false) {
   Search sr;
   Job job{};
-  job.signal = l2c ? 2 : 0;
+  job.signal = l2c ? 2 : e1 ? SIGNAL_E1C : 0;
   const Settings n_s = nco_settings(s, job);
   sr.code_start = ((s128(e.epoch) * n_s.code_len + e.chip) << 32) + e.code_frac;
   sr.reference = e.sample;
@@ -467,7 +508,7 @@ inline Search reacq_search(const Settings& s, const Estimate& e, const ReacqSett
   sr.spacing = l2c ? 8 : 4;
   sr.job = job;
   sr.job.code_rate = e.code_rate;
-  sr.job.dwell = l2c ? r.dwell_l2 : r.dwell;
+  sr.job.dwell = l2c ? r.dwell_l2 : e1 ? r.dwell_e1 : r.dwell;
   sr.job.m = r.m;
   sr.job.n = r.n;
   sr.job.threshold = r.threshold;

@@ -37,6 +37,9 @@ const uint32_t CL_INIT = 0x00F0E1D3;
 const uint32_t CL_LEN = 75 * CODE_LEN;  // the CL code is 75 CM periods
 const int PARTS = 4;
 const uint64_t PART_START = 1u << 20;  // first sample of every part after the first
+const int E1_CONFIRM_PART = 1;
+const int E1_PARITY_PART = 4;
+const int E1_REACQ_PART = 3;
 
 // SIGNAL
 struct Component {
@@ -49,6 +52,7 @@ struct Component {
   std::vector<int> secondary;  // sign per code period from the reference, empty for none
   bool cm = false;  // CM at even composite chips, random CL chips at odd ones
   bool cl = false;  // CM at even composite chips, the CL sequence at odd ones
+  bool e1 = false;  // E1C pilot with the exact CBOC weights
   uint32_t cl_shift = 0;  // added to the CL position, which is CM chips modulo CL_LEN otherwise
   uint64_t until = UINT64_MAX;  // first sample without the component
 };
@@ -148,6 +152,7 @@ class Bench {
     top_->i_cl_init = CL_INIT;
     top_->i_cl_len = CL_LEN;
     top_->i_l2c = 0;
+    top_->i_e1 = 0;
     top_->i_chan_state = 0;
     top_->i_event_ready = 1;
     for (int k = 0; k < 2 * int(FRAME); k++) clock();
@@ -319,8 +324,14 @@ class Bench {
       u128 chips = u128(total) >> 32;
       unsigned chip = static_cast<unsigned>(chips % CODE_LEN);
       uint32_t frac = static_cast<uint32_t>(u128(total));
-      int r;
-      if (c.cm || c.cl) {
+      double r;
+      if (c.e1) {
+        // The pilot term of the signal: -c (a BOC(1,1) - b BOC(6,1)), a^2 = 10/11, b^2 = 1/11.
+        double chip_sign = code_[c.channel][chip] ? -1.0 : 1.0;
+        double sc_a = (frac < 0x80000000u) ? 1.0 : -1.0;
+        double sc_b = ((((frac >> 16) * 12u) >> 16) % 2 == 0) ? 1.0 : -1.0;
+        r = -chip_sign * (std::sqrt(10.0 / 11.0) * sc_a - std::sqrt(1.0 / 11.0) * sc_b);
+      } else if (c.cm || c.cl) {
         unsigned composite = static_cast<unsigned>(chips % (2 * CODE_LEN));
         if (composite % 2 == 0) {
           r = cm_code_[composite / 2] ? -1 : 1;
@@ -428,6 +439,7 @@ class Bench {
   }
 
   void set_l2c(unsigned mask) { top_->i_l2c = mask; }
+  void set_e1(unsigned mask) { top_->i_e1 = mask; }
   void set_chan_state(unsigned state) { top_->i_chan_state = state; }
   unsigned code_busy() const { return top_->o_code_busy; }
 
@@ -512,8 +524,9 @@ class Bench {
   }
 
   Outcome check_reacq(const std::string& name, const Event& e, unsigned channel,
-                      const Estimate& est, const ReacqSettings& r, bool l2c = false) {
-    Search sr = reacq_search(settings_, est, r, l2c);
+                      const Estimate& est, const ReacqSettings& r, bool l2c = false,
+                      bool e1 = false) {
+    Search sr = reacq_search(settings_, est, r, l2c, e1);
     Outcome m = run_search(settings_, sr, code_[channel], e.sample,
                            [this](uint64_t t) { return sample_at(t); });
     check(e.code == 0x09, name + ": event code EV_REACQ_DONE");
@@ -689,6 +702,7 @@ class Bench {
   std::vector<Load>& loads() { return loads_; }
   const Settings& settings() const { return settings_; }
   unsigned reads() const { return reads_; }
+  const std::vector<uint8_t>& code(unsigned channel) const { return code_[channel]; }
   unsigned stray_reads() const { return stray_reads_; }
 
  private:
@@ -762,6 +776,20 @@ Estimate estimate_for_cl(const Settings& s, const Component& c, uint64_t sample,
   return e;
 }
 
+// An E1C job captures two code periods, so its bins are half as far apart.
+Job make_e1c_job(unsigned m, unsigned n, unsigned threshold) {
+  Job job{};
+  job.carr_word = 0x01000000;
+  job.code_rate = CODE_RATE;
+  job.dwell = 2 * DWELL;
+  job.step = ((uint64_t(POINTS) << 32) + job.dwell - 1) / job.dwell;
+  job.m = m;
+  job.n = n;
+  job.threshold = threshold;
+  job.signal = SIGNAL_E1C;
+  return job;
+}
+
 Job make_job(unsigned m, unsigned n, unsigned threshold, bool half_bin = false) {
   Job job;
   job.carr_word = 0x01000000;  // about 0.0039 cycles per sample
@@ -784,6 +812,7 @@ Component signal_for(const Settings& s, unsigned channel, const Job& job, const 
   c.start_phase = code_total(nco_settings(s, job), job, cand, cand.capture_start, sixteenths);
   c.cm = job.signal == 1;
   c.cl = job.signal == 2;
+  c.e1 = job.signal == SIGNAL_E1C;
   c.freq = double(static_cast<int32_t>(carrier_rate(s, job, cand, bin_step))) / 4294967296.0;
   c.carrier_phase = 0.7;
   c.amplitude = amplitude;
@@ -817,13 +846,19 @@ int main(int argc, char** argv) {
     bench.check(bench.reg_access(true, 0x000, 24, nullptr), "START_LEAD write");
     bench.check(bench.reg_read(0x000) == 24, "START_LEAD read back");
     bench.check(bench.reg_access(true, 0x000, START_LEAD, nullptr), "START_LEAD restore");
-    bench.check(!bench.reg_access(false, 0x04C, 0, nullptr), "unmapped read errors");
+    bench.check(!bench.reg_access(false, 0x050, 0, nullptr), "unmapped read errors");
     bench.check(!bench.reg_access(true, 0x0FC, 1, nullptr), "unmapped write errors");
     bench.check(bench.reg_access(true, 0x010, 7, nullptr), "read-only write accepted");
     bench.check(bench.reg_read(0x010) == 0, "read-only write ignored");
     bench.check(bench.reg_read(0x02C) == 163680, "REACQ_DWELL reset value");
     bench.check(bench.reg_read(0x030) == 13120, "REACQ_STEP reset value");
     bench.check(bench.reg_read(0x040) == 327360, "REACQ_DWELL_L2 reset value");
+    bench.check(bench.reg_read(0x04C) == 65472, "REACQ_DWELL_E1 reset value");
+    bench.check(bench.reg_access(true, 0x04C, 0x12345678u, nullptr), "REACQ_DWELL_E1 write");
+    bench.check(bench.reg_read(0x04C) == 0x12345678u, "REACQ_DWELL_E1 read back");
+    bench.check(bench.reg_read(0x02C) == 163680 && bench.reg_read(0x040) == 327360,
+                "REACQ_DWELL_E1 write leaves the other dwells");
+    bench.check(bench.reg_access(true, 0x04C, 65472, nullptr), "REACQ_DWELL_E1 restore");
     bench.check(bench.reg_read(0x034) == 0x8032, "REACQ_CTRL reset value");
     bench.check(bench.reg_read(0x038) == 0 && bench.reg_read(0x03C) == 0,
                 "REACQ_FOUND and REACQ_FAILED reset values");
@@ -1871,18 +1906,269 @@ int main(int argc, char** argv) {
     bench.set_reload(300, true, true);
   }
 
+  // E1C CONFIRMATION AT CODE POINTS NEAR 0, N/4 AND N/2 - 1
+  // An E1C capture holds two code periods over the points, so point p lies
+  // 2 p CODE_LEN / N chips into the code, modulo CODE_LEN. Each channel
+  // carries an E1C signal at its candidate, and each load is also checked
+  // against the signal itself.
+  if (runs(E1_CONFIRM_PART)) {
+    Job probe = make_e1c_job(1, 1, 0x80);
+    bench.check(point_phase(s, probe, 3) == (s128(6138) << 22), "E1C point 3 is 6138/1024 chip");
+    bench.check(point_phase(s, probe, POINTS / 4) == (s128(CODE_LEN) << 31),
+                "E1C point N/4 is 511.5 chips");
+    bench.check(point_phase(s, probe, POINTS / 2 - 1) == (s128(1021) << 32) + (s128(2) << 22),
+                "E1C point N/2 - 1 is 1021 + 2/1024 chips");
+    bench.check(point_phase(s, probe, POINTS / 2 + 3) == point_phase(s, probe, 3),
+                "E1C point N/2 + 3 wraps onto point 3");
+
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    struct Case {
+      unsigned channel;
+      unsigned point;
+      int bin;
+      int offset;  // sixteenths of a chip from the candidate
+    };
+    const Case cases[] = {{0, 3, 2, 1}, {1, POINTS / 4, -1, -2}, {2, POINTS / 2 - 1, 0, 0}};
+    Job job = make_e1c_job(2, 3, 0x80);
+    uint64_t start = bench.now() - job.dwell - 500;
+    std::vector<Component> signals;
+    for (const Case& c : cases) {
+      Candidate cand{c.point, c.bin, start};
+      signals.push_back(signal_for(s, c.channel, job, cand, c.offset, 2.0));
+      bench.add_component(signals.back());
+    }
+    for (const Case& c : cases) {
+      bench.submit(60 + c.channel, c.channel, SIGNAL_E1C, job, start,
+                   {Candidate{c.point, c.bin, start}});
+    }
+    bool done = bench.wait_code(0x02, events_before, 3, 60000);
+    bench.check(done, "E1C: three candidate events");
+    std::vector<Event> confirms = bench.events_of(0x02, events_before);
+    if (done) {
+      for (size_t k = 0; k < 3; k++) {
+        const Case& c = cases[k];
+        std::string name = "E1C point " + std::to_string(c.point);
+        const Event* e = nullptr;
+        for (const Event& ev : confirms) {
+          if (ev.id == 60 + c.channel) e = &ev;
+        }
+        const Load* load = nullptr;
+        for (size_t l = loads_before; l < bench.loads().size(); l++) {
+          if (bench.loads()[l].channel == c.channel) load = &bench.loads()[l];
+        }
+        bench.check(e != nullptr && load != nullptr, name + ": event and load");
+        if (!e || !load) continue;
+        Candidate cand{c.point, c.bin, start};
+        Outcome m = bench.check_event(name, *e, c.channel, 60 + c.channel, 0, job, cand);
+        bench.check(m.confirmed && m.dwells == 2, name + ": model confirms in two rounds");
+        bench.check(e->sample + uint64_t(m.dwells) * 3 * DWELL - 1 + UPDATE_DELAY == load->apply,
+                    name + ": dwells of one E1C period");
+        bench.check_load(name, *load, c.channel, m);
+        s128 truth = signals[k].start_phase + s128(CODE_RATE) * s128(load->apply - start);
+        s128 period = s128(CODE_LEN) << 32;
+        s128 loaded = (s128(load->phase.chip) << 32) + load->phase.code_frac;
+        s128 error = ((loaded - truth % period) % period + period + period / 2) % period - period / 2;
+        bench.check(error <= (s128(1) << 30) && error >= -(s128(1) << 30),
+                    name + ": loaded code phase within a quarter chip of the signal");
+      }
+    }
+  }
+
+  // E1 THRESHOLD SCALED BY THE REPLICA'S ENERGY
+  // With t = 5.0 an E1C task compares against 12.5, which a threshold of 2.0
+  // scales to. The signal lies between the two, so the model's outcome shows
+  // that the scaling decides it.
+  if (runs(E1_CONFIRM_PART)) {
+    size_t events_before = bench.events().size();
+    Job job = make_e1c_job(2, 4, 0x50);
+    Job unscaled = job;
+    unscaled.threshold = 0x20;
+    bench.check(scaled_threshold(job) == 0x50 * 5 / 2 && scaled_threshold(unscaled) == 0x50,
+                "E1 threshold: 5.0 scales to 12.5 and 2.0 to 5.0");
+    uint64_t start = bench.now() - job.dwell - 200;
+    Candidate cand{700, 1, start};
+    bench.add_component(signal_for(s, 3, job, cand, 0, 0.16));
+    bench.submit(64, 3, SIGNAL_E1C, job, start, {cand});
+    bool done = bench.wait_code(0x02, events_before, 1, 80000);
+    bench.check(done, "E1 threshold: task finished");
+    if (done) {
+      Event e = bench.events_of(0x02, events_before)[0];
+      Outcome m = bench.check_event("E1 threshold", e, 3, 64, 0, job, cand);
+      Outcome plain = run_candidate(s, unscaled, cand, bench.code(3), e.sample,
+                                    [&bench](uint64_t t) { return bench.sample_at(t); });
+      bench.check(plain.detect_bits != m.detect_bits || plain.confirmed != m.confirmed,
+                  "E1 threshold: the unscaled threshold gives another outcome (" +
+                      std::to_string(m.detect_bits) + " against " +
+                      std::to_string(plain.detect_bits) + ")");
+    }
+  }
+
+  // BAD E1 CODE WORD
+  // A bad word read for an E1C candidate ends the attempt, reloads the code
+  // once and tests the candidate again.
+  if (runs(E1_PARITY_PART)) {
+    const unsigned channel = 2;
+    bench.run_samples(50);
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    size_t bad_before = bench.bad_reads().size();
+    size_t raises_before = bench.raises().size();
+    Job job = make_e1c_job(1, 2, 0x80);
+    Candidate cand{150, -2, bench.now()};
+    Component signal = signal_for(s, channel, job, cand, -1, 2.0);
+    signal.until = cand.capture_start + 90000;
+    bench.add_component(signal);
+    bench.set_reload(300, true, true);
+    bench.corrupt_read(channel, 4);
+    bench.submit(70, channel, SIGNAL_E1C, job, cand.capture_start, {cand});
+    bool done = bench.wait_code(0x02, events_before, 1, 80000);
+    bench.run_samples(200);
+    bench.clear_code_faults();
+    bench.check(done, "E1 parity: candidate event");
+    std::vector<Event> parity = bench.events_of(0x0A, events_before);
+    bool one_bad = bench.bad_reads().size() == bad_before + 1;
+    bench.check(one_bad && parity.size() == 1, "E1 parity: one bad read and one EV_PARITY");
+    if (one_bad && parity.size() == 1) {
+      const CodeNote& bad = bench.bad_reads()[bad_before];
+      bench.check(parity[0].channel == channel && parity[0].sample == bad.sample &&
+                      parity[0].args[0] == 1 && parity[0].args[1] == bad.word,
+                  "E1 parity: EV_PARITY channel, sample and word");
+      bench.check(bench.raises().size() == raises_before + 1 &&
+                      bench.raises()[raises_before].sample == bad.sample + 1,
+                  "E1 parity: one reload request from the sample after the read");
+    }
+    if (done) {
+      Event e = bench.events_of(0x02, events_before)[0];
+      Outcome m = bench.check_event("E1 parity", e, channel, 70, 0, job, cand);
+      bench.check(m.confirmed, "E1 parity: model confirms the retried candidate");
+      bench.check(!parity.empty() && parity[0].shown < e.shown, "E1 parity: EV_PARITY first");
+      bench.check(bench.loads().size() == loads_before + 1, "E1 parity: one state load");
+      if (bench.loads().size() == loads_before + 1) {
+        bench.check_load("E1 parity", bench.loads().back(), channel, m);
+      }
+    }
+    bench.check((bench.code_busy() & (1u << channel)) == 0, "E1 parity: channel code released");
+  }
+
+  // L1C AND E1 CHANNELS IN REACQUISITION TOGETHER, E1 ON NOISE, NO E1 HANDOVER
+  // Channel 0 is L1C and channels 1 and 3 are E1. Each task takes the dwell
+  // of its own signal, set apart here: two code periods for L1C and one for E1.
+  if (runs(E1_REACQ_PART)) {
+    size_t events_before = bench.events().size();
+    size_t loads_before = bench.loads().size();
+    ReacqSettings r{2 * DWELL, 2 * DWELL, 0x80000, 2, 3, 0x80};
+    r.dwell_e1 = DWELL;
+    bench.check(bench.reg_access(true, 0x02C, r.dwell, nullptr), "REACQ_DWELL write");
+    bench.check(bench.reg_access(true, 0x04C, r.dwell_e1, nullptr), "REACQ_DWELL_E1 write");
+    bench.check(bench.reg_access(true, 0x030, r.step, nullptr), "REACQ_STEP write");
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    const uint32_t rate = 0x00C00000;
+    Component l1c;
+    l1c.channel = 0;
+    l1c.reference = bench.now();
+    l1c.start_phase = (s128(410) << 32) + 0x20000000;
+    l1c.freq = double(rate) / 4294967296.0;
+    l1c.carrier_phase = 1.3;
+    l1c.amplitude = 2.5;
+    Component e1 = l1c;
+    e1.channel = 1;
+    e1.e1 = true;
+    e1.start_phase = (s128(77) << 32) + 0xC0000000u;
+    e1.carrier_phase = -0.4;
+    e1.amplitude = 2.0;
+    bench.add_component(l1c);
+    bench.add_component(e1);
+    bench.run_samples(300);
+    Estimate near_l1c = estimate_for(l1c, bench.now() - 100, 6, rate - r.step);
+    Estimate near_e1 = estimate_for(e1, bench.now() - 100, -5, rate + r.step);
+    Estimate far_e1 = estimate_for(e1, bench.now() - 100, 400 * 16, rate);
+    bench.set_e1(0xA);
+    bench.request(2, 0, near_l1c);
+    bench.request(2, 1, near_e1);
+    bench.request(2, 3, far_e1);
+    bool done = bench.wait_code(0x09, events_before, 3, 120000);
+    bench.check(done, "E1 reacq: three reacquisition events");
+    std::vector<Event> ev = bench.events_of(0x09, events_before);
+    const Event* hit_l1c = nullptr;
+    const Event* hit_e1 = nullptr;
+    const Event* miss_e1 = nullptr;
+    for (const Event& e : ev) {
+      if (e.channel == 0) hit_l1c = &e;
+      if (e.channel == 1) hit_e1 = &e;
+      if (e.channel == 3) miss_e1 = &e;
+    }
+    bench.check(hit_l1c && hit_e1 && miss_e1, "E1 reacq: one event per channel");
+    if (hit_l1c && hit_e1 && miss_e1) {
+      Outcome a = bench.check_reacq("E1 reacq L1C", *hit_l1c, 0, near_l1c, r);
+      Outcome b = bench.check_reacq("E1 reacq E1", *hit_e1, 1, near_e1, r, false, true);
+      Outcome c = bench.check_reacq("E1 reacq noise", *miss_e1, 3, far_e1, r, false, true);
+      bench.check(a.confirmed && b.confirmed && !c.confirmed,
+                  "E1 reacq: model finds the L1C and the E1 signal and not the noise");
+      uint64_t l1c_end = hit_l1c->sample + uint64_t(a.dwells) * 3 * r.dwell;
+      uint64_t e1_end = hit_e1->sample + uint64_t(b.dwells) * 3 * r.dwell_e1;
+      bench.check(hit_e1->sample < l1c_end && hit_l1c->sample < e1_end,
+                  "E1 reacq: the L1C and E1 dwells overlap in time");
+      for (size_t k = loads_before; k < bench.loads().size(); k++) {
+        const Load& l = bench.loads()[k];
+        if (l.channel == 0) bench.check_load("E1 reacq L1C", l, 0, a, 2);
+        if (l.channel == 1) bench.check_load("E1 reacq E1", l, 1, b, 2);
+        bench.check(l.channel != 3, "E1 reacq noise: no load");
+      }
+      bench.check(bench.loads().size() == loads_before + 2, "E1 reacq: two loads");
+    }
+
+    // A handover that names an E1 channel runs no dwell.
+    size_t handover_before = bench.events().size();
+    bench.request(1, 1, near_e1);
+    bench.run_samples(2);
+    std::vector<Event> handover = bench.events_of(0x08, handover_before);
+    bench.check(handover.size() == 1 && handover[0].channel == 1 && handover[0].flags == 0x04 &&
+                    handover[0].sample == near_e1.sample && handover[0].args[0] == 0,
+                "E1 handover ends with a bad setting and no dwell");
+    bench.check(bench.events_of(0x1B, handover_before).empty(), "E1 handover: no CM stage");
+
+    // On noise alone at t = 5.0 an E1 search compares against 12.5. A search
+    // against 5.0 itself, which a threshold of 2.0 scales to, would load.
+    size_t noise_before = bench.events().size();
+    ReacqSettings low = r;
+    low.threshold = 0x50;
+    ReacqSettings unscaled = low;
+    unscaled.threshold = 0x20;
+    bench.check(bench.reg_access(true, 0x034, low.m | (low.n << 4) | (low.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    bench.request(2, 3, far_e1);
+    done = bench.wait_code(0x09, noise_before, 1, 60000);
+    bench.check(done, "E1 reacq noise at 5.0: finished");
+    if (done) {
+      Event e = bench.events_of(0x09, noise_before)[0];
+      Outcome m = bench.check_reacq("E1 reacq noise at 5.0", e, 3, far_e1, low, false, true);
+      Outcome plain = run_search(s, reacq_search(s, far_e1, unscaled, false, true), bench.code(3),
+                                 e.sample, [&bench](uint64_t t) { return bench.sample_at(t); });
+      bench.check(!m.confirmed && plain.confirmed,
+                  "E1 reacq noise at 5.0: rejected, and found against the unscaled threshold");
+    }
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL restore");
+    bench.set_e1(0);
+    bench.check(bench.reg_access(true, 0x02C, DWELL, nullptr), "REACQ_DWELL restore");
+    bench.check(bench.reg_access(true, 0x04C, 65472, nullptr), "REACQ_DWELL_E1 restore");
+  }
+
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
+  // The job queue refuses an E1C job on L2, and the unit reports one that reaches it.
   if (runs(4)) {
     size_t events_before = bench.events().size();
     Job job = make_job(1, 1, 0x80);
-    bench.submit(11, 1, 3, job, 1234, {Candidate{5, 0, 1234}});
+    bench.submit(11, 1, SIGNAL_E1C, job, 1234, {Candidate{5, 0, 1234}}, false, 1);
     bool done = bench.wait_events(events_before + 1, 100);
-    bench.check(done, "undefined signal answered");
+    bench.check(done, "E1C job on L2 answered");
     if (done) {
       const Event& e = bench.events()[events_before];
       bench.check(e.code == 0x02 && (e.flags & 0x2) && !(e.flags & 1) && e.sample == 1234 &&
                       (e.args[0] & 0xF) == 0,
-                  "undefined signal reported unsupported without dwells");
+                  "E1C job on L2 reported unsupported without dwells");
     }
     uint32_t skipped = bench.reg_read(0x01C);
     bench.submit(12, 1, 0, job, 1234, {Candidate{5, 0, 1234}}, true);

@@ -25,6 +25,7 @@ module tb_verify
     input  logic [        31:0] i_cl_init,
     input  logic [        19:0] i_cl_len,
     input  logic [CHANNELS-1:0] i_l2c,            // channels set to L2C
+    input  logic [CHANNELS-1:0] i_e1,             // channels set to E1
     input  logic [         2:0] i_chan_state,     // state of every channel
     output logic [CHANNELS-1:0] o_code_busy,
 
@@ -166,7 +167,7 @@ module tb_verify
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     always_comb begin
       chan_cfg[channel]             = '0;
-      chan_cfg[channel].signal_type = signal_e'(i_l2c[channel]);
+      chan_cfg[channel].signal_type = i_e1[channel] ? SIG_E1 : signal_e'(i_l2c[channel]);
       chan_cfg[channel].code_len    = i_code_len;
       chan_cfg[channel].cm_taps     = i_cm_taps;
       chan_cfg[channel].cm_init     = i_cm_init;
