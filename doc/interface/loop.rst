@@ -153,8 +153,9 @@ When the count reaches ``2^n``:
 The sums and count then restart at zero. ``CN0_OFFSET`` is the offset field
 of ``CN0_CTRL`` for L1C and L2C channels and ``CN0_OFFSET_E1`` for E1
 channels. It must be ``10 log10(1 / 2T)`` for a dump of ``T`` seconds (6,909
-for 1 ms, 5,368 for 4 ms and 4,349 for 10 ms). The reported C/N0 holds its
-value between windows and is 0 after a state load.
+for 1 ms, 5,368 for 4 ms and 4,349 for 10 ms). The offset is read when the
+dump's program starts. The reported C/N0 holds its value between windows and
+is 0 after a state load.
 
 With that offset the reading is the C/N0 of the component that the prompt
 arm correlates: the pilot, which carries 3/4 of the L1C power and 1/2 of the
