@@ -9,8 +9,6 @@ module mls_lane_acc
     input  replica_t    [  ARMS-1:0]                  i_replica,
     input  logic signed [WIPE_W-1:0]                  i_wipe_i,
     input  logic signed [WIPE_W-1:0]                  i_wipe_q,
-    input  logic signed [WIPE_W-1:0]                  i_wipe_neg_i,
-    input  logic signed [WIPE_W-1:0]                  i_wipe_neg_q,
     input  logic                                      i_enable,
     output logic        [  ACCS-1:0][ACC_STORE_W-1:0] o_acc,
     output logic                                      o_saturated
@@ -27,17 +25,13 @@ module mls_lane_acc
     logic signed [WIPE_W-1:0] wipe;
     logic        [  ACCS-1:0] clamped;
     for (int k = 0; k < int'(ACCS); k++) begin
-      if (i_replica[k%ARMS].negative) begin
-        wipe = (k < int'(ARMS)) ? i_wipe_neg_i : i_wipe_neg_q;
-      end else begin
-        wipe = (k < int'(ARMS)) ? i_wipe_i : i_wipe_q;
-      end
+      wipe = (k < int'(ARMS)) ? i_wipe_i : i_wipe_q;
       if (!i_replica[k%ARMS].nonzero || !i_enable) begin
         term = '0;
-      end else if (i_replica[k%ARMS].doubled) begin
-        term = SUM_W'(wipe) <<< 1;
+      end else if (i_replica[k%ARMS].negative) begin
+        term = -(SUM_W'(wipe) <<< i_replica[k%ARMS].doubled);
       end else begin
-        term = SUM_W'(wipe);
+        term = SUM_W'(wipe) <<< i_replica[k%ARMS].doubled;
       end
       sum = $signed({i_acc[k][ACC_STORE_W-1], i_acc[k]}) + term;
       clamped[k] = 1'b0;

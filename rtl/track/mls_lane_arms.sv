@@ -18,8 +18,6 @@ module mls_lane_arms
     output replica_t     [      ARMS-1:0]       o_replica,
     output logic signed  [    WIPE_W-1:0]       o_wipe_i,
     output logic signed  [    WIPE_W-1:0]       o_wipe_q,
-    output logic signed  [    WIPE_W-1:0]       o_wipe_neg_i,
-    output logic signed  [    WIPE_W-1:0]       o_wipe_neg_q,
     output logic                                o_parity
 );
 
@@ -95,39 +93,21 @@ module mls_lane_arms
   assign o_parity = used_bad != '0;
 
   // CARRIER WIPE
-  // The negated wipe comes from the table half a turn on, in parallel with the wipe, so the
-  // accumulate stage selects a sign and a shift without a negation of its own.
-  logic        [       4:0] neg_index;
   logic signed [       4:0] cosine;
   logic signed [       4:0] sine;
-  logic signed [       4:0] cosine_neg;
-  logic signed [       4:0] sine_neg;
   logic signed [WIPE_W-1:0] product_ic;
   logic signed [WIPE_W-1:0] product_qs;
   logic signed [WIPE_W-1:0] product_qc;
   logic signed [WIPE_W-1:0] product_is;
-  logic signed [WIPE_W-1:0] product_neg_ic;
-  logic signed [WIPE_W-1:0] product_neg_qs;
-  logic signed [WIPE_W-1:0] product_neg_qc;
-  logic signed [WIPE_W-1:0] product_neg_is;
 
-  assign neg_index      = i_carr_index ^ 5'd16;
-  assign cosine         = carrier_cos(i_carr_index);
-  assign sine           = carrier_sin(i_carr_index);
-  assign cosine_neg     = carrier_cos(neg_index);
-  assign sine_neg       = carrier_sin(neg_index);
-  assign product_ic     = WIPE_W'(i_sample.i) * WIPE_W'(cosine);
-  assign product_qs     = WIPE_W'(i_sample.q) * WIPE_W'(sine);
-  assign product_qc     = WIPE_W'(i_sample.q) * WIPE_W'(cosine);
-  assign product_is     = WIPE_W'(i_sample.i) * WIPE_W'(sine);
-  assign product_neg_ic = WIPE_W'(i_sample.i) * WIPE_W'(cosine_neg);
-  assign product_neg_qs = WIPE_W'(i_sample.q) * WIPE_W'(sine_neg);
-  assign product_neg_qc = WIPE_W'(i_sample.q) * WIPE_W'(cosine_neg);
-  assign product_neg_is = WIPE_W'(i_sample.i) * WIPE_W'(sine_neg);
-  assign o_wipe_i       = product_ic + product_qs;
-  assign o_wipe_q       = product_qc - product_is;
-  assign o_wipe_neg_i   = product_neg_ic + product_neg_qs;
-  assign o_wipe_neg_q   = product_neg_qc - product_neg_is;
+  assign cosine     = carrier_cos(i_carr_index);
+  assign sine       = carrier_sin(i_carr_index);
+  assign product_ic = WIPE_W'(i_sample.i) * WIPE_W'(cosine);
+  assign product_qs = WIPE_W'(i_sample.q) * WIPE_W'(sine);
+  assign product_qc = WIPE_W'(i_sample.q) * WIPE_W'(cosine);
+  assign product_is = WIPE_W'(i_sample.i) * WIPE_W'(sine);
+  assign o_wipe_i   = product_ic + product_qs;
+  assign o_wipe_q   = product_qc - product_is;
 
   logic unused_bits;
   assign unused_bits = ^{data_neg, data_double, lfsr_chip, lfsr_next, i_sample.bad, i_status.state,

@@ -130,8 +130,6 @@ module mls_lane_back
   replica_t     [  ARMS-1:0] s3_replica;
   logic signed  [WIPE_W-1:0] s3_wipe_i;
   logic signed  [WIPE_W-1:0] s3_wipe_q;
-  logic signed  [WIPE_W-1:0] s3_wipe_neg_i;
-  logic signed  [WIPE_W-1:0] s3_wipe_neg_q;
   logic                      s3_parity;
 
   assign s3_cfg    = i_chan_cfg[s3_slot_r];
@@ -153,8 +151,6 @@ module mls_lane_back
       .o_replica     (s3_replica),
       .o_wipe_i      (s3_wipe_i),
       .o_wipe_q      (s3_wipe_q),
-      .o_wipe_neg_i  (s3_wipe_neg_i),
-      .o_wipe_neg_q  (s3_wipe_neg_q),
       .o_parity      (s3_parity)
   );
 
@@ -175,8 +171,6 @@ module mls_lane_back
       .i_replica        (s3_replica),
       .i_wipe_i         (s3_wipe_i),
       .i_wipe_q         (s3_wipe_q),
-      .i_wipe_neg_i     (s3_wipe_neg_i),
-      .i_wipe_neg_q     (s3_wipe_neg_q),
       .i_parity         (s3_parity),
       .i_sample_bad     (s3_sample.bad),
       .i_sec_len        (s3_cfg.sec_len),

@@ -18,8 +18,6 @@ module mls_lane_writeback
     input  replica_t     [       ARMS-1:0] i_replica,
     input  logic signed  [     WIPE_W-1:0] i_wipe_i,
     input  logic signed  [     WIPE_W-1:0] i_wipe_q,
-    input  logic signed  [     WIPE_W-1:0] i_wipe_neg_i,
-    input  logic signed  [     WIPE_W-1:0] i_wipe_neg_q,
     input  logic                           i_parity,
     input  logic                           i_sample_bad,
     input  logic         [SEC_INDEX_W-1:0] i_sec_len,
@@ -61,8 +59,6 @@ module mls_lane_writeback
   replica_t     [       ARMS-1:0] replica_r;
   logic signed  [     WIPE_W-1:0] wipe_i_r;
   logic signed  [     WIPE_W-1:0] wipe_q_r;
-  logic signed  [     WIPE_W-1:0] wipe_neg_i_r;
-  logic signed  [     WIPE_W-1:0] wipe_neg_q_r;
   logic                           parity_r;
   logic                           bad_r;
   logic                           add_r;
@@ -95,8 +91,6 @@ module mls_lane_writeback
     replica_r    <= i_replica;
     wipe_i_r     <= i_wipe_i;
     wipe_q_r     <= i_wipe_q;
-    wipe_neg_i_r <= i_wipe_neg_i;
-    wipe_neg_q_r <= i_wipe_neg_q;
     parity_r     <= i_parity;
     bad_r        <= i_sample_bad;
     add_r        <= (i_status.state != ST_IDLE) && !i_sample_bad;
@@ -125,15 +119,13 @@ module mls_lane_writeback
   mls_lane_acc #(
       .ACC_WIDTH(ACC_WIDTH)
   ) u_acc (
-      .i_acc       (state_r.acc),
-      .i_replica   (replica_r),
-      .i_wipe_i    (wipe_i_r),
-      .i_wipe_q    (wipe_q_r),
-      .i_wipe_neg_i(wipe_neg_i_r),
-      .i_wipe_neg_q(wipe_neg_q_r),
-      .i_enable    (add_r),
-      .o_acc       (acc),
-      .o_saturated (saturated)
+      .i_acc      (state_r.acc),
+      .i_replica  (replica_r),
+      .i_wipe_i   (wipe_i_r),
+      .i_wipe_q   (wipe_q_r),
+      .i_enable   (add_r),
+      .o_acc      (acc),
+      .o_saturated(saturated)
   );
 
   // secondary entry k holds index + k - 1
