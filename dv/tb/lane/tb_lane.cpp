@@ -39,6 +39,7 @@ constexpr int kE1InvertSlot = 10;
 constexpr int kE1SyncSlot = 11;
 constexpr int kE1PeriodSlot = 13;
 constexpr uint32_t kE1SecLen = 25;
+constexpr uint32_t kE1CodeLen = kCodeChips < 4092 ? kCodeChips : 4092;
 constexpr uint32_t kSatCodeRate = 1u << 27;  // 32 samples a composite chip
 
 // PACKED STRUCT ACCESS
@@ -309,7 +310,7 @@ class Bench {
       c.band = (s == kSatSlot || s == 5) ? 1 : 0;
       c.s1 = 1;
       c.s2 = 1;
-      c.code_len = c.l2c ? 1023 : kCodeChips;
+      c.code_len = c.l2c ? 1023 : (c.e1 ? kE1CodeLen : kCodeChips);
       c.dump_chips = s == kSatSlot ? 2046 : (c.l2c ? 2 * 341 : (s == 3 ? 31 : 93));
       if (s == kE1PeriodSlot) c.dump_chips = c.code_len;
       c.sec_len = c.l2c ? 0 : (c.e1 ? kE1SecLen : 100 + s * 37);
@@ -845,7 +846,8 @@ int main(int argc, char** argv) {
     Update u;
     u.load = true;
     u.apply = start + 3 * s + (b.model.ch[s].cfg.l2c ? kStepLead : 0);
-    uint32_t chip = b.parity_case(s) ? 200 : static_cast<uint32_t>(b.rand(b.model.ch[s].cfg.l2c ? 2046 : 1023));
+    const Config& cfg = b.model.ch[s].cfg;
+    uint32_t chip = b.parity_case(s) ? 200 : static_cast<uint32_t>(b.rand(cfg.l2c ? 2046 : cfg.code_len));
     if (s == kSatSlot) chip = 0;
     u.phase = b.start_phase(s, chip);
     if (s == kSatSlot) {
@@ -910,8 +912,9 @@ int main(int argc, char** argv) {
       if (s >= kSlotsUsed) continue;
       Channel& synced = b.model.ch[s];
       uint64_t after = s == 0 ? reload_load_at + 100 : start + 2500;
-      if (b.t > after && !b.sync_shift.count(s) && !b.queued(s) && !synced.pending && synced.ph.chip >= 1000 &&
-          synced.ph.chip < 1010) {
+      uint32_t last = synced.cfg.code_len - 1;
+      if (b.t > after && !b.sync_shift.count(s) && !b.queued(s) && !synced.pending && synced.ph.chip + 23 >= last &&
+          synced.ph.chip + 13 < last) {
         b.sync_shift[s] = 1 + static_cast<int>(b.rand(synced.cfg.sec_len - 1));
         b.sync_invert[s] = s == 0;
         Update u;
@@ -929,7 +932,7 @@ int main(int argc, char** argv) {
       Channel& c = b.model.ch[s];
       bool forward = s == 2;
       bool done = forward ? c.steps_wrap_forward > 0 : c.steps_wrap_backward > 0;
-      bool near = forward ? c.ph.chip == 1020 : c.ph.chip == 2;
+      bool near = forward ? c.ph.chip + 3 == c.cfg.code_len : c.ph.chip == 2;
       if (!done && near && c.status.state != kIdle && b.t > late_load_at + 100) {
         Update u;
         u.apply = b.t + 2;
