@@ -179,20 +179,21 @@ shifted left by one. No multiplier is used.
 * The chip index modulo 33 is not used, so an E1 code length need not be a
   multiple of 33 for the replica (4,092 is one anyway).
 
-The accumulate stage must not get longer for the shift. The arm stage
-therefore forms the negated wipe beside the wipe, from the carrier table
-entry half a turn on (index plus 16), which is the exact negation because
-the table is symmetric. Both are registered into the write-back stage, and
-each accumulator there selects one of ``w``, ``-w``, ``2w`` and ``-2w``
-before its add and clamp. The stage holds no negation of its own, which is
-what pays for the shift. The slot pipeline keeps its stages and its frame
-cycles, so the write-back still lands within the 21-cycle rule.
+The level reaches the accumulate stage as one more replica bit beside the
+sign. Each accumulator there selects ``w``, ``-w``, ``2w`` or ``-2w`` of the
+registered wipe ``w`` in front of its add and clamp, so the slot pipeline
+keeps its stages and its frame cycles, and the write-back still lands within
+the 21-cycle rule. We tried forming the negated wipe in the arm stage and
+registering it, to keep the negation out of the accumulate stage, but
+``make synth`` then missed the clock by 11 ps on a loop engine path, and
+with the plain form it met the clock.
 
-The lane unit test (``dv/tb/lane/run.sh``) runs six E1 channels in the
-16-slot lane beside L1C and L2C channels. Its model computes the E1 levels
-from the formulas of the tracking rules. The E1 channels include both
-polarities, a sync shift, a parity error with its reload, and a dump per
-code period.
+The lane unit test (``dv/tb/lane/run.sh``) runs six E1 channels in each
+16-slot lane shape beside L1C and L2C channels. Their codes are 1,023 chips
+long, and 4,092 chips on the shape with the product's code memory. The
+bench model computes the E1 levels from the formulas of the tracking rules.
+The E1 channels include both polarities, a sync shift, a parity error with
+its reload, and a dump per code period.
 
 Pending updates
 ~~~~~~~~~~~~~~~
