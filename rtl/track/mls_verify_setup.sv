@@ -141,27 +141,31 @@ module mls_verify_setup
   assign handover = (kind_r == TASK_HANDOVER);
   assign request  = reacq || handover;
 
+  // An E1C job's capture holds two code periods, and each confirmation dwell one.
+  logic [31:0] task_dwell;
+
+  assign task_dwell = ((i_kind == TASK_CONFIRM) && (i_task.signal_type == ACQ_E1C)) ?
+                      i_task.dwell >> 1 : i_task.dwell;
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      id_r <= i_task.id;
-      channel_r <= i_task.channel;
-      band_r <= i_task.band;
-      signal_r <= i_task.signal_type;
+      id_r            <= i_task.id;
+      channel_r       <= i_task.channel;
+      band_r          <= i_task.band;
+      signal_r        <= i_task.signal_type;
       half_bin_word_r <= i_task.half_bin_word;
-      carr_word_r <= i_task.carr_word;
-      code_rate_r <= i_task.code_rate;
-      // An E1C job's capture holds two code periods, and each confirmation dwell one.
-      dwell_r         <= ((i_kind == TASK_CONFIRM) && (i_task.signal_type == ACQ_E1C)) ?
-                         i_task.dwell >> 1 : i_task.dwell;
-      step_r <= i_task.step;
-      confirm_m_r <= i_task.confirm_m;
-      confirm_n_r <= i_task.confirm_n;
-      threshold_r <= i_task.confirm_thr;
-      cl_chip_r <= i_task.cl_chip;
+      carr_word_r     <= i_task.carr_word;
+      code_rate_r     <= i_task.code_rate;
+      dwell_r         <= task_dwell;
+      step_r          <= i_task.step;
+      confirm_m_r     <= i_task.confirm_m;
+      confirm_n_r     <= i_task.confirm_n;
+      threshold_r     <= i_task.confirm_thr;
+      cl_chip_r       <= i_task.cl_chip;
       capture_start_r <= i_task.start;
-      count_r <= i_task.count;
-      code_point_r <= i_task.cand_points;
-      bin_r <= i_task.cand_bins;
+      count_r         <= i_task.count;
+      code_point_r    <= i_task.cand_points;
+      bin_r           <= i_task.cand_bins;
     end
   end
 
