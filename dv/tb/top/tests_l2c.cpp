@@ -548,9 +548,9 @@ mls::AcqJob cm_job(const Harness& h, const Stream& l2) {
 
 // CONFIRMATIONS REFUSED AND REJECTED
 // One L2 stream and one CM channel whose CL_INIT is not the signal's. A CM job with
-// confirm_m 0 and a job of the reserved signal value 3 each end their task with one event that
-// ran no dwell. A CM job whose candidate the CM stage confirms then runs a CL stage that cannot
-// match the signal's CL code.
+// confirm_m 0 ends its task with one event that ran no dwell, and an E1C job on the L2 band is
+// refused at its push. A CM job whose candidate the CM stage confirms then runs a CL stage that
+// cannot match the signal's CL code.
 void test_acq_confirm_outcomes(Harness& h) {
   Bench bench(h);
   bench.streams("", "l2c_track");
@@ -598,19 +598,16 @@ void test_acq_confirm_outcomes(Harness& h) {
   const std::vector<uint64_t> bad = bench.wait_event(kEventConfirm, 0, h.read_time() + 20000, cursor);
   check_no_dwell(bad, refused_result, 0x4u, "confirmation with confirm_m 0");
 
-  // UNSUPPORTED SIGNAL
-  // The search of signal value 3 is not specified, so only its candidates are needed from it
+  // E1C ON THE L2 BAND
+  // Signal value 3 is E1C, which the queue refuses on the L2 band, so neither a result nor a
+  // confirmation follows. A task of an unsupported signal can only come from a job that bypasses
+  // the queue, which the verification unit bench drives.
   mls::AcqJob reserved = job;
   reserved.id = 0x72;
   reserved.signal = 3;
   reserved.confirm = true;
-  h.expect_eq(push_job(h, reserved), 0, "push of the job of signal 3");
-  const std::vector<uint64_t> reserved_result = bench.wait_event(kEventAcqResult, 0, h.read_time() + 60000, cursor);
-  h.expect_eq((reserved_result[0] >> 24) & 0xFFu, reserved.id, "result of the job of signal 3");
-  h.expect(((reserved_result[3] >> 12) & 0xFu) > 0 && !((reserved_result[3] >> 8) & 3u),
-           "the job of signal 3 has candidates, a good capture and no abort");
-  const std::vector<uint64_t> unsupported = bench.wait_event(kEventConfirm, 0, h.read_time() + 20000, cursor);
-  check_no_dwell(unsupported, reserved_result, 0x2u, "confirmation of signal 3");
+  h.expect_eq(push_job(h, reserved), 2, "push of an E1C job on the L2 band is refused");
+  h.expect_eq(h.lite_read_ok(kJobStatus) & 0xFu, 0, "nothing queued after the refused push");
 
   // CL STAGE THAT REJECTS EVERY CANDIDATE
   mls::AcqJob searched = job;
