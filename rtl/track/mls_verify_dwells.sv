@@ -19,7 +19,7 @@ module mls_verify_dwells
     input logic                             i_composite,
     input logic         [        1:0]       i_spacing,
     input stime_t                           i_start_sample,
-    input logic         [        7:0]       i_threshold,
+    input logic         [SCALE_W-1:0]       i_floor_scale,
     input logic         [        3:0]       i_m,
     input logic         [        3:0]       i_n,
 
@@ -123,7 +123,7 @@ module mls_verify_dwells
       .i_result_valid(i_result_valid),
       .i_result      (i_result),
       .i_energy      (dwell_energy_r),
-      .i_threshold   (i_threshold),
+      .i_floor_scale (i_floor_scale),
       .o_done        (decide_done),
       .o_pass        (decide_pass),
       .o_best_index  (decide_index),
