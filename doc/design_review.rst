@@ -496,8 +496,9 @@ yet, the row says so.
        model. No test reads a bad word in a reacquisition's fine dwell or
        two bad words in one attempt. The top level cannot reach the first of
        these, because the fine dwell starts a code period as the first dwell
-       does and its cells read no word that the attempt's first round has
-       not read, and the lane reads every word of the code once a period.
+       does and, with codes of 1,023, 4,092 and 10,230 chips, its cells read
+       no word that the attempt's first round has not read, and the lane
+       reads every word of the code once a period.
 
    * - U18
      - The dispatch's estimate store kept fields that no task reads,
