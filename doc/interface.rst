@@ -226,18 +226,23 @@ band, in core cycles:
   write counts as unread the fill before it and the reads of about the two
   sample periods before it, which the write side does not see yet (see
   Pointer crossings), so a fill that has come back to 15 makes it find 16.
-  A stop with ``d`` up to 14 is therefore absorbed at that clock, and one
-  with ``d`` of 15 or more is not. A slower clock absorbs a deeper stop,
-  and a faster one can overflow a shallower one.
+  At that clock a stop with ``d`` up to 13 is absorbed at every phase, and
+  one with ``d`` of 15 or more is not. A stop with ``d`` of 14 is absorbed
+  unless the sample-clock edges after it fall in frame cycle 20 or 21,
+  where the second read is still unseen and one write is dropped. A
+  slower clock absorbs a deeper stop, and a faster one can overflow a
+  shallower one.
 * A debt that the FIFO cannot absorb ends in overflow slips as stated
   under Slips. The write that finds the FIFO full is dropped, the band
   delivers a bad sample at the tick that ends the frame in which it sees
   the drop, takes an overflow slip (``SLIPS``, ``FAULT`` and
   ``EV_FE_SLIP`` with argument 1 at 1) and discards entries down to a fill
-  of 8, each with the missing samples that it carries. The samples after
-  the slip come earlier than their true ``T`` by the samples dropped and
-  discarded, as after any overflow, and the event and the bad sample mark
-  the place. Every count from 1 to 31 at every fill thus has a stated
+  of 8, each with the missing samples that it carries. As after any
+  overflow, the bad sample takes one ``T``, the samples after it come
+  earlier than their true ``T`` by the entries and missing samples
+  discarded, and a dropped write moves the stream one sample earlier where
+  the stream reaches it, with no bad sample of its own. The overflow slip
+  comes before every such move and marks the place. Every count from 1 to 31 at every fill thus has a stated
   outcome, and a debt is never dropped without an overflow slip.
 * The watch counts a missing sample 12 core cycles after the move that it
   misses would have been seen, and a tick can take it from the next cycle
