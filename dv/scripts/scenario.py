@@ -9,6 +9,10 @@ from scipy import signal as sps
 SAMPLE_RATE = 16.368e6
 CARRIER_HZ = {"L1": 1575.42e6, "L2": 1227.60e6}
 TMBOC_MASK = 0x20000051
+E1_SECONDARY = "0101111010100011000110110"
+CBOC_A = np.sqrt(10.0 / 11.0)
+CBOC_B = np.sqrt(1.0 / 11.0)
+SIGNAL_CODES = {"L1C": 0, "L2C": 1, "E1": 2}
 FLAG_VALID = 1
 FLAG_STOPPED = 2
 
@@ -114,6 +118,24 @@ def l1c_signal(scenario, codes, count):
     return np.sqrt(0.75) * pilot + np.sqrt(0.25) * data, rate, epoch, index, frac
 
 
+# The pilot term is subtracted, as in the E1 signal definition.
+def e1_signal(scenario, codes, count):
+    chips = scenario["code_chips"]
+    phase, rate = code_phase(scenario, count)
+    chip = np.floor(phase).astype(np.int64)
+    frac = phase - chip
+    epoch = chip // chips
+    index = chip % chips
+    secondary = signs(codes["secondary"])[epoch % len(codes["secondary"])]
+    symbols = signs(codes["data_bits"])[epoch % len(codes["data_bits"])]
+    e_b = signs(codes["data"])[index] * symbols
+    e_c = signs(codes["pilot"])[index] * secondary
+    sc_a = boc11(frac)
+    sc_b = boc61(frac)
+    value = (e_b * (CBOC_A * sc_a + CBOC_B * sc_b) - e_c * (CBOC_A * sc_a - CBOC_B * sc_b)) / np.sqrt(2.0)
+    return value, rate, epoch, index, frac
+
+
 def l2c_signal(scenario, codes, count):
     chips = scenario["code_chips"]
     phase, rate = code_phase(scenario, count)
@@ -162,6 +184,11 @@ def make_codes(scenario, rng):
         codes["data"] = random_bits(rng, chips)
         codes["secondary"] = random_bits(rng, scenario.get("sec_len", 64))
         return codes, {}
+    if scenario["signal"] == "E1":
+        codes["pilot"] = random_bits(rng, chips)
+        codes["data"] = random_bits(rng, chips)
+        codes["secondary"] = np.array([int(b) for b in E1_SECONDARY], dtype=np.uint8)
+        return codes, {}
     cl_len = scenario.get("cl_len", 75 * chips)
     cm_taps, cm_init, cm = balanced_lfsr(rng, chips, chips)
     cl_taps, cl_init, cl = balanced_lfsr(rng, cl_len, cl_len)
@@ -182,14 +209,14 @@ def draw_values(scenario, seed):
     return drawn
 
 
-def generate(scenario, seed):
-    if "draws" in scenario:
-        scenario = draw_values(scenario, seed)
-    rng = np.random.default_rng(seed)
+BUILDERS = {"L1C": l1c_signal, "L2C": l2c_signal, "E1": e1_signal}
+
+
+# One satellite's carrier-modulated signal before noise, its codes and its truth.
+def satellite(scenario, rng, seed, sigma):
     count = scenario["samples"]
     codes, lfsr = make_codes(scenario, np.random.default_rng(scenario.get("code_seed", seed)))
-    builder = l1c_signal if scenario["signal"] == "L1C" else l2c_signal
-    baseband, rate, epoch, index, frac = builder(scenario, codes, count)
+    baseband, rate, epoch, index, frac = BUILDERS[scenario["signal"]](scenario, codes, count)
 
     # CARRIER, FADING AND BLOCKAGE
     doppler = (scenario.get("if_hz", 0.0) + scenario.get("doppler_hz", 0.0)) / SAMPLE_RATE
@@ -202,26 +229,10 @@ def generate(scenario, seed):
     if "sets_at" in scenario:
         gain[scenario["sets_at"]:] = 0.0
 
-    # NOISE AT THE GIVEN C/N0
-    sigma = scenario.get("noise_sigma", 5.0)
+    # LEVEL AT THE GIVEN C/N0
     cn0 = 10.0 ** (scenario.get("cn0_dbhz", 50.0) / 10.0)
     amplitude = np.sqrt(cn0 * 2 * sigma**2 / SAMPLE_RATE)
-    noise = sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
-    analog = amplitude * gain * baseband * np.exp(2j * np.pi * carrier_phase) + noise
-    if "cross" in scenario:
-        analog += cross_signal(scenario, codes, count, sigma)
-
-    # QUANTIZER AND FRONT-END FAULTS
-    width = scenario.get("width", 4)
-    fmt = scenario.get("format", "offset")
-    codes_i = quantize(analog.real, width, fmt)
-    codes_q = quantize(analog.imag, width, fmt)
-    flags = np.full(count, FLAG_VALID, dtype=np.uint8)
-    for start, stop in scenario.get("gaps", []):
-        flags[start:stop] = 0
-    for start, stop in scenario.get("stopped", []):
-        flags[start:stop] |= FLAG_STOPPED
-    packed = np.stack([codes_i | (codes_q << 4), flags], axis=1).astype(np.uint8)
+    wave = amplitude * gain * baseband * np.exp(2j * np.pi * carrier_phase)
 
     truth = {
         "seed": seed,
@@ -247,6 +258,37 @@ def generate(scenario, seed):
             truth[f"blockage{number}_stop"] = stop
     if "cl_period" in scenario:
         truth["cl_count_at_sample0"] = int((scenario["cl_period"] * scenario["code_chips"] + epoch[0] * scenario["code_chips"] + index[0] // 2) % lfsr["cl_len"])
+    return wave, codes, truth
+
+
+# QUANTIZER AND FRONT-END FAULTS
+def front_end(scenario, analog, gaps, stopped):
+    width = scenario.get("width", 4)
+    fmt = scenario.get("format", "offset")
+    codes_i = quantize(analog.real, width, fmt)
+    codes_q = quantize(analog.imag, width, fmt)
+    flags = np.full(len(analog), FLAG_VALID, dtype=np.uint8)
+    for start, stop in gaps:
+        flags[start:stop] = 0
+    for start, stop in stopped:
+        flags[start:stop] |= FLAG_STOPPED
+    return np.stack([codes_i | (codes_q << 4), flags], axis=1).astype(np.uint8)
+
+
+def generate(scenario, seed):
+    if "draws" in scenario:
+        scenario = draw_values(scenario, seed)
+    rng = np.random.default_rng(seed)
+    count = scenario["samples"]
+    sigma = scenario.get("noise_sigma", 5.0)
+    wave, codes, truth = satellite(scenario, rng, seed, sigma)
+
+    # NOISE
+    noise = sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
+    analog = wave + noise
+    if "cross" in scenario:
+        analog += cross_signal(scenario, codes, count, sigma)
+    packed = front_end(scenario, analog, scenario.get("gaps", []), scenario.get("stopped", []))
     return packed, codes, truth
 
 
@@ -272,10 +314,7 @@ def pair_bands(scenario):
     return {"l1": l1, "l2": l2}
 
 
-def write_case(scenario, out, seed):
-    os.makedirs(out, exist_ok=True)
-    packed, codes, truth = generate(scenario, seed)
-    packed.tofile(os.path.join(out, "samples.bin"))
+def write_truth(scenario, out, codes, truth):
     with open(os.path.join(out, "codes.txt"), "w") as handle:
         for name in ("pilot", "data", "secondary", "cm", "cl", "data_bits"):
             if name in codes:
@@ -286,13 +325,62 @@ def write_case(scenario, out, seed):
     truth["width"] = scenario.get("width", 4)
     truth["format"] = 0 if scenario.get("format", "offset") == "offset" else 1
     truth["code_chips"] = scenario["code_chips"]
-    truth["signal"] = 0 if scenario["signal"] == "L1C" else 1
+    truth["signal"] = SIGNAL_CODES[scenario["signal"]]
     truth["band"] = 0 if scenario["band"] == "L1" else 1
     with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=2)
     with open(os.path.join(out, "truth.txt"), "w") as handle:
         for name, value in truth.items():
             handle.write(f"{name} {float(value)!r}\n")
+
+
+def write_case(scenario, out, seed):
+    os.makedirs(out, exist_ok=True)
+    packed, codes, truth = generate(scenario, seed)
+    packed.tofile(os.path.join(out, "samples.bin"))
+    write_truth(scenario, out, codes, truth)
+
+
+# MIXED SCENES
+# Satellites of any signal share the noise and front end of their band. Each band's stream goes
+# to l1/ or l2/, and satellite k gets a folder satK with its codes, its truth and its band's samples.
+def write_scene(scene, out, seed):
+    shared = {k: v for k, v in scene.items() if k != "satellites"}
+    members = []
+    for number, entry in enumerate(scene["satellites"]):
+        sat = dict(shared, code_seed=seed + 100 * (number + 1))
+        sat.update(entry)
+        sat.setdefault("band", "L2" if sat["signal"] == "L2C" else "L1")
+        members.append(sat)
+    count = scene["samples"]
+    sigma = scene.get("noise_sigma", 5.0)
+    for offset, band in enumerate(("L1", "L2")):
+        on_band = [k for k, sat in enumerate(members) if sat["band"] == band]
+        if not on_band:
+            continue
+        rng = np.random.default_rng(seed + offset)
+        analog = np.zeros(count, dtype=complex)
+        results = []
+        for k in on_band:
+            wave, codes, truth = satellite(members[k], rng, seed, sigma)
+            analog += wave
+            results.append((k, codes, truth))
+        analog += sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
+        name = band.lower()
+        gaps = scene.get("gaps", []) + scene.get(f"{name}_gaps", [])
+        stopped = scene.get("stopped", []) + scene.get(f"{name}_stopped", [])
+        packed = front_end(scene, analog, gaps, stopped)
+        os.makedirs(os.path.join(out, name), exist_ok=True)
+        band_file = os.path.join(out, name, "samples.bin")
+        packed.tofile(band_file)
+        for k, codes, truth in results:
+            folder = os.path.join(out, f"sat{k}")
+            os.makedirs(folder, exist_ok=True)
+            target = os.path.join(folder, "samples.bin")
+            if os.path.exists(target):
+                os.remove(target)
+            os.link(band_file, target)
+            write_truth(members[k], folder, codes, truth)
 
 
 def main():
@@ -303,7 +391,9 @@ def main():
     args = parser.parse_args()
     with open(args.scenario) as handle:
         scenario = json.load(handle)
-    if scenario.get("signal") == "L1C+L2C":
+    if "satellites" in scenario:
+        write_scene(scenario, args.out, args.seed)
+    elif scenario.get("signal") == "L1C+L2C":
         for offset, (name, band) in enumerate(pair_bands(scenario).items()):
             write_case(band, os.path.join(args.out, name), args.seed + offset)
     else:
