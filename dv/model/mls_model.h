@@ -64,7 +64,7 @@ struct ChannelCode {
 };
 
 struct ChannelConfig {
-  unsigned signal = 0;  // 0 L1C, 1 L2C
+  unsigned signal = 0;  // 0 L1C, 1 L2C, 2 E1
   unsigned band = 0;
   unsigned arm_s1 = 4;
   unsigned arm_s2 = 8;
@@ -85,7 +85,7 @@ struct AcqJob {
   unsigned id = 0;
   unsigned channel = 0;
   unsigned band = 0;
-  unsigned signal = 0;  // 0 pilot, 1 CM, 2 CL
+  unsigned signal = 0;  // 0 pilot, 1 CM, 2 CL, 3 E1C
   bool half_bin = false;
   bool reuse = false;
   bool confirm = false;
@@ -109,6 +109,13 @@ struct AcqJob {
 };
 
 uint64_t grid_step(unsigned points, uint32_t dwell);
+
+constexpr unsigned kSignalE1 = 2;
+constexpr unsigned kJobE1c = 3;
+
+// Code phase at the capture start of code point p, in 2^-32 chip. An E1C dwell holds two
+// periods over the N points, so its points are 2 CODE_LEN / N chips wide.
+unsigned __int128 code_point_phase(unsigned job_signal, unsigned code_point, unsigned code_len, unsigned points);
 
 // FFT BUFFERS
 struct Word {
@@ -161,7 +168,8 @@ int compare_power(uint64_t a, int ea, uint64_t b, int eb);
 
 class PeakSearch {
  public:
-  PeakSearch(unsigned points, unsigned window);
+  // An E1C search takes only the lags below N/2, and its window wraps modulo N/2.
+  PeakSearch(unsigned points, unsigned window, bool half_lags = false);
   void bin_start(int bin, int block_exponent);
   void point(unsigned list, unsigned lag, const Word& word);
   void bin_end();
@@ -176,6 +184,7 @@ class PeakSearch {
 
   unsigned points_;
   unsigned window_;
+  unsigned span_;  // lags searched, N or N/2
   std::array<std::vector<Entry>, 4> lists_;
   bool first_bin_ = true;
   int reference_ = 0;
@@ -553,6 +562,8 @@ PilotStageResult pilot_stage(const PilotStageSetup& setup, const ChannelCode& co
                              const std::function<Sample(uint64_t)>& sample_at);
 PilotStageSetup confirm_setup(const AcqJob& job, const ChannelConfig& config, unsigned points, uint64_t capture_start,
                               unsigned code_point, int bin, uint32_t half_bin_word = 13120);
+// E1 replica of the pilot arm and the verification cells: -c (3 sc_a - sc_b) / 2
+int e1_pilot_value(bool code_bit, uint32_t frac);
 PilotStageSetup reacq_setup(const ReacqRequest& request, const ReacqSettings& settings, const ChannelConfig& config);
 
 // PARITY OF VERIFICATION READS

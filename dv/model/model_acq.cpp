@@ -284,6 +284,15 @@ AcqJob AcqJob::from_words(const std::array<uint32_t, 8>& w) {
 
 uint64_t grid_step(unsigned points, uint32_t dwell) { return grid_step64(points, dwell); }
 
+unsigned __int128 code_point_phase(unsigned job_signal, unsigned code_point, unsigned code_len, unsigned points) {
+  if (job_signal != kJobE1c) {
+    const unsigned chips = job_signal == 0 ? code_len : 2 * code_len;
+    return (static_cast<unsigned __int128>(code_point) * chips << 32) / points;
+  }
+  const unsigned __int128 phase = (static_cast<unsigned __int128>(code_point) * (2 * code_len) << 32) / points;
+  return phase % (static_cast<unsigned __int128>(code_len) << 32);
+}
+
 // ARITHMETIC HELPERS
 int bit_length(uint64_t value) {
   int bits = 0;
@@ -329,7 +338,7 @@ Buffer capture(const std::vector<Sample>& samples, const AcqJob& job, uint32_t h
 // REPLICA
 Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode& code,
                uint64_t tmboc_mask, unsigned points) {
-  const bool composite = job.signal != 0;
+  const bool composite = job.signal == 1 || job.signal == 2;
   const uint32_t length = composite ? 2 * config.code_len : config.code_len;
   std::vector<uint8_t> cm;
   std::vector<uint8_t> cl;
@@ -353,6 +362,8 @@ Buffer replica(const AcqJob& job, const ChannelConfig& config, const ChannelCode
       value = bit * subcarrier;
     } else if (job.signal == 1) {
       value = (chip % 2 == 0) ? (cm.at(chip / 2) ? -1 : 1) : 0;
+    } else if (job.signal == kJobE1c) {
+      if (wraps == 0) value = (code.pilot.at(chip) ? -1 : 1) * (frac < 0x80000000u ? 1 : -1);
     } else if (n < job.dwell / 2 && chip % 2 == 1) {
       const uint64_t position = job.cl_chip + wraps * config.code_len + (chip - 1) / 2;
       value = cl.at(position % config.cl_len) ? -1 : 1;
@@ -461,11 +472,12 @@ BinOutput inverse_bin(const Buffer& spectrum, const Buffer& replica_spectrum, in
 // PEAK SEARCH
 int compare_power(uint64_t a, int ea, uint64_t b, int eb) { return compare_scaled(a, ea, b, eb); }
 
-PeakSearch::PeakSearch(unsigned points, unsigned window) : points_(points), window_(window) {}
+PeakSearch::PeakSearch(unsigned points, unsigned window, bool half_lags)
+    : points_(points), window_(window), span_(half_lags ? points / 2 : points) {}
 
 bool PeakSearch::within(unsigned a, unsigned b) const {
   const unsigned distance = a > b ? a - b : b - a;
-  return std::min(distance, points_ - distance) < window_;
+  return std::min(distance, span_ - distance) < window_;
 }
 
 void PeakSearch::bin_start(int bin, int block_exponent) {
@@ -502,6 +514,7 @@ void PeakSearch::offer(std::vector<Entry>& list, const Entry& entry) {
 }
 
 void PeakSearch::point(unsigned list, unsigned lag, const Word& word) {
+  if (lag >= span_) return;
   const uint32_t power = static_cast<uint32_t>(word.i * word.i + word.q * word.q);
   bin_sum_ += power;
   offer(lists_[list], Entry{power, 2 * block_exponent_, lag, bin_});
@@ -597,7 +610,8 @@ AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_
   fft_forward(spectrum, job.reuse && previous_capture != nullptr ? nullptr : &saturated);
 
   const unsigned log2_points = static_cast<unsigned>(log2_exact(points));
-  PeakSearch search(points, job.window);
+  const bool e1c = job.signal == kJobE1c;
+  PeakSearch search(points, job.window, e1c);
   for (unsigned b = 0; b < job.bin_count; b++) {
     const int bin = job.bin_first + static_cast<int>(b);
     BinOutput output = inverse_bin(spectrum, replica_spectrum, bin, &saturated);
@@ -623,7 +637,8 @@ AcqRun run_job(const std::vector<Sample>& dwell_samples, const Buffer* previous_
 
   if (!result.candidates.empty()) {
     const Entry& peak = result.candidates[0];
-    const unsigned __int128 left = static_cast<unsigned __int128>(peak.power) * points * job.bin_count * 256u;
+    const unsigned searched = e1c ? points / 2 : points;
+    const unsigned __int128 left = static_cast<unsigned __int128>(peak.power) * searched * job.bin_count * 256u;
     const unsigned __int128 right = static_cast<unsigned __int128>(job.thr_floor) * result.floor_sum;
     result.pass_floor = compare_scaled(left, peak.exponent - result.floor_exponent, right, 0) >= 0;
     const Entry second = result.candidates.size() > 1 ? result.candidates[1] : Entry{};

@@ -363,15 +363,17 @@ int acquire(const std::string& folder, unsigned points) {
   const unsigned width = static_cast<unsigned>(scenario.value("width"));
   const unsigned format = static_cast<unsigned>(scenario.value("format"));
   const bool composite = scenario.config.signal == 1;
+  const bool e1 = scenario.config.signal == kSignalE1;
 
+  // An E1C dwell is two periods at the same code rate as the pilot.
   AcqJob job;
-  job.signal = composite ? 1 : 0;
-  job.dwell = 4 * scenario.config.code_len;
+  job.signal = composite ? 1 : (e1 ? kJobE1c : 0);
+  job.dwell = (e1 ? 8 : 4) * scenario.config.code_len;
   job.step = grid_step(points, job.dwell);
   job.code_rate = composite ? 0x80000000u : 0x40000000u;
   job.bin_first = -3;
   job.bin_count = 7;
-  job.window = 2 * points / scenario.config.code_len + 1;
+  job.window = (e1 ? 4 : 2) * points / (e1 ? 2 * scenario.config.code_len : scenario.config.code_len) + 1;
   job.cap_shift = points * 2 > job.dwell ? 2 : 3;
   job.thr_floor = 0x0800;
   job.thr_second = 0x0180;
@@ -387,6 +389,15 @@ int acquire(const std::string& folder, unsigned points) {
   const double point = run.result.code_points.at(0);
   double miss = std::fabs(point - expected_point);
   miss = std::min(miss, points - miss);
+  if (e1) {
+    const double phase = std::ldexp(static_cast<double>(code_point_phase(kJobE1c, run.result.code_points.at(0),
+                                                                         scenario.config.code_len, points)), -32);
+    miss = std::fabs(phase - chips);
+    miss = std::min(miss, scenario.config.code_len - miss) * points / (2.0 * scenario.config.code_len);
+    for (const Entry& entry : run.result.candidates) {
+      if (entry.lag >= points / 2) miss = points;
+    }
+  }
   std::printf("%s N=%u: peak at point %.0f bin %d (truth %.2f, %.2f), floor %s, second %s\n%s", folder.c_str(), points,
               point, peak.bin, expected_point, expected_bin, run.result.pass_floor ? "pass" : "fail",
               run.result.pass_second ? "pass" : "fail", describe_record(run.result.record()).c_str());

@@ -46,11 +46,20 @@ ChannelState PilotStageSetup::state_at(uint64_t time, int sixteenths, uint32_t r
 
 int PilotStageSetup::offset(unsigned cell) const { return cell_step * (static_cast<int>(cell) - 4); }
 
+int e1_pilot_value(bool code_bit, uint32_t frac) {
+  const bool boc11_neg = (frac >> 31) != 0;
+  const uint32_t twelfths = ((frac >> 16) * 12u) >> 16;
+  const bool boc61_neg = twelfths % 2 != 0;
+  const int magnitude = boc11_neg != boc61_neg ? 2 : 1;
+  return (code_bit != boc11_neg ? 1 : -1) * magnitude;
+}
+
 PilotStageResult pilot_stage(const PilotStageSetup& setup, const ChannelCode& code, uint64_t tmboc_mask,
                              const std::function<Sample(uint64_t)>& sample_at) {
   PilotStageResult result;
   const uint32_t period = setup.config.code_len;
-  LaneChannel replica(setup.config, code, tmboc_mask, 28);
+  const bool e1 = setup.config.signal == kSignalE1;
+  LaneChannel replica(e1 ? ChannelConfig{} : setup.config, code, tmboc_mask, 28);
 
   // CELLS AT T_0
   std::array<ChannelState, kCells> cells{};
@@ -84,7 +93,8 @@ PilotStageResult pilot_stage(const PilotStageSetup& setup, const ChannelCode& co
           int64_t wiped_q = 0;
           wipe(sample, carrier, wiped_i, wiped_q);
           for (unsigned k = 0; k < kCells; k++) {
-            const int value = replica.arm_value(2, cells[k]);
+            const int value =
+                e1 ? e1_pilot_value(code.pilot.at(cells[k].chip) != 0, cells[k].code_frac) : replica.arm_value(2, cells[k]);
             acc_i[k] = std::clamp(acc_i[k] + value * wiped_i, -kCellLimit, kCellLimit);
             acc_q[k] = std::clamp(acc_q[k] + value * wiped_q, -kCellLimit, kCellLimit);
           }
@@ -107,8 +117,11 @@ PilotStageResult pilot_stage(const PilotStageSetup& setup, const ChannelCode& co
           strongest = k;
         }
       }
-      const bool passes = static_cast<unsigned __int128>(16) * power >=
-                          static_cast<unsigned __int128>(225) * setup.threshold * energy;
+      // The E1 threshold is scaled by the replica's mean square of 5/2.
+      const bool passes = e1 ? static_cast<unsigned __int128>(32) * power >=
+                                   static_cast<unsigned __int128>(225 * 5) * setup.threshold * energy
+                             : static_cast<unsigned __int128>(16) * power >=
+                                   static_cast<unsigned __int128>(225) * setup.threshold * energy;
       round_bad = round_bad || bad;
       if (dwell == 0 || power > best_power) {
         best_power = power;
@@ -151,7 +164,7 @@ PilotStageSetup confirm_setup(const AcqJob& job, const ChannelConfig& config, un
   PilotStageSetup setup;
   setup.config = config;
   setup.reference = capture_start;
-  setup.base = (static_cast<unsigned __int128>(code_point) * config.code_len << 32) / points;
+  setup.base = code_point_phase(job.signal, code_point, config.code_len, points);
   setup.code_rate = job.code_rate;
   for (int s = -1; s <= 1; s++) {
     const __int128 product = static_cast<__int128>(bin + s) * static_cast<__int128>(job.step);
@@ -159,7 +172,7 @@ PilotStageSetup confirm_setup(const AcqJob& job, const ChannelConfig& config, un
     setup.rates[s + 1] = job.carr_word + (job.half_bin ? half_bin_word : 0u) + static_cast<uint32_t>(shift);
   }
   setup.cell_step = 1;
-  setup.dwell = job.dwell;
+  setup.dwell = job.signal == kJobE1c ? job.dwell / 2 : job.dwell;
   setup.confirm_m = job.confirm_m;
   setup.confirm_n = job.confirm_n;
   setup.threshold = job.confirm_thr;
