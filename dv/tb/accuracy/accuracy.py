@@ -40,6 +40,18 @@ TOLERANCE_DB = 0.5
 STRONG_DBHZ = (50.0, 52.0, 54.0, 56.0, 58.0, 60.0, 62.0, 64.0, 66.0, 68.0)  # one capture each
 STRONG_SEED = 100
 
+# E1C JOBS: two periods, the replica over the first, lags below N/2
+E1C = 3
+E1C_DWELL = 2 * DWELL
+E1C_CN0_DBHZ = 56.0
+E1C_BIN_FIRST = -1
+E1C_BIN_COUNT = 3
+E1C_TRUE_BINS = (-1, 1)
+E1C_SEED = 200
+E1C_SECONDARY = "0101111010100011000110110"
+CBOC_A = math.sqrt(10 / 11)
+CBOC_B = math.sqrt(1 / 11)
+
 
 def grid_step(points, dwell):
     return ((points << 32) + dwell - 1) // dwell
@@ -83,6 +95,59 @@ def make_capture(seed, cn0_dbhz=CN0_DBHZ, cap_shift=CAP_SHIFT):
     return capture_words, replica_words, truth
 
 
+def e1c_replica_values(code_bits, dwell):
+    """E1C chip times BOC(1,1) over the first period of the dwell, zero over the second."""
+    phase = np.arange(dwell, dtype=np.uint64) * np.uint64(CODE_RATE)
+    frac = (phase & np.uint64(0xFFFFFFFF)).astype(np.int64)
+    chip = (phase >> np.uint64(32)).astype(np.int64)
+    values = (1 - 2 * code_bits[chip % CODE_CHIPS]) * np.where(frac < (1 << 31), 1, -1)
+    return np.where(chip < CODE_CHIPS, values, 0)
+
+
+def make_e1c_capture(seed, cn0_dbhz=E1C_CN0_DBHZ, cap_shift=CAP_SHIFT):
+    """One seeded E1 capture with the exact CBOC weights, E1B symbols and the E1C secondary code."""
+    rng = np.random.default_rng(3000 + seed)
+    step = grid_step(POINTS, E1C_DWELL)
+    pilot = rng.integers(0, 2, CODE_CHIPS)
+    data = rng.integers(0, 2, CODE_CHIPS)
+    replica_points = check_replica.grid(e1c_replica_values(pilot, E1C_DWELL), POINTS, step)
+    replica_words = [check_replica.word(v, fft_ref.replica_scale(E1C_DWELL, POINTS)) for v in replica_points]
+
+    # Received signal, the pilot term subtracted
+    code_phase = int(rng.integers(0, DWELL))
+    true_bin = int(rng.integers(E1C_TRUE_BINS[0], E1C_TRUE_BINS[1] + 1))
+    offset = float(rng.uniform(-BIN_OFFSET, BIN_OFFSET))
+    centre = float(rng.uniform(0.2, 0.3))
+    carr_word = int(round(centre * 2**32)) & 0xFFFFFFFF
+    frequency = carr_word / 2**32 + (true_bin + offset) / E1C_DWELL
+    n = np.arange(E1C_DWELL)
+    position = code_phase + n
+    chip = position // SAMPLES_PER_CHIP
+    frac = (position % SAMPLES_PER_CHIP) / SAMPLES_PER_CHIP
+    epoch = chip // CODE_CHIPS + int(rng.integers(0, len(E1C_SECONDARY)))
+    index = chip % CODE_CHIPS
+    secondary = np.array([1 - 2 * int(b) for b in E1C_SECONDARY])[epoch % len(E1C_SECONDARY)]
+    symbols = 1 - 2 * rng.integers(0, 2, epoch.max() + 1)
+    sc_a = np.where(frac < 0.5, 1.0, -1.0)
+    sc_b = np.where(np.floor(frac * 12) % 2 == 0, 1.0, -1.0)
+    e_b = (1 - 2 * data[index]) * symbols[epoch]
+    e_c = (1 - 2 * pilot[index]) * secondary
+    baseband = (e_b * (CBOC_A * sc_a + CBOC_B * sc_b) - e_c * (CBOC_A * sc_a - CBOC_B * sc_b)) / math.sqrt(2)
+    amplitude = NOISE_LEVEL * math.sqrt(2 * 10 ** (cn0_dbhz / 10) / SAMPLE_RATE)
+    carrier_phase = float(rng.uniform(0, 2 * math.pi))
+    signal = amplitude * baseband * np.exp(1j * (2 * math.pi * frequency * n + carrier_phase))
+    noise = rng.normal(0, NOISE_LEVEL, E1C_DWELL) + 1j * rng.normal(0, NOISE_LEVEL, E1C_DWELL)
+    received = signal + noise
+    samples = list(zip(quantize(received.real).tolist(), quantize(received.imag).tolist()))
+    capture_words = capture_model.capture(samples, POINTS, E1C_DWELL, step, carr_word, cap_shift)
+
+    # The peak lies at the lag where a whole period of the capture starts.
+    start = (-code_phase) % DWELL
+    lag = -(-start * step // 2**32)
+    truth = dict(code_phase=code_phase, code_point=(POINTS - lag) % POINTS, bin=true_bin, offset=offset)
+    return capture_words, replica_words, truth
+
+
 def complex_words(words):
     values = np.array(words, dtype=np.int64)
     i_part = ((values >> 8) & 0xFF).astype(np.int64)
@@ -92,25 +157,26 @@ def complex_words(words):
     return i_part + 1j * q_part
 
 
-def reference(capture_words, replica_words):
-    """Double-precision correlation of every bin, with the engine's bin rotation and lag order."""
+def reference(capture_words, replica_words, bin_first=BIN_FIRST, bin_count=BIN_COUNT, span=POINTS):
+    """Double-precision correlation of every bin, with the engine's bin rotation and lag order. Only the
+    lags below `span` are searched."""
     x = np.fft.fft(complex_words(capture_words))
     r = np.fft.fft(complex_words(replica_words))
     k = np.arange(POINTS)
-    power = np.empty((BIN_COUNT, POINTS))
-    for index in range(BIN_COUNT):
-        m = BIN_FIRST + index
-        power[index] = np.abs(np.fft.fft(np.conj(x[(k + m) % POINTS]) * r)) ** 2
+    power = np.empty((bin_count, span))
+    for index in range(bin_count):
+        m = bin_first + index
+        power[index] = (np.abs(np.fft.fft(np.conj(x[(k + m) % POINTS]) * r)) ** 2)[:span]
     index, lag = np.unravel_index(int(np.argmax(power)), power.shape)
     floor = float(np.mean(power))
-    neighbour = max(power[index, (lag - 1) % POINTS], power[index, (lag + 1) % POINTS])
-    return dict(code_point=(POINTS - int(lag)) % POINTS, bin=BIN_FIRST + int(index),
+    neighbour = max(power[index, (lag - 1) % span], power[index, (lag + 1) % span])
+    return dict(code_point=(POINTS - int(lag)) % POINTS, bin=bin_first + int(index),
                 ratio=float(power[index, lag]) / floor, margin=to_db(float(power[index, lag] / neighbour)))
 
 
-def specified(capture_words, replica_words):
+def specified(capture_words, replica_words, bin_first=BIN_FIRST, bin_count=BIN_COUNT, span=POINTS):
     """Peak and floor of the specified arithmetic, from the bit-exact model of the FFT unit test."""
-    bins = list(range(BIN_FIRST, BIN_FIRST + BIN_COUNT))
+    bins = list(range(bin_first, bin_first + bin_count))
     saturated = [0]
     words = fft_ref.model_bins(complex_words(capture_words), complex_words(replica_words), bins, saturated)
     reference_exponent = 2 * words[bins[0]][0]
@@ -118,7 +184,7 @@ def specified(capture_words, replica_words):
     best = None
     for m in bins:
         exponent, by_lag = words[m]
-        power = (np.real(by_lag).astype(np.int64) ** 2 + np.imag(by_lag).astype(np.int64) ** 2)
+        power = (np.real(by_lag).astype(np.int64) ** 2 + np.imag(by_lag).astype(np.int64) ** 2)[:span]
         total = int(power.sum())
         if 2 * exponent >= reference_exponent:
             total <<= 2 * exponent - reference_exponent
@@ -134,11 +200,13 @@ def specified(capture_words, replica_words):
 
 
 def evaluate(case):
-    return reference(case["capture"], case["replica"]), specified(case["capture"], case["replica"])
+    search = case.get("search", {})
+    return (reference(case["capture"], case["replica"], **search),
+            specified(case["capture"], case["replica"], **search))
 
 
-def sample_of_point(point):
-    return (point << 32) // grid_step(POINTS, DWELL)
+def sample_of_point(point, dwell=DWELL):
+    return (point << 32) // grid_step(POINTS, dwell)
 
 
 def to_db(ratio):
@@ -164,12 +232,12 @@ def parse_results(path):
     return results
 
 
-def block_ratio(result):
+def block_ratio(result, points=POINTS, bin_count=BIN_COUNT):
     """P_peak 2^e_peak over Fsum 2^e_ref / (N B), with power exponents."""
     if result["floor_sum"] == 0:
         return math.inf
     peak = result["power"] * 2.0 ** result["exponent"]
-    floor = result["floor_sum"] * 2.0 ** result["floor_exponent"] / (POINTS * BIN_COUNT)
+    floor = result["floor_sum"] * 2.0 ** result["floor_exponent"] / (points * bin_count)
     return peak / floor
 
 
@@ -182,9 +250,12 @@ def compare(case, ref, model, got):
     conforming = (got["power"] << got["exponent"]) == model["value"] and got["bin"] == model["bin"] and \
         got["code_point"] == model["code_point"] and got["floor_sum"] == model["floor_sum"] and \
         got["floor_exponent"] == model["floor_exponent"] and got["saturated"] == model["saturated"]
-    got_db = to_db(block_ratio(got))
+    search = case.get("search", {})
+    dwell = case.get("dwell", DWELL)
+    got_db = to_db(block_ratio(got, search.get("span", POINTS), search.get("bin_count", BIN_COUNT)))
     difference = got_db - ref_db
-    same_sample = got["bin"] == ref["bin"] and sample_of_point(got["code_point"]) == sample_of_point(ref["code_point"])
+    same_sample = got["bin"] == ref["bin"] and \
+        sample_of_point(got["code_point"], dwell) == sample_of_point(ref["code_point"], dwell)
     within = abs(difference) <= TOLERANCE_DB
     ok = same_sample and within
     notes = [] if ok else (["position"] if not same_sample else []) + (["ratio"] if not within else [])
@@ -202,23 +273,38 @@ def main():
     parser.add_argument("--dir", required=True)
     parser.add_argument("--shards", type=int, default=8)
     parser.add_argument("--captures", type=int, default=CAPTURES)
+    parser.add_argument("--e1c", action="store_true", help="E1C jobs in place of the L1C pilot set")
     args = parser.parse_args()
     work = Path(args.dir)
     work.mkdir(parents=True, exist_ok=True)
 
     # CAPTURES, THE TARGET SET THEN ONE STRONG SIGNAL PER LEVEL
-    seeds = list(range(args.captures)) + [STRONG_SEED + k for k in range(len(STRONG_DBHZ))]
-    levels = [CN0_DBHZ] * args.captures + list(STRONG_DBHZ)
+    if args.e1c:
+        seeds = [E1C_SEED + k for k in range(args.captures)]
+        levels = [E1C_CN0_DBHZ] * args.captures
+        strong_levels = []
+        maker = make_e1c_capture
+        search = dict(bin_first=E1C_BIN_FIRST, bin_count=E1C_BIN_COUNT, span=POINTS // 2)
+        dwell = E1C_DWELL
+        signal = f" {E1C}"
+    else:
+        seeds = list(range(args.captures)) + [STRONG_SEED + k for k in range(len(STRONG_DBHZ))]
+        levels = [CN0_DBHZ] * args.captures + list(STRONG_DBHZ)
+        strong_levels = list(STRONG_DBHZ)
+        maker = make_capture
+        search = dict(bin_first=BIN_FIRST, bin_count=BIN_COUNT, span=POINTS)
+        dwell = DWELL
+        signal = ""
     cases = []
     with ProcessPoolExecutor(max_workers=args.shards) as pool:
-        made = list(pool.map(make_capture, seeds, levels))
+        made = list(pool.map(maker, seeds, levels))
     for seed, cn0, (capture_words, replica_words, truth) in zip(seeds, levels, made):
         capture_file = work / f"capture_{seed}.hex"
         replica_file = work / f"replica_{seed}.hex"
         write_words(capture_file, capture_words)
         write_words(replica_file, replica_words)
         cases.append(dict(seed=seed, cn0=cn0, capture=capture_words, replica=replica_words, truth=truth,
-                          capture_file=capture_file, replica_file=replica_file))
+                          capture_file=capture_file, replica_file=replica_file, search=search, dwell=dwell))
 
     # SIMULATION, SEEDS SPREAD OVER SHARDS
     shards = max(1, min(args.shards, len(cases)))
@@ -226,8 +312,8 @@ def main():
     for shard in range(shards):
         plan = work / f"plan_{shard}.txt"
         log = work / f"results_{shard}.txt"
-        lines = [f"{c['seed']} {BIN_FIRST} {BIN_COUNT} {WINDOW} {c['capture_file']} {c['replica_file']}"
-                 for c in cases[shard::shards]]
+        lines = [f"{c['seed']} {search['bin_first']} {search['bin_count']} {WINDOW} {c['capture_file']} "
+                 f"{c['replica_file']}{signal}" for c in cases[shard::shards]]
         plan.write_text("\n".join(lines) + "\n")
         if log.exists():
             log.unlink()
@@ -251,8 +337,15 @@ def main():
     # COMPARISON
     with ProcessPoolExecutor(max_workers=args.shards) as pool:
         expected = list(pool.map(evaluate, cases))
-    print(f"{POINTS} points, dwell {DWELL} samples, {BIN_COUNT} bins from {BIN_FIRST}, cap_shift {CAP_SHIFT}, "
-          f"{args.captures} captures at {CN0_DBHZ:.1f} dB-Hz and one at each of {', '.join(f'{v:.0f}' for v in STRONG_DBHZ)} dB-Hz")
+    level = levels[0] if levels else CN0_DBHZ
+    if args.e1c:
+        print(f"E1C jobs, {POINTS} points, dwell {dwell} samples with the replica over the first {DWELL}, lags below "
+              f"{search['span']}, {search['bin_count']} bins from {search['bin_first']}, cap_shift {CAP_SHIFT}, "
+              f"{args.captures} captures at {level:.1f} dB-Hz")
+    else:
+        print(f"{POINTS} points, dwell {DWELL} samples, {BIN_COUNT} bins from {BIN_FIRST}, cap_shift {CAP_SHIFT}, "
+              f"{args.captures} captures at {CN0_DBHZ:.1f} dB-Hz and one at each of "
+              f"{', '.join(f'{v:.0f}' for v in STRONG_DBHZ)} dB-Hz")
     print("seed  dBHz     truth pt bin  offs |  numpy pt bin   dB  |  block pt bin   dB     sat | diff dB  result")
     verdicts = []
     for case, (ref, model) in zip(cases, expected):
@@ -265,19 +358,20 @@ def main():
     good = sum(v["ok"] for v in target)
     if target:
         spread = np.array([v["difference"] for v in target])
-        print(f"ratio difference block - numpy at {CN0_DBHZ:.1f} dB-Hz: mean {spread.mean():+.2f} dB, "
+        print(f"ratio difference block - numpy at {level:.1f} dB-Hz: mean {spread.mean():+.2f} dB, "
               f"mean magnitude {np.abs(spread).mean():.2f} dB, min {spread.min():+.2f} dB, max {spread.max():+.2f} dB")
     conforming = sum(v["conforming"] for v in target + strong)
     close = sum(ref["margin"] < TOLERANCE_DB for ref, _ in expected[:args.captures])
     print(f"peak, floor and saturation count equal to the specified arithmetic: {conforming} of {len(cases)}")
     print(f"reference peaks with a neighbouring lag within {TOLERANCE_DB} dB: {close} of {args.captures}")
     print(f"same code point and bin: {sum(v['same_point'] for v in target)} of {args.captures}")
-    print(f"strong signals within {TOLERANCE_DB} dB at the same code-phase sample and bin: "
-          f"{sum(v['ok'] for v in strong)} of {len(STRONG_DBHZ)}, saturated components "
-          f"{', '.join(str(v['saturated']) for v in strong)}")
+    if strong_levels:
+        print(f"strong signals within {TOLERANCE_DB} dB at the same code-phase sample and bin: "
+              f"{sum(v['ok'] for v in strong)} of {len(strong_levels)}, saturated components "
+              f"{', '.join(str(v['saturated']) for v in strong)}")
     print(f"within {TOLERANCE_DB} dB at the same code-phase sample and bin: {good} of {args.captures}, "
           f"target {REQUIRED} of {CAPTURES}")
-    passed = good >= REQUIRED and args.captures == CAPTURES and len(strong) == len(STRONG_DBHZ) and \
+    passed = good >= REQUIRED and args.captures == CAPTURES and len(strong) == len(strong_levels) and \
         all(v["ok"] for v in strong) and conforming == len(cases)
     print(f"{int(passed)} passed, {int(not passed)} failed")
     return 0 if passed else 1

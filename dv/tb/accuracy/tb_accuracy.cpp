@@ -17,6 +17,7 @@ struct Job {
   int bin_first = 0;
   int bin_count = 1;
   int window = 1;
+  int signal = 0;
   std::vector<uint16_t> capture;
   std::vector<uint16_t> replica;
 };
@@ -100,6 +101,10 @@ int main(int argc, char** argv) {
       std::string capture_file;
       std::string replica_file;
       fields >> job.id >> job.bin_first >> job.bin_count >> job.window >> capture_file >> replica_file;
+      if (fields && !(fields >> job.signal)) {
+        job.signal = 0;
+        fields.clear();
+      }
       if (!fields) {
         std::fprintf(stderr, "bad plan line: %s\n", line.c_str());
         return 2;
@@ -149,6 +154,7 @@ int main(int argc, char** argv) {
       dut->i_job_bin_first = static_cast<uint8_t>(job.bin_first);
       dut->i_job_bin_count = job.bin_count;
       dut->i_job_window = job.window;
+      dut->i_job_signal = job.signal;
 
       int point = 0;
       uint16_t data = 0;

@@ -13,6 +13,7 @@ module tb_accuracy_top
     input  logic signed [        7:0] i_job_bin_first,
     input  logic        [        8:0] i_job_bin_count,
     input  logic        [       15:0] i_job_window,
+    input  logic        [        1:0] i_job_signal,
     // CAPTURE AND REPLICA WORDS
     output logic                      o_cap_start,
     input  logic                      i_cap_done,
@@ -47,11 +48,12 @@ module tb_accuracy_top
   acq_job_t job;
 
   always_comb begin
-    job           = '0;
-    job.id        = i_job_id;
-    job.bin_first = i_job_bin_first;
-    job.bin_count = i_job_bin_count;
-    job.window    = i_job_window;
+    job             = '0;
+    job.id          = i_job_id;
+    job.bin_first   = i_job_bin_first;
+    job.bin_count   = i_job_bin_count;
+    job.window      = i_job_window;
+    job.signal_type = acq_signal_e'(i_job_signal);
   end
 
   // FFT ENGINE
