@@ -305,6 +305,25 @@ void test_peak() {
   ties.bin_end();
   std::vector<Entry> order = ties.merge();
   check(order[0].lag == 9 && order[1].lag == 8 && order[2].lag == 7, "ties: lower list, then list order");
+
+  // E1C: lags from N/2 are dropped, and the window wraps modulo N/2
+  PeakSearch half(1024, 4, true);
+  half.bin_start(0, 0);
+  half.point(0, 0, Word{10, 0});
+  half.point(1, 511, Word{11, 0});  // neighbour of lag 0
+  half.point(2, 512, Word{20, 0});  // dropped
+  half.point(3, 1023, Word{20, 0});
+  half.point(0, 300, Word{7, 0});
+  half.bin_end();
+  std::vector<Entry> kept = half.merge();
+  check(kept.size() == 2 && kept[0].lag == 511 && kept[1].lag == 300, "E1C lags below N/2, window modulo N/2");
+  check(half.floor_sum() == 100 + 121 + 49, "E1C floor over the lags below N/2");
+
+  // Code point 65,000 of an E1C job on 65,536 points with 4,092-chip codes is 4,025.07 chips
+  const double chips = std::ldexp(static_cast<double>(code_point_phase(kJobE1c, 65000, 4092, 65536)), -32);
+  check(chips == 4025.0 + 4288.0 / 65536.0, "E1C code point conversion");
+  check(code_point_phase(0, 100, 1023, 4096) == (static_cast<unsigned __int128>(100) * 1023 << 32) / 4096,
+        "pilot code point conversion");
 }
 
 // DIGIT REVERSAL AGAINST AN IMPULSE

@@ -76,7 +76,7 @@ if [ "${1:-}" = "--model" ]; then
   failed=0
   mkdir -p "$out/model"
   if g++ -std=c++17 -O2 -Wall -o "$out/model/model_test" "$root"/dv/model/model_*.cpp "$root"/dv/model/scenario_io.cpp; then
-    for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" \
+    for check in "self" "fft" "acq acq_l2c_cm 1024" "acq acq_l2c_cm 4096" "acq acq_l1c_pilot 4096" "acq e1_acq 4096" \
         "lane acq_l1c_pilot" "lane acq_l2c_cm" "track track_l1c" "l2c l2c_track" \
         "cl l2c_cl 1024"; do
       set -- $check
