@@ -204,7 +204,7 @@ Confirmed check_confirms(Harness& h, Ring& events, const E1Stream& stream, const
   const unsigned points = h.build.fft_points;
   auto sample_at = [&](uint64_t time) { return stream.at(time); };
   for (unsigned seen = 0; seen < candidates; seen++) {
-    const std::vector<uint64_t> confirm = ring_wait_event(h, events, kEventConfirm, h.now() + 22ull * 12 * job.dwell);
+    const std::vector<uint64_t> confirm = ring_wait_event(h, events, kEventConfirm, h.now() + 22ull * 4 * job.dwell);
     const unsigned rank = (confirm[0] >> 36) & 7u;
     mls::PilotStageSetup setup = mls::confirm_setup(job, stream.scenario.config, points, record[1], point_of(record, rank),
                                                     bin_of(record, rank), half_bin_word);

@@ -20,6 +20,7 @@ namespace {
 
 constexpr uint64_t kTmboc = 0x20000051u;
 constexpr uint32_t kHalfBin = 13120;
+constexpr uint32_t kHalfBinE1 = 16400;
 constexpr uint16_t kJobWord8 = 0x234;
 constexpr uint64_t kOtherImage = 0x0000'0000'9000'0000ull;
 constexpr uint64_t kStreamSamples = 3'000'000;
@@ -90,9 +91,15 @@ struct Pending {
   mls::ChannelCode code;
 };
 
+// Seeds the E1C draws from a copy of the harness's generator, which it leaves where it was.
+uint32_t e1c_seed(const Harness& h) {
+  std::mt19937_64 copy = h.random;
+  return static_cast<uint32_t>(copy() >> 32) ^ 0xE1C0u;
+}
+
 class Mix {
  public:
-  Mix(Harness& h, bool fast) : h_(h), fast_(fast) {}
+  Mix(Harness& h, bool fast) : h_(h), fast_(fast), e1c_random_(e1c_seed(h)) {}
   virtual ~Mix() = default;
   void run();
 
@@ -100,6 +107,7 @@ class Mix {
   void open_bands();
   void setup_channels();
   mls::AcqJob draw_job(unsigned signal);
+  bool draw_e1c(mls::AcqJob& job);
   void draw_confirm(mls::AcqJob& job, bool real);
   unsigned push(const mls::AcqJob& job);
   void load(unsigned channel, const mls::ChannelCode* code, uint64_t base, unsigned expect_reason);
@@ -128,6 +136,7 @@ class Mix {
 
   Harness& h_;
   bool fast_ = false;  // replica rates up to one chip per sample
+  std::mt19937 e1c_random_;  // E1C draws, apart from the harness's sequence
   Band bands_[2];
   mls::ChannelConfig config_[4];
   mls::ChannelCode code_[4];
@@ -397,6 +406,24 @@ void Mix::draw_confirm(mls::AcqJob& job, bool real) {
   }
 }
 
+// An E1C job on the pilot channel's code, with two code periods in the dwell and no
+// confirmation, because the channel is an L1C channel.
+bool Mix::draw_e1c(mls::AcqJob& job) {
+  if (job.signal != 0 || job.reuse || e1c_random_() % 4 != 0) return false;
+  const double chips = 2.0 * config_[0].code_len;
+  job.signal = mls::kJobE1c;
+  job.confirm = false;
+  job.confirm_m = 0;
+  job.confirm_n = 0;
+  job.confirm_thr = 0;
+  job.dwell = static_cast<uint32_t>(2 * chips) + e1c_random_() % 2400;
+  job.code_rate = static_cast<uint32_t>(std::llround(chips / job.dwell * 4294967296.0));
+  job.step = mls::grid_step(h_.build.fft_points, job.dwell);
+  job.window = 1 + e1c_random_() % 16;
+  std::printf("job %u drawn as E1C\n", job.id);
+  return true;
+}
+
 unsigned Mix::push(const mls::AcqJob& job) {
   const auto words = job.words();
   for (unsigned k = 0; k < 8; k++) h_.lite_write_ok(static_cast<uint16_t>(kJobWord + 4 * k), words[k]);
@@ -503,8 +530,9 @@ void Mix::check_result(const std::vector<uint64_t>& record) {
   if (job.reuse) h_.expect_eq(start, last_start_, "job " + std::to_string(job.id) + " reports the reused capture start");
   std::vector<mls::Sample> dwell;
   for (uint32_t n = 0; n < job.dwell && !job.reuse; n++) dwell.push_back(band.at(start + n));
+  const uint32_t half_bin_word = job.signal == mls::kJobE1c ? kHalfBinE1 : kHalfBin;
   const mls::AcqRun run = mls::run_job(dwell, job.reuse ? &last_capture_ : nullptr, job, config_[job.channel],
-                                       entry.code, kTmboc, kHalfBin, h_.build.fft_points, start);
+                                       entry.code, kTmboc, half_bin_word, h_.build.fft_points, start);
   if (!job.reuse) {
     last_capture_ = run.capture;
     last_start_ = start;
@@ -528,7 +556,7 @@ void Mix::check_result(const std::vector<uint64_t>& record) {
         std::vector<mls::Sample> moved;
         for (uint32_t n = 0; n < job.dwell; n++) moved.push_back(band.at(start + shift + n));
         const auto record_other = mls::run_job(moved, nullptr, other, config_[job.channel], entry.code, kTmboc,
-                                               kHalfBin, h_.build.fft_points, start).result.record();
+                                               half_bin_word, h_.build.fft_points, start).result.record();
         if (std::equal(record_other.begin() + 2, record_other.end(), record.begin() + 2)) {
           std::printf("the model matches with the capture %d samples later and half_bin %d\n", shift, half);
         }
@@ -859,6 +887,7 @@ void Mix::job_round(unsigned number, int reset_domain) {
     } else if (reset_domain < 0 && h_.random() % 8 == 0) {
       draw_confirm(job, false);
     }
+    const bool e1c = draw_e1c(job);
     const unsigned resp = push(job);
     if (resp != 0) {
       refused++;
@@ -868,7 +897,7 @@ void Mix::job_round(unsigned number, int reset_domain) {
       std::printf("push %u refused with %u jobs queued after it\n", k, queued);
       break;
     }
-    if (real) confirm_drawn_[job.channel] = true;
+    if (real && !e1c) confirm_drawn_[job.channel] = true;
     if (job.channel == 0 && !confirm_drawn_[0] && h_.random() % 3 == 0) load(0, nullptr, kOtherImage, 2);
   }
   if (fill) h_.expect(refused == 1, "a queue driven to full refuses a push");
