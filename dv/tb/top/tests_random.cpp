@@ -409,7 +409,7 @@ void Mix::draw_confirm(mls::AcqJob& job, bool real) {
 // An E1C job on the pilot channel's code, with two code periods in the dwell and no
 // confirmation, because the channel is an L1C channel.
 bool Mix::draw_e1c(mls::AcqJob& job) {
-  if (job.signal != 0 || job.reuse || e1c_random_() % 4 != 0) return false;
+  if (job.signal != 0 || job.reuse || e1c_random_() % 3 != 0) return false;
   const double chips = 2.0 * config_[0].code_len;
   job.signal = mls::kJobE1c;
   job.confirm = false;
