@@ -529,6 +529,7 @@ struct PilotStageSetup {
   uint32_t code_rate = 0;
   std::array<uint32_t, 3> rates{};  // bins m - 1, m and m + 1
   int cell_step = 1;                // 1 for a confirmation, 4 for a reacquisition
+  bool e1 = false;                  // E1C replica and E1 threshold
   uint64_t start = 0;               // T_0
   uint32_t dwell = 0;
   unsigned confirm_m = 0;

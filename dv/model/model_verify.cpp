@@ -58,7 +58,9 @@ PilotStageResult pilot_stage(const PilotStageSetup& setup, const ChannelCode& co
                              const std::function<Sample(uint64_t)>& sample_at) {
   PilotStageResult result;
   const uint32_t period = setup.config.code_len;
-  const bool e1 = setup.config.signal == kSignalE1;
+  const bool e1 = setup.e1;
+  // E1 threshold, 5/2 of t rounded down
+  const unsigned threshold = e1 ? 2 * setup.threshold + setup.threshold / 2 : setup.threshold;
   LaneChannel replica(e1 ? ChannelConfig{} : setup.config, code, tmboc_mask, 28);
 
   // CELLS AT T_0
@@ -117,11 +119,8 @@ PilotStageResult pilot_stage(const PilotStageSetup& setup, const ChannelCode& co
           strongest = k;
         }
       }
-      // The E1 threshold is scaled by the replica's mean square of 5/2.
-      const bool passes = e1 ? static_cast<unsigned __int128>(32) * power >=
-                                   static_cast<unsigned __int128>(225 * 5) * setup.threshold * energy
-                             : static_cast<unsigned __int128>(16) * power >=
-                                   static_cast<unsigned __int128>(225) * setup.threshold * energy;
+      const bool passes = static_cast<unsigned __int128>(16) * power >=
+                          static_cast<unsigned __int128>(225) * threshold * energy;
       round_bad = round_bad || bad;
       if (dwell == 0 || power > best_power) {
         best_power = power;
@@ -172,7 +171,8 @@ PilotStageSetup confirm_setup(const AcqJob& job, const ChannelConfig& config, un
     setup.rates[s + 1] = job.carr_word + (job.half_bin ? half_bin_word : 0u) + static_cast<uint32_t>(shift);
   }
   setup.cell_step = 1;
-  setup.dwell = job.signal == kJobE1c ? job.dwell / 2 : job.dwell;
+  setup.e1 = job.signal == kJobE1c;
+  setup.dwell = setup.e1 ? job.dwell / 2 : job.dwell;
   setup.confirm_m = job.confirm_m;
   setup.confirm_n = job.confirm_n;
   setup.threshold = job.confirm_thr;
@@ -204,6 +204,7 @@ PilotStageSetup reacq_setup(const ReacqRequest& request, const ReacqSettings& se
   setup.code_rate = e.code_rate;
   for (int s = -1; s <= 1; s++) setup.rates[s + 1] = e.carr_rate + static_cast<uint32_t>(s) * settings.step;
   setup.cell_step = 4;
+  setup.e1 = config.signal == kSignalE1;
   setup.dwell = settings.dwell;
   setup.confirm_m = settings.m;
   setup.confirm_n = settings.n;
