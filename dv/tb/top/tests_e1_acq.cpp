@@ -297,7 +297,7 @@ void test_e1_acq_lags(Harness& h) {
     const Confirmed confirmed = check_confirms(h, events, stream, job, record, kHalfBinE1Reset, settings, names[k]);
     last_apply = std::max(last_apply, confirmed.outcome.apply);
   }
-  expect_track(h, channels, last_apply + 24 * 8 * static_cast<uint64_t>(chips));
+  expect_track(h, channels, last_apply + 20 * 4 * static_cast<uint64_t>(chips));
 }
 
 // The capture starts half a period into an epoch whose secondary chip differs from both
