@@ -8,7 +8,7 @@ module mls_verify_decide
     input logic i_result_valid,
     input cell_result_t i_result,
     input logic [ENERGY_W-1:0] i_energy,
-    input logic [7:0] i_threshold,  // Q4.4
+    input logic [SCALE_W-1:0] i_floor_scale,  // Q4.4 threshold times FLOOR_GAIN
     output logic o_done,
     output logic o_pass,
     output logic [CELL_W-1:0] o_best_index,
@@ -139,17 +139,14 @@ module mls_verify_decide
   end
 
   // FLOOR PRODUCT
-  logic [              15:0] scale;
-  logic                      floor_valid_r;
-  logic [ENERGY_HALF_W+15:0] floor_high_r;
-  logic [ENERGY_HALF_W+15:0] floor_low_r;
-  logic [       POWER_W-1:0] floor_best_r;
-  logic [        CELL_W-1:0] floor_index_r;
-  logic [        CELL_W-1:0] floor_tie_r;
-  logic [       2*ACC_W-1:0] floor_acc_r;
-  logic                      floor_lean_r;
-
-  assign scale = 16'(i_threshold) * 16'(FLOOR_GAIN);
+  logic                             floor_valid_r;
+  logic [ENERGY_HALF_W+SCALE_W-1:0] floor_high_r;
+  logic [ENERGY_HALF_W+SCALE_W-1:0] floor_low_r;
+  logic [              POWER_W-1:0] floor_best_r;
+  logic [               CELL_W-1:0] floor_index_r;
+  logic [               CELL_W-1:0] floor_tie_r;
+  logic [              2*ACC_W-1:0] floor_acc_r;
+  logic                             floor_lean_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,10 +157,10 @@ module mls_verify_decide
   end
 
   always_ff @(posedge i_clk) begin
-    floor_high_r  <= (ENERGY_HALF_W + 16)'(i_energy[ENERGY_W-1:ENERGY_HALF_W]) *
-                     (ENERGY_HALF_W + 16)'(scale);
-    floor_low_r   <= (ENERGY_HALF_W + 16)'(i_energy[ENERGY_HALF_W-1:0]) *
-                     (ENERGY_HALF_W + 16)'(scale);
+    floor_high_r  <= (ENERGY_HALF_W + SCALE_W)'(i_energy[ENERGY_W-1:ENERGY_HALF_W]) *
+                     (ENERGY_HALF_W + SCALE_W)'(i_floor_scale);
+    floor_low_r   <= (ENERGY_HALF_W + SCALE_W)'(i_energy[ENERGY_HALF_W-1:0]) *
+                     (ENERGY_HALF_W + SCALE_W)'(i_floor_scale);
     floor_best_r <= best_power_r;
     floor_index_r <= best_index_r;
     floor_tie_r <= tie_index_r;

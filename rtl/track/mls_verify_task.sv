@@ -98,7 +98,7 @@ module mls_verify_task
   logic        [       31:0]       dwell_r;
   logic        [        3:0]       confirm_m_r;
   logic        [        3:0]       confirm_n_r;
-  logic        [        7:0]       threshold_r;
+  logic        [SCALE_W-1:0]       floor_scale_r;
   stime_t                          capture_start_r;
   logic        [        3:0]       count_r;
   logic        [POINT_W-1:0]       cand_point;
@@ -106,6 +106,7 @@ module mls_verify_task
   logic                            cm_like;  // CM stage followed by the CL stage
   logic                            composite;
   logic                            cl;
+  logic                            e1;
   logic        [        1:0]       spacing;
   logic                            setting_bad;
   logic                            setting_bad_r;
@@ -161,7 +162,7 @@ module mls_verify_task
       .o_dwell        (dwell_r),
       .o_confirm_m    (confirm_m_r),
       .o_confirm_n    (confirm_n_r),
-      .o_threshold    (threshold_r),
+      .o_floor_scale  (floor_scale_r),
       .o_capture_start(capture_start_r),
       .o_count        (count_r),
       .o_cand_point   (cand_point),
@@ -169,6 +170,7 @@ module mls_verify_task
       .o_cm_like      (cm_like),
       .o_composite    (composite),
       .o_cl           (cl),
+      .o_e1           (e1),
       .o_spacing      (spacing),
       .o_setting_bad  (setting_bad),
       .o_setting_bad_r(setting_bad_r),
@@ -307,7 +309,7 @@ module mls_verify_task
       .i_composite   (composite),
       .i_spacing     (spacing),
       .i_start_sample(start_sample_r),
-      .i_threshold   (threshold_r),
+      .i_floor_scale (floor_scale_r),
       .i_m           (confirm_m_r),
       .i_n           (confirm_n_r),
       .i_result_valid(i_result_valid),
@@ -360,6 +362,7 @@ module mls_verify_task
     o_ctl.dwell_last     = last_r;
     o_ctl.band           = band_r;
     o_ctl.composite      = composite;
+    o_ctl.e1             = e1;
     o_ctl.spacing        = cell_spacing;
     o_ctl.centre         = centre;
     o_ctl.cl             = cl || cl_stage_r;
