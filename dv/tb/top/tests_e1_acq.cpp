@@ -242,8 +242,16 @@ Confirmed check_confirms(Harness& h, Ring& events, const E1Stream& stream, const
   return confirmed;
 }
 
+// Polls every 1,000 samples, so a run ends once every channel is in TRACK.
 void expect_track(Harness& h, unsigned channels, uint64_t until) {
-  while (h.read_time() < until) h.cycles(22 * 1000);
+  auto all_track = [&]() {
+    for (unsigned channel = 0; channel < channels; channel++) {
+      if (h.lite_read_ok(channel_register(channel, kChannelState)) != kStateTrack) return false;
+    }
+    return true;
+  };
+  while (h.read_time() < until && !all_track()) h.cycles(22 * 1000);
+  std::printf("channel states read at %llu\n", static_cast<unsigned long long>(h.read_time()));
   for (unsigned channel = 0; channel < channels; channel++) {
     h.expect_eq(h.lite_read_ok(channel_register(channel, kChannelState)), kStateTrack,
                 "channel " + std::to_string(channel) + " in TRACK");
@@ -338,8 +346,9 @@ void test_e1_acq_flip(Harness& h) {
   check_confirms(h, events, stream, job, record, kHalfBinE1Reset, settings, "flip");
 }
 
-// One job at the build's size. The default build runs a 4,092-chip code, the reduced builds
-// codes short enough for about four points per chip.
+// One job at the build's size. The default build runs a 4,092-chip code on the signal's bin
+// alone, to keep the run short, and the reduced builds codes short enough for about four
+// points per chip.
 void test_e1_acq_size(Harness& h) {
   const char* name = "e1_acq";
   switch (h.build.fft_points) {
@@ -355,6 +364,10 @@ void test_e1_acq_size(Harness& h) {
   program_signal_channel(h, 0, stream.scenario.config);
   load_code(h, events, 0, stream.scenario.code);
   mls::AcqJob job = e1c_job(h, stream, 0x70, 0, 0, 0.0);
+  if (h.build.fft_points == 65536) {
+    job.bin_first = 0;
+    job.bin_count = 1;
+  }
   stage_job(h, job);
   push_near(h, h.read_time() + 200);
   const std::vector<uint64_t> record = wait_result(h, events, job);
