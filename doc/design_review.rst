@@ -37,7 +37,7 @@ yet, the row says so.
      - A task states its load for its last dwell end plus ``UPDATE_DELAY``
        and propagates every field to that sample. A late state load is
        refused with an event and the task runs again.
-     - ``lane_unit``: a late state load is refused. ``verify_unit_1``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. ``top`` test ``l2c_handover_burst`` (c32 build): a handover whose last dwell ends just after a 31-channel dump burst reaches TRACK with the model's phase at the load sample. The test prints where the last dwell ends after the burst but does not check it.
+     - ``lane_unit``: a late state load is refused. ``verify_unit_1``: a re-run starts the task again. ``loop_unit``: a refused load from verification raises a re-run. ``top`` test ``acq_confirm_track``: a confirmed candidate reaches TRACK. ``top`` test ``l2c_handover_burst`` (c32 build): a handover whose last dwell ends just after a 31-channel dump burst reaches TRACK with the model's phase at the load sample. The test fails unless the model's last dwell ends at or after the burst's dump sample and its load, two samples later, comes within the 31 x 56 cycles (78 samples) that the loop engine needs for the burst, and unless every L1C channel dumps in that burst.
    * - R3
      - Measurement validity ignored the lock state, and reading the loop
        engine's state at record time depended on its queue position.
@@ -494,7 +494,11 @@ yet, the row says so.
        ``confirm_parity_cured``, ``confirm_parity_stuck``,
        ``reacq_parity_cured`` and ``reacq_parity_stuck``, each against the
        model. No test reads a bad word in a reacquisition's fine dwell or
-       two bad words in one attempt.
+       two bad words in one attempt. The top level cannot reach the first of
+       these, because the fine dwell starts a code period as the first dwell
+       does and, with codes of 1,023, 4,092 and 10,230 chips, its cells read
+       no word that the attempt's first round has not read, and the lane
+       reads every word of the code once a period.
 
    * - U18
      - The dispatch's estimate store kept fields that no task reads,
@@ -538,3 +542,23 @@ yet, the row says so.
      - ``make synth`` and ``make synth-reduced`` (timing met). ``lane_unit``
        and the ``top`` tracking tests, with an assertion that the early
        carry equals the add's.
+
+   * - U21
+     - A sample clock that runs fast soon after a stop leaves a FIFO whose
+       entries still owe missing samples, and a stop then ends with a
+       count that the fill cannot take. At 22 core cycles a sample the
+       FIFO overflows while the bad samples go out (four or five drops
+       after an entry that carries 31), so the stated return of the fill
+       to its value before the stop did not hold.
+     - specification gap, no design change
+     - The depth of a stop, its fill, the samples owed by the entries ahead
+       and its count at the move that ends it, decides the outcome. At 22
+       core cycles a depth up to 14 is absorbed and the fill comes back to
+       it, and a deeper debt ends in overflow slips with their events, so a
+       shift is never silent.
+     - ``top`` tests ``fe_depth_absorbed`` (depth 14 with counts of 1 and
+       13, and behind entries that still owe samples), ``fe_depth_overflow``
+       (depth 15 with counts of 1 and 14) and ``fe_depth_debt`` (counts of
+       30 and 31 after five refilled stops of 40): slips, ``SLIPS``,
+       ``GAP_END``, the code phase of every valid measurement against the
+       signal and every record against the model.

@@ -548,9 +548,9 @@ mls::AcqJob cm_job(const Harness& h, const Stream& l2) {
 
 // CONFIRMATIONS REFUSED AND REJECTED
 // One L2 stream and one CM channel whose CL_INIT is not the signal's. A CM job with
-// confirm_m 0 and a job of the reserved signal value 3 each end their task with one event that
-// ran no dwell. A CM job whose candidate the CM stage confirms then runs a CL stage that cannot
-// match the signal's CL code.
+// confirm_m 0 ends its task with one event that ran no dwell, and an E1C job on the L2 band is
+// refused at its push. A CM job whose candidate the CM stage confirms then runs a CL stage that
+// cannot match the signal's CL code.
 void test_acq_confirm_outcomes(Harness& h) {
   Bench bench(h);
   bench.streams("", "l2c_track");
@@ -598,19 +598,16 @@ void test_acq_confirm_outcomes(Harness& h) {
   const std::vector<uint64_t> bad = bench.wait_event(kEventConfirm, 0, h.read_time() + 20000, cursor);
   check_no_dwell(bad, refused_result, 0x4u, "confirmation with confirm_m 0");
 
-  // UNSUPPORTED SIGNAL
-  // The search of signal value 3 is not specified, so only its candidates are needed from it
+  // E1C ON THE L2 BAND
+  // Signal value 3 is E1C, which the queue refuses on the L2 band, so neither a result nor a
+  // confirmation follows. A task of an unsupported signal can only come from a job that bypasses
+  // the queue, which the verification unit bench drives.
   mls::AcqJob reserved = job;
   reserved.id = 0x72;
   reserved.signal = 3;
   reserved.confirm = true;
-  h.expect_eq(push_job(h, reserved), 0, "push of the job of signal 3");
-  const std::vector<uint64_t> reserved_result = bench.wait_event(kEventAcqResult, 0, h.read_time() + 60000, cursor);
-  h.expect_eq((reserved_result[0] >> 24) & 0xFFu, reserved.id, "result of the job of signal 3");
-  h.expect(((reserved_result[3] >> 12) & 0xFu) > 0 && !((reserved_result[3] >> 8) & 3u),
-           "the job of signal 3 has candidates, a good capture and no abort");
-  const std::vector<uint64_t> unsupported = bench.wait_event(kEventConfirm, 0, h.read_time() + 20000, cursor);
-  check_no_dwell(unsupported, reserved_result, 0x2u, "confirmation of signal 3");
+  h.expect_eq(push_job(h, reserved), 2, "push of an E1C job on the L2 band is refused");
+  h.expect_eq(h.lite_read_ok(kJobStatus) & 0xFu, 0, "nothing queued after the refused push");
 
   // CL STAGE THAT REJECTS EVERY CANDIDATE
   mls::AcqJob searched = job;
@@ -849,6 +846,7 @@ struct HandoverPlan {
   bool refuse_load = false;     // a short UPDATE_DELAY through the first CL stage
   int expect_retries = -1;      // requests raised by retries, when not negative
   bool expect_load = true;
+  bool end_in_burst = false;    // the last dwell ends while the loop engine serves an L1C dump burst
 };
 
 // What the model of a handover run needs from the design's events, task by task.
@@ -1221,15 +1219,30 @@ void run_handover(Harness& h, const HandoverPlan& plan) {
 
   bench.model_run(*model, first, last_time, actions);
   // Where the last dwell of each handover ended in the burst pattern of the L1C dumps
+  // The loop engine takes 56 cycles for each kept dump, so a burst of every L1C channel keeps it
+  // busy for that many cycles per channel from the burst's sample on. The load is handed over
+  // two samples after the last dwell and meets the burst when it comes inside that time.
+  const uint64_t burst_samples = 56 * l1_channels.size() / 22;
   for (const auto& load : loads) {
     const uint64_t end = load.apply - settings.update_delay;
     uint64_t burst = 0;
     for (const auto& record : model->corr_records) {
       if (record[1] <= end && ((record[0] >> 8) & 0xFFu) == plan.l1_channel) burst = record[1];
     }
-    std::printf("last dwell ends %llu samples after the L1C dumps of %llu\n", static_cast<unsigned long long>(end - burst),
-                static_cast<unsigned long long>(burst));
+    unsigned dumps = 0;
+    for (const auto& record : model->corr_records) {
+      const unsigned channel = (record[0] >> 8) & 0xFFu;
+      dumps += channel != plan.l2_channel && record[1] + 1 >= burst && record[1] <= burst + 1;
+    }
+    std::printf("last dwell ends %llu samples after the L1C dumps of %llu, %u L1C dumps there, served for %llu samples\n",
+                static_cast<unsigned long long>(end - burst), static_cast<unsigned long long>(burst), dumps,
+                static_cast<unsigned long long>(burst_samples));
+    if (!plan.end_in_burst) continue;
+    h.expect_eq(end + 1, load.end, "the load is stated UPDATE_DELAY after the last dwell");
+    h.expect_eq(dumps, l1_channels.size(), "every L1C channel dumps in the burst");
+    h.expect(burst != 0 && end + 2 < burst + burst_samples, "the last dwell ends just after the L1C dump burst");
   }
+  if (plan.end_in_burst) h.expect(!loads.empty(), "a handover load to place after the burst");
 
   for (unsigned c : {plan.l1_channel, plan.l2_channel}) bench.print_states(*model, c);
   // The extra L1C channels only load the loop engine. Their starts can land one sample late on
@@ -1555,6 +1568,7 @@ void test_l2c_handover_burst(Harness& h) {
   // The simulation repeats for a seed, and this lead moves the end of the CL stage of seed 46
   // to a few samples after a burst of L1C dumps.
   plan.start_lead = 16 + 54;
+  plan.end_in_burst = true;
   run_handover(h, plan);
 }
 
