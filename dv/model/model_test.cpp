@@ -305,6 +305,25 @@ void test_peak() {
   ties.bin_end();
   std::vector<Entry> order = ties.merge();
   check(order[0].lag == 9 && order[1].lag == 8 && order[2].lag == 7, "ties: lower list, then list order");
+
+  // E1C: lags from N/2 are dropped, and the window wraps modulo N/2
+  PeakSearch half(1024, 4, true);
+  half.bin_start(0, 0);
+  half.point(0, 0, Word{10, 0});
+  half.point(1, 511, Word{11, 0});  // neighbour of lag 0
+  half.point(2, 512, Word{20, 0});  // dropped
+  half.point(3, 1023, Word{20, 0});
+  half.point(0, 300, Word{7, 0});
+  half.bin_end();
+  std::vector<Entry> kept = half.merge();
+  check(kept.size() == 2 && kept[0].lag == 511 && kept[1].lag == 300, "E1C lags below N/2, window modulo N/2");
+  check(half.floor_sum() == 100 + 121 + 49, "E1C floor over the lags below N/2");
+
+  // Code point 65,000 of an E1C job on 65,536 points with 4,092-chip codes is 4,025.07 chips
+  const double chips = std::ldexp(static_cast<double>(code_point_phase(kJobE1c, 65000, 4092, 65536)), -32);
+  check(chips == 4025.0 + 4288.0 / 65536.0, "E1C code point conversion");
+  check(code_point_phase(0, 100, 1023, 4096) == (static_cast<unsigned __int128>(100) * 1023 << 32) / 4096,
+        "pilot code point conversion");
 }
 
 // DIGIT REVERSAL AGAINST AN IMPULSE
@@ -363,15 +382,17 @@ int acquire(const std::string& folder, unsigned points) {
   const unsigned width = static_cast<unsigned>(scenario.value("width"));
   const unsigned format = static_cast<unsigned>(scenario.value("format"));
   const bool composite = scenario.config.signal == 1;
+  const bool e1 = scenario.config.signal == kSignalE1;
 
+  // An E1C dwell is two periods at the same code rate as the pilot.
   AcqJob job;
-  job.signal = composite ? 1 : 0;
-  job.dwell = 4 * scenario.config.code_len;
+  job.signal = composite ? 1 : (e1 ? kJobE1c : 0);
+  job.dwell = (e1 ? 8 : 4) * scenario.config.code_len;
   job.step = grid_step(points, job.dwell);
   job.code_rate = composite ? 0x80000000u : 0x40000000u;
   job.bin_first = -3;
   job.bin_count = 7;
-  job.window = 2 * points / scenario.config.code_len + 1;
+  job.window = (e1 ? 4 : 2) * points / (e1 ? 2 * scenario.config.code_len : scenario.config.code_len) + 1;
   job.cap_shift = points * 2 > job.dwell ? 2 : 3;
   job.thr_floor = 0x0800;
   job.thr_second = 0x0180;
@@ -387,6 +408,15 @@ int acquire(const std::string& folder, unsigned points) {
   const double point = run.result.code_points.at(0);
   double miss = std::fabs(point - expected_point);
   miss = std::min(miss, points - miss);
+  if (e1) {
+    const double phase = std::ldexp(static_cast<double>(code_point_phase(kJobE1c, run.result.code_points.at(0),
+                                                                         scenario.config.code_len, points)), -32);
+    miss = std::fabs(phase - chips);
+    miss = std::min(miss, scenario.config.code_len - miss) * points / (2.0 * scenario.config.code_len);
+    for (const Entry& entry : run.result.candidates) {
+      if (entry.lag >= points / 2) miss = points;
+    }
+  }
   std::printf("%s N=%u: peak at point %.0f bin %d (truth %.2f, %.2f), floor %s, second %s\n%s", folder.c_str(), points,
               point, peak.bin, expected_point, expected_bin, run.result.pass_floor ? "pass" : "fail",
               run.result.pass_second ? "pass" : "fail", describe_record(run.result.record()).c_str());
