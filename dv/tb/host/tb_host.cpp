@@ -820,10 +820,10 @@ bool test_job_queue(Bench& bench) {
   Checker check;
   std::vector<std::vector<uint32_t>> pushed;
   bench.dut_->i_job_ready = 0;
-  // A push whose channel field is not below the build's channel count, or whose code rate is
-  // above 3/4 chip a sample, is refused.
+  // A push whose channel field is not below the build's channel count, whose code rate is
+  // above 3/4 chip a sample, or that names an E1C job on the L2 band, is refused.
   uint32_t last_word0 = 0;
-  unsigned refused = 0, refused_rate = 0, attempts = 0;
+  unsigned refused = 0, refused_rate = 0, refused_band = 0, attempts = 0;
   while (pushed.size() < 8) {
     uint32_t words[8];
     for (int w = 0; w < 8; w++) {
@@ -834,6 +834,11 @@ bool test_job_queue(Bench& bench) {
       words[0] &= ~(0x1Fu << 8);
       words[2] = attempts == 0 ? 0xC0000000u : 0xC0000001u;
     }
+    // The third is an E1C job on the L2 band, otherwise valid.
+    if (attempts == 2) {
+      words[0] = (words[0] & ~(0x1Fu << 8)) | (3u << 14) | (1u << 13);
+      words[2] = 0x40000000u;
+    }
     attempts++;
     for (int w = 0; w < 8; w++) {
       check.eq(bench.write(0x200 + 4 * w, words[w]), 0, "JOB_W write");
@@ -841,20 +846,25 @@ bool test_job_queue(Bench& bench) {
     last_word0 = words[0];
     const bool bad_channel = int((words[0] >> 8) & 0x1F) >= kChannels;
     const bool bad_rate = words[2] > 0xC0000000u;
-    const bool bad = bad_channel || bad_rate;
+    const bool bad_band = ((words[0] >> 14) & 3) == 3 && ((words[0] >> 13) & 1) == 1;
+    const bool bad = bad_channel || bad_rate || bad_band;
     check.eq(bench.write(0x220, 1), bad ? 2 : 0,
              bad_channel ? "JOB_PUSH of a channel past the build"
-                         : bad_rate ? "JOB_PUSH of a code rate above 0xC0000000" : "JOB_PUSH with room");
+             : bad_rate  ? "JOB_PUSH of a code rate above 0xC0000000"
+             : bad_band  ? "JOB_PUSH of an E1C job on the L2 band"
+                         : "JOB_PUSH with room");
     if (bad) {
       refused++;
       refused_rate += bad_rate && !bad_channel;
+      refused_band += bad_band && !bad_rate && !bad_channel;
       check.eq<uint32_t>(bench.rd(0x224) & 0xF, uint32_t(pushed.size()), "refused push enqueued nothing");
     } else {
       pushed.push_back(expected_job(words));
     }
   }
-  check(refused > refused_rate, "a push past the channel count was drawn");
+  check(refused > refused_rate + refused_band, "a push past the channel count was drawn");
   check(refused_rate > 0, "a push above the code rate limit was drawn");
+  check(refused_band > 0, "an E1C push on the L2 band was drawn");
   check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "JOB_STATUS holds 8");
   check.eq(bench.write(0x220, 1), 2, "JOB_PUSH into a full queue is SLVERR");
   check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "full push enqueued nothing");
