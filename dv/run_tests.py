@@ -177,6 +177,8 @@ def run_task(task, build):
     os.makedirs(folder, exist_ok=True)
     log_path = os.path.join(folder, "log.txt")
     env = dict(os.environ, TEST_BUILD=os.path.abspath(folder), **task.env)
+    # JOBS of the caller sets the size of the peak bench's search, so no test sees it.
+    env.pop("JOBS", None)
     command = task.command if isinstance(task.command, list) else ["bash", "-c", task.command]
     start = time.time()
     with open(log_path, "w") as log:

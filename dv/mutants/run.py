@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -14,6 +15,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 BUILD_VARIABLES = ["BUILD_DIR", "TEST_BUILD", "VERIFY_BUILD", "DV_OUT", "TMPDIR"]
 MAX_JOBS = 8
+MAKE_ERROR = re.compile(r"^g?make(\[\d+\])?: \*\*\* ")
 
 
 def read_table(path):
@@ -67,31 +69,64 @@ def build_failed(folder):
         for name in files:
             if name == "build.log":
                 with open(os.path.join(base, name), errors="replace") as log:
-                    if any(line.startswith("%Error") for line in log):
+                    # Verilator's own errors, and a C++ compile or link that failed under its make
+                    if any(line.startswith("%Error") or MAKE_ERROR.match(line) for line in log):
                         return True
     return False
 
 
-def run_test(tree, command, folder, timeout):
-    """Returns (outcome, seconds): pass, fail, build error or time-out."""
+def first_failure(path, offset):
+    """Offset read so far and whether a line from there on reports a failed check."""
+    with open(path, "rb") as log:
+        log.seek(offset)
+        text = log.read()
+    end = text.rfind(b"\n") + 1
+    failed = any(line.startswith(b"FAIL") for line in text[:end].split(b"\n"))
+    return offset + end, failed
+
+
+def run_test(tree, command, folder, timeout, stop_at_failure=False):
+    """Returns (outcome, seconds): pass, fail, build error or time-out.
+
+    With stop_at_failure the test is ended at the first line that starts with FAIL, which every bench
+    prints for a failed check, so the rest of its checks and configurations do not run.
+    """
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
     env = dict(os.environ)
+    env.pop("JOBS", None)
     for name in BUILD_VARIABLES:
         env[name] = folder
     start = time.time()
-    with open(os.path.join(folder, "test.log"), "w") as log:
+    log_path = os.path.join(folder, "test.log")
+    stopped = False
+    offset = 0
+    with open(log_path, "w") as log:
         process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=log, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # The test's own group only: simulators started by run.sh outlive a plain kill.
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "time-out", time.time() - start
+        while True:
+            try:
+                status = process.wait(timeout=2)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            if time.time() - start > timeout:
+                # The test's own group only: simulators started by run.sh outlive a plain kill.
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "time-out", time.time() - start
+            if stop_at_failure:
+                offset, stopped = first_failure(log_path, offset)
+                if stopped:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    status = 1
+                    break
     seconds = time.time() - start
+    if stopped:
+        with open(log_path, "a") as log:
+            log.write("stopped at the first failed check\n")
     if build_failed(folder):
         return "build error", seconds
     return ("pass" if status == 0 else "fail"), seconds
@@ -245,7 +280,7 @@ def main():
         if tree is None:
             return row, "line gone", "old text not found in the copy", 0.0
         limit = test.get("limit") or max(test["timeout"] or 0, 1800)
-        outcome, seconds = run_test(tree, test["command"], os.path.join(folder, "out"), limit)
+        outcome, seconds = run_test(tree, test["command"], os.path.join(folder, "out"), limit, stop_at_failure=True)
         verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
         # Only the log is kept, so that the rows' builds do not fill the disk.
         log = os.path.join(folder, "test.log")

@@ -42,11 +42,12 @@ run_one() {
     return 1
   fi
   mkdir -p "$out/coverage"
-  local start=$SECONDS
-  DV_COVERAGE_FILE="$out/coverage/$1_$3_$2.dat" "$out/build_$name/Vtb" "$test" "$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" > "$log" 2>&1
+  local start=$SECONDS TIMEFORMAT="%U %S"
+  { time DV_COVERAGE_FILE="$out/coverage/$1_$3_$2.dat" "$out/build_$name/Vtb" "$test" "$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" > "$log" 2>&1; } 2> "$log.cpu"
   local status=$?
-  echo "$test $seed $name $((SECONDS - start))" >> "$out/times.txt"
+  # Wall seconds, then CPU seconds (user and system), the figure that times.txt keeps
+  echo "$test $seed $name $((SECONDS - start)) $(awk '{printf "%.0f", $1 + $2}' "$log.cpu")" >> "$out/times.txt"
   tail -n 1 "$log"
   return $status
 }
