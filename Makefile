@@ -12,7 +12,7 @@ include tools/pnr.mk
 include tools/gate.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full random-sweep clean
+.PHONY: all lint lint-verilator lint-slang test test-release-seeds test-times coverage elab mutants fft-full recovery recovery-model search-full half-bin-full cl-window-full random-sweep clean
 
 all: lint test elab
 
@@ -35,6 +35,17 @@ lint-slang:
 # The unit tests, the model checks and every top-level build and test share one pool of JOBS cores.
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --list dv/tests.txt --top dv/tb/top/tests.txt
+
+# SEEDS OF A RELEASE
+# Seeds that make test no longer runs, because the seeds it keeps reach every line, branch and cover
+# point that they reach. Each release runs them.
+test-release-seeds:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/release-seeds --top dv/tb/top/release_seeds.txt
+
+# TEST TIMES
+# Writes the CPU seconds of the top-level tests of the last make test into dv/tb/top/times.txt.
+test-times:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --top dv/tb/top/tests.txt --save-times
 
 # COVERAGE
 # Merges the coverage data that the test runs of make test wrote, so it runs after make test.

@@ -82,6 +82,40 @@ def read_times(path):
     return seconds
 
 
+def save_times(path, top_list, out):
+    """Rewrites the top-level rows of times.txt with the CPU seconds that a run wrote to OUT/times.txt.
+
+    Rows of the unit tests and builds stay, and a listed test that the run did not measure keeps its
+    old row.
+    """
+    measured = {}
+    for line in open(os.path.join(out, "times.txt")):
+        fields = line.split()
+        if len(fields) >= 5:
+            measured[tuple(fields[:3])] = fields[4]
+    head, kept, old = [], [], {}
+    for line in open(path):
+        fields = line.split()
+        if line.startswith("#") and not kept and not old:
+            head.append(line)
+        elif len(fields) >= 4 and fields[1:3] == ["-", "-"] or fields[:1] == ["build"]:
+            kept.append(line)
+        elif len(fields) >= 4:
+            old[tuple(fields[:3])] = fields[3]
+    rows = []
+    for line in open(top_list):
+        fields = line.split()
+        if line.startswith("#") or len(fields) < 3:
+            continue
+        key = tuple(fields[:3])
+        if key in measured or key in old:
+            rows.append(" ".join(key) + " " + measured.get(key, old.get(key)) + "\n")
+    with open(path, "w") as handle:
+        handle.writelines(head + kept + rows)
+    print(f"{path}: {sum(key in measured for key in map(lambda row: tuple(row.split()[:3]), rows))} of "
+          f"{len(rows)} top-level rows from {out}")
+
+
 def top_tasks(path, out, timeout, times, build_jobs):
     """The scenario cases, the model checks, one build per build name and one task per listed test."""
     env = {"DV_OUT": out}
@@ -207,7 +241,12 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="compiler jobs of each top-level build")
     parser.add_argument("--only", default="")
     parser.add_argument("--plan", action="store_true", help="print the schedule that the estimates give, run nothing")
+    parser.add_argument("--save-times", action="store_true",
+                        help="write the CPU seconds of the top-level tests of the last run into --times, run nothing")
     args = parser.parse_args()
+    if args.save_times:
+        save_times(args.times, args.top, os.path.abspath(args.top_out or os.path.join(args.build, "top")))
+        return 0
     jobs = max(1, args.jobs)
     times = read_times(args.times)
 

@@ -68,6 +68,56 @@ def read_points(path):
     return points
 
 
+def counted_points(path, root, excluded):
+    """Lines, branches and cover points that one data file reaches and that count in the figures."""
+    rtl = os.path.join(os.path.abspath(root), "rtl") + os.sep
+    reached = set()
+    for fields, count in read_points(path):
+        if count == 0:
+            continue
+        source = os.path.abspath(fields.get("f", ""))
+        page = fields.get("page", "")
+        if page.startswith("v_user") or page.startswith("v_covergroup"):
+            hierarchy = fields.get("h", "")
+            if ".u_cover_" in hierarchy:
+                hierarchy = hierarchy[hierarchy.find(".u_cover_") + 1:].split(".", 1)[-1]
+            reached.add((os.path.basename(source), hierarchy))
+            continue
+        relative = os.path.relpath(source, root)
+        line = fields.get("l", "0")
+        if not source.startswith(rtl) or excluded("file", relative) or excluded("line", f"{relative}:{line}"):
+            continue
+        reached.add((relative, line, page.split("/")[0], fields.get("o", ""), fields.get("n", "")))
+    return reached
+
+
+def spare_seeds(files, root, excluded):
+    """Top-level runs (TEST_BUILD_SEED.dat) of a test with several seeds whose counted points every
+    other run still reaches once the runs listed before them are taken out, the longest first."""
+    reached = {path: counted_points(path, root, excluded) for path in files}
+    seconds = {}
+    for times in glob.glob(os.path.join(os.path.dirname(files[0]), "..", "times.txt")):
+        for line in open(times):
+            fields = line.split()
+            if len(fields) >= 5:
+                seconds[f"{fields[0]}_{fields[2]}_{fields[1]}"] = float(fields[4])
+    runs = {}
+    for path in files:
+        name = os.path.basename(path)[:-4]
+        test = name.rsplit("_", 1)[0]
+        if os.path.basename(os.path.dirname(path)) == "coverage" and name.rsplit("_", 1)[-1].isdigit():
+            runs.setdefault(test, []).append(path)
+    spare = []
+    for test, paths in sorted(runs.items()):
+        if len(paths) < 2:
+            continue
+        for path in sorted(paths, key=lambda path: -seconds.get(os.path.basename(path)[:-4], 0))[:-1]:
+            others = set().union(*(reached[other] for other in files if other != path and other not in spare))
+            if reached[path] <= others:
+                spare.append(path)
+    return [os.path.basename(path)[:-4] for path in spare]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="folder searched for *.dat files")
@@ -76,6 +126,8 @@ def main():
     parser.add_argument("--root", default=os.getcwd())
     parser.add_argument("--line-goal", type=float, default=90.0)
     parser.add_argument("--branch-goal", type=float, default=90.0)
+    parser.add_argument("--spare", action="store_true",
+                        help="also list the top-level seeds that add no counted line, branch or cover point")
     args = parser.parse_args()
 
     # A simulator's own coverage.dat may have been written by several runs at once, so only the
@@ -214,6 +266,11 @@ def main():
                            reverse=True)[:10]:
         total, hit, btotal, bhit = per_file[relative]
         print(f"  {relative:48s} lines {hit:5d}/{total:5d}  branches {bhit:5d}/{btotal:5d}")
+    if args.spare:
+        spare = spare_seeds(files, os.path.abspath(args.root), excluded)
+        print(f"seeds whose lines, branches and cover points the other runs all reach: {len(spare)}")
+        for name in spare:
+            print(f"  spare: {name}")
     print(f"per-file figures in {os.path.join(args.out, 'files.txt')}, "
           f"cover points in {os.path.join(args.out, 'points.txt')}")
     if not cover_points:
