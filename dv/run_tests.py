@@ -139,6 +139,8 @@ def top_tasks(path, out, timeout, times, build_jobs):
             builds[build].folder = os.path.join(out, "runs", f"build_{build}")
             builds[build].prune = [os.path.join(out, f"build_{build}")]
             builds[build].prune_early = True
+            # A profile-guided build runs one of its tests for training, on the cases.
+            builds[build].needs.append(cases)
             tasks.append(builds[build])
         task = Task(f"top:{test}:{seed}:{build}", ["bash", TOP_RUN, "--run", test, seed, build], timeout, env,
                     seconds=times.get((test, seed, build), TYPICAL_TEST.get(build, 300)),

@@ -92,6 +92,7 @@ Harness::Harness(const mls::Build& build_in, uint64_t seed, int argc, char** arg
     : build(build_in), random(seed), regs(build_in), context_(new VerilatedContext) {
   context_->commandArgs(argc, argv);
   context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  if (const char* limit = std::getenv("DV_CYCLE_LIMIT")) cycle_limit_ = std::strtoull(limit, nullptr, 10);
   top_.reset(new Vmls_gnss(context_.get()));
   phase_[0] = random() % kHalfStepsPerSample;
   phase_[1] = random() % kHalfStepsPerSample;
@@ -248,6 +249,7 @@ void Harness::cycle() {
   half_step(true);
   cycle_++;
   if (cycle_ > watchdog_) throw Failure("watchdog: test ran past " + std::to_string(watchdog_) + " cycles");
+  if (cycle_ > cycle_limit_) throw Failure("stopped at DV_CYCLE_LIMIT, " + std::to_string(cycle_limit_) + " cycles");
 
   drive_lite();
   axi_slave_after();

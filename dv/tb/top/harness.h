@@ -156,6 +156,7 @@ class Harness {
   uint64_t cycle_ = 0;
   uint64_t half_ = 0;
   uint64_t watchdog_ = 50'000'000;
+  uint64_t cycle_limit_ = UINT64_MAX;  // DV_CYCLE_LIMIT, for the profile-training run of a build
   uint64_t frame_zero_ = 0;
   unsigned phase_[2] = {0, 0};
   unsigned position_[2] = {0, 0};

@@ -6,25 +6,62 @@ root="$(cd "$here/../../.." && pwd)"
 out="${DV_OUT:-/tmp/dv}"
 list="$here/tests.txt"
 
-build() {
-  local name="$1" folder="$out/build_$1"
+# PROFILE-GUIDED BUILDS
+# The builds whose tests take most of the CPU are compiled twice: with -fprofile-generate, then
+# after a training run of one of their tests, cut at DV_CYCLE_LIMIT cycles, with -fprofile-use.
+# The model computes the same, and the coverage build of r1k ran track_l1c 2.8 times faster. The
+# compiler cache is bypassed for these builds, because an instrumented object holds the path of its
+# profile file and would be shared with the other builds.
+declare -A training=([r1k]="reload_error 36" [r4k]="acq_confirm_track 18" [c32]="sync_all 32")
+training_cycles=600000
+
+verilate() {
+  local name="$1" folder="$2" flags="$3" objcache="$4"
   local params
   params="$(tr '\n' ' ' < "$root/rtl/builds/$name.f")"
   local defines=""
   for p in $params; do defines="$defines -CFLAGS -D${p#-G}"; done
-  mkdir -p "$folder"
   local coverage="--coverage-line --coverage-user --output-split-cfuncs 1000" cover_points="-F $root/dv/cover/cover.f"
   [ "${DV_COVERAGE:-1}" = "0" ] && coverage="" && cover_points=""
   # shellcheck disable=SC2046,SC2086
   verilator --cc --exe --build -j "${DV_JOBS:-8}" -O2 --assert --x-assign unique --x-initial unique $coverage \
     -Wno-fatal -Wno-lint -Wno-style --top-module mls_gnss \
-    -CFLAGS "-std=c++17 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines \
-    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+    -CFLAGS "-std=c++17 -I$root/dv/model -DCASES_OUT=\\\"$out/cases\\\"" $defines $flags \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 $objcache" \
     --Mdir "$folder" -o Vtb \
     -F "$root/rtl/mls_gnss.f" -F "$root/rtl/macros/macros.f" -F "$root/rtl/builds/$name.f" $cover_points \
     "$here/main.cpp" "$here/harness.cpp" "$here/rings.cpp" $(ls "$here"/tests*.cpp) \
     $(ls "$root"/dv/model/model_*.cpp | grep -v model_test.cpp) \
-    "$root/dv/model/scenario_io.cpp" > "$folder/build.log" 2>&1
+    "$root/dv/model/scenario_io.cpp" >> "$folder/build.log" 2>&1
+}
+
+build() {
+  local name="$1" folder="$out/build_$1"
+  mkdir -p "$folder"
+  : > "$folder/build.log"
+  local train="${training[$name]:-}"
+  if [ -z "$train" ] || [ "${DV_PGO:-1}" = "0" ]; then
+    verilate "$name" "$folder" "" ""
+    return
+  fi
+
+  # Instrumented build and training run
+  rm -f "$folder"/*.gcda "$folder"/*.o "$folder"/*.a "$folder/Vtb"
+  verilate "$name" "$folder" "-CFLAGS -fprofile-generate -CFLAGS -fprofile-update=single -LDFLAGS -fprofile-generate" \
+    "OBJCACHE=" || return 1
+  # shellcheck disable=SC2086
+  set -- $train
+  DV_CYCLE_LIMIT=$training_cycles "$folder/Vtb" "$1" "$2" +verilator+rand+reset+2 +verilator+seed+"$2" \
+    > "$folder/training.log" 2>&1
+  if ! ls "$folder"/*.gcda > /dev/null 2>&1; then
+    echo "the training run of $name wrote no profile, see $folder/training.log" >> "$folder/build.log"
+    return 1
+  fi
+
+  # Build from the profile
+  rm -f "$folder"/*.o "$folder"/*.a "$folder/Vtb"
+  verilate "$name" "$folder" "-CFLAGS -fprofile-use -CFLAGS -fprofile-partial-training -CFLAGS -Wno-missing-profile" \
+    "OBJCACHE="
 }
 
 scenarios() {
