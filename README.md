@@ -86,6 +86,8 @@ make equiv         # each routed unit netlist proved equal to its RTL
 make gate-sim      # gate-level tests of dv/tb/gate/tests.txt
 make pnr-corners-<unit>  # time and check a finished unit layout again
 make random-sweep  # random_mix on SWEEP_SEEDS seeds (100 by default, outside CI)
+make test-release-seeds  # the seeds of dv/tb/top/release_seeds.txt, which each release runs (outside CI)
+make test-times    # writes the CPU seconds of the last make test into dv/tb/top/times.txt
 ```
 
 `make recovery` runs its scenarios on `JOBS` processes (all cores by default)
@@ -102,7 +104,18 @@ build is made once and shared by its tests, a test starts as soon as its
 build is there, and the task with the longest chain behind it starts first,
 by the times in `dv/tb/top/times.txt`. `python3 dv/run_tests.py --list
 dv/tests.txt --top dv/tb/top/tests.txt --jobs 8 --plan` prints the schedule
-that these times give, without running anything.
+that these times give, without running anything. `dv/tb/top/run.sh` writes
+the wall and CPU seconds of every top-level run to `build/test/top/times.txt`,
+and `make test-times` copies the CPU seconds of the last `make test` into
+`dv/tb/top/times.txt`, so a new test gets its time from its first run. The
+caller's `JOBS` is not passed on to the tests, because the peak bench takes
+the number of its search jobs from it.
+
+The r1k, r4k and c32 testbenches are profile-guided builds. `run.sh` compiles
+each of them with `-fprofile-generate`, runs one of its tests (`reload_error`,
+`acq_confirm_track` and `sync_all`) for its first 600,000 core cycles
+(`DV_CYCLE_LIMIT`), and compiles it again with `-fprofile-use`. The compiler
+cache is not used for these builds. `DV_PGO=0` makes a plain build.
 
 The verification unit's testbench is built once (`verify_build`) and its
 blocks run as four parts side by side, `verify_unit_1` to `verify_unit_4`.
@@ -119,7 +132,8 @@ formal-sim` and `make mutants` beside it. The mutant rows run at once, but
 their verdicts wait for the results of `make test`, which are their
 baseline, and `make coverage` runs when `make test` has ended. Every build
 of the run goes through a compiler cache (ccache, in `build/ci/ccache`), which
-the mutant rows share. Every stage runs, the run fails at its end if any
+the mutant rows share. A mutant row stops at the first failed check of its
+test (`dv/mutants/README.rst`). Every stage runs, the run fails at its end if any
 stage failed, and its last line is the count of `make test`. The tests need
 Verilator, a C++ compiler, Python 3 with NumPy and SciPy, slang, SymbiYosys
 with yices and boolector, and the synthesis reader.
@@ -127,10 +141,44 @@ with yices and boolector, and the synthesis reader.
 Each stage prints its start and end second, counted from the start of the
 run, when it ends. Before the closing count the run prints the same times as
 one table, with the setup (packages and `make tools-check`) as its first row,
-and then the time of the whole run. The table is also kept in
-`build/ci/stages.txt`, one line of name, start and end second per stage. The
-lint, elaboration and formal stages run one after another, so their rows
-show where the checks spend their time beside `make test`.
+and then the time of the whole run. The table also gives the CPU seconds
+(user and system) of each stage, read with the shell's `times` before and
+after it, and the run prints the CPU seconds of all its processes after the
+table. The table is also kept in `build/ci/stages.txt`, one line of name,
+start and end second and CPU seconds per stage. The lint, elaboration and
+formal stages run one after another, so their rows show where the checks
+spend their time beside `make test`.
+
+### Cost of the simulation
+
+We profiled the r1k build, which runs 149 of the 179 top-level tests, with
+`track_l1c` seed 16 (1,346,569 core cycles) as the measured run. Every
+figure is user and system CPU seconds from `/usr/bin/time` on the shared
+8-core machine, and the runs marked loaded ran beside about 20 other
+processes. The same run gave the same log and exactly the same coverage
+counts on every build.
+
+| build of `dv/tb/top/run.sh --build r1k` (`DV_JOBS=2`) | build CPU s | `track_l1c` seed 16, CPU s |
+| --- | ---: | ---: |
+| coverage, as in `make test` | 137 | 84.1 (91.1 loaded) |
+| no coverage (`DV_COVERAGE=0`) | 197 (loaded) | 30.5 (loaded) |
+| line coverage only | 172 (loaded) | 85.5 (loaded) |
+| cover points only | 156 (loaded) | 57.6 (loaded) |
+| coverage without `--output-split-cfuncs 1000` | 550 (loaded) | 91.1 (loaded) |
+| coverage, Verilator `-O3` | 157 (loaded) | 87.3 (loaded) |
+| coverage, model compiled at `-O3` (`OPT_FAST=-O3`) | 181 (loaded) | 94.6 (loaded) |
+| coverage, profile-guided (instrumented build, training run, build from the profile) | 212 + 103 + 201 (loaded) | 30.2 (loaded) |
+
+A `perf record` of the coverage build on the same run put 98 % of the
+samples in the Verilated model. Of the whole, the sampling of the
+assertions took 4.9 %, the runtime's check that assertions are enabled
+4.1 % and the covergroups 2.3 %. The harness (`dv/tb/top`) took 0.6 %, the
+C++ reference model (`dv/model`) under 0.1 % and the C library 0.5 %. Line
+coverage is most of the cost of a coverage run, and the profile-guided build
+won it back. The training run above was `reload_error` seed 36 in full (1.12
+million cycles). The builds of `make test` train on 600,000 cycles, and the
+scenario cases took 65 CPU seconds to write (`run.sh --cases`). The hit rate
+of the compiler cache was not measured, since that machine had no ccache.
 
 ## Features
 
