@@ -126,7 +126,7 @@ def run_test(tree, command, folder, timeout, stop_at_failure=False):
     seconds = time.time() - start
     if stopped:
         with open(log_path, "a") as log:
-            log.write("stopped at the first failed check\n")
+            log.write("\nstopped at the first failed check\n")
     if build_failed(folder):
         return "build error", seconds
     return ("pass" if status == 0 else "fail"), seconds
