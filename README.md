@@ -149,6 +149,37 @@ start and end second and CPU seconds per stage. The lint, elaboration and
 formal stages run one after another, so their rows show where the checks
 spend their time beside `make test`.
 
+### Seeds of a release
+
+A seed of a test that runs on several seeds of one build leaves `make test`
+only when every line, branch and cover point that it reaches is also reached
+by runs that stay in `make test`, so the coverage figures and the cover
+points hit stay exactly as they were. `dv/scripts/coverage.py --spare` lists
+such seeds from the data of a `make test` run. The seeds taken out are listed
+in `dv/tb/top/release_seeds.txt`, and `make test-release-seeds` runs them
+for each release.
+
+The 27 seeds below left `make test` (all on r1k). Each was checked against the
+coverage data of 77 passing top-level runs of this tree on the r1k coverage
+build, each run with `dv/tb/top/run.sh --run TEST SEED r1k`. They are the 27
+seeds and 50 runs that stay in `make test`, among them every seed of these
+tests that stays. With the 27 seeds left out, the
+other 50 runs reach exactly the same lines (1,396 of 1,433), branches (2,275
+of 2,384), cover points (84 of 126) and per-file figures as all 77, by
+`dv/scripts/coverage.py`. The first seed of every test stays, seeds of the
+front-end stall and stop tests were not moved, and seeds of under about 20
+CPU seconds stay because they cost little.
+
+| test | seeds kept in `make test` | seeds moved to `make test-release-seeds` |
+| --- | --- | --- |
+| `random_mix` | 201, 205 | 202, 203, 204, 206, 207, 208, 209, 210 |
+| `recovery_setting` | 34, 78 | 76, 77, 79, 80 |
+| `sync_data` | 31 | 104, 105, 106 |
+| `load_while_tracking` | 39, 81 | 82, 83, 84, 85 |
+| `commit_on_dump` | 17, 75 | 71, 72, 73, 74 |
+| `parity_reload` | 35 | 101, 102, 103 |
+| `cl_job_end_of_code` | 70 | 72 |
+
 ### Cost of the simulation
 
 We profiled the r1k build, which runs 149 of the 179 top-level tests, with
