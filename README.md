@@ -186,8 +186,8 @@ We profiled the r1k build, which runs 149 of the 179 top-level tests, with
 `track_l1c` seed 16 (1,346,569 core cycles) as the measured run. Every
 figure is user and system CPU seconds from `/usr/bin/time` on the shared
 8-core machine, and the runs marked loaded ran beside about 20 other
-processes. The same run gave the same log and exactly the same coverage
-counts on every build.
+processes. The run passed at the same cycle on every build, and every build
+with full coverage gave exactly the same coverage counts.
 
 | build of `dv/tb/top/run.sh --build r1k` (`DV_JOBS=2`) | build CPU s | `track_l1c` seed 16, CPU s |
 | --- | ---: | ---: |
@@ -210,6 +210,16 @@ won it back. The training run above was `reload_error` seed 36 in full (1.12
 million cycles). The builds of `make test` train on 600,000 cycles, and the
 scenario cases took 65 CPU seconds to write (`run.sh --cases`). The hit rate
 of the compiler cache was not measured, since that machine had no ccache.
+
+On the profile-guided builds, with `dv/tb/top/run.sh --build NAME` and
+`dv/tb/top/run.sh --run TEST SEED NAME` on the loaded machine, the r1k build
+took 427 CPU seconds (508 s of wall time with two compiler jobs) and the c32
+build 546 (with one). `random_mix` seed 202 ran in 33 CPU seconds against
+109 on the plain coverage build, with the same log and coverage counts,
+`load_refused_cl` in 105, `handover_retry_twice` in 106 and `sync_all` (c32)
+in 158. The 17 r4k tests ran in 265 CPU seconds together
+(`dv/run_tests.py --only r4k`) and passed. No top-level test was shortened
+or merged.
 
 ## Features
 
