@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import ctypes
 import os
 import re
 import shutil
@@ -75,6 +76,31 @@ def build_failed(folder):
     return False
 
 
+def adopt_orphans():
+    """Makes this process the reaper of the processes whose parent dies before them.
+
+    A test that is stopped leaves its simulator and compiler without their shell, and only a
+    process that waits for them counts their CPU time in its own and in that of the CI run.
+    """
+    try:
+        ctypes.CDLL(None, use_errno=True).prctl(36, 1, 0, 0, 0)  # PR_SET_CHILD_SUBREAPER
+    except (OSError, AttributeError):
+        pass
+
+
+def stop_group(process):
+    """Kills the test's own group, simulators started by run.sh included, and waits for all of it."""
+    os.killpg(process.pid, signal.SIGKILL)
+    process.wait()
+    for _ in range(100):
+        try:
+            pid, _ = os.waitpid(-process.pid, os.WNOHANG)
+        except ChildProcessError:
+            return
+        if pid == 0:
+            time.sleep(0.05)
+
+
 def first_failure(path, offset):
     """Offset read so far and whether a line from there on reports a failed check."""
     with open(path, "rb") as log:
@@ -112,15 +138,12 @@ def run_test(tree, command, folder, timeout, stop_at_failure=False):
             except subprocess.TimeoutExpired:
                 pass
             if time.time() - start > timeout:
-                # The test's own group only: simulators started by run.sh outlive a plain kill.
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                stop_group(process)
                 return "time-out", time.time() - start
             if stop_at_failure:
                 offset, stopped = first_failure(log_path, offset)
                 if stopped:
-                    os.killpg(process.pid, signal.SIGKILL)
-                    process.wait()
+                    stop_group(process)
                     status = 1
                     break
     seconds = time.time() - start
@@ -218,6 +241,7 @@ def main():
     args = parser.parse_args()
     jobs = max(1, min(args.jobs, MAX_JOBS))
     build = os.path.abspath(args.build)
+    adopt_orphans()
 
     rows = read_table(args.table)
     if args.only:
