@@ -64,7 +64,7 @@ struct ChannelCode {
 };
 
 struct ChannelConfig {
-  unsigned signal = 0;  // 0 L1C, 1 L2C
+  unsigned signal = 0;  // 0 L1C, 1 L2C, 2 E1
   unsigned band = 0;
   unsigned arm_s1 = 4;
   unsigned arm_s2 = 8;
@@ -289,6 +289,7 @@ class LaneChannel {
  private:
   int arm_sixteenths(unsigned arm) const;
   int pilot_value(uint32_t chip, uint32_t frac) const;
+  int e1_value(unsigned arm, uint32_t chip, uint32_t frac, const ChannelState& at) const;
   int composite_value(const ChannelState& at, int sixteenths, bool want_cl) const;
   uint32_t period() const;
   void accumulate(unsigned index, int64_t value);
@@ -409,6 +410,7 @@ struct LoopSettings {
   unsigned loss_dumps = 20;
   unsigned cn0_window = 5;
   int32_t cn0_offset = 0;
+  int32_t cn0_offset_e1 = 0;
   uint32_t slip_thr = 0;
   unsigned coast_window = 50;
   unsigned return_dumps = 5;
@@ -478,6 +480,7 @@ struct ReacqRequest {
 
 struct ReacqSettings {
   uint32_t dwell = 163680;
+  uint32_t dwell_e1 = 65472;
   uint32_t step = 13120;
   unsigned m = 2;
   unsigned n = 3;

@@ -58,12 +58,36 @@ uint32_t LaneChannel::arm_chip(unsigned arm, const ChannelState& at) const {
   return chip;
 }
 
+// E1 REPLICA
+// Levels of +-1 and +-2 from the BOC(1,1) and BOC(6,1) signs. The pilot carries the signal's
+// minus sign. At inverted polarity the data arm is inverted with the pilot, so that E1B
+// symbols keep their true sign.
+int LaneChannel::e1_value(unsigned arm, uint32_t chip, uint32_t frac, const ChannelState& at) const {
+  const int boc11 = frac < 0x80000000u ? 1 : -1;
+  const uint32_t twelfths = ((frac >> 16) * 12u) >> 16;
+  const int boc61 = twelfths % 2 == 0 ? 1 : -1;
+  const bool inverted = at.sync && at.sec_invert;
+  if (arm == kData) {
+    const int bit = code_.data.at(chip) ? -1 : 1;
+    const int value = bit * boc11 * (boc61 == boc11 ? 2 : 1);
+    return inverted ? -value : value;
+  }
+  const int bit = code_.pilot.at(chip) ? -1 : 1;
+  int value = -bit * boc11 * (boc61 == boc11 ? 1 : 2);
+  if (at.sync && config_.sec_len != 0) {
+    const int secondary = code_.secondary.at(at.sec_index % config_.sec_len) ? -1 : 1;
+    value *= inverted ? -secondary : secondary;
+  }
+  return value;
+}
+
 int LaneChannel::arm_value(unsigned arm, const ChannelState& at) const {
   const int sixteenths = arm_sixteenths(arm);
   if (config_.signal == 1) return composite_value(at, sixteenths, arm != kData);
   uint32_t chip = at.chip;
   uint32_t frac = at.code_frac;
   offset_phase(chip, frac, sixteenths, period());
+  if (config_.signal == 2) return e1_value(arm, chip, frac, at);
   if (arm == kData) {
     const int bit = code_.data.at(chip) ? -1 : 1;
     return bit * (frac < 0x80000000u ? 1 : -1);

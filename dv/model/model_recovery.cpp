@@ -108,7 +108,7 @@ ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& setting
                        const ChannelCode& code, uint64_t tmboc_mask, uint64_t first_dwell, const SampleSource& source) {
   ReacqOutcome outcome;
   const uint32_t period = config.code_len;
-  const uint32_t length = settings.dwell;
+  const uint32_t length = config.signal == 2 ? settings.dwell_e1 : settings.dwell;
   const uint32_t rate = request.phase.code_rate;
   auto bin_rate = [&](int step) { return request.phase.carr_rate + static_cast<uint32_t>(step) * settings.step; };
   outcome.event[0] = 0x03 | uint64_t{request.channel} << 8 | uint64_t{kEventReacqDone} << 16;
@@ -123,6 +123,7 @@ ReacqOutcome run_reacq(const ReacqRequest& request, const ReacqSettings& setting
   // ROUNDS
   PilotStageSetup setup = reacq_setup(request, settings, config);
   setup.start = first_dwell;
+  setup.dwell = length;
   const PilotStageResult rounds =
       pilot_stage(setup, code, tmboc_mask, [&](uint64_t time) { return source.at(time); });
   const int last_step = rounds.bin_step;

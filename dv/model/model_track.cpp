@@ -484,7 +484,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.carr_rate = update.carr_rate;
       c.phase.code_rate = update.code_rate;
     }
-    if (update.step != 0 && c.config.signal == 0) apply_code_step(c.phase, update.step, c.config);
+    if (update.step != 0 && c.config.signal != 1) apply_code_step(c.phase, update.step, c.config);
     if (update.step != 0 && c.config.signal == 1) apply_l2c_step(c.phase, c.config, update.step);
     if (update.sync && !c.phase.sync) {
       if (update.has_shift && c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + update.shift) % c.config.sec_len;
@@ -567,7 +567,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     if (c.reload_pending) c.integration_reload = true;
 
     // READ OF A CORRUPTED WORD
-    if (!c.corrupted.empty() && c.config.signal == 0) {
+    if (!c.corrupted.empty() && c.config.signal != 1) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
       if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) {
@@ -580,7 +580,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     // READS OF A STUCK WORD
     // After each report a stuck word still in the window is missing again and read in the
     // next pass.
-    if (!c.stuck.empty() && c.config.signal == 0 && c.applied_state != kError) {
+    if (!c.stuck.empty() && c.config.signal != 1 && c.applied_state != kError) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
       for (const unsigned stuck : c.stuck) {
@@ -752,7 +752,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       if (v <= 0) v = 1;
       const int32_t b = multiply_word(mitchell_log2(static_cast<uint64_t>(u2)) - mitchell_log2(static_cast<uint64_t>(v)),
                                       771, 8);
-      c.cn0 = std::clamp<int32_t>(sat32(int64_t{b} + settings_.cn0_offset), 0, 65535);
+      const int32_t offset = c.config.signal == 2 ? settings_.cn0_offset_e1 : settings_.cn0_offset;
+      c.cn0 = std::clamp<int32_t>(sat32(int64_t{b} + offset), 0, 65535);
       c.sum_m = 0;
       c.sum_p = 0;
       c.count = 0;
@@ -865,7 +866,9 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   // SECONDARY SYNC
   std::optional<SyncMatch> synced_now;
   const unsigned sec_len = c.config.sec_len;
-  if (c.config.signal == 0 && sec_len >= 32 && !c.synced && dump.chip < c.config.dump_chips) {
+  // An E1 table of 25 bits is read circularly against the 32-sign window
+  const unsigned shortest = c.config.signal == 2 ? 25 : 32;
+  if (c.config.signal != 1 && sec_len >= shortest && !c.synced && dump.chip < c.config.dump_chips) {
     std::optional<SyncMatch> result = c.match;
     c.match.reset();
     if (result && result->unique) {
