@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <string>
 
 #include "mls_model.h"
@@ -29,10 +30,22 @@ struct Truth {
   }
 };
 
+class Stream : public mls::SampleSource {
+ public:
+  explicit Stream(const mls::Scenario& scenario) : scenario_(scenario) {}
+  mls::Sample at(uint64_t time) const override {
+    if (time >= scenario_.samples.size()) return mls::Sample{};
+    return mls::to_level(scenario_.samples[time], 4, 0);
+  }
+
+ private:
+  const mls::Scenario& scenario_;
+};
+
 }  // namespace
 
 // One recovery scenario through the tracking model alone, with the settings and pass rules of
-// the top-level test recovery_l10k.
+// the top-level tests recovery_l10k and recovery_e1.
 int main(int argc, char** argv) {
   if (argc != 2 && argc != 3) {
     std::fprintf(stderr, "usage: %s SCENARIO_FOLDER [START_SAMPLE]\n", argv[0]);
@@ -48,7 +61,7 @@ int main(int argc, char** argv) {
   mls::Build build;
   build.fft_points = 1024;
   build.channels = 4;
-  build.code_chips = scenario.config.code_len;
+  build.code_chips = 10230;
   mls::LoopSettings loop;
   loop.profiles[0] = mls::LoopProfile{10500, 2100, 0, 2624, 2187, 10, 2788867, false};
   loop.lock_pli = 16384;
@@ -63,6 +76,20 @@ int main(int argc, char** argv) {
   loop.reacq_timeout = 20;
   loop.reacq_attempts = 3;
   loop.bump_limit = 3;
+  // E1 dumps are 4 ms, so the counts and the integrator gain scale by 2/5 against 10 ms
+  if (scenario.config.signal == 2) {
+    loop.profiles[0] = mls::LoopProfile{10500, 840, 0, 2624, 2187, 4, 2788867, false};
+    loop.lock_pli = 8192;
+    loop.prompt_min = 55000;
+    loop.lock_dumps = 3;
+    loop.loss_dumps = 4;
+    loop.cn0_offset_e1 = 6139;
+    loop.coast_window = 25;
+    loop.return_dumps = 3;
+    loop.pullin_limit = 25;
+    loop.reacq_timeout = 50;
+    loop.bump_limit = 5;
+  }
   mls::ChannelConfig config = scenario.config;
   config.arm_s1 = 2;
   config.arm_s2 = 8;
@@ -91,9 +118,28 @@ int main(int argc, char** argv) {
   const uint64_t block_start = static_cast<uint64_t>(scenario.value("blockage0_start"));
   const uint64_t block_stop = static_cast<uint64_t>(scenario.value("blockage0_stop"));
   const uint64_t end = std::min<uint64_t>(scenario.samples.size() - 2000, block_stop + 110 * kMillisecond);
+  // A reacquisition starts its first dwell on the first epoch of the estimate 16 samples or
+  // more after the request. The block's own start may come later, after other tasks.
+  const Stream source(scenario);
+  const mls::ReacqSettings reacq;
+  std::multimap<uint64_t, mls::ReacqOutcome> loads;
+  size_t served = 0;
+  unsigned reacquisitions = 0;
   for (uint64_t time = stamp; time < end; time++) {
-    model.step(mls::to_level(scenario.samples[time], 4, 0), mls::Sample{}, time);
+    for (auto entry = loads.find(time); entry != loads.end() && entry->first == time; ++entry) {
+      model.load(0, entry->second.apply, entry->second.load, mls::LoadKind::kReacq);
+    }
+    model.step(source.at(time), mls::Sample{}, time);
+    for (; served < model.request_log.size(); served++) {
+      const mls::ReacqRequest& request = model.request_log[served];
+      mls::PilotStageSetup setup = mls::reacq_setup(request, reacq, config);
+      const uint64_t first_dwell = mls::period_start(setup, request.sample + reacq.start_lead);
+      const mls::ReacqOutcome outcome = mls::run_reacq(request, reacq, config, scenario.code, 0x20000051u, first_dwell, source);
+      reacquisitions++;
+      if (outcome.found) loads.emplace(outcome.end + 2, outcome);
+    }
   }
+  std::printf("reacquisitions %u\n", reacquisitions);
 
   // PASS RULES
   bool side_seen = false;

@@ -2,6 +2,7 @@
 # Usage: recovery.sh [SCENARIOS]. DV_OUT names the output folder, JOBS the parallel runs.
 # SEEDS lists the seeds to run instead of 1 to SCENARIOS.
 # RECOVERY_MODEL=1 runs the scenarios through the tracking model instead of the block.
+# SIGNAL=e1 runs the Galileo E1 scenarios instead of the L1C ones.
 set -u
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -10,7 +11,12 @@ out="${DV_OUT:-/tmp/dv}"
 jobs="${JOBS:-2}"
 seeds="${SEEDS:-$(seq -s ' ' 1 "${1:-10}")}"
 count=$(echo "$seeds" | wc -w)
-case_file="$root/dv/tests/cases/recovery/recovery_l10k.json"
+case "${SIGNAL:-l1c}" in
+  l1c) case_name=recovery_l10k ;;
+  e1) case_name=recovery_e1 ;;
+  *) echo "unknown SIGNAL ${SIGNAL}, expected l1c or e1"; exit 1 ;;
+esac
+case_file="$root/dv/tests/cases/recovery/$case_name.json"
 started=$(date +%s)
 
 # The testbench of the l10k build with faster simulator and compiler settings than the test
@@ -42,12 +48,12 @@ fi
 
 # Scenario generation and simulation of one seed
 run_seed() {
-  local seed="$1" folder="$out/cases/recovery_l10k_$1" log="$out/logs/recovery_l10k_l10k_$1.log"
+  local seed="$1" folder="$out/cases/${case_name}_$1" log="$out/logs/${case_name}_l10k_$1.log"
   python3 "$root/dv/scripts/scenario.py" "$case_file" "$folder" --seed "$seed" > "$log" 2>&1 || return 1
   if [ -n "${RECOVERY_MODEL:-}" ]; then
     "$out/model/recovery_check" "$folder" >> "$log" 2>&1
   else
-    RECOVERY_CASE="$folder" "$out/build_recovery/Vtb" recovery_l10k "$seed" +verilator+rand+reset+2 \
+    RECOVERY_CASE="$folder" "$out/build_recovery/Vtb" "$case_name" "$seed" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" >> "$log" 2>&1
   fi
   local status=$?
@@ -55,7 +61,7 @@ run_seed() {
   return $status
 }
 export -f run_seed
-export out root case_file RECOVERY_MODEL
+export out root case_file case_name RECOVERY_MODEL
 
 echo "$seeds" | tr ' ' '\n' | grep . | xargs -P "$jobs" -I{} bash -c 'run_seed {}; echo "seed {} exit $?"' > "$out/logs/recovery_summary.txt"
 
@@ -63,7 +69,7 @@ echo "$seeds" | tr ' ' '\n' | grep . | xargs -P "$jobs" -I{} bash -c 'run_seed {
 passed=0
 worst=0
 for seed in $seeds; do
-  log="$out/logs/recovery_l10k_l10k_$seed.log"
+  log="$out/logs/${case_name}_l10k_$seed.log"
   line="$(grep '^RECOVERY' "$log" 2>/dev/null | tail -n 1)"
   if grep -q "^PASS recovery" "$log" 2>/dev/null; then
     passed=$((passed + 1))

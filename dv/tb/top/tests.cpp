@@ -115,7 +115,8 @@ mls::AcqJob idle_job(unsigned id, unsigned points) {
 }
 
 void program_channel(Harness& h, unsigned channel, const mls::ChannelConfig& config) {
-  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t cfg = (config.signal & 1u) | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6 |
+                       (config.signal >> 1) << 19;
   h.lite_write_ok(channel_register(channel, 0x00), cfg);
   h.lite_write_ok(channel_register(channel, 0x04), config.code_len);
   h.lite_write_ok(channel_register(channel, 0x08), config.code_len);

@@ -21,6 +21,7 @@ constexpr uint16_t kCoastCtrl = 0x4A0;
 constexpr uint16_t kPullinLimit = 0x4A4;
 constexpr uint16_t kReacqCtrl = 0x4A8;
 constexpr uint16_t kBumpCtrl = 0x4B0;
+constexpr uint16_t kCn0OffsetE1 = 0x4BC;
 constexpr unsigned kStateTrack = 2;
 constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventLost = 0x04;
@@ -154,7 +155,28 @@ RecoverySettings recovery_settings() {
   return settings;
 }
 
-// One seeded scenario of the recovery target. The case folder comes from RECOVERY_CASE.
+// E1 dumps are 4 ms, so the counts and the integrator gains scale by 2/5 against 10 ms. The
+// pilot has half the power and the dumps are shorter, so the prompt threshold sits lower and a
+// lock takes three dumps at a wider phase limit.
+RecoverySettings recovery_settings_e1() {
+  RecoverySettings settings = recovery_settings();
+  mls::LoopSettings& loop = settings.loop;
+  loop.profiles[0] = mls::LoopProfile{10500, 840, 0, 2624, 2187, 4, 2788867, false};
+  loop.lock_pli = 8192;
+  loop.prompt_min = 55000;
+  loop.lock_dumps = 3;
+  loop.loss_dumps = 4;
+  loop.cn0_offset_e1 = 6139;
+  loop.coast_window = 25;
+  loop.return_dumps = 3;
+  loop.pullin_limit = 25;
+  loop.reacq_timeout = 50;
+  loop.bump_limit = 5;
+  return settings;
+}
+
+// One seeded scenario of the recovery target, L1C or E1 by the scenario's signal. The case
+// folder comes from RECOVERY_CASE.
 void test_recovery_l10k(Harness& h) {
   const char* folder_name = std::getenv("RECOVERY_CASE");
   const std::string folder = folder_name != nullptr ? folder_name : case_folder("recovery_l10k_1");
@@ -162,7 +184,12 @@ void test_recovery_l10k(Harness& h) {
   const Truth truth(scenario);
   const unsigned band = scenario.config.band;
   const unsigned format = static_cast<unsigned>(scenario.value("format"));
-  h.expect_eq(scenario.config.code_len, h.build.code_chips, "scenario code fills the build's code memory");
+  const bool e1 = scenario.config.signal == 2;
+  if (e1) {
+    h.expect(scenario.config.code_len <= h.build.code_chips, "E1 code fits the build's code memory");
+  } else {
+    h.expect_eq(scenario.config.code_len, h.build.code_chips, "scenario code fills the build's code memory");
+  }
   // RECOVERY_CYCLES ends the run early through the watchdog, to time a fixed number of cycles.
   const char* cycle_limit = std::getenv("RECOVERY_CYCLES");
   h.set_watchdog(cycle_limit != nullptr ? std::strtoull(cycle_limit, nullptr, 0) : 400'000'000);
@@ -182,8 +209,9 @@ void test_recovery_l10k(Harness& h) {
   ring_program(h, events, 2, kEventRingBase, 8);
   ring_program(h, corr, 1, kCorrRingBase, 10);
   ring_program(h, meas, 0, kMeasRingBase, 12);
-  const RecoverySettings settings = recovery_settings();
+  const RecoverySettings settings = e1 ? recovery_settings_e1() : recovery_settings();
   program_recovery(h, settings);
+  if (e1) h.lite_write_ok(kCn0OffsetE1, static_cast<uint32_t>(settings.loop.cn0_offset_e1) & 0xFFFFu);
   mls::ChannelConfig config = scenario.config;
   config.arm_s1 = 2;
   config.arm_s2 = 8;
@@ -980,6 +1008,7 @@ const TestRegistrar parity_reload("parity_reload", test_parity_reload);
 const TestRegistrar reload_error("reload_error", test_reload_error);
 const TestRegistrar recovery_setting("recovery_setting", test_recovery_setting);
 const TestRegistrar recovery_l10k("recovery_l10k", test_recovery_l10k);
+const TestRegistrar recovery_e1("recovery_e1", test_recovery_l10k);
 const TestRegistrar recovery_episode("recovery_episode", test_recovery_episode);
 const TestRegistrar recovery_episode_narrow("recovery_episode_narrow", test_recovery_episode_narrow);
 const TestRegistrar recovery_episode_wide("recovery_episode_wide", test_recovery_episode_wide);
