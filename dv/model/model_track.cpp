@@ -237,8 +237,11 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   Channel& c = *channels_.at(channel);
 
   // SERVED BY THE LOOP ENGINE
+  // An E1 start or load with a length the build cannot hold is dropped
+  const bool unfit = c.config.signal == 2 && (c.config.code_len > build_.code_chips || c.config.dump_chips == 0 ||
+                                              c.config.dump_chips > c.config.code_len);
   const bool dropped = c.state == kError || (kind == LoadKind::kReacq && c.state != kReacq) ||
-                       (kind == LoadKind::kHandover && !c.handover_mark);
+                       (kind == LoadKind::kHandover && !c.handover_mark) || unfit;
   if (dropped) {
     cmd_drops++;
     return;
@@ -701,6 +704,13 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     c.parity_armed = false;
   }
 
+  // E1 LENGTHS
+  // A set applied at a dump boundary can hold lengths that a start would have been refused for.
+  const ChannelConfig& lengths = c.config;
+  const bool ends_epoch = dump.chip < lengths.dump_chips;
+  const bool length_error = lengths.signal == 2 && ((ends_epoch && dump.chip != 0) || lengths.code_len > build_.code_chips ||
+                                                   lengths.dump_chips == 0 || lengths.dump_chips > lengths.code_len);
+
   std::array<int32_t, 12> acc{};
   for (unsigned k = 0; k < 12; k++) acc[k] = static_cast<int32_t>(dump.acc[k]);
   const int32_t ie = acc[1], qe = acc[7], ip = acc[2], qp = acc[8], il = acc[3], ql = acc[9];
@@ -791,7 +801,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   };
 
-  if (discarded || parity_error) {
+  if (discarded || parity_error || length_error) {
     // no state, counter or filter change and no update
   } else if (before == kPullIn) {
     bool locked = false;
@@ -888,8 +898,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   }
 
-  // ERROR ON A PARITY FLAG AFTER A RELOAD
-  if (parity_error) {
+  // ERROR ON A PARITY FLAG AFTER A RELOAD OR ON AN E1 LENGTH
+  if (parity_error || length_error) {
     enter_error(index, dump.sample);
     post = true;
   }
@@ -968,7 +978,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     events.back()[3] = synced_now->shift | uint64_t{synced_now->mismatches} << 32;
   }
   if (dump.parity) event(kEventParity, 0, 0);
-  if (parity_error) event(kEventChanError, 2, 0);
+  if (parity_error || length_error) event(kEventChanError, length_error ? 4 : 2, 0);
 }
 
 }  // namespace mls
