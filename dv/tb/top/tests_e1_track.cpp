@@ -1,0 +1,1002 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "tests_common.h"
+#include "tests_episode.h"
+
+namespace tb {
+
+void run_sync(Harness& h, unsigned channels, const std::string& scenario_name, uint64_t length,
+              unsigned epochs_after_sync);
+
+namespace {
+
+// REGISTERS AND CODES
+constexpr uint16_t kUpdateDelay = 0x030;
+constexpr uint16_t kLossPli = 0x484;
+constexpr uint16_t kCoastCtrl = 0x4A0;
+constexpr uint16_t kPullinLimit = 0x4A4;
+constexpr uint16_t kReacqCtrl = 0x4A8;
+constexpr uint16_t kBumpCtrl = 0x4B0;
+constexpr uint16_t kCn0OffsetE1 = 0x4BC;
+constexpr uint16_t kReacqDwellE1 = 0x54C;
+constexpr uint16_t kStartCl = 0x58;
+constexpr uint32_t kTmboc = 0x20000051u;
+constexpr unsigned kSignalL1c = 0;
+constexpr unsigned kSignalL2c = 1;
+constexpr unsigned kSignalE1 = 2;
+constexpr unsigned kProfileL1c = 0;
+constexpr unsigned kProfileL2c = 1;
+constexpr unsigned kProfileE1 = 2;
+constexpr unsigned kEventLossOfLock = 0x03;
+constexpr unsigned kEventSync = 0x10;
+constexpr unsigned kEventParity = 0x0A;
+constexpr unsigned kEventReloadFail = 0x0B;
+constexpr unsigned kEventChanError = 0x16;
+constexpr uint16_t kCmdDrops = 0x49C;
+constexpr unsigned kStateIdle = 0;
+constexpr unsigned kStateTrack = 2;
+constexpr unsigned kStateReacq = 4;
+constexpr unsigned kStateError = 6;
+constexpr double kSampleRate = 16.368e6;
+
+unsigned record_channel(const std::vector<uint64_t>& record) { return (record[0] >> 8) & 0xFFu; }
+unsigned record_state(const std::vector<uint64_t>& record) { return (record[0] >> 16) & 7u; }
+unsigned event_code(const std::vector<uint64_t>& record) { return (record[0] >> 16) & 0xFFu; }
+bool record_valid(const std::vector<uint64_t>& record) { return (record[0] >> 24) & 1u; }
+int32_t low_word(uint64_t beat) { return static_cast<int32_t>(static_cast<uint32_t>(beat)); }
+int32_t high_word(uint64_t beat) { return static_cast<int32_t>(static_cast<uint32_t>(beat >> 32)); }
+std::string name_of(unsigned signal) { return signal == kSignalE1 ? "E1" : (signal == kSignalL2c ? "L2C" : "L1C"); }
+
+// LOOP SETTINGS
+// Gains for 4,092-sample dumps on every profile, with the integrator gains of the E1 profile
+// scaled to its own dump length. A shorter dump keeps the proportional and FLL gains, because
+// they act on rates, and scales the integrator gains with the dump.
+mls::LoopProfile scaled_profile(const mls::LoopProfile& base, double dump_samples) {
+  mls::LoopProfile profile = base;
+  const double scale = dump_samples / 4092.0;
+  profile.pll_k1 = static_cast<int32_t>(std::lround(base.pll_k1 * scale));
+  profile.dll_k1 = static_cast<int32_t>(std::lround(base.dll_k1 * scale));
+  return profile;
+}
+
+// C/N0 offset of a dump of N samples (10 log10(1 / 2T) in dB x 256), so that the reading is the
+// C/N0 of the pilot. The whole signal is 1.25 dB above it on L1C and 3.01 dB on E1.
+int32_t cn0_offset(double dump_samples) {
+  return static_cast<int32_t>(std::lround(256.0 * 10.0 * std::log10(kSampleRate / (2.0 * dump_samples))));
+}
+
+double pilot_share_db(unsigned signal) { return signal == kSignalE1 ? 3.01 : 1.25; }
+
+mls::LoopSettings mix_loop(double l1c_dump, double e1_dump) {
+  mls::LoopSettings loop = track_settings();
+  const mls::LoopProfile base = loop.profiles[0];
+  loop.profiles[kProfileL1c] = scaled_profile(base, l1c_dump);
+  loop.profiles[kProfileL2c] = mls::LoopProfile{283400, 37800, 0, 100000, 20000, 20, 3579139, false};
+  loop.profiles[kProfileE1] = scaled_profile(base, e1_dump);
+  loop.cn0_offset = cn0_offset(l1c_dump);
+  loop.cn0_offset_e1 = cn0_offset(e1_dump);
+  return loop;
+}
+
+// SCENE OF SATELLITES
+// A case folder holds one folder per satellite, satK, each with the samples of its band.
+struct Scene {
+  std::map<unsigned, mls::Scenario> satellites;
+  const mls::Scenario* band[2] = {nullptr, nullptr};
+  uint64_t gap_end[2] = {0, 0};
+};
+
+std::string satellite_folder(const std::string& scene, unsigned satellite) {
+  return case_folder(scene) + "/sat" + std::to_string(satellite);
+}
+
+// Bits of one line of a satellite's codes.txt.
+std::vector<uint8_t> code_line(const std::string& folder, const std::string& name) {
+  std::ifstream file(folder + "/codes.txt");
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream fields(line);
+    std::string key;
+    std::string bits;
+    fields >> key >> bits;
+    if (key != name) continue;
+    std::vector<uint8_t> values;
+    for (char c : bits) values.push_back(c == '1');
+    return values;
+  }
+  return {};
+}
+
+struct MixChannel {
+  unsigned satellite = 0;
+  unsigned dump_chips = 0;  // 0 keeps one code period
+  unsigned code_len = 0;    // 0 keeps the satellite's
+  bool no_dump = false;     // DUMP_CHIPS of 0
+  bool start = true;
+  double offset_chips = 0;
+  double offset_cycles = 0;
+  bool auto_handover = false;
+  unsigned paired = 0;
+  int corrupt_ahead = -1;  // words ahead of the prompt at the code load, for a parity error
+};
+
+struct MixPlan {
+  std::string scene;
+  std::vector<MixChannel> channels;
+  mls::LoopSettings loop = mix_loop(4092, 4092);
+  int32_t loss_pli = 16384;
+  mls::ReacqSettings reacq;
+  uint64_t length = 40000;  // samples after the first start
+  uint32_t snap_period = 4092;
+  uint32_t poll_samples = 2000;
+  // Shadow set stamped in the sample of a dump of one channel
+  bool commit = false;
+  unsigned commit_channel = 0;
+  unsigned commit_dump = 0;
+  mls::ChannelConfig commit_config;
+};
+
+struct MixRun {
+  EpisodeRun run;
+  Scene scene;
+  std::vector<mls::ChannelConfig> configs;
+  std::vector<mls::TrackStart> starts;
+  std::vector<std::vector<uint64_t>> reloads;  // reload reports of each channel
+  std::vector<int> corrupted;                   // word with a parity error, or -1
+  uint64_t commit_stamp = 0;
+};
+
+uint64_t image_base(unsigned channel) { return kImageBase + 0x10000ull * channel; }
+
+mls::ChannelConfig mix_config(const MixPlan& plan, const Scene& scene, unsigned channel) {
+  const MixChannel& entry = plan.channels[channel];
+  mls::ChannelConfig config = scene.satellites.at(entry.satellite).config;
+  if (entry.dump_chips != 0) config.dump_chips = entry.dump_chips;
+  if (entry.code_len != 0) config.code_len = entry.code_len;
+  if (entry.no_dump) config.dump_chips = 0;
+  config.auto_handover = entry.auto_handover;
+  config.paired = entry.paired;
+  return config;
+}
+
+unsigned profile_of(unsigned signal) {
+  return signal == kSignalE1 ? kProfileE1 : (signal == kSignalL2c ? kProfileL2c : kProfileL1c);
+}
+
+uint32_t cfg_word(const mls::ChannelConfig& config) {
+  return (config.signal & 1u) | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6 | profile_of(config.signal) << 11 |
+         uint32_t{config.auto_handover} << 13 | config.paired << 14 | (config.signal >> 1) << 19;
+}
+
+// Start state of a satellite at sample A, moved by offsets in chips and cycles.
+mls::TrackStart truth_start(const mls::Scenario& scenario, uint64_t gap_end, uint64_t apply, double offset_chips,
+                            double offset_cycles) {
+  const double elapsed = static_cast<double>(apply) - static_cast<double>(gap_end);
+  const bool l2c = scenario.config.signal == kSignalL2c;
+  const double period = (l2c ? 2.0 : 1.0) * scenario.config.code_len;
+  const double first = scenario.value("chip_at_sample0");
+  const double chips = first + scenario.value("code_rate") * elapsed + offset_chips;
+  const double cycles = scenario.value("doppler_cycles_per_sample") * elapsed + offset_cycles;
+  mls::TrackStart start;
+  start.chip = static_cast<uint32_t>(std::fmod(std::floor(chips), period));
+  start.epoch = static_cast<uint32_t>(std::floor(chips / period)) & 0xFFFFu;
+  start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+  start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  if (l2c) {
+    const double moved = std::floor(std::floor(chips) / 2) - std::floor(std::floor(first) / 2);
+    const double count = std::fmod(scenario.value("cl_count_at_sample0") + moved, scenario.config.cl_len);
+    start.cl_count = static_cast<uint32_t>(count < 0 ? count + scenario.config.cl_len : count);
+  }
+  return start;
+}
+
+void load_scene(Scene& scene, const MixPlan& plan) {
+  for (const MixChannel& entry : plan.channels) {
+    if (scene.satellites.count(entry.satellite) != 0) continue;
+    scene.satellites.emplace(entry.satellite, mls::load_scenario(satellite_folder(plan.scene, entry.satellite)));
+  }
+  for (const auto& [number, scenario] : scene.satellites) scene.band[scenario.config.band] = &scenario;
+}
+
+std::unique_ptr<mls::TrackModel> make_model(Harness& h, const MixPlan& plan, const MixRun& mix) {
+  auto model = std::make_unique<mls::TrackModel>(h.build, kTmboc, plan.loop);
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    const MixChannel& entry = plan.channels[c];
+    model->add_channel(c, mix.configs[c], mix.scene.satellites.at(entry.satellite).code, profile_of(mix.configs[c].signal));
+    if (entry.start) model->start(c, mix.run.stamps[c], mix.starts[c]);
+    if (mix.corrupted[c] >= 0) model->corrupt_word(c, static_cast<unsigned>(mix.corrupted[c]), true);
+  }
+  if (plan.snap_period != 0) model->set_snapshots(mix.run.snap_epoch, plan.snap_period);
+  return model;
+}
+
+// Every channel's records and events up to a sample, without reacquisitions.
+void step_model(mls::TrackModel& model, const MixRun& mix, uint64_t first, uint64_t last) {
+  const Scene& scene = mix.scene;
+  for (uint64_t time = first; time <= last; time++) {
+    mls::Sample samples[2];
+    for (unsigned b = 0; b < 2; b++) {
+      if (scene.band[b] == nullptr) continue;
+      samples[b] = StreamSource(*scene.band[b], scene.gap_end[b]).at(time);
+    }
+    model.step(samples[0], samples[1], time);
+  }
+}
+
+// DESIGN RUN
+MixRun run_mix_design(Harness& h, const MixPlan& plan) {
+  MixRun mix;
+  Scene& scene = mix.scene;
+  load_scene(scene, plan);
+  EpisodeRun& run = mix.run;
+
+  // FRONT ENDS
+  const uint64_t lead_in = 300 + h.random() % 64;
+  uint32_t ctrl = 0;
+  for (unsigned b = 0; b < 2; b++) {
+    if (scene.band[b] == nullptr) continue;
+    const unsigned format = static_cast<unsigned>(scene.band[b]->value("format"));
+    h.expect_eq(static_cast<unsigned>(scene.band[b]->value("width")), h.build.sample_width, "scene sample width matches the build");
+    for (const auto& [number, scenario] : scene.satellites) {
+      if (&scenario == scene.band[b]) h.fe[b].load_file(satellite_folder(plan.scene, number) + "/samples.bin");
+    }
+    h.fe[b].set_lead_in(lead_in);
+    ctrl |= (1u << b) | (format << (2 + b));
+  }
+  h.lite_write_ok(kCtrl, ctrl);
+  h.cycles(22 * (lead_in + 100));
+  for (unsigned b = 0; b < 2; b++) {
+    if (scene.band[b] == nullptr) continue;
+    scene.gap_end[b] = uint64_t{h.lite_read_ok(fe_register(b, 0x14))} << 32 | h.lite_read_ok(fe_register(b, 0x10));
+    h.expect(scene.gap_end[b] != 0, "GAP_END reports the first stream sample");
+  }
+  run.gap_end = scene.gap_end[0] != 0 ? scene.gap_end[0] : scene.gap_end[1];
+
+  // RINGS, LOOP AND VERIFICATION SETTINGS
+  Ring events;
+  Ring corr;
+  Ring meas;
+  ring_program(h, events, 2, kEventRingBase, 8);
+  ring_program(h, corr, 1, kCorrRingBase, 10);
+  ring_program(h, meas, 0, kMeasRingBase, 10);
+  const mls::LoopSettings& loop = plan.loop;
+  program_loop(h, loop);
+  h.lite_write_ok(kLossPli, static_cast<uint32_t>(plan.loss_pli) & 0xFFFFu);
+  h.lite_write_ok(kCoastCtrl, loop.coast_window | loop.return_dumps << 16);
+  h.lite_write_ok(kPullinLimit, loop.pullin_limit);
+  h.lite_write_ok(kReacqCtrl, loop.reacq_timeout | loop.reacq_attempts << 16);
+  h.lite_write_ok(kBumpCtrl, loop.bump_limit);
+  h.lite_write_ok(kUpdateDelay, loop.update_delay);
+  h.lite_write_ok(kCn0OffsetE1, static_cast<uint32_t>(loop.cn0_offset_e1) & 0xFFFFu);
+  h.expect_eq(h.lite_read_ok(kCn0OffsetE1), static_cast<uint32_t>(loop.cn0_offset_e1) & 0xFFFFu, "CN0_OFFSET_E1 read back");
+  h.lite_write_ok(kReacqDwell, plan.reacq.dwell);
+  h.lite_write_ok(kReacqDwellE1, plan.reacq.dwell_e1);
+  h.lite_write_ok(kReacqStep, plan.reacq.step);
+  h.lite_write_ok(kReacqTask, plan.reacq.m | plan.reacq.n << 4 | plan.reacq.threshold << 8);
+  h.expect_eq(h.lite_read_ok(kReacqDwellE1), plan.reacq.dwell_e1, "REACQ_DWELL_E1 read back");
+
+  // CHANNELS AND CODES
+  // Each channel loads its code from an image of its own, because a reload repeats the
+  // channel's last load.
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    const MixChannel& entry = plan.channels[c];
+    const mls::ChannelConfig config = mix_config(plan, scene, c);
+    mix.configs.push_back(config);
+    mix.corrupted.push_back(-1);
+    const uint32_t words[] = {cfg_word(config), config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
+                              config.cm_init,   config.cl_taps,  config.cl_init,    config.cl_len};
+    for (unsigned k = 0; k < 9; k++) h.lite_write_ok(channel_register(c, static_cast<uint16_t>(4 * k)), words[k]);
+    h.lite_write_ok(channel_register(c, kCommit), 1);
+    h.expect_eq(h.lite_read_ok(channel_register(c, 0x00)), cfg_word(config), "CFG of channel " + std::to_string(c) + " read back");
+    if (config.signal == kSignalL2c) continue;
+    write_image(h, image_base(c), scene.satellites.at(entry.satellite).code);
+    uint32_t command = c;
+    if (entry.corrupt_ahead >= 0) {
+      const mls::Scenario& scenario = scene.satellites.at(entry.satellite);
+      const double elapsed = static_cast<double>(h.read_time()) - static_cast<double>(scene.gap_end[config.band]);
+      const double chip = std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed, config.code_len);
+      const unsigned words = (config.code_len + 31) / 32;
+      mix.corrupted[c] = static_cast<int>((static_cast<unsigned>(chip) / 32 + static_cast<unsigned>(entry.corrupt_ahead)) % words);
+      command |= 1u << 8 | static_cast<uint32_t>(mix.corrupted[c]) << 16;
+      std::printf("word %d of channel %u corrupted\n", mix.corrupted[c], c);
+    }
+    const uint32_t status = start_load(h, image_base(c), primary_words(h), command);
+    h.expect_eq(status & 0x1Fu, 0x2u, "LOAD_STATUS done without error");
+    const auto record = ring_wait_event(h, events, kEventLoadDone, h.now() + 200000);
+    h.expect_eq((record[0] >> 8) & 0xFF, c, "EV_LOAD_DONE channel");
+  }
+
+  // STARTS
+  FrameClock clock;
+  calibrate(h, clock);
+  const uint32_t delay = h.lite_read_ok(kUpdateDelay);
+  mix.starts.resize(plan.channels.size());
+  run.stamps.resize(plan.channels.size());
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    const MixChannel& entry = plan.channels[c];
+    if (!entry.start) continue;
+    const mls::Scenario& scenario = scene.satellites.at(entry.satellite);
+    const uint64_t gap_end = scene.gap_end[scenario.config.band];
+    for (unsigned attempt = 0;; attempt++) {
+      h.expect(attempt < 8, "start command placed inside its sample");
+      const uint64_t stamp = h.read_time() + 12;
+      mix.starts[c] = truth_start(scenario, gap_end, stamp + delay, entry.offset_chips, entry.offset_cycles);
+      const mls::TrackStart& start = mix.starts[c];
+      const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+      for (unsigned k = 0; k < 6; k++) {
+        h.lite_write_ok(channel_register(c, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+      }
+      if (scenario.config.signal == kSignalL2c) h.lite_write_ok(channel_register(c, kStartCl), start.cl_count);
+      run.stamps[c] = stamp;
+      if (write_in_sample(h, clock, stamp, channel_register(c, kChannelCmd), 2)) break;
+    }
+    std::printf("channel %u (%s, satellite %u) started at stamp %llu: chip %u epoch %u\n", c,
+                name_of(scenario.config.signal).c_str(), entry.satellite, static_cast<unsigned long long>(run.stamps[c]),
+                mix.starts[c].chip, mix.starts[c].epoch);
+  }
+  uint64_t first_stamp = 0;
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    if (plan.channels[c].start && (first_stamp == 0 || run.stamps[c] < first_stamp)) first_stamp = run.stamps[c];
+  }
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    if (!plan.channels[c].start) run.stamps[c] = first_stamp;
+  }
+
+  // SNAPSHOTS
+  if (plan.snap_period != 0) {
+    run.snap_epoch = h.read_time() + 1500;
+    h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(run.snap_epoch));
+    h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(run.snap_epoch >> 32));
+    h.lite_write_ok(kSnapPeriod, plan.snap_period);
+    h.lite_write_ok(kSnapCtrl, 1);
+  }
+
+  // COMMIT IN THE SAMPLE OF A DUMP
+  if (plan.commit) {
+    std::unique_ptr<mls::TrackModel> preview = make_model(h, plan, mix);
+    std::vector<uint64_t> dumps;
+    uint64_t time = first_stamp;
+    while (dumps.size() <= plan.commit_dump) {
+      step_model(*preview, mix, time, time + 999);
+      time += 1000;
+      dumps.clear();
+      for (const auto& record : preview->corr_records) {
+        if (((record[0] >> 8) & 0xFFu) == plan.commit_channel) dumps.push_back(record[1]);
+      }
+    }
+    mix.commit_stamp = dumps[plan.commit_dump];
+    std::printf("commit stamped at the dump of sample %llu\n", static_cast<unsigned long long>(mix.commit_stamp));
+    h.expect(h.read_time() + 200 < mix.commit_stamp, "the commit lies ahead of the set-up");
+    h.cycles(22 * (mix.commit_stamp - 60 - h.read_time()));
+    const mls::ChannelConfig& config = plan.commit_config;
+    const uint32_t words[] = {cfg_word(config), config.code_len, config.dump_chips};
+    for (unsigned k = 0; k < 3; k++) {
+      h.lite_write_ok(channel_register(plan.commit_channel, static_cast<uint16_t>(4 * k)), words[k]);
+    }
+    h.expect(write_in_sample(h, clock, mix.commit_stamp, channel_register(plan.commit_channel, kCommit), 1),
+             "COMMIT placed inside the dump sample");
+    h.expect_eq(h.lite_read_ok(channel_register(plan.commit_channel, kCommit)), 1, "COMMIT reads 1 until the set applies");
+  }
+
+  // RUN AND COLLECT
+  uint64_t stream_end = 0;
+  for (unsigned b = 0; b < 2; b++) {
+    if (scene.band[b] != nullptr) stream_end = std::max(stream_end, scene.gap_end[b] + scene.band[b]->samples.size());
+  }
+  const uint64_t end_time = std::min<uint64_t>(stream_end - 100, first_stamp + plan.length);
+  while (h.read_time() < end_time) {
+    h.cycles(22 * uint64_t{plan.poll_samples});
+    for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
+    for (auto& record : ring_drain(h, events)) run.events.push_back(record);
+    for (auto& record : ring_drain(h, meas)) run.meas.push_back(record);
+  }
+  h.cycles(22 * 100);
+  for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
+  for (auto& record : ring_drain(h, events)) run.events.push_back(record);
+  for (auto& record : ring_drain(h, meas)) run.meas.push_back(record);
+  run.last_time = h.read_time();
+  h.expect_eq(h.lite_read_ok(ring_register(1, kRingDrops)), 0, "no correlator record dropped");
+  h.expect_eq(h.lite_read_ok(ring_register(0, kRingDrops)), 0, "no measurement record dropped");
+  if (plan.commit) {
+    h.expect_eq(h.lite_read_ok(channel_register(plan.commit_channel, kCommit)), 0, "COMMIT reads 0 after the set applied");
+  }
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    mix.reloads.push_back(mix.corrupted[c] >= 0
+                              ? reload_reports(h, image_base(c), primary_words(h), run.stamps[c])
+                              : std::vector<uint64_t>{});
+  }
+  return mix;
+}
+
+// MODEL OF THE RUN
+// Each reacquisition request takes the first dwell sample of the channel's next EV_REACQ_DONE.
+EpisodeModel run_mix_model(Harness& h, const MixPlan& plan, const MixRun& mix) {
+  EpisodeModel model;
+  model.track = make_model(h, plan, mix);
+  mls::TrackModel& track = *model.track;
+  const unsigned channels = static_cast<unsigned>(plan.channels.size());
+  const Scene& scene = mix.scene;
+  const EpisodeRun& run = mix.run;
+  if (plan.commit) track.commit(plan.commit_channel, mix.commit_stamp, plan.commit_config);
+  std::vector<std::vector<uint64_t>> done(channels);
+  for (const auto& record : run.events) {
+    if (event_code(record) == kEventReacqDone) done.at(record_channel(record)).push_back(record[1]);
+  }
+  std::vector<unsigned> served(channels, 0);
+  std::vector<size_t> reported(channels, 0);
+  std::multimap<uint64_t, std::pair<unsigned, mls::ReacqOutcome>> loads;
+  size_t requests = 0;
+  mls::ReacqSettings reacq = plan.reacq;
+  reacq.update_delay = plan.loop.update_delay;
+  uint64_t first = run.last_time;
+  for (unsigned c = 0; c < channels; c++) first = std::min(first, run.stamps[c]);
+  for (uint64_t time = first; time <= run.last_time; time++) {
+    for (auto entry = loads.find(time); entry != loads.end() && entry->first == time; ++entry) {
+      track.load(entry->second.first, entry->second.second.apply, entry->second.second.load, mls::LoadKind::kReacq);
+    }
+    for (unsigned c = 0; c < channels; c++) {
+      for (; reported[c] < mix.reloads[c].size() && mix.reloads[c][reported[c]] + 1 == time; reported[c]++) {
+        track.reload_done(c, mix.reloads[c][reported[c]]);
+      }
+    }
+    step_model(track, mix, time, time);
+    for (; requests < track.request_log.size(); requests++) {
+      const mls::ReacqRequest& request = track.request_log[requests];
+      unsigned& index = served.at(request.channel);
+      if (index >= done[request.channel].size()) continue;
+      const uint64_t first_dwell = done[request.channel][index++];
+      const unsigned satellite = plan.channels[request.channel].satellite;
+      const mls::Scenario& scenario = scene.satellites.at(satellite);
+      const StreamSource source(*scene.band[scenario.config.band], scene.gap_end[scenario.config.band]);
+      const mls::ReacqOutcome outcome =
+          mls::run_reacq(request, reacq, mix.configs[request.channel], scenario.code, kTmboc, first_dwell, source);
+      std::printf("model: request of channel %u at %llu, first dwell %llu, %s\n", request.channel,
+                  static_cast<unsigned long long>(request.sample), static_cast<unsigned long long>(first_dwell),
+                  outcome.found ? "found" : "not found");
+      model.reacq_events.push_back(outcome.event);
+      if (outcome.found) {
+        loads.emplace(outcome.end + 2, std::make_pair(request.channel, outcome));
+        model.loads.push_back(ReacqLoad{request.channel, outcome});
+      }
+    }
+  }
+  return model;
+}
+
+// States of every channel against the model, then the records and events.
+void compare_mix(Harness& h, const MixPlan& plan, const MixRun& mix, const EpisodeModel& model) {
+  compare_episode(h, mix.run, model, static_cast<unsigned>(plan.channels.size()));
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), model.track->state(c),
+                "channel " + std::to_string(c) + " state equal to the model's");
+  }
+}
+
+// Mean of the reported C/N0 of a channel over its TRACK dumps after the first full window.
+double mean_cn0(const std::vector<std::vector<uint64_t>>& corr, unsigned channel, unsigned skip) {
+  double sum = 0;
+  unsigned count = 0;
+  unsigned seen = 0;
+  for (const auto& record : corr) {
+    if (record_channel(record) != channel || record_state(record) != kStateTrack) continue;
+    if (seen++ < skip) continue;
+    sum += static_cast<double>((record[9] >> 32) & 0xFFFFu) / 256.0;
+    count++;
+  }
+  return count == 0 ? 0.0 : sum / count;
+}
+
+// E1 TRACKING BESIDE L1C AND L2C
+// Satellite 0 is E1, 1 is L1C and 2 is L2C. Every lane holds E1 channels, and L1C and L2C
+// channels fill the other slots. On builds that hold 4,092 chips the E1 code is 4,092 chips at
+// 16 samples per chip, and the E1 and L1C dumps are 528 and 992 samples, so that their C/N0
+// comes from dumps of two lengths through the offset of each signal.
+void test_e1_track(Harness& h) {
+  const bool long_code = h.build.code_chips >= 4092;
+  MixPlan plan;
+  plan.scene = long_code ? "e1_track_l10k" : "e1_track_mix";
+  const unsigned e1_dump = long_code ? 33 : 0;
+  const unsigned l1c_dump = long_code ? 62 : 0;
+  plan.loop = mix_loop(long_code ? 62 * 16 : 4092, long_code ? 33 * 16 : 4092);
+  plan.loop.cn0_window = long_code ? 3 : 2;
+  plan.length = long_code ? 36000 : 34000;
+  plan.snap_period = 4092;
+  const unsigned half = h.build.channels / 2;
+  const unsigned pattern[] = {0, 1, 0, 2};
+  for (unsigned c = 0; c < h.build.channels; c++) {
+    MixChannel entry;
+    const unsigned slot = c % half;
+    entry.satellite = c / half == 0 ? pattern[slot % 4] : pattern[(slot + 2) % 4];
+    if (half == 2) entry.satellite = c == 1 ? 1 : (c == 3 ? 2 : 0);
+    entry.dump_chips = entry.satellite == 0 ? e1_dump : (entry.satellite == 1 ? l1c_dump : 0);
+    plan.channels.push_back(entry);
+  }
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  // EVERY CHANNEL IN TRACK
+  unsigned lanes_with_e1 = 0;
+  for (unsigned lane = 0; lane < 2; lane++) {
+    bool e1 = false;
+    for (unsigned c = lane * half; c < (lane + 1) * half; c++) e1 = e1 || mix.configs[c].signal == kSignalE1;
+    lanes_with_e1 += e1;
+  }
+  h.expect_eq(lanes_with_e1, 2, "E1 channels on both lanes");
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    h.expect_eq(model.track->state(c), kStateTrack, "channel " + std::to_string(c) + " in TRACK in the model");
+  }
+  unsigned valid = 0;
+  for (const auto& record : mix.run.meas) valid += record_valid(record) && mix.configs[record_channel(record)].signal == kSignalE1;
+  h.expect(valid > 0, "valid E1 measurements");
+
+  // C/N0 OF L1C AND E1 AT ONE SIGNAL LEVEL
+  // Windows of 8 dumps over most of a run are needed for a mean within a dB or two, so the
+  // builds with 1,023-chip codes only compare the C/N0 fields with the model. Each reading is
+  // the pilot's, and the pilot's share of the power is added back to compare the signals.
+  if (!long_code) return;
+  const double level = mix.scene.satellites.at(0).value("cn0_dbhz");
+  h.expect(mix.scene.satellites.at(1).value("cn0_dbhz") == level, "E1 and L1C satellites at one level");
+  double e1_sum = 0;
+  double l1c_sum = 0;
+  unsigned e1_count = 0;
+  unsigned l1c_count = 0;
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    const unsigned signal = mix.configs[c].signal;
+    if (signal == kSignalL2c) continue;
+    const double pilot = mean_cn0(mix.run.corr, c, 1u << plan.loop.cn0_window);
+    const double whole = pilot + pilot_share_db(signal);
+    std::printf("channel %u (%s): mean pilot C/N0 %.2f dB-Hz in TRACK, %.2f dB-Hz for the signal at %.1f dB-Hz\n", c,
+                name_of(signal).c_str(), pilot, whole, level);
+    h.expect(pilot > 0 && std::fabs(whole - level) < 3.0, "channel " + std::to_string(c) + " C/N0 within 3 dB of the signal's");
+    (signal == kSignalE1 ? e1_sum : l1c_sum) += whole;
+    (signal == kSignalE1 ? e1_count : l1c_count)++;
+  }
+  const double e1_mean = e1_count != 0 ? e1_sum / e1_count : 0.0;
+  const double l1c_mean = l1c_count != 0 ? l1c_sum / l1c_count : 0.0;
+  std::printf("C/N0 %.2f dB-Hz on E1 and %.2f dB-Hz on L1C (offsets %d and %d)\n", e1_mean, l1c_mean, plan.loop.cn0_offset_e1,
+              plan.loop.cn0_offset);
+  h.expect(e1_count > 0 && l1c_count > 0 && std::fabs(e1_mean - l1c_mean) < 2.0, "E1 and L1C report one C/N0 within 2 dB");
+}
+
+// SECONDARY SYNC AT BOTH POLARITIES
+// Channels 2 and 3 start half a cycle from the carrier, so their Costas loops lock at the
+// inverted polarity. After the sync every channel reports the true carrier phase, and the data
+// arm gives every E1B symbol its true sign.
+void test_e1_sync(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_sync";
+  plan.loop = mix_loop(4092, 2044);
+  plan.length = 96000;
+  plan.snap_period = 2044 * 3;
+  for (unsigned c = 0; c < 4; c++) {
+    MixChannel entry;
+    entry.offset_cycles = c >= 2 ? 0.5 : 0.0;
+    plan.channels.push_back(entry);
+  }
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+  const mls::Scenario& scenario = mix.scene.satellites.at(0);
+  const uint64_t gap_end = mix.scene.gap_end[0];
+
+  // SYNC EVENTS AND POLARITY
+  std::vector<uint64_t> sync_at(4, 0);
+  for (const auto& record : mix.run.events) {
+    if (event_code(record) != kEventSync) continue;
+    const unsigned c = record_channel(record);
+    std::printf("channel %u syncs at %llu, offset %llu, polarity %llu\n", c, static_cast<unsigned long long>(record[1]),
+                static_cast<unsigned long long>(record[2] & 0xFFFFFFFFu), static_cast<unsigned long long>(record[2] >> 32));
+    h.expect_eq(sync_at[c], 0, "one EV_SYNC per channel");
+    h.expect_eq(record[2] >> 32, c >= 2 ? 1u : 0u, "channel " + std::to_string(c) + " syncs at its lock polarity");
+    sync_at[c] = record[1];
+  }
+  for (unsigned c = 0; c < 4; c++) h.expect(sync_at[c] != 0, "channel " + std::to_string(c) + " syncs");
+
+  // CARRIER PHASE MODULO ONE CYCLE
+  const double doppler = scenario.value("doppler_cycles_per_sample");
+  unsigned before = 0;
+  unsigned after = 0;
+  unsigned off = 0;
+  for (const auto& record : mix.run.meas) {
+    if (!record_valid(record)) continue;
+    const unsigned c = record_channel(record);
+    const bool synced = (record[0] >> 26) & 1u;
+    const double reported = static_cast<double>(static_cast<int32_t>(static_cast<uint32_t>(record[3] >> 16))) +
+                            static_cast<double>(record[3] & 0xFFFFu) / 65536.0;
+    double difference = std::fmod(reported - doppler * (static_cast<double>(record[1]) - static_cast<double>(gap_end)), 1.0);
+    if (difference >= 0.5) difference -= 1.0;
+    if (difference < -0.5) difference += 1.0;
+    const bool half_off = !synced && c >= 2;
+    const bool near = half_off ? std::fabs(difference) > 0.35 : std::fabs(difference) < 0.15;
+    off += !near;
+    (synced ? after : before)++;
+    if (!near) {
+      std::printf("channel %u at %llu: carrier %.4f cycles from the signal's, synced %d\n", c,
+                  static_cast<unsigned long long>(record[1]), difference, synced);
+    }
+  }
+  std::printf("valid measurements: %u before the sync, %u after it, %u off the expected phase\n", before, after, off);
+  h.expect(before > 0 && after >= 4, "valid measurements on both sides of the sync");
+  h.expect_eq(off, 0, "true carrier phase after the sync at both polarities");
+
+  // E1B SYMBOLS
+  const std::vector<uint8_t> symbols = code_line(satellite_folder(plan.scene, 0), "data_bits");
+  h.expect(!symbols.empty(), "scene lists its E1B symbols");
+  const double period = scenario.config.code_len;
+  unsigned checked = 0;
+  unsigned wrong = 0;
+  for (const auto& record : mix.run.corr) {
+    const unsigned c = record_channel(record);
+    if (sync_at[c] == 0 || record[1] <= sync_at[c] + plan.loop.update_delay + 2044 || symbols.empty()) continue;
+    const double middle = static_cast<double>(record[1]) - 1022.0 - static_cast<double>(gap_end);
+    const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * middle;
+    const uint64_t epoch = static_cast<uint64_t>(std::floor(chips / period)) + static_cast<uint64_t>(scenario.value("epoch_at_sample0"));
+    const int expected = symbols[epoch % symbols.size()] ? -1 : 1;
+    const int seen = low_word(record[7]) < 0 ? -1 : 1;
+    checked++;
+    if (seen != expected) {
+      wrong++;
+      std::printf("channel %u dump %llu: E1B symbol of epoch %llu is %+d, data arm I %d\n", c,
+                  static_cast<unsigned long long>(record[1]), static_cast<unsigned long long>(epoch), expected,
+                  low_word(record[7]));
+    }
+  }
+  std::printf("E1B symbols: %u checked after the sync, %u with the wrong sign\n", checked, wrong);
+  h.expect(checked >= 16, "E1B symbols checked on every channel");
+  h.expect_eq(wrong, 0, "E1B symbol signs equal to the signal's");
+}
+
+// PARITY ERROR IN MID-TRACK
+// A word about 1,300 samples ahead of the start holds a parity error, and its reload succeeds.
+// The channel loads its code last and locks on its second 73-chip dump, so the word is read in
+// TRACK. Flagged dumps are compared with their accumulators masked, and the measurements on both
+// sides of the reload stay continuous and on the signal.
+void test_e1_parity(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_sync";
+  plan.loop = mix_loop(4092, 292);
+  plan.loop.lock_dumps = 1;
+  plan.length = 12000;
+  plan.snap_period = 511;
+  MixChannel entry;
+  entry.dump_chips = 73;
+  plan.channels.push_back(entry);
+  entry.corrupt_ahead = 10;
+  plan.channels.push_back(entry);
+  const unsigned parity_channel = 1;
+
+  MixRun mix = run_mix_design(h, plan);
+  EpisodeModel model = run_mix_model(h, plan, mix);
+  const mls::Scenario& scenario = mix.scene.satellites.at(0);
+  h.expect_eq(mix.reloads[parity_channel].size(), 1, "one reload after the read");
+  unsigned flagged = 0;
+  for (size_t k = 0; k < mix.run.corr.size() && k < model.track->corr_records.size(); k++) {
+    const bool code_fault = ((mix.run.corr[k][0] >> 25) & 1u) || ((mix.run.corr[k][0] >> 28) & 1u);
+    if (!code_fault) continue;
+    flagged++;
+    for (unsigned beat = 2; beat < 10; beat++) mix.run.corr[k][beat] = model.track->corr_records[k][beat] = 0;
+  }
+  compare_mix(h, plan, mix, model);
+  compare_parity(h, mix.run.events, model.track->events);
+  h.expect(flagged >= 1 && flagged <= 3, "one to three dumps carry a code fault");
+  h.expect(events_with(mix.run.events, {kEventReloadFail}).empty(), "no reload fails");
+
+  // CONTINUITY AROUND THE RELOAD
+  uint64_t parity_at = 0;
+  for (const auto& record : mix.run.events) {
+    if (event_code(record) == kEventParity && parity_at == 0) parity_at = record[1];
+  }
+  h.expect(parity_at != 0, "EV_PARITY raised");
+  const double period = scenario.config.code_len;
+  unsigned around = 0;
+  for (const auto& record : mix.run.meas) {
+    if (record_channel(record) != parity_channel || record[1] + 4000 < parity_at || record[1] > parity_at + 4000) continue;
+    if (record_state(record) != kStateTrack) continue;
+    around++;
+    const double tracked = static_cast<double>((record[2] >> 16) & 0x7FFFu) + static_cast<double>(record[2] & 0xFFFFu) / 65536.0;
+    const double elapsed = static_cast<double>(record[1]) - static_cast<double>(mix.scene.gap_end[0]);
+    double error = std::fmod(tracked - scenario.value("chip_at_sample0") - scenario.value("code_rate") * elapsed, period);
+    if (error >= period / 2) error -= period;
+    if (error < -period / 2) error += period;
+    h.expect(!((record[0] >> 25) & 1u), "no carrier discontinuity across the reload");
+    h.expect(std::fabs(error) < 0.1, "code phase on the signal across the reload");
+  }
+  std::printf("%u dumps flagged, %u measurements in TRACK within 4,000 samples of the parity error at %llu\n", flagged, around,
+              static_cast<unsigned long long>(parity_at));
+  uint64_t tracked_at = 0;
+  for (const auto& record : mix.run.events) {
+    if (event_code(record) == kEventTrack && record_channel(record) == parity_channel && tracked_at == 0) tracked_at = record[1];
+  }
+  h.expect(tracked_at != 0 && tracked_at < parity_at, "the word is read in TRACK");
+  h.expect(around >= 8, "measurements on both sides of the reload");
+}
+
+// COMMIT IN THE SAMPLE OF AN E1 DUMP
+// The new set gives channel 0 a third of the dump and a narrower early arm from the dump after
+// the stamp's own.
+void test_e1_commit_dump(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_mix";
+  plan.loop = mix_loop(4092, 4092);
+  plan.length = 30000;
+  for (unsigned c = 0; c < 2; c++) {
+    MixChannel entry;
+    entry.satellite = c == 0 ? 0 : 1;
+    plan.channels.push_back(entry);
+  }
+  plan.commit = true;
+  plan.commit_channel = 0;
+  plan.commit_dump = 3;
+  const mls::Scenario scenario = mls::load_scenario(satellite_folder(plan.scene, 0));
+  plan.commit_config = scenario.config;
+  plan.commit_config.dump_chips = scenario.config.code_len / 3;
+  plan.commit_config.arm_s1 = 2;
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  // A set applied at the stamp's own dump gives other records
+  MixPlan early = plan;
+  MixRun shifted = mix;
+  shifted.commit_stamp = mix.commit_stamp - 1;
+  const EpisodeModel other = run_mix_model(h, early, shifted);
+  bool differs = false;
+  for (size_t k = 0; k < mix.run.corr.size() && k < other.track->corr_records.size(); k++) {
+    differs = differs || !std::equal(other.track->corr_records[k].begin(), other.track->corr_records[k].end(),
+                                     mix.run.corr[k].begin());
+  }
+  h.expect(differs, "records tell a set applied at the stamp's own dump from one applied at the next");
+  unsigned short_dumps = 0;
+  for (const auto& record : model.track->corr_records) short_dumps += record[1] > mix.commit_stamp && ((record[0] >> 8) & 0xFFu) == 0;
+  h.expect(short_dumps >= 6, "dumps of the new length after the commit");
+}
+
+// REACQUISITION OF AN L1C AND AN E1 CHANNEL TOGETHER
+// A blockage longer than the coast window sends both into REACQ. Every E1 dwell is one E1 code
+// period and starts on an epoch of the channel's estimate, and a gap of the band falls in the
+// dwells of the E1 task.
+void test_e1_reacq_pair(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_reacq";
+  plan.loop = mix_loop(4092, 2044);
+  plan.loop.lock_pli = 16384;
+  plan.loop.prompt_min = 12000;
+  plan.loop.loss_dumps = 2;
+  plan.loop.coast_window = 3;
+  plan.loop.return_dumps = 2;
+  plan.loop.pullin_limit = 10;
+  plan.loop.reacq_timeout = 10;
+  plan.loop.reacq_attempts = 3;
+  plan.loop.lock_dumps = 2;
+  plan.reacq.dwell = 4092;
+  plan.reacq.dwell_e1 = 2044;
+  plan.reacq.m = 1;
+  plan.reacq.n = 2;
+  plan.reacq.threshold = 0x80;
+  plan.length = 92000;
+  plan.snap_period = 4092;
+  for (unsigned c = 0; c < 2; c++) {
+    MixChannel entry;
+    entry.satellite = c;
+    plan.channels.push_back(entry);
+  }
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  // BOTH IN REACQ TOGETHER AND BACK IN TRACK
+  std::vector<uint64_t> reacq_from(2, 0);
+  std::vector<uint64_t> reacq_to(2, 0);
+  for (unsigned c = 0; c < 2; c++) {
+    std::string states;
+    for (const auto& record : mix.run.corr) {
+      if (record_channel(record) != c) continue;
+      states += static_cast<char>('0' + record_state(record));
+      if (record_state(record) == kStateReacq && reacq_from[c] == 0) reacq_from[c] = record[1];
+      if (record_state(record) == kStateReacq) reacq_to[c] = record[1];
+    }
+    std::printf("channel %u (%s) states: %s\n", c, name_of(mix.configs[c].signal).c_str(), states.c_str());
+    const size_t reacq = states.find('4');
+    h.expect(reacq != std::string::npos && states.find('2', reacq) != std::string::npos,
+             "channel " + std::to_string(c) + " goes through REACQ back to TRACK");
+  }
+  h.expect(reacq_from[0] != 0 && reacq_from[1] != 0 && reacq_from[0] <= reacq_to[1] && reacq_from[1] <= reacq_to[0],
+           "the L1C and the E1 channel are in REACQ together");
+
+  // DWELL STARTS AND LENGTHS
+  // A found task's load follows its last dwell by the update delay, so the load's apply sample
+  // gives the dwell length that the block used.
+  unsigned bad_rounds = 0;
+  for (const auto& record : events_with(mix.run.events, {kEventReacqDone})) {
+    const unsigned c = record_channel(record);
+    const mls::ChannelConfig& config = mix.configs[c];
+    if (config.signal != kSignalE1) continue;
+    bad_rounds += (record[2] >> 8) & 0xFu;
+  }
+  for (const mls::ReacqRequest& request : model.track->request_log) {
+    if (mix.configs[request.channel].signal != kSignalE1) continue;
+    for (const auto& record : events_with(mix.run.events, {kEventReacqDone})) {
+      if (record_channel(record) != request.channel || record[1] < request.sample) continue;
+      mls::PilotStageSetup setup = mls::reacq_setup(request, plan.reacq, mix.configs[request.channel]);
+      const uint64_t epoch = mls::period_start(setup, record[1]);
+      std::printf("E1 task of channel %u from %llu: first dwell at %llu, the estimate's epoch at %llu\n", request.channel,
+                  static_cast<unsigned long long>(request.sample), static_cast<unsigned long long>(record[1]),
+                  static_cast<unsigned long long>(epoch));
+      h.expect_eq(record[1], epoch, "E1 reacquisition dwells start on an E1 epoch");
+      break;
+    }
+  }
+  for (const ReacqLoad& load : model.loads) {
+    const uint32_t length = mix.configs[load.channel].signal == kSignalE1 ? plan.reacq.dwell_e1 : plan.reacq.dwell;
+    h.expect_eq(load.outcome.apply - load.outcome.fine_start + 1, uint64_t{length} + plan.loop.update_delay,
+                "fine dwell of the channel's own length");
+  }
+  std::printf("E1 reacquisition rounds with a bad sample: %u\n", bad_rounds);
+  h.expect(bad_rounds >= 1, "the band's gap falls in an E1 dwell");
+}
+
+// REACQUISITION ON NOISE
+// Four E1 satellites set for good after TRACK. Every task then runs on noise, one round of three
+// dwells of eight cells, and a load is a false detection. With the threshold scaled by 5/2 a
+// cell passes with probability exp(-t) for a threshold t, so a task loads with probability
+// 1 - (1 - exp(-t))^24 at most, the cells being counted as independent.
+void test_e1_reacq_noise(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_noise";
+  plan.loop = mix_loop(4092, 2044);
+  plan.loop.lock_pli = 16384;
+  plan.loop.prompt_min = 12000;
+  plan.loop.loss_dumps = 2;
+  plan.loop.coast_window = 2;
+  plan.loop.return_dumps = 2;
+  plan.loop.pullin_limit = 4;
+  plan.loop.reacq_timeout = 4;
+  plan.loop.reacq_attempts = 6;
+  plan.loop.lock_dumps = 2;
+  plan.reacq.dwell_e1 = 2044;
+  plan.reacq.m = 1;
+  plan.reacq.n = 1;
+  plan.reacq.threshold = 0x50;
+  plan.length = 80000;
+  plan.snap_period = 0;
+  for (unsigned c = 0; c < 4; c++) {
+    MixChannel entry;
+    entry.satellite = c;
+    plan.channels.push_back(entry);
+  }
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  const double sets_at = mix.scene.satellites.at(0).value("sets_at");
+  unsigned tasks = 0;
+  unsigned loads = 0;
+  for (const auto& record : events_with(mix.run.events, {kEventReacqDone})) {
+    if (static_cast<double>(record[1]) < mix.scene.gap_end[0] + sets_at) continue;
+    tasks++;
+    loads += (record[0] >> 32) & 1u;
+  }
+  const double cell = std::exp(-static_cast<double>(plan.reacq.threshold) / 16.0);
+  const double rate = 1.0 - std::pow(1.0 - cell, 24.0);
+  const double bound = tasks * rate + 3.3 * std::sqrt(tasks * rate * (1.0 - rate)) + 1.0;
+  std::printf("noise-only E1 tasks: %u, false loads %u, stated rate %.3f per task, bound %.1f\n", tasks, loads, rate, bound);
+  h.expect(tasks >= 16, "enough tasks on noise");
+  h.expect(loads <= bound, "false loads within the stated rate");
+}
+
+// NO HANDOVER FROM AN E1 CHANNEL
+// Channels 2 and 3 are L2C with automatic handover, paired with the E1 channels 0 and 1, and
+// channel 1 asks for handover itself. Neither E1 channel's TRACK starts a handover.
+void test_e1_no_handover(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_mix";
+  plan.loop = mix_loop(4092, 4092);
+  plan.length = 30000;
+  for (unsigned c = 0; c < 4; c++) {
+    MixChannel entry;
+    entry.satellite = c < 2 ? 0 : 2;
+    entry.start = c < 2;
+    entry.auto_handover = c >= 1;
+    entry.paired = c >= 2 ? c - 2 : 0;
+    plan.channels.push_back(entry);
+  }
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+  h.expect(model.track->handovers.empty(), "the model raises no handover request");
+  h.expect_eq(model.track->state(0), kStateTrack, "channel 0 in TRACK");
+  h.expect_eq(model.track->state(1), kStateTrack, "channel 1 in TRACK");
+  for (unsigned c = 2; c < 4; c++) {
+    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), kStateIdle, "L2C channel " + std::to_string(c) + " stays IDLE");
+  }
+  unsigned tasks = 0;
+  for (const auto& record : mix.run.events) tasks += event_code(record) == kEventConfirm || event_code(record) == kEventReacqDone;
+  h.expect_eq(tasks, 0, "no verification task runs");
+  h.expect_eq(h.lite_read_ok(kStatus) >> 8 & 0xFFu, 0, "STATUS shows no verification task");
+}
+
+// E1 SETTINGS THE BUILD CANNOT HOLD
+// Starts of E1 channels whose code is longer than the build holds, whose dump length is 0 or
+// whose dump is longer than the code are dropped and counted. Channel 0 tracks with a dump length
+// that does not divide the code, and a set with a dump longer than the code, committed in the
+// sample of one of its dumps, takes it to ERROR with cause 4 at its next kept dump.
+void test_e1_bad_config(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_sync";
+  plan.loop = mix_loop(4092, 1200);
+  plan.loop.lock_dumps = 2;
+  plan.length = 16000;
+  plan.snap_period = 0;
+  const mls::Scenario scenario = mls::load_scenario(satellite_folder(plan.scene, 0));
+  for (unsigned c = 0; c < 4; c++) {
+    MixChannel entry;
+    if (c == 0) entry.dump_chips = 300;
+    if (c == 1) entry.code_len = h.build.code_chips + 1;
+    if (c == 2) entry.no_dump = true;
+    if (c == 3) entry.dump_chips = scenario.config.code_len + 1;
+    plan.channels.push_back(entry);
+  }
+  plan.commit = true;
+  plan.commit_channel = 0;
+  plan.commit_dump = 5;
+  plan.commit_config = scenario.config;
+  plan.commit_config.dump_chips = scenario.config.code_len + 89;
+
+  // SIGNAL CODE 3
+  mls::ChannelConfig config = scenario.config;
+  const uint32_t good = cfg_word(config);
+  h.lite_write_ok(channel_register(0, 0x00), good);
+  h.expect_eq(h.lite_write(channel_register(0, 0x00), good | 1u | 1u << 19), 2, "CFG with signal code 3 answers SLVERR");
+  h.expect_eq(h.lite_read_ok(channel_register(0, 0x00)), good, "a refused CFG write keeps the register");
+  const uint32_t drops = h.lite_read_ok(kCmdDrops);
+
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+  std::printf("CMD_DROPS %u before the starts, %u after; the model drops %u\n", drops, h.lite_read_ok(kCmdDrops),
+              model.track->cmd_drops);
+  h.expect_eq(model.track->cmd_drops, 3, "the model drops the three starts");
+  h.expect_eq(h.lite_read_ok(kCmdDrops) - drops, 3, "CMD_DROPS counts the three starts");
+  for (unsigned c = 1; c < 4; c++) {
+    h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), kStateIdle, "channel " + std::to_string(c) + " stays IDLE");
+  }
+  unsigned cause4 = 0;
+  unsigned tracked = 0;
+  for (const auto& record : mix.run.events) {
+    cause4 += event_code(record) == kEventChanError && record_channel(record) == 0 && (record[2] & 0xFFFFFFFFu) == 4;
+    tracked += event_code(record) == kEventTrack && record_channel(record) == 0;
+  }
+  h.expect_eq(tracked, 1, "channel 0 tracks with a dump that does not divide the code");
+  h.expect_eq(cause4, 1, "one EV_CHAN_ERROR with cause 4 after the commit");
+  h.expect_eq(model.track->state(0), kStateError, "channel 0 in ERROR in the model");
+}
+
+const TestRegistrar kE1Track("e1_track", test_e1_track);
+const TestRegistrar kE1Sync("e1_sync", test_e1_sync);
+const TestRegistrar kE1Parity("e1_parity", test_e1_parity);
+const TestRegistrar kE1CommitDump("e1_commit_dump", test_e1_commit_dump);
+const TestRegistrar kE1ReacqPair("e1_reacq_pair", test_e1_reacq_pair);
+const TestRegistrar kE1ReacqNoise("e1_reacq_noise", test_e1_reacq_noise);
+const TestRegistrar kE1NoHandover("e1_no_handover", test_e1_no_handover);
+const TestRegistrar kE1BadConfig("e1_bad_config", test_e1_bad_config);
+
+// 32 E1 channels dumping and reaching sync on the same dump
+void test_e1_sync_all(Harness& h) { run_sync(h, h.build.channels, "e1_track_sync_all", 100000, 8); }
+
+const TestRegistrar kE1SyncAll("e1_sync_all", test_e1_sync_all);
+
+}  // namespace
+
+}  // namespace tb
