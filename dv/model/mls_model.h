@@ -419,7 +419,7 @@ struct LoopSettings {
   unsigned loss_dumps = 20;
   unsigned cn0_window = 5;
   int32_t cn0_offset = 0;
-  int32_t cn0_offset_e1 = 0;
+  int32_t cn0_offset_e1 = 1019;
   uint32_t slip_thr = 0;
   unsigned coast_window = 50;
   unsigned return_dumps = 5;
@@ -624,6 +624,8 @@ class TrackModel {
   void handover_end(unsigned target, bool loaded);
   // A shadow set committed with the given stamp.
   void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config);
+  // A code loaded into the memory of an IDLE channel, before sample T.
+  void set_code(unsigned channel, const ChannelCode& code);
   void set_snapshots(uint64_t epoch, uint32_t period);
   // UPDATE_DELAY written before sample T, for the dumps of T on.
   void set_update_delay(uint32_t delay) { settings_.update_delay = delay; }

@@ -136,6 +136,7 @@ struct TrackModel::Channel {
   bool reload_pending = false;        // from the sample after a stuck word's read to the report
   bool read_again = false;            // a report came, so a held stuck word is missing again
   bool integration_reload = false;
+  uint32_t boundary_chips = 0;  // chips since the last dump boundary
 
   struct Update {
     uint64_t apply = 0;
@@ -406,6 +407,12 @@ void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& c
   commits_.push_back(Commit{channel, stamp, config});
 }
 
+void TrackModel::set_code(unsigned channel, const ChannelCode& code) {
+  Channel& c = *channels_.at(channel);
+  c.code = code;
+  c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
+}
+
 void TrackModel::set_snapshots(uint64_t epoch, uint32_t period) {
   snap_enable_ = true;
   snap_next_ = epoch;
@@ -477,6 +484,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     const bool corrected = c.phase.sync && c.phase.sec_invert;
     if (update.load) {
       c.phase = update.phase;
+      c.boundary_chips = c.config.dump_chips != 0 ? c.phase.chip % c.config.dump_chips : 0;
       c.acc.fill(0);
       c.integration_bad = false;
       c.integration_saturated = false;
@@ -602,7 +610,14 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     }
 
     // DUMP BOUNDARY
-    if (!carried || c.config.dump_chips == 0 || c.phase.chip % c.config.dump_chips != 0) continue;
+    // An E1 dump length that does not divide the code is counted on across the epoch boundary,
+    // which the block then reports with cause 4.
+    const unsigned length = c.config.dump_chips;
+    const bool counted = c.config.signal == 2 && length != 0 && c.config.code_len % length != 0;
+    if (carried && counted) c.boundary_chips++;
+    const bool boundary = counted ? carried && c.boundary_chips >= length : carried && length != 0 && c.phase.chip % length == 0;
+    if (!boundary) continue;
+    c.boundary_chips = 0;
     Dump dump;
     dump.sample = time;
     dump.acc = c.acc;
