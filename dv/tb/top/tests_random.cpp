@@ -92,6 +92,17 @@ struct Pending {
 };
 
 // Seeds the E1C draws from a copy of the harness's generator, which it leaves where it was.
+// CFG word of a channel set, with signal bit 1 in bit 19
+uint32_t cfg_of(const mls::ChannelConfig& config) {
+  return (config.signal & 1u) | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6 | (config.signal >> 1) << 19;
+}
+
+// Seeds the E1 channel draws from a copy of the harness's generator, apart from the E1C draws.
+uint32_t e1_track_seed(const Harness& h) {
+  std::mt19937_64 copy = h.random;
+  return static_cast<uint32_t>(copy()) ^ 0xE1E1u;
+}
+
 uint32_t e1c_seed(const Harness& h) {
   std::mt19937_64 copy = h.random;
   return static_cast<uint32_t>(copy() >> 32) ^ 0xE1C0u;
@@ -99,9 +110,11 @@ uint32_t e1c_seed(const Harness& h) {
 
 class Mix {
  public:
-  Mix(Harness& h, bool fast) : h_(h), fast_(fast), e1c_random_(e1c_seed(h)) {}
+  Mix(Harness& h, bool fast) : h_(h), fast_(fast), e1c_random_(e1c_seed(h)), e1_random_(e1_track_seed(h)) {}
   virtual ~Mix() = default;
   void run();
+  // The L1 band carries an E1 satellite beside the L1C one, and host starts draw E1 channels.
+  void draw_e1_channels() { e1_mode_ = true; }
 
  protected:
   void open_bands();
@@ -120,6 +133,9 @@ class Mix {
   void job_round(unsigned number, int reset_domain);
   void track_step();
   void configure_track_channel(bool l2c);
+  bool draw_e1_start(bool l2c);
+  void configure_e1_channel(bool e1);
+  mls::TrackStart e1_truth(uint64_t apply) const;
   mls::TrackStart truth(bool l2c, uint64_t apply) const;
   bool check_track_state();
   uint64_t stamped_write(uint16_t address, uint32_t data);
@@ -137,6 +153,12 @@ class Mix {
   Harness& h_;
   bool fast_ = false;  // replica rates up to one chip per sample
   std::mt19937 e1c_random_;  // E1C draws, apart from the harness's sequence
+  std::mt19937 e1_random_;   // E1 channel draws, apart from the harness's sequence
+  bool e1_mode_ = false;
+  bool track_e1_ = false;
+  unsigned starts_e1_ = 0;
+  mls::Scenario e1_scenario_;  // E1 satellite of the L1 band
+  mls::ChannelCode l1c_code_;
   Band bands_[2];
   mls::ChannelConfig config_[4];
   mls::ChannelCode code_[4];
@@ -193,7 +215,8 @@ class Mix {
 };
 
 void Mix::open_bands() {
-  const char* names[2] = {"random_l1c", "random_l2c"};
+  const char* names[2] = {e1_mode_ ? "e1_track_random/sat0" : "random_l1c", "random_l2c"};
+  if (e1_mode_) e1_scenario_ = mls::load_scenario(case_folder("e1_track_random/sat1"));
   unsigned ctrl = 0;
   uint64_t longest = 0;
   for (unsigned b = 0; b < 2; b++) {
@@ -702,7 +725,7 @@ void Mix::configure_track_channel(bool l2c) {
   config = bands_[l2c ? 1 : 0].scenario.config;
   config.sec_len = 0;
   config.dump_chips = config.code_len;
-  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t cfg = cfg_of(config);
   const uint32_t words[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
                             config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
   for (unsigned k = 0; k < 9; k++) h_.lite_write_ok(channel_register(kTrackChannel, static_cast<uint16_t>(4 * k)), words[k]);
@@ -761,11 +784,13 @@ void Mix::track_step() {
   const uint64_t time = h_.read_time();
   if (track_ == Track::kIdle) {
     const bool l2c = h_.random() % 2;
-    if (l2c != track_l2c_) configure_track_channel(l2c);
+    const bool e1 = draw_e1_start(l2c);
+    if (l2c != track_l2c_ || e1 != track_e1_) configure_track_channel(l2c);
+    if (e1 || track_e1_) configure_e1_channel(e1);
     // Start on the signal, up to 1/8 chip early or late
     const mls::ChannelConfig& config = config_[kTrackChannel];
     const uint64_t stamp = h_.read_time() + 20;
-    mls::TrackStart start = truth(l2c, stamp + kUpdateDelay);
+    mls::TrackStart start = e1 ? e1_truth(stamp + kUpdateDelay) : truth(l2c, stamp + kUpdateDelay);
     const int64_t error = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
     const int64_t fraction = static_cast<int64_t>(start.code_frac) + error;
     const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
@@ -780,7 +805,11 @@ void Mix::track_step() {
     if (!write_in_sample(h_, clock_, stamp, channel_register(kTrackChannel, kChannelCmd), 2)) {
       std::printf("start command answered after sample %llu\n", static_cast<unsigned long long>(stamp));
     }
-    at(stamp, [this, stamp, start]() { model_->start(kTrackChannel, stamp, start); });
+    const mls::ChannelCode code = code_[kTrackChannel];
+    at(stamp, [this, stamp, start, code]() {
+      model_->set_code(kTrackChannel, code);
+      model_->start(kTrackChannel, stamp, start);
+    });
     h_.expect_eq(h_.lite_read_ok(state), 0, "STATE reads IDLE until the start applies");
     apply_ = stamp + kUpdateDelay;
     commit_at_ = apply_ + 20 + h_.random() % kDumpSamples;
@@ -788,8 +817,10 @@ void Mix::track_step() {
     track_ = Track::kStarted;
     state_checked_ = false;
     starts_l2c_ += l2c;
+    starts_e1_ += e1;
     std::printf("channel %u started on %s at stamp %llu, chip %u, %lld/2^32 chip off the signal\n", kTrackChannel,
-                l2c ? "L2C" : "L1C", static_cast<unsigned long long>(stamp), start.chip, static_cast<long long>(error));
+                e1 ? "E1" : (l2c ? "L2C" : "L1C"), static_cast<unsigned long long>(stamp), start.chip,
+                static_cast<long long>(error));
     return;
   }
   if (track_ == Track::kDone) return;
@@ -800,7 +831,7 @@ void Mix::track_step() {
     mls::ChannelConfig& config = config_[kTrackChannel];
     config.arm_s1 = 1 + h_.random() % 8;
     config.arm_s2 = config.arm_s1 + 1 + h_.random() % (16 - config.arm_s1);
-    const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+    const uint32_t cfg = cfg_of(config);
     h_.lite_write_ok(channel_register(kTrackChannel, 0x00), cfg);
     commit_at_ = stamped_write(channel_register(kTrackChannel, kCommit), 1);
     model_->commit(kTrackChannel, commit_at_, config);
@@ -834,6 +865,49 @@ void Mix::track_step() {
     track_ = Track::kDone;
     load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
   }
+}
+
+// E1 STARTS OF THE TRACKING CHANNEL
+// In the E1 mode half of the L1 starts go to the E1 satellite, drawn apart from the harness's
+// sequence. The channel takes the E1 set and code for them, and the L1C code back after them.
+bool Mix::draw_e1_start(bool l2c) { return e1_mode_ && !l2c && e1_random_() % 2 == 0; }
+
+void Mix::configure_e1_channel(bool e1) {
+  mls::ChannelConfig& config = config_[kTrackChannel];
+  if (e1) {
+    config = e1_scenario_.config;
+    config.sec_len = 0;
+    config.dump_chips = config.code_len;
+    for (unsigned k = 0; k < 3; k++) {
+      const uint32_t words[] = {cfg_of(config), config.code_len, config.dump_chips};
+      h_.lite_write_ok(channel_register(kTrackChannel, static_cast<uint16_t>(4 * k)), words[k]);
+    }
+    const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kCommit), 1);
+    model_->commit(kTrackChannel, stamp, config);
+    h_.expect_eq(h_.lite_read_ok(channel_register(kTrackChannel, kCommit)), 0, "commit of an idle channel applies at once");
+  }
+  if (e1 != track_e1_) {
+    if (!track_e1_) l1c_code_ = code_[kTrackChannel];
+    code_[kTrackChannel] = e1 ? e1_scenario_.code : l1c_code_;
+    load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
+  }
+  track_e1_ = e1;
+}
+
+mls::TrackStart Mix::e1_truth(uint64_t apply) const {
+  const Band& band = bands_[0];
+  const mls::Scenario& scenario = e1_scenario_;
+  const double elapsed = static_cast<double>((apply - band.gap_end) % band.levels.size());
+  const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed;
+  const double cycles = scenario.value("doppler_cycles_per_sample") * elapsed;
+  mls::TrackStart start;
+  start.chip = static_cast<uint32_t>(std::fmod(std::floor(chips), scenario.config.code_len));
+  start.epoch = static_cast<uint32_t>(std::floor(chips / scenario.config.code_len)) & 0xFFFFu;
+  start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+  start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  return start;
 }
 
 // ROUNDS
@@ -1097,9 +1171,9 @@ void Mix::run() {
   for (const auto& record : seen_loop_) tracks += ((record[0] >> 16) & 0xFFu) == kEventTrack;
   std::printf("%u results equal to the model's (%u reusing the capture), %u EV_CONFIRM (%u confirmed), %zu correlator "
               "and %zu measurement records, %zu loop-engine events (%u EV_TRACK), %u TRACK states compared, %u L2C "
-              "starts, %u master-port errors, reset of %s\n",
+              "starts, %u E1 starts, %u master-port errors, reset of %s\n",
               checked_, reused_, confirms_, confirmed_, seen_corr_.size(), seen_meas_.size(), seen_loop_.size(), tracks,
-              track_states_, starts_l2c_, master_errors_,
+              track_states_, starts_l2c_, starts_e1_, master_errors_,
               domain == 0 ? "the core" : domain == 1 ? "the L1 sample domain" : "the L2 sample domain");
 }
 
@@ -1298,7 +1372,8 @@ const Fade* LossMix::fade_at(unsigned band, uint64_t time) const {
 
 // Each band delivers its scenario file once, with the fades applied, so the run must end inside it.
 void LossMix::open_faded_bands() {
-  const char* names[2] = {"random_l1c", "random_l2c"};
+  const char* names[2] = {e1_mode_ ? "e1_track_random/sat0" : "random_l1c", "random_l2c"};
+  if (e1_mode_) e1_scenario_ = mls::load_scenario(case_folder("e1_track_random/sat1"));
   draw_fades();
   unsigned ctrl = 0;
   uint64_t longest = 0;
@@ -1787,6 +1862,12 @@ void test_random_mix(Harness& h) {
   mix.run();
 }
 
+void test_random_mix_e1(Harness& h) {
+  Mix mix(h, false);
+  mix.draw_e1_channels();
+  mix.run();
+}
+
 void test_random_mix_fast(Harness& h) {
   Mix mix(h, true);
   mix.run();
@@ -1794,6 +1875,7 @@ void test_random_mix_fast(Harness& h) {
 
 TestRegistrar random_mix("random_mix", test_random_mix);
 TestRegistrar random_mix_fast("random_mix_fast", test_random_mix_fast);
+TestRegistrar random_mix_e1("random_mix_e1", test_random_mix_e1);
 TestRegistrar random_loss("random_loss", test_random_loss);
 
 }  // namespace
