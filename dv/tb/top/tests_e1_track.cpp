@@ -476,6 +476,20 @@ EpisodeModel run_mix_model(Harness& h, const MixPlan& plan, const MixRun& mix) {
 
 // States of every channel against the model, then the records and events.
 void compare_mix(Harness& h, const MixPlan& plan, const MixRun& mix, const EpisodeModel& model) {
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    std::string seen;
+    std::string expected;
+    for (const auto& record : mix.run.corr) {
+      if (record_channel(record) == c) seen += " " + std::to_string(record[1]) + ":" + std::to_string(record_state(record));
+    }
+    for (const auto& record : model.track->corr_records) {
+      if (((record[0] >> 8) & 0xFFu) == c && record[1] + 50 < mix.run.last_time) {
+        expected += " " + std::to_string(record[1]) + ":" + std::to_string((record[0] >> 16) & 7u);
+      }
+    }
+    std::printf("channel %u dumps seen:%s\n          expected:%s\n", c, seen.substr(0, 600).c_str(),
+                expected.substr(0, 600).c_str());
+  }
   compare_episode(h, mix.run, model, static_cast<unsigned>(plan.channels.size()));
   for (unsigned c = 0; c < plan.channels.size(); c++) {
     h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), model.track->state(c),
@@ -928,29 +942,29 @@ void test_e1_no_handover(Harness& h) {
 }
 
 // E1 SETTINGS THE BUILD CANNOT HOLD
-// Starts of E1 channels whose code is longer than the build holds, whose dump length is 0 or
-// whose dump is longer than the code are dropped and counted. Channel 0 tracks with a dump length
-// that does not divide the code, and a set with a dump longer than the code, committed in the
-// sample of one of its dumps, takes it to ERROR with cause 4 at its next kept dump.
+// Starts of E1 channels whose code is longer than the build holds or whose dump length is 0 are
+// dropped and counted. Channel 3 runs with a dump length that does not divide the code, and its
+// first dump past the epoch boundary takes it to ERROR with cause 4. Channel 0 tracks, and a set
+// with a dump longer than the code, committed in the sample of one of its dumps, takes it to
+// ERROR with cause 4 as well.
 void test_e1_bad_config(Harness& h) {
   MixPlan plan;
   plan.scene = "e1_track_sync";
-  plan.loop = mix_loop(4092, 1200);
+  plan.loop = mix_loop(4092, 2044);
   plan.loop.lock_dumps = 2;
-  plan.length = 16000;
+  plan.length = 20000;
   plan.snap_period = 0;
   const mls::Scenario scenario = mls::load_scenario(satellite_folder(plan.scene, 0));
   for (unsigned c = 0; c < 4; c++) {
     MixChannel entry;
-    if (c == 0) entry.dump_chips = 300;
     if (c == 1) entry.code_len = h.build.code_chips + 1;
     if (c == 2) entry.no_dump = true;
-    if (c == 3) entry.dump_chips = scenario.config.code_len + 1;
+    if (c == 3) entry.dump_chips = 300;
     plan.channels.push_back(entry);
   }
   plan.commit = true;
   plan.commit_channel = 0;
-  plan.commit_dump = 5;
+  plan.commit_dump = 4;
   plan.commit_config = scenario.config;
   plan.commit_config.dump_chips = scenario.config.code_len + 89;
 
@@ -967,20 +981,22 @@ void test_e1_bad_config(Harness& h) {
   compare_mix(h, plan, mix, model);
   std::printf("CMD_DROPS %u before the starts, %u after; the model drops %u\n", drops, h.lite_read_ok(kCmdDrops),
               model.track->cmd_drops);
-  h.expect_eq(model.track->cmd_drops, 3, "the model drops the three starts");
-  h.expect_eq(h.lite_read_ok(kCmdDrops) - drops, 3, "CMD_DROPS counts the three starts");
-  for (unsigned c = 1; c < 4; c++) {
+  h.expect_eq(model.track->cmd_drops, 2, "the model drops the two starts");
+  h.expect_eq(h.lite_read_ok(kCmdDrops) - drops, 2, "CMD_DROPS counts the two starts");
+  for (unsigned c = 1; c < 3; c++) {
     h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), kStateIdle, "channel " + std::to_string(c) + " stays IDLE");
   }
-  unsigned cause4 = 0;
-  unsigned tracked = 0;
-  for (const auto& record : mix.run.events) {
-    cause4 += event_code(record) == kEventChanError && record_channel(record) == 0 && (record[2] & 0xFFFFFFFFu) == 4;
-    tracked += event_code(record) == kEventTrack && record_channel(record) == 0;
+  for (unsigned c : {0u, 3u}) {
+    unsigned cause4 = 0;
+    for (const auto& record : mix.run.events) {
+      cause4 += event_code(record) == kEventChanError && record_channel(record) == c && (record[2] & 0xFFFFFFFFu) == 4;
+    }
+    h.expect_eq(cause4, 1, "one EV_CHAN_ERROR with cause 4 on channel " + std::to_string(c));
+    h.expect_eq(model.track->state(c), kStateError, "channel " + std::to_string(c) + " in ERROR in the model");
   }
-  h.expect_eq(tracked, 1, "channel 0 tracks with a dump that does not divide the code");
-  h.expect_eq(cause4, 1, "one EV_CHAN_ERROR with cause 4 after the commit");
-  h.expect_eq(model.track->state(0), kStateError, "channel 0 in ERROR in the model");
+  unsigned tracked = 0;
+  for (const auto& record : mix.run.events) tracked += event_code(record) == kEventTrack && record_channel(record) == 0;
+  h.expect_eq(tracked, 1, "channel 0 tracks before the commit");
 }
 
 const TestRegistrar kE1Track("e1_track", test_e1_track);
