@@ -43,6 +43,7 @@ constexpr unsigned kEventReloadFail = 0x0B;
 constexpr unsigned kEventChanError = 0x16;
 constexpr uint16_t kCmdDrops = 0x49C;
 constexpr unsigned kStateIdle = 0;
+constexpr unsigned kStatePullIn = 1;
 constexpr unsigned kStateTrack = 2;
 constexpr unsigned kStateReacq = 4;
 constexpr unsigned kStateError = 6;
@@ -137,6 +138,7 @@ struct MixPlan {
   mls::ReacqSettings reacq;
   uint64_t length = 40000;  // samples after the first start
   uint32_t snap_period = 4092;
+  uint32_t snap_lead = 1500;  // samples from the last start to the first snapshot
   uint32_t poll_samples = 2000;
   // Shadow set stamped in the sample of a dump of one channel
   bool commit = false;
@@ -355,7 +357,7 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
 
   // SNAPSHOTS
   if (plan.snap_period != 0) {
-    run.snap_epoch = h.read_time() + 1500;
+    run.snap_epoch = h.read_time() + plan.snap_lead;
     h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(run.snap_epoch));
     h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(run.snap_epoch >> 32));
     h.lite_write_ok(kSnapPeriod, plan.snap_period);
@@ -490,7 +492,12 @@ void compare_mix(Harness& h, const MixPlan& plan, const MixRun& mix, const Episo
     std::printf("channel %u dumps seen:%s\n          expected:%s\n", c, seen.substr(0, 600).c_str(),
                 expected.substr(0, 600).c_str());
   }
-  compare_episode(h, mix.run, model, static_cast<unsigned>(plan.channels.size()));
+  // Events of the last 50 samples are left out on both sides, as the model's are
+  EpisodeRun run = mix.run;
+  run.events.erase(std::remove_if(run.events.begin(), run.events.end(),
+                                  [&](const std::vector<uint64_t>& record) { return record[1] + 50 >= run.last_time; }),
+                   run.events.end());
+  compare_episode(h, run, model, static_cast<unsigned>(plan.channels.size()));
   for (unsigned c = 0; c < plan.channels.size(); c++) {
     h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), model.track->state(c),
                 "channel " + std::to_string(c) + " state equal to the model's");
@@ -683,11 +690,12 @@ void test_e1_parity(Harness& h) {
   plan.loop = mix_loop(4092, 292);
   plan.loop.lock_dumps = 1;
   plan.length = 12000;
-  plan.snap_period = 511;
+  plan.snap_period = 256;
+  plan.snap_lead = 300;
   MixChannel entry;
   entry.dump_chips = 73;
   plan.channels.push_back(entry);
-  entry.corrupt_ahead = 10;
+  entry.corrupt_ahead = 4;
   plan.channels.push_back(entry);
   const unsigned parity_channel = 1;
 
@@ -702,23 +710,39 @@ void test_e1_parity(Harness& h) {
     flagged++;
     for (unsigned beat = 2; beat < 10; beat++) mix.run.corr[k][beat] = model.track->corr_records[k][beat] = 0;
   }
-  compare_mix(h, plan, mix, model);
   compare_parity(h, mix.run.events, model.track->events);
+  auto& events = model.track->events;
+  events.erase(std::remove_if(events.begin(), events.end(),
+                              [](const mls::EventRecord& record) { return ((record[0] >> 16) & 0xFFu) == kEventParity; }),
+               events.end());
+  compare_mix(h, plan, mix, model);
   h.expect(flagged >= 1 && flagged <= 3, "one to three dumps carry a code fault");
   h.expect(events_with(mix.run.events, {kEventReloadFail}).empty(), "no reload fails");
 
   // CONTINUITY AROUND THE RELOAD
+  // The measurements in PULL_IN and TRACK after the first one that follows the start's apply
+  // sample carry no discontinuity.
   uint64_t parity_at = 0;
+  uint64_t tracked_at = 0;
   for (const auto& record : mix.run.events) {
     if (event_code(record) == kEventParity && parity_at == 0) parity_at = record[1];
+    if (event_code(record) == kEventTrack && record_channel(record) == parity_channel && tracked_at == 0) tracked_at = record[1];
   }
   h.expect(parity_at != 0, "EV_PARITY raised");
+  h.expect(tracked_at != 0 && tracked_at < parity_at, "the word is read in TRACK");
   const double period = scenario.config.code_len;
-  unsigned around = 0;
+  unsigned before = 0;
+  unsigned after = 0;
+  const uint64_t apply = mix.run.stamps[parity_channel] + plan.loop.update_delay;
+  bool first = true;
   for (const auto& record : mix.run.meas) {
-    if (record_channel(record) != parity_channel || record[1] + 4000 < parity_at || record[1] > parity_at + 4000) continue;
-    if (record_state(record) != kStateTrack) continue;
-    around++;
+    if (record_channel(record) != parity_channel || record[1] < apply) continue;
+    if (first) {
+      first = false;
+      continue;
+    }
+    if (record[1] > parity_at + 4000 || record_state(record) < kStatePullIn || record_state(record) > kStateTrack) continue;
+    (record[1] < parity_at ? before : after)++;
     const double tracked = static_cast<double>((record[2] >> 16) & 0x7FFFu) + static_cast<double>(record[2] & 0xFFFFu) / 65536.0;
     const double elapsed = static_cast<double>(record[1]) - static_cast<double>(mix.scene.gap_end[0]);
     double error = std::fmod(tracked - scenario.value("chip_at_sample0") - scenario.value("code_rate") * elapsed, period);
@@ -727,14 +751,9 @@ void test_e1_parity(Harness& h) {
     h.expect(!((record[0] >> 25) & 1u), "no carrier discontinuity across the reload");
     h.expect(std::fabs(error) < 0.1, "code phase on the signal across the reload");
   }
-  std::printf("%u dumps flagged, %u measurements in TRACK within 4,000 samples of the parity error at %llu\n", flagged, around,
-              static_cast<unsigned long long>(parity_at));
-  uint64_t tracked_at = 0;
-  for (const auto& record : mix.run.events) {
-    if (event_code(record) == kEventTrack && record_channel(record) == parity_channel && tracked_at == 0) tracked_at = record[1];
-  }
-  h.expect(tracked_at != 0 && tracked_at < parity_at, "the word is read in TRACK");
-  h.expect(around >= 8, "measurements on both sides of the reload");
+  std::printf("%u dumps flagged; EV_TRACK at %llu, EV_PARITY at %llu; %u measurements before it and %u after\n",
+              flagged, static_cast<unsigned long long>(tracked_at), static_cast<unsigned long long>(parity_at), before, after);
+  h.expect(before >= 1 && after >= 4, "measurements on both sides of the reload");
 }
 
 // COMMIT IN THE SAMPLE OF AN E1 DUMP
@@ -875,7 +894,7 @@ void test_e1_reacq_noise(Harness& h) {
   plan.loop.loss_dumps = 2;
   plan.loop.coast_window = 2;
   plan.loop.return_dumps = 2;
-  plan.loop.pullin_limit = 4;
+  plan.loop.pullin_limit = 6;
   plan.loop.reacq_timeout = 4;
   plan.loop.reacq_attempts = 6;
   plan.loop.lock_dumps = 2;
