@@ -133,7 +133,7 @@ class Mix {
   void job_round(unsigned number, int reset_domain);
   void track_step();
   void configure_track_channel(bool l2c);
-  bool draw_e1_start(bool l2c);
+  bool draw_e1_start();
   void configure_e1_channel(bool e1);
   mls::TrackStart e1_truth(uint64_t apply) const;
   mls::TrackStart truth(bool l2c, uint64_t apply) const;
@@ -783,15 +783,18 @@ void Mix::track_step() {
   const uint16_t state = channel_register(kTrackChannel, kChannelState);
   const uint64_t time = h_.read_time();
   if (track_ == Track::kIdle) {
-    const bool l2c = h_.random() % 2;
-    const bool e1 = draw_e1_start(l2c);
+    const bool drawn_l2c = h_.random() % 2;
+    const bool e1 = draw_e1_start();
+    const bool l2c = drawn_l2c && !e1;
     if (l2c != track_l2c_ || e1 != track_e1_) configure_track_channel(l2c);
     if (e1 || track_e1_) configure_e1_channel(e1);
     // Start on the signal, up to 1/8 chip early or late
     const mls::ChannelConfig& config = config_[kTrackChannel];
     const uint64_t stamp = h_.read_time() + 20;
     mls::TrackStart start = e1 ? e1_truth(stamp + kUpdateDelay) : truth(l2c, stamp + kUpdateDelay);
-    const int64_t error = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+    // An E1 start is placed within half that, because the BOC(1,1) peak is a third as wide
+    const int64_t drawn = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+    const int64_t error = e1 ? drawn / 2 : drawn;
     const int64_t fraction = static_cast<int64_t>(start.code_frac) + error;
     const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
     if (fraction < 0) start.chip = (start.chip + chips - 1) % chips;
@@ -868,9 +871,9 @@ void Mix::track_step() {
 }
 
 // E1 STARTS OF THE TRACKING CHANNEL
-// In the E1 mode half of the L1 starts go to the E1 satellite, drawn apart from the harness's
+// In the E1 mode two starts in three go to the E1 satellite, drawn apart from the harness's
 // sequence. The channel takes the E1 set and code for them, and the L1C code back after them.
-bool Mix::draw_e1_start(bool l2c) { return e1_mode_ && !l2c && e1_random_() % 2 == 0; }
+bool Mix::draw_e1_start() { return e1_mode_ && e1_random_() % 3 != 0; }
 
 void Mix::configure_e1_channel(bool e1) {
   mls::ChannelConfig& config = config_[kTrackChannel];
@@ -1182,6 +1185,7 @@ constexpr uint16_t kLossPli = 0x484;
 constexpr uint16_t kPullinLimit = 0x4A4;
 constexpr uint16_t kReacqLimits = 0x4A8;
 constexpr uint16_t kReacqDwellL2 = 0x540;
+constexpr uint16_t kReacqDwellE1 = 0x54C;
 constexpr uint16_t kCmdDrops = 0x49C;
 constexpr unsigned kStateLost = 5;
 constexpr unsigned kEventLossOfLock = 0x03;
@@ -1259,6 +1263,7 @@ class LossMix : public Mix {
   void open_faded_bands();
   void program_recovery();
   void configure(unsigned channel, bool l2c);
+  void configure_e1(unsigned channel, bool e1);
   void start(unsigned channel);
   void stop(unsigned channel, const char* why);
   void commit_arms();
@@ -1281,6 +1286,7 @@ class LossMix : public Mix {
   size_t logged_ = 0;
   std::deque<StateCheck> checks_;
   bool traffic_ = true;
+  bool host_e1_ = false;  // the tracking channel holds the E1 set and code
 
   // Summary
   unsigned states_compared_ = 0;
@@ -1303,6 +1309,7 @@ LossMix::LossMix(Harness& h) : Mix(h, false) {
   settings_.reacq_timeout = 7;
   settings_.reacq_attempts = 1;
   reacq_.dwell = kDumpSamples;
+  reacq_.dwell_e1 = kDumpSamples;
   reacq_.step = 13120;
   reacq_.m = 1;
   reacq_.n = 2;
@@ -1432,6 +1439,7 @@ void LossMix::program_recovery() {
   h_.lite_write_ok(kReacqStep, reacq_.step);
   h_.lite_write_ok(kReacqTask, reacq_.m | reacq_.n << 4 | reacq_.threshold << 8);
   h_.lite_write_ok(kReacqDwellL2, kL2Dwell);
+  if (e1_mode_) h_.lite_write_ok(kReacqDwellE1, reacq_.dwell_e1);
   h_.expect_eq(h_.lite_read_ok(kReacqLimits), settings_.reacq_timeout | settings_.reacq_attempts << 16,
                "REACQ_CTRL read back");
 }
@@ -1451,7 +1459,7 @@ void LossMix::configure(unsigned channel, bool l2c) {
   config = bands_[l2c ? 1 : 0].scenario.config;
   if (channel == kTrackChannel) config.sec_len = 0;
   config.dump_chips = config.code_len;
-  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t cfg = cfg_of(config);
   const uint32_t words[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
                             config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
   for (unsigned k = 0; k < 9; k++) h_.lite_write_ok(channel_register(channel, static_cast<uint16_t>(4 * k)), words[k]);
@@ -1467,11 +1475,14 @@ void LossMix::start(unsigned channel) {
   HostChannel& host = host_[channel];
   // Channel 3 changes band at every start after its first
   const bool l2c = channel == kSpareChannel && (host.starts == 0 ? h_.random() % 2 != 0 : !host.l2c);
+  const bool e1 = channel == kTrackChannel && draw_e1_start();
   if (l2c != host.l2c) configure(channel, l2c);
+  if (channel == kTrackChannel && e1 != host_e1_) configure_e1(channel, e1);
   const mls::ChannelConfig& config = config_[channel];
   const uint64_t stamp = h_.read_time() + 20;
-  mls::TrackStart start = truth(l2c, stamp + kUpdateDelay);
-  const int64_t error = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+  mls::TrackStart start = e1 ? e1_truth(stamp + kUpdateDelay) : truth(l2c, stamp + kUpdateDelay);
+  const int64_t drawn = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+  const int64_t error = e1 ? drawn / 2 : drawn;
   const int64_t fraction = static_cast<int64_t>(start.code_frac) + error;
   const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
   if (fraction < 0) start.chip = (start.chip + chips - 1) % chips;
@@ -1485,6 +1496,10 @@ void LossMix::start(unsigned channel) {
   if (!write_in_sample(h_, clock_, stamp, channel_register(channel, kChannelCmd), 2)) {
     std::printf("start command answered after sample %llu\n", static_cast<unsigned long long>(stamp));
   }
+  if (e1_mode_) {
+    const mls::ChannelCode code = code_[channel];
+    at(stamp, [this, channel, code]() { model_->set_code(channel, code); });
+  }
   at(stamp, [this, channel, stamp, start]() { model_->start(channel, stamp, start); });
   host.running = true;
   host.committed = false;
@@ -1492,8 +1507,27 @@ void LossMix::start(unsigned channel) {
   host.starts++;
   host_starts_++;
   const Fade* fade = fade_at(l2c ? 1 : 0, host.apply);
-  std::printf("channel %u started on %s at stamp %llu%s\n", channel, l2c ? "L2C" : "L1C",
+  starts_e1_ += e1;
+  std::printf("channel %u started on %s at stamp %llu%s\n", channel, e1 ? "E1" : (l2c ? "L2C" : "L1C"),
               static_cast<unsigned long long>(stamp), fade != nullptr ? (" inside the " + fade->kind + " fade").c_str() : "");
+}
+
+// The tracking channel takes the E1 set and code for an E1 start and the L1C ones back after it.
+void LossMix::configure_e1(unsigned channel, bool e1) {
+  mls::ChannelConfig& config = config_[channel];
+  config = e1 ? e1_scenario_.config : bands_[0].scenario.config;
+  config.sec_len = 0;
+  config.dump_chips = config.code_len;
+  const uint32_t words[] = {cfg_of(config), config.code_len, config.dump_chips, config.sec_len};
+  for (unsigned k = 0; k < 4; k++) h_.lite_write_ok(channel_register(channel, static_cast<uint16_t>(4 * k)), words[k]);
+  const uint64_t stamp = stamped_write(channel_register(channel, kCommit), 1);
+  model_->commit(channel, stamp, config);
+  configs_[channel].emplace_back(stamp, config);
+  h_.expect_eq(h_.lite_read_ok(channel_register(channel, kCommit)), 0, "commit of an idle channel applies at once");
+  if (!host_e1_) l1c_code_ = code_[channel];
+  code_[channel] = e1 ? e1_scenario_.code : l1c_code_;
+  load(channel, &code_[channel], kImageBase, 0);
+  host_e1_ = e1;
 }
 
 void LossMix::stop(unsigned channel, const char* why) {
@@ -1509,7 +1543,7 @@ void LossMix::commit_arms() {
   mls::ChannelConfig config = config_[kTrackChannel];
   config.arm_s1 = 1 + h_.random() % 8;
   config.arm_s2 = config.arm_s1 + 1 + h_.random() % (16 - config.arm_s1);
-  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t cfg = cfg_of(config);
   h_.lite_write_ok(channel_register(kTrackChannel, 0x00), cfg);
   const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kCommit), 1);
   model_->commit(kTrackChannel, stamp, config);
@@ -1622,7 +1656,7 @@ void LossMix::resolve_tasks(uint64_t next) {
       const std::string what = "EV_REACQ_DONE of channel " + std::to_string(c) + " for the request at " +
                                std::to_string(task.request.sample);
       h_.expect(done[1] >= task.request.sample, what + ": first dwell after the request");
-      if (task.config.signal == 0) {
+      if (task.config.signal != 1) {
         const BandSource source(bands_[task.config.band]);
         const mls::ReacqOutcome outcome =
             mls::run_reacq(task.request, reacq_, task.config, code_[c], kTmboc, done[1], source);
@@ -1845,15 +1879,22 @@ void LossMix::run_loss() {
               "%u CL tasks on a blocked signal, %u EV_LOST\n",
               seen_corr_.size(), seen_meas_.size(), seen_loop_.size(), tracks, losses, returns, reacqs, reacq_found_,
               reacq_missed_, cl_tasks_, lost);
-  std::printf("%u host starts, %u host stops, %u STATE reads compared and %u skipped at a state change, %u results "
+  std::printf("%u host starts (%u on E1), %u host stops, %u STATE reads compared and %u skipped at a state change, %u results "
               "equal to the model's, %u EV_CONFIRM (%u confirmed), %u pushes refused, %u master-port errors, %u loads "
               "dropped by the loop engine\n",
-              host_starts_, host_stops_, states_compared_, states_skipped_, checked_, confirms_, confirmed_, jobs_refused_,
+              host_starts_, starts_e1_, host_stops_, states_compared_, states_skipped_, checked_, confirms_, confirmed_,
+              jobs_refused_,
               master_errors_, model_->cmd_drops);
 }
 
 void test_random_loss(Harness& h) {
   LossMix mix(h);
+  mix.run_loss();
+}
+
+void test_random_loss_e1(Harness& h) {
+  LossMix mix(h);
+  mix.draw_e1_channels();
   mix.run_loss();
 }
 
@@ -1877,6 +1918,7 @@ TestRegistrar random_mix("random_mix", test_random_mix);
 TestRegistrar random_mix_fast("random_mix_fast", test_random_mix_fast);
 TestRegistrar random_mix_e1("random_mix_e1", test_random_mix_e1);
 TestRegistrar random_loss("random_loss", test_random_loss);
+TestRegistrar random_loss_e1("random_loss_e1", test_random_loss_e1);
 
 }  // namespace
 
