@@ -14,9 +14,6 @@
 
 namespace tb {
 
-void run_sync(Harness& h, unsigned channels, const std::string& scenario_name, uint64_t length,
-              unsigned epochs_after_sync);
-
 namespace {
 
 // REGISTERS AND CODES
@@ -140,6 +137,7 @@ struct MixPlan {
   uint32_t snap_period = 4092;
   uint32_t snap_lead = 1500;  // samples from the last start to the first snapshot
   uint32_t poll_samples = 2000;
+  bool starts_in_one_dump = false;  // every start applies in one integration of satellite 0
   // Shadow set stamped in the sample of a dump of one channel
   bool commit = false;
   unsigned commit_channel = 0;
@@ -323,6 +321,15 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
   FrameClock clock;
   calibrate(h, clock);
   const uint32_t delay = h.lite_read_ok(kUpdateDelay);
+  if (plan.starts_in_one_dump) {
+    const mls::Scenario& scenario = scene.satellites.at(0);
+    const double length = scenario.config.dump_chips;
+    auto chips_into_dump = [&]() {
+      const double elapsed = static_cast<double>(h.read_time() + 12 + delay) - static_cast<double>(scene.gap_end[0]);
+      return std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed, length);
+    };
+    while (chips_into_dump() < 4.0 || chips_into_dump() > 12.0) h.cycles(22 * 8);
+  }
   mix.starts.resize(plan.channels.size());
   run.stamps.resize(plan.channels.size());
   for (unsigned c = 0; c < plan.channels.size(); c++) {
@@ -403,11 +410,14 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
     for (auto& record : ring_drain(h, events)) run.events.push_back(record);
     for (auto& record : ring_drain(h, meas)) run.meas.push_back(record);
   }
+  // A burst of 32 records takes about 200 samples to leave, so the last drain waits longer than
+  // the 50 samples that the comparison leaves out.
   h.cycles(22 * 100);
+  run.last_time = h.read_time();
+  h.cycles(22 * 300);
   for (auto& record : ring_drain(h, corr)) run.corr.push_back(record);
   for (auto& record : ring_drain(h, events)) run.events.push_back(record);
   for (auto& record : ring_drain(h, meas)) run.meas.push_back(record);
-  run.last_time = h.read_time();
   h.expect_eq(h.lite_read_ok(ring_register(1, kRingDrops)), 0, "no correlator record dropped");
   h.expect_eq(h.lite_read_ok(ring_register(0, kRingDrops)), 0, "no measurement record dropped");
   if (plan.commit) {
@@ -492,11 +502,14 @@ void compare_mix(Harness& h, const MixPlan& plan, const MixRun& mix, const Episo
     std::printf("channel %u dumps seen:%s\n          expected:%s\n", c, seen.substr(0, 600).c_str(),
                 expected.substr(0, 600).c_str());
   }
-  // Events of the last 50 samples are left out on both sides, as the model's are
+  // Records and events of the last 50 samples are left out on both sides, as the model's are
   EpisodeRun run = mix.run;
-  run.events.erase(std::remove_if(run.events.begin(), run.events.end(),
-                                  [&](const std::vector<uint64_t>& record) { return record[1] + 50 >= run.last_time; }),
-                   run.events.end());
+  auto late = [&](const std::vector<uint64_t>& record) { return record[1] + 50 >= run.last_time; };
+  run.events.erase(std::remove_if(run.events.begin(), run.events.end(), late), run.events.end());
+  run.corr.erase(std::remove_if(run.corr.begin(), run.corr.end(), late), run.corr.end());
+  run.meas.erase(std::remove_if(run.meas.begin(), run.meas.end(),
+                                [&](const std::vector<uint64_t>& record) { return record[1] > run.last_time; }),
+                 run.meas.end());
   compare_episode(h, run, model, static_cast<unsigned>(plan.channels.size()));
   for (unsigned c = 0; c < plan.channels.size(); c++) {
     h.expect_eq(h.lite_read_ok(channel_register(c, kChannelState)), model.track->state(c),
@@ -1027,8 +1040,36 @@ const TestRegistrar kE1ReacqNoise("e1_reacq_noise", test_e1_reacq_noise);
 const TestRegistrar kE1NoHandover("e1_no_handover", test_e1_no_handover);
 const TestRegistrar kE1BadConfig("e1_bad_config", test_e1_bad_config);
 
-// 32 E1 channels dumping and reaching sync on the same dump
-void test_e1_sync_all(Harness& h) { run_sync(h, h.build.channels, "e1_track_sync_all", 100000, 8); }
+// 32 E1 CHANNELS DUMPING AND REACHING SYNC TOGETHER
+// Every channel tracks one satellite from starts inside one integration, so all of them dump on
+// the same sample and reach sync on the same dump, the longest burst of the loop engine.
+void test_e1_sync_all(Harness& h) {
+  MixPlan plan;
+  plan.scene = "e1_track_sync_all";
+  plan.loop = mix_loop(4092, 2044);
+  plan.length = 86000;
+  plan.snap_period = 8176;
+  plan.starts_in_one_dump = true;
+  for (unsigned c = 0; c < h.build.channels; c++) plan.channels.push_back(MixChannel{});
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  std::vector<uint64_t> sync_at(plan.channels.size(), 0);
+  for (const auto& record : mix.run.events) {
+    if (event_code(record) == kEventSync) sync_at.at(record_channel(record)) = record[1];
+  }
+  unsigned after = 0;
+  for (const auto& record : mix.run.corr) after += record[1] > sync_at[0] && ((record[0] >> 27) & 1u);
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    h.expect(sync_at[c] != 0 && sync_at[c] == sync_at[0], "channel " + std::to_string(c) + " syncs on the dump of channel 0");
+  }
+  const uint32_t latency = h.lite_read_ok(kUpdateLatency);
+  std::printf("all %zu channels sync at %llu, %u records after it with the code wiped; UPDATE_LATENCY %u cycles, target %u\n",
+              plan.channels.size(), static_cast<unsigned long long>(sync_at[0]), after, latency, kLatencyTarget);
+  h.expect(after >= 4 * plan.channels.size(), "records after the sync");
+  h.expect(latency > 0 && latency <= kLatencyTarget, "worst update latency within the target");
+}
 
 const TestRegistrar kE1SyncAll("e1_sync_all", test_e1_sync_all);
 
