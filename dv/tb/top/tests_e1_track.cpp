@@ -1047,7 +1047,7 @@ void test_e1_sync_all(Harness& h) {
   MixPlan plan;
   plan.scene = "e1_track_sync_all";
   plan.loop = mix_loop(4092, 2044);
-  plan.length = 86000;
+  plan.length = 94000;
   plan.snap_period = 8176;
   plan.starts_in_one_dump = true;
   for (unsigned c = 0; c < h.build.channels; c++) plan.channels.push_back(MixChannel{});
