@@ -29,9 +29,9 @@ module mls_lane_acc
       if (!i_replica[k%ARMS].nonzero || !i_enable) begin
         term = '0;
       end else if (i_replica[k%ARMS].negative) begin
-        term = -SUM_W'(wipe);
+        term = -(SUM_W'(wipe) <<< i_replica[k%ARMS].doubled);
       end else begin
-        term = SUM_W'(wipe);
+        term = SUM_W'(wipe) <<< i_replica[k%ARMS].doubled;
       end
       sum = $signed({i_acc[k][ACC_STORE_W-1], i_acc[k]}) + term;
       clamped[k] = 1'b0;

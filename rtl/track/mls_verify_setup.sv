@@ -51,7 +51,7 @@ module mls_verify_setup
     output logic   [       31:0] o_dwell,
     output logic   [        3:0] o_confirm_m,
     output logic   [        3:0] o_confirm_n,
-    output logic   [        7:0] o_threshold,
+    output logic   [SCALE_W-1:0] o_floor_scale,    // threshold times FLOOR_GAIN
     output stime_t               o_capture_start,
     output logic   [        3:0] o_count,
     output logic   [POINT_W-1:0] o_cand_point,
@@ -59,6 +59,7 @@ module mls_verify_setup
     output logic                 o_cm_like,
     output logic                 o_composite,
     output logic                 o_cl,
+    output logic                 o_e1,
     output logic   [        1:0] o_spacing,
     output logic                 o_setting_bad,
     output logic                 o_setting_bad_r,
@@ -91,6 +92,7 @@ module mls_verify_setup
   logic        [           3:0]              confirm_m_r;
   logic        [           3:0]              confirm_n_r;
   logic        [           7:0]              threshold_r;
+  logic        [   SCALE_W-1:0]              floor_scale_r;
   stime_t                                    capture_start_r;
   logic        [           3:0]              count_r;
   logic        [CANDIDATES-1:0][POINT_W-1:0] code_point_r;
@@ -139,6 +141,12 @@ module mls_verify_setup
   assign handover = (kind_r == TASK_HANDOVER);
   assign request  = reacq || handover;
 
+  // An E1C job's capture holds two code periods, and each confirmation dwell one.
+  logic [31:0] task_dwell;
+
+  assign task_dwell = ((i_kind == TASK_CONFIRM) && (i_task.signal_type == ACQ_E1C)) ?
+                      i_task.dwell >> 1 : i_task.dwell;
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       id_r            <= i_task.id;
@@ -148,7 +156,7 @@ module mls_verify_setup
       half_bin_word_r <= i_task.half_bin_word;
       carr_word_r     <= i_task.carr_word;
       code_rate_r     <= i_task.code_rate;
-      dwell_r         <= i_task.dwell;
+      dwell_r         <= task_dwell;
       step_r          <= i_task.step;
       confirm_m_r     <= i_task.confirm_m;
       confirm_n_r     <= i_task.confirm_n;
@@ -179,6 +187,8 @@ module mls_verify_setup
   logic        [              31:0]       ho_rate_r;
   logic        [              31:0]       ho_offset;  // L1 Doppler, signed
   logic                                   composite;
+  logic                                   e1;
+  logic        [       POINT_W-1:0]       e1_point;  // twice the point, modulo the point count
   logic        [        CHIP_W-1:0]       nco_len;
   logic        [              31:0]       cm_taps_r;
   logic        [              31:0]       cm_init_r;
@@ -192,15 +202,18 @@ module mls_verify_setup
 
   assign cand_point = code_point_r[i_rank];
   assign cand_bin = bin_r[i_rank];
-  assign point_chips = (POINT_W + CHIP_W)'(cand_point) * (POINT_W + CHIP_W)'(nco_len);
+  assign e1_point = POINT_W'(cand_point << 1) & POINT_W'(FFT_POINTS - 1);
+  assign point_chips = (POINT_W + CHIP_W)'(e1 ? e1_point : cand_point) *
+                       (POINT_W + CHIP_W)'(nco_len);
   assign bin_product = 49'(cand_bin) * $signed({9'd0, step_r});
   assign carr_base = handover ? ho_rate_r : carr_word_r + half_bin_word_r;
-  assign unsupported = (kind_r == TASK_CONFIRM) &&
-                       ((signal_r != ACQ_PILOT) && (signal_r != ACQ_CM) && (signal_r != ACQ_CL));
+  // The job queue refuses E1C on L2, so this guards a job that bypassed it.
+  assign unsupported = (kind_r == TASK_CONFIRM) && e1 && (band_r == BAND_L2);
   assign cm_like = (signal_r == ACQ_CM);
   assign ho_offset = est_rate_r - i_if_l1;
   assign cl_len_needed = 22'(CL_PERIODS) * 22'(i_code_len);
   assign composite = (signal_r == ACQ_CM) || (signal_r == ACQ_CL);
+  assign e1 = (signal_r == ACQ_E1C);
   assign nco_len = composite ? i_code_len << 1 : i_code_len;
   assign setting_bad = (confirm_m_r == '0) || (confirm_m_r > confirm_n_r) ||
                        (dwell_r < 32'(DWELL_MIN)) || (request && (code_rate_r == '0)) ||
@@ -213,15 +226,19 @@ module mls_verify_setup
     if (i_setup) begin
       point_chips_r <= point_chips;
       bin_product_r <= 50'(bin_product);
-      code_len_r    <= nco_len;
-      cm_taps_r     <= i_cm_taps;
-      cm_init_r     <= i_cm_init;
-      cl_taps_r     <= i_cl_taps;
-      cl_init_r     <= i_cl_init;
-      cl_len_r      <= i_cl_len;
-      word_count_r  <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
+      code_len_r <= nco_len;
+      cm_taps_r <= i_cm_taps;
+      cm_init_r <= i_cm_init;
+      cl_taps_r <= i_cl_taps;
+      cl_init_r <= i_cl_init;
+      cl_len_r <= i_cl_len;
+      word_count_r <= WORD_W'((32'(i_code_len) + 32'd31) >> 5);
       setting_bad_r <= setting_bad;
-      ho_product_r  <= $signed(ho_offset) * $signed({1'b0, L2_PER_L1});
+      // The E1C replica has a mean square of 5/2, and t/2 rounds down.
+      floor_scale_r <= SCALE_W'(FLOOR_GAIN) *
+                       (e1 ? (SCALE_W'(threshold_r) << 1) + SCALE_W'(threshold_r >> 1) :
+                             SCALE_W'(threshold_r));
+      ho_product_r <= $signed(ho_offset) * $signed({1'b0, L2_PER_L1});
     end
     if (i_rates) begin
       ho_rate_r <= i_if_l2 + 32'((ho_product_r + 65'sd2147483648) >>> 32);
@@ -273,7 +290,7 @@ module mls_verify_setup
   assign o_dwell = dwell_r;
   assign o_confirm_m = confirm_m_r;
   assign o_confirm_n = confirm_n_r;
-  assign o_threshold = threshold_r;
+  assign o_floor_scale = floor_scale_r;
   assign o_capture_start = capture_start_r;
   assign o_count = count_r;
   assign o_cand_point = cand_point;
@@ -281,6 +298,7 @@ module mls_verify_setup
   assign o_cm_like = cm_like;
   assign o_composite = composite;
   assign o_cl = (signal_r == ACQ_CL);
+  assign o_e1 = e1;
   assign o_spacing = composite ? SPACING_COMPOSITE : reacq ? SPACING_REACQ : SPACING_CONFIRM;
   assign o_setting_bad = setting_bad;
   assign o_setting_bad_r = setting_bad_r;
