@@ -27,13 +27,11 @@ constexpr uint16_t kCn0OffsetE1 = 0x4BC;
 constexpr uint16_t kReacqDwellE1 = 0x54C;
 constexpr uint16_t kStartCl = 0x58;
 constexpr uint32_t kTmboc = 0x20000051u;
-constexpr unsigned kSignalL1c = 0;
 constexpr unsigned kSignalL2c = 1;
 constexpr unsigned kSignalE1 = 2;
 constexpr unsigned kProfileL1c = 0;
 constexpr unsigned kProfileL2c = 1;
 constexpr unsigned kProfileE1 = 2;
-constexpr unsigned kEventLossOfLock = 0x03;
 constexpr unsigned kEventSync = 0x10;
 constexpr unsigned kEventParity = 0x0A;
 constexpr unsigned kEventReloadFail = 0x0B;
@@ -51,7 +49,6 @@ unsigned record_state(const std::vector<uint64_t>& record) { return (record[0] >
 unsigned event_code(const std::vector<uint64_t>& record) { return (record[0] >> 16) & 0xFFu; }
 bool record_valid(const std::vector<uint64_t>& record) { return (record[0] >> 24) & 1u; }
 int32_t low_word(uint64_t beat) { return static_cast<int32_t>(static_cast<uint32_t>(beat)); }
-int32_t high_word(uint64_t beat) { return static_cast<int32_t>(static_cast<uint32_t>(beat >> 32)); }
 std::string name_of(unsigned signal) { return signal == kSignalE1 ? "E1" : (signal == kSignalL2c ? "L2C" : "L1C"); }
 
 // LOOP SETTINGS
