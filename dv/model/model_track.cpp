@@ -136,6 +136,7 @@ struct TrackModel::Channel {
   bool reload_pending = false;        // from the sample after a stuck word's read to the report
   bool read_again = false;            // a report came, so a held stuck word is missing again
   bool integration_reload = false;
+  uint32_t boundary_chips = 0;  // chips since the last dump boundary
 
   struct Update {
     uint64_t apply = 0;
@@ -237,8 +238,11 @@ void TrackModel::load(unsigned channel, uint64_t apply, const ChannelState& phas
   Channel& c = *channels_.at(channel);
 
   // SERVED BY THE LOOP ENGINE
+  // An E1 start or load with a length the build cannot hold is dropped
+  const bool unfit = c.config.signal == 2 && (c.config.code_len > build_.code_chips || c.config.dump_chips == 0 ||
+                                              c.config.dump_chips > c.config.code_len);
   const bool dropped = c.state == kError || (kind == LoadKind::kReacq && c.state != kReacq) ||
-                       (kind == LoadKind::kHandover && !c.handover_mark);
+                       (kind == LoadKind::kHandover && !c.handover_mark) || unfit;
   if (dropped) {
     cmd_drops++;
     return;
@@ -403,6 +407,12 @@ void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& c
   commits_.push_back(Commit{channel, stamp, config});
 }
 
+void TrackModel::set_code(unsigned channel, const ChannelCode& code) {
+  Channel& c = *channels_.at(channel);
+  c.code = code;
+  c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
+}
+
 void TrackModel::set_snapshots(uint64_t epoch, uint32_t period) {
   snap_enable_ = true;
   snap_next_ = epoch;
@@ -474,6 +484,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     const bool corrected = c.phase.sync && c.phase.sec_invert;
     if (update.load) {
       c.phase = update.phase;
+      c.boundary_chips = c.config.dump_chips != 0 ? c.phase.chip % c.config.dump_chips : 0;
       c.acc.fill(0);
       c.integration_bad = false;
       c.integration_saturated = false;
@@ -484,7 +495,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
       c.phase.carr_rate = update.carr_rate;
       c.phase.code_rate = update.code_rate;
     }
-    if (update.step != 0 && c.config.signal == 0) apply_code_step(c.phase, update.step, c.config);
+    if (update.step != 0 && c.config.signal != 1) apply_code_step(c.phase, update.step, c.config);
     if (update.step != 0 && c.config.signal == 1) apply_l2c_step(c.phase, c.config, update.step);
     if (update.sync && !c.phase.sync) {
       if (update.has_shift && c.config.sec_len != 0) c.phase.sec_index = (c.phase.sec_index + update.shift) % c.config.sec_len;
@@ -567,7 +578,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     if (c.reload_pending) c.integration_reload = true;
 
     // READ OF A CORRUPTED WORD
-    if (!c.corrupted.empty() && c.config.signal == 0) {
+    if (!c.corrupted.empty() && c.config.signal != 1) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
       if (word != word_before && c.corrupted.erase((word + 1) % words) != 0) {
@@ -580,7 +591,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     // READS OF A STUCK WORD
     // After each report a stuck word still in the window is missing again and read in the
     // next pass.
-    if (!c.stuck.empty() && c.config.signal == 0 && c.applied_state != kError) {
+    if (!c.stuck.empty() && c.config.signal != 1 && c.applied_state != kError) {
       const unsigned words = (c.config.code_len + 31) / 32;
       const uint32_t word = c.phase.chip / 32;
       for (const unsigned stuck : c.stuck) {
@@ -599,7 +610,14 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     }
 
     // DUMP BOUNDARY
-    if (!carried || c.config.dump_chips == 0 || c.phase.chip % c.config.dump_chips != 0) continue;
+    // An E1 dump length that does not divide the code is counted on across the epoch boundary,
+    // which the block then reports with cause 4.
+    const unsigned length = c.config.dump_chips;
+    const bool counted = c.config.signal == 2 && length != 0 && c.config.code_len % length != 0;
+    if (carried && counted) c.boundary_chips++;
+    const bool boundary = counted ? carried && c.boundary_chips >= length : carried && length != 0 && c.phase.chip % length == 0;
+    if (!boundary) continue;
+    c.boundary_chips = 0;
     Dump dump;
     dump.sample = time;
     dump.acc = c.acc;
@@ -701,6 +719,13 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     c.parity_armed = false;
   }
 
+  // E1 LENGTHS
+  // A set applied at a dump boundary can hold lengths that a start would have been refused for.
+  const ChannelConfig& lengths = c.config;
+  const bool ends_epoch = dump.chip < lengths.dump_chips;
+  const bool length_error = lengths.signal == 2 && ((ends_epoch && dump.chip != 0) || lengths.code_len > build_.code_chips ||
+                                                   lengths.dump_chips == 0 || lengths.dump_chips > lengths.code_len);
+
   std::array<int32_t, 12> acc{};
   for (unsigned k = 0; k < 12; k++) acc[k] = static_cast<int32_t>(dump.acc[k]);
   const int32_t ie = acc[1], qe = acc[7], ip = acc[2], qp = acc[8], il = acc[3], ql = acc[9];
@@ -752,7 +777,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       if (v <= 0) v = 1;
       const int32_t b = multiply_word(mitchell_log2(static_cast<uint64_t>(u2)) - mitchell_log2(static_cast<uint64_t>(v)),
                                       771, 8);
-      c.cn0 = std::clamp<int32_t>(sat32(int64_t{b} + settings_.cn0_offset), 0, 65535);
+      const int32_t offset = c.config.signal == 2 ? settings_.cn0_offset_e1 : settings_.cn0_offset;
+      c.cn0 = std::clamp<int32_t>(sat32(int64_t{b} + offset), 0, 65535);
       c.sum_m = 0;
       c.sum_p = 0;
       c.count = 0;
@@ -790,7 +816,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   };
 
-  if (discarded || parity_error) {
+  if (discarded || parity_error || length_error) {
     // no state, counter or filter change and no update
   } else if (before == kPullIn) {
     bool locked = false;
@@ -865,7 +891,9 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   // SECONDARY SYNC
   std::optional<SyncMatch> synced_now;
   const unsigned sec_len = c.config.sec_len;
-  if (c.config.signal == 0 && sec_len >= 32 && !c.synced && dump.chip < c.config.dump_chips) {
+  // An E1 table of 25 bits is read circularly against the 32-sign window
+  const unsigned shortest = c.config.signal == 2 ? 25 : 32;
+  if (c.config.signal != 1 && sec_len >= shortest && !c.synced && dump.chip < c.config.dump_chips) {
     std::optional<SyncMatch> result = c.match;
     c.match.reset();
     if (result && result->unique) {
@@ -885,8 +913,8 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     }
   }
 
-  // ERROR ON A PARITY FLAG AFTER A RELOAD
-  if (parity_error) {
+  // ERROR ON A PARITY FLAG AFTER A RELOAD OR ON AN E1 LENGTH
+  if (parity_error || length_error) {
     enter_error(index, dump.sample);
     post = true;
   }
@@ -965,7 +993,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
     events.back()[3] = synced_now->shift | uint64_t{synced_now->mismatches} << 32;
   }
   if (dump.parity) event(kEventParity, 0, 0);
-  if (parity_error) event(kEventChanError, 2, 0);
+  if (parity_error || length_error) event(kEventChanError, length_error ? 4 : 2, 0);
 }
 
 }  // namespace mls

@@ -92,6 +92,17 @@ struct Pending {
 };
 
 // Seeds the E1C draws from a copy of the harness's generator, which it leaves where it was.
+// CFG word of a channel set, with signal bit 1 in bit 19
+uint32_t cfg_of(const mls::ChannelConfig& config) {
+  return (config.signal & 1u) | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6 | (config.signal >> 1) << 19;
+}
+
+// Seeds the E1 channel draws from a copy of the harness's generator, apart from the E1C draws.
+uint32_t e1_track_seed(const Harness& h) {
+  std::mt19937_64 copy = h.random;
+  return static_cast<uint32_t>(copy()) ^ 0xE1E1u;
+}
+
 uint32_t e1c_seed(const Harness& h) {
   std::mt19937_64 copy = h.random;
   return static_cast<uint32_t>(copy() >> 32) ^ 0xE1C0u;
@@ -99,9 +110,11 @@ uint32_t e1c_seed(const Harness& h) {
 
 class Mix {
  public:
-  Mix(Harness& h, bool fast) : h_(h), fast_(fast), e1c_random_(e1c_seed(h)) {}
+  Mix(Harness& h, bool fast) : h_(h), fast_(fast), e1c_random_(e1c_seed(h)), e1_random_(e1_track_seed(h)) {}
   virtual ~Mix() = default;
   void run();
+  // The L1 band carries an E1 satellite beside the L1C one, and host starts draw E1 channels.
+  void draw_e1_channels() { e1_mode_ = true; }
 
  protected:
   void open_bands();
@@ -120,6 +133,9 @@ class Mix {
   void job_round(unsigned number, int reset_domain);
   void track_step();
   void configure_track_channel(bool l2c);
+  bool draw_e1_start();
+  void configure_e1_channel(bool e1);
+  mls::TrackStart e1_truth(uint64_t apply) const;
   mls::TrackStart truth(bool l2c, uint64_t apply) const;
   bool check_track_state();
   uint64_t stamped_write(uint16_t address, uint32_t data);
@@ -137,6 +153,12 @@ class Mix {
   Harness& h_;
   bool fast_ = false;  // replica rates up to one chip per sample
   std::mt19937 e1c_random_;  // E1C draws, apart from the harness's sequence
+  std::mt19937 e1_random_;   // E1 channel draws, apart from the harness's sequence
+  bool e1_mode_ = false;
+  bool track_e1_ = false;
+  unsigned starts_e1_ = 0;
+  mls::Scenario e1_scenario_;  // E1 satellite of the L1 band
+  mls::ChannelCode l1c_code_;
   Band bands_[2];
   mls::ChannelConfig config_[4];
   mls::ChannelCode code_[4];
@@ -193,7 +215,8 @@ class Mix {
 };
 
 void Mix::open_bands() {
-  const char* names[2] = {"random_l1c", "random_l2c"};
+  const char* names[2] = {e1_mode_ ? "e1_track_random/sat0" : "random_l1c", "random_l2c"};
+  if (e1_mode_) e1_scenario_ = mls::load_scenario(case_folder("e1_track_random/sat1"));
   unsigned ctrl = 0;
   uint64_t longest = 0;
   for (unsigned b = 0; b < 2; b++) {
@@ -702,7 +725,7 @@ void Mix::configure_track_channel(bool l2c) {
   config = bands_[l2c ? 1 : 0].scenario.config;
   config.sec_len = 0;
   config.dump_chips = config.code_len;
-  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t cfg = cfg_of(config);
   const uint32_t words[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
                             config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
   for (unsigned k = 0; k < 9; k++) h_.lite_write_ok(channel_register(kTrackChannel, static_cast<uint16_t>(4 * k)), words[k]);
@@ -760,13 +783,18 @@ void Mix::track_step() {
   const uint16_t state = channel_register(kTrackChannel, kChannelState);
   const uint64_t time = h_.read_time();
   if (track_ == Track::kIdle) {
-    const bool l2c = h_.random() % 2;
-    if (l2c != track_l2c_) configure_track_channel(l2c);
+    const bool drawn_l2c = h_.random() % 2;
+    const bool e1 = draw_e1_start();
+    const bool l2c = drawn_l2c && !e1;
+    if (l2c != track_l2c_ || e1 != track_e1_) configure_track_channel(l2c);
+    if (e1 || track_e1_) configure_e1_channel(e1);
     // Start on the signal, up to 1/8 chip early or late
     const mls::ChannelConfig& config = config_[kTrackChannel];
     const uint64_t stamp = h_.read_time() + 20;
-    mls::TrackStart start = truth(l2c, stamp + kUpdateDelay);
-    const int64_t error = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+    mls::TrackStart start = e1 ? e1_truth(stamp + kUpdateDelay) : truth(l2c, stamp + kUpdateDelay);
+    // An E1 start is placed within half that, because the BOC(1,1) peak is a third as wide
+    const int64_t drawn = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+    const int64_t error = e1 ? drawn / 2 : drawn;
     const int64_t fraction = static_cast<int64_t>(start.code_frac) + error;
     const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
     if (fraction < 0) start.chip = (start.chip + chips - 1) % chips;
@@ -780,7 +808,11 @@ void Mix::track_step() {
     if (!write_in_sample(h_, clock_, stamp, channel_register(kTrackChannel, kChannelCmd), 2)) {
       std::printf("start command answered after sample %llu\n", static_cast<unsigned long long>(stamp));
     }
-    at(stamp, [this, stamp, start]() { model_->start(kTrackChannel, stamp, start); });
+    const mls::ChannelCode code = code_[kTrackChannel];
+    at(stamp, [this, stamp, start, code]() {
+      model_->set_code(kTrackChannel, code);
+      model_->start(kTrackChannel, stamp, start);
+    });
     h_.expect_eq(h_.lite_read_ok(state), 0, "STATE reads IDLE until the start applies");
     apply_ = stamp + kUpdateDelay;
     commit_at_ = apply_ + 20 + h_.random() % kDumpSamples;
@@ -788,8 +820,10 @@ void Mix::track_step() {
     track_ = Track::kStarted;
     state_checked_ = false;
     starts_l2c_ += l2c;
+    starts_e1_ += e1;
     std::printf("channel %u started on %s at stamp %llu, chip %u, %lld/2^32 chip off the signal\n", kTrackChannel,
-                l2c ? "L2C" : "L1C", static_cast<unsigned long long>(stamp), start.chip, static_cast<long long>(error));
+                e1 ? "E1" : (l2c ? "L2C" : "L1C"), static_cast<unsigned long long>(stamp), start.chip,
+                static_cast<long long>(error));
     return;
   }
   if (track_ == Track::kDone) return;
@@ -800,7 +834,7 @@ void Mix::track_step() {
     mls::ChannelConfig& config = config_[kTrackChannel];
     config.arm_s1 = 1 + h_.random() % 8;
     config.arm_s2 = config.arm_s1 + 1 + h_.random() % (16 - config.arm_s1);
-    const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+    const uint32_t cfg = cfg_of(config);
     h_.lite_write_ok(channel_register(kTrackChannel, 0x00), cfg);
     commit_at_ = stamped_write(channel_register(kTrackChannel, kCommit), 1);
     model_->commit(kTrackChannel, commit_at_, config);
@@ -834,6 +868,49 @@ void Mix::track_step() {
     track_ = Track::kDone;
     load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
   }
+}
+
+// E1 STARTS OF THE TRACKING CHANNEL
+// In the E1 mode two starts in three go to the E1 satellite, drawn apart from the harness's
+// sequence. The channel takes the E1 set and code for them, and the L1C code back after them.
+bool Mix::draw_e1_start() { return e1_mode_ && e1_random_() % 3 != 0; }
+
+void Mix::configure_e1_channel(bool e1) {
+  mls::ChannelConfig& config = config_[kTrackChannel];
+  if (e1) {
+    config = e1_scenario_.config;
+    config.sec_len = 0;
+    config.dump_chips = config.code_len;
+    for (unsigned k = 0; k < 3; k++) {
+      const uint32_t words[] = {cfg_of(config), config.code_len, config.dump_chips};
+      h_.lite_write_ok(channel_register(kTrackChannel, static_cast<uint16_t>(4 * k)), words[k]);
+    }
+    const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kCommit), 1);
+    model_->commit(kTrackChannel, stamp, config);
+    h_.expect_eq(h_.lite_read_ok(channel_register(kTrackChannel, kCommit)), 0, "commit of an idle channel applies at once");
+  }
+  if (e1 != track_e1_) {
+    if (!track_e1_) l1c_code_ = code_[kTrackChannel];
+    code_[kTrackChannel] = e1 ? e1_scenario_.code : l1c_code_;
+    load(kTrackChannel, &code_[kTrackChannel], kImageBase, 0);
+  }
+  track_e1_ = e1;
+}
+
+mls::TrackStart Mix::e1_truth(uint64_t apply) const {
+  const Band& band = bands_[0];
+  const mls::Scenario& scenario = e1_scenario_;
+  const double elapsed = static_cast<double>((apply - band.gap_end) % band.levels.size());
+  const double chips = scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed;
+  const double cycles = scenario.value("doppler_cycles_per_sample") * elapsed;
+  mls::TrackStart start;
+  start.chip = static_cast<uint32_t>(std::fmod(std::floor(chips), scenario.config.code_len));
+  start.epoch = static_cast<uint32_t>(std::floor(chips / scenario.config.code_len)) & 0xFFFFu;
+  start.code_frac = static_cast<uint32_t>((chips - std::floor(chips)) * 4294967296.0);
+  start.carr_frac = static_cast<uint32_t>((cycles - std::floor(cycles)) * 4294967296.0);
+  start.code_rate = static_cast<uint32_t>(std::llround(scenario.value("code_rate") * 4294967296.0));
+  start.carr_rate = static_cast<uint32_t>(std::llround(scenario.value("doppler_cycles_per_sample") * 4294967296.0));
+  return start;
 }
 
 // ROUNDS
@@ -1097,9 +1174,9 @@ void Mix::run() {
   for (const auto& record : seen_loop_) tracks += ((record[0] >> 16) & 0xFFu) == kEventTrack;
   std::printf("%u results equal to the model's (%u reusing the capture), %u EV_CONFIRM (%u confirmed), %zu correlator "
               "and %zu measurement records, %zu loop-engine events (%u EV_TRACK), %u TRACK states compared, %u L2C "
-              "starts, %u master-port errors, reset of %s\n",
+              "starts, %u E1 starts, %u master-port errors, reset of %s\n",
               checked_, reused_, confirms_, confirmed_, seen_corr_.size(), seen_meas_.size(), seen_loop_.size(), tracks,
-              track_states_, starts_l2c_, master_errors_,
+              track_states_, starts_l2c_, starts_e1_, master_errors_,
               domain == 0 ? "the core" : domain == 1 ? "the L1 sample domain" : "the L2 sample domain");
 }
 
@@ -1108,6 +1185,7 @@ constexpr uint16_t kLossPli = 0x484;
 constexpr uint16_t kPullinLimit = 0x4A4;
 constexpr uint16_t kReacqLimits = 0x4A8;
 constexpr uint16_t kReacqDwellL2 = 0x540;
+constexpr uint16_t kReacqDwellE1 = 0x54C;
 constexpr uint16_t kCmdDrops = 0x49C;
 constexpr unsigned kStateLost = 5;
 constexpr unsigned kEventLossOfLock = 0x03;
@@ -1185,6 +1263,7 @@ class LossMix : public Mix {
   void open_faded_bands();
   void program_recovery();
   void configure(unsigned channel, bool l2c);
+  void configure_e1(unsigned channel, bool e1);
   void start(unsigned channel);
   void stop(unsigned channel, const char* why);
   void commit_arms();
@@ -1207,6 +1286,7 @@ class LossMix : public Mix {
   size_t logged_ = 0;
   std::deque<StateCheck> checks_;
   bool traffic_ = true;
+  bool host_e1_ = false;  // the tracking channel holds the E1 set and code
 
   // Summary
   unsigned states_compared_ = 0;
@@ -1229,6 +1309,7 @@ LossMix::LossMix(Harness& h) : Mix(h, false) {
   settings_.reacq_timeout = 7;
   settings_.reacq_attempts = 1;
   reacq_.dwell = kDumpSamples;
+  reacq_.dwell_e1 = kDumpSamples;
   reacq_.step = 13120;
   reacq_.m = 1;
   reacq_.n = 2;
@@ -1298,7 +1379,8 @@ const Fade* LossMix::fade_at(unsigned band, uint64_t time) const {
 
 // Each band delivers its scenario file once, with the fades applied, so the run must end inside it.
 void LossMix::open_faded_bands() {
-  const char* names[2] = {"random_l1c", "random_l2c"};
+  const char* names[2] = {e1_mode_ ? "e1_track_random/sat0" : "random_l1c", "random_l2c"};
+  if (e1_mode_) e1_scenario_ = mls::load_scenario(case_folder("e1_track_random/sat1"));
   draw_fades();
   unsigned ctrl = 0;
   uint64_t longest = 0;
@@ -1357,6 +1439,7 @@ void LossMix::program_recovery() {
   h_.lite_write_ok(kReacqStep, reacq_.step);
   h_.lite_write_ok(kReacqTask, reacq_.m | reacq_.n << 4 | reacq_.threshold << 8);
   h_.lite_write_ok(kReacqDwellL2, kL2Dwell);
+  if (e1_mode_) h_.lite_write_ok(kReacqDwellE1, reacq_.dwell_e1);
   h_.expect_eq(h_.lite_read_ok(kReacqLimits), settings_.reacq_timeout | settings_.reacq_attempts << 16,
                "REACQ_CTRL read back");
 }
@@ -1376,7 +1459,7 @@ void LossMix::configure(unsigned channel, bool l2c) {
   config = bands_[l2c ? 1 : 0].scenario.config;
   if (channel == kTrackChannel) config.sec_len = 0;
   config.dump_chips = config.code_len;
-  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t cfg = cfg_of(config);
   const uint32_t words[] = {cfg, config.code_len, config.dump_chips, config.sec_len, config.cm_taps,
                             config.cm_init, config.cl_taps, config.cl_init, config.cl_len};
   for (unsigned k = 0; k < 9; k++) h_.lite_write_ok(channel_register(channel, static_cast<uint16_t>(4 * k)), words[k]);
@@ -1392,11 +1475,14 @@ void LossMix::start(unsigned channel) {
   HostChannel& host = host_[channel];
   // Channel 3 changes band at every start after its first
   const bool l2c = channel == kSpareChannel && (host.starts == 0 ? h_.random() % 2 != 0 : !host.l2c);
+  const bool e1 = channel == kTrackChannel && draw_e1_start();
   if (l2c != host.l2c) configure(channel, l2c);
+  if (channel == kTrackChannel && e1 != host_e1_) configure_e1(channel, e1);
   const mls::ChannelConfig& config = config_[channel];
   const uint64_t stamp = h_.read_time() + 20;
-  mls::TrackStart start = truth(l2c, stamp + kUpdateDelay);
-  const int64_t error = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+  mls::TrackStart start = e1 ? e1_truth(stamp + kUpdateDelay) : truth(l2c, stamp + kUpdateDelay);
+  const int64_t drawn = static_cast<int64_t>(h_.random() % (2ull * kCodeOffset + 1)) - kCodeOffset;
+  const int64_t error = e1 ? drawn / 2 : drawn;
   const int64_t fraction = static_cast<int64_t>(start.code_frac) + error;
   const unsigned chips = l2c ? 2 * config.code_len : config.code_len;
   if (fraction < 0) start.chip = (start.chip + chips - 1) % chips;
@@ -1410,6 +1496,10 @@ void LossMix::start(unsigned channel) {
   if (!write_in_sample(h_, clock_, stamp, channel_register(channel, kChannelCmd), 2)) {
     std::printf("start command answered after sample %llu\n", static_cast<unsigned long long>(stamp));
   }
+  if (e1_mode_) {
+    const mls::ChannelCode code = code_[channel];
+    at(stamp, [this, channel, code]() { model_->set_code(channel, code); });
+  }
   at(stamp, [this, channel, stamp, start]() { model_->start(channel, stamp, start); });
   host.running = true;
   host.committed = false;
@@ -1417,8 +1507,27 @@ void LossMix::start(unsigned channel) {
   host.starts++;
   host_starts_++;
   const Fade* fade = fade_at(l2c ? 1 : 0, host.apply);
-  std::printf("channel %u started on %s at stamp %llu%s\n", channel, l2c ? "L2C" : "L1C",
+  starts_e1_ += e1;
+  std::printf("channel %u started on %s at stamp %llu%s\n", channel, e1 ? "E1" : (l2c ? "L2C" : "L1C"),
               static_cast<unsigned long long>(stamp), fade != nullptr ? (" inside the " + fade->kind + " fade").c_str() : "");
+}
+
+// The tracking channel takes the E1 set and code for an E1 start and the L1C ones back after it.
+void LossMix::configure_e1(unsigned channel, bool e1) {
+  mls::ChannelConfig& config = config_[channel];
+  config = e1 ? e1_scenario_.config : bands_[0].scenario.config;
+  config.sec_len = 0;
+  config.dump_chips = config.code_len;
+  const uint32_t words[] = {cfg_of(config), config.code_len, config.dump_chips, config.sec_len};
+  for (unsigned k = 0; k < 4; k++) h_.lite_write_ok(channel_register(channel, static_cast<uint16_t>(4 * k)), words[k]);
+  const uint64_t stamp = stamped_write(channel_register(channel, kCommit), 1);
+  model_->commit(channel, stamp, config);
+  configs_[channel].emplace_back(stamp, config);
+  h_.expect_eq(h_.lite_read_ok(channel_register(channel, kCommit)), 0, "commit of an idle channel applies at once");
+  if (!host_e1_) l1c_code_ = code_[channel];
+  code_[channel] = e1 ? e1_scenario_.code : l1c_code_;
+  load(channel, &code_[channel], kImageBase, 0);
+  host_e1_ = e1;
 }
 
 void LossMix::stop(unsigned channel, const char* why) {
@@ -1434,7 +1543,7 @@ void LossMix::commit_arms() {
   mls::ChannelConfig config = config_[kTrackChannel];
   config.arm_s1 = 1 + h_.random() % 8;
   config.arm_s2 = config.arm_s1 + 1 + h_.random() % (16 - config.arm_s1);
-  const uint32_t cfg = config.signal | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6;
+  const uint32_t cfg = cfg_of(config);
   h_.lite_write_ok(channel_register(kTrackChannel, 0x00), cfg);
   const uint64_t stamp = stamped_write(channel_register(kTrackChannel, kCommit), 1);
   model_->commit(kTrackChannel, stamp, config);
@@ -1547,7 +1656,7 @@ void LossMix::resolve_tasks(uint64_t next) {
       const std::string what = "EV_REACQ_DONE of channel " + std::to_string(c) + " for the request at " +
                                std::to_string(task.request.sample);
       h_.expect(done[1] >= task.request.sample, what + ": first dwell after the request");
-      if (task.config.signal == 0) {
+      if (task.config.signal != 1) {
         const BandSource source(bands_[task.config.band]);
         const mls::ReacqOutcome outcome =
             mls::run_reacq(task.request, reacq_, task.config, code_[c], kTmboc, done[1], source);
@@ -1770,10 +1879,11 @@ void LossMix::run_loss() {
               "%u CL tasks on a blocked signal, %u EV_LOST\n",
               seen_corr_.size(), seen_meas_.size(), seen_loop_.size(), tracks, losses, returns, reacqs, reacq_found_,
               reacq_missed_, cl_tasks_, lost);
-  std::printf("%u host starts, %u host stops, %u STATE reads compared and %u skipped at a state change, %u results "
+  std::printf("%u host starts (%u on E1), %u host stops, %u STATE reads compared and %u skipped at a state change, %u results "
               "equal to the model's, %u EV_CONFIRM (%u confirmed), %u pushes refused, %u master-port errors, %u loads "
               "dropped by the loop engine\n",
-              host_starts_, host_stops_, states_compared_, states_skipped_, checked_, confirms_, confirmed_, jobs_refused_,
+              host_starts_, starts_e1_, host_stops_, states_compared_, states_skipped_, checked_, confirms_, confirmed_,
+              jobs_refused_,
               master_errors_, model_->cmd_drops);
 }
 
@@ -1782,8 +1892,20 @@ void test_random_loss(Harness& h) {
   mix.run_loss();
 }
 
+void test_random_loss_e1(Harness& h) {
+  LossMix mix(h);
+  mix.draw_e1_channels();
+  mix.run_loss();
+}
+
 void test_random_mix(Harness& h) {
   Mix mix(h, false);
+  mix.run();
+}
+
+void test_random_mix_e1(Harness& h) {
+  Mix mix(h, false);
+  mix.draw_e1_channels();
   mix.run();
 }
 
@@ -1794,7 +1916,9 @@ void test_random_mix_fast(Harness& h) {
 
 TestRegistrar random_mix("random_mix", test_random_mix);
 TestRegistrar random_mix_fast("random_mix_fast", test_random_mix_fast);
+TestRegistrar random_mix_e1("random_mix_e1", test_random_mix_e1);
 TestRegistrar random_loss("random_loss", test_random_loss);
+TestRegistrar random_loss_e1("random_loss_e1", test_random_loss_e1);
 
 }  // namespace
 
