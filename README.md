@@ -1,7 +1,7 @@
 # Milos-GNSS
 
-Milos-GNSS is a dual-frequency GPS L1C and L2C acquisition and tracking
-baseband in SystemVerilog. It takes two front-end sample streams at
+Milos-GNSS is a dual-frequency GPS L1C and L2C and Galileo E1 OS acquisition
+and tracking baseband in SystemVerilog. It takes two front-end sample streams at
 16.368 MHz, searches satellites with a block-floating-point FFT over up to
 161 Doppler bins, confirms candidates in 64 time-domain correlators, tracks
 up to 32 channels in two correlator lanes under a shared loop engine, and
@@ -26,12 +26,14 @@ The core clock is 360.096 MHz, 22 times the sample clock.
        +-------------------------> [ DMA and record rings ] <--> AXI4 master
 ```
 
-This is release 1.0 of the block. Its RTL is that of commit 2989a94. The
-syntheses and the unit layouts ran on commits b996f1a and 57f0cb2, whose RTL
-differs from it only in one simulation check of the lane (`mls_lane.sv`,
-skipped by synthesis), and the lane's layout synthesis gives a byte-identical
-netlist on both. Every other figure below was measured on the RTL of the
-release.
+Release 1.0 of the block (tag v1.0) tracks GPS only. Its RTL is that of
+commit 2989a94. This tree adds Galileo E1 OS, which is not yet signed off as
+a release: the syntheses, the unit layouts, the gate-level runs and the
+recovery figure of the L1C scenarios below were measured on the release 1.0
+RTL (commits b996f1a and 57f0cb2 for the syntheses and layouts, whose RTL
+differs from the release only in one simulation check of the lane), and the
+E1 RTL has been synthesized only in the unit checks named under Galileo E1
+OS. Every other figure names the tree it was measured on.
 
 The interface, every register and record, and the sample-exact arithmetic
 are specified in `doc/interface.rst`. The design review is in
