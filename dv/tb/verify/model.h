@@ -529,6 +529,49 @@ inline Search fine_search(const Search& coarse, const Outcome& found) {
   return sr;
 }
 
+// CODE PARITY
+// A bad read discards its attempt. The first one of a task asks for its one reload, and after a
+// successful report the candidate is tested again from its first dwell. A bad read after the
+// reload, or a failed report, ends the task with a code fault. A word that has turned bad stays
+// bad until a reload cures it, and every attempt reads every word of the code.
+struct ParityOutcome {
+  unsigned parity_events = 0;
+  unsigned reloads = 0;
+  bool code_fault = false;
+  bool fault_in_retry = false;  // the fault event takes the retry's T_0
+};
+
+inline ParityOutcome parity_rule(bool reload_ok, bool cures) {
+  ParityOutcome p;
+  p.parity_events = 1;
+  p.reloads = 1;
+  if (!reload_ok) {
+    p.code_fault = true;
+    return p;
+  }
+  if (!cures) {
+    p.parity_events = 2;
+    p.code_fault = true;
+    p.fault_in_retry = true;
+  }
+  return p;
+}
+
+// First sample at or after a given one at which a dwell of the search can start.
+inline uint64_t next_start(const Settings& s, const Search& sr, uint64_t from) {
+  const Settings n_s = nco_settings(s, sr.job);
+  uint64_t t = from;
+  while (!search_aligned(n_s, sr, t)) t++;
+  return t;
+}
+
+// Start of the fine dwell after rounds that began at t0, with no missed start.
+inline uint64_t fine_dwell_start(const Settings& s, const Search& sr, const Outcome& rounds,
+                                 uint64_t t0, unsigned lead) {
+  uint64_t last_end = t0 + uint64_t(rounds.dwells) * 3 * sr.job.dwell - 1;
+  return next_start(s, sr, last_end + 1 + lead);
+}
+
 // CL STAGE
 // After a confirmed CM candidate every cell sits at the CM stage's load cell
 // and rate, and the eight cells of a dwell test eight of the 75 CL periods.

@@ -40,6 +40,7 @@ const uint64_t PART_START = 1u << 20;  // first sample of every part after the f
 const int E1_CONFIRM_PART = 1;
 const int E1_PARITY_PART = 4;
 const int E1_REACQ_PART = 3;
+const int FINE_PARITY_PART = 2;
 
 // SIGNAL
 struct Component {
@@ -275,6 +276,10 @@ class Bench {
             bad_words_[channel].insert(word);
           }
           if (channel == corrupt_channel_ && corrupt_all_) bad_words_[channel].insert(word);
+          if (channel == late_channel_ && word == late_word_ && t >= late_from_) {
+            bad_words_[channel].insert(word);
+            late_from_ = UINT64_MAX;
+          }
           ok = bad_words_[channel].count(word) == 0;
         }
         pending_[lane].push_back({cycle_ + READ_DELAY, pilot, ok, channel, word});
@@ -376,6 +381,12 @@ class Bench {
     corrupt_channel_ = channel;
     corrupt_all_ = every;
   }
+  // The word turns bad at the channel's first read of it issued at or after a sample.
+  void corrupt_word_from(unsigned channel, unsigned word, uint64_t sample) {
+    late_channel_ = channel;
+    late_word_ = word;
+    late_from_ = sample;
+  }
   void set_reload(uint64_t delay, bool ok, bool cures) {
     reload_delay_ = delay;
     reload_ok_ = ok;
@@ -384,6 +395,7 @@ class Bench {
   void clear_code_faults() {
     corrupt_read_ = -1;
     corrupt_all_ = false;
+    late_from_ = UINT64_MAX;
     for (auto& words : bad_words_) words.clear();
   }
   std::vector<CodeNote>& bad_reads() { return bad_reads_; }
@@ -720,6 +732,9 @@ class Bench {
   unsigned corrupt_channel_ = 0;
   int corrupt_read_ = -1;
   bool corrupt_all_ = false;
+  unsigned late_channel_ = 0;
+  unsigned late_word_ = 0;
+  uint64_t late_from_ = UINT64_MAX;
   std::set<unsigned> bad_words_[CHANNELS];
   uint64_t reload_delay_ = 300;
   bool reload_ok_ = true;
@@ -2154,6 +2169,175 @@ int main(int argc, char** argv) {
     bench.set_e1(0);
     bench.check(bench.reg_access(true, 0x02C, DWELL, nullptr), "REACQ_DWELL restore");
     bench.check(bench.reg_access(true, 0x04C, 65472, nullptr), "REACQ_DWELL_E1 restore");
+  }
+
+  // BAD WORD IN THE FINE DWELL OF A REACQUISITION
+  // Word 15 holds chips 480 to 511, which every dwell reads near its middle. The word turns bad
+  // once the round of a found estimate has ended, so the fine dwell is the first to read it.
+  if (runs(FINE_PARITY_PART)) {
+    struct Case {
+      const char* name;
+      bool e1;
+      bool reload_ok;
+      bool cures;
+    };
+    const Case cases[] = {
+        {"fine parity cured", false, true, true},
+        {"fine parity not cured", false, true, false},
+        {"fine parity reload failed", false, false, false},
+        {"E1 fine parity cured", true, true, true},
+        {"E1 fine parity not cured", true, true, false},
+    };
+    const unsigned channel = 2;
+    const unsigned word = 15;
+    const uint64_t slack = 100;  // samples from T_m to the first period start
+    const uint32_t rate = 0x00D00000;
+    ReacqSettings r{DWELL, 2 * DWELL, 0x80000, 1, 1, 0x80};
+    r.dwell_e1 = DWELL;
+    const uint32_t dwell_before = bench.reg_read(0x02C);
+    const uint32_t dwell_e1_before = bench.reg_read(0x04C);
+    const uint32_t step_before = bench.reg_read(0x030);
+    const uint32_t ctrl_before = bench.reg_read(0x034);
+    bench.check(bench.reg_access(true, 0x02C, r.dwell, nullptr), "REACQ_DWELL write");
+    bench.check(bench.reg_access(true, 0x04C, r.dwell_e1, nullptr), "REACQ_DWELL_E1 write");
+    bench.check(bench.reg_access(true, 0x030, r.step, nullptr), "REACQ_STEP write");
+    bench.check(bench.reg_access(true, 0x034, r.m | (r.n << 4) | (r.threshold << 8), nullptr),
+                "REACQ_CTRL write");
+    auto samples = [&bench](uint64_t t) { return bench.sample_at(t); };
+
+    for (const Case& c : cases) {
+      std::string name = c.name;
+      bench.run_samples(50);
+      size_t events_before = bench.events().size();
+      size_t loads_before = bench.loads().size();
+      size_t bad_before = bench.bad_reads().size();
+      size_t raises_before = bench.raises().size();
+      size_t reports_before = bench.reports().size();
+      uint32_t found_before = bench.reg_read(0x038);
+      uint32_t failed_before = bench.reg_read(0x03C);
+
+      Component signal;
+      signal.channel = channel;
+      signal.e1 = c.e1;
+      signal.reference = bench.now();
+      signal.start_phase = (s128(300) << 32) + 0x60000000;
+      signal.freq = double(rate) / 4294967296.0;
+      signal.carrier_phase = 0.9;
+      signal.amplitude = c.e1 ? 2.0 : 2.5;
+      signal.until = signal.reference + 16 * DWELL;
+      bench.add_component(signal);
+      Estimate est = estimate_for(signal, bench.now(), 6, rate + r.step);
+      Search sr = reacq_search(s, est, r, false, c.e1);
+      const uint64_t dwell = sr.job.dwell;
+
+      // The request leaves T_m well ahead of a period start, so the first dwell starts there.
+      uint64_t t0 = next_start(s, sr, bench.now() + START_LEAD + slack);
+      bench.run_samples(t0 - START_LEAD - slack - bench.now());
+      Outcome first = run_search(s, sr, bench.code(channel), t0, samples);
+      bench.check(first.confirmed, name + ": model finds the estimate in the first attempt");
+      uint64_t fine_t = fine_dwell_start(s, sr, first, t0, START_LEAD);
+      bench.corrupt_word_from(channel, word, t0 + uint64_t(first.dwells) * 3 * dwell);
+      bench.set_reload(300, c.reload_ok, c.cures);
+      bench.set_e1(c.e1 ? 1u << channel : 0u);
+      bench.request(2, channel, est);
+      bool done = bench.wait_code(0x09, events_before, 1, 80000);
+      bench.run_samples(200);
+      bench.clear_code_faults();
+      bench.set_e1(0);
+      bench.check(done, name + ": EV_REACQ_DONE");
+
+      // Parity events and the reload
+      ParityOutcome expect = parity_rule(c.reload_ok, c.cures);
+      std::vector<Event> parity = bench.events_of(0x0A, events_before);
+      size_t bad_reads = bench.bad_reads().size() - bad_before;
+      size_t raises = bench.raises().size() - raises_before;
+      size_t reports = bench.reports().size() - reports_before;
+      bench.check(bad_reads == expect.parity_events && parity.size() == expect.parity_events,
+                  name + ": bad reads and EV_PARITY events (" + std::to_string(bad_reads) +
+                      " and " + std::to_string(parity.size()) + ", expected " +
+                      std::to_string(expect.parity_events) + ")");
+      for (size_t k = 0; k < parity.size() && k < bad_reads; k++) {
+        const CodeNote& bad = bench.bad_reads()[bad_before + k];
+        const Event& p = parity[k];
+        bench.check(bad.channel == channel && bad.word == word, name + ": bad read of the word");
+        bench.check(p.channel == channel && p.id == 0 && p.flags == 0 && p.sample == bad.sample,
+                    name + ": EV_PARITY channel, id, flags and sample");
+        bench.check(p.args[0] == 1 && p.args[1] == word && p.args[2] == 0 && p.args[3] == 0,
+                    name + ": EV_PARITY arguments (verification read, word)");
+      }
+      bench.check(raises == expect.reloads && reports == expect.reloads,
+                  name + ": one reload request and one report");
+      if (bad_reads >= 1) {
+        const CodeNote& bad = bench.bad_reads()[bad_before];
+        bench.check(bad.sample >= fine_t && bad.sample < fine_t + dwell,
+                    name + ": first bad read in the fine dwell (sample " +
+                        std::to_string(bad.sample) + ", fine dwell from " + std::to_string(fine_t) +
+                        ")");
+        if (raises >= 1) {
+          const CodeNote& raise = bench.raises()[raises_before];
+          bench.check(raise.ok && raise.channel == channel && raise.sample == bad.sample + 1,
+                      name + ": request raised at the tick after the bad read");
+        }
+      }
+      if (!done) continue;
+      uint64_t report_cycle = UINT64_MAX;
+      if (reports >= 1) {
+        const CodeNote& report = bench.reports()[reports_before];
+        bench.check(report.ok == c.reload_ok, name + ": report status");
+        report_cycle = report.cycle;
+      }
+
+      // The attempt that read the bad word makes no load.
+      for (size_t k = loads_before; k < bench.loads().size(); k++) {
+        bench.check(bench.loads()[k].cycle > report_cycle, name + ": no load before the report");
+      }
+
+      // Outcome of the task
+      const Event e = bench.events_of(0x09, events_before)[0];
+      bool parity_first = true;
+      for (const Event& p : parity) parity_first = parity_first && p.shown < e.shown;
+      bench.check(parity_first, name + ": EV_PARITY ahead of EV_REACQ_DONE");
+      uint64_t retry_t0 =
+          reports >= 1 ? next_start(s, sr, (report_cycle + 1) / FRAME + START_LEAD) : 0;
+      if (!expect.code_fault) {
+        Outcome m = bench.check_reacq(name, e, channel, est, r, false, c.e1);
+        bench.check(m.confirmed && m.fine, name + ": model finds the estimate again");
+        bench.check(e.sample == retry_t0,
+                    name + ": retry starts at the first period after the lead");
+        bool one = bench.loads().size() == loads_before + 1;
+        bench.check(one, name + ": one load");
+        if (one) bench.check_load(name, bench.loads().back(), channel, m, 2);
+        bench.check(bench.reg_read(0x038) == found_before + 1 &&
+                        bench.reg_read(0x03C) == failed_before,
+                    name + ": REACQ_FOUND counts the retry");
+      } else {
+        uint64_t fault_t0 = expect.fault_in_retry ? retry_t0 : t0;
+        bench.check(e.channel == channel && e.id == 0 && e.flags == 0,
+                    name + ": code fault event, nothing found");
+        bench.check(e.sample == fault_t0, name + ": code fault sample is the T_0 of the attempt (" +
+                                              std::to_string(e.sample) + ", expected " +
+                                              std::to_string(fault_t0) + ")");
+        bench.check(e.args[0] == (1u << 15) && e.args[1] == 0 && e.args[2] == 0 && e.args[3] == 0,
+                    name + ": code fault arguments");
+        if (expect.fault_in_retry && bad_reads >= 2) {
+          const CodeNote& again = bench.bad_reads()[bad_before + 1];
+          bench.check(again.sample >= retry_t0 && again.sample < retry_t0 + dwell,
+                      name + ": second bad read in the first dwell of the retry");
+        }
+        bench.check(bench.loads().size() == loads_before, name + ": no load");
+        bench.check(bench.reg_read(0x038) == found_before &&
+                        bench.reg_read(0x03C) == failed_before + 1,
+                    name + ": REACQ_FAILED counts the code fault");
+      }
+      bench.check((bench.code_busy() & (1u << channel)) == 0, name + ": channel code released");
+    }
+
+    bench.set_reload(300, true, true);
+    bench.check(bench.reg_access(true, 0x02C, dwell_before, nullptr) &&
+                    bench.reg_access(true, 0x04C, dwell_e1_before, nullptr) &&
+                    bench.reg_access(true, 0x030, step_before, nullptr) &&
+                    bench.reg_access(true, 0x034, ctrl_before, nullptr),
+                "fine parity: reacquisition settings restored");
   }
 
   // UNSUPPORTED SIGNAL AND SKIPPED RESULT
