@@ -490,15 +490,20 @@ yet, the row says so.
        has the lane reload the channel's code once. After a good report the
        candidate is tested again from its first dwell. A failed report or a
        second bad word ends the task with a code fault and no load.
-     - ``verify_unit_4`` (cured, failed report, still bad). ``top`` tests
+     - ``verify_unit_4`` (cured, failed report, still bad) and
+       ``verify_unit_2`` (a bad word first read in a reacquisition's fine
+       dwell, cases ``fine parity cured``, ``fine parity not cured``,
+       ``fine parity reload failed``, ``E1 fine parity cured`` and
+       ``E1 fine parity not cured``). ``top`` tests
        ``confirm_parity_cured``, ``confirm_parity_stuck``,
        ``reacq_parity_cured`` and ``reacq_parity_stuck``, each against the
-       model. No test reads a bad word in a reacquisition's fine dwell or
-       two bad words in one attempt. The top level cannot reach the first of
-       these, because the fine dwell starts a code period as the first dwell
-       does and, with codes of 1,023, 4,092 and 10,230 chips, its cells read
-       no word that the attempt's first round has not read, and the lane
-       reads every word of the code once a period.
+       model. No top-level test reads a bad word in a reacquisition's fine
+       dwell, and no test reads two bad words in one attempt. The top level
+       cannot reach the first of these, because the fine dwell starts a
+       code period as the first dwell does and, with codes of 1,023, 4,092
+       and 10,230 chips, its cells read no word that the attempt's first
+       round has not read, and the lane reads every word of the code once a
+       period.
 
    * - U18
      - The dispatch's estimate store kept fields that no task reads,

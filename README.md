@@ -525,15 +525,19 @@ but do not fail it. No test is marked so in this tree.
 - At the top level the parity rule of verification reads is tested on one
   word each. `confirm_parity_cured` (word 16) and `confirm_parity_stuck`
   (word 28) on r4k read it in the first dwell, and `reacq_parity_cured` and
-  `reacq_parity_stuck` (r1k) read word 1 as a start word. No test reads a bad
-  word in the fine dwell of a reacquisition, and the top level cannot make
-  that dwell the first to read one. The fine dwell starts a code period as the
-  first dwell does, so with codes of 1,023, 4,092 and 10,230 chips its start
-  words and its cells reach only words that the first round of the same
-  attempt has read before it. The lane reads every word of the code once a
-  code period, and only a host load, which needs the channel IDLE, can make a
-  word bad. The verification unit's bench, which corrupts reads by number,
-  runs its parity cases on confirmations only. A word fetched ahead that
+  `reacq_parity_stuck` (r1k) read word 1 as a start word. No top-level test
+  reads a bad word in the fine dwell of a reacquisition, and the top level
+  cannot make that dwell the first to read one. The fine dwell starts a code
+  period as the first dwell does, so with codes of 1,023, 4,092 and 10,230
+  chips its start words and its cells reach only words that the first round
+  of the same attempt has read before it. The lane reads every word of the
+  code once a code period, and only a host load, which needs the channel
+  IDLE, can make a word bad. The verification unit's bench reaches that case
+  in `verify_unit_2`, where word 15 turns bad once the round of a found
+  estimate has ended. Its cases `fine parity cured`, `fine parity not cured`
+  and `fine parity reload failed` on the L1C pilot and `E1 fine parity cured`
+  and `E1 fine parity not cured` check the parity events, the reload and the
+  retry or the code fault against the model. A word fetched ahead that
   returns after the dwells have ended is dropped unchecked.
 - Hold is repaired per corner. In the register block and the DMA the
   hold-buffer count of the shared mode (`syn/README.rst`) is the repair's
