@@ -8,8 +8,9 @@ test that covers it. A second reading of the plan added rows S1 to S6, and a
 reading of the changed plan added the rows from T1. A reading of the plan
 changes after the second build, with the block's specification, added the
 rows from U1, and the rows from U14 on are faults that tests, probes,
-profiles and synthesis found in the built block. Where no test covers a row
-yet, the row says so.
+profiles and synthesis found in the built block. A reading of the plan's
+Galileo E1 OS addition, with the block's specification, added rows G1 to G5.
+Where no test covers a row yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -567,3 +568,73 @@ yet, the row says so.
        30 and 31 after five refilled stops of 40): slips, ``SLIPS``,
        ``GAP_END``, the code phase of every valid measurement against the
        signal and every record against the model.
+
+   * - G1
+     - An E1C dwell holds two code periods over ``N`` points, but the
+       candidate's code point is converted with the pilot's
+       ``CODE_LEN / N``. At 65,536 points and a true phase of 1,000 chips
+       the conversion gives 2,546 chips, so every confirmation away from
+       lag 0 rejects.
+     - wrong result, missed target
+     - A code point ``p`` of an E1C job converts as ``(p D / N) mod
+       CODE_LEN`` with ``D = 2 CODE_LEN``, in the verification unit (formed
+       as ``(2p mod N) CODE_LEN``) and for the host.
+     - ``top`` test ``e1_acq_lags`` (r4k, seed 201): peaks near lag 0, near
+       ``N/4``, at ``N/2 - 1`` and split across 0 and ``N/2 - 1``, each
+       confirmed and loaded to TRACK, with the result, the best cell and
+       the load chip compared with the model and the signal.
+       ``verify_unit_1``: E1C confirmations at points 3, ``N/4`` and
+       ``N/2 - 1`` and the wrap of point ``N/2 + 3``. Mutant M39.
+
+   * - G2
+     - An E1 and an L1C channel in REACQ share one dwell setting, so E1
+       dwells straddle secondary-code flips or L1C dwells straddle their
+       10 ms epoch. The E1 replica's mean square of 5/2 makes noise pass
+       the L1C threshold 2.5 times as often, so 2-of-3 detections on noise
+       come 69 % of the time.
+     - missed target, wrong result
+     - Reacquisition dwells are one period of the channel's own code
+       (``REACQ_DWELL_E1`` for E1) and start on its epochs. E1 cell powers
+       are compared with ``2t + floor(t/2)``, in confirmations and
+       reacquisitions.
+     - ``top`` tests ``e1_reacq_pair`` (an L1C and an E1 channel in REACQ
+       together after a blockage longer than the coast window, both back
+       in TRACK, dwells equal to the model's) and ``e1_reacq_noise`` (a
+       noise-only E1 reacquisition). ``verify_unit_3``: the two signals in
+       REACQ together, the scaled threshold on noise.
+
+   * - G3
+     - The E1 signal subtracts the pilot from the data component. A PLL on
+       E1C under the L1C polarity rule reports the carrier half a cycle
+       off at either lock point and inverts the E1B symbols.
+     - wrong result
+     - The E1C replica carries the minus sign of the signal definition,
+       and at the inverted lock polarity the lane inverts the E1B replica
+       as well as the pilot, with the snapshot's half-cycle correction.
+     - ``top`` test ``e1_sync`` (both polarities, carrier phase modulo one
+       cycle and E1B symbol signs against the signal). ``lane_unit``: E1
+       levels from the signal formulas at both polarities. Mutant M37.
+
+   * - G4
+     - One half-bin register must hold 50 Hz for L1C and 62.5 Hz for E1C.
+       With an L1C and an E1C half-bin job queued back to back, a
+       confirmation reads the register at a moment the host cannot see.
+       One C/N0 offset also misreports E1 at 4 ms dumps by 4 dB.
+     - wrong result, minor
+     - The job's half-bin offset is fixed at its push (``HALF_BIN_WORD``
+       or ``HALF_BIN_E1``) and goes with it to its capture, confirmation
+       and re-runs. E1 channels take their C/N0 offset from
+       ``CN0_OFFSET_E1``.
+     - ``top`` test ``e1_half_bin_queue`` (r4k, seed 208), with register
+       writes between the pushes. ``loop_unit``: C/N0 of an E1 and an L1C
+       channel on the same dumps. The ``top`` test of L1C and E1 C/N0 at
+       one signal level is listed under Known issues in the README.
+
+   * - G5
+     - Restricting CL jobs to lags below ``N/2`` drops lag ``N/2``, a full
+       overlap for CL, so one CL position becomes unfindable on the
+       1,024-point build.
+     - minor
+     - The lag restriction and the ``N/2`` wrap apply to E1C jobs only.
+     - The CL window tests ``acq_cl_window`` and ``cl-window-full`` pass
+       unchanged. ``peak_unit``: CL jobs beside E1C jobs.

@@ -306,6 +306,30 @@ unit:
   events and job results wait in a buffer of their own for room in the event
   ring, while loop-engine, code-load and time-base events are dropped and
   counted when it is full. Every AXI output comes from a register.
+- Galileo E1 OS (`doc/interface/galileo.rst` and the unit sections): channel
+  signal E1 (`CFG` bits 19 and 0, code 3 refused) and job signal E1C. Every
+  E1 correlator, lane arm and verification cell alike, uses the replica
+  `(3 BOC(1,1) + s BOC(6,1)) / 2` at levels of 1 and 2, formed as a sign and
+  a one-bit shift, with the pilot's minus sign of the E1 signal definition,
+  so a lock at the normal polarity reports the true carrier, and the E1B
+  replica inverted with the pilot at the inverted polarity, so the symbols
+  keep their sign. E1 channels read E1C and E1B from the two halves of their
+  code words (4,092 chips where `CODE_CHIPS` holds them), dump once per 4 ms
+  epoch by default, run the L1C loop program, sync on a 25-bit secondary
+  table read circularly in the 32-sign window, and take their C/N0 offset
+  from `CN0_OFFSET_E1`. An E1 start or state load with a code or dump
+  length that the build cannot hold is dropped and counted, and a dump
+  length that does not divide the code takes the channel to ERROR (cause
+  4). E1C jobs capture 8 ms, build the E1C replica with BOC(1,1) over the
+  first period and zeros after it, and search lags below `N/2` only, with
+  the floor over `N/2` points and the exclusion window and merge modulo
+  `N/2`. The verification unit converts an E1C code point over two periods,
+  confirms with 1/16-chip cells on dwells of one E1C period, reacquires an
+  E1 channel on dwells of its own code (`REACQ_DWELL_E1`) beside L1C
+  channels, and scales the threshold of E1 cells by 5/2. A job's half-bin
+  offset is fixed at its push (`HALF_BIN_WORD` or `HALF_BIN_E1`). An E1C
+  job on the L2 band is refused, and an L2C channel paired with an E1
+  channel never gets a handover.
 
 ## Measured results
 
