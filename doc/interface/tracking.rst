@@ -91,7 +91,10 @@ for every signal.
 Dumps. An integration holds the samples whose prompt chip index lies in one
 interval ``[k D, (k+1) D)`` with ``D`` = ``DUMP_CHIPS`` (composite chips for
 L2C). On an E1 channel ``DUMP_CHIPS`` must divide ``CODE_LEN``, so no
-integration spans an epoch boundary. With ``DUMP_CHIPS`` equal to
+integration spans an epoch boundary. A length that does not divide it is
+counted on across the boundary, each integration holding ``DUMP_CHIPS``
+chips, until the loop engine takes the channel to ERROR (cause 4, see Loop
+engine). With ``DUMP_CHIPS`` equal to
 ``CODE_LEN`` the channel dumps once per primary period (4 ms for the
 4,092-chip code). The dump is taken after the last such sample: its sample
 is that sample's ``T``, and its phase fields are the state after that
