@@ -1,4 +1,5 @@
 mls_cover_states.sv
+mls_cover_e1.sv
 mls_cover_events.sv
 mls_cover_irq.sv
 mls_cover_fft.sv

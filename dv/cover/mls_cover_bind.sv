@@ -9,6 +9,21 @@ module mls_cover_bind;
       .i_chan_state(chan_state)
   );
 
+  bind mls_gnss mls_cover_e1 #(
+      .CHANNELS(CHANNELS)
+  ) u_cover_e1 (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_chan_cfg  (chan_cfg),
+      .i_chan_state(chan_state),
+      .i_job_valid (job_valid),
+      .i_job_ready (job_ready),
+      .i_job       (job),
+      .i_cand_valid(cand_valid),
+      .i_cand_ready(cand_ready),
+      .i_cand_job  (cand_job)
+  );
+
   bind mls_dma_rings mls_cover_events u_cover_events (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

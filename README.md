@@ -342,6 +342,10 @@ Each figure names the make target that measured it.
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
 | side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of the release (commit 13d7e0c), each with one loss event, no LOST and the side peak corrected. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4). Each start took the side peak, and the channel was in TRACK on the main peak from 60.1, 125.1, 65.1, 50.1, 60.1, 50.1, 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and stayed on it after the return. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
+| E1C job, 65,536 points, 4,092-chip code | at most 140,000 cycles a bin and 23 million for 161 bins | 131,201 cycles in every one of 161 bins, 21,255,726 cycles from the end of the capture to the result record, on this tree's acquisition RTL | `make search-full` |
+| E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB | `make test` (`acq_accuracy_e1c`) |
+| NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
+| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | not yet measured on the design for all ten seeds (see Known issues). The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit b996f1a (this tree but for one simulation check of the lane): worst +82 ps by the layout estimate (843,321 cells, 639,846 um2), in the loop engine's datapath adder, -991 ps by netlist timing before buffering. The r16k build meets with +2 ps (762,256 cells, 261,860 um2), in a verification group's carrier product. On commit 2c82610 the default build missed by 160 ps on the lane's state to code-fetch address path | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -366,8 +370,8 @@ reloads, one that its reload does not cure and a stuck word that no reload rewri
 integration of a parity error whose reload is still pending, refused state loads of every kind and their re-runs, histograms, blanking in a dwell and in tracking, interrupt sources
 (reload failed, lost lock and verification task finished among them), a
 held event ring across two jobs and a confirmation,
-confirmations that end without a dwell on a bad setting or an unsupported
-signal, a CL stage that rejects every candidate, a search of 2-bit
+confirmations that end without a dwell on a bad setting, an E1C job refused
+on the L2 band, a CL stage that rejects every candidate, a search of 2-bit
 sign-magnitude samples, a host stop in TRACK, COAST, REACQ and LOST and a
 failed reload in PULL_IN, COAST, REACQ and LOST (`cover_states`), shadow-set
 commits swept through the frame of a dump,
@@ -392,6 +396,29 @@ confirmation, code-load and frozen-set traffic of `random_mix`. It compares
 every record and loop-engine event, about 4,000 `STATE` reads and every L1C
 reacquisition with the model.
 
+The E1 tests (`tests_e1_acq.cpp`, `tests_e1_track.cpp`) compare with the
+model in the same way. `e1_acq_lags` (r4k) places E1C peaks near lag 0, near
+`N/4`, at `N/2 - 1` and split across 0 and `N/2 - 1`, confirms each and
+tracks it, with the code point, best cell and load chip checked against the
+model and the signal. `e1_acq_flip` puts a secondary flip between the two
+periods of a capture, `e1_acq_size` runs E1C jobs at 1,024 (2-bit samples on
+r2k), 4,096, 16,384 and 65,536 points, `e1_half_bin_queue` queues an L1C and
+an E1C half-bin job with confirmation back to back with register writes
+between them, and `e1_l2_refused` pushes an E1C job on L2. `e1_track` runs
+E1 beside L1C and L2C channels on both lanes on r1k, r16k and l10k (4,092-chip
+codes, with the C/N0 of E1 and L1C at one signal level), `e1_sync` locks at
+both polarities and checks the carrier phase modulo one cycle and the E1B
+symbol signs against the signal, `e1_parity` reloads a bad word in TRACK,
+`e1_commit_dump` lands a commit on an E1 dump, `e1_reacq_pair` puts an L1C
+and an E1 channel in REACQ together after a blockage longer than the coast
+window, with a gap inside an E1 dwell, `e1_reacq_noise` counts false loads
+of noise-only E1 reacquisitions, `e1_no_handover` pairs an L2C channel with
+an E1 channel, `e1_bad_config` refuses signal code 3 and drops or stops
+channels with lengths the build cannot hold, and `e1_sync_all` syncs 32 E1
+channels on one dump. `random_mix` draws E1C jobs, and `random_mix_e1` and
+`random_loss_e1` draw E1 channel starts, the latter with fades and host
+restarts.
+
 Proofs (`make formal`) are unbounded: the CDC FIFO (nothing lost or duplicated,
 order kept), the job queue, the ring indices, the dump FIFO, the loop
 engine's input queue and the register slave's response bound, the lane's
@@ -403,9 +430,14 @@ handover replacing a pending reacquisition), the verification unit's
 handover loads (only to a target that is IDLE or LOST when its group hands
 the load over, k-induction) and the jump engine's latency bound of 512
 cycles (k-induction). The mutant
-table (`make mutants`) holds 30 deliberate one-line faults. M24 and M18 are
+table (`make mutants`) holds 36 deliberate one-line faults. M24 and M18 are
 proved equivalent, M04 and M07 are waived with their reasons in
-`dv/mutants/survivors.tsv`, and the other 26 are killed.
+`dv/mutants/survivors.tsv`, and the other 32 are killed. M34 to M39 were
+drawn with `dv/mutants/draw.py --append --control 3 --data 3
+--changed-since 3df109f` on the lines changed for E1 (peak list, replica
+wrap, channel `CFG` check, lane accumulate, loop length check, E1C code
+point), and each was killed by its unit test in a run of `dv/mutants/run.py
+--only` on this tree.
 
 ## Place and route
 
@@ -705,6 +737,68 @@ but do not fail it. No test is marked so in this tree.
   at single parts did not bring it to the half hour, because the time is in
   the top-level tests, and 100 of them still have no measured time in
   `dv/tb/top/times.txt` for the schedule.
+- Galileo E1 OS has not been signed off. `make synth`, the unit layouts,
+  the equivalence checks and the gate-level runs have not been run on the
+  merged E1 RTL of this tree. On their own branches before the merge, `make
+  synth` met the clock with +65 ps (lanes) and +58 ps (loop engine) by the
+  layout estimate, the lane's layout synthesis (`make pnr-synth-lane`) had
+  +48 ps, and the peak search and replica builder were laid out and proved
+  equal to their RTL (setup at WC +194.1 ps and +207.9 ps). The verification
+  unit's synthesis estimate before layout (`make pnr-synth-verify`) missed
+  by 960 ps against 734 ps for the release RTL, where its layout met timing,
+  so its timing needs `make pnr-verify`.
+- The E1 recovery target has not been run on the design for all ten seeds.
+  `make recovery SIGNAL=e1` ran seeds 1 and 2 on an earlier merge of the E1
+  RTL (return to TRACK 43.4 and 21.1 ms after the signal's return, the side
+  peak corrected, one loss event, no LOST). The reference model alone
+  (`make recovery-model SIGNAL=e1`) gives 9 of 10, worst 59.3 ms. Its seed
+  10 starts on the side lobe at +0.5 chip, does not reach TRACK within the
+  pull-in limit of 25 dumps and ends in LOST.
+- An E1C job loses at most 1 dB against a fine grid, on average over the
+  code phase, from 8 points per chip, and at every code phase from 16
+  (`dv/scripts/e1c_grid.py`, acquisition notes). At 8 the worst phase loses
+  2.0 dB. The reduced builds run E1C tests with codes at about four points
+  per chip (up to 4.3 dB at the worst phase), and at one point per chip or
+  fewer the E1C replica sums to zero in every point, so the 1,024-point
+  builds use shorter codes for E1C. An E1C job whose dwell is not two code
+  periods gets confirmation dwells of half its dwell.
+- On the 2-bit builds (r2k, c12) an E1 dump longer than 63,550 samples can
+  saturate its 24-bit accumulators at full-scale input. A 4 ms dump of the
+  real signal reaches about 6.5 million against the limit of 8,388,607.
+- An E1 channel whose `DUMP_CHIPS` does not divide `CODE_LEN` runs until the
+  first dump after its first epoch boundary and only then enters ERROR
+  (cause 4), so the dumps up to there straddle the boundary. The length
+  check of E1 starts and loads reads a per-channel flag registered one cycle
+  earlier, so a set applied in the cycle before a start or load is served
+  is checked as the previous set.
+- An E1 channel with a secondary table under 25 bits, or an L1C channel with
+  one of 25 to 31 bits, never syncs and raises nothing. The check that an
+  L2C target never retries a handover while its paired channel is not L1C
+  runs only in the loop engine's bench.
+- The E1 tests keep their CPU small: the sync, parity, reacquisition, noise
+  and bad-setting tests use 511-chip E1 codes, and the random modes place E1
+  starts within 1/16 chip (at 1/8 chip an E1 channel did not reach TRACK
+  within the 10 dumps that the test allows). `random_loss_e1` seed 223 draws
+  E1 starts but no E1 reacquisition, and in `random_mix` E1C jobs run
+  without confirmation, so E1C confirmation is covered by the directed
+  tests. The C/N0 of E1 and L1C at one signal level is checked against the
+  signal on l10k only (53.99 and 53.14 dB-Hz against 54.0), because windows
+  of four dumps are too noisy on the 1,023-chip builds, where only the C/N0
+  fields are compared with the model.
+- `e1_reacq_noise` bounds the false loads of 20 noise-only E1 tasks (4 seen,
+  bound 9.3) as if the 24 cells of a task were independent, so the bound is
+  an upper one. The per-cell and per-task rates in the verification section
+  are analytic. The verification unit bench gives every channel one code
+  length, so dwells of each signal's own length are shown there through the
+  two dwell registers, and in the block by `e1_reacq_pair`.
+- No proof covers the E1C lag window of the peak search. It is tested by the
+  peak search bench (peaks near lag 0, near `N/2 - 1`, split across them,
+  and points above `N/2` that must be ignored) and by `e1_acq_lags`.
+- The last wait of `run_episode_design` (`tests_recovery.cpp`) is 100
+  samples, shorter than a burst of 32 records, so a dump 50 to 200 samples
+  before the end of an episode run would fail its record check. The
+  recovery tests that use it have fewer channels, and the E1 tests wait on
+  their own.
 - In one earlier run of `sync_all` one channel of 32 used the opposite
   secondary bit four epochs after sync. It has not been seen again. The test
   now runs 258,000 samples of a longer scenario and compares the prompt sign
