@@ -597,10 +597,12 @@ Where no test covers a row yet, the row says so.
        (``REACQ_DWELL_E1`` for E1) and start on its epochs. E1 cell powers
        are compared with ``2t + floor(t/2)``, in confirmations and
        reacquisitions.
-     - ``top`` tests ``e1_reacq_pair`` (an L1C and an E1 channel in REACQ
-       together after a blockage longer than the coast window, both back
-       in TRACK, dwells equal to the model's) and ``e1_reacq_noise`` (a
-       noise-only E1 reacquisition). ``verify_unit_3``: the two signals in
+     - ``top`` tests ``e1_reacq_pair`` (r1k, seed 307: an L1C and an E1
+       channel in REACQ together after a blockage longer than the coast
+       window, both back in TRACK, dwell starts on each channel's epochs and
+       every record equal to the model's) and ``e1_reacq_noise`` (seed 308:
+       20 noise-only E1 tasks, false loads counted against the stated
+       rate). ``verify_unit_3``: the two signals in
        REACQ together, the scaled threshold on noise.
 
    * - G3
@@ -611,8 +613,8 @@ Where no test covers a row yet, the row says so.
      - The E1C replica carries the minus sign of the signal definition,
        and at the inverted lock polarity the lane inverts the E1B replica
        as well as the pilot, with the snapshot's half-cycle correction.
-     - ``top`` test ``e1_sync`` (both polarities, carrier phase modulo one
-       cycle and E1B symbol signs against the signal). ``lane_unit``: E1
+     - ``top`` test ``e1_sync`` (r1k, seed 304: both polarities, carrier
+       phase modulo one cycle and E1B symbol signs against the signal). ``lane_unit``: E1
        levels from the signal formulas at both polarities. Mutant M37.
 
    * - G4
@@ -626,9 +628,10 @@ Where no test covers a row yet, the row says so.
        and re-runs. E1 channels take their C/N0 offset from
        ``CN0_OFFSET_E1``.
      - ``top`` test ``e1_half_bin_queue`` (r4k, seed 208), with register
-       writes between the pushes. ``loop_unit``: C/N0 of an E1 and an L1C
-       channel on the same dumps. The ``top`` test of L1C and E1 C/N0 at
-       one signal level is listed under Known issues in the README.
+       writes between the pushes, and ``e1_track`` (l10k, seed 303), the
+       C/N0 of an L1C and an E1 channel at one signal level against the
+       signal. ``loop_unit``: C/N0 of an E1 and an L1C channel on the same
+       dumps.
 
    * - G5
      - Restricting CL jobs to lags below ``N/2`` drops lag ``N/2``, a full
