@@ -79,7 +79,7 @@ make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 mi
 make fft-full      # the FFT unit test at 65,536 points (outside CI)
 make half-bin-full # a half-bin pass on a 10 ms dwell of the default build (outside CI, about 6 minutes)
 make cl-window-full  # CL jobs across their window on a 20 ms dwell, l10k build (outside CI, about 9 minutes)
-make recovery      # the recovery target on the l10k build (outside CI, CPU hours per scenario)
+make recovery      # the recovery target on the l10k build (outside CI, CPU hours per scenario); SIGNAL=e1 for E1
 make recovery-model  # the same ten scenarios on the reference model only
 make synth         # synthesis and timing of the default build (see syn/README.rst)
 make pnr           # place and route of the default build, unit by unit (outside CI)
@@ -94,7 +94,8 @@ make test-times    # writes the CPU seconds of the last make test into dv/tb/top
 
 `make recovery` runs its scenarios on `JOBS` processes (all cores by default)
 and takes a list of seeds in `SEEDS`, for example `make recovery JOBS=3
-SEEDS="1 2 3"`. A scenario is about 100 million core cycles and took 60 to 75
+SEEDS="1 2 3"`. `SIGNAL=e1` runs the ten E1 scenarios (4,092-chip codes on
+the l10k build, 4 ms dumps) in place of the L1C ones. A scenario is about 100 million core cycles and took 60 to 75
 minutes on one core of a shared machine, so the ten need about 12 CPU hours.
 `RECOVERY_CYCLES=N` stops each scenario after `N` core
 cycles, to time the build. It builds a testbench of its own with faster
