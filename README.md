@@ -72,7 +72,7 @@ Every build is linted and elaborated in CI.
 make lint          # Verilator -Wall and slang on every build
 make elab          # synthesis reader: no latch, loop, undriven or multiply driven net
 make formal        # unbounded proofs; make formal-sim runs the same properties in the simulator
-make mutants       # the 30 deliberate test bugs of dv/mutants/table.tsv
+make mutants       # the 36 deliberate test bugs of dv/mutants/table.tsv
 make test          # unit and top-level tests; ends with "N passed, N failed"
 make coverage      # line, branch and cover-point coverage merged from the runs of make test
 make search-full   # one 161-bin search at 65,536 points (outside CI, about 8 minutes)
@@ -151,6 +151,29 @@ table. The table is also kept in `build/ci/stages.txt`, one line of name,
 start and end second and CPU seconds per stage. The lint, elaboration and
 formal stages run one after another, so their rows show where the checks
 spend their time beside `make test`.
+
+### Time of the CI run
+
+`.ci/run` has a budget of 12,000 CPU seconds (user and system), 120 minutes
+of wall time on 2 cores and 30 minutes on 8. Each run below started from a
+clean clone with an empty `HOME`, and `/usr/bin/time` measured the whole of
+`.ci/run` around it.
+
+| cores | commit | wall time | CPU s, user + system | result |
+| --- | --- | ---: | ---: | --- |
+| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2) | 12a45b0 | 5,811 s (96.9 min) | 11,323 (10,942 + 381) | every stage passed, 198 tests, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+
+The two-core run had the machine's other six cores busy with recovery
+scenarios and a unit layout, so its wall time is that of a loaded machine.
+Of its CPU seconds, `make test` took about 9,570, the mutant rows 1,369,
+`make formal` 285, `make lint` 74 and the setup, `make elab`, `make
+formal-sim` and `make coverage` 30 together. The stage table that `.ci/run`
+prints shows the checks' CPU seconds inside the test row and those of the
+mutant rows inside the coverage row, because the shell counts a background
+stage's time when it ends, in whichever stage is then running. The release
+1.0 run on 8 cores took 2,525 s and 19,690 CPU seconds, and the cut since
+came from the profile-guided builds, mutant rows that
+stop at their first failed check and the 27 seeds below.
 
 ### Seeds of a release
 
@@ -346,7 +369,7 @@ Each figure names the make target that measured it.
 | E1C job, 65,536 points, 4,092-chip code | at most 140,000 cycles a bin and 23 million for 161 bins | 131,201 cycles in every one of 161 bins, 21,255,726 cycles from the end of the capture to the result record, on this tree's acquisition RTL | `make search-full` |
 | E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB | `make test` (`acq_accuracy_e1c`) |
 | NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
-| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | not yet measured on the design for all ten seeds (see Known issues). The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
+| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit 12a45b0, each recovered seed with the side peak corrected, one loss event and no LOST. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3). Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit b996f1a (this tree but for one simulation check of the lane): worst +82 ps by the layout estimate (843,321 cells, 639,846 um2), in the loop engine's datapath adder, -991 ps by netlist timing before buffering. The r16k build meets with +2 ps (762,256 cells, 261,860 um2), in a verification group's carrier product. On commit 2c82610 the default build missed by 160 ps on the lane's state to code-fetch address path | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -748,13 +771,12 @@ but do not fail it. No test is marked so in this tree.
   unit's synthesis estimate before layout (`make pnr-synth-verify`) missed
   by 960 ps against 734 ps for the release RTL, where its layout met timing,
   so its timing needs `make pnr-verify`.
-- The E1 recovery target has not been run on the design for all ten seeds.
-  `make recovery SIGNAL=e1` ran seeds 1 and 2 on an earlier merge of the E1
-  RTL (return to TRACK 43.4 and 21.1 ms after the signal's return, the side
-  peak corrected, one loss event, no LOST). The reference model alone
-  (`make recovery-model SIGNAL=e1`) gives 9 of 10, worst 59.3 ms. Its seed
-  10 starts on the side lobe at +0.5 chip, does not reach TRACK within the
-  pull-in limit of 25 dumps and ends in LOST.
+- E1 recovery seed 10 fails on the design and on the model alike. Its start
+  lies on the side lobe at +0.5 chip, where the pull-in does not reach TRACK
+  within its limit of 25 dumps, so the channel ends in LOST before the
+  blockage. The ten E1 scenarios ran as one call of `make recovery
+  SIGNAL=e1 JOBS=5` on commit 12a45b0, in 6,224 s of wall time beside other
+  runs.
 - An E1C job loses at most 1 dB against a fine grid, on average over the
   code phase, from 8 points per chip, and at every code phase from 16
   (`dv/scripts/e1c_grid.py`, acquisition notes). At 8 the worst phase loses
