@@ -597,8 +597,11 @@ but do not fail it. No test is marked so in this tree.
   use.
 - `make random-sweep` ran its default 100 seeds (1001 to 1100) on the RTL of
   the release (commit 13d7e0c), and all passed (`random_mix: 100 passed of
-  100`). The sweep's runs have no coverage, so its seeds add nothing to the
-  figures of `make coverage`.
+  100`), and again on commit 12a45b0, whose `random_mix` also draws E1C
+  jobs, where all 100 passed as well. The sweep runs `random_mix` only, so
+  it starts no E1 channel (`random_mix_e1` and `random_loss_e1` do, in `make
+  test`). The sweep's runs have no coverage, so its seeds add nothing to
+  the figures of `make coverage`.
 - `random_loss` passed on seeds 1 to 10 (seed 4 in `make test`), seeds 1 to
   3 on earlier draws of the same test. A short fade often causes no loss, so
   a return from COAST came in only four of the ten seeds. The model has no
@@ -762,8 +765,9 @@ but do not fail it. No test is marked so in this tree.
   the top-level tests, and 100 of them still have no measured time in
   `dv/tb/top/times.txt` for the schedule.
 - Galileo E1 OS has not been signed off. `make synth`, the unit layouts,
-  the equivalence checks and the gate-level runs have not been run on the
-  merged E1 RTL of this tree. On their own branches before the merge, `make
+  the equivalence checks, the gate-level runs and the ten L1C scenarios of
+  `make recovery` have not been run on the merged E1 RTL of this tree
+  (commit 12a45b0), where the ten E1 scenarios and `make random-sweep` have. On their own branches before the merge, `make
   synth` met the clock with +65 ps (lanes) and +58 ps (loop engine) by the
   layout estimate, the lane's layout synthesis (`make pnr-synth-lane`) had
   +48 ps, and the peak search and replica builder were laid out and proved
