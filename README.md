@@ -28,12 +28,12 @@ The core clock is 360.096 MHz, 22 times the sample clock.
 
 Release 1.0 of the block (tag v1.0) tracks GPS only. Its RTL is that of
 commit 2989a94. This tree adds Galileo E1 OS, which is not yet signed off as
-a release: the syntheses, the unit layouts, the gate-level runs and the
-recovery figure of the L1C scenarios below were measured on the release 1.0
-RTL (commits b996f1a and 57f0cb2 for the syntheses and layouts, whose RTL
-differs from the release only in one simulation check of the lane), and the
-E1 RTL has been synthesized only in the unit checks named under Galileo E1
-OS. Every other figure names the tree it was measured on.
+a release. The syntheses, the changed units' layouts, the E1 recovery
+scenarios and the random sweep were run on the E1 RTL (commit 12a45b0). The
+gate-level runs, the L1C recovery figure and the layout table that names
+commit 57f0cb2 were measured on the release 1.0 RTL, which differs from
+57f0cb2 only in one simulation check of the lane. Every other figure names
+the tree it was measured on.
 
 The interface, every register and record, and the sample-exact arithmetic
 are specified in `doc/interface.rst`. The design review is in
@@ -370,7 +370,7 @@ Each figure names the make target that measured it.
 | E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB | `make test` (`acq_accuracy_e1c`) |
 | NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
 | E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit 12a45b0, each recovered seed with the side peak corrected, one loss event and no LOST. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3). Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit b996f1a (this tree but for one simulation check of the lane): worst +82 ps by the layout estimate (843,321 cells, 639,846 um2), in the loop engine's datapath adder, -991 ps by netlist timing before buffering. The r16k build meets with +2 ps (762,256 cells, 261,860 um2), in a verification group's carrier product. On commit 2c82610 the default build missed by 160 ps on the lane's state to code-fetch address path | `make synth` (default), `make synth-reduced` (r16k) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | met on the E1 RTL of commit 12a45b0: worst +66 ps by the layout estimate (852,308 cells, 640,820 um2), from the time base's sample register to a dwell energy register of the verification unit, -935.5 ps by netlist timing before buffering. The r16k build meets with +2 ps (771,787 cells, 263,008 um2), in a verification group's carrier product. The release 1.0 RTL (commit b996f1a) met with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -531,6 +531,41 @@ reached the repair's buffer limit (`syn/README.rst` gives every unit's count). T
 The verification unit's store has six register-file macros, and synthesis
 for the layout keeps every macro without a setting of its own, so the
 equivalence check pairs all 20.
+
+The units that Galileo E1 OS changed were laid out again on commit 12a45b0
+with `make pnr-<unit> PNR_CORES=2` and `make equiv-<unit>`, two cores a
+layout beside other work. Every one passed `syn/pnr/check.py` and every
+routed netlist was proved equal to its RTL. Hold buffers are the hold cells
+of the routed netlist.
+
+| unit | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | hold buffers | equivalence |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| time base with snapshot | 12,456 | 8 | 2,327 | 150.1 | 730.2 | 46.1 | 7.5 | 0 | 1,443 | proved |
+| capture | 3,067 | 0 | 403 | 76.8 | 1,016.0 | 22.7 | 7.9 | 0 | 15 | proved |
+| peak search | 39,962 | 0 | 5,404 | 194.1 | 835.4 | 17.1 | 5.3 | 0 | 610 | proved |
+| replica builder | 35,952 | 4 | 10,730 | 207.9 | 1,066.3 | 50.7 | 11.9 | 0 | 777 | proved |
+| correlator lane with code memory | 114,934 | 49 | 52,270 | 231.3 | 1,068.8 | 27.3 | 4.6 | 0 | 5,762 | proved |
+| register block | 85,572 | 1 | 11,987 | 635.7 | 1,378.8 | 33.8 | 14.5 | 0 | 1,430 | proved |
+| loop engine | 127,299 | 2 | 20,064 | 339.9 | 723.4 | 24.0 | 8.6 | 0 | 3,662 | proved |
+| verification unit | 406,966 | 21 | 61,777 | 45.1 | 676.4 | 34.3 | 8.0 | 0 | 8,753 | proved |
+
+The verification unit's estimate before layout missed the clock by 918 ps
+(`est_carr_r` of a task's setup stage to its report's `load_r`), and the
+layout closed it, with its worst path at WC from `u_regs.if_l1_r` to a
+handover product register. It has 21 macros where the layout of commit
+57f0cb2 had 20, and the equivalence check paired all 21. The cause of the
+extra macro was not looked into. The front-end port's layout synthesis
+(`make pnr-synth-fe`) gives the netlist of commit 57f0cb2 byte for byte
+(compared with `cmp`), so its layout above stands. That of the DMA and the
+FFT engine does not, because the job and channel-setting ports are wider
+with the E1 fields of `mls_pkg`, and their layouts have not been run again.
+
+On the same commit `make synth` met 2,777 ps with +66 ps by the layout
+estimate (852,308 cells with 280 macros, 640,820 um2; worst path from the
+time base's sample register to a dwell energy register of the verification
+unit) and `make synth-reduced` with +2 ps (771,787 cells, 263,008 um2, the
+verification group's carrier product as before). Both ran with
+`SYNTH_THREADS=2`.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
@@ -764,17 +799,12 @@ but do not fail it. No test is marked so in this tree.
   at single parts did not bring it to the half hour, because the time is in
   the top-level tests, and 100 of them still have no measured time in
   `dv/tb/top/times.txt` for the schedule.
-- Galileo E1 OS has not been signed off. `make synth`, the unit layouts,
-  the equivalence checks, the gate-level runs and the ten L1C scenarios of
-  `make recovery` have not been run on the merged E1 RTL of this tree
-  (commit 12a45b0), where the ten E1 scenarios and `make random-sweep` have. On their own branches before the merge, `make
-  synth` met the clock with +65 ps (lanes) and +58 ps (loop engine) by the
-  layout estimate, the lane's layout synthesis (`make pnr-synth-lane`) had
-  +48 ps, and the peak search and replica builder were laid out and proved
-  equal to their RTL (setup at WC +194.1 ps and +207.9 ps). The verification
-  unit's synthesis estimate before layout (`make pnr-synth-verify`) missed
-  by 960 ps against 734 ps for the release RTL, where its layout met timing,
-  so its timing needs `make pnr-verify`.
+- Galileo E1 OS has not been signed off. On the merged E1 RTL of this tree
+  (commit 12a45b0) `make synth`, `make synth-reduced`, the layouts and
+  equivalence checks of the changed units, the ten E1 scenarios and `make
+  random-sweep` have run and passed (see Place and route). The layouts of
+  the DMA and the FFT engine, the gate-level runs and the ten L1C scenarios
+  of `make recovery` have not been run on it.
 - E1 recovery seed 10 fails on the design and on the model alike. Its start
   lies on the side lobe at +0.5 chip, where the pull-in does not reach TRACK
   within its limit of 25 dumps, so the channel ends in LOST before the
