@@ -162,6 +162,7 @@ clean clone with an empty `HOME`, and `/usr/bin/time` measured the whole of
 | cores | commit | wall time | CPU s, user + system | result |
 | --- | --- | ---: | ---: | --- |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2) | 12a45b0 | 5,811 s (96.9 min) | 11,323 (10,942 + 381) | every stage passed, 198 tests, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+| 8, nothing else running | e4fa596 (the RTL and tests of 12a45b0) | 1,278 s (21.3 min) | 9,857 (9,449 + 408) | every stage passed, 198 tests, the same coverage and cover points, 32 mutants killed |
 
 The two-core run had the machine's other six cores busy with recovery
 scenarios and a unit layout, so its wall time is that of a loaded machine.
