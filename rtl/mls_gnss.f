@@ -55,6 +55,7 @@ track/mls_lane_writeback.sv
 track/mls_lane_control.sv
 track/mls_lane_nco.sv
 track/mls_lane_pending.sv
+track/mls_lane_recount.sv
 track/mls_lane_jump.sv
 track/mls_loop.sv
 track/mls_loop_datapath.sv
@@ -70,6 +71,7 @@ track/mls_loop_program.sv
 track/mls_loop_queue.sv
 track/mls_loop_regs.sv
 track/mls_loop_seq.sv
+track/mls_loop_set.sv
 track/mls_loop_sync.sv
 track/mls_loop_word.sv
 track/mls_verify.sv

@@ -31,6 +31,7 @@ package mls_pkg;
   localparam int unsigned HIST_SEL_W = 6;
   localparam int unsigned BLANK_HOLD_W = 16;
   localparam int unsigned REG_ADDR_W = 16;
+  localparam int unsigned SET_SAMPLE_W = 16;  // boundary sample bits that name a dump to the loop engine
 
   // LFSR JUMP ENGINE
   localparam int unsigned JUMP_STAGES = 20;  // positions up to 2^20 - 1

@@ -93,6 +93,13 @@ module mls_gnss
   chan_cfg_t chan_cfg [CHANNELS];
   chan_cfg_t lane_cfg [LANES][SLOTS];
 
+  // SETS REPLACED AT A DUMP BOUNDARY
+  chan_cfg_t               prior_cfg [CHANNELS];
+  logic                    prior_valid [CHANNELS];
+  logic [SET_SAMPLE_W-1:0] prior_sample [CHANNELS];
+  logic                    prior_release;
+  chan_t                   prior_channel;
+
   // SAMPLE STREAM
   logic                tick;
   logic [FRAME_W-1:0]  frame_cycle;
@@ -589,6 +596,11 @@ module mls_gnss
     .i_frame_cycle     (frame_cycle),
     .i_glb_cfg         (glb_cfg),
     .i_chan_cfg        (chan_cfg),
+    .i_prior_cfg       (prior_cfg),
+    .i_prior_valid     (prior_valid),
+    .i_prior_sample    (prior_sample),
+    .o_prior_release   (prior_release),
+    .o_prior_channel   (prior_channel),
     .i_reg_req         (loop_reg_req),
     .o_reg_rsp         (loop_reg_rsp),
     .i_dump_valid      (dump_valid),
@@ -797,6 +809,11 @@ module mls_gnss
     .i_chan_state       (chan_state),
     .o_cmd_valid        (cmd_valid),
     .o_cmd              (cmd),
+    .i_prior_release    (prior_release),
+    .i_prior_channel    (prior_channel),
+    .o_prior_cfg        (prior_cfg),
+    .o_prior_valid      (prior_valid),
+    .o_prior_sample     (prior_sample),
     .o_job_valid        (job_valid),
     .i_job_ready        (job_ready),
     .o_job              (job),
