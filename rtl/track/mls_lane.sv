@@ -153,6 +153,11 @@ module mls_lane
   logic         [ SLOTS-1:0] reload_req;
   logic         [ SLOTS-1:0] reload_flag;
   logic                      s2_reload;
+  logic                      recount_valid;
+  logic                      recount_changed;
+  logic         [CHIP_W-1:0] recount_dump_pos;
+  logic         [CHIP_W-1:0] recount_length;
+  logic         [SLOT_W-1:0] recount_slot;
 
   mls_lane_pending #(
       .CODE_WORDS(CODE_WORDS)
@@ -232,6 +237,7 @@ module mls_lane
   chan_status_t s1_status;
   chan_status_t s1_status_before;  // applied status before this pass
   logic         s1_apply_consume;
+  logic         s1_applied;
   logic         s1_loaded;
   logic         s1_late;
   logic         s1_refused;
@@ -248,6 +254,8 @@ module mls_lane
       .i_jump_cl_state(jump_cl_state),
       .i_jump_cl_count(jump_cl_count),
       .i_load_dump_pos(pend_dump_pos),
+      .i_recount      (s1_valid_r && recount_changed),
+      .i_recount_pos  (recount_dump_pos),
       .i_load_words   (pend_words),
       .i_load_sec     (pend_sec),
       .i_shift_sec    (pend_shift_sec),
@@ -260,6 +268,7 @@ module mls_lane
   );
 
   assign s1_consume = s1_valid_r && s1_apply_consume;
+  assign s1_applied = s1_apply_consume && !s1_refused;
 
   // LATE AND LOAD REPORTS
   always_ff @(posedge i_clk) begin
@@ -302,6 +311,7 @@ module mls_lane
   logic                              s2_dump;
   logic                              s2_carr_carry;
   logic       [           4:0]       s2_carr_index;
+  chan_cfg_t                         s2_cfg;
   logic       [PILOT_ARMS-1:0][31:0] s2_arm_frac;
   logic       [PILOT_ARMS-1:0][ 5:0] s2_arm_mod33;
   logic       [      ARMS-1:0]       s2_code_nonzero;
@@ -315,13 +325,15 @@ module mls_lane
   logic                              s2_fetch_sec;
   logic       [           1:0]       s2_fetch_index;
 
+  assign s2_cfg = i_chan_cfg[s2_slot_r];
+
   mls_lane_nco #(
       .CODE_WORDS(CODE_WORDS)
   ) u_nco (
       .i_state          (s2_state_r),
       .i_code_carry     (s2_code_carry_r),
       .i_status         (s2_status_r),
-      .i_cfg            (i_chan_cfg[s2_slot_r]),
+      .i_cfg            (s2_cfg),
       .i_slot           (s2_slot_r),
       .i_reload_req     (s2_reload),
       .i_load_fetch_need(pend_fetch_need),
@@ -342,6 +354,22 @@ module mls_lane
       .o_fetch_own      (s2_fetch_own),
       .o_fetch_sec      (s2_fetch_sec),
       .o_fetch_index    (s2_fetch_index)
+  );
+
+  // DUMP COUNT FOR A NEW LENGTH
+  mls_lane_recount u_recount (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_chan_cfg    (i_chan_cfg),
+      .i_valid       (s2_valid_r),
+      .i_slot        (s2_slot_r),
+      .i_chip        (s2_next.phase.chip),
+      .i_length      (s2_cfg.dump_chips),
+      .o_valid       (recount_valid),
+      .o_changed     (recount_changed),
+      .o_dump_pos    (recount_dump_pos),
+      .o_length      (recount_length),
+      .o_slot        (recount_slot)
   );
 
   logic lane_read;
@@ -452,6 +480,7 @@ module mls_lane
       .i_cfg         (s1_cfg_r),
       .i_state       (s1_state),
       .i_status      (s1_status),
+      .i_applied     (s1_applied),
       .i_loaded      (s1_loaded),
       .i_sample      (i_sample),
       .i_band_slip   (i_band_slip),
@@ -625,6 +654,43 @@ module mls_lane
   endproperty
   a_load_applied_or_refused :
   assert property (p_load_applied_or_refused);
+
+  // The recount of a pass meets the slot's next pass, and a dump length applied at the pass's
+  // boundary after the recount read it would go unseen. A set applies at once when the loop engine
+  // has stopped the channel, while the slot may still run until the stop applies, so only passes
+  // after a dump are checked.
+  logic [SLOTS-1:0] dumped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dumped_r <= '0;
+    end else if (s2_valid_r) begin
+      dumped_r[s2_slot_r] <= s2_dump;
+    end
+  end
+
+  property p_recount_slot;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      recount_valid |-> (s1_valid_r && (recount_slot == s1_slot_r));
+  endproperty
+  a_recount_slot :
+  assert property (p_recount_slot);
+
+  property p_recount_length;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      recount_valid && (s1_status_before.state != ST_IDLE) && dumped_r[s1_slot_r]
+      |-> (recount_length == s1_cfg_r.dump_chips);
+  endproperty
+  a_recount_length :
+  assert property (p_recount_length);
+
+  property p_recount_below_length;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && recount_changed && (s1_cfg_r.dump_chips != '0)
+      |-> (s1_state.dump_pos < s1_cfg_r.dump_chips);
+  endproperty
+  a_recount_below_length :
+  assert property (p_recount_below_length);
 
   initial begin
     assert (LANE + SLOTS_USED + 4 < FRAME_CYCLES)

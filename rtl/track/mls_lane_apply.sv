@@ -15,6 +15,8 @@ module mls_lane_apply
     input  logic         [      31:0] i_jump_cl_state,
     input  logic         [      19:0] i_jump_cl_count,
     input  logic         [CHIP_W-1:0] i_load_dump_pos,
+    input  logic                      i_recount,        // new dump length since the last pass
+    input  logic         [CHIP_W-1:0] i_recount_pos,
     input  cache_word_t  [WINDOW-1:0] i_load_words,
     input  sec_bit_t     [WINDOW-1:0] i_load_sec,
     input  sec_bit_t     [WINDOW-1:0] i_shift_sec,
@@ -50,6 +52,9 @@ module mls_lane_apply
 
   always_comb begin
     loaded = i_state;
+    if (i_recount) begin
+      loaded.dump_pos = i_recount_pos;
+    end
     if (o_loaded) begin
       loaded.phase         = i_update.phase;
       loaded.dump_pos      = i_load_dump_pos;

@@ -15,6 +15,7 @@ module mls_lane_control
     input  chan_cfg_t                 i_cfg,
     input  slot_state_t               i_state,
     input  chan_status_t              i_status,
+    input  logic                      i_applied,          // the pending update applied
     input  logic                      i_loaded,
     input  sample_pair_t              i_sample,
     input  logic                      i_band_slip   [2],
@@ -37,9 +38,10 @@ module mls_lane_control
 );
 
   // PER-SLOT STATE
-  chan_status_t             status_r                                            [SLOTS];
+  chan_status_t             status_r                                                [SLOTS];
   logic         [SLOTS-1:0] band_slip_r;
   logic         [SLOTS-1:0] discontinuous_r;
+  logic         [SLOTS-1:0] slip_mark_r;  // slip applied since the last measurement
   logic         [SLOTS-1:0] last_dump_bad_r;
   logic         [SLOTS-1:0] reload_req_r;
   logic         [SLOTS-1:0] reload_failed_r;  // held until a state load or IDLE
@@ -53,9 +55,12 @@ module mls_lane_control
   // flagged sample is the report's T in every slot.
   assign o_reload_flag  = reload_req_r | reload_failed_r | reload_mark_r;
 
-  // DISCONTINUITY AND BAND SLIP
+  // DISCONTINUITY, CYCLE SLIP AND BAND SLIP
   logic enter_track;
   logic sync_found;
+  logic slip_applied;
+  logic slip_mark;
+  logic measured;
   logic band_bad;
   logic band_slip;
   logic discontinuous;
@@ -64,6 +69,7 @@ module mls_lane_control
 
   assign enter_track = (i_status.state == ST_TRACK) && (o_status.state != ST_TRACK);
   assign sync_found = i_status.sync && !o_status.sync;
+  assign slip_applied = i_applied && i_status.slip;
   assign band_bad = ((i_cfg.band == BAND_L1) ? i_sample.l1.bad : i_sample.l2.bad)
                  || i_band_slip[i_cfg.band];
 
@@ -71,8 +77,12 @@ module mls_lane_control
   // the mark from the bad flag of the integration in progress, so a fault after the dump that
   // decided the entry still counts.
   assign band_slip = (enter_track ? i_state.bad : band_slip_r[i_slot]) || band_bad;
-  assign discontinuous = discontinuous_r[i_slot] || i_loaded || i_status.slip || sync_found
+  assign discontinuous = discontinuous_r[i_slot] || i_loaded || slip_applied || sync_found
                       || (half_cycle != half_cycle_before);
+  assign slip_mark = slip_mark_r[i_slot] || slip_applied;
+
+  // The record of an IDLE channel holds no measurement, so its snapshot keeps both marks.
+  assign measured = i_snap && (i_status.state != ST_IDLE);
 
   // inverted pilot replica, reported half a cycle back
   assign half_cycle = word_code(i_cfg.signal_type) && i_status.sync && i_status.sec_invert;
@@ -96,7 +106,14 @@ module mls_lane_control
     o_snap.carr_frac <= {i_state.phase.carr_frac[31] ^ half_cycle, i_state.phase.carr_frac[30:16]};
     o_snap.carr_rate <= i_state.phase.carr_rate;
     o_snap.code_rate <= i_state.phase.code_rate;
-    o_snap.status <= i_status;
+    // The entry's slip bit carries the slot's slip mark rather than the applied bit, so a slip is
+    // reported by one measurement only.
+    o_snap.status <= '{
+        state: i_status.state,
+        slip: slip_mark,
+        sync: i_status.sync,
+        sec_invert: i_status.sec_invert
+    };
     o_snap.last_dump_bad <= last_dump_bad_r[i_slot];
     o_snap.discontinuous <= discontinuous;
     o_snap.band_slip <= band_slip;
@@ -107,6 +124,7 @@ module mls_lane_control
     if (!i_rst_n) begin
       band_slip_r     <= '0;
       discontinuous_r <= '0;
+      slip_mark_r     <= '0;
       last_dump_bad_r <= '0;
       reload_req_r    <= '0;
       reload_failed_r <= '0;
@@ -118,7 +136,8 @@ module mls_lane_control
       if (i_valid) begin
         status_r[i_slot]        <= i_status;
         band_slip_r[i_slot]     <= band_slip;
-        discontinuous_r[i_slot] <= discontinuous && !i_snap;
+        discontinuous_r[i_slot] <= discontinuous && !measured;
+        slip_mark_r[i_slot]     <= slip_mark && !measured;
       end
 
       if (i_sample_bad) begin

@@ -51,6 +51,7 @@ module mls_lane_pending
   sec_bit_t     [SLOTS-1:0][     WINDOW-1:0] sec_r;
   logic         [SLOTS-1:0][     CHIP_W-1:0] rem_r;
   logic         [SLOTS-1:0][    COUNT_W-1:0] count_r;  // remainder steps still to run
+  logic         [SLOTS-1:0][     CHIP_W-1:0] length_r;  // dump length of the previous cycle
   sec_bit_t     [SLOTS-1:0][     WINDOW-1:0] shift_sec_r;  // secondary bits after the sync shift
   logic         [SLOTS-1:0][SEC_INDEX_W-1:0] shift_base_r;  // lane index they were fetched for
 
@@ -194,6 +195,14 @@ module mls_lane_pending
         end
       end
 
+      // a new dump length restarts the remainder of a pending load
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (valid_r[s] && update_r[s].load && (i_chan_cfg[s].dump_chips != length_r[s])) begin
+          rem_r[s]   <= update_r[s].phase.chip;
+          count_r[s] <= COUNT_W'(CHIP_W);
+        end
+      end
+
       // prefetch fills, matched on the word address
       if (i_fill_valid && valid_r[i_fill_slot] && fill_update.load
           && (i_fill_addr.slot == i_fill_slot)) begin
@@ -255,6 +264,12 @@ module mls_lane_pending
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      length_r[s] <= i_chan_cfg[s].dump_chips;
+    end
+  end
+
   // APPLY TIME
   // The slot of the next cycle is compared with that cycle's time one cycle ahead, so the select
   // and the compare take a cycle of their own. An update that arrives in the cycle of the early read
@@ -297,7 +312,10 @@ module mls_lane_pending
 
   assign o_pending = valid_r[i_read_slot];
   assign o_update = update_r[i_read_slot];
-  assign o_load_ready = (count_r[i_read_slot] == '0) && read_words_ready;
+  // A load is not ready in the cycle in which its dump length changes, before the restart.
+  assign o_load_ready = (count_r[i_read_slot] == '0)
+                     && (length_r[i_read_slot] == i_chan_cfg[i_read_slot].dump_chips)
+                     && read_words_ready;
   assign o_load_dump_pos = rem_r[i_read_slot];
   assign o_load_words = words_r[i_read_slot];
   assign o_load_sec = sec_r[i_read_slot];
@@ -320,6 +338,14 @@ module mls_lane_pending
   endproperty
   a_fill_has_owner :
   assert property (p_fill_has_owner);
+
+  property p_load_remainder_below_length;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_pending && o_update.load && o_load_ready && (i_chan_cfg[i_read_slot].dump_chips != '0)
+      |-> (o_load_dump_pos < i_chan_cfg[i_read_slot].dump_chips);
+  endproperty
+  a_load_remainder_below_length :
+  assert property (p_load_remainder_below_length);
 
   property p_consume_pending;
     @(posedge i_clk) disable iff (!i_rst_n) i_consume |-> valid_r[i_read_slot];

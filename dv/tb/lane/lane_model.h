@@ -102,7 +102,9 @@ struct Channel {
   bool cl_prev_known = false;
   bool last_dump_bad = false;
   bool discontinuous = false;
+  bool slip_mark = false;  // slip applied since the last measurement
   bool band_slip = false;
+  int slips = 0;
   // counters for the coverage checks
   int steps_word_forward = 0;
   int steps_word_backward = 0;
@@ -337,6 +339,11 @@ class Lane {
       }
     }
     c.status = u.status;
+    if (u.status.slip) {
+      c.discontinuous = true;
+      c.slip_mark = true;
+      c.slips++;
+    }
     if (c.status.sync && !old.sync) c.discontinuous = true;
     if (half_cycle(c.cfg, c.status) != half_cycle(c.cfg, old)) c.discontinuous = true;
     if (c.status.state == kTrack && old.state != kTrack) c.band_slip = c.bad;
@@ -364,17 +371,22 @@ class Lane {
       Channel& c = ch[s];
       apply_pending(s, t);
       if (band_slip[c.cfg.band] || samples[c.cfg.band].bad) c.band_slip = true;
-      if (c.status.slip) c.discontinuous = true;
+      // The slip bit of a snapshot is the slip mark. An IDLE channel has no measurement, so its
+      // snapshot clears neither mark.
       if (snap) {
         Snap r;
         r.slot = s;
         r.phase = reported(c);
         r.status = c.status;
+        r.status.slip = c.slip_mark;
         r.last_dump_bad = c.last_dump_bad;
         r.discontinuous = c.discontinuous;
         r.band_slip = c.band_slip;
         snaps.push_back(r);
-        c.discontinuous = false;
+        if (c.status.state != kIdle) {
+          c.discontinuous = false;
+          c.slip_mark = false;
+        }
       }
       bool active = c.status.state != kIdle;
       const Sample& x = samples[c.cfg.band];

@@ -22,6 +22,7 @@ sources=(
   "$root/rtl/track/mls_lane_jump.sv"
   "$root/rtl/track/mls_lane_apply.sv"
   "$root/rtl/track/mls_lane_nco.sv"
+  "$root/rtl/track/mls_lane_recount.sv"
   "$root/rtl/track/mls_lane_arms.sv"
   "$root/rtl/track/mls_lane_acc.sv"
   "$root/rtl/track/mls_lane_fifo.sv"

@@ -41,6 +41,7 @@ constexpr int kE1PeriodSlot = 13;
 constexpr uint32_t kE1SecLen = 25;
 constexpr uint32_t kE1CodeLen = kCodeChips < 4092 ? kCodeChips : 4092;
 constexpr uint32_t kSatCodeRate = 1u << 27;  // 32 samples a composite chip
+constexpr int kSlipSlot = 1;
 
 // PACKED STRUCT ACCESS
 struct Bits {
@@ -236,6 +237,56 @@ class Bench {
   std::set<std::pair<int, int>> arm_pairs;
   size_t next_pair = 0;
   int late_seen = 0, refused_seen = 0, applied_seen = 0;
+  uint64_t cycles = 0;
+
+  // A shadow set with a new dump length, committed at a stamp. It applies at the slot's first dump
+  // after the stamp, in the model after that sample and in the lane two cycles after the boundary
+  // pulse, as the register block applies it.
+  struct LengthSet {
+    uint64_t stamp = 0;
+    uint32_t length = 0;
+  };
+  std::map<int, LengthSet> length_sets;
+  std::map<int, uint32_t> held_length;  // length the lane still sees until the apply
+  std::map<int, uint64_t> release_sample;  // boundary sample at which the lane takes the new length
+  std::map<int, uint64_t> release_cycle;
+  std::map<int, std::string> length_check;  // check of the dumps after a change, per slot
+  std::set<int> keep_load;  // slots whose pending load no dump update replaces
+  std::map<int, uint64_t> applied_at;
+
+  // CYCLE SLIPS
+  // From slip_from on, the updates of the slip slot's next dumps follow this plan, and each adds
+  // snapshots at the given offsets from its apply sample. A slip must be reported by the first
+  // snapshot at or after its apply sample and by no later one.
+  struct SlipStep {
+    bool slip;
+    std::vector<int> offsets;
+  };
+  const std::vector<SlipStep> slip_plan = {
+      {true, {0, 100}},   // at the snapshot sample, then a snapshot while the slip bit is applied
+      {false, {-1, 1}},   // the slip bit still applied, and cleared
+      {true, {-1, 1}},    // just before and just after the apply sample
+      {true, {-1, 1}},    // a second slip update in a row
+      {false, {-1, 1}},
+      {true, {}},         // no snapshot until the next update has applied
+      {false, {1}},
+      {false, {1}},
+  };
+  size_t slip_step = 0;
+  uint64_t slip_from = ~0ull;
+  std::set<uint64_t> snap_samples;
+  std::set<uint64_t> slip_snaps;
+
+  void plan_slip(Update& u) {
+    u.status.slip = false;
+    if (t < slip_from || slip_step == slip_plan.size()) return;
+    const SlipStep& step = slip_plan[slip_step++];
+    u.status.slip = step.slip;
+    for (int offset : step.offsets) {
+      snap_samples.insert(u.apply + offset);
+      slip_snaps.insert(u.apply + offset);
+    }
+  }
 
   uint64_t rand(uint64_t n) { return rng() % n; }
 
@@ -258,7 +309,7 @@ class Bench {
         f("s1", c.s1);
         f("s2", c.s2);
         f("code_len", c.code_len);
-        f("dump_chips", c.dump_chips);
+        f("dump_chips", held_length.count(s) ? held_length.at(s) : c.dump_chips);
         f("sec_len", c.sec_len);
         f("cm_taps", c.cm_taps);
         f("cm_init", c.cm_init);
@@ -420,6 +471,7 @@ class Bench {
     while (it != model.dumps.end() && it->slot != slot) ++it;
     if (it == model.dumps.end()) {
       fail("dump records", "unexpected dump", sample);
+      if (length_check.count(slot)) fail(length_check.at(slot), "unexpected dump", sample);
       return;
     }
     Dump d = *it;
@@ -450,6 +502,10 @@ class Bench {
       fail("dump records", "dump differs from the model", sample);
     }
     if (ok) check(model.ch[slot].cfg.l2c ? "L2C dumps" : (model.ch[slot].cfg.e1 ? "E1 dumps" : "L1C dumps")).hits++;
+    if (length_check.count(slot)) {
+      if (ok) check(length_check.at(slot)).hits++;
+      else fail(length_check.at(slot), "dump differs from the model", sample);
+    }
     if (d.parity) check("parity zeroes chips").hits++;
     if (d.saturated) check("accumulator saturation").hits++;
     if (ok && model.ch[slot].cfg.e1) {
@@ -465,6 +521,7 @@ class Bench {
       if (d.fe_fault && d.reload) check(p->prefix + "front-end fault beside a pending reload").hits++;
     }
     if (crowded) return;
+    if (keep_load.count(slot) && (model.ch[slot].pending || queued(slot))) return;
     // the next update, as the loop engine would post it
     Update u;
     u.apply = sample + 30 + rand(20);
@@ -496,6 +553,7 @@ class Bench {
       u.status.sec_invert = sync_invert[slot];
       u.phase.sec_index = static_cast<uint32_t>(sync_shift[slot]);
     }
+    if (slot == kSlipSlot) plan_slip(u);
     post_update(slot, u);
     // walk through every arm spacing
     if (ok) arm_pairs.insert({c.cfg.s1, c.cfg.s2});
@@ -536,6 +594,10 @@ class Bench {
     if (s.status.state != kIdle && s.status.sync && s.status.sec_invert && ok)
       check(model.ch[s.slot].cfg.e1 ? "E1 carrier phase at inverted polarity" : "carrier phase at inverted polarity").hits++;
     if (!ok) fail("snapshot records", "snapshot differs from the model", t);
+    if (s.slot == kSlipSlot && slip_snaps.count(t)) {
+      check("cycle slip in one measurement").hits++;
+      if (!ok) fail("cycle slip in one measurement", "snapshot differs from the model", t);
+    }
   }
 
   void tick() {
@@ -546,6 +608,16 @@ class Bench {
   }
 
   void cycle() {
+    for (auto it = release_cycle.begin(); it != release_cycle.end();) {
+      if (it->second != cycles) {
+        ++it;
+        continue;
+      }
+      held_length.erase(it->first);
+      it = release_cycle.erase(it);
+      set_cfg();
+    }
+    cycles++;
     // inputs of this cycle
     dut->i_tick = frame_cycle == 0;
     dut->i_frame_next = (frame_cycle + 1) % kFrame;
@@ -651,7 +723,14 @@ class Bench {
       else
         model.applied_events.pop_front();
     }
-    if (dut->o_boundary_valid) boundary_log.push_back((uint64_t(dut->o_boundary_slot) << 56) | dut->o_boundary_sample);
+    if (dut->o_boundary_valid) {
+      boundary_log.push_back((uint64_t(dut->o_boundary_slot) << 56) | dut->o_boundary_sample);
+      auto it = release_sample.find(dut->o_boundary_slot);
+      if (it != release_sample.end() && it->second == dut->o_boundary_sample) {
+        release_cycle[it->first] = cycles + 1;
+        release_sample.erase(it);
+      }
+    }
     uint32_t planted = 0;
     for (auto& p : parity_cases) planted |= 1u << p.slot;
     if ((dut->o_reload_req & ~planted) != 0) fail("parity reload", "reload request from a clean slot", t);
@@ -672,6 +751,20 @@ class Bench {
     frame_cycle = 0;
     new_sample();
     model.process(t, samples, band_slip, snap);
+    for (auto it = length_sets.begin(); it != length_sets.end();) {
+      const int s = it->first;
+      bool dumped = false;
+      for (auto& d : model.dumps) dumped = dumped || (d.slot == s && d.sample == t);
+      if (!dumped || t <= it->second.stamp) {
+        ++it;
+        continue;
+      }
+      held_length[s] = model.ch[s].cfg.dump_chips;
+      model.ch[s].cfg.dump_chips = it->second.length;
+      release_sample[s] = t;
+      applied_at[s] = t;
+      it = length_sets.erase(it);
+    }
     for (auto& p : parity_cases)
       for (auto& d : model.dumps)
         if (d.slot == p.slot && d.sample == t) p.dump_at = t;
@@ -817,6 +910,120 @@ class Bench {
     directed_steps++;
   }
 
+  // Sample of the next dump of slot s, while no update is pending for it
+  uint64_t next_dump(int s) {
+    const Channel& c = model.ch[s];
+    uint64_t length = c.cfg.dump_chips;
+    uint64_t to_go = length - c.ph.chip % length;
+    uint64_t need = (to_go << 32) - c.ph.code_frac;
+    uint64_t advances = (need + c.ph.code_rate - 1) / c.ph.code_rate;
+    return t + advances - 1;
+  }
+
+  // DUMP LENGTH CHANGES
+  // Shadow sets change the dump length of running channels, to longer and to shorter lengths whose
+  // boundaries fall inside the epoch. The last change of slot 3 applies while a state load is
+  // pending, at the dump of the sample before the load.
+  void length_changes() {
+    struct Plan {
+      int slot;
+      std::vector<uint32_t> lengths;
+      std::string name;
+      size_t next = 0;
+      uint64_t commit_at = 0;
+    };
+    std::vector<Plan> plans;
+    plans.push_back({3, {341, 33, 1023, 93, 33, 341}, "dump length change, L1C"});
+    plans.push_back({kL2cSlot, {186, 2046, 66, 682}, "dump length change, L2C"});
+    if (kSlotsUsed > 15) plans.push_back({15, {341, 33, 1023, 11, 93}, "dump length change, L1C at the frame end"});
+    if (kSlotsUsed > 12) {
+      uint32_t period = model.ch[12].cfg.code_len;
+      plans.push_back({12, {341, 33, period, 11, 93}, "dump length change, E1"});
+    }
+    for (auto& p : plans) {
+      p.commit_at = t + rand(300);
+      length_check[p.slot] = p.name;
+      check(p.name);
+    }
+    keep_load.insert(3);
+    check("state load across a dump length change");
+    uint64_t load_at = 0;
+    uint64_t end = t + 400000;
+    while (t < end) {
+      bool busy = false;
+      for (auto& p : plans) {
+        Channel& c = model.ch[p.slot];
+        if (length_sets.count(p.slot) || held_length.count(p.slot)) {
+          busy = true;
+          continue;
+        }
+        if (p.next == p.lengths.size()) {
+          busy = busy || t < p.commit_at;
+          continue;
+        }
+        busy = true;
+        if (t < p.commit_at || c.pending || queued(p.slot)) continue;
+        bool with_load = p.slot == 3 && p.next + 1 == p.lengths.size();
+        uint64_t at = next_dump(p.slot);
+        if (with_load && at < t + 20) continue;
+        length_sets[p.slot] = {t, p.lengths[p.next]};
+        if (with_load) {
+          Update u;
+          u.load = true;
+          u.apply = at + 1;
+          u.phase = start_phase(p.slot, static_cast<uint32_t>(rand(c.cfg.code_len)));
+          u.status = c.status;
+          post_update(p.slot, u);
+          load_at = u.apply;
+        }
+        // the set applies within one old length, and two dumps of the new one follow
+        p.commit_at = t + 4 * static_cast<uint64_t>(c.cfg.dump_chips) + 12 * static_cast<uint64_t>(p.lengths[p.next]) +
+                      rand(400);
+        p.next++;
+      }
+      if (load_at != 0 && t == load_at + 1) {
+        length_check[3] = "state load across a dump length change";
+        if (applied_at[3] + 1 != load_at)
+          fail("state load across a dump length change", "the set did not apply at the dump before the load", t);
+      }
+      if (!busy && (load_at == 0 || t > load_at + 3000)) break;
+      run_frame();
+    }
+    for (int k = 0; k < 4; k++) run_frame();
+    if (t >= end) fail("dump length change, L1C", "the changes did not finish", t);
+
+    // A set applies at once, in any cycle of the frame, to an IDLE channel whose start is pending.
+    const char* at_once = "state load after a set applied at once";
+    check(at_once);
+    Update idle;
+    idle.apply = t + 20;
+    idle.status.state = kIdle;
+    post_update(3, idle);
+    while (t < idle.apply + 10) run_frame();
+    const uint32_t lengths[] = {341, 33, 93};
+    for (uint32_t length : lengths) {
+      Update start;
+      start.load = true;
+      start.apply = t + 60;
+      start.phase = start_phase(3, static_cast<uint32_t>(rand(model.ch[3].cfg.code_len)));
+      start.status.state = kTrack;
+      post_update(3, start);
+      while (t < start.apply - 30) run_frame();
+      held_length[3] = model.ch[3].cfg.dump_chips;
+      model.ch[3].cfg.dump_chips = length;
+      release_cycle[3] = cycles + rand(kFrame);
+      length_check[3] = at_once;
+      while (t < start.apply + 8 * length) run_frame();
+      Update stop;
+      stop.apply = t + 20;
+      stop.status.state = kIdle;
+      post_update(3, stop);
+      while (t < stop.apply + 10) run_frame();
+    }
+    length_check.clear();
+    keep_load.clear();
+  }
+
   void reset() {
     dut->i_rst_n = 0;
     dut->i_reload_ok = 0;
@@ -867,8 +1074,9 @@ int main(int argc, char** argv) {
   uint64_t late_rate_at = start + 3000, late_load_at = start + 5000, reload_load_at = start + 9000;
   std::set<uint64_t> snaps = {start + 2000, start + 7001, samples - 500};
   uint64_t slip_at = start + 1500, track_entry_at = start + 4000;
+  b.slip_from = start + 6000;
   while (b.t < samples) {
-    b.snap = snaps.count(b.t) > 0;
+    b.snap = snaps.count(b.t) > 0 || b.snap_samples.count(b.t) > 0;
     b.band_slip[0] = b.t == slip_at;
     if (b.t == late_rate_at) {
       Update u;
@@ -960,6 +1168,7 @@ int main(int argc, char** argv) {
     b.run_frame();
   }
   for (int k = 0; k < 4; k++) b.run_frame();
+  b.length_changes();
   int crowd_loads = 0, crowd_steps = 0;
   b.crowd(crowd_loads, crowd_steps);
   check("every slot loads L2C at one sample").hits = crowd_loads;
@@ -1002,6 +1211,8 @@ int main(int argc, char** argv) {
       check(p.prefix + "dumps good after reload");
     }
   }
+  check("cycle slips applied").hits = b.model.ch[kSlipSlot].slips;
+  if (b.slip_step != b.slip_plan.size()) fail("cycle slip in one measurement", "the plan did not finish", b.t);
   check("late rate update").hits = b.late_seen;
   check("late state load").hits = b.refused_seen;
   check("state load reports").hits = b.applied_seen;
