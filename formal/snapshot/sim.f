@@ -19,6 +19,7 @@
 ../../rtl/track/mls_lane_fifo.sv
 ../../rtl/track/mls_lane_nco.sv
 ../../rtl/track/mls_lane_pending.sv
+../../rtl/track/mls_lane_recount.sv
 ../../rtl/track/mls_lane_jump.sv
 ../../rtl/track/mls_lane_writeback.sv
 ../../rtl/track/mls_lane_back.sv

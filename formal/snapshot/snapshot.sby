@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS mls_pkg.sv mls_lane_pkg.sv mls_code_gen.sv mls_lfsr_jump.sv mls_ram_1p.sv mls_ram_1r1w.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_64x256.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv mls_lane.sv mls_lane_acc.sv mls_lane_apply.sv mls_lane_arms.sv mls_lane_codemem.sv mls_lane_fifo.sv mls_lane_nco.sv mls_lane_pending.sv mls_lane_jump.sv mls_lane_writeback.sv mls_lane_back.sv mls_lane_control.sv mls_snapshot.sv mls_snapshot_prove.sv --top mls_snapshot_prove
+read_slang -DFORMAL -DSYNTHESIS mls_pkg.sv mls_lane_pkg.sv mls_code_gen.sv mls_lfsr_jump.sv mls_ram_1p.sv mls_ram_1r1w.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_64x256.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv mls_lane.sv mls_lane_acc.sv mls_lane_apply.sv mls_lane_arms.sv mls_lane_codemem.sv mls_lane_fifo.sv mls_lane_nco.sv mls_lane_pending.sv mls_lane_recount.sv mls_lane_jump.sv mls_lane_writeback.sv mls_lane_back.sv mls_lane_control.sv mls_snapshot.sv mls_snapshot_prove.sv --top mls_snapshot_prove
 prep -top mls_snapshot_prove
 
 [files]
@@ -37,6 +37,7 @@ prep -top mls_snapshot_prove
 ../../rtl/track/mls_lane_fifo.sv
 ../../rtl/track/mls_lane_nco.sv
 ../../rtl/track/mls_lane_pending.sv
+../../rtl/track/mls_lane_recount.sv
 ../../rtl/track/mls_lane_jump.sv
 ../../rtl/track/mls_lane_writeback.sv
 ../../rtl/track/mls_lane_back.sv

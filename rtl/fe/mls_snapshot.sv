@@ -307,7 +307,7 @@ module mls_snapshot
                         && !read_entry.band_slip;
       meas_nxt[0][25] = read_entry.discontinuous;
       meas_nxt[0][26] = read_entry.status.sync;
-      meas_nxt[0][27] = read_entry.status.slip;
+      meas_nxt[0][27] = read_entry.status.slip;  // the lane's slip mark
       meas_nxt[2][15:0] = read_entry.chip_frac;
       meas_nxt[2][30:16] = read_entry.chip;
       meas_nxt[2][47:32] = read_entry.epoch;
