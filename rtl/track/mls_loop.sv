@@ -13,6 +13,13 @@ module mls_loop
     input glb_cfg_t                i_glb_cfg,
     input chan_cfg_t               i_chan_cfg   [CHANNELS],
 
+    // SETS REPLACED AT A DUMP BOUNDARY
+    input  chan_cfg_t                    i_prior_cfg    [CHANNELS],
+    input  logic                         i_prior_valid  [CHANNELS],
+    input  logic      [SET_SAMPLE_W-1:0] i_prior_sample [CHANNELS],
+    output logic                         o_prior_release,
+    output chan_t                        o_prior_channel,
+
     // REGISTER WINDOW
     input  reg_req_t i_reg_req,
     output reg_rsp_t o_reg_rsp,
@@ -190,8 +197,6 @@ module mls_loop
       .i_rst_n            (i_rst_n),
       .i_time             (i_time),
       .i_frame_cycle      (i_frame_cycle),
-      .i_chan_cfg         (i_chan_cfg),
-      .i_profile          (profile),
       .i_dump_valid       (i_dump_valid),
       .o_dump_pop         (o_dump_pop),
       .i_dump             (i_dump),
@@ -211,7 +216,6 @@ module mls_loop
       .o_busy             (busy_r),
       .o_step             (step_r),
       .o_dump             (dump_r),
-      .o_profile          (chan_profile_r),
       .o_head_start       (head_start_r),
       .o_cycle            (cycle_r),
       .o_first_step       (first_step),
@@ -223,6 +227,30 @@ module mls_loop
       .i_skip_word        (skip_word),
       .i_sync_commit_word (sync_commit_word),
       .i_load_word        (load_word)
+  );
+
+  // CHANNEL SET OF THE DUMP
+  signal_e   first_signal;
+  chan_cfg_t dump_cfg;
+
+  mls_loop_set #(
+      .CHANNELS(CHANNELS)
+  ) u_set (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_chan_cfg       (i_chan_cfg),
+      .i_prior_cfg      (i_prior_cfg),
+      .i_prior_valid    (i_prior_valid),
+      .i_prior_sample   (i_prior_sample),
+      .i_profile        (profile),
+      .i_first          (first_step),
+      .i_channel        (dump_r.channel),
+      .i_sample         (dump_r.sample[SET_SAMPLE_W-1:0]),
+      .o_first_signal   (first_signal),
+      .o_cfg            (dump_cfg),
+      .o_profile        (chan_profile_r),
+      .o_release        (o_prior_release),
+      .o_release_channel(o_prior_channel)
   );
 
   sync_result_t                 sync_result;
@@ -307,8 +335,7 @@ module mls_loop
 
   always_ff @(posedge i_clk) begin
     if (first_step) begin
-      cn0_offset_r <= (i_chan_cfg[INDEX_W'(dump_r.channel)].signal_type == SIG_E1) ? cn0_offset_e1
-                                                                                  : lock_cfg.cn0_offset;
+      cn0_offset_r <= (first_signal == SIG_E1) ? cn0_offset_e1 : lock_cfg.cn0_offset;
     end
   end
 
@@ -468,17 +495,15 @@ module mls_loop
   logic epoch_end;
   logic at_limit;
 
-  assign epoch_end = dump_r.phase.chip < i_chan_cfg[INDEX_W'(dump_r.channel)].dump_chips;
+  assign epoch_end = dump_r.phase.chip < dump_cfg.dump_chips;
 
   // E1 LENGTHS THE BUILD CANNOT HOLD
   // Dumps of an E1 channel end on multiples of DUMP_CHIPS, so an epoch that ends at a chip other
   // than 0 shows a dump length that does not divide the code.
-  chan_cfg_t dump_cfg;
-  logic      length_fault;
-  logic      length_fault_r;
+  logic length_fault;
+  logic length_fault_r;
 
   always_comb begin
-    dump_cfg = i_chan_cfg[INDEX_W'(dump_r.channel)];
     length_fault = (dump_cfg.signal_type == SIG_E1)
                 && ((32'(dump_cfg.code_len) > CODE_CHIPS) || (dump_cfg.dump_chips == '0)
                     || (dump_cfg.dump_chips > dump_cfg.code_len)
@@ -628,7 +653,7 @@ module mls_loop
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_mismatch_limit(sync_mismatch),
-      .i_chan_cfg      (i_chan_cfg),
+      .i_cfg           (dump_cfg),
       .i_first         (first_step),
       .i_commit        (commit),
       .i_error         (fsm_error),
@@ -664,6 +689,7 @@ module mls_loop
       .i_commit        (commit),
       .i_ev_track      (ev_track),
       .i_dump_channel  (dump_r.channel),
+      .i_dump_signal   (dump_cfg.signal_type),
       .i_dump_sample   (dump_r.sample),
       .i_dump_phase    (dump_r.phase),
       .i_state         (cur_state),

@@ -14,6 +14,7 @@ module mls_loop_handover
     input logic        i_commit,
     input logic        i_ev_track,
     input chan_t       i_dump_channel,
+    input signal_e     i_dump_signal,   // in the set of the dump
     input stime_t      i_dump_sample,
     input chan_phase_t i_dump_phase,
     input chan_state_e i_state,         // before the dump
@@ -53,7 +54,7 @@ module mls_loop_handover
   chan_t     leave_channel;
 
   always_comb begin
-    paired_l1c = (i_chan_cfg[INDEX_W'(i_dump_channel)].signal_type == SIG_L1C);
+    paired_l1c = (i_dump_signal == SIG_L1C);
     track = i_commit && i_ev_track && paired_l1c;
     stay = i_commit && (i_next_state == ST_TRACK);
     track_estimate.channel = i_dump_channel;

@@ -5,12 +5,10 @@ module mls_loop_seq
 #(
     parameter int unsigned CHANNELS = 32
 ) (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input stime_t                      i_time,
-    input logic          [FRAME_W-1:0] i_frame_cycle,
-    input chan_cfg_t                   i_chan_cfg   [CHANNELS],
-    input loop_profile_t               i_profile    [PROFILES],
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input stime_t               i_time,
+    input logic   [FRAME_W-1:0] i_frame_cycle,
 
     // LANE DUMP FIFOS
     input  logic  i_dump_valid[LANES],
@@ -31,17 +29,16 @@ module mls_loop_seq
     output logic  o_start_vload,
 
     // DUMP PROGRAM
-    input  chan_state_e                  i_state,             // state of the dump's channel
-    input  logic          [CHANNELS-1:0] i_posted,
-    output logic                         o_busy,
-    output logic          [  STEP_W-1:0] o_step,
-    output dump_t                        o_dump,
-    output loop_profile_t                o_profile,
-    output logic          [        31:0] o_head_start,
-    output logic          [        31:0] o_cycle,
-    output logic                         o_first_step,
-    output logic                         o_commit,
-    output logic          [        31:0] o_integration_start,
+    input  chan_state_e                i_state,             // state of the dump's channel
+    input  logic        [CHANNELS-1:0] i_posted,
+    output logic                       o_busy,
+    output logic        [  STEP_W-1:0] o_step,
+    output dump_t                      o_dump,
+    output logic        [        31:0] o_head_start,
+    output logic        [        31:0] o_cycle,
+    output logic                       o_first_step,
+    output logic                       o_commit,
+    output logic        [        31:0] o_integration_start,
 
     // CHANNEL WORDS
     output loop_word_t o_word,
@@ -56,17 +53,15 @@ module mls_loop_seq
   localparam int unsigned INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
   // SEQUENCER STATE
-  logic                       busy_r;
-  logic          [STEP_W-1:0] step_r;
-  dump_t                      dump_r;
-  loop_profile_t              chan_profile_r;
-  logic          [      31:0] head_start_r;
-  logic          [      31:0] cycle_r;
+  logic               busy_r;
+  logic  [STEP_W-1:0] step_r;
+  dump_t              dump_r;
+  logic  [      31:0] head_start_r;
+  logic  [      31:0] cycle_r;
 
   assign o_busy       = busy_r;
   assign o_step       = step_r;
   assign o_dump       = dump_r;
-  assign o_profile    = chan_profile_r;
   assign o_head_start = head_start_r;
   assign o_cycle      = cycle_r;
 
@@ -199,7 +194,6 @@ module mls_loop_seq
   always_ff @(posedge i_clk) begin
     if (take_dump) begin
       dump_r <= i_dump[take_lane];
-      chan_profile_r <= i_profile[i_chan_cfg[INDEX_W'(i_dump[take_lane].channel)].profile];
     end
   end
 

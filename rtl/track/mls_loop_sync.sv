@@ -9,7 +9,7 @@ module mls_loop_sync
     input logic                       i_clk,
     input logic                       i_rst_n,
     input logic      [MISMATCH_W-1:0] i_mismatch_limit,
-    input chan_cfg_t                  i_chan_cfg      [CHANNELS],
+    input chan_cfg_t                  i_cfg,             // set of the dump
 
     // DUMP PROGRAM
     input  logic         i_first,
@@ -48,6 +48,7 @@ module mls_loop_sync
     chan_t            channel;
     logic [SIGNS-1:0] window;
     logic [SEC_W-1:0] index;
+    logic [SEC_W-1:0] length;   // SEC_LEN of the dump that queued the window
   } window_entry_t;
 
   // CHANNEL CONFIGURATION OF THE DUMP
@@ -67,7 +68,7 @@ module mls_loop_sync
   logic                         live_snap_r;
 
   always_comb begin
-    cfg = i_chan_cfg[INDEX_W'(i_dump.channel)];
+    cfg = i_cfg;
     eligible   = (((cfg.signal_type == SIG_L1C) && (cfg.sec_len >= 11'(SIGNS)))
                || ((cfg.signal_type == SIG_E1) && (cfg.sec_len >= 11'(SEC_MIN_E1)))) && !i_word.sync;
     ends_epoch = (i_dump.phase.chip < cfg.dump_chips);
@@ -116,7 +117,8 @@ module mls_loop_sync
   assign push_entry = '{
           channel: i_dump.channel,
           window: o_word.sign_window,
-          index: o_word.sign_index
+          index: o_word.sign_index,
+          length: cfg.sec_len
       };
 
   mls_ram_1r1w #(
@@ -176,10 +178,8 @@ module mls_loop_sync
   logic                           granted_r;
   logic                           word_in;
   code_word_t                     word_data;
-  chan_cfg_t                      start_cfg;
 
   assign queue_read = (task_r == TASK_IDLE) && (queue_count_r != '0);
-  assign start_cfg  = i_chan_cfg[INDEX_W'(queue_entry.channel)];
   assign word_in    = (task_r == TASK_WAIT) && i_cr_rvalid[lane_r];
   assign word_data  = i_cr_rdata[lane_r];
 
@@ -387,8 +387,8 @@ module mls_loop_sync
       channel_r <= queue_entry.channel;
       window_r <= queue_entry.window;
       index_r <= queue_entry.index;
-      length_r <= LEN_W'(start_cfg.sec_len);
-      words_r <= TABLE_WORD_W'((LEN_W'(start_cfg.sec_len) + LEN_W'(63)) >> 6);
+      length_r <= LEN_W'(queue_entry.length);
+      words_r <= TABLE_WORD_W'((LEN_W'(queue_entry.length) + LEN_W'(63)) >> 6);
       word_r <= '0;
       lane_r <= upper_lane;
       slot_r    <= upper_lane ? SLOT_W'(32'(queue_entry.channel) - LANE_CHANNELS)
@@ -472,7 +472,7 @@ module mls_loop_sync
   end
 
   logic unused;
-  assign unused = ^{cfg, start_cfg, i_dump, i_cancel_channel, channel_r};
+  assign unused = ^{cfg, i_dump, i_cancel_channel, channel_r};
 
 `ifndef SYNTHESIS
   property p_one_window;

@@ -27,6 +27,7 @@ sources=(
   "$root/rtl/track/mls_loop_post.sv"
   "$root/rtl/track/mls_loop_word.sv"
   "$root/rtl/track/mls_loop_seq.sv"
+  "$root/rtl/track/mls_loop_set.sv"
   "$root/rtl/track/mls_loop.sv"
   "$here/tb_loop.sv"
 )

@@ -79,6 +79,35 @@ struct Harness {
   bool lane_refuse[32] = {};
   unsigned applied_reports = 0, refused_reports = 0;
 
+  // SETS APPLIED AT DUMP BOUNDARIES
+  // The bench stands for the register block. A set applied at a channel's dump boundary keeps the
+  // set it replaced for the engine until the engine releases it with the dump of that boundary.
+  // The model runs every dump on the set in force during its integration.
+  struct Prior {
+    bool valid = false;
+    uint64_t sample = 0;
+    ChanCfg cfg;
+    unsigned profile = 0;
+  };
+  struct Replaced {
+    uint64_t boundary;
+    ChanCfg cfg;
+    unsigned profile;
+  };
+  struct DueSet {
+    uint64_t cycle;
+    unsigned channel;
+    uint64_t boundary;
+    ChanCfg cfg;
+    unsigned profile;
+  };
+  Prior prior[32];
+  std::vector<Replaced> replaced[32];
+  std::vector<DueSet> due_sets;
+  unsigned set_applies = 0, set_releases = 0;
+  bool release_now = false;
+  unsigned release_channel = 0;
+
   explicit Harness(Vtb_loop *t) : top(t) {}
 
   void check(bool ok, const std::string &what) {
@@ -88,6 +117,66 @@ struct Harness {
       failed++;
       std::printf("FAIL: %s\n", what.c_str());
     }
+  }
+
+  // A set applied at the boundary that ends the dump of the given sample, one cycle after the
+  // dump can first be taken, as the register block applies it after the lane's boundary pulse.
+  void apply_at_boundary(unsigned c, const ChanCfg &k, unsigned profile, uint64_t boundary) {
+    due_sets.push_back(DueSet{cycle + 1, c, boundary, k, profile});
+  }
+
+  void drive_sets() {
+    for (auto it = due_sets.begin(); it != due_sets.end();) {
+      if (it->cycle > cycle) {
+        ++it;
+        continue;
+      }
+      const unsigned c = it->channel;
+      check(!prior[c].valid, "the dump of the last boundary started before the next set applies");
+      prior[c] = Prior{true, it->boundary, model.cfg[c], model.chan_profile[c]};
+      replaced[c].push_back(Replaced{it->boundary, model.cfg[c], model.chan_profile[c]});
+      set_config(c, it->cfg);
+      model.chan_profile[c] = it->profile;
+      top->i_profile[c] = it->profile;
+      set_applies++;
+      it = due_sets.erase(it);
+    }
+    for (unsigned c = 0; c < kChannels; c++) {
+      const Prior &k = prior[c];
+      top->i_prior_valid[c] = k.valid;
+      top->i_prior_sample[c] = uint16_t(k.sample);
+      top->i_prior_profile[c] = k.profile;
+      top->i_prior_signal[c] = k.cfg.e1 ? 2 : k.cfg.l2c ? 1 : 0;
+      top->i_prior_code_len[c] = k.cfg.code_len;
+      top->i_prior_sec_len[c] = k.cfg.sec_len;
+      top->i_prior_dump_chips[c] = k.cfg.dump_chips;
+    }
+  }
+
+  void after_edge_sets() {
+    if (!release_now || !top->i_rst_n) return;
+    check(release_channel < kChannels && prior[release_channel].valid, "a release names a kept set");
+    if (release_channel < kChannels) prior[release_channel].valid = false;
+    set_releases++;
+  }
+
+  // The model's dump on the set of its integration: the set replaced at the first boundary at or
+  // after the dump, or the applied set.
+  bool model_dump(const Dump &d) {
+    const unsigned c = d.channel;
+    const ChanCfg applied_cfg = model.cfg[c];
+    const unsigned applied_profile = model.chan_profile[c];
+    for (const Replaced &r : replaced[c]) {
+      if (d.sample <= r.boundary) {
+        model.cfg[c] = r.cfg;
+        model.chan_profile[c] = r.profile;
+        break;
+      }
+    }
+    const bool kept = model.dump(d);
+    model.cfg[c] = applied_cfg;
+    model.chan_profile[c] = applied_profile;
+    return kept;
   }
 
   void drive_dumps() {
@@ -174,9 +263,12 @@ struct Harness {
     }
     pop_now[0] = top->o_dump_pop[0];
     pop_now[1] = top->o_dump_pop[1];
+    release_now = top->o_prior_release;
+    release_channel = top->o_prior_channel;
     top->i_clk = 1;
     top->eval();
     after_edge_reads(grant, slot, word);
+    after_edge_sets();
   }
 
   bool pop_now[2] = {false, false};
@@ -204,6 +296,7 @@ struct Harness {
     top->i_time = time;
     top->i_frame_cycle = cycle % kFrameCycles;
     drive_dumps();
+    drive_sets();
     drive_lane_reports();
     clock();
     bool pop[2] = {pop_now[0], pop_now[1]};
@@ -226,7 +319,7 @@ struct Harness {
     for (int lane = 0; lane < 2; lane++) {
       if (pop[lane]) {
         const Dump &d = fifo[lane].front();
-        if (model.dump(d)) {
+        if (model_dump(d)) {
           pending_head[d.channel].push_back(head_cycle[lane]);
           pending_push[d.channel].push_back(fifo_push[lane].front());
         }
@@ -370,13 +463,14 @@ struct Harness {
     top->i_time = time;
     top->i_frame_cycle = cycle % kFrameCycles;
     drive_dumps();
+    drive_sets();
     clock();
     model.rerun_cycle({}, kChannels);
     cycle++;
     for (int lane = 0; lane < 2; lane++) {
       if (pop_now[lane]) {
         const Dump &d = fifo[lane].front();
-        if (model.dump(d)) {
+        if (model_dump(d)) {
           pending_head[d.channel].push_back(head_cycle[lane]);
           pending_push[d.channel].push_back(fifo_push[lane].front());
         }
@@ -2166,6 +2260,110 @@ void test_e1_lengths(Harness &h, std::mt19937_64 &rng) {
   compare_all(h, "e1 lengths end");
 }
 
+// SETS APPLIED AT A DUMP BOUNDARY
+// L1C channels at both ends of both lanes take another loop profile, two E1 channels a dump of the
+// whole code in place of a third of it, and one E1 channel a dump longer than its code, each at
+// the boundary of one of their dumps. The dump of that boundary runs on the set it was integrated
+// with, whether it meets an idle engine or waits behind the dumps of every channel.
+void test_set_apply(Harness &h, std::mt19937_64 &rng, bool busy) {
+  const unsigned lc = kLaneChannels;
+  const std::vector<unsigned> profiled = {0, lc - 1, lc, kChannels - 1};
+  const std::vector<unsigned> lengthened = {1, lc + 1};
+  const unsigned overlong = 2;
+  std::vector<unsigned> chans;
+  for (unsigned c = 0; c < kChannels; c++) {
+    bool target = c == overlong;
+    for (unsigned x : profiled) target |= x == c;
+    for (unsigned x : lengthened) target |= x == c;
+    if (target || busy) chans.push_back(c);
+  }
+  for (unsigned c : chans) h.command(c, 1, Phase());
+  h.run(10);
+  const size_t events_before = h.got_events[overlong].size();
+
+  ChanCfg third = e1_config(0);
+  third.dump_chips = 341;
+  ChanCfg whole = e1_config(0);
+  ChanCfg beyond = e1_config(0);
+  beyond.dump_chips = 1100;
+  auto kind = [&](unsigned c) {
+    if (c == overlong) return 2;
+    for (unsigned x : lengthened) {
+      if (x == c) return 1;
+    }
+    return 0;
+  };
+  for (unsigned c : chans) {
+    h.set_config(c, kind(c) == 1 ? third : kind(c) == 2 ? whole : ChanCfg());
+    h.model.chan_profile[c] = 0;
+    h.top->i_profile[c] = 0;
+  }
+  h.run(2);
+  for (unsigned c : chans) h.command(c, 2, start_phase(c));
+  h.run(30);
+
+  // E1 chips at the end of each dump. The lengthened channels end the boundary's dump at chip 341
+  // and the overlong channel ends its first longer dump 77 chips past the epoch.
+  const unsigned rounds = 14, boundary_round = 9;
+  auto chip_of = [&](unsigned c, unsigned k) -> unsigned {
+    if (kind(c) == 1) return k <= boundary_round ? ((k + 1) * 341) % 1023 : 0;
+    return k <= boundary_round ? 0 : (77 * (k - boundary_round)) % 1023;
+  };
+  Signal sig[32];
+  for (unsigned c : chans) {
+    sig[c].phase = 0.002 * (c % 8);
+    sig[c].freq = 0.0004;
+    sig[c].code = 0.04;
+    sig[c].flip = false;
+  }
+  const uint64_t base = h.time + kUpdateDelay + 20;
+  const uint64_t period = 120;
+  uint64_t boundary_sample = 0;
+  for (unsigned k = 0; k < rounds; k++) {
+    const uint64_t sample = base + k * period;
+    if (k == boundary_round) boundary_sample = sample;
+    for (unsigned c : chans) {
+      Dump d = make_dump(c, sample + (busy ? 0 : c), sig[c], rng);
+      if (kind(c) == 0) {
+        h.push(d);
+      } else {
+        d.ph_chip = chip_of(c, k);
+        h.push_epoch(d);
+      }
+      bool profiled_channel = false;
+      for (unsigned x : profiled) profiled_channel |= x == c;
+      if (k == boundary_round && profiled_channel) h.apply_at_boundary(c, ChanCfg(), 1, d.sample);
+      if (k == boundary_round && kind(c) == 1) h.apply_at_boundary(c, whole, h.model.chan_profile[c], d.sample);
+      if (k == boundary_round && kind(c) == 2) h.apply_at_boundary(c, beyond, h.model.chan_profile[c], d.sample);
+      if (!busy) h.run(120);
+    }
+    h.run(busy ? 2000 : 100);
+  }
+  h.drain();
+  const char *name = busy ? "set apply, busy engine" : "set apply, idle engine";
+  compare_all(h, name);
+  h.check(h.set_applies == h.set_releases, std::string(name) + ": every kept set released by its boundary's dump");
+  h.check(h.due_sets.empty(), std::string(name) + ": every set applied");
+  for (unsigned c : lengthened) {
+    h.check(h.top->o_chan_state[c] != ERROR, std::string(name) + ": a longer dump that divides the code runs on");
+  }
+  for (unsigned c : profiled) {
+    h.check(h.model.chan[c].state == PULL_IN || h.model.chan[c].state == TRACK,
+            std::string(name) + ": channel " + std::to_string(c) + " posts rates through its boundary");
+  }
+  const Event *error = find_event(h.got_events[overlong], EV_CHAN_ERROR, events_before);
+  h.check(error && error->args[0] == 4 && error->sample == boundary_sample + period + (busy ? 0 : overlong),
+          std::string(name) + ": a dump longer than the code ends in ERROR at the first dump after its boundary");
+  for (unsigned c : chans) {
+    h.command(c, 1, Phase());
+    h.set_config(c, ChanCfg());
+    h.model.chan_profile[c] = c % 4;
+    h.top->i_profile[c] = c % 4;
+  }
+  h.run(10);
+  compare_all(h, (std::string(name) + " end").c_str());
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   auto *top = new Vtb_loop;
@@ -2199,6 +2397,8 @@ int main(int argc, char **argv) {
   test_e1_cn0(h, rng);
   test_e1_handover(h, rng);
   test_e1_lengths(h, rng);
+  test_set_apply(h, rng, false);
+  test_set_apply(h, rng, true);
   for (unsigned code : {EV_TRACK, EV_LOSS_OF_LOCK, EV_LOST, EV_CYCLE_SLIP, EV_LOAD_LATE, EV_UPDATE_LATE, EV_SYNC,
                         EV_CHAN_ERROR}) {
     bool seen = false;

@@ -17,6 +17,17 @@ module tb_loop
     input logic        i_auto        [CHANNELS],
     input logic [ 4:0] i_pair        [CHANNELS],
 
+    // SETS REPLACED AT A DUMP BOUNDARY
+    input  logic        i_prior_valid     [CHANNELS],
+    input  logic [15:0] i_prior_sample    [CHANNELS],
+    input  logic [ 1:0] i_prior_profile   [CHANNELS],
+    input  logic [ 1:0] i_prior_signal    [CHANNELS],
+    input  logic [14:0] i_prior_code_len  [CHANNELS],
+    input  logic [10:0] i_prior_sec_len   [CHANNELS],
+    input  logic [14:0] i_prior_dump_chips[CHANNELS],
+    output logic        o_prior_release,
+    output logic [ 4:0] o_prior_channel,
+
     // REGISTER BUS
     input  logic        i_reg_valid,
     input  logic        i_reg_write,
@@ -134,6 +145,7 @@ module tb_loop
 
   glb_cfg_t      glb_cfg;
   chan_cfg_t     chan_cfg   [CHANNELS];
+  chan_cfg_t     prior_cfg  [CHANNELS];
   reg_req_t      reg_req;
   reg_rsp_t      reg_rsp;
   dump_t         dump       [   LANES];
@@ -191,6 +203,12 @@ module tb_loop
       chan_cfg[c].dump_chips    = i_dump_chips[c];
       chan_cfg[c].auto_handover = i_auto[c];
       chan_cfg[c].pair          = i_pair[c];
+      prior_cfg[c]              = '0;
+      prior_cfg[c].profile      = i_prior_profile[c];
+      prior_cfg[c].signal_type  = signal_e'(i_prior_signal[c]);
+      prior_cfg[c].code_len     = i_prior_code_len[c];
+      prior_cfg[c].sec_len      = i_prior_sec_len[c];
+      prior_cfg[c].dump_chips   = i_prior_dump_chips[c];
     end
     assign o_chan_state[c] = chan_state[c];
   end
@@ -251,6 +269,11 @@ module tb_loop
       .i_frame_cycle   (i_frame_cycle),
       .i_glb_cfg       (glb_cfg),
       .i_chan_cfg      (chan_cfg),
+      .i_prior_cfg     (prior_cfg),
+      .i_prior_valid   (i_prior_valid),
+      .i_prior_sample  (i_prior_sample),
+      .o_prior_release (o_prior_release),
+      .o_prior_channel (o_prior_channel),
       .i_reg_req       (reg_req),
       .o_reg_rsp       (reg_rsp),
       .i_dump_valid    (i_dump_valid),
