@@ -71,12 +71,14 @@ module mls_regs_jobq_prove
   assign flush   = i_wr_valid && (i_wr_addr == OFS_CTRL) && i_wr_strb[0] && i_wr_data[0];
   assign full    = (queued == 4'(JOB_QUEUE_DEPTH));
 
-  // A push above the code rate limit, or of an E1C job on L2, is refused like one into a full queue
+  // A push above the rate or step limit, or of an E1C job on L2, is refused as one into a full queue
   logic rate_bad;
   logic band_bad;
+  logic step_bad;
 
   assign rate_bad = u_dut.staged_job.code_rate > 32'hC000_0000;
   assign band_bad = (u_dut.staged_job.signal_type == ACQ_E1C) && (u_dut.staged_job.band == BAND_L2);
+  assign step_bad = u_dut.staged_job.step > (40'd21 << 32);
 
   // The half-bin offset of an accepted push comes from the word of its signal at that cycle
   logic [31:0] push_half_bin;
@@ -147,7 +149,7 @@ module mls_regs_jobq_prove
       queued - 4'(pop)
   ));
   a_full_push_error :
-  assert property (@(posedge i_clk) !started_r || !i_rst_n || (wr_error == (push && (full || rate_bad || band_bad))));
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || (wr_error == (push && (full || rate_bad || band_bad || step_bad))));
   a_half_bin_at_push :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !push_ok || u_dut.staged_job.half_bin_word == push_half_bin);
   a_tracked_inside :
@@ -169,6 +171,8 @@ module mls_regs_jobq_prove
   cover property (@(posedge i_clk) started_r && i_rst_n && track_leave && ahead_r == '0 && queued == 4'd8);
   c_e1c_on_l2 :
   cover property (@(posedge i_clk) started_r && i_rst_n && push && band_bad && !full && !rate_bad);
+  c_step_refused :
+  cover property (@(posedge i_clk) started_r && i_rst_n && push && step_bad && !full && !rate_bad && !band_bad);
   c_e1c_half_bin_tracked :
   cover property (@(posedge i_clk) started_r && i_rst_n && track_leave && tracked_r.signal_type == ACQ_E1C &&
                   tracked_r.half_bin && tracked_r.half_bin_word != i_half_bin_word_e1);
@@ -182,7 +186,7 @@ module mls_regs_jobq_prove
       pop
   )));
   a_full_push_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_error == (push && (full || rate_bad || band_bad)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_error == (push && (full || rate_bad || band_bad || step_bad)));
   a_half_bin_at_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push_ok |-> u_dut.staged_job.half_bin_word == push_half_bin);

@@ -69,6 +69,10 @@ module mls_regs_jobq_prove_tb;
       wr_strb  = 4'($urandom);
       if (choice < 30) begin
         wr_addr = {1'b0, 3'($urandom), 2'b00};
+        // Keep most grid steps near the limit of 21 points a sample
+        if (wr_addr == 6'h14) begin
+          wr_data[31:24] = 8'($urandom_range(23));
+        end
       end else if (choice < 68) begin
         wr_addr = 6'h20;
       end else begin

@@ -40,12 +40,17 @@ module mls_regs
     output chan_cfg_t o_chan_cfg[CHANNELS],
 
     // CHANNELS
-    input  logic                     i_boundary_valid [   LANES],
-    input  logic        [SLOT_W-1:0] i_boundary_slot  [   LANES],
-    input  stime_t                   i_boundary_sample[   LANES],
-    input  chan_state_e              i_chan_state     [CHANNELS],
-    output logic                     o_cmd_valid,
-    output chan_cmd_t                o_cmd,
+    input  logic                           i_boundary_valid [   LANES],
+    input  logic        [      SLOT_W-1:0] i_boundary_slot  [   LANES],
+    input  stime_t                         i_boundary_sample[   LANES],
+    input  chan_state_e                    i_chan_state     [CHANNELS],
+    output logic                           o_cmd_valid,
+    output chan_cmd_t                      o_cmd,
+    input  logic                           i_prior_release,
+    input  chan_t                          i_prior_channel,
+    output chan_cfg_t                      o_prior_cfg      [CHANNELS],
+    output logic                           o_prior_valid    [CHANNELS],
+    output logic        [SET_SAMPLE_W-1:0] o_prior_sample   [CHANNELS],
 
     // ACQUISITION
     output logic                    o_job_valid,
@@ -304,6 +309,11 @@ module mls_regs
       .i_boundary_slot  (i_boundary_slot),
       .i_boundary_sample(i_boundary_sample),
       .i_chan_state     (i_chan_state),
+      .i_prior_release  (i_prior_release),
+      .i_prior_channel  (i_prior_channel),
+      .o_prior_cfg      (o_prior_cfg),
+      .o_prior_valid    (o_prior_valid),
+      .o_prior_sample   (o_prior_sample),
       .o_chan_cfg       (o_chan_cfg),
       .o_cmd_valid      (o_cmd_valid),
       .o_cmd            (o_cmd)

@@ -26,6 +26,13 @@ module mls_regs_chan
     input stime_t                   i_boundary_sample[   LANES],
     input chan_state_e              i_chan_state     [CHANNELS],
 
+    // SETS REPLACED AT A DUMP BOUNDARY
+    input  logic                         i_prior_release,
+    input  chan_t                        i_prior_channel,
+    output chan_cfg_t                    o_prior_cfg    [CHANNELS],
+    output logic                         o_prior_valid  [CHANNELS],
+    output logic      [SET_SAMPLE_W-1:0] o_prior_sample [CHANNELS],
+
     // OUTPUTS
     output chan_cfg_t o_chan_cfg [CHANNELS],
     output logic      o_cmd_valid,
@@ -67,6 +74,14 @@ module mls_regs_chan
   logic [CHANNELS-1:0] frozen_r;
   stime_t stamp_r[CHANNELS];
 
+  // PRIOR SETS
+  // The loop engine runs a dump's program on the set in force during its integration, so the
+  // fields it reads are kept from the set that a boundary replaced until that boundary's dump
+  // has started its program. The other fields stay 0.
+  chan_cfg_t prior_r[CHANNELS];
+  logic [CHANNELS-1:0] prior_valid_r;
+  logic [SET_SAMPLE_W-1:0] prior_sample_r[CHANNELS];
+
   // READ VIEWS
   chan_cfg_t shadow_view[CHANNEL_SLOTS];
   logic [CHANNEL_SLOTS-1:0] frozen_view;
@@ -79,6 +94,8 @@ module mls_regs_chan
   logic [INDEX_W-1:0] bnd_channel_r[LANES];
   stime_t bnd_sample_r[LANES];
   logic [CHANNELS-1:0] apply;
+  logic [CHANNELS-1:0] apply_boundary;
+  logic [CHANNELS-1:0] prior_release;
 
   // ACCESS DECODE
   logic in_range;
@@ -458,11 +475,14 @@ module mls_regs_chan
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       apply[c] = frozen_r[c] && (i_chan_state[c] == ST_IDLE);
+      prior_release[c] = i_prior_release && (32'(i_prior_channel) == c);
     end
+    apply_boundary = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (bnd_valid_r[lane] && frozen_view[bnd_channel_r[lane]] &&
           (bnd_sample_r[lane] > stamp_view[bnd_channel_r[lane]])) begin
         apply[bnd_channel_r[lane]] = 1'b1;
+        apply_boundary[bnd_channel_r[lane]] = 1'b1;
       end
     end
   end
@@ -507,7 +527,45 @@ module mls_regs_chan
     end
   end
 
+  // PRIOR SET STATE
+  logic [SET_SAMPLE_W-1:0] boundary_mark[CHANNELS];
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_mark
+    localparam int unsigned LANE = c / LANE_CHANNELS;
+    assign boundary_mark[c] = bnd_sample_r[LANE][SET_SAMPLE_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prior_valid_r <= '0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        prior_r[c]        <= '0;
+        prior_sample_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (apply_boundary[c]) begin
+          prior_r[c].signal_type <= applied_r[c].signal_type;
+          prior_r[c].profile     <= applied_r[c].profile;
+          prior_r[c].code_len    <= applied_r[c].code_len;
+          prior_r[c].dump_chips  <= applied_r[c].dump_chips;
+          prior_r[c].sec_len     <= applied_r[c].sec_len;
+          prior_sample_r[c]      <= boundary_mark[c];
+          prior_valid_r[c]       <= 1'b1;
+        end else if (prior_release[c]) begin
+          prior_valid_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign o_chan_cfg = applied_r;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_prior
+    assign o_prior_cfg[c]    = prior_r[c];
+    assign o_prior_valid[c]  = prior_valid_r[c];
+    assign o_prior_sample[c] = prior_sample_r[c];
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -516,6 +574,11 @@ module mls_regs_chan
   a_commit_not_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     commit_write |-> !(|(apply & frozen_r & (CHANNELS'(1) << acc_index))));
+  // The dump of a boundary that replaced a set must have started its program before the
+  // channel's next boundary replaces another.
+  a_prior_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(|(apply_boundary & prior_valid_r & ~prior_release)));
   a_seq_idle_on_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid |-> seq_r == CHAN_SEQ_IDLE);
 `endif

@@ -44,6 +44,7 @@ module mls_regs_jobq
   localparam logic [5:0] OFS_BIN_CYCLES = 6'h2C;
   localparam logic [5:0] OFS_SEARCH_CYCLES = 6'h30;
   localparam logic [5:0] OFS_WORD8 = 6'h34;
+  localparam logic [39:0] STEP_MAX = 40'h15_0000_0000;  // 21 points a sample, the fill writes of a frame
 
   // STAGING WORDS
   logic [STAGE_WORDS-1:0][31:0] stage_r;
@@ -73,6 +74,7 @@ module mls_regs_jobq
   logic channel_bad;  // staged channel past CHANNELS
   logic rate_bad;  // replica code rate above 3/4 chip a sample
   logic band_bad;  // E1C job on the L2 band
+  logic step_bad;  // grid step above STEP_MAX
 
   // DESCRIPTOR DECODE
   always_comb begin
@@ -110,7 +112,8 @@ module mls_regs_jobq
   assign channel_bad = (32'(staged_job.channel) >= CHANNELS);
   assign rate_bad    = (staged_job.code_rate[31:30] == 2'b11) && (staged_job.code_rate[29:0] != '0);
   assign band_bad    = (staged_job.signal_type == ACQ_E1C) && (staged_job.band == BAND_L2);
-  assign push_ok     = push && !full && !channel_bad && !rate_bad && !band_bad;
+  assign step_bad    = (staged_job.step > STEP_MAX);
+  assign push_ok     = push && !full && !channel_bad && !rate_bad && !band_bad && !step_bad;
   assign flush       = i_wr_valid && (i_wr_addr == OFS_CTRL) && i_wr_strb[0] && i_wr_data[0];
   assign pop         = o_job_valid && i_job_ready;
   assign o_wr_error  = push && !push_ok;
@@ -256,8 +259,12 @@ module mls_regs_jobq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && rate_bad |-> o_wr_error && !push_ok);
   a_bad_band_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && band_bad |-> o_wr_error && !push_ok);
+  a_bad_step_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push && step_bad |-> o_wr_error && !push_ok);
   a_queued_rate_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> o_job.code_rate <= 32'hC000_0000);
+  a_queued_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> o_job.step <= STEP_MAX);
   a_queued_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> 32'(o_job.channel) < CHANNELS);
   a_held_count :

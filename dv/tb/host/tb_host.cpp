@@ -195,6 +195,8 @@ class Bench {
     dut_->i_bnd_valid = 0;
     dut_->i_bnd_slot = 0;
     dut_->i_chan_state = 0;
+    dut_->i_prior_release = 0;
+    dut_->i_prior_channel = 0;
     dut_->i_code_busy = 0;
     dut_->i_cw_ready = 0;
     dut_->i_reload_req = 0;
@@ -279,6 +281,8 @@ class Bench {
   uint64_t fe_field(int band, const char* name) const {
     return get_bits(&dut_->o_fe_cfg[0], kFeCfg.total * band + kFeCfg.lsb(name), kFeCfg.width(name));
   }
+
+  bool auto_release_ = true;
 
   // CLOCK
   void tick() {
@@ -489,6 +493,15 @@ class Bench {
   }
 
   void drive_models() {
+    // The loop engine releases a kept set with the dump of its boundary, here in the next cycle.
+    dut_->i_prior_release = 0;
+    for (int c = 0; auto_release_ && c < kChannels; c++) {
+      if ((dut_->o_prior_valid >> c) & 1u) {
+        dut_->i_prior_release = 1;
+        dut_->i_prior_channel = c;
+        break;
+      }
+    }
     dut_->i_m_awready = chance(ready_percent_);
     dut_->i_m_wready = chance(ready_percent_);
     dut_->i_m_arready = chance(ready_percent_);
@@ -816,28 +829,45 @@ std::vector<uint32_t> expected_job(const uint32_t* words) {
   return job;
 }
 
+// Grid step of a staged descriptor, and the Acquisition limit of 21 points a sample.
+uint64_t staged_step(const uint32_t* words) { return uint64_t(words[4]) | uint64_t(words[5] >> 24) << 32; }
+
+bool step_refused(const uint32_t* words) { return staged_step(words) > (uint64_t(21) << 32); }
+
 bool test_job_queue(Bench& bench) {
   Checker check;
   std::vector<std::vector<uint32_t>> pushed;
   bench.dut_->i_job_ready = 0;
   // A push whose channel field is not below the build's channel count, whose code rate is
-  // above 3/4 chip a sample, or that names an E1C job on the L2 band, is refused.
+  // above 3/4 chip a sample, that names an E1C job on the L2 band, or whose grid step is
+  // above 21 points a sample, is refused.
   uint32_t last_word0 = 0;
-  unsigned refused = 0, refused_rate = 0, refused_band = 0, attempts = 0;
+  unsigned refused = 0, refused_rate = 0, refused_band = 0, refused_step = 0, attempts = 0;
   while (pushed.size() < 8) {
     uint32_t words[8];
     for (int w = 0; w < 8; w++) {
       words[w] = uint32_t(bench.rng_());
     }
+    // Draw the integer part of the step from 0 to 31, so that both sides of the limit come up.
+    words[5] = (words[5] & 0x00FFFFFFu) | (uint32_t(bench.rng_() % 32) << 24);
     // The first two pushes sit on either side of the code rate limit.
     if (attempts < 2) {
       words[0] &= ~(0x1Fu << 8);
       words[2] = attempts == 0 ? 0xC0000000u : 0xC0000001u;
+      words[5] &= 0x00FFFFFFu;
     }
     // The third is an E1C job on the L2 band, otherwise valid.
     if (attempts == 2) {
       words[0] = (words[0] & ~(0x1Fu << 8)) | (3u << 14) | (1u << 13);
       words[2] = 0x40000000u;
+      words[5] &= 0x00FFFFFFu;
+    }
+    // The fourth has a step just above 21 points a sample, otherwise valid.
+    if (attempts == 3) {
+      words[0] &= ~((0x1Fu << 8) | (1u << 13));
+      words[2] = 0x40000000u;
+      words[4] |= 1u;
+      words[5] = (words[5] & 0x00FFFFFFu) | (21u << 24);
     }
     attempts++;
     for (int w = 0; w < 8; w++) {
@@ -847,24 +877,28 @@ bool test_job_queue(Bench& bench) {
     const bool bad_channel = int((words[0] >> 8) & 0x1F) >= kChannels;
     const bool bad_rate = words[2] > 0xC0000000u;
     const bool bad_band = ((words[0] >> 14) & 3) == 3 && ((words[0] >> 13) & 1) == 1;
-    const bool bad = bad_channel || bad_rate || bad_band;
+    const bool bad_step = step_refused(words);
+    const bool bad = bad_channel || bad_rate || bad_band || bad_step;
     check.eq(bench.write(0x220, 1), bad ? 2 : 0,
              bad_channel ? "JOB_PUSH of a channel past the build"
              : bad_rate  ? "JOB_PUSH of a code rate above 0xC0000000"
              : bad_band  ? "JOB_PUSH of an E1C job on the L2 band"
+             : bad_step  ? "JOB_PUSH of a grid step above 21 points"
                          : "JOB_PUSH with room");
     if (bad) {
       refused++;
       refused_rate += bad_rate && !bad_channel;
       refused_band += bad_band && !bad_rate && !bad_channel;
+      refused_step += bad_step && !bad_band && !bad_rate && !bad_channel;
       check.eq<uint32_t>(bench.rd(0x224) & 0xF, uint32_t(pushed.size()), "refused push enqueued nothing");
     } else {
       pushed.push_back(expected_job(words));
     }
   }
-  check(refused > refused_rate + refused_band, "a push past the channel count was drawn");
+  check(refused > refused_rate + refused_band + refused_step, "a push past the channel count was drawn");
   check(refused_rate > 0, "a push above the code rate limit was drawn");
   check(refused_band > 0, "an E1C push on the L2 band was drawn");
+  check(refused_step > 0, "a push above the step limit was drawn");
   check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "JOB_STATUS holds 8");
   check.eq(bench.write(0x220, 1), 2, "JOB_PUSH into a full queue is SLVERR");
   check.eq<uint32_t>(bench.rd(0x224) & 0xF, 8, "full push enqueued nothing");
@@ -892,6 +926,65 @@ bool test_job_queue(Bench& bench) {
   check.eq(bench.write(0x228, 2), 0, "abort");
   bench.run(3);
   check.eq(bench.abort_pulses_ - before, 1, "one abort pulse");
+  return check.fails == 0;
+}
+
+// Pushes at the shortest dwell whose step the capture can fill, and one sample shorter, for
+// two FFT sizes, then at the step limit itself and one unit above it.
+bool test_job_step_limit(Bench& bench) {
+  Checker check;
+  bench.dut_->i_job_ready = 0;
+  struct Job {
+    uint32_t signal;
+    uint32_t half_bin;
+  };
+  const Job jobs[] = {{MLS_SIGNAL_L1C_PILOT, 0}, {MLS_SIGNAL_E1C, 1}};
+  std::vector<uint64_t> steps;
+  for (uint64_t points : {2048ull, 65536ull}) {
+    const uint64_t dwell = (points + 20) / 21;
+    for (uint64_t length : {dwell, dwell - 1}) steps.push_back(((points << 32) + length - 1) / length);
+  }
+  steps.push_back(uint64_t(21) << 32);
+  steps.push_back((uint64_t(21) << 32) + 1);
+  unsigned accepted = 0, refused = 0;
+  uint32_t words[8] = {};
+  for (const Job& job : jobs) {
+    for (size_t k = 0; k < steps.size(); k++) {
+      check.eq(bench.write(0x228, 1), 0, "flush");
+      for (int w = 0; w < 8; w++) words[w] = uint32_t(bench.rng_());
+      words[0] = (words[0] & 0xFF) | (job.signal << 14) | (job.half_bin << 16);
+      words[2] = 0x40000000u;
+      words[4] = uint32_t(steps[k]);
+      words[5] = (words[5] & 0x00FFFFFFu) | uint32_t(steps[k] >> 32) << 24;
+      for (int w = 0; w < 8; w++) check.eq(bench.write(0x200 + 4 * w, words[w]), 0, "JOB_W write");
+      const bool bad = step_refused(words);
+      check(bad == (k % 2 == 1), "bench steps alternate about the limit");
+      check.eq(bench.write(0x220, 1), bad ? 2 : 0,
+               bad ? "JOB_PUSH above the step limit" : "JOB_PUSH at the step limit");
+      check.eq<uint32_t>(bench.rd(0x224) & 0xF, bad ? 0 : 1, "jobs queued after the push");
+      if (!bad) {
+        bench.dut_->eval();
+        const std::vector<uint32_t> want = expected_job(words);
+        bool same = bool(bench.dut_->o_job_valid);
+        for (int i = 0; i < kJob.total; i++) {
+          if (get_bits(&bench.dut_->o_job[0], i, 1) != get_bits(want.data(), i, 1)) same = false;
+        }
+        check(same, "accepted job decoded from the descriptor");
+      }
+      (bad ? refused : accepted)++;
+    }
+  }
+  check.eq(accepted, 6u, "pushes accepted");
+  check.eq(refused, 6u, "pushes refused");
+
+  // Leave a valid descriptor staged for the tests that push by channel alone.
+  words[0] &= 0xFF;
+  words[4] = 0;
+  words[5] &= 0x00FFFFFFu;
+  check.eq(bench.write(0x200, words[0]), 0, "JOB_W0 restored");
+  check.eq(bench.write(0x210, words[4]), 0, "JOB_W4 restored");
+  check.eq(bench.write(0x214, words[5]), 0, "JOB_W5 restored");
+  check.eq(bench.write(0x228, 1), 0, "flush");
   return check.fails == 0;
 }
 
@@ -1000,6 +1093,61 @@ bool test_commit_and_freeze(Bench& bench) {
   check(applied_matches(bench, idle, idle_set), "idle channel applies at once");
   check.eq<uint32_t>(bench.rd(idle_window + 0x38), 0, "STATE reads IDLE");
   set_state(bench, channel, 0);
+  return check.fails == 0;
+}
+
+// A set applied at a boundary keeps the loop engine's fields of the set it replaced, named by the
+// boundary's sample, until the engine releases it. A set applied to an idle channel keeps none.
+bool test_prior_sets(Bench& bench) {
+  Checker check;
+  const int channel = kLaneChannels + 1;  // lane 1, slot 1
+  const int lane = 1, slot = 1;
+  uint32_t window = 0x1000 + 0x80 * channel;
+  auto prior_field = [&](int c, const char* name) {
+    return get_bits(&bench.dut_->o_prior_cfg[0], kCfg.total * c + kCfg.lsb(name), kCfg.width(name));
+  };
+  auto prior_valid = [&](int c) { return (bench.dut_->o_prior_valid >> c) & 1u; };
+  auto prior_sample = [&](int c) { return get_bits(&bench.dut_->o_prior_sample[0], 32 * c, 16); };
+  auto release = [&](int c) {
+    bench.dut_->i_prior_release = 1;
+    bench.dut_->i_prior_channel = c;
+    bench.tick();
+    bench.dut_->i_prior_release = 0;
+    bench.run(2);
+  };
+
+  bench.auto_release_ = false;
+  set_state(bench, channel, 0);
+  ChannelSet first = random_set(bench.rng_);
+  for (int w = 0; w < 9; w++) bench.write(window + 4 * w, first.words[w]);
+  check.eq(bench.write(window + 0x30, 1), 0, "COMMIT on an idle channel");
+  bench.run(2);
+  check(applied_matches(bench, channel, first), "idle channel applies at once");
+  check.eq<uint32_t>(prior_valid(channel), 0, "an idle apply keeps no prior set");
+
+  set_state(bench, channel, 2);
+  ChannelSet second = random_set(bench.rng_);
+  for (int w = 0; w < 9; w++) bench.write(window + 4 * w, second.words[w]);
+  bench.time_ = 0x123456789;
+  check.eq(bench.write(window + 0x30, 1), 0, "COMMIT on a tracking channel");
+  boundary(bench, lane, slot, 0x12345678A);
+  check(applied_matches(bench, channel, second), "the boundary applies the set");
+  check.eq<uint32_t>(prior_valid(channel), 1, "the replaced set is kept");
+  check.eq<uint64_t>(prior_sample(channel), 0x678A, "named by the boundary sample");
+  check.eq<uint64_t>(prior_field(channel, "signal_type"), (first.words[0] & 1) | ((first.words[0] >> 19) & 1) << 1,
+                     "kept signal");
+  check.eq<uint64_t>(prior_field(channel, "profile"), (first.words[0] >> 11) & 3, "kept profile");
+  check.eq<uint64_t>(prior_field(channel, "code_len"), first.words[1], "kept CODE_LEN");
+  check.eq<uint64_t>(prior_field(channel, "dump_chips"), first.words[2], "kept DUMP_CHIPS");
+  check.eq<uint64_t>(prior_field(channel, "sec_len"), first.words[3], "kept SEC_LEN");
+  check.eq<uint64_t>(prior_field(channel, "cm_taps") | prior_field(channel, "arm_s2") | prior_field(channel, "pair"),
+                     0, "fields the engine does not read are not kept");
+  release(channel - 1);
+  check.eq<uint32_t>(prior_valid(channel), 1, "another channel's release keeps it");
+  release(channel);
+  check.eq<uint32_t>(prior_valid(channel), 0, "the engine's release drops it");
+  set_state(bench, channel, 0);
+  bench.auto_release_ = true;
   return check.fails == 0;
 }
 
@@ -2185,8 +2333,10 @@ int main(int argc, char** argv) {
       {"unmapped_slverr", test_unmapped},
       {"time_latch", test_time_latch},
       {"job_queue", test_job_queue},
+      {"job_step_limit", test_job_step_limit},
       {"unit_windows", test_unit_windows},
       {"commit_and_freeze", test_commit_and_freeze},
+      {"prior_sets", test_prior_sets},
       {"channel_commands", test_commands},
       {"interrupts", test_interrupts},
       {"write_timing", test_write_timing},

@@ -78,6 +78,11 @@ module tb_host
     output logic [         CHANNELS-1:0][$bits(chan_cfg_t)-1:0] o_chan_cfg,
     output logic                                                o_cmd_valid,
     output logic [$bits(chan_cmd_t)-1:0]                        o_cmd,
+    input  logic                                                i_prior_release,
+    input  logic [                  4:0]                        i_prior_channel,
+    output logic [         CHANNELS-1:0][$bits(chan_cfg_t)-1:0] o_prior_cfg,
+    output logic [         CHANNELS-1:0]                        o_prior_valid,
+    output logic [         CHANNELS-1:0][                 31:0] o_prior_sample,
 
     // CODE MEMORY PORTS
     output logic [LANES-1:0]       o_cw_valid,
@@ -133,6 +138,9 @@ module tb_host
   localparam int unsigned VER_DELAY = 3;
 
   chan_cfg_t                    chan_cfg        [CHANNELS];
+  chan_cfg_t                    prior_cfg       [CHANNELS];
+  logic                         prior_valid     [CHANNELS];
+  logic        [          15:0] prior_sample    [CHANNELS];
   chan_state_e                  chan_state      [CHANNELS];
   glb_cfg_t                     glb_cfg;
   chan_cmd_t                    cmd;
@@ -179,6 +187,9 @@ module tb_host
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
     assign chan_state[c] = chan_state_e'(i_chan_state[c]);
     assign o_chan_cfg[c] = chan_cfg[c];
+    assign o_prior_cfg[c] = prior_cfg[c];
+    assign o_prior_valid[c] = prior_valid[c];
+    assign o_prior_sample[c] = 32'(prior_sample[c]);
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -284,6 +295,11 @@ module tb_host
       .i_chan_state     (chan_state),
       .o_cmd_valid      (o_cmd_valid),
       .o_cmd            (cmd),
+      .i_prior_release  (i_prior_release),
+      .i_prior_channel  (i_prior_channel),
+      .o_prior_cfg      (prior_cfg),
+      .o_prior_valid    (prior_valid),
+      .o_prior_sample   (prior_sample),
       .o_job_valid      (o_job_valid),
       .i_job_ready      (i_job_ready),
       .o_job            (job),
