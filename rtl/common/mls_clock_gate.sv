@@ -1,4 +1,4 @@
-// Latch-based clock gate; synthesis maps it onto the library's gating cell.
+// Latch-based clock gate wrapper, kept for gated clocks and instantiated by no unit.
 module mls_clock_gate (
   input  logic i_clk,
   input  logic i_enable,
