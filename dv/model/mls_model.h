@@ -623,8 +623,10 @@ class TrackModel {
             uint64_t refused_at = 0);
   // End of a handover task of the target, reported before sample T.
   void handover_end(unsigned target, bool loaded);
-  // A shadow set committed with the given stamp.
+  // A shadow set committed with the given stamp. Without a profile the set keeps the
+  // channel's loop profile.
   void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config);
+  void commit(unsigned channel, uint64_t stamp, const ChannelConfig& config, unsigned profile);
   // A code loaded into the memory of an IDLE channel, before sample T.
   void set_code(unsigned channel, const ChannelCode& code);
   void set_snapshots(uint64_t epoch, uint32_t period);
@@ -690,8 +692,8 @@ class TrackModel {
  private:
   struct Channel;
   void snapshot(uint64_t time);
-  void serve_dump(unsigned index, const Dump& dump);
-  void handover_requests(unsigned index, unsigned before, uint64_t sample);
+  void serve_dump(unsigned index, const Dump& dump, const ChannelConfig& set, unsigned profile);
+  void handover_requests(unsigned index, unsigned before, uint64_t sample, unsigned signal);
   void engine_load(unsigned channel, uint64_t apply, const ChannelState& phase, LoadKind kind);
   void serve_stop(unsigned channel, uint64_t stamp);
   void enter_error(unsigned channel, uint64_t sample);
@@ -705,6 +707,7 @@ class TrackModel {
     unsigned channel;
     uint64_t stamp;
     ChannelConfig config;
+    std::optional<unsigned> profile;
   };
   std::vector<Commit> commits_;
   std::multimap<uint64_t, unsigned> stops_;  // stamp and channel

@@ -54,6 +54,7 @@ unsigned log2_of(unsigned value) {
 
 constexpr uint16_t kJobWord8 = 0x234;
 constexpr uint32_t kMaxCodeRate = 0xC0000000u;  // 3/4 chip per sample
+constexpr uint64_t kMaxStep = uint64_t{21} << 32;  // 21 points per sample
 
 RegModel::RegModel(const Build& build) : build_(build) { reset(); }
 
@@ -157,7 +158,8 @@ RegResult RegModel::write(uint16_t address, uint32_t data, unsigned strobe) {
   if (address == 0x220) {
     const unsigned channel = (staging_[0] >> 8) & 0x1Fu;
     const bool e1c_on_l2 = ((staging_[0] >> 14) & 3u) == 3u && ((staging_[0] >> 13) & 1u) == 1u;
-    if (queue_.size() >= 8 || channel >= build_.channels || staging_[2] > kMaxCodeRate || e1c_on_l2) {
+    const uint64_t step = uint64_t{staging_[5] >> 24} << 32 | staging_[4];
+    if (queue_.size() >= 8 || channel >= build_.channels || staging_[2] > kMaxCodeRate || step > kMaxStep || e1c_on_l2) {
       result.error = true;
     } else {
       queue_.push_back(AcqJob::from_words(staging_));

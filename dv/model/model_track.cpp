@@ -159,6 +159,7 @@ struct TrackModel::Channel {
 
   // Shadow set waiting for a dump boundary after its stamp
   std::optional<std::pair<uint64_t, ChannelConfig>> shadow;
+  std::optional<unsigned> shadow_profile;
 
   // Loop engine
   unsigned state = kIdle;
@@ -296,7 +297,7 @@ void TrackModel::engine_load(unsigned channel, uint64_t apply, const ChannelStat
   c.parity_armed = false;
   c.reloads = 0;
   c.dirty = false;
-  handover_requests(channel, before, apply);
+  handover_requests(channel, before, apply, c.config.signal);
 }
 
 void TrackModel::handover_end(unsigned target, bool loaded) {
@@ -400,11 +401,15 @@ void TrackModel::serve_stop(unsigned channel, uint64_t stamp) {
   update.apply = stamp + settings_.update_delay;
   update.state = kIdle;
   c.pending = update;
-  handover_requests(channel, before, stamp);
+  handover_requests(channel, before, stamp, c.config.signal);
 }
 
 void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& config) {
-  commits_.push_back(Commit{channel, stamp, config});
+  commits_.push_back(Commit{channel, stamp, config, std::nullopt});
+}
+
+void TrackModel::commit(unsigned channel, uint64_t stamp, const ChannelConfig& config, unsigned profile) {
+  commits_.push_back(Commit{channel, stamp, config, profile});
 }
 
 void TrackModel::set_code(unsigned channel, const ChannelCode& code) {
@@ -447,7 +452,13 @@ void TrackModel::snapshot(uint64_t time) {
 
 // ONE SAMPLE OF EVERY CHANNEL
 void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
-  std::vector<std::pair<unsigned, Dump>> dumps;
+  struct Served {
+    unsigned index;
+    Dump dump;
+    ChannelConfig set;  // set in force during the integration
+    unsigned profile;
+  };
+  std::vector<Served> dumps;
 
   // SHADOW SETS STAMPED IN THIS SAMPLE
   for (const Commit& commit : commits_) {
@@ -455,9 +466,11 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     Channel& c = *channels_.at(commit.channel);
     if (c.applied_state == kIdle) {
       c.config = commit.config;
+      c.profile = commit.profile.value_or(c.profile);
       c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
     } else {
       c.shadow = std::make_pair(commit.stamp, commit.config);
+      c.shadow_profile = commit.profile;
     }
   }
 
@@ -644,23 +657,31 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     c.integration_bad = false;
     c.integration_saturated = false;
     c.last_dump_good = !dump.bad;
-    dumps.emplace_back(c.index, dump);
+    dumps.push_back(Served{c.index, dump, c.config, c.profile});
 
     // Shadow set at the first boundary after its stamp
+    // The program of this dump still runs under the set of its integration.
     if (c.shadow && time > c.shadow->first) {
+      // A new dump length counts from the chip index modulo that length
+      const unsigned new_length = c.shadow->second.dump_chips;
+      if (new_length != c.config.dump_chips && new_length != 0) c.boundary_chips = c.phase.chip % new_length;
       c.config = c.shadow->second;
+      c.profile = c.shadow_profile.value_or(c.profile);
       c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
       c.shadow.reset();
+      c.shadow_profile.reset();
     }
   }
 
-  for (const auto& [index, dump] : dumps) serve_dump(index, dump);
+  for (const Served& served : dumps) serve_dump(served.index, served.dump, served.set, served.profile);
 }
 
 // HANDOVER REQUESTS AND ABORTS OF AN L1C CHANNEL
-void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sample) {
+// The signal of the requesting channel is that of the set of its dump, and the targets are
+// searched in the applied sets.
+void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sample, unsigned signal) {
   const Channel& q = *channels_.at(index);
-  if (q.config.signal != 0) return;
+  if (signal != 0) return;
   const bool tracked = before != kTrack && q.state == kTrack;
   const bool left = before == kTrack && q.state != kTrack;
   const bool stays = before == kTrack && q.state == kTrack;
@@ -694,7 +715,7 @@ void TrackModel::handover_requests(unsigned index, unsigned before, uint64_t sam
 }
 
 // LOOP ENGINE PROGRAM OF ONE DUMP
-void TrackModel::serve_dump(unsigned index, const Dump& dump) {
+void TrackModel::serve_dump(unsigned index, const Dump& dump, const ChannelConfig& set, unsigned profile) {
   Channel& c = *channels_.at(index);
   if (c.state == kIdle || c.state == kError) return;
   if (c.load_posted && (c.state == kPullIn || c.state == kTrack || c.state == kCoast)) return;
@@ -705,7 +726,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
 
   // CLEAN EPOCHS CLEAR THE RELOAD COUNT
   c.dirty = c.dirty || dump.parity || dump.reload;
-  if (dump.chip < c.config.dump_chips) {
+  if (dump.chip < set.dump_chips) {
     if (!c.dirty) c.reloads = 0;
     c.dirty = false;
   }
@@ -721,7 +742,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
 
   // E1 LENGTHS
   // A set applied at a dump boundary can hold lengths that a start would have been refused for.
-  const ChannelConfig& lengths = c.config;
+  const ChannelConfig& lengths = set;
   const bool ends_epoch = dump.chip < lengths.dump_chips;
   const bool length_error = lengths.signal == 2 && ((ends_epoch && dump.chip != 0) || lengths.code_len > build_.code_chips ||
                                                    lengths.dump_chips == 0 || lengths.dump_chips > lengths.code_len);
@@ -777,7 +798,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
       if (v <= 0) v = 1;
       const int32_t b = multiply_word(mitchell_log2(static_cast<uint64_t>(u2)) - mitchell_log2(static_cast<uint64_t>(v)),
                                       771, 8);
-      const int32_t offset = c.config.signal == 2 ? settings_.cn0_offset_e1 : settings_.cn0_offset;
+      const int32_t offset = set.signal == 2 ? settings_.cn0_offset_e1 : settings_.cn0_offset;
       c.cn0 = std::clamp<int32_t>(sat32(int64_t{b} + offset), 0, 65535);
       c.sum_m = 0;
       c.sum_p = 0;
@@ -890,10 +911,10 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
 
   // SECONDARY SYNC
   std::optional<SyncMatch> synced_now;
-  const unsigned sec_len = c.config.sec_len;
+  const unsigned sec_len = set.sec_len;
   // An E1 table of 25 bits is read circularly against the 32-sign window
-  const unsigned shortest = c.config.signal == 2 ? 25 : 32;
-  if (c.config.signal != 1 && sec_len >= shortest && !c.synced && dump.chip < c.config.dump_chips) {
+  const unsigned shortest = set.signal == 2 ? 25 : 32;
+  if (set.signal != 1 && sec_len >= shortest && !c.synced && dump.chip < set.dump_chips) {
     std::optional<SyncMatch> result = c.match;
     c.match.reset();
     if (result && result->unique) {
@@ -921,7 +942,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
 
   // LOOP FILTERS
   if (set_rates) {
-    const LoopProfile& p = settings_.profiles[c.profile];
+    const LoopProfile& p = settings_.profiles[profile];
     const int32_t t0 = multiply_word(d.pll, p.pll_k0, 32);
     const int32_t t1 = multiply_word(d.pll, p.pll_k1, 32);
     const int32_t t2 = multiply_word(d.pll, p.pll_k2, 32);
@@ -984,7 +1005,7 @@ void TrackModel::serve_dump(unsigned index, const Dump& dump) {
   };
   const uint64_t pli = static_cast<uint64_t>(static_cast<int64_t>(d.pli));
   if (lock_event == kEventTrack) event(kEventTrack, static_cast<uint64_t>(c.cn0), pli);
-  handover_requests(index, before, dump.sample);
+  handover_requests(index, before, dump.sample, set.signal);
   if (lock_event == kEventLossOfLock) event(kEventLossOfLock, pli, static_cast<uint64_t>(d.prompt));
   if (lock_event == kEventLost) event(kEventLost, c.attempts, static_cast<uint64_t>(d.prompt));
   if (slip) event(kEventCycleSlip, static_cast<uint64_t>(static_cast<int64_t>(d.pll)), 0);

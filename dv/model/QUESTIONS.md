@@ -69,10 +69,6 @@ specification says otherwise.
 23. **C/N0 outside PULL_IN and TRACK.** Whether good dumps in COAST, REACQ
     and LOST add to the C/N0 window is not stated. The model adds them in
     every state.
-25. **Which integration a committed set first governs.** "The set applies at
-    the channel's first dump boundary after the stamp" is read as: the dump
-    at that boundary still uses the old set, and the integration that starts
-    after it uses the new one.
 26. **Carrier cycles of a confirmation load.** The carrier phase `F_s e` is a
     signed 64-bit product of the signed rate and `e`, so the cycle count is
     its bits 63:32 taken as signed. The model takes `F_s` as signed.
@@ -195,6 +191,11 @@ specification says otherwise.
 
 ## Closed
 
+* Set of the dump at a commit boundary: the channel window now states that
+  the loop engine runs a dump's program under the set in force during its
+  integration, so the dump at that boundary takes the old profile, lengths,
+  C/N0 offset and signal for its handover requests, and the integration
+  after it the new set.
 * Retry of a failed handover: the loop engine now retries every
   `HANDOVER_RETRY` dumps of the paired channel from the end report.
 * Dumps dropped while a load is pending: dumps are now dropped while a load is
