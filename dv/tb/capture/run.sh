@@ -10,8 +10,9 @@ pkg=${PKG:-$root/rtl/pkg/mls_pkg.sv}
 passed=0
 failed=0
 
-# points:dwell, accumulate when points <= dwell, fill otherwise
-for case in 1024:4092 4096:4092 1024:2560 16384:4092; do
+# points:dwell, accumulate when points <= dwell, fill otherwise. The last two are the shortest
+# dwells the job push takes at their sizes, where a sample fills up to 21 points in its frame.
+for case in 1024:4092 4096:4092 1024:2560 16384:4092 2048:98 65536:3121; do
   points=${case%%:*}
   dwell=${case##*:}
   dir="$build/capture_$points"

@@ -36,6 +36,8 @@ constexpr unsigned kEventSync = 0x10;
 constexpr unsigned kEventParity = 0x0A;
 constexpr unsigned kEventReloadFail = 0x0B;
 constexpr unsigned kEventChanError = 0x16;
+constexpr unsigned kEventCycleSlip = 0x11;
+constexpr uint16_t kSlipThr = 0x494;
 constexpr uint16_t kCmdDrops = 0x49C;
 constexpr unsigned kStateIdle = 0;
 constexpr unsigned kStatePullIn = 1;
@@ -124,6 +126,8 @@ struct MixChannel {
   int corrupt_ahead = -1;  // words ahead of the prompt at the code load, for a parity error
 };
 
+struct MixRun;
+
 struct MixPlan {
   std::string scene;
   std::vector<MixChannel> channels;
@@ -135,11 +139,28 @@ struct MixPlan {
   uint32_t snap_lead = 1500;  // samples from the last start to the first snapshot
   uint32_t poll_samples = 2000;
   bool starts_in_one_dump = false;  // every start applies in one integration of satellite 0
+  // Called after the starts to place commits, register writes and the first snapshot
+  std::function<void(Harness&, const MixPlan&, MixRun&)> schedule;
   // Shadow set stamped in the sample of a dump of one channel
   bool commit = false;
   unsigned commit_channel = 0;
   unsigned commit_dump = 0;
   mls::ChannelConfig commit_config;
+};
+
+// Shadow set of one channel stamped in a chosen sample
+struct MixCommit {
+  unsigned channel = 0;
+  uint64_t stamp = 0;
+  mls::ChannelConfig config;
+};
+
+// Loop register written in a chosen sample, with the settings the model takes from then on
+struct MixWrite {
+  uint64_t time = 0;
+  uint16_t address = 0;
+  uint32_t data = 0;
+  mls::LoopSettings settings;
 };
 
 struct MixRun {
@@ -150,6 +171,10 @@ struct MixRun {
   std::vector<std::vector<uint64_t>> reloads;  // reload reports of each channel
   std::vector<int> corrupted;                   // word with a parity error, or -1
   uint64_t commit_stamp = 0;
+  // Placed by the plan's schedule after the starts
+  std::vector<MixCommit> commits;
+  std::vector<MixWrite> writes;
+  uint64_t snap_at = 0;  // first snapshot, 0 for the plan's lead
 };
 
 uint64_t image_base(unsigned channel) { return kImageBase + 0x10000ull * channel; }
@@ -359,9 +384,16 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
     if (!plan.channels[c].start) run.stamps[c] = first_stamp;
   }
 
+  if (plan.schedule) plan.schedule(h, plan, mix);
+
   // SNAPSHOTS
   if (plan.snap_period != 0) {
-    run.snap_epoch = h.read_time() + plan.snap_lead;
+    if (mix.snap_at != 0) {
+      h.expect(mix.snap_at > h.read_time() + 20, "the first snapshot lies ahead of its set-up");
+      run.snap_epoch = mix.snap_at;
+    } else {
+      run.snap_epoch = h.read_time() + plan.snap_lead;
+    }
     h.lite_write_ok(kSnapEpochLo, static_cast<uint32_t>(run.snap_epoch));
     h.lite_write_ok(kSnapEpochHi, static_cast<uint32_t>(run.snap_epoch >> 32));
     h.lite_write_ok(kSnapPeriod, plan.snap_period);
@@ -393,6 +425,25 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
     h.expect(write_in_sample(h, clock, mix.commit_stamp, channel_register(plan.commit_channel, kCommit), 1),
              "COMMIT placed inside the dump sample");
     h.expect_eq(h.lite_read_ok(channel_register(plan.commit_channel, kCommit)), 1, "COMMIT reads 1 until the set applies");
+  }
+
+  // SCHEDULED COMMITS AND WRITES
+  std::vector<std::pair<uint64_t, size_t>> actions;
+  for (size_t k = 0; k < mix.commits.size(); k++) actions.emplace_back(mix.commits[k].stamp, k);
+  for (size_t k = 0; k < mix.writes.size(); k++) actions.emplace_back(mix.writes[k].time, mix.commits.size() + k);
+  std::sort(actions.begin(), actions.end());
+  for (const auto& [time, index] : actions) {
+    h.expect(h.read_time() + 100 < time, "a scheduled access lies ahead of the last one");
+    h.cycles(22 * (time - 60 - h.read_time()));
+    if (index < mix.commits.size()) {
+      const MixCommit& commit = mix.commits[index];
+      const uint32_t words[] = {cfg_word(commit.config), commit.config.code_len, commit.config.dump_chips};
+      for (unsigned k = 0; k < 3; k++) h.lite_write_ok(channel_register(commit.channel, static_cast<uint16_t>(4 * k)), words[k]);
+      h.expect(write_in_sample(h, clock, time, channel_register(commit.channel, kCommit), 1), "COMMIT placed in its sample");
+      continue;
+    }
+    const MixWrite& write = mix.writes[index - mix.commits.size()];
+    h.expect(write_in_sample(h, clock, time, write.address, write.data), "register write placed in its sample");
   }
 
   // RUN AND COLLECT
@@ -438,6 +489,9 @@ EpisodeModel run_mix_model(Harness& h, const MixPlan& plan, const MixRun& mix) {
   const Scene& scene = mix.scene;
   const EpisodeRun& run = mix.run;
   if (plan.commit) track.commit(plan.commit_channel, mix.commit_stamp, plan.commit_config);
+  for (const MixCommit& commit : mix.commits) track.commit(commit.channel, commit.stamp, commit.config);
+  std::multimap<uint64_t, mls::LoopSettings> changes;
+  for (const MixWrite& write : mix.writes) changes.emplace(write.time, write.settings);
   std::vector<std::vector<uint64_t>> done(channels);
   for (const auto& record : run.events) {
     if (event_code(record) == kEventReacqDone) done.at(record_channel(record)).push_back(record[1]);
@@ -458,6 +512,9 @@ EpisodeModel run_mix_model(Harness& h, const MixPlan& plan, const MixRun& mix) {
       for (; reported[c] < mix.reloads[c].size() && mix.reloads[c][reported[c]] + 1 == time; reported[c]++) {
         track.reload_done(c, mix.reloads[c][reported[c]]);
       }
+    }
+    for (auto entry = changes.find(time); entry != changes.end() && entry->first == time; ++entry) {
+      track.set_settings(entry->second);
     }
     step_model(track, mix, time, time);
     for (; requests < track.request_log.size(); requests++) {
@@ -1069,6 +1126,223 @@ void test_e1_sync_all(Harness& h) {
 }
 
 const TestRegistrar kE1SyncAll("e1_sync_all", test_e1_sync_all);
+
+// DUMP LENGTH CHANGES ON RUNNING CHANNELS
+// In the main scene satellite 0 is L1C with a 99-chip code, 1 is L1C and 2 is E1, both with
+// 198 chips. Each started channel tracks and gets a set with a new DUMP_CHIPS, committed in the
+// sample of the dump that ends at a chosen chip, so that it applies at the channel's next
+// boundary. Where the old boundary is no multiple of the new length, the next dump must still
+// end on one.
+struct LengthChange {
+  unsigned satellite = 0;
+  unsigned from = 0;
+  unsigned to = 0;
+  unsigned stamp_chip = 0;  // chip at which the dump of the stamp ends
+  bool start = true;
+};
+
+double truth_chip(const MixRun& mix, unsigned satellite, uint64_t time) {
+  const mls::Scenario& scenario = mix.scene.satellites.at(satellite);
+  const double elapsed = static_cast<double>(time) - static_cast<double>(mix.scene.gap_end[scenario.config.band]);
+  const double chip = std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed, scenario.config.code_len);
+  return chip < 0 ? chip + scenario.config.code_len : chip;
+}
+
+// Chips from the phase after a dump's last sample to the nearest multiple of a length
+double off_boundary(const MixRun& mix, unsigned satellite, uint64_t dump, unsigned length) {
+  const double rest = std::fmod(truth_chip(mix, satellite, dump + 1), length);
+  return std::min(rest, length - rest);
+}
+
+void run_length_change(Harness& h, const std::string& scene, const std::vector<LengthChange>& changes) {
+  MixPlan plan;
+  plan.scene = scene;
+  plan.loop = mix_loop(264, 264);
+  plan.loop.update_delay = 100;
+  plan.length = 9000;
+  plan.snap_period = 1000;
+  for (const LengthChange& change : changes) {
+    MixChannel entry;
+    entry.satellite = change.satellite;
+    entry.dump_chips = change.from;
+    entry.start = change.start;
+    plan.channels.push_back(entry);
+  }
+
+  // STAMPS FROM A PREVIEW
+  // Each commit takes the earliest dump in TRACK at its chip, 200 samples past the last one.
+  plan.schedule = [&changes](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    std::unique_ptr<mls::TrackModel> preview = make_model(harness, mix_plan, mix);
+    const uint64_t first = *std::min_element(mix.run.stamps.begin(), mix.run.stamps.end());
+    step_model(*preview, mix, first, first + 6000);
+    std::vector<bool> placed(changes.size(), false);
+    uint64_t after = harness.read_time() + 300;
+    for (;;) {
+      unsigned chosen = 0;
+      uint64_t stamp = UINT64_MAX;
+      for (unsigned c = 0; c < changes.size(); c++) {
+        if (placed[c] || !changes[c].start) continue;
+        const unsigned length = mix.configs[c].code_len;
+        for (const auto& record : preview->corr_records) {
+          if (((record[0] >> 8) & 0xFFu) != c || record[1] <= after || ((record[0] >> 16) & 7u) != kStateTrack) continue;
+          const unsigned chip = static_cast<unsigned>(std::lround(truth_chip(mix, changes[c].satellite, record[1] + 1))) % length;
+          if (chip != changes[c].stamp_chip) continue;
+          if (record[1] < stamp) {
+            stamp = record[1];
+            chosen = c;
+          }
+          break;
+        }
+      }
+      if (stamp == UINT64_MAX) break;
+      mls::ChannelConfig config = mix.configs[chosen];
+      config.dump_chips = changes[chosen].to;
+      mix.commits.push_back(MixCommit{chosen, stamp, config});
+      placed[chosen] = true;
+      after = stamp + 200;
+      std::printf("channel %u: DUMP_CHIPS %u to %u stamped at %llu, chip %u\n", chosen, changes[chosen].from, changes[chosen].to,
+                  static_cast<unsigned long long>(stamp), changes[chosen].stamp_chip);
+    }
+    for (unsigned c = 0; c < changes.size(); c++) {
+      harness.expect(placed[c] || !changes[c].start, "a TRACK dump at the stamp chip for channel " + std::to_string(c));
+    }
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  // DUMP ENDS FROM THE SIGNAL
+  // Every dump of a tracking channel ends within half a chip of a multiple of the length in
+  // force, the old one up to the first boundary after the stamp and the new one after it.
+  for (const MixCommit& commit : mix.commits) {
+    const unsigned c = commit.channel;
+    const LengthChange& change = changes[c];
+    uint64_t applied = 0;
+    unsigned after = 0;
+    double worst = 0;
+    std::string ends;
+    for (const auto& record : mix.run.corr) {
+      if (record_channel(record) != c || record_state(record) != kStateTrack) continue;
+      const bool new_length = applied != 0 && record[1] > applied;
+      if (applied == 0 && record[1] > commit.stamp) applied = record[1];
+      const unsigned length = new_length ? change.to : change.from;
+      worst = std::max(worst, off_boundary(mix, change.satellite, record[1], length));
+      after += new_length;
+      if (record[1] + 2000 > commit.stamp && ends.size() < 160) {
+        ends += " " + std::to_string(std::lround(truth_chip(mix, change.satellite, record[1] + 1)) % commit.config.code_len);
+      }
+    }
+    std::printf("channel %u (%s): set applied at %llu, dump chips:%s; worst %.2f chip off a boundary\n", c,
+                name_of(commit.config.signal).c_str(), static_cast<unsigned long long>(applied), ends.c_str(), worst);
+    h.expect(applied != 0 && after >= 4, "channel " + std::to_string(c) + " dumps in TRACK under its new length");
+    h.expect(worst < 0.5, "channel " + std::to_string(c) + " dumps end on multiples of DUMP_CHIPS");
+    h.expect_eq(model.track->state(c), kStateTrack, "channel " + std::to_string(c) + " in TRACK at the end");
+  }
+  unsigned errors = 0;
+  for (const auto& record : mix.run.events) errors += event_code(record) == kEventChanError;
+  h.expect_eq(errors, 0, "no EV_CHAN_ERROR");
+  const auto started = std::count_if(changes.begin(), changes.end(), [](const LengthChange& change) { return change.start; });
+  h.expect_eq(mix.commits.size(), static_cast<uint64_t>(started), "every change committed");
+}
+
+// Channels 4 and 5 stay IDLE, so that channels 6 and 7 are slots 0 and 1 of lane 1
+void test_dump_length_change(Harness& h) {
+  run_length_change(h, "dump_change",
+                    {{0, 33, 99, 33}, {0, 99, 33, 0}, {1, 99, 66, 0}, {2, 66, 99, 66}, {0, 33, 33, 0, false},
+                     {0, 33, 33, 0, false}, {0, 33, 99, 33}, {2, 66, 99, 66}});
+}
+
+// E1 channels on a 99-chip code moved from 33 to 99 chips at the boundary of chip 66. The dump
+// at that boundary runs under the set of its integration, so it ends no epoch, and no dump
+// after it ends at another chip than 0.
+void test_dump_length_e1(Harness& h) {
+  run_length_change(h, "dump_change_e1",
+                    {{0, 33, 99, 33}, {0, 33, 33, 0, false}, {0, 33, 33, 0, false}, {0, 33, 33, 0, false},
+                     {0, 33, 33, 0, false}, {0, 33, 33, 0, false}, {0, 33, 99, 33}});
+}
+
+// CYCLE SLIP BETWEEN SNAPSHOTS
+// SLIP_THR is 1 for exactly one TRACK dump, so that its update carries the slip. The snapshot
+// grid is placed against the slip dump. A measurement reports bit 27 when the slip update
+// applied after the previous snapshot and up to its own sample. Until the stream ends nothing
+// else sets discontinuous, so bit 25 must equal bit 27 from the third measurement on.
+void run_slip_mark(Harness& h, const std::string& scene, unsigned dump_chips, uint64_t snap_offset) {
+  MixPlan plan;
+  plan.scene = scene;
+  plan.loop = mix_loop(4.0 * dump_chips, 4.0 * dump_chips);
+  plan.loop.update_delay = 200;
+  plan.snap_period = 500;
+  MixChannel entry;
+  entry.dump_chips = dump_chips;
+  plan.channels.push_back(entry);
+  uint64_t slip_dump = 0;
+  uint64_t next_dump = 0;
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    std::unique_ptr<mls::TrackModel> preview = make_model(harness, mix_plan, mix);
+    const uint64_t first = mix.run.stamps[0];
+    step_model(*preview, mix, first, first + 40 * dump_chips * 4);
+    std::vector<std::pair<uint64_t, unsigned>> dumps;
+    for (const auto& record : preview->corr_records) dumps.emplace_back(record[1], (record[0] >> 16) & 7u);
+    size_t k = 1;
+    while (k + 1 < dumps.size() && (dumps[k - 1].second != kStateTrack || dumps[k - 1].first < harness.read_time() + 400)) k++;
+    harness.expect(k + 1 < dumps.size(), "a TRACK dump to flag");
+    slip_dump = dumps[k].first;
+    next_dump = dumps[k + 1].first;
+    mls::LoopSettings flagged = mix_plan.loop;
+    flagged.slip_thr = 1;
+    mix.writes.push_back(MixWrite{(dumps[k - 1].first + slip_dump) / 2, kSlipThr, 1, flagged});
+    mix.writes.push_back(MixWrite{(slip_dump + next_dump) / 2, kSlipThr, 0, mix_plan.loop});
+    const uint64_t phase = (slip_dump + snap_offset) % mix_plan.snap_period;
+    uint64_t snap = harness.read_time() + 100;
+    snap += (phase + mix_plan.snap_period - snap % mix_plan.snap_period) % mix_plan.snap_period;
+    mix.snap_at = snap;
+    std::printf("slip dump at %llu, next dump at %llu, first snapshot at %llu\n", static_cast<unsigned long long>(slip_dump),
+                static_cast<unsigned long long>(next_dump), static_cast<unsigned long long>(snap));
+  };
+  plan.length = 24 * dump_chips * 4;
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  // SLIP EVENT AND MEASUREMENTS
+  const auto slips = events_with(mix.run.events, {kEventCycleSlip});
+  h.expect_eq(slips.size(), 1, "one EV_CYCLE_SLIP");
+  h.expect_eq(slips.empty() ? 0 : slips[0][1], slip_dump, "EV_CYCLE_SLIP at the flagged dump");
+  const uint64_t apply = slip_dump + plan.loop.update_delay;
+  const uint64_t stream_end = mix.scene.gap_end[0] + mix.scene.satellites.at(0).samples.size();
+  std::vector<std::vector<uint64_t>> meas;
+  for (const auto& record : mix.run.meas) {
+    if (record_channel(record) == 0 && record[1] < stream_end) meas.push_back(record);
+  }
+  unsigned marked = 0;
+  uint64_t previous = 0;
+  for (size_t m = 0; m < meas.size(); m++) {
+    const uint64_t time = meas[m][1];
+    const bool slip = (meas[m][0] >> 27) & 1u;
+    const bool discontinuous = (meas[m][0] >> 25) & 1u;
+    const bool expected = m > 0 && previous < apply && apply <= time;
+    std::printf("measurement at %llu: slip %d, discontinuous %d, expected %d\n", static_cast<unsigned long long>(time), slip,
+                discontinuous, expected);
+    h.expect_eq(slip, expected, "bit 27 of the measurement at " + std::to_string(time));
+    if (m >= 2) h.expect_eq(discontinuous, expected, "bit 25 of the measurement at " + std::to_string(time));
+    h.expect_eq((meas[m][0] >> 26) & 1u, 0, "no secondary sync");
+    marked += slip;
+    previous = time;
+  }
+  h.expect_eq(marked, 1, "one measurement reports the slip");
+  h.expect(!meas.empty() && meas.back()[1] > next_dump + plan.loop.update_delay + 500, "measurements past the next update");
+}
+
+// Dumps of 1,364 samples, three snapshots between the slip update and the next
+void test_slip_mark(Harness& h) { run_slip_mark(h, "slip_mark", 341, 455); }
+
+// Dumps of 372 samples, the slip update and the next between two snapshots
+void test_slip_mark_short(Harness& h) { run_slip_mark(h, "slip_mark_short", 93, 120); }
+
+const TestRegistrar kDumpLengthChange("dump_length_change", test_dump_length_change);
+const TestRegistrar kDumpLengthE1("dump_length_e1", test_dump_length_e1);
+const TestRegistrar kSlipMark("slip_mark", test_slip_mark);
+const TestRegistrar kSlipMarkShort("slip_mark_short", test_slip_mark_short);
 
 }  // namespace
 

@@ -17,6 +17,7 @@ namespace {
 // REGISTERS AND CODES
 constexpr uint16_t kIrqStatus = 0x020;
 constexpr uint16_t kIrqEnable = 0x024;
+constexpr uint16_t kSlipThr = 0x494;
 constexpr uint16_t kCoastCtrl = 0x4A0;
 constexpr uint16_t kFeSamples = 0x00;
 constexpr uint16_t kFeGaps = 0x08;
@@ -29,6 +30,7 @@ constexpr unsigned kEventLost = 0x04;
 constexpr unsigned kEventFeSlip = 0x0E;
 constexpr unsigned kEventFeDown = 0x0F;
 constexpr unsigned kEventSync = 0x10;
+constexpr unsigned kEventCycleSlip = 0x11;
 constexpr unsigned kStatePullIn = 1;
 constexpr unsigned kStateTrack = 2;
 
@@ -87,6 +89,7 @@ TrackResult run_case(Harness& h, const TrackCase& plan, TrackHooks& hooks) {
   ring_program(h, meas, 0, kMeasRingBase, 8);
   program_loop(h, plan.loop);
   h.lite_write_ok(kCoastCtrl, plan.loop.coast_window | plan.loop.return_dumps << 16);
+  if (plan.loop.slip_thr != 0) h.lite_write_ok(kSlipThr, plan.loop.slip_thr);
   for (unsigned c = 0; c < plan.channels; c++) {
     program_track_channel(h, c, config);
     load_code(h, events, c, code);
@@ -400,6 +403,35 @@ void test_fe_short_stop(Harness& h) {
   const auto record = ring_wait_event(h, events, kEventFeSlip, h.now() + 22 * 400);
   h.expect_eq(record[1], gap_end + first_stopped, "EV_FE_SLIP at the tick of the first missing sample");
   h.expect_eq(record[2], band, "EV_FE_SLIP arguments 0 and 1: band, underflow");
+}
+
+// CYCLE SLIPS IN THE MEASUREMENTS
+// At a SLIP_THR of 1 nearly every dump in TRACK flags a slip, and about four snapshots fall in each
+// dump, so most measurements in TRACK come after the one that reported the last slip.
+void test_track_slip_marks(Harness& h) {
+  TrackCase plan;
+  plan.scenario = "track_l1c";
+  plan.loop.slip_thr = 1;
+  plan.snap_period = 1000;
+  TrackHooks hooks;
+  const TrackResult result = run_case(h, plan, hooks);
+  compare_case(h, plan, result);
+
+  unsigned slips = 0;
+  unsigned flagged = 0;
+  unsigned clear = 0;
+  for (const auto& record : result.seen.events) slips += event_code(record) == kEventCycleSlip;
+  for (const auto& record : result.seen.meas) {
+    if (record_state(record) != kStateTrack) continue;
+    if ((record[0] >> 27) & 1u) {
+      flagged++;
+    } else {
+      clear++;
+    }
+  }
+  std::printf("%u cycle slips, measurements in TRACK: %u with the slip bit, %u without\n", slips, flagged, clear);
+  h.expect(slips > 0 && flagged > 0, "measurements report cycle slips");
+  h.expect(clear > flagged, "a slip is not reported again by later measurements");
 }
 
 // TRACKING ON OTHER BUILDS
@@ -717,6 +749,7 @@ void test_sync_inverted(Harness& h) {
 const TestRegistrar kTrackFeFaults("track_fe_faults", test_track_fe_faults);
 const TestRegistrar kFeShortStop("fe_short_stop", test_fe_short_stop);
 const TestRegistrar kTrack2bit("track_2bit", test_track_2bit);
+const TestRegistrar kTrackSlipMarks("track_slip_marks", test_track_slip_marks);
 const TestRegistrar kTrackL10k("track_l10k", test_track_l10k);
 const TestRegistrar kIrqLostLock("irq_lost_lock", test_irq_lost_lock);
 const TestRegistrar kIrqReloadFail("irq_reload_fail", test_irq_reload_fail);
