@@ -19,10 +19,22 @@ set_clock_transition 30 [all_clocks]
 
 # CLOCK DOMAIN CROSSINGS
 # The sample clocks are frequency-locked to the core but have no known phase to
-# it. Every crossing goes through the gray-coded FIFO of each front-end port or
-# a two-flop synchronizer, so no path between the domains is timed.
-set_clock_groups -asynchronous -name core_l1 -group [get_clocks core_clk] -group [get_clocks l1_clk]
-set_clock_groups -asynchronous -name core_l2 -group [get_clocks core_clk] -group [get_clocks l2_clk]
+# it. Every crossing goes through the gray-coded FIFO of a front-end port or a
+# two-flop synchronizer, and hold is not timed between the clocks. Each path
+# from a sample clock into the core is held to one core period from its
+# launch, clock latency aside, so every bit of the write pointer reaches its
+# synchronizer within that period. The read side takes an entry no sooner than
+# two core periods after the launch of the write pointer that covers it (two
+# synchronizer flops, then the register behind the pop), so the storage read
+# settles a period ahead of it.
+set_max_delay $core_period -ignore_clock_latency -from [get_clocks {l1_clk l2_clk}] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks {l1_clk l2_clk}] -to [get_clocks core_clk]
+
+# Paths from the core into a sample clock are cut here. The layout estimate of
+# synthesis keeps one required time per pin, so a limit at a synchronizer's
+# first flop would also hold the sample reset's port path into that flop, which
+# can't meet it. The unit layout of the front-end port bounds these paths.
+set_false_path -from [get_clocks core_clk] -to [get_clocks {l1_clk l2_clk}]
 set_clock_groups -asynchronous -name l1_l2 -group [get_clocks l1_clk] -group [get_clocks l2_clk]
 
 # PORT GROUPS

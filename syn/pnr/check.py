@@ -7,6 +7,11 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
+# Units with a sample clock, and the crossing groups that their corner reports
+# must hold
+CROSSING_UNITS = ("fe",)
+CROSSINGS = ("read_pointer", "write_pointer", "storage_read")
+
 
 def fail(unit, message):
     print(f"pnr check: {unit}: {message}")
@@ -47,6 +52,7 @@ def main():
     # One report for each corner, each timed with that corner alone loaded
     slack = {}
     unrouted = {}
+    crossing = {}
     for corner in CORNERS:
         corners_report = reports / f"6_corners_{corner}.rpt"
         if not corners_report.is_file():
@@ -57,6 +63,17 @@ def main():
                 slack[(words[1], words[2])] = float(words[3])
             elif len(words) == 2 and words[0] == "unrouted":
                 unrouted[corner] = int(words[1])
+            elif (
+                len(words) == 6
+                and words[0] == "crossing"
+                and words[1] == corner
+                and words[2] in CROSSINGS
+                and words[3].isdigit()
+                and words[4].isdigit()
+            ):
+                if words[5] == "none":
+                    fail(unit, f"no bounded {words[2]} path at {corner}")
+                crossing[(corner, words[2])] = (int(words[3]), int(words[4]), float(words[5]))
             else:
                 fail(unit, f"unparsed line in {corners_report.name}: {line!r}")
         for check in ("setup", "hold"):
@@ -64,6 +81,13 @@ def main():
                 fail(unit, f"no {check} slack at {corner}")
         if corner not in unrouted:
             fail(unit, f"no count of unrouted nets at {corner}")
+        if unit in CROSSING_UNITS:
+            for group in CROSSINGS:
+                if (corner, group) not in crossing:
+                    fail(unit, f"no {group} crossing at {corner}")
+                covered, total, _ = crossing[(corner, group)]
+                if total == 0 or covered != total:
+                    fail(unit, f"{group} at {corner}: {covered} of {total} flops under the delay limit")
     unrouted = max(unrouted.values())
 
     # SIZE
@@ -82,6 +106,9 @@ def main():
         f" | hold WC {slack[('WC', 'hold')]:.1f} BC {slack[('BC', 'hold')]:.1f}"
         f" | DRC {drc} | unrouted {unrouted}"
     )
+    for group in CROSSINGS:
+        if all((corner, group) in crossing for corner in CORNERS):
+            row += f" | {group} WC {crossing[('WC', group)][2]:.1f} BC {crossing[('BC', group)][2]:.1f}"
     print(f"pnr check: {row}")
 
     misses = []
@@ -94,6 +121,9 @@ def main():
     for (corner, check), value in sorted(slack.items()):
         if value < 0:
             misses.append(f"{check} slack {value:.1f} ps at {corner}")
+    for (corner, group), (_, _, value) in sorted(crossing.items()):
+        if value < 0:
+            misses.append(f"{group} slack {value:.1f} ps at {corner}")
     if misses:
         fail(unit, ", ".join(misses))
     print(f"pnr check: {unit}: passed")

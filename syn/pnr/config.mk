@@ -37,8 +37,9 @@ PNR_CORNERS = WC BC
 PNR_UTIL_DEFAULT   = 55
 PNR_UTIL_fft       = 50
 PNR_UTIL_lane      = 45
-PNR_UTIL_regs      = 45
+PNR_UTIL_regs      = 30
 PNR_UTIL_dma       = 35
+PNR_UTIL_loop      = 35
 
 ifneq ($(UNIT),)
 

@@ -23,10 +23,6 @@ if {[llength [get_ports -quiet i_fe_clk]] > 0} {
   set_clock_uncertainty -setup 200 [get_clocks {fe_clk fe_io}]
   set_clock_uncertainty -hold 20 [get_clocks {fe_clk fe_io}]
 
-  # The port crosses into the core through its gray-coded FIFO and two-flop
-  # synchronizers, so no path between the two clocks is timed.
-  set_clock_groups -asynchronous -name core_fe -group [get_clocks {core_clk core_io}] -group [get_clocks {fe_clk fe_io}]
-
   set sample_inputs [get_ports {i_fe_rst_n i_valid i_i* i_q*}]
   set core_inputs [get_ports {i_rst_n i_enable i_format i_pop i_frame_last i_time* i_cfg*}]
 } else {
@@ -37,6 +33,23 @@ set core_outputs [all_outputs]
 set_clock_transition 30 [get_clocks core_clk]
 if {[llength [get_clocks -quiet fe_clk]] > 0} {
   set_clock_transition 30 [get_clocks fe_clk]
+}
+
+# CLOCK DOMAIN CROSSINGS
+# The front-end port crosses into the core through its gray-coded FIFO and
+# two-flop synchronizers. Every path between the clocks is held to one core
+# period from its launch, clock latency aside, and hold is not timed between
+# them. Each gray pointer bit thus reaches the first flop of its synchronizer
+# within one core period, so the bits of a pointer that moves on consecutive
+# core cycles are never seen out of order. The read side takes an entry no
+# sooner than two core periods after the launch of the write pointer that
+# covers it (two synchronizer flops, then the register behind the pop), so the
+# storage read, held to one period, settles a period ahead of it.
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks {core_clk core_io}] -to [get_clocks {fe_clk fe_io}]
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks {fe_clk fe_io}] -to [get_clocks {core_clk core_io}]
+  set_false_path -hold -from [get_clocks {core_clk core_io}] -to [get_clocks {fe_clk fe_io}]
+  set_false_path -hold -from [get_clocks {fe_clk fe_io}] -to [get_clocks {core_clk core_io}]
 }
 
 # PORT DELAYS

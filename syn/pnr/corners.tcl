@@ -37,6 +37,49 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted $unrouted"
+
+# CROSSINGS
+# Each crossing group of the front-end port under its delay limit, with the
+# flops that its bound must cover and the number that a bounded path reaches:
+# the first synchronizer flop of every pointer bit, and every storage register.
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set core_clocks [get_clocks {core_clk core_io}]
+  set crossings [list \
+    read_pointer [get_clocks core_clk] [get_cells u_fifo.u_rd_ptr_sync.meta_r*] to \
+    write_pointer [get_clocks fe_clk] [get_cells u_fifo.u_wr_ptr_sync.meta_r*] to \
+    storage_read [get_cells u_fifo.mem_r*] $core_clocks from]
+  foreach {group from to side} $crossings {
+    set flops [expr {$side eq "to" ? $to : $from}]
+    set covered 0
+    set worst ""
+    foreach flop $flops {
+      if {$side eq "to"} {
+        set ends [find_timing_paths -from $from -to $flop -path_delay max -group_path_count 1]
+      } else {
+        set ends [find_timing_paths -from $flop -to $to -path_delay max -group_path_count 1]
+      }
+      set bounded 0
+      foreach end $ends {
+        if {[$end is_path_delay]} {
+          set bounded 1
+          set slack [sta::time_sta_ui [$end slack]]
+          if {$worst eq "" || $slack < $worst} {
+            set worst $slack
+          }
+        }
+      }
+      incr covered $bounded
+    }
+    if {$worst ne ""} {
+      set worst [format %.1f $worst]
+    } else {
+      set worst none
+    }
+    puts $report "crossing $corner $group $covered [llength $flops] $worst"
+  }
+  report_checks -path_delay max -format full_clock_expanded -from [get_clocks core_clk] -to [get_clocks fe_clk]
+  report_checks -path_delay max -format full_clock_expanded -from [get_clocks fe_clk] -to $core_clocks
+}
 close $report
 
 # WORST PATHS
