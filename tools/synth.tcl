@@ -86,6 +86,36 @@ report_checks -no_wires -path_count 200 -format end -digits 1 > $out/endpoints_p
 report_estimate -path_count 4 > $out/estimate.rpt
 report_check_types -max_slew -max_capacitance -max_fanout > $out/design_rules.rpt
 
+# CROSSINGS
+# The write pointer and the storage read of each front-end port under their
+# delay limits: a line for each synchronizer flop and one for the storage,
+# with the slack of the worst bounded path, or none
+proc crossing_slack {out args} {
+  report_checks {*}$args -format end -digits 1 > $out/crossing_path.rpt
+  set channel [open $out/crossing_path.rpt r]
+  set path [read $channel]
+  close $channel
+  file delete $out/crossing_path.rpt
+  set slack none
+  regexp {^Endpoint \S+, slack (-?[0-9.]+),} $path -> slack
+  return $slack
+}
+
+set crossing [open $out/crossing.rpt w]
+foreach band {l1 l2} {
+  set fifo u_fe_$band.u_fifo
+  foreach flop [get_cells $fifo.u_wr_ptr_sync.meta_r*] {
+    set slack [crossing_slack $out -from [get_clocks ${band}_clk] -to $flop]
+    puts $crossing "$band write_pointer [get_full_name $flop] $slack"
+  }
+  set storage [get_cells $fifo.mem_r*]
+  if {[llength $storage] > 0} {
+    set slack [crossing_slack $out -from $storage -to [get_clocks core_clk]]
+    puts $crossing "$band storage_read $fifo.mem_r $slack"
+  }
+}
+close $crossing
+
 set summary [open $out/summary.rpt w]
 puts $summary "build $build"
 puts $summary "wns [worst_slack -max]"
