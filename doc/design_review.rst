@@ -569,6 +569,88 @@ Where no test covers a row yet, the row says so.
        ``GAP_END``, the code phase of every valid measurement against the
        signal and every record against the model.
 
+   * - U22
+     - A shadow set that changes ``DUMP_CHIPS`` on a running channel
+       applies at a boundary that need not be a multiple of the new length.
+       The slot counted the new length from that boundary, so an L1C channel
+       moved from 33 to 99 chips at chip 66 dumped at chip 66 of every later
+       epoch, and an E1 channel went to ERROR with cause 4.
+     - wrong result
+     - At a set that changes the length the slot restarts its dump count
+       from the chip index modulo the new length, so the next integration
+       ends at the next multiple of it.
+     - ``top`` test ``dump_length_change`` (c12, seed 431): L1C and E1
+       channels in both lanes, lengths raised and cut at boundaries that are
+       and are not multiples of the new length, every record against the
+       model and every dump end against the signal's code phase.
+       ``dump_length_e1`` (c12, seed 434): E1 channels of both lanes moved
+       from 33 to 99 chips at chip 66 of a 99-chip code stay in TRACK.
+       ``lane_unit``: length changes on L1C, E1 and L2C slots, one across a
+       frame end, and state loads pending across a change.
+
+   * - U23
+     - Bit 27 of a measurement came from the applied slip status, which
+       holds from the apply of the slip update to the apply of the next
+       update. Every snapshot in that span reported the slip, and none did
+       when both updates applied between two snapshots. ``discontinuous``
+       took the same level on every sample, so a snapshot cleared it only
+       until the next sample.
+     - wrong result
+     - A per-slot slip mark is set by the apply of an update with the slip
+       bit and is reported and cleared by the snapshot, and the same apply
+       sets ``discontinuous``.
+     - ``top`` tests ``slip_mark`` (r1k, seed 432: three snapshots between
+       the slip update and the next) and ``slip_mark_short`` (c12, seed
+       433: both updates between two snapshots), bits 25 and 27 of every
+       measurement against the slip's apply sample, and
+       ``track_slip_marks`` (r1k, seed 59: a slip in every dump).
+       ``lane_unit``: snapshots before, at and after slip applies.
+
+   * - U24
+     - A job whose dwell is below about ``N/20`` samples was accepted. In
+       the fill case its first sample writes ``ceil(S / 2^32)`` points, one
+       a cycle, and a 22-cycle frame holds 21 writes before the next sample
+       is mixed. At 2,048 points and an 85-sample dwell the capture
+       overran its frame and the result was wrong.
+     - wrong result
+     - A push whose step ``S`` is above ``21 * 2^32`` is refused with
+       SLVERR, a dwell of at least ``ceil(N / 21)`` samples.
+     - ``top`` test ``acq_step_limit`` (c12 seed 411, r1k seed 412): L1C
+       and E1C jobs at the shortest dwell against the model, pushes one
+       sample shorter and one step above the limit refused.
+       ``host_unit``: ``job_step_limit``. Proof ``jobq``.
+
+   * - U25
+     - A set applies two cycles after the lane's boundary pulse, and the
+       loop engine read the applied set when it ran a dump's program. The
+       dump that ends at the apply boundary ran under the old set or the
+       new one by lane, slot and the engine's queue, so its posted rates
+       and its epoch and E1 length checks could not be predicted.
+     - wrong result
+     - The register block keeps the loop fields of the replaced set until
+       the loop engine has taken the boundary's dump, and every dump's
+       program runs under the set in force during its integration.
+     - ``top`` test ``commit_loop_set`` (c12, seeds 401 to 403: profile and
+       spacings committed on both lanes, at lone and shared boundaries),
+       ``dump_length_e1`` and ``e1_bad_config``. ``loop_unit``:
+       ``test_set_apply`` with an idle and a busy engine. ``host_unit``:
+       ``prior_sets``.
+
+   * - U26
+     - The core and sample clocks were declared asynchronous, so nothing
+       bounded the gray pointer bits or the FIFO storage read between
+       them. The pointer-crossing latencies of the specification rest on
+       both, and no step timed them.
+     - timing exception without a bound
+     - Every path between the core and sample clocks of the front-end port
+       has a maximum delay of one core period, with hold cut, and the
+       corner checks report the pointer and storage paths and fail on a
+       missing or negative one. The whole-block synthesis bounds the
+       write pointer and the storage read only, and the read pointer is
+       among the known issues of the README.
+     - ``make pnr-fe`` (``syn/pnr/check.py`` reads the crossing section at
+       WC and BC) and ``make synth`` (``crossing.rpt``).
+
    * - G1
      - An E1C dwell holds two code periods over ``N`` points, but the
        candidate's code point is converted with the pilot's

@@ -104,7 +104,9 @@ mapped to an odd level:
 
 Levels therefore lie in -15..+15 for 4-bit samples and -3..+3 for 2-bit
 samples. A bad sample has level 0 on both I and Q. A sample whose I or Q
-level has the largest magnitude of the format counts as saturated.
+level has the largest magnitude of the format counts as saturated. A format
+change applies to entries as they are read, those already in the FIFO
+included.
 
 Ticks and priming. The time base runs a frame counter of 22 cycles and raises
 one sample tick per frame. ``T`` starts at 0 with the first tick after the
@@ -142,7 +144,9 @@ that the read side sees in a frame is handled at the tick that ends that
 frame, provided the band is primed at that tick: the band delivers a bad
 sample, and from the next core cycle on it discards one entry per cycle
 while its fill is above 8. An entry that arrives during the discards counts
-in the fill like any other, and the discards end before the next tick. Both
+in the fill like any other. The discards stop at the first cycle that finds
+the fill at 8 or below, which comes before the next tick, and later entries
+are kept. Both
 kinds of slip shift the stream by whole samples, add one to the band's slip
 count, set the sticky fault flag and record an ``EV_FE_SLIP`` event whose
 sample is the ``T`` of the tick that saw the slip. That ``T`` is the band's

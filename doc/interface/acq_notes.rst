@@ -7,20 +7,22 @@ search that the Acquisition section does not yet state.
 Grid step width
 ~~~~~~~~~~~~~~~
 
-The job field ``step`` has 32 bits in units of 2^-32 points per sample, so it
-cannot hold ``S`` when ``N > L``. The fill case needs ``S`` up to
-``N / L * 2^32``, which is 16 x 2^32 for 65,536 points over a 4,092-sample
-dwell. We propose widening ``step`` to 40 bits (integer part in bits 39:32),
-with the integer bits taken from a spare field of descriptor word 5. The
-capture unit already follows the width of the field.
+A step of 32 fraction bits alone cannot hold ``S`` when ``N > L``. The fill
+case needs ``S`` up to ``N / L * 2^32`` (16 x 2^32 for 65,536 points over a
+4,092-sample dwell), so the ``step`` field is 40 bits wide, with its integer
+part (bits 39:32) in a spare field of descriptor word 5. The capture unit
+follows that width.
 
 Capture
 ~~~~~~~
 
 * A sample is written in the frame after its tick. In the fill case a sample
-  writes at most ``ceil(N / L) + 1`` points, one per cycle, and every write of
-  a sample ends before the next sample is mixed (at most 17 writes for 65,536
-  points and a 4,092-sample dwell).
+  writes one point a cycle from the third cycle after its tick, and its
+  writes must end before the next sample is mixed, two cycles after the next
+  tick, which leaves 21 writes. Sample 0 writes ``ceil(S / 2^32)`` points,
+  the most of any sample but the last, and this sets the limit on ``S`` in
+  Acquisition. The last sample also fills the points up to ``N - 1`` and is
+  not bound by the frame.
 * The accumulate case keeps a 24-bit sum per component, so at most 18,000
   samples may fall into one point.
 * ``o_done`` follows the last point write by one cycle. An aborted capture
@@ -195,18 +197,24 @@ SNR averaged over them. With an even number of points per chip the loss
 depends only on the distance from the delay to the nearest point, and the
 point sums themselves cost nothing.
 
-===============  ==========  ============
-Points per chip  Worst (dB)  Average (dB)
-===============  ==========  ============
-2                13.21       3.77
-3                4.33        3.11
-4                4.30        1.89
-6                2.82        1.26
-8                2.03        0.93
-12               1.30        0.61
-16               0.62        0.41
-24               0.62        0.30
-===============  ==========  ============
+L1C pilot jobs have the same narrow BOC(1,1) peak on 29 chips of every 33.
+Their columns come from the same computation with the TMBOC pilot as the
+signal and as the replica (``--signal l1c``, seed 1, one 10,230-chip code,
+``TMBOC_MASK`` at its reset).
+
+===============  ==========  ============  ==========  ============
+Points per chip  E1C worst   E1C average   L1C worst   L1C average
+                 (dB)        (dB)          (dB)        (dB)
+===============  ==========  ============  ==========  ============
+2                13.21       3.77          12.60       4.14
+3                4.33        3.11          4.82        3.45
+4                4.30        1.89          4.68        2.35
+6                2.82        1.26          3.06        1.69
+8                2.03        0.93          2.48        1.41
+12               1.30        0.61          2.23        1.01
+16               0.62        0.41          0.93        0.69
+24               0.62        0.30          1.04        0.49
+===============  ==========  ============  ==========  ============
 
 An E1C job loses at most 1 dB on average over the code phase from 8 points
 per chip, which the default build and the 16,384-point build with 1,023-chip
@@ -214,6 +222,12 @@ codes have. At the worst code phase, half a point from the nearest point,
 the loss stays within 1 dB only from 16 points per chip, and at 8 points per
 chip it is 2.0 dB. At one point per chip or fewer the replica sums to 0 in
 every point, so an E1C job finds nothing.
+
+At two points per chip, which L1C pilot jobs have on the 2,048-point builds
+with 1,023-chip codes, a code phase a quarter chip from the nearest point
+gives the BOC(1,1) side peaks half a chip from the true peak the same power
+as the true peak, for E1C jobs as well. Such a job can report a side peak
+even for a strong signal.
 
 E1C search time
 ~~~~~~~~~~~~~~~

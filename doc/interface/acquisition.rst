@@ -38,17 +38,20 @@ Word  Bits      Field             Meaning
 8     19:0      ``cl_chip``       first CL chip of the replica (CL jobs only)
 ====  ========  ================  =============================================
 
-Half-bin offset. The job's ``H`` is fixed at its push: ``HALF_BIN_E1`` for
-an E1C job and ``HALF_BIN_WORD`` for the other signals when ``half_bin`` is
-set, and 0 when it is clear. ``H`` goes with the job to its capture, to its
-confirmation and to every re-run of that confirmation, so a register write
-after the push changes none of them.
+Half-bin offset. The job's ``H`` is fixed at its push. When ``half_bin`` is
+set, ``H`` is ``HALF_BIN_E1`` for an E1C job and ``HALF_BIN_WORD`` for the
+other signals. When it is clear, ``H`` is 0. ``H`` goes with the job to its
+capture, to its confirmation and to every re-run of that confirmation, so a
+register write after the push changes none of them.
 
 A push of an E1C job on the L2 band is refused with SLVERR, and nothing is
 queued.
 
 The host must program ``S = ceil(N * 2^32 / L)``, where ``N`` is
-``FFT_POINTS``. The block does not divide. Bins are ``m = m0 .. m0+B-1``.
+``FFT_POINTS``. The block does not divide. ``S`` must not exceed
+``21 * 2^32``, which is a dwell of at least ``ceil(N / 21)`` samples
+(3,121 at 65,536 points), and a push with a larger ``S`` is refused.
+Bins are ``m = m0 .. m0+B-1``.
 The replica's code rate must not exceed 3/4 chip per sample (``code_rate``
 at most ``0xC0000000``), and a push of a faster job is refused. The shipped
 builds run 4 to 16 samples per chip.

@@ -55,17 +55,20 @@ reuses the capture reuses ``PX`` with it.
 Cycle counts
 ~~~~~~~~~~~~
 
-Every pass takes ``N/4`` cycles of butterflies plus 16 cycles for setup and
+Every pass takes ``N/4`` cycles of butterflies plus 17 cycles for setup and
 for the pipeline to drain. Because the maximum of a buffer is known only once
-its last word is written, a pass cannot overlap the next one.
+its last word is written, a pass cannot overlap the next one. A bin of ``P``
+passes (``log2 N / 2`` rounded up) takes ``P (N/4 + 17) - 7`` cycles.
 
-==========  ===============  ==========================
-``N``       Cycles per bin   Cycles per 161-bin search
-==========  ===============  ==========================
-1,024       1,358            about 221,000
-16,384      28,784           about 4.66 million
-65,536      131,201          about 21.3 million
-==========  ===============  ==========================
+==========  ======  ===============  ==========================
+``N``       Passes  Cycles per bin   Cycles per 161-bin search
+==========  ======  ===============  ==========================
+1,024       5       1,358            about 221,000
+2,048       6       3,167            about 514,000
+4,096       6       6,239            about 1.01 million
+16,384      7       28,784           about 4.66 million
+65,536      8       131,201          about 21.3 million
+==========  ======  ===============  ==========================
 
 Consecutive bins start 7 cycles apart beyond the bin time. The search time
 includes the capture transform, because the replica is normally transformed

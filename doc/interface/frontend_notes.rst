@@ -27,8 +27,9 @@ Stream timing
   edges after that edge.
 * ``o_sample``, ``o_time``, ``o_snap`` and ``o_band_slip`` change in frame
   cycle 0 and hold for the frame.
-* A band writes its first entry two sample-clock cycles after its enable is
-  set, because the enable is synchronized into the sample domain. After a
+* A band writes its first entry at the fourth sample-clock edge after the
+  core edge at which its enable is set. Two edges synchronize the enable and
+  one registers it. After a
   core reset, writes resume a few sample-clock cycles after the reset ends,
   once the handshake between the two sides has completed.
 * When a band is disabled the time base drains its FIFO, so a band that is
@@ -63,6 +64,7 @@ Counters
 ~~~~~~~~
 
 ``SAMPLES``, ``SATURATED`` and ``GAPS`` count entries read from the FIFO.
+An entry is counted at the core-clock edge that reads it from the FIFO.
 Entries discarded after an overflow or behind a lost stop and entries drained
 from a disabled band are counted too, because they are read like any other
 entry. Bad samples
@@ -164,7 +166,8 @@ down, and a dropped snapshot. Each source holds one pending event until the
 event output takes it, and pending events leave in the order listed here.
 An event from a source that already holds one is dropped.
 Argument 3 of every time-base event is the number of time-base events
-dropped since the core reset.
+dropped after the core reset and before the cycle in which the event leaves
+its source.
 
 =================  ============  ==========================  =================
 Event              Argument 0    Argument 1                  Argument 3

@@ -195,6 +195,31 @@ bench model computes the E1 levels from the formulas of the tracking rules.
 The E1 channels include both polarities, a sync shift, a parity error with
 its reload, and a dump per code period.
 
+Dump count
+~~~~~~~~~~
+
+Each slot counts the chips since its last dump and dumps when the NCO advance
+brings the count to ``DUMP_CHIPS``. A state load sets the count to the
+remainder that the lane computes while the load is pending (see Code words).
+
+A shadow set applies two cycles after the boundary pulse, in cycle
+``s+L+7``, so a new ``DUMP_CHIPS`` is in force from the slot's next pass. To
+restart the count there, every pass takes its advanced prompt chip through a
+remainder pipeline of 21 stages. In cycle ``s+L+7`` the pipeline reads the
+slot's ``DUMP_CHIPS`` again, and when it differs from the length of the pass
+it reduces the chip modulo the new length, two restoring steps a stage. The
+remainder meets the slot's next pass in its update cycle and replaces the
+count there. An assertion checks that the length read in ``s+L+7`` is the
+length of the next pass, so a set applied later at a boundary would be
+caught.
+
+A pending state load restarts its remainder whenever the slot's
+``DUMP_CHIPS`` changes, and it is not ready in the cycle of the change. After
+a change at a boundary the remainder ends by the update cycle of the next
+pass, so a load at the next sample still applies. A set that applies at once,
+while the loop engine holds the channel IDLE, can land in any cycle, and only
+the load's remainder follows it.
+
 Pending updates
 ~~~~~~~~~~~~~~~
 
@@ -237,10 +262,15 @@ Flags
   and a code fault carries both flags. The dump is bad when any of the three
   is set.
 * ``discontinuous`` is set by a bad sample while the channel is not IDLE, a
-  state load, an applied ``slip`` bit, the rise of ``sync`` and a change of
-  the half-cycle correction of the carrier phase. The snapshot
-  reports and clears it, and the events of the snapshot sample's own update
-  are included.
+  state load, the apply of an update with the ``slip`` bit, the rise of
+  ``sync`` and a change of the half-cycle correction of the carrier phase.
+  The snapshot of a channel that is not IDLE reports and clears it, and the
+  events of the snapshot sample's own update are included.
+* A per-slot slip mark is set by the apply of an update with the ``slip``
+  bit, and is reported and cleared as ``discontinuous`` is. The snapshot
+  entry carries it in place of the applied ``slip`` bit, for bit 27 of the
+  measurement. A slip that applies at sample ``A`` is therefore reported by
+  the first snapshot at ``A`` or later.
 * ``band_slip`` is set on every sample at which ``i_band_slip`` of the
   channel's band is high.
 * An IDLE channel neither accumulates, dumps nor raises a boundary pulse.

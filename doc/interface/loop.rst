@@ -45,6 +45,31 @@ this rule. Every other dump is kept. The integration of a kept dump is taken
 to begin one sample after the channel's previous dump, or at the load's
 apply sample for the first dump kept after an applied report.
 
+Channel set of a dump
+~~~~~~~~~~~~~~~~~~~~~
+
+The loop engine runs the program of a dump under the set in force during its
+integration, so a set that applies at a dump boundary governs the dumps after
+that boundary. The dump that ends at the boundary runs under the set it
+replaced. This holds for every read of the channel window in a dump's
+program: the loop profile, the signal, ``CODE_LEN``, ``DUMP_CHIPS`` and
+``SEC_LEN``, and through them the C/N0 offset, the end of an epoch, the E1
+length check, the sign rules and whether the dump can raise handover
+requests. A window queued for a secondary-code match keeps the ``SEC_LEN`` of
+the dump that queued it.
+
+The register block keeps these fields of the set that a boundary replaced,
+with the low 16 bits of the boundary's sample, until the dump of that
+boundary starts its program. A dump takes the kept fields while they are
+held, and the dump whose sample matches releases them. The dump of a boundary
+must therefore start its program before the channel's next boundary applies
+another set. This holds while the engine takes each dump before its channel's
+next dump ends, which the updates need anyway, and an assertion checks it.
+
+Reads that belong to no dump use the applied set. These are the length
+check of starts and state loads (see Channel state machine) and the search
+for handover targets among all channels.
+
 Notation
 ~~~~~~~~
 
@@ -111,10 +136,10 @@ bit of the dump's own status, that is the state the lane wiped the dump with.
 Loop filters
 ~~~~~~~~~~~~
 
-Each channel uses the loop profile named by its ``CFG`` field. The filter
-state is a frequency integrator ``w``, an acceleration integrator ``a``, a
-code integrator ``k``, and the carrier and code rates ``C0`` and ``K0`` of the
-last state load. Every multiply below is ``M_32``, word result.
+Each dump uses the loop profile named by the ``CFG`` field of its channel
+set. The filter state is a frequency integrator ``w``, an acceleration
+integrator ``a``, a code integrator ``k``, and the carrier and code rates
+``C0`` and ``K0`` of the last state load. Every multiply below is ``M_32``, word result.
 
 #. ``t0 = M(PLL, PLL_K0)``, ``t1 = M(PLL, PLL_K1)``, ``t2 = M(PLL, PLL_K2)``,
    ``tf = M(FLL, FLL_K)``.
@@ -298,6 +323,12 @@ update follow Secondary-code synchronization. A state load from the verification
 posted unchanged with its own apply sample. Because the lane keeps one pending
 update per channel, a later post replaces an earlier one that has not been
 applied.
+
+A stop whose stamp is at least 4 samples before the apply sample of a pending
+update of its channel replaces that update, and a stop stamped after that
+sample follows it. For a stamp from 3 samples before the apply sample to the
+apply sample itself either can happen, because the outcome depends on when the
+engine serves the command.
 
 Timing. A kept dump takes 55 cycles from its first program step to its
 commit, plus one cycle to start, so 32 dumps that arrive together finish in
@@ -640,9 +671,9 @@ channel's sync state. The lane then wipes the secondary code from the pilot
 arms and the PLL changes to the atan2 discriminator. We write ``L`` for
 ``SEC_LEN`` and ``K`` for ``SYNC_MISMATCH``.
 
-Signs. A kept dump ends an epoch when the ``chip`` of its phase is below
-``DUMP_CHIPS``. Its ``sec_index`` is then the index of the epoch that
-follows. The engine keeps per channel a window ``W`` of 32 sign bits, a count
+Signs. A kept dump ends an epoch when the ``chip`` of its phase is below the
+``DUMP_CHIPS`` of its set. Its ``sec_index`` is then the index of the epoch
+that follows. The engine keeps per channel a window ``W`` of 32 sign bits, a count
 ``n`` (0 to 32) and the index ``r`` of the last sign. While the channel's
 sync state is 0, such a channel treats every kept dump that
 ends an epoch as follows:
@@ -920,9 +951,10 @@ it ends an epoch at any other chip (``DUMP_CHIPS`` does not divide
 ``CODE_LEN``), or when ``CODE_LEN`` is above ``CODE_CHIPS`` or ``DUMP_CHIPS`` is
 0 or above ``CODE_LEN``. A start or load with the last three is dropped before
 it reaches the lane (see Channel state machine), so the dump check catches a
-channel set that was applied at a dump boundary while the channel ran. With a
-dump length that does not divide the code the channel runs until the first
-dump after its first epoch boundary, at most ``DUMP_CHIPS`` chips past it.
+channel set that was applied at a dump boundary while the channel ran, at the
+first dump after that boundary. With a dump length that does not divide the
+code the channel runs until the first dump after its first epoch boundary, at
+most ``DUMP_CHIPS`` chips past it.
 L1C and L2C channels are not checked.
 
 The sample of a cause 1 or cause 3 entry is the ``T`` of its report. A

@@ -43,6 +43,10 @@ snapshot. The record of an IDLE channel holds only its channel, the state
 IDLE, valid 0, the snapshot number and the sample, and every other field is
 zero.
 
+Bit 27 is set when an update with the slip bit applied after the channel's
+previous measurement, up to and including the snapshot sample, so each slip
+is reported once.
+
 Correlator record
 ~~~~~~~~~~~~~~~~~
 
@@ -106,6 +110,9 @@ Beat  Bits     Field
 3     63:32    saturated components of the job's transforms
 4-11  47:0     candidate ``i`` in beat ``4+i``: 47:32 code point, 31:24 bin (signed), 23:16 power exponent, 15:0 power
 ====  =======  ================================================
+
+A job with ``reuse`` reports the capture start and the capture-bad flag of
+the capture it searched.
 
 The result of an aborted job holds its job id, its channel and the aborted
 flag, and every other field is 0, whether the abort came during the capture,

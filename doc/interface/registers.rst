@@ -54,7 +54,7 @@ Offset   Name                Access  Reset         Fields
 0x020    ``IRQ_STATUS``      RW1C    0             sticky, bits below
 0x024    ``IRQ_ENABLE``      RW      0             ``o_irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``
 0x028    ``ERR_STATUS``      RW1C    0             sticky, bits below
-0x030    ``UPDATE_DELAY``    RW      400           samples from a dump to the sample its update applies at
+0x030    ``UPDATE_DELAY``    RW      400           samples from a dump to the sample its update applies at. It must be shorter than the dump of every running channel.
 0x034    ``TMBOC_LO``        RW      0x20000051    TMBOC mask bits 31:0 (bit ``i`` set: chip ``i`` mod 33 is BOC(6,1))
 0x038    ``TMBOC_HI``        RW      0             0 mask bit 32
 0x03C    ``HALF_BIN_WORD``   RW      13120         half-bin offset of L1C, CM and CL jobs (50 Hz)
@@ -152,8 +152,9 @@ Offset         Name                Access  Reset   Fields
 
 A push is refused with SLVERR, and nothing is queued, when the queue holds 8
 jobs, when the staged ``channel`` field is not below ``CHANNELS``, when
-the staged ``code_rate`` is above ``0xC0000000`` (Acquisition, Descriptor),
-or when it stages an E1C job on the L2 band.
+the staged ``code_rate`` is above ``0xC0000000`` or the staged ``step`` is
+above ``21 * 2^32`` (Acquisition, Job descriptor), or when it stages an E1C
+job on the L2 band.
 
 A pushed job holds its channel's code in use until its search has ended,
 its result has been taken by the event ring and, when ``confirm`` is set,
@@ -172,6 +173,12 @@ The set applies at the channel's first dump boundary after the stamp, or at
 once when the channel is IDLE. Until then the set is frozen, writes to it
 return SLVERR, and ``COMMIT`` reads 1. A dump boundary whose sample equals
 the stamp does not apply the set.
+
+The loop engine runs the program of a dump under the set in force during its
+integration, so a set that applies at a dump boundary governs the dumps after
+that boundary. The dump that ends at the boundary runs under the set it
+replaced, whenever the engine serves it (see Loop engine, Channel set of a
+dump).
 
 =======  ====================  ======  ======  ==============================================
 Offset   Name                  Access  Reset   Fields

@@ -90,8 +90,10 @@ for every signal.
 
 Dumps. An integration holds the samples whose prompt chip index lies in one
 interval ``[k D, (k+1) D)`` with ``D`` = ``DUMP_CHIPS`` (composite chips for
-L2C). On an E1 channel ``DUMP_CHIPS`` must divide ``CODE_LEN``, so no
-integration spans an epoch boundary. A length that does not divide it is
+L2C). A shadow set that changes ``DUMP_CHIPS`` applies at a dump boundary,
+and the next integration ends at the next multiple of the new length. On an
+E1 channel ``DUMP_CHIPS`` must divide ``CODE_LEN``, so no integration spans
+an epoch boundary. A length that does not divide it is
 counted on across the boundary, each integration holding ``DUMP_CHIPS``
 chips, until the loop engine takes the channel to ERROR (cause 4, see Loop
 engine). With ``DUMP_CHIPS`` equal to
@@ -175,7 +177,7 @@ Snapshots and measurements
 On each snapshot sample every populated slot captures its state before the
 sample's advance: the code phase (epoch, chip, top 16 fraction bits), the
 carrier phase (integer cycles, top 16 fraction bits), the rates and the
-applied status bits. All channels are captured on the same sample.
+applied state and ``sync`` bit. All channels are captured on the same sample.
 
 The reported carrier phase is that of the true carrier. While the applied
 status of an L1C or E1 channel has both ``sync`` and ``sec_invert`` set, the
@@ -194,7 +196,9 @@ there up to and including the snapshot sample makes the measurement invalid.
 Its carrier phase is discontinuous when, since the previous
 measurement of that channel, the channel saw a bad sample, a cycle slip, a
 state load, the rise of ``sync`` or a change of the half-cycle correction
-(the correction is on while ``sync`` and ``sec_invert`` are both 1).
+(the correction is on while ``sync`` and ``sec_invert`` are both 1). A bad
+sample at the snapshot sample makes that measurement invalid and the next one
+discontinuous.
 
 Because the loop engine takes a tracking channel back to PULL_IN on a dump
 that holds a bad sample (see Channel state machine), every measurement from a

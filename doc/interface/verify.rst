@@ -21,9 +21,10 @@ Confirmation tasks
 ~~~~~~~~~~~~~~~~~~
 
 The unit takes acquisition results from the peak search into a two-entry
-queue. A result starts a task only when the job's ``confirm`` bit is set, the
-capture is good, the job was not aborted and it has at least one candidate.
-Any other result is dropped and counted in ``SKIPPED``.
+queue. Results of jobs without ``confirm`` and of aborted jobs do not reach
+the unit. A result of a job with ``confirm`` set starts a task only when the
+capture is good and the result has at least one candidate. Any other such
+result is dropped and counted in ``SKIPPED``.
 
 A task belongs to the job's channel and tests the candidates one at a time
 in rank order. It stops at the first confirmed candidate or after the last
@@ -915,7 +916,7 @@ Offset   Name                Access  Reset   Fields
 0x10     ``CONFIRMED``       RO      0       candidates confirmed
 0x14     ``REJECTED``        RO      0       candidates rejected after their dwells
 0x18     ``BAD_DWELLS``      RO      0       rounds that contained a bad sample
-0x1C     ``SKIPPED``         RO      0       results that started no task
+0x1C     ``SKIPPED``         RO      0       queued results that started no task
 0x20     ``SERVED``          RO      0       request flags served, one for each task started from a flag
 0x24     ``RERUN_PENDING``   RO      0       bit ``c`` set while channel ``c`` has a rerun flag
 0x28     ``RERUNS``          RO      0       reruns started
@@ -936,3 +937,10 @@ and sweeps of every kind that contained a bad sample.
 At 16.368 MHz the reset of ``REACQ_DWELL`` is one L1C code period, that of
 ``REACQ_DWELL_E1`` one E1C period (4 ms), that of ``REACQ_DWELL_L2`` one CM
 period and that of ``REACQ_STEP`` 50 Hz.
+
+No single read shows the unit idle. A granted queue head leaves the queue one
+cycle before its group shows busy in ``STATUS``, and a granted request or
+rerun clears its flag two cycles before. The unit is idle when
+``REQ_PENDING`` and ``RERUN_PENDING`` read 0 and two later reads of
+``STATUS`` both read 0 in bits 9:0. The order relies on register reads
+being at least four cycles apart, as the register slave makes them.
