@@ -228,8 +228,9 @@ Pending updates
 * A code step on an L2C channel is applied as stated under L2C code
   positions.
 * A step that crosses the code boundary moves the epoch count and the
-  secondary index with it. The chip index modulo 33 follows the chip, so
-  the code length must be a multiple of 33 (1,023 and 10,230 are).
+  secondary index with it. The chip index modulo 33 moves by the same
+  number of chips and is not corrected at the boundary, which is exact
+  because an L1C code length is a multiple of 33 (see Correlator lanes).
 * A dump is detected only when the NCO advance carries the chip into a new
   interval. A step across a dump boundary does not dump, and a backward step
   across one gives a second, short integration. ``DUMP_CHIPS`` must be at

@@ -229,4 +229,5 @@ engine's ``CMD_DROPS``, so ``STATE`` stays as it was. The same holds for a
 state load from verification. An E1 channel whose ``DUMP_CHIPS`` does not
 divide ``CODE_LEN`` enters ERROR with ``EV_CHAN_ERROR`` cause 4 at the first
 dump after its first epoch boundary (see Loop engine, Errors). L1C and L2C
-channels are not checked, and their lengths remain the host's to keep.
+channels are not checked, and their lengths remain the host's to keep (an
+L1C ``CODE_LEN`` must be a multiple of 33, see Correlator lanes).

@@ -19,7 +19,10 @@ out of the fraction advances the chip index, and the chip index wraps to 0
 at the code length (``CODE_LEN`` chips for L1C and E1, twice ``CODE_LEN``
 composite chips for L2C), where the epoch count advances and wraps at 2^16.
 The chip index modulo 33 and the secondary index advance with it (the
-secondary index wraps at ``SEC_LEN``).
+secondary index wraps at ``SEC_LEN``). The chip index modulo 33 wraps at 33
+and is not restarted at the code boundary, so the ``CODE_LEN`` of an L1C
+channel must be a multiple of 33 (10,230 and 1,023 are). Another length is
+not checked, and the pilot arms of such a channel are then not specified.
 
 Arms. The pilot arms VE, E, P, L and VL sample the replica at code offsets
 of ``+S2``, ``+S1``, 0, ``-S1`` and ``-S2`` sixteenths of a chip from the
