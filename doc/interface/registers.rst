@@ -174,6 +174,16 @@ once when the channel is IDLE. Until then the set is frozen, writes to it
 return SLVERR, and ``COMMIT`` reads 1. A dump boundary whose sample equals
 the stamp does not apply the set.
 
+The host commits a channel's set before it writes the start, pushes a job
+whose confirmation loads the channel or enables a handover into it, and
+again only once ``STATE`` has left IDLE. A commit in between can make the
+lane refuse the start (``EV_LOAD_LATE``), or apply at once while the lane
+already runs the channel, and a new ``DUMP_CHIPS`` then does not move the
+dump boundaries to its multiples. A set that applies on a running channel
+keeps the signal and band (``CFG`` bits 0, 1 and 19), ``CODE_LEN`` and the
+code registers (``CM_TAPS`` to ``CL_LEN``). The channel is stopped to change
+them, and otherwise its code phase is not specified.
+
 The loop engine runs the program of a dump under the set in force during its
 integration, so a set that applies at a dump boundary governs the dumps after
 that boundary. The dump that ends at the boundary runs under the set it
