@@ -1,8 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and saw only the requirements and the plan. Each row is a case that broke the
+The plan was read against the requirements alone before design work. Each row is a case that broke the
 plan as first written, with the fix that is now in the specification and the
 test that covers it. A second reading of the plan added rows S1 to S6, and a
 reading of the changed plan added the rows from T1. A reading of the plan

@@ -53,6 +53,6 @@ Code memory
 An E1 channel holds E1C in the pilot half and E1B in the data half of its
 code words, in the L1C word format, with ``CODE_LEN`` chips. The secondary
 words hold the E1C secondary code, and ``SEC_LEN`` is its length (25 for the
-E1C code). The codes used by the tests are the team's own, 4,092 chips long
+E1C code). The tests use codes of their own, 4,092 chips long
 on builds whose ``CODE_CHIPS`` holds them and 1,023 chips long at 4 samples
 per chip on the reduced builds.

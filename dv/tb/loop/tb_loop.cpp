@@ -1896,7 +1896,7 @@ void test_checker(Harness &h) {
 }  // namespace
 
 // GALILEO E1
-// The team's 25-bit E1C secondary code of the scenarios, first bit first.
+// 25-bit E1C secondary code of the scenarios, first bit first.
 const char kE1Secondary[] = "0101111010100011000110110";
 
 std::vector<uint8_t> e1_table(unsigned len = 25) {
