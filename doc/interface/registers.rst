@@ -174,12 +174,18 @@ once when the channel is IDLE. Until then the set is frozen, writes to it
 return SLVERR, and ``COMMIT`` reads 1. A dump boundary whose sample equals
 the stamp does not apply the set.
 
-The host commits a channel's set before it writes the start, pushes a job
-whose confirmation loads the channel or enables a handover into it, and
-again only once ``STATE`` has left IDLE. A commit in between can make the
-lane refuse the start (``EV_LOAD_LATE``), or apply at once while the lane
-already runs the channel, and a new ``DUMP_CHIPS`` then does not move the
-dump boundaries to its multiples. A set that applies on a running channel
+A set committed on an IDLE channel at least two samples before the apply
+sample ``A`` of its start (the start's stamp plus ``UPDATE_DELAY``) applies
+at once, and the start runs under it. From sample ``A - 1`` until ``STATE``
+has left IDLE the host writes no ``COMMIT`` for the channel, and it commits
+the set of a channel that verification can load (the channel of a job with
+``confirm``, or a handover target) before it pushes the job or enables the
+handover. A commit in that window can make the lane refuse the start
+(``EV_LOAD_LATE``), or apply at once while the lane already runs the
+channel, and a new ``DUMP_CHIPS`` then does not move the dump boundaries to
+its multiples. A set frozen on a channel that a stop takes to IDLE applies
+when the loop engine serves the stop, while the lane runs the channel until
+the stop's apply sample. A set that applies on a running channel
 keeps the signal and band (``CFG`` bits 0, 1 and 19), ``CODE_LEN`` and the
 code registers (``CM_TAPS`` to ``CL_LEN``). The channel is stopped to change
 them, and otherwise its code phase is not specified.

@@ -94,12 +94,12 @@ for every signal.
 Dumps. An integration holds the samples whose prompt chip index lies in one
 interval ``[k D, (k+1) D)`` with ``D`` = ``DUMP_CHIPS`` (composite chips for
 L2C). A shadow set that changes ``DUMP_CHIPS`` applies at a dump boundary,
-and the next integration ends at the next multiple of the new length. On an
-E1 channel ``DUMP_CHIPS`` must divide ``CODE_LEN``, so no integration spans
-an epoch boundary. A length that does not divide it is
-counted on across the boundary, each integration holding ``DUMP_CHIPS``
-chips, until the loop engine takes the channel to ERROR (cause 4, see Loop
-engine). With ``DUMP_CHIPS`` equal to
+and the next integration ends at the next multiple of the new length.
+``DUMP_CHIPS`` must divide the code length, so no integration spans an epoch
+boundary. A length that does not divide it is counted on across the
+boundary on every signal, each integration holding ``DUMP_CHIPS`` chips. The
+loop engine then takes an E1 channel to ERROR (cause 4, see Loop engine),
+and does not check L1C and L2C channels. With ``DUMP_CHIPS`` equal to
 ``CODE_LEN`` the channel dumps once per primary period (4 ms for the
 4,092-chip code). The dump is taken after the last such sample: its sample
 is that sample's ``T``, and its phase fields are the state after that
