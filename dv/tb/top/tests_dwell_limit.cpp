@@ -171,8 +171,78 @@ void test_acq_step_limit(Harness& h) {
   h.expect_eq((second[0] >> 24) & 0xFFu, e1c.id, "the second result is the E1C job's");
 }
 
+
+// CM JOBS AT THE STEP LIMIT
+// A CM job on the L2 band at the shortest dwell that keeps S within 21 points a sample, with
+// one bin, runs and matches the model. CM and CL jobs with S of exactly 21 x 2^32 are taken
+// and those one unit above are refused, while the CM job runs.
+void test_acq_step_limit_l2(Harness& h) {
+  const unsigned points = h.build.fft_points;
+  Stream stream;
+  const std::string name = "acq_l2c_cm_2bit";
+  stream.scenario = mls::load_scenario(case_folder(name));
+  stream.width = static_cast<unsigned>(stream.scenario.value("width"));
+  stream.format = static_cast<unsigned>(stream.scenario.value("format"));
+  h.expect_eq(stream.width, h.build.sample_width, "scenario sample width matches the build");
+  h.expect_eq(stream.scenario.config.band, 1u, "the stream is on L2");
+
+  // FRONT END, RING AND CHANNEL
+  const uint64_t lead_in = 300 + h.random() % 64;
+  h.fe[1].load_file(case_folder(name) + "/samples.bin");
+  h.fe[1].set_lead_in(lead_in);
+  h.lite_write_ok(kCtrl, 2u | (stream.format << 3));
+  h.cycles(22 * (lead_in + 200));
+  stream.gap_end = uint64_t{h.lite_read_ok(fe_register(1, 0x14))} << 32 | h.lite_read_ok(fe_register(1, 0x10));
+  h.expect(stream.gap_end != 0, "GAP_END reports the first stream sample");
+  Ring events;
+  ring_program(h, events, 2, kEventRingBase, 6);
+  program_channel(h, 0, stream.scenario.config);
+
+  const uint32_t shortest = (points + 20) / 21;
+  mls::AcqJob cm = short_job(0x61, 0, 1, shortest, points);
+  cm.band = 1;
+  cm.code_rate = 0x80000000u;
+  cm.bin_first = -1;
+  cm.bin_count = 1;
+  h.expect(cm.step <= kStepLimit && mls::grid_step(points, shortest - 1) > kStepLimit, "the shortest dwell sits at the limit");
+
+  // CM JOB RUNS WHILE THE PROBES ARE PUSHED
+  const auto words = cm.words();
+  for (unsigned k = 0; k < 8; k++) h.lite_write_ok(static_cast<uint16_t>(kJobWord + 4 * k), words[k]);
+  h.lite_write_ok(kJobPush, 1);
+  uint64_t waited = 0;
+  while ((h.lite_read_ok(kJobStatus) & 0x100u) == 0) {
+    h.cycles(50);
+    waited += 50;
+    h.expect(waited < 20000, "the CM job starts");
+  }
+  h.regs.job_taken();
+  for (unsigned signal : {1u, 2u}) {
+    const std::string label = signal == 1 ? "CM" : "CL";
+    mls::AcqJob probe = short_job(0x70 + signal, 0, signal, shortest, points);
+    probe.band = 1;
+    probe.code_rate = 0x80000000u;
+    probe.step = kStepLimit + 1;
+    probe_push(h, probe, true, label + " job one unit past the limit");
+    probe.dwell = shortest - 1;
+    probe.step = mls::grid_step(points, probe.dwell);
+    probe_push(h, probe, true, label + " job one sample below the shortest dwell");
+    probe.dwell = shortest;
+    probe.step = kStepLimit;
+    probe_push(h, probe, false, label + " job at exactly the limit");
+  }
+  h.lite_write_ok(kJobCtrl, 1);
+  h.expect_eq(h.lite_read_ok(kJobStatus) & 0xFu, 0, "flush empties the queue");
+
+  // RESULT AT THE LIMIT
+  const std::vector<uint64_t> result = run_and_check(h, events, stream, cm, stream.scenario.config, stream.scenario.code,
+                                                     "CM job at the limit");
+  h.expect_eq((result[0] >> 24) & 0xFFu, cm.id, "the result is the CM job's");
+}
+
 }  // namespace
 
 const TestRegistrar kAcqStepLimit("acq_step_limit", test_acq_step_limit);
+const TestRegistrar kAcqStepLimitL2("acq_step_limit_l2", test_acq_step_limit_l2);
 
 }  // namespace tb

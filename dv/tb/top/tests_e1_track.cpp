@@ -141,6 +141,8 @@ struct MixPlan {
   bool starts_in_one_dump = false;  // every start applies in one integration of satellite 0
   // Called after the starts to place commits, register writes and the first snapshot
   std::function<void(Harness&, const MixPlan&, MixRun&)> schedule;
+  // Called after each scheduled access with its sample
+  std::function<void(Harness&, uint64_t)> after_access;
   // Shadow set stamped in the sample of a dump of one channel
   bool commit = false;
   unsigned commit_channel = 0;
@@ -153,6 +155,16 @@ struct MixCommit {
   unsigned channel = 0;
   uint64_t stamp = 0;
   mls::ChannelConfig config;
+  int profile = -1;       // -1 keeps the profile of the signal
+  bool write_set = true;  // false writes COMMIT alone, over a set already written
+};
+
+// Start or stop command of one channel stamped in a chosen sample
+struct MixCommand {
+  unsigned channel = 0;
+  uint64_t stamp = 0;
+  bool start = false;
+  mls::TrackStart state;  // start registers, the truth at the apply sample
 };
 
 // Loop register written in a chosen sample, with the settings the model takes from then on
@@ -161,6 +173,9 @@ struct MixWrite {
   uint16_t address = 0;
   uint32_t data = 0;
   mls::LoopSettings settings;
+  bool loop = true;      // the settings go to the model from this sample
+  bool refused = false;  // the write must answer SLVERR and leave the register at kept
+  uint32_t kept = 0;
 };
 
 struct MixRun {
@@ -174,6 +189,7 @@ struct MixRun {
   // Placed by the plan's schedule after the starts
   std::vector<MixCommit> commits;
   std::vector<MixWrite> writes;
+  std::vector<MixCommand> commands;
   uint64_t snap_at = 0;  // first snapshot, 0 for the plan's lead
 };
 
@@ -194,8 +210,9 @@ unsigned profile_of(unsigned signal) {
   return signal == kSignalE1 ? kProfileE1 : (signal == kSignalL2c ? kProfileL2c : kProfileL1c);
 }
 
-uint32_t cfg_word(const mls::ChannelConfig& config) {
-  return (config.signal & 1u) | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6 | profile_of(config.signal) << 11 |
+uint32_t cfg_word(const mls::ChannelConfig& config, int profile = -1) {
+  const unsigned chosen = profile < 0 ? profile_of(config.signal) : static_cast<unsigned>(profile);
+  return (config.signal & 1u) | config.band << 1 | config.arm_s1 << 2 | config.arm_s2 << 6 | chosen << 11 |
          uint32_t{config.auto_handover} << 13 | config.paired << 14 | (config.signal >> 1) << 19;
 }
 
@@ -427,24 +444,56 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
     h.expect_eq(h.lite_read_ok(channel_register(plan.commit_channel, kCommit)), 1, "COMMIT reads 1 until the set applies");
   }
 
-  // SCHEDULED COMMITS AND WRITES
+  // SCHEDULED COMMITS, WRITES AND COMMANDS
+  // An access may follow the last one by a few samples, and its register words are then
+  // written right after that one.
   std::vector<std::pair<uint64_t, size_t>> actions;
+  const size_t commands_from = mix.commits.size() + mix.writes.size();
   for (size_t k = 0; k < mix.commits.size(); k++) actions.emplace_back(mix.commits[k].stamp, k);
   for (size_t k = 0; k < mix.writes.size(); k++) actions.emplace_back(mix.writes[k].time, mix.commits.size() + k);
+  for (size_t k = 0; k < mix.commands.size(); k++) actions.emplace_back(mix.commands[k].stamp, commands_from + k);
   std::sort(actions.begin(), actions.end());
-  for (const auto& [time, index] : actions) {
-    h.expect(h.read_time() + 100 < time, "a scheduled access lies ahead of the last one");
-    h.cycles(22 * (time - 60 - h.read_time()));
+  for (size_t a = 0; a < actions.size(); a++) {
+    const auto& [time, index] = actions[a];
+    if (a > 0 && plan.after_access) plan.after_access(h, actions[a - 1].first);
+    h.expect(h.read_time() + 4 < time, "a scheduled access lies ahead of the last one");
+    if (h.read_time() + 60 < time) h.cycles(22 * (time - 60 - h.read_time()));
     if (index < mix.commits.size()) {
       const MixCommit& commit = mix.commits[index];
-      const uint32_t words[] = {cfg_word(commit.config), commit.config.code_len, commit.config.dump_chips};
-      for (unsigned k = 0; k < 3; k++) h.lite_write_ok(channel_register(commit.channel, static_cast<uint16_t>(4 * k)), words[k]);
+      const uint32_t words[] = {cfg_word(commit.config, commit.profile), commit.config.code_len, commit.config.dump_chips};
+      for (unsigned k = 0; commit.write_set && k < 3; k++) {
+        h.lite_write_ok(channel_register(commit.channel, static_cast<uint16_t>(4 * k)), words[k]);
+      }
       h.expect(write_in_sample(h, clock, time, channel_register(commit.channel, kCommit), 1), "COMMIT placed in its sample");
       continue;
     }
+    if (index >= commands_from) {
+      const MixCommand& command = mix.commands[index - commands_from];
+      if (command.start) {
+        const mls::TrackStart& start = command.state;
+        const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
+        for (unsigned k = 0; k < 6; k++) {
+          h.lite_write_ok(channel_register(command.channel, static_cast<uint16_t>(kStartCarrRate + 4 * k)), words[k]);
+        }
+        if (mix.configs[command.channel].signal == kSignalL2c) {
+          h.lite_write_ok(channel_register(command.channel, kStartCl), start.cl_count);
+        }
+      }
+      h.expect(write_in_sample(h, clock, time, channel_register(command.channel, kChannelCmd), command.start ? 2 : 1),
+               "CMD placed in its sample");
+      continue;
+    }
     const MixWrite& write = mix.writes[index - mix.commits.size()];
+    if (write.refused) {
+      h.cycles(22 * (time - h.read_time()));
+      h.expect_eq(h.lite_write(write.address, write.data), 2, "write to " + hex(write.address) + " answers SLVERR");
+      h.expect_eq(h.lite_read_ok(write.address), write.kept, "a refused write leaves " + hex(write.address));
+      continue;
+    }
     h.expect(write_in_sample(h, clock, time, write.address, write.data), "register write placed in its sample");
   }
+
+  if (!actions.empty() && plan.after_access) plan.after_access(h, actions.back().first);
 
   // RUN AND COLLECT
   uint64_t stream_end = 0;
@@ -489,9 +538,19 @@ EpisodeModel run_mix_model(Harness& h, const MixPlan& plan, const MixRun& mix) {
   const Scene& scene = mix.scene;
   const EpisodeRun& run = mix.run;
   if (plan.commit) track.commit(plan.commit_channel, mix.commit_stamp, plan.commit_config);
-  for (const MixCommit& commit : mix.commits) track.commit(commit.channel, commit.stamp, commit.config);
+  for (const MixCommit& commit : mix.commits) {
+    if (commit.profile < 0) {
+      track.commit(commit.channel, commit.stamp, commit.config);
+    } else {
+      track.commit(commit.channel, commit.stamp, commit.config, static_cast<unsigned>(commit.profile));
+    }
+  }
+  std::multimap<uint64_t, const MixCommand*> commands;
+  for (const MixCommand& command : mix.commands) commands.emplace(command.stamp, &command);
   std::multimap<uint64_t, mls::LoopSettings> changes;
-  for (const MixWrite& write : mix.writes) changes.emplace(write.time, write.settings);
+  for (const MixWrite& write : mix.writes) {
+    if (write.loop) changes.emplace(write.time, write.settings);
+  }
   std::vector<std::vector<uint64_t>> done(channels);
   for (const auto& record : run.events) {
     if (event_code(record) == kEventReacqDone) done.at(record_channel(record)).push_back(record[1]);
@@ -515,6 +574,14 @@ EpisodeModel run_mix_model(Harness& h, const MixPlan& plan, const MixRun& mix) {
     }
     for (auto entry = changes.find(time); entry != changes.end() && entry->first == time; ++entry) {
       track.set_settings(entry->second);
+    }
+    for (auto entry = commands.find(time); entry != commands.end() && entry->first == time; ++entry) {
+      const MixCommand& command = *entry->second;
+      if (command.start) {
+        track.start(command.channel, command.stamp, command.state);
+      } else {
+        track.stop(command.channel, command.stamp);
+      }
     }
     step_model(track, mix, time, time);
     for (; requests < track.request_log.size(); requests++) {
@@ -1141,11 +1208,22 @@ struct LengthChange {
   bool start = true;
 };
 
-double truth_chip(const MixRun& mix, unsigned satellite, uint64_t time) {
+// Chips of one code period, composite chips on L2C
+double chip_period(const mls::ChannelConfig& config) {
+  return (config.signal == kSignalL2c ? 2.0 : 1.0) * config.code_len;
+}
+
+// Prompt phase of a satellite's signal at a sample, counted on from the stream's first sample
+double unwrapped_chip(const MixRun& mix, unsigned satellite, uint64_t time) {
   const mls::Scenario& scenario = mix.scene.satellites.at(satellite);
   const double elapsed = static_cast<double>(time) - static_cast<double>(mix.scene.gap_end[scenario.config.band]);
-  const double chip = std::fmod(scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed, scenario.config.code_len);
-  return chip < 0 ? chip + scenario.config.code_len : chip;
+  return scenario.value("chip_at_sample0") + scenario.value("code_rate") * elapsed;
+}
+
+double truth_chip(const MixRun& mix, unsigned satellite, uint64_t time) {
+  const double period = chip_period(mix.scene.satellites.at(satellite).config);
+  const double chip = std::fmod(unwrapped_chip(mix, satellite, time), period);
+  return chip < 0 ? chip + period : chip;
 }
 
 // Chips from the phase after a dump's last sample to the nearest multiple of a length
@@ -1339,10 +1417,779 @@ void test_slip_mark(Harness& h) { run_slip_mark(h, "slip_mark", 341, 455); }
 // Dumps of 372 samples, the slip update and the next between two snapshots
 void test_slip_mark_short(Harness& h) { run_slip_mark(h, "slip_mark_short", 93, 120); }
 
+// MODEL OF THE ACTIONS PLACED SO FAR
+// A preview for placing the next action, with the commits, commands and loop writes already
+// placed, and without reacquisitions.
+std::unique_ptr<mls::TrackModel> preview_mix(Harness& h, const MixPlan& plan, const MixRun& mix, uint64_t last) {
+  std::unique_ptr<mls::TrackModel> model = make_model(h, plan, mix);
+  for (const MixCommit& commit : mix.commits) {
+    if (commit.profile < 0) {
+      model->commit(commit.channel, commit.stamp, commit.config);
+    } else {
+      model->commit(commit.channel, commit.stamp, commit.config, static_cast<unsigned>(commit.profile));
+    }
+  }
+  uint64_t first = UINT64_MAX;
+  for (unsigned c = 0; c < plan.channels.size(); c++) first = std::min(first, mix.run.stamps[c]);
+  for (uint64_t time = first; time <= last; time++) {
+    for (const MixWrite& write : mix.writes) {
+      if (write.time == time && write.loop) model->set_settings(write.settings);
+    }
+    for (const MixCommand& command : mix.commands) {
+      if (command.stamp != time) continue;
+      if (command.start) {
+        model->start(command.channel, command.stamp, command.state);
+      } else {
+        model->stop(command.channel, command.stamp);
+      }
+    }
+    step_model(*model, mix, time, time);
+  }
+  return model;
+}
+
+std::vector<std::pair<uint64_t, unsigned>> dumps_of(const mls::TrackModel& model, unsigned channel) {
+  std::vector<std::pair<uint64_t, unsigned>> dumps;
+  for (const auto& record : model.corr_records) {
+    if (((record[0] >> 8) & 0xFFu) == channel) dumps.emplace_back(record[1], (record[0] >> 16) & 7u);
+  }
+  return dumps;
+}
+
+unsigned chip_of_dump(const MixRun& mix, unsigned satellite, uint64_t dump) {
+  const double period = chip_period(mix.scene.satellites.at(satellite).config);
+  return static_cast<unsigned>(std::lround(truth_chip(mix, satellite, dump + 1))) % static_cast<unsigned>(period);
+}
+
+// DUMP ENDS AGAINST THE LENGTH IN FORCE
+// Each pair of TRACK dumps of a channel is checked on the signal's own phase. From the chip
+// at which the earlier one ends, the later must end at the next multiple of the length of its
+// integration, or at the end of the code period when that comes first.
+struct AppliedLength {
+  uint64_t boundary = 0;  // dump at which the new length applies
+  unsigned to = 0;
+};
+
+unsigned check_dump_ends(Harness& h, const MixRun& mix, unsigned channel, unsigned satellite, unsigned from,
+                         const std::vector<AppliedLength>& changes) {
+  const double period = chip_period(mix.scene.satellites.at(satellite).config);
+  uint64_t previous = 0;
+  unsigned checked = 0;
+  double worst = 0;
+  std::string ends;
+  for (const auto& record : mix.run.corr) {
+    if (record_channel(record) != channel) continue;
+    const uint64_t dump = record[1];
+    if (record_state(record) != kStateTrack) {
+      previous = 0;
+      continue;
+    }
+    unsigned length = from;
+    for (const AppliedLength& change : changes) {
+      if (change.boundary != 0 && change.boundary < dump) length = change.to;
+    }
+    if (previous != 0) {
+      const double begin = unwrapped_chip(mix, satellite, previous + 1);
+      const unsigned start = static_cast<unsigned>(std::lround(std::fmod(begin, period))) % static_cast<unsigned>(period);
+      const unsigned multiple = (start / length + 1) * length;
+      const unsigned end = std::min(multiple, static_cast<unsigned>(period));
+      const double seen = unwrapped_chip(mix, satellite, dump + 1) - begin;
+      const double error = std::fabs(seen - (end - start));
+      worst = std::max(worst, error);
+      checked++;
+      if (error >= 0.5) {
+        std::printf("channel %u: dump at %llu ends %.2f chips after chip %u, expected %u (length %u)\n", channel,
+                    static_cast<unsigned long long>(dump), seen, start, end - start, length);
+      }
+    }
+    if (ends.size() < 200) ends += " " + std::to_string(chip_of_dump(mix, satellite, dump)) + "/" + std::to_string(length);
+    previous = dump;
+  }
+  std::printf("channel %u: TRACK dump chips and lengths:%s; worst %.2f chip off\n", channel, ends.c_str(), worst);
+  h.expect(worst < 0.5, "channel " + std::to_string(channel) + " dumps end where the length in force puts them");
+  return checked;
+}
+
+// DUMP LENGTH SEQUENCES
+// Each step gives a channel a new DUMP_CHIPS. A plain step is stamped in the sample of the
+// channel's first TRACK dump at a chosen chip, at least three dumps after its previous step
+// applied. A step in a row is stamped 80 samples into the first integration of the channel's
+// previous step, so that it applies at the very next boundary.
+struct LengthStep {
+  unsigned channel = 0;
+  unsigned to = 0;
+  unsigned stamp_chip = 0;
+  bool in_row = false;
+};
+
+struct LengthPlan {
+  std::string scene;
+  std::vector<MixChannel> channels;
+  std::vector<LengthStep> steps;
+  mls::LoopSettings loop;
+  uint64_t length = 9000;
+};
+
+void run_length_steps(Harness& h, const LengthPlan& lengths) {
+  MixPlan plan;
+  plan.scene = lengths.scene;
+  plan.loop = lengths.loop;
+  plan.length = lengths.length;
+  plan.snap_period = 1000;
+  plan.channels = lengths.channels;
+  const std::vector<LengthStep>& steps = lengths.steps;
+  std::vector<uint64_t> applied(steps.size(), 0);
+
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    uint64_t first = UINT64_MAX;
+    for (unsigned c = 0; c < mix_plan.channels.size(); c++) first = std::min(first, mix.run.stamps[c]);
+    uint64_t after = harness.read_time() + 300;
+    for (size_t k = 0; k < steps.size(); k++) {
+      const LengthStep& step = steps[k];
+      const unsigned c = step.channel;
+      const unsigned satellite = mix_plan.channels[c].satellite;
+      int previous = -1;
+      for (size_t j = 0; j < k; j++) {
+        if (steps[j].channel == c) previous = static_cast<int>(j);
+      }
+      const std::unique_ptr<mls::TrackModel> preview = preview_mix(harness, mix_plan, mix, first + lengths.length);
+      const auto dumps = dumps_of(*preview, c);
+      uint64_t stamp = 0;
+      if (step.in_row) {
+        harness.expect(previous >= 0 && applied[previous] != 0, "a step before the step in a row");
+        uint64_t next = 0;
+        for (const auto& [sample, state] : dumps) {
+          if (sample > applied[previous] && next == 0) next = sample;
+        }
+        stamp = std::max(applied[previous] + 80, after);
+        harness.expect(next != 0 && stamp + 20 < next, "the step in a row lies inside one integration");
+      } else {
+        unsigned seen = 0;
+        for (const auto& [sample, state] : dumps) {
+          if (previous >= 0 && sample > applied[previous]) seen++;
+          if (sample <= after || state != kStateTrack || (previous >= 0 && seen < 3)) continue;
+          if (chip_of_dump(mix, satellite, sample) != step.stamp_chip) continue;
+          stamp = sample;
+          break;
+        }
+      }
+      harness.expect(stamp != 0, "a stamp for step " + std::to_string(k) + " of channel " + std::to_string(c));
+      for (const auto& [sample, state] : dumps) {
+        if (sample > stamp && applied[k] == 0) applied[k] = sample;
+      }
+      mls::ChannelConfig config = mix.configs[c];
+      config.dump_chips = step.to;
+      mix.commits.push_back(MixCommit{c, stamp, config});
+      after = stamp + 8;
+      std::printf("channel %u: DUMP_CHIPS to %u stamped at %llu%s, boundary %llu\n", c, step.to,
+                  static_cast<unsigned long long>(stamp), step.in_row ? " in a row" : "",
+                  static_cast<unsigned long long>(applied[k]));
+    }
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  // DUMP ENDS AND SETS
+  for (unsigned c = 0; c < plan.channels.size(); c++) {
+    if (!plan.channels[c].start) continue;
+    std::vector<AppliedLength> changes;
+    for (size_t k = 0; k < steps.size(); k++) {
+      if (steps[k].channel == c) changes.push_back(AppliedLength{applied[k], steps[k].to});
+    }
+    const unsigned checked = check_dump_ends(h, mix, c, plan.channels[c].satellite, mix.configs[c].dump_chips, changes);
+    h.expect(checked >= 8, "TRACK dumps of channel " + std::to_string(c) + " checked");
+    h.expect_eq(h.lite_read_ok(channel_register(c, kCommit)), 0, "COMMIT of channel " + std::to_string(c) + " reads 0");
+    h.expect_eq(model.track->state(c), kStateTrack, "channel " + std::to_string(c) + " in TRACK at the end");
+  }
+  for (size_t k = 0; k < steps.size(); k++) {
+    const unsigned c = steps[k].channel;
+    unsigned under = 0;
+    uint64_t next_boundary = UINT64_MAX;
+    for (size_t j = k + 1; j < steps.size(); j++) {
+      if (steps[j].channel == c) {
+        next_boundary = applied[j];
+        break;
+      }
+    }
+    for (const auto& record : mix.run.corr) {
+      under += record_channel(record) == c && record[1] > applied[k] && record[1] <= next_boundary;
+    }
+    h.expect(under >= 1, "channel " + std::to_string(c) + " dumps under the length of step " + std::to_string(k));
+  }
+  h.expect(events_with(mix.run.events, {kEventChanError}).empty(), "no EV_CHAN_ERROR");
+}
+
+MixChannel length_channel(unsigned satellite, unsigned dump_chips, bool start = true) {
+  MixChannel entry;
+  entry.satellite = satellite;
+  entry.dump_chips = dump_chips;
+  entry.start = start;
+  return entry;
+}
+
+// Steps in a row and changes on both lanes, every length a divisor of its code. The scene is
+// that of dump_length_change: satellite 0 is L1C with 99 chips, 1 is L1C and 2 is E1, both
+// with 198 chips. Every integration that the changes leave is at least 33 chips long, so
+// UPDATE_DELAY stays shorter than every dump.
+void test_dump_length_steps(Harness& h) {
+  LengthPlan lengths;
+  lengths.scene = "dump_change";
+  lengths.loop = mix_loop(264, 264);
+  lengths.loop.update_delay = 80;
+  lengths.length = 10500;
+  const MixChannel idle = length_channel(0, 33, false);
+  lengths.channels = {length_channel(0, 33), length_channel(1, 66), length_channel(1, 99), idle, idle, idle,
+                      length_channel(0, 33), length_channel(2, 66), idle, idle, idle, length_channel(1, 66)};
+  lengths.steps = {{0, 99, 33}, {1, 99, 0},  {1, 66, 0, true}, {2, 66, 0}, {2, 198, 0, true}, {6, 99, 0},
+                   {6, 33, 0, true}, {7, 99, 0}, {7, 198, 0, true}, {11, 99, 0}, {0, 33, 0}, {11, 66, 0}};
+  run_length_steps(h, lengths);
+}
+
+// L1C lengths that do not divide the code. Channel 0 goes from 33 to 50 chips of its 99-chip
+// code and back, channel 2 from 99 to 70 chips of its 198-chip code and back, and channel 1
+// runs on 50 chips from its start. The Dumps rule of the tracking section ends an integration
+// where the chip index leaves [k D, (k+1) D), so the code boundary ends one as well.
+void test_dump_length_odd(Harness& h) {
+  LengthPlan lengths;
+  lengths.scene = "dump_change";
+  lengths.loop = mix_loop(264, 264);
+  lengths.loop.update_delay = 80;
+  lengths.length = 10500;
+  const MixChannel idle = length_channel(0, 33, false);
+  lengths.channels = {length_channel(0, 33), length_channel(0, 50), length_channel(1, 99), idle, idle, idle,
+                      idle,                  idle,                  idle,                  idle, idle, idle};
+  lengths.steps = {{0, 50, 33}, {2, 70, 99}, {0, 33, 50}, {2, 99, 70}};
+  run_length_steps(h, lengths);
+}
+
+// L2C channels with 198-chip CM codes, so 396 composite chips a period, on both lanes. Lengths
+// are in composite chips, and a start on L2C needs a lead of 128 samples, so UPDATE_DELAY is 200.
+void test_dump_length_l2c(Harness& h) {
+  LengthPlan lengths;
+  lengths.scene = "dump_change_l2c";
+  lengths.loop = mix_loop(528, 528);
+  lengths.loop.profiles[kProfileL2c] = scaled_profile(lengths.loop.profiles[kProfileL2c], 528);
+  lengths.loop.update_delay = 200;
+  lengths.length = 16000;
+  const MixChannel idle = length_channel(0, 132, false);
+  lengths.channels = {idle, idle, length_channel(0, 132), idle, idle, idle, length_channel(0, 198), idle, idle, idle, idle,
+                      length_channel(0, 132)};
+  lengths.steps = {{2, 198, 132}, {6, 132, 0}, {11, 396, 0}, {11, 198, 0, true}};
+  run_length_steps(h, lengths);
+}
+
+// SETS BESIDE COMMANDS AND OTHER COMMITS
+// Loop profile 3 is the L1C profile with other gains, and a changed set also moves the arms,
+// so the records tell which set a dump's program and integration ran under.
+constexpr int kOtherProfile = 3;
+
+mls::LoopSettings set_probe_loop(uint32_t update_delay) {
+  mls::LoopSettings loop = mix_loop(264, 264);
+  loop.update_delay = update_delay;
+  mls::LoopProfile other = loop.profiles[kProfileL1c];
+  other.pll_k0 = other.pll_k0 / 4 * 3;
+  other.dll_k0 = other.dll_k0 / 2;
+  loop.profiles[kOtherProfile] = other;
+  return loop;
+}
+
+mls::ChannelConfig changed_set(mls::ChannelConfig config, unsigned dump_chips) {
+  config.dump_chips = dump_chips;
+  config.arm_s1 = 2;
+  config.arm_s2 = 6;
+  return config;
+}
+
+uint64_t first_dump_after(const std::vector<std::pair<uint64_t, unsigned>>& dumps, uint64_t time) {
+  for (const auto& [sample, state] : dumps) {
+    if (sample > time) return sample;
+  }
+  return 0;
+}
+
+// Loop-engine events of the run and of the model, for the log
+void print_loop_events(const MixRun& mix, const EpisodeModel& model) {
+  auto line = [](const char* side, const uint64_t* record) {
+    std::printf("%s event 0x%02x channel %u at %llu, arguments 0x%llx\n", side, static_cast<unsigned>((record[0] >> 16) & 0xFFu),
+                static_cast<unsigned>((record[0] >> 8) & 0xFFu), static_cast<unsigned long long>(record[1]),
+                static_cast<unsigned long long>(record[2]));
+  };
+  for (const auto& record : events_with(mix.run.events, {kEventTrack, 0x03, 0x04, 0x05, 0x06, 0x10, 0x11, 0x16})) {
+    line("seen", record.data());
+  }
+  for (const auto& record : model.track->events) line("model", record.data());
+}
+
+// The first dump after a state load applied at a sample ends at the next multiple of the
+// given length after the loaded chip, or at the end of the code period.
+void check_first_dump(Harness& h, const MixRun& mix, unsigned channel, unsigned satellite, uint64_t apply,
+                      uint64_t dump, unsigned length, const std::string& what) {
+  const double period = chip_period(mix.scene.satellites.at(satellite).config);
+  const double begin = unwrapped_chip(mix, satellite, apply);
+  const double start = std::fmod(begin, period);
+  const double multiple = (std::floor(start / length) + 1) * length;
+  const double expected = std::min(multiple, period) - start;
+  const double seen = unwrapped_chip(mix, satellite, dump + 1) - begin;
+  std::printf("channel %u: first dump after the load at %llu ends %.2f chips on, %.2f for %u-chip dumps\n", channel,
+              static_cast<unsigned long long>(dump), seen, expected, length);
+  h.expect(std::fabs(seen - expected) < 0.5, "channel " + std::to_string(channel) + ": " + what);
+}
+
+// CHANGES WITH A START OR A STOP IN THE SAME DUMP
+// Each channel gets another set, with another DUMP_CHIPS, profile and arms, committed in the
+// sample of one of its TRACK dumps, and a command inside the same integration, placed against
+// the boundary at which the set applies:
+// - channel 0: a start whose load is still posted at the boundary, so the engine drops that dump;
+// - channel 1: a start whose load applies in the sample after the boundary;
+// - channel 7: a start whose load applies in the boundary's own sample;
+// - channel 6: a stop whose IDLE status applies after the boundary, and a start later.
+// A set that applies at a boundary before the load's apply sample holds the load's first dump
+// to the new length.
+struct CommandProbe {
+  unsigned channel = 0;
+  unsigned stamp_chip = 0;
+  unsigned to = 0;
+  bool stop = false;
+  int64_t from_boundary = 0;  // samples from the boundary to the command
+};
+
+void run_commands(Harness& h, const std::vector<MixChannel>& channels, const std::vector<CommandProbe>& probes,
+                  const std::function<void(Harness&, uint64_t)>& after_access = nullptr) {
+  MixPlan plan;
+  plan.scene = "dump_change";
+  plan.loop = set_probe_loop(100);
+  plan.length = 10500;
+  plan.snap_period = 1000;
+  plan.channels = channels;
+  plan.after_access = after_access;
+  const uint32_t delay = plan.loop.update_delay;
+  std::vector<uint64_t> stamps(probes.size(), 0);
+  std::vector<uint64_t> loads(probes.size(), 0);  // apply sample of each probe's start
+
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    uint64_t first = UINT64_MAX;
+    for (unsigned c = 0; c < mix_plan.channels.size(); c++) first = std::min(first, mix.run.stamps[c]);
+    uint64_t after = harness.read_time() + 300;
+    for (size_t k = 0; k < probes.size(); k++) {
+      const CommandProbe& probe = probes[k];
+      const unsigned c = probe.channel;
+      const unsigned satellite = mix_plan.channels[c].satellite;
+      const mls::Scenario& scenario = mix.scene.satellites.at(satellite);
+      const uint64_t gap_end = mix.scene.gap_end[scenario.config.band];
+      const std::unique_ptr<mls::TrackModel> preview = preview_mix(harness, mix_plan, mix, first + plan.length);
+      const auto dumps = dumps_of(*preview, c);
+      uint64_t stamp = 0;
+      for (const auto& [sample, state] : dumps) {
+        if (sample > after && state == kStateTrack && chip_of_dump(mix, satellite, sample) == probe.stamp_chip) {
+          stamp = sample;
+          break;
+        }
+      }
+      harness.expect(stamp != 0, "a TRACK dump at the stamp chip of channel " + std::to_string(c));
+      const uint64_t boundary = first_dump_after(dumps, stamp);
+      const uint64_t command = static_cast<uint64_t>(static_cast<int64_t>(boundary) + probe.from_boundary);
+      harness.expect(command > stamp + 20 && command + 20 < boundary, "the command lies inside the integration");
+      mix.commits.push_back(MixCommit{c, stamp, changed_set(mix.configs[c], probe.to), kOtherProfile});
+      uint64_t start = command;
+      if (probe.stop) {
+        mix.commands.push_back(MixCommand{c, command, false, {}});
+        start = stamp + 1200;
+      }
+      mls::TrackStart state = truth_start(scenario, gap_end, start + delay, 0, 0);
+      mix.commands.push_back(MixCommand{c, start, true, state});
+      stamps[k] = stamp;
+      loads[k] = start + delay;
+      after = start + 20;
+      std::printf("channel %u: set with DUMP_CHIPS %u stamped at %llu, boundary %llu, %s at %llu, start applies at %llu\n", c,
+                  probe.to, static_cast<unsigned long long>(stamp), static_cast<unsigned long long>(boundary),
+                  probe.stop ? "stop" : "start", static_cast<unsigned long long>(command),
+                  static_cast<unsigned long long>(start + delay));
+    }
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  print_loop_events(mix, model);
+  compare_mix(h, plan, mix, model);
+
+  // DUMPS AFTER EACH LOAD
+  for (size_t k = 0; k < probes.size(); k++) {
+    const unsigned c = probes[k].channel;
+    const unsigned satellite = plan.channels[c].satellite;
+    const auto dumps = dumps_of(*model.track, c);
+    const uint64_t applied = first_dump_after(dumps, stamps[k]);
+    unsigned after_load = 0;
+    for (const auto& record : mix.run.corr) after_load += record_channel(record) == c && record[1] >= loads[k];
+    h.expect(after_load >= 6, "channel " + std::to_string(c) + " dumps after its start");
+    const unsigned checked = check_dump_ends(h, mix, c, satellite, mix.configs[c].dump_chips, {{applied, probes[k].to}});
+    h.expect(checked >= 4, "TRACK dumps of channel " + std::to_string(c) + " checked");
+    h.expect_eq(h.lite_read_ok(channel_register(c, kCommit)), 0, "COMMIT of channel " + std::to_string(c) + " reads 0");
+    h.expect_eq(model.track->state(c), kStateTrack, "channel " + std::to_string(c) + " in TRACK at the end");
+  }
+
+  // A set applied at a boundary before the load holds the load's first dump to its length
+  for (size_t k = 0; k < probes.size(); k++) {
+    if (probes[k].stop || probes[k].from_boundary + static_cast<int64_t>(delay) <= 0) continue;
+    const unsigned c = probes[k].channel;
+    const uint64_t first = first_dump_after(dumps_of(*model.track, c), loads[k]);
+    check_first_dump(h, mix, c, plan.channels[c].satellite, loads[k], first, probes[k].to,
+                     "the first dump after the load ends on the new length");
+  }
+  h.expect(events_with(mix.run.events, {kEventChanError}).empty(), "no EV_CHAN_ERROR");
+}
+
+void test_dump_length_commands(Harness& h) {
+  const MixChannel idle = length_channel(0, 33, false);
+  run_commands(h,
+               {length_channel(0, 33), length_channel(0, 33), idle, idle, idle, idle, length_channel(1, 99),
+                length_channel(0, 33), idle, idle, idle, idle},
+               {{0, 33, 99, false, -82}, {1, 33, 99, false, -99}, {7, 33, 99, false, -100}, {6, 0, 66, true, -60}});
+}
+
+// A stop whose IDLE status applies before the boundary of a committed set, on both lanes. The
+// channels start again some 900 samples after the stop. COMMIT and STATE of both channels are
+// read after every access, for the log.
+void test_commit_stop_idle(Harness& h) {
+  const MixChannel idle = length_channel(0, 33, false);
+  auto read_back = [](Harness& harness, uint64_t time) {
+    for (unsigned c : {2u, 8u}) {
+      std::printf("channel %u: COMMIT %u, STATE %u after the access at %llu\n", c,
+                  harness.lite_read_ok(channel_register(c, kCommit)), harness.lite_read_ok(channel_register(c, kChannelState)),
+                  static_cast<unsigned long long>(time));
+    }
+  };
+  run_commands(h,
+               {idle, idle, length_channel(1, 99), idle, idle, idle, idle, idle, length_channel(1, 99), idle, idle, idle},
+               {{2, 0, 66, true, -296}, {8, 0, 66, true, -250}}, read_back);
+}
+
+// COMMITS AROUND THE FIRST DUMP AFTER A START
+// Channels start on 99-chip dumps of a 198-chip L1C code, and each gets a set with 66-chip
+// dumps, profile 3 and other arms, stamped at a chosen place around its start's apply sample
+// A. A set stamped before A finds the channel IDLE and applies at once, so the first dump
+// already ends on 66 chips. A set stamped after A applies at the first boundary after its
+// stamp.
+struct FirstDumpProbe {
+  unsigned channel = 0;
+  int64_t from_apply = 0;
+  bool at_first_dump = false;  // the stamp is the sample of the first dump instead
+  unsigned to = 66;            // DUMP_CHIPS of the set
+};
+
+void run_first_dump(Harness& h, const std::vector<FirstDumpProbe>& probes) {
+  MixPlan plan;
+  plan.scene = "dump_change";
+  plan.loop = set_probe_loop(200);
+  plan.length = 10000;
+  plan.snap_period = 1000;
+  const MixChannel later = length_channel(1, 99, false);
+  plan.channels = std::vector<MixChannel>(h.build.channels, later);
+  plan.channels[3] = length_channel(1, 99);
+  const uint32_t delay = plan.loop.update_delay;
+  std::vector<uint64_t> applies(probes.size(), 0);
+  std::vector<uint64_t> stamps(probes.size(), 0);
+
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    const mls::Scenario& scenario = mix.scene.satellites.at(1);
+    const uint64_t gap_end = mix.scene.gap_end[scenario.config.band];
+    uint64_t after = harness.read_time() + 300;
+    for (size_t k = 0; k < probes.size(); k++) {
+      const FirstDumpProbe& probe = probes[k];
+      const unsigned c = probe.channel;
+
+      // A start whose load lands 20 to 60 chips into a 99-chip interval
+      uint64_t start = after;
+      auto into = [&](uint64_t time) { return std::fmod(truth_chip(mix, 1, time + delay), 99.0); };
+      while (into(start) < 20.0 || into(start) > 60.0) start++;
+      const uint64_t apply = start + delay;
+      mix.commands.push_back(MixCommand{c, start, true, truth_start(scenario, gap_end, apply, 0, 0)});
+      uint64_t stamp = static_cast<uint64_t>(static_cast<int64_t>(apply) + probe.from_apply);
+      if (probe.at_first_dump) {
+        const std::unique_ptr<mls::TrackModel> preview = preview_mix(harness, mix_plan, mix, apply + 1000);
+        stamp = first_dump_after(dumps_of(*preview, c), apply);
+      }
+      mix.commits.push_back(MixCommit{c, stamp, changed_set(mix.configs[c], probe.to), kOtherProfile});
+      applies[k] = apply;
+      stamps[k] = stamp;
+      after = std::max(stamp, apply) + 20;
+      std::printf("channel %u: started at %llu, load at %llu, set stamped at %llu\n", c, static_cast<unsigned long long>(start),
+                  static_cast<unsigned long long>(apply), static_cast<unsigned long long>(stamp));
+    }
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  print_loop_events(mix, model);
+  compare_mix(h, plan, mix, model);
+
+  for (size_t k = 0; k < probes.size(); k++) {
+    const unsigned c = probes[k].channel;
+    const auto dumps = dumps_of(*model.track, c);
+    const uint64_t first = first_dump_after(dumps, applies[k]);
+    const bool at_once = stamps[k] < applies[k];
+    const uint64_t applied = at_once ? stamps[k] : first_dump_after(dumps, stamps[k]);
+    if (stamps[k] != applies[k]) {
+      check_first_dump(h, mix, c, 1, applies[k], first, at_once ? probes[k].to : 99,
+                       at_once ? "a set stamped before the load's apply sample holds the first dump"
+                               : "the first dump after the load keeps the old length");
+    }
+    const unsigned checked = check_dump_ends(h, mix, c, 1, 99, {{applied, probes[k].to}});
+    h.expect(checked >= 4, "TRACK dumps of channel " + std::to_string(c) + " checked");
+    h.expect_eq(h.lite_read_ok(channel_register(c, kCommit)), 0, "COMMIT of channel " + std::to_string(c) + " reads 0");
+    h.expect_eq(model.track->state(c), kStateTrack, "channel " + std::to_string(c) + " in TRACK at the end");
+  }
+}
+
+// Sets stamped half way from the start command to A, at A + 1, 20 samples after A and in the
+// sample of the first dump, on both lanes
+void test_commit_first_dump(Harness& h) { run_first_dump(h, {{0, -100}, {7, 1}, {1, 20}, {6, 0, true}}); }
+
+// Sets stamped in the last samples before A, and in A itself, while the load is pending, on
+// both lanes. The set of channel 10 keeps the old DUMP_CHIPS.
+void test_commit_near_load(Harness& h) {
+  run_first_dump(h, {{0, -20}, {1, -12}, {2, -5}, {9, -4}, {4, -3}, {6, -2}, {5, -1}, {7, -1}, {10, -1, false, 99}, {8, 0}});
+}
+
+// SEVERAL COMMITS IN ONE DUMP
+// Channels 0 and 1 (lane 0) and 6 and 7 (lane 1) track one satellite from starts inside one
+// integration, so they share every boundary, and the boundary pulses of channels 1 and 6 fall
+// in one frame cycle. In each of two rounds all four commit within one 33-chip dump of
+// channel 1 and their sets apply at the same boundary, the first round at chip 66 and the
+// second at chip 0. Channel 1 writes COMMIT a second time in the same dump, and a
+// CFG write to the frozen set of channel 6 answers SLVERR.
+void test_commit_twice(Harness& h) {
+  MixPlan plan;
+  plan.scene = "dump_change";
+  plan.loop = set_probe_loop(80);
+  plan.length = 9000;
+  plan.snap_period = 1000;
+  plan.starts_in_one_dump = true;
+  const MixChannel idle = length_channel(0, 33, false);
+  plan.channels = {length_channel(0, 33), length_channel(0, 33), idle, idle, idle, idle,
+                   length_channel(0, 33), length_channel(0, 33), idle, idle, idle, idle};
+  const std::vector<unsigned> channels = {0, 1, 6, 7};
+  std::vector<uint64_t> boundaries;
+
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    uint64_t first = UINT64_MAX;
+    for (unsigned c = 0; c < mix_plan.channels.size(); c++) first = std::min(first, mix.run.stamps[c]);
+    uint64_t after = harness.read_time() + 300;
+    for (unsigned round = 0; round < 2; round++) {
+      const std::unique_ptr<mls::TrackModel> preview = preview_mix(harness, mix_plan, mix, first + plan.length);
+      const auto dumps = dumps_of(*preview, 1);
+      uint64_t begin = 0;
+      for (const auto& [sample, state] : dumps) {
+        if (sample > after && state == kStateTrack && chip_of_dump(mix, 0, sample) == (round == 0 ? 33u : 66u)) {
+          begin = sample;
+          break;
+        }
+      }
+      harness.expect(begin != 0, "a shared TRACK dump for round " + std::to_string(round));
+      const uint64_t boundary = first_dump_after(dumps, begin);
+      for (unsigned c : channels) {
+        harness.expect_eq(first_dump_after(dumps_of(*preview, c), begin), boundary,
+                          "channel " + std::to_string(c) + " shares the boundary");
+      }
+      for (unsigned k = 0; k < channels.size(); k++) {
+        const unsigned c = channels[k];
+        const mls::ChannelConfig set = round == 0 ? changed_set(mix.configs[c], c == 0 || c == 6 ? 99 : 33) : mix.configs[c];
+        mix.commits.push_back(MixCommit{c, begin + 10 + 10 * k, set, round == 0 ? kOtherProfile : static_cast<int>(kProfileL1c)});
+      }
+      const MixCommit second = mix.commits[mix.commits.size() - 3];
+      mix.commits.push_back(MixCommit{1, begin + 55, second.config, second.profile, false});
+      const MixCommit& frozen = mix.commits[mix.commits.size() - 3];
+      mix.writes.push_back(MixWrite{begin + 70, channel_register(6, 0x00), cfg_word(mix.configs[6]) ^ (1u << 2), mix_plan.loop,
+                                    false, true, cfg_word(frozen.config, frozen.profile)});
+      harness.expect(begin + 90 < boundary, "every access of the round inside the dump");
+      boundaries.push_back(boundary);
+      after = boundary + 400;
+      std::printf("round %u: commits from %llu, shared boundary %llu\n", round, static_cast<unsigned long long>(begin),
+                  static_cast<unsigned long long>(boundary));
+    }
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  compare_mix(h, plan, mix, model);
+
+  for (unsigned c : channels) {
+    const unsigned length = c == 0 || c == 6 ? 99 : 33;
+    const unsigned checked = check_dump_ends(h, mix, c, 0, 33, {{boundaries[0], length}, {boundaries[1], 33}});
+    h.expect(checked >= 8, "TRACK dumps of channel " + std::to_string(c) + " checked");
+    h.expect_eq(h.lite_read_ok(channel_register(c, kCommit)), 0, "COMMIT of channel " + std::to_string(c) + " reads 0");
+    h.expect_eq(model.track->state(c), kStateTrack, "channel " + std::to_string(c) + " in TRACK at the end");
+  }
+}
+
+// SLIP MARKS AGAINST SNAPSHOTS AND BAD SAMPLES
+// SLIP_THR is 1 for a run of consecutive TRACK dumps, so that each of their updates carries a
+// slip. A measurement reports bit 27 when a slip update applied after the previous snapshot
+// and up to its own sample. Bit 25 is set by those slips and also by a bad sample from the
+// previous snapshot's sample up to the sample before its own. With a gap in the scene the slip
+// dumps are the last ones whose updates apply before it.
+struct SlipPlan {
+  std::string scene;
+  unsigned dump_chips = 93;
+  unsigned slips = 1;
+  uint32_t snap_period = 500;
+  int64_t snap_from_apply = 0;  // a snapshot of the grid against the first slip's apply sample
+  uint64_t gap_first = 0;       // stream index of the first bad sample of the scene's gap, 0 for none
+  uint64_t gap_length = 0;
+  uint64_t length = 24 * 372;
+};
+
+void run_slip_probe(Harness& h, const SlipPlan& slip) {
+  MixPlan plan;
+  plan.scene = slip.scene;
+  plan.loop = mix_loop(4.0 * slip.dump_chips, 4.0 * slip.dump_chips);
+  plan.loop.update_delay = 200;
+  plan.snap_period = slip.snap_period;
+  plan.channels.push_back(length_channel(0, slip.dump_chips));
+  plan.length = slip.length;
+  std::vector<uint64_t> slip_dumps;
+  uint64_t after_slips = 0;
+  uint64_t gap_at = 0;
+
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    const std::unique_ptr<mls::TrackModel> preview = preview_mix(harness, mix_plan, mix, mix.run.stamps[0] + slip.length);
+    const auto dumps = dumps_of(*preview, 0);
+    gap_at = slip.gap_length == 0 ? 0 : mix.scene.gap_end[0] + slip.gap_first;
+    size_t k = 1;
+    if (gap_at != 0) {
+      size_t last = 0;
+      for (size_t j = 1; j + slip.slips < dumps.size(); j++) {
+        const uint64_t apply = dumps[j + slip.slips - 1].first + mix_plan.loop.update_delay;
+        if (dumps[j - 1].second == kStateTrack && dumps[j - 1].first > harness.read_time() + 400 && apply + 10 < gap_at) last = j;
+      }
+      k = last;
+    } else {
+      while (k + slip.slips < dumps.size() &&
+             (dumps[k - 1].second != kStateTrack || dumps[k - 1].first < harness.read_time() + 400)) {
+        k++;
+      }
+    }
+    harness.expect(k >= 1 && k + slip.slips < dumps.size(), "TRACK dumps to flag");
+    for (unsigned j = 0; j < slip.slips; j++) slip_dumps.push_back(dumps[k + j].first);
+    after_slips = dumps[k + slip.slips].first;
+    mls::LoopSettings flagged = mix_plan.loop;
+    flagged.slip_thr = 1;
+    mix.writes.push_back(MixWrite{(dumps[k - 1].first + slip_dumps.front()) / 2, kSlipThr, 1, flagged});
+    mix.writes.push_back(MixWrite{(slip_dumps.back() + after_slips) / 2, kSlipThr, 0, mix_plan.loop});
+    const uint64_t anchor = static_cast<uint64_t>(static_cast<int64_t>(slip_dumps.front() + mix_plan.loop.update_delay) +
+                                                  slip.snap_from_apply);
+    const uint64_t phase = anchor % mix_plan.snap_period;
+    uint64_t snap = harness.read_time() + 100;
+    snap += (phase + mix_plan.snap_period - snap % mix_plan.snap_period) % mix_plan.snap_period;
+    mix.snap_at = snap;
+    std::printf("slip dumps from %llu to %llu, next dump at %llu, snapshots from %llu every %u, gap at %llu\n",
+                static_cast<unsigned long long>(slip_dumps.front()), static_cast<unsigned long long>(slip_dumps.back()),
+                static_cast<unsigned long long>(after_slips), static_cast<unsigned long long>(snap), mix_plan.snap_period,
+                static_cast<unsigned long long>(gap_at));
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  print_loop_events(mix, model);
+  compare_mix(h, plan, mix, model);
+
+  // SLIP EVENTS AND MEASUREMENTS
+  const auto events = events_with(mix.run.events, {kEventCycleSlip});
+  h.expect_eq(events.size(), slip.slips, "one EV_CYCLE_SLIP per flagged dump");
+  for (size_t j = 0; j < events.size() && j < slip_dumps.size(); j++) {
+    h.expect_eq(events[j][1], slip_dumps[j], "EV_CYCLE_SLIP at flagged dump " + std::to_string(j));
+  }
+  std::vector<uint64_t> applies;
+  for (uint64_t dump : slip_dumps) applies.push_back(dump + plan.loop.update_delay);
+  const uint64_t stream_end = mix.scene.gap_end[0] + mix.scene.satellites.at(0).samples.size();
+  std::vector<std::vector<uint64_t>> meas;
+  for (const auto& record : mix.run.meas) {
+    if (record_channel(record) == 0 && record[1] < stream_end) meas.push_back(record);
+  }
+  unsigned marked = 0;
+  unsigned gap_marks = 0;
+  uint64_t previous = 0;
+  for (size_t m = 0; m < meas.size(); m++) {
+    const uint64_t time = meas[m][1];
+    bool expected = false;
+    for (uint64_t apply : applies) expected = expected || (m > 0 && previous < apply && apply <= time);
+    const bool bad = gap_at != 0 && m > 0 && gap_at + slip.gap_length > previous && gap_at < time;
+    const bool slipped = (meas[m][0] >> 27) & 1u;
+    const bool discontinuous = (meas[m][0] >> 25) & 1u;
+    std::printf("measurement at %llu: slip %d, discontinuous %d, valid %d; expected slip %d, bad sample %d\n",
+                static_cast<unsigned long long>(time), slipped, discontinuous, static_cast<int>(record_valid(meas[m])), expected,
+                bad);
+    h.expect_eq(slipped, expected, "bit 27 of the measurement at " + std::to_string(time));
+    if (m >= 2) h.expect_eq(discontinuous, expected || bad, "bit 25 of the measurement at " + std::to_string(time));
+    if (bad) h.expect(!record_valid(meas[m]), "the measurement after the bad samples is invalid");
+    h.expect_eq((meas[m][0] >> 26) & 1u, 0, "no secondary sync");
+    marked += slipped;
+    gap_marks += bad;
+    previous = time;
+  }
+  unsigned intervals = 0;
+  for (size_t m = 1; m < meas.size(); m++) {
+    bool holds = false;
+    for (uint64_t apply : applies) holds = holds || (meas[m - 1][1] < apply && apply <= meas[m][1]);
+    intervals += holds;
+  }
+  h.expect_eq(marked, intervals, "one marked measurement per snapshot interval that holds a slip");
+  h.expect(marked >= 1, "a measurement reports a slip");
+  if (gap_at != 0) h.expect_eq(gap_marks, 1, "one measurement follows the bad samples");
+  h.expect(!meas.empty() && meas.back()[1] > after_slips + plan.loop.update_delay + slip.snap_period,
+           "measurements past the last slip");
+}
+
+// Two slip updates 372 samples apart between two snapshots 1,000 samples apart
+void test_slip_mark_pair(Harness& h) {
+  SlipPlan slip;
+  slip.scene = "slip_mark_short";
+  slip.slips = 2;
+  slip.snap_period = 1000;
+  slip.snap_from_apply = -100;
+  run_slip_probe(h, slip);
+}
+
+// A slip update that applies in the sample of a snapshot
+void test_slip_mark_snap(Harness& h) {
+  SlipPlan slip;
+  slip.scene = "slip_mark_short";
+  slip.snap_from_apply = 0;
+  run_slip_probe(h, slip);
+}
+
+// A slip update that applies in the sample after a snapshot
+void test_slip_mark_after_snap(Harness& h) {
+  SlipPlan slip;
+  slip.scene = "slip_mark_short";
+  slip.snap_from_apply = -1;
+  run_slip_probe(h, slip);
+}
+
+// A slip update, then four bad samples before the next snapshot, which takes the channel
+// back through PULL_IN
+void test_slip_mark_gap(Harness& h) {
+  SlipPlan slip;
+  slip.scene = "slip_mark_gap";
+  slip.gap_first = 7000;
+  slip.gap_length = 4;
+  slip.snap_from_apply = -5;
+  slip.length = 11500;
+  run_slip_probe(h, slip);
+}
+
 const TestRegistrar kDumpLengthChange("dump_length_change", test_dump_length_change);
+const TestRegistrar kDumpLengthSteps("dump_length_steps", test_dump_length_steps);
+const TestRegistrar kDumpLengthL2c("dump_length_l2c", test_dump_length_l2c);
+const TestRegistrar kDumpLengthOdd("dump_length_odd", test_dump_length_odd);
+const TestRegistrar kDumpLengthCommands("dump_length_commands", test_dump_length_commands);
+const TestRegistrar kCommitStopIdle("commit_stop_idle", test_commit_stop_idle);
+const TestRegistrar kCommitFirstDump("commit_first_dump", test_commit_first_dump);
+const TestRegistrar kCommitNearLoad("commit_near_load", test_commit_near_load);
+const TestRegistrar kCommitTwice("commit_twice", test_commit_twice);
 const TestRegistrar kDumpLengthE1("dump_length_e1", test_dump_length_e1);
 const TestRegistrar kSlipMark("slip_mark", test_slip_mark);
 const TestRegistrar kSlipMarkShort("slip_mark_short", test_slip_mark_short);
+const TestRegistrar kSlipMarkPair("slip_mark_pair", test_slip_mark_pair);
+const TestRegistrar kSlipMarkSnap("slip_mark_snap", test_slip_mark_snap);
+const TestRegistrar kSlipMarkAfterSnap("slip_mark_after_snap", test_slip_mark_after_snap);
+const TestRegistrar kSlipMarkGap("slip_mark_gap", test_slip_mark_gap);
 
 }  // namespace
 
