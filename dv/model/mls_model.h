@@ -311,6 +311,7 @@ class LaneChannel {
   unsigned acc_width_;
   ChannelState state_;
   Dump dump_;
+  uint32_t boundary_chips_ = 0;  // chips since the last dump boundary
 };
 
 // L2C CODE POSITIONS

@@ -34,6 +34,7 @@ uint32_t LaneChannel::period() const { return config_.signal == 1 ? 2 * config_.
 void LaneChannel::load(const ChannelState& state) {
   state_ = state;
   dump_ = Dump{};
+  boundary_chips_ = config_.dump_chips != 0 ? state_.chip % config_.dump_chips : 0;
 }
 
 int LaneChannel::pilot_value(uint32_t chip, uint32_t frac) const {
@@ -133,7 +134,15 @@ std::optional<Dump> LaneChannel::process(const Sample& sample, uint64_t time) {
   advance_code(state_, config_, carried);
 
   // DUMP BOUNDARY
-  if (!carried || config_.dump_chips == 0 || state_.chip % config_.dump_chips != 0) return std::nullopt;
+  // A length that does not divide the code period is counted on across the epoch boundary
+  const unsigned length = config_.dump_chips;
+  if (!carried || length == 0) return std::nullopt;
+  if (period() % length != 0) {
+    if (++boundary_chips_ < length) return std::nullopt;
+    boundary_chips_ = 0;
+  } else if (state_.chip % length != 0) {
+    return std::nullopt;
+  }
   Dump done = dump_;
   done.sample = time;
   done.chip = state_.chip;

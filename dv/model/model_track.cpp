@@ -160,6 +160,7 @@ struct TrackModel::Channel {
   // Shadow set waiting for a dump boundary after its stamp
   std::optional<std::pair<uint64_t, ChannelConfig>> shadow;
   std::optional<unsigned> shadow_profile;
+  void apply_shadow(uint64_t tmboc_mask, unsigned acc_width);
 
   // Loop engine
   unsigned state = kIdle;
@@ -201,6 +202,17 @@ struct TrackModel::Channel {
   bool retry_waiting = false;
   unsigned retry_dumps = 0;  // dumps of the paired channel since the failed handover
 };
+
+// A new dump length counts from the chip index modulo that length
+void TrackModel::Channel::apply_shadow(uint64_t tmboc_mask, unsigned acc_width) {
+  const unsigned new_length = shadow->second.dump_chips;
+  if (new_length != config.dump_chips && new_length != 0) boundary_chips = phase.chip % new_length;
+  config = shadow->second;
+  profile = shadow_profile.value_or(profile);
+  replica = std::make_unique<LaneChannel>(config, code, tmboc_mask, acc_width);
+  shadow.reset();
+  shadow_profile.reset();
+}
 
 TrackModel::TrackModel(const Build& build, uint64_t tmboc_mask, const LoopSettings& settings)
     : build_(build), tmboc_mask_(tmboc_mask), settings_(settings) {
@@ -382,11 +394,13 @@ void TrackModel::stop(unsigned channel, uint64_t stamp) { stops_.emplace(stamp, 
 
 // STOP COMMAND
 // The channel goes to IDLE when the command is served, and its IDLE status applies in the lane
-// UPDATE_DELAY samples after the stamp.
+// UPDATE_DELAY samples after the stamp. A frozen set applies at the service, and the lane runs
+// on under it until the IDLE status applies.
 void TrackModel::serve_stop(unsigned channel, uint64_t stamp) {
   Channel& c = *channels_.at(channel);
   const unsigned before = c.state;
   c.state = kIdle;
+  if (c.shadow) c.apply_shadow(tmboc_mask_, build_.acc_width);
   c.counter = 0;
   c.steps = 0;
   c.episode = false;
@@ -461,17 +475,14 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
   std::vector<Served> dumps;
 
   // SHADOW SETS STAMPED IN THIS SAMPLE
+  // A set applies at once while the loop engine holds the channel IDLE, which a stop sets at its
+  // service and a start leaves until its load applies.
   for (const Commit& commit : commits_) {
     if (commit.stamp != time) continue;
     Channel& c = *channels_.at(commit.channel);
-    if (c.applied_state == kIdle) {
-      c.config = commit.config;
-      c.profile = commit.profile.value_or(c.profile);
-      c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
-    } else {
-      c.shadow = std::make_pair(commit.stamp, commit.config);
-      c.shadow_profile = commit.profile;
-    }
+    c.shadow = std::make_pair(commit.stamp, commit.config);
+    c.shadow_profile = commit.profile;
+    if (c.state == kIdle) c.apply_shadow(tmboc_mask_, build_.acc_width);
   }
 
   // PENDING UPDATES
@@ -623,10 +634,11 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
     }
 
     // DUMP BOUNDARY
-    // An E1 dump length that does not divide the code is counted on across the epoch boundary,
-    // which the block then reports with cause 4.
+    // A dump length that does not divide the code period is counted on across the epoch
+    // boundary, and the loop engine reports it with cause 4 on E1 alone.
     const unsigned length = c.config.dump_chips;
-    const bool counted = c.config.signal == 2 && length != 0 && c.config.code_len % length != 0;
+    const unsigned period = c.config.signal == 1 ? 2 * c.config.code_len : c.config.code_len;
+    const bool counted = length != 0 && period % length != 0;
     if (carried && counted) c.boundary_chips++;
     const bool boundary = counted ? carried && c.boundary_chips >= length : carried && length != 0 && c.phase.chip % length == 0;
     if (!boundary) continue;
@@ -661,16 +673,7 @@ void TrackModel::step(const Sample& l1, const Sample& l2, uint64_t time) {
 
     // Shadow set at the first boundary after its stamp
     // The program of this dump still runs under the set of its integration.
-    if (c.shadow && time > c.shadow->first) {
-      // A new dump length counts from the chip index modulo that length
-      const unsigned new_length = c.shadow->second.dump_chips;
-      if (new_length != c.config.dump_chips && new_length != 0) c.boundary_chips = c.phase.chip % new_length;
-      c.config = c.shadow->second;
-      c.profile = c.shadow_profile.value_or(c.profile);
-      c.replica = std::make_unique<LaneChannel>(c.config, c.code, tmboc_mask_, build_.acc_width);
-      c.shadow.reset();
-      c.shadow_profile.reset();
-    }
+    if (c.shadow && time > c.shadow->first) c.apply_shadow(tmboc_mask_, build_.acc_width);
   }
 
   for (const Served& served : dumps) serve_dump(served.index, served.dump, served.set, served.profile);
