@@ -1464,7 +1464,8 @@ unsigned chip_of_dump(const MixRun& mix, unsigned satellite, uint64_t dump) {
 // DUMP ENDS AGAINST THE LENGTH IN FORCE
 // Each pair of TRACK dumps of a channel is checked on the signal's own phase. From the chip
 // at which the earlier one ends, the later must end at the next multiple of the length of its
-// integration, or at the end of the code period when that comes first.
+// integration. A length that does not divide the code period is counted on across the code
+// boundary, so after the first integration under it every integration holds that length.
 struct AppliedLength {
   uint64_t boundary = 0;  // dump at which the new length applies
   unsigned to = 0;
@@ -1491,15 +1492,17 @@ unsigned check_dump_ends(Harness& h, const MixRun& mix, unsigned channel, unsign
     if (previous != 0) {
       const double begin = unwrapped_chip(mix, satellite, previous + 1);
       const unsigned start = static_cast<unsigned>(std::lround(std::fmod(begin, period))) % static_cast<unsigned>(period);
-      const unsigned multiple = (start / length + 1) * length;
-      const unsigned end = std::min(multiple, static_cast<unsigned>(period));
+      bool first = false;
+      for (const AppliedLength& change : changes) first = first || (change.boundary != 0 && change.boundary == previous);
+      const bool divides = static_cast<unsigned>(period) % length == 0;
+      const unsigned expected = divides || first ? (start / length + 1) * length - start : length;
       const double seen = unwrapped_chip(mix, satellite, dump + 1) - begin;
-      const double error = std::fabs(seen - (end - start));
+      const double error = std::fabs(seen - expected);
       worst = std::max(worst, error);
       checked++;
       if (error >= 0.5) {
         std::printf("channel %u: dump at %llu ends %.2f chips after chip %u, expected %u (length %u)\n", channel,
-                    static_cast<unsigned long long>(dump), seen, start, end - start, length);
+                    static_cast<unsigned long long>(dump), seen, start, expected, length);
       }
     }
     if (ends.size() < 200) ends += " " + std::to_string(chip_of_dump(mix, satellite, dump)) + "/" + std::to_string(length);
@@ -1648,8 +1651,9 @@ void test_dump_length_steps(Harness& h) {
 
 // L1C lengths that do not divide the code. Channel 0 goes from 33 to 50 chips of its 99-chip
 // code and back, channel 2 from 99 to 70 chips of its 198-chip code and back, and channel 1
-// runs on 50 chips from its start. The Dumps rule of the tracking section ends an integration
-// where the chip index leaves [k D, (k+1) D), so the code boundary ends one as well.
+// runs on 50 chips from its start. Such a length is counted on across the code boundary and
+// the loop engine does not check it on L1C. The steps back are stamped at chips 54 and 12,
+// which the counted dumps reach soon after the first steps.
 void test_dump_length_odd(Harness& h) {
   LengthPlan lengths;
   lengths.scene = "dump_change";
@@ -1659,7 +1663,7 @@ void test_dump_length_odd(Harness& h) {
   const MixChannel idle = length_channel(0, 33, false);
   lengths.channels = {length_channel(0, 33), length_channel(0, 50), length_channel(1, 99), idle, idle, idle,
                       idle,                  idle,                  idle,                  idle, idle, idle};
-  lengths.steps = {{0, 50, 33}, {2, 70, 99}, {0, 33, 50}, {2, 99, 70}};
+  lengths.steps = {{0, 50, 33}, {2, 70, 99}, {0, 33, 54}, {2, 99, 12}};
   run_length_steps(h, lengths);
 }
 
@@ -1722,14 +1726,13 @@ void print_loop_events(const MixRun& mix, const EpisodeModel& model) {
 }
 
 // The first dump after a state load applied at a sample ends at the next multiple of the
-// given length after the loaded chip, or at the end of the code period.
+// given length after the loaded chip, counted on across the code boundary.
 void check_first_dump(Harness& h, const MixRun& mix, unsigned channel, unsigned satellite, uint64_t apply,
                       uint64_t dump, unsigned length, const std::string& what) {
   const double period = chip_period(mix.scene.satellites.at(satellite).config);
   const double begin = unwrapped_chip(mix, satellite, apply);
   const double start = std::fmod(begin, period);
-  const double multiple = (std::floor(start / length) + 1) * length;
-  const double expected = std::min(multiple, period) - start;
+  const double expected = (std::floor(start / length) + 1) * length - start;
   const double seen = unwrapped_chip(mix, satellite, dump + 1) - begin;
   std::printf("channel %u: first dump after the load at %llu ends %.2f chips on, %.2f for %u-chip dumps\n", channel,
               static_cast<unsigned long long>(dump), seen, expected, length);
@@ -1947,6 +1950,13 @@ void test_commit_first_dump(Harness& h) { run_first_dump(h, {{0, -100}, {7, 1}, 
 // both lanes. The set of channel 10 keeps the old DUMP_CHIPS.
 void test_commit_near_load(Harness& h) {
   run_first_dump(h, {{0, -20}, {1, -12}, {2, -5}, {9, -4}, {4, -3}, {6, -2}, {5, -1}, {7, -1}, {10, -1, false, 99}, {8, 0}});
+}
+
+// Sets stamped before the start command and from A - 20 to A - 2, which the channel window
+// allows, on both lanes. The set of channel 10 keeps the old DUMP_CHIPS.
+void test_commit_before_load(Harness& h) {
+  run_first_dump(h, {{5, -230}, {0, -20}, {1, -12}, {2, -5}, {9, -4}, {4, -3}, {6, -2}, {7, -2}, {10, -2, false, 99},
+                     {8, -215}});
 }
 
 // SEVERAL COMMITS IN ONE DUMP
@@ -2182,6 +2192,7 @@ const TestRegistrar kDumpLengthCommands("dump_length_commands", test_dump_length
 const TestRegistrar kCommitStopIdle("commit_stop_idle", test_commit_stop_idle);
 const TestRegistrar kCommitFirstDump("commit_first_dump", test_commit_first_dump);
 const TestRegistrar kCommitNearLoad("commit_near_load", test_commit_near_load);
+const TestRegistrar kCommitBeforeLoad("commit_before_load", test_commit_before_load);
 const TestRegistrar kCommitTwice("commit_twice", test_commit_twice);
 const TestRegistrar kDumpLengthE1("dump_length_e1", test_dump_length_e1);
 const TestRegistrar kSlipMark("slip_mark", test_slip_mark);
