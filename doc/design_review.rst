@@ -650,6 +650,33 @@ Where no test covers a row yet, the row says so.
      - ``make pnr-fe`` (``syn/pnr/check.py`` reads the crossing section at
        WC and BC) and ``make synth`` (``crossing.rpt``).
 
+   * - U27
+     - A set committed on an IDLE channel applies at once, and "IDLE" was
+       not fixed by sample. A set with a new ``DUMP_CHIPS`` stamped in the
+       sample before a start's apply sample made the lane refuse the
+       start, one stamped at that sample waited for the first boundary, and
+       one that applied while the loop engine still showed IDLE left the
+       dump count on the old length. A set frozen before a stop applied
+       when the stop was served, which the channel window did not say. A
+       ``DUMP_CHIPS`` that does not divide an L1C code was counted on across
+       the epoch, as stated for E1 only.
+     - wrong result on inputs the specification did not rule out
+     - The channel window allows a commit on an IDLE channel up to two
+       samples before the start's apply sample and forbids one from the
+       sample before it until ``STATE`` has left IDLE, and a set of a
+       channel that verification can load is committed before the job or
+       the handover. A frozen set applies when the loop engine serves a
+       stop. A length that does not divide the code is counted on across
+       the epoch on every signal. A set on a running channel keeps the
+       signal, band, ``CODE_LEN`` and code registers. The block checks
+       none of these host rules.
+     - ``top`` tests ``commit_before_load`` (c12, seed 458: stamps from
+       before the start command to two samples before its apply sample, on
+       both lanes), ``commit_stop_idle`` (c12, seed 456) and
+       ``dump_length_odd`` (c12, seed 455), every record against the model.
+       ``commit_near_load`` (c12, seed 457) drives the forbidden stamps and
+       fails as a known issue.
+
    * - G1
      - An E1C dwell holds two code periods over ``N`` points, but the
        candidate's code point is converted with the pilot's
