@@ -27,12 +27,11 @@ The core clock is 360.096 MHz, 22 times the sample clock.
 ```
 
 Release 1.0 of the block (tag v1.0) tracks GPS only. Its RTL is that of
-commit 2989a94. This tree adds Galileo E1 OS, which is not yet signed off as
-a release. The syntheses, the changed units' layouts, the E1 recovery
-scenarios and the random sweep were run on the E1 RTL (commit 12a45b0). The
-gate-level runs, the L1C recovery figure and the layout table that names
-commit 57f0cb2 were measured on the release 1.0 RTL, which differs from
-57f0cb2 only in one simulation check of the lane. Every other figure names
+commit 2989a94. Release 1.1 (tag v1.1) adds Galileo E1 OS. Its RTL is that
+of commit fd92355, and the commits after it change documents, tests and the
+model only. The syntheses, the layouts and equivalence checks of all eleven
+units, the gate-level runs, the L1C and E1 recovery scenarios, the random
+sweep and the seeds of the release ran on that RTL. Every other figure names
 the tree it was measured on.
 
 The interface, every register and record, and the sample-exact arithmetic
@@ -55,7 +54,7 @@ are specified in `doc/interface.rst`. The design review is in
 
 | build | `FFT_POINTS` | `CHANNELS` | `SAMPLE_WIDTH` | `CODE_CHIPS` | `ACC_WIDTH` | used for |
 | --- | --- | --- | --- | --- | --- | --- |
-| default | 65,536 | 32 | 4 | 10,230 | 28 | the product; synthesis; one short top-level job |
+| default | 65,536 | 32 | 4 | 10,230 | 28 | the product, synthesis and two short top-level jobs |
 | r1k | 1,024 | 4 | 4 | 1,023 | 28 | most top-level tests |
 | r2k | 2,048 | 4 | 2 | 1,023 | 24 | 2-bit samples |
 | r4k | 4,096 | 4 | 4 | 1,023 | 28 | acquisition tests |
@@ -139,7 +138,7 @@ the mutant rows share. A mutant row stops at the first failed check of its
 test (`dv/mutants/README.rst`). Every stage runs, the run fails at its end if any
 stage failed, and its last line is the count of `make test`. The tests need
 Verilator, a C++ compiler, Python 3 with NumPy and SciPy, slang, SymbiYosys
-with yices and boolector, and the synthesis reader.
+with yices, bitwuzla and boolector, and the synthesis reader.
 
 Each stage prints its start and end second, counted from the start of the
 run, when it ends. Before the closing count the run prints the same times as
@@ -163,12 +162,18 @@ clean clone with an empty `HOME`, and `/usr/bin/time` measured the whole of
 | --- | --- | ---: | ---: | --- |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2) | 12a45b0 | 5,811 s (96.9 min) | 11,323 (10,942 + 381) | every stage passed, 198 tests, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 | 8, nothing else running | e4fa596 (the RTL and tests of 12a45b0) | 1,278 s (21.3 min) | 9,857 (9,449 + 408) | every stage passed, 198 tests, the same coverage and cover points, 32 mutants killed |
+| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), on a new machine (the compiler cache installed and empty) | 5946605 (the RTL and tests of this tree) | 4,863 s (81.0 min) | 9,417 (9,073 + 344) | every stage passed, 221 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 
-The two-core run had the machine's other six cores busy with recovery
-scenarios and a unit layout, so its wall time is that of a loaded machine.
-Of its CPU seconds, `make test` took about 9,570, the mutant rows 1,369,
-`make formal` 285, `make lint` 74 and the setup, `make elab`, `make
-formal-sim` and `make coverage` 30 together. The stage table that `.ci/run`
+The two-core run of commit 12a45b0 had the machine's other six cores busy
+with recovery scenarios and a unit layout, and that of commit 5946605 ran
+beside eight recovery scenarios, a random sweep and simulations pinned to
+the other six cores, so their wall times are those of a loaded machine. The
+eight-core time of this tree was not measured.
+
+Of the 9,417 CPU seconds of commit 5946605, `make test` took 7,856 (the
+test row less the checks that ran beside it), the mutant rows 1,238, `make
+formal` 244, `make lint` 59 and the setup, `make elab`, `make formal-sim`
+and `make coverage` 20 together. The stage table that `.ci/run`
 prints shows the checks' CPU seconds inside the test row and those of the
 mutant rows inside the coverage row, because the shell counts a background
 stage's time when it ends, in whichever stage is then running. The release
@@ -186,9 +191,9 @@ such seeds from the data of a `make test` run. The seeds taken out are listed
 in `dv/tb/top/release_seeds.txt`, and `make test-release-seeds` runs them
 for each release.
 
-The 27 seeds below left `make test` (all on r1k). Each was checked against the
-coverage data of 77 passing top-level runs of this tree on the r1k coverage
-build, each run with `dv/tb/top/run.sh --run TEST SEED r1k`. They are the 27
+The 27 seeds below left `make test` (all on r1k). When they were moved, each
+was checked against the coverage data of 77 passing top-level runs on the r1k
+coverage build, each run with `dv/tb/top/run.sh --run TEST SEED r1k`. They are the 27
 seeds and 50 runs that stay in `make test`, among them every seed of these
 tests that stays. With the 27 seeds left out, the
 other 50 runs reach exactly the same lines (1,396 of 1,433), branches (2,275
@@ -207,9 +212,17 @@ CPU seconds stay because they cost little.
 | `parity_reload` | 35 | 101, 102, 103 |
 | `cl_job_end_of_code` | 70 | 72 |
 
+For release 1.1, `make test-release-seeds JOBS=2` on the tree of commit
+fd92355 passed all 27 seeds and the model's own check (`28 passed, 0
+failed`, 14.8 minutes of wall time), and `make test-release-seeds JOBS=6`
+on the tree of commit 5946605, whose model counts a dump length on across
+the epoch and applies a frozen set at a stop, passed them again (`28
+passed, 0 failed`, 7.4 minutes on six cores).
+
 ### Cost of the simulation
 
-We profiled the r1k build, which runs 149 of the 179 top-level tests, with
+The r1k build was profiled on the release 1.0 RTL, where it ran 149 of the 179
+top-level tests (140 of 201 in this tree), with
 `track_l1c` seed 16 (1,346,569 core cycles) as the measured run. Every
 figure is user and system CPU seconds from `/usr/bin/time` on the shared
 8-core machine, and the runs marked loaded ran beside about 20 other
@@ -302,12 +315,15 @@ unit:
   and a data arm, L1C TMBOC and BOC(1,1), L2C CL and CM with zero fill, L2C
   code steps both ways and state loads at any CM and CL position through a
   jump engine per lane, secondary wipe and sync shift once synchronized,
-  saturating accumulators, dump FIFO, code memory with parity, reload, a
+  saturating accumulators, a dump count that restarts at the chip index
+  modulo a new `DUMP_CHIPS` when a set changes it, dump FIFO, code memory
+  with parity, reload, a
   code-read grant decided from registers, a parity flag on the dump that
   holds a bad read, a reload flag on every dump integrated while a reload
   was pending and a front-end fault flag of its own, one applied or refused report
   per state load, pending updates with late handling, snapshot capture with
-  the true carrier phase at inverted secondary polarity. Every bad sample of a band marks its channels'
+  the true carrier phase at inverted secondary polarity, and a slip mark that
+  reports each applied cycle slip in one measurement. Every bad sample of a band marks its channels'
   measurements invalid until they have passed pull-in again.
 - Loop engine: CORDIC datapath, PLL, FLL and DLL, loop filters from four
   profiles, carrier aiding, C/N0, phase-lock indicator, cycle-slip flag,
@@ -317,14 +333,15 @@ unit:
   every entry into PULL_IN, dumps with only a parity error or a pending reload
   set aside while a front-end fault takes its own rule, bump-jump, handover requests, aborts and retries at a set interval,
   ERROR on a failed reload, a persistent parity error or a ninth reload
-  without a clean epoch, correlator records
-  and events, and assertions that each loss episode has one event, leaves
+  without a clean epoch, every dump's program under the set in force during
+  its integration, correlator records and events, and assertions that each loss episode has one event, leaves
   REACQ within its bound and that a refused load changes no state.
 - DMA and registers: AXI4 master with bursts that never cross 4 KB and
   registered data outputs, code loads and reloads (a successful reload
   reported exactly two frames after its last read beat), three record rings with
   issue and write indices, AXI4-Lite register block, job queue (a job for a
-  channel past `CHANNELS` is refused), shadow sets
+  channel past `CHANNELS`, with a code rate above 3/4 chip per sample or a
+  grid step above 21 points a sample is refused), shadow sets
   applied at dump boundaries (two banks below the 4,096-bit register-array
   limit), host start commands for L1C and L2C channels, sixteen interrupt
   sources with enable and write-one-to-clear, error status. Verification
@@ -355,6 +372,9 @@ unit:
   offset is fixed at its push (`HALF_BIN_WORD` or `HALF_BIN_E1`). An E1C
   job on the L2 band is refused, and an L2C channel paired with an E1
   channel never gets a handover.
+- Clock gate: `mls_clock_gate` is a latch-based clock gate. `o_clk` is
+  `i_clk` while `i_enable` or `i_test_enable`, latched while `i_clk` is low,
+  is set. No unit instantiates it, so the block has no gated clock.
 
 ## Measured results
 
@@ -365,13 +385,13 @@ Each figure names the make target that measured it.
 | cycles per Doppler bin, 65,536 points | at most 140,000 | 131,201 in every one of 161 bins | `make search-full` |
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
-| peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz) | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of the release (commit 13d7e0c), each with one loss event, no LOST and the side peak corrected. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4). Each start took the side peak, and the channel was in TRACK on the main peak from 60.1, 125.1, 65.1, 50.1, 60.1, 50.1, 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and stayed on it after the return. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
-| E1C job, 65,536 points, 4,092-chip code | at most 140,000 cycles a bin and 23 million for 161 bins | 131,201 cycles in every one of 161 bins, 21,255,726 cycles from the end of the capture to the result record, on this tree's acquisition RTL | `make search-full` |
-| E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB | `make test` (`acq_accuracy_e1c`) |
+| peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz). The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is one 4,092-sample period of an L1C pilot with a random 1,023-chip code at 52 dB-Hz, in 4-bit samples with noise of rms 5 levels in I and in Q, `cap_shift` 1, searched over 9 bins from -4. Its code phase is a random whole sample, and its Doppler lies within a quarter bin of the centre of a bin from -2 to +2 | `make test` (`acq_accuracy`) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of commit fd92355. Every seed passed the test's checks: the side peak corrected before the blockage, one loss event, TRACK within 100 ms of the signal's return and the main peak in TRACK after it. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4), the same as on the release 1.0 RTL (commit 13d7e0c). On seeds 7 to 10 the channel was in TRACK on the main peak from 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and no LOST was raised. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
+| E1C job, 65,536 points, 4,092-chip code | at most 140,000 cycles a bin and 23 million for 161 bins | 131,201 cycles in every one of 161 bins, 21,255,726 cycles from the end of the capture to the result record, on the acquisition RTL of release 1.1, the same as on commit 7f22233 where it was run | `make search-full` |
+| E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB. The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is two 4,092-sample periods of an E1 signal with random 1,023-chip E1B and E1C codes at 56 dB-Hz, half of it in E1C, with the same samples, noise and `cap_shift` as the L1C set, searched over 3 bins from -1. Its code phase is a random whole sample of the period, and its Doppler lies within a quarter bin of the centre of a bin from -1 to +1 | `make test` (`acq_accuracy_e1c`) |
 | NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
-| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit 12a45b0, each recovered seed with the side peak corrected, one loss event and no LOST. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3). Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | met on the E1 RTL of commit 12a45b0: worst +66 ps by the layout estimate (852,308 cells, 640,820 um2), from the time base's sample register to a dwell energy register of the verification unit, -935.5 ps by netlist timing before buffering. The r16k build meets with +2 ps (771,787 cells, 263,008 um2), in a verification group's carrier product. The release 1.0 RTL (commit b996f1a) met with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
+| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit fd92355, each recovered seed passing the same checks as the L1C scenarios. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3), the same as on commit 12a45b0. Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit fd92355: worst +55 ps by the layout estimate (862,840 cells, 642,830 um2), from the verification unit's `u_regs.if_l1_r` to a handover product register, -832.2 ps by netlist timing before buffering. The r16k build meets with +13 ps (777,046 cells, 263,996 um2), in a verification group's carrier product. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -388,7 +408,8 @@ signal's true `T`, a sample clock at 20 and at 21 core cycles, a sample-domain
 reset in mid-track and a band enable while the other band tracks, L2C tracking after a CM job and its CL stage, host
 L2C starts with code steps both ways, handover, handover abort and retry, an
 L1 blockage under L2C tracking, a handover finishing in a 31-channel dump
-burst, secondary sync with data bits and at inverted polarity, a loss episode through REACQ
+burst, secondary sync with data bits and at inverted polarity, a cycle slip in
+every dump with four measurements a dump, a loss episode through REACQ
 at the narrowest, the default and the widest arm spacing, a
 setting satellite ending in LOST, parity errors with good and failing
 reloads, one that its reload does not cure and a stuck word that no reload rewrites, each with its `EV_PARITY` events, a band gap in the
@@ -399,11 +420,26 @@ confirmations that end without a dwell on a bad setting, an E1C job refused
 on the L2 band, a CL stage that rejects every candidate, a search of 2-bit
 sign-magnitude samples, a host stop in TRACK, COAST, REACQ and LOST and a
 failed reload in PULL_IN, COAST, REACQ and LOST (`cover_states`), shadow-set
-commits swept through the frame of a dump,
+commits swept through the frame of a dump, another loop profile and arm
+spacings committed at a dump boundary of L1C channels in both lanes with the
+loop engine's queue empty and busy (`commit_loop_set`), `DUMP_CHIPS`
+changes that apply on running L1C and E1 channels at a boundary that is no
+multiple of the new length (`dump_length_change`, `dump_length_e1`), a cycle
+slip reported by exactly the next measurement (`slip_mark`,
+`slip_mark_short`), dump length steps on both lanes, on L2C and beside starts
+and stops (`dump_length_steps`, `dump_length_l2c`, `dump_length_commands`),
+sets committed between a start and its first dump and several within one
+dump (`commit_first_dump`, `commit_twice`), two slips between snapshots and a
+slip in or just after a snapshot's sample or before bad samples
+(`slip_mark_pair`, `slip_mark_snap`, `slip_mark_after_snap`,
+`slip_mark_gap`), CM and CL jobs at the step limit (`acq_step_limit_l2`),
 code loads while channels track, each reset alone in mid-traffic, a core
-reset with bursts in flight, jobs for channels past the build, and
-`random_mix`, a constrained-random mix of L1C, CM and CL jobs on ten seeds
-(`make random-sweep` runs more). It drives the queue to full, reuses the
+reset with bursts in flight, jobs for channels past the build, pushes on
+either side of the grid step limit and L1C and E1C jobs at it
+(`acq_step_limit`), and
+`random_mix`, a constrained-random mix of L1C, CM and CL jobs on seeds 201
+and 205 (eight more in `make test-release-seeds`, and `make random-sweep`
+runs more). It drives the queue to full, reuses the
 previous capture, and confirms pilot and CL candidates, whose loads then
 track until the host stops the channel. It also draws confirmations with a
 bad setting, code loads that are refused, accepted or failed on SLVERR or
@@ -466,7 +502,7 @@ point), and each was killed by its unit test in a run of `dv/mutants/run.py
 
 ## Place and route
 
-The default build has about 786,000 cells, and on a shared 8-core machine the
+The default build has about 863,000 cells, and on a shared 8-core machine the
 flow takes several minutes for every 10,000 cells, so the whole block is not
 laid out at once. `make pnr` synthesizes, places and routes it unit by unit
 on ASAP7 under the stock OpenROAD flow instead. Each unit is its own top with
@@ -496,96 +532,103 @@ its own (`syn/pnr/scenes.tcl`, see `syn/README.rst`). `make pnr-corners-<unit>` 
 and checks a finished layout again. `make equiv` then proves the routed
 netlist equal to the unit's RTL, macros compared at their pins.
 
+Every path between the core clock and the sample clock of the front-end port
+is held to one core period from its launch, clock latency ignored, and hold is
+not timed between the two clocks. This bounds each gray pointer bit into the
+other side's synchronizer and the storage read of the FIFO into the core
+(`syn/README.rst` gives the reasons). For the front-end port the check also
+needs both pointers and the storage read reported at each corner, every
+synchronizer flop and storage register reached by a bounded path, and no
+negative slack on them.
+
 Every figure below was measured by `make pnr-<unit> PNR_CORES=2` and `make
-equiv-<unit>` on commit 57f0cb2, with hold repaired per corner. The RTL of
-this tree differs from it only in one simulation check of the lane (its
-early code carry is compared on known phases only), and the lane's layout
-synthesis (`make pnr-synth-lane`) gives the same netlist byte for byte on
-both. Cells are standard cells after routing, without tap and
-fill cells. Area counts standard cells and macros. Slacks are in ps. Every
-unit passed `syn/pnr/check.py` (every net routed, no router DRC violation, no
-negative setup or hold slack at WC or BC), and every routed netlist was
-proved equal to its RTL.
+equiv-<unit>` on the RTL of commit fd92355 with the layout settings of
+commit decd28c, which lay out the loop engine at 35% and the register block at
+30% utilization, so that their edges hold the ports of the replaced sets.
+Cells are standard cells after routing, without tap and fill cells. Area
+counts standard cells and macros. Slacks are in ps. Hold buffers are the hold
+cells of the routed netlist. Every unit passed `syn/pnr/check.py` (every net
+routed, no router DRC violation, no negative setup or hold slack at WC or BC),
+and every routed netlist was proved equal to its RTL.
 
-| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | equivalence | make target |
-| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| front-end port | `mls_fe_port` | 9,824 | 0 | 1,385 | 315.7 | 733.4 | 47.5 | 11.1 | 0 | proved | `make pnr-fe equiv-fe` |
-| time base with snapshot | `mls_timebase` | 12,388 | 8 | 2,330 | 122.9 | 737.7 | 53.2 | 10.8 | 0 | proved | `make pnr-timebase equiv-timebase` |
-| capture | `mls_acq_capture` | 3,103 | 0 | 406 | 149.3 | 1,044.6 | 33.6 | 7.2 | 0 | proved | `make pnr-capture equiv-capture` |
-| peak search | `mls_peak` | 40,147 | 0 | 5,385 | 239.3 | 853.1 | 37.1 | 5.7 | 0 | proved | `make pnr-peak equiv-peak` |
-| DMA | `mls_dma` | 52,562 | 18 | 8,700 | 639.9 | 902.0 | 28.7 | 6.6 | 0 | proved | `make pnr-dma equiv-dma` |
-| replica builder | `mls_replica` | 35,943 | 4 | 10,708 | 217.4 | 1,062.8 | 46.1 | 12.1 | 0 | proved | `make pnr-replica equiv-replica` |
-| correlator lane with code memory | `mls_lane` | 113,418 | 49 | 52,282 | 217.0 | 1,069.6 | 30.2 | 4.2 | 0 | proved | `make pnr-lane equiv-lane` |
-| register block | `mls_regs` | 79,936 | 1 | 11,952 | 566.1 | 1,350.5 | 47.2 | 9.7 | 0 | proved | `make pnr-regs equiv-regs` |
-| loop engine | `mls_loop` | 124,401 | 2 | 19,830 | 316.7 | 718.5 | 25.6 | 9.5 | 0 | proved | `make pnr-loop equiv-loop` |
-| FFT engine | `mls_fft` | 55,676 | 128 | 444,660 | 205.8 | 968.5 | 40.4 | 7.6 | 0 | proved | `make pnr-fft equiv-fft` |
-| verification unit | `mls_verify` | 399,436 | 20 | 61,149 | 71.0 | 671.8 | 15.2 | 4.0 | 0 | proved | `make pnr-verify equiv-verify` |
+| unit | top | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | hold buffers | equivalence | make target |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| front-end port | `mls_fe_port` | 9,835 | 0 | 1,393 | 355.2 | 728.0 | 45.8 | 10.0 | 0 | 103 | proved | `make pnr-fe equiv-fe` |
+| time base with snapshot | `mls_timebase` | 12,456 | 8 | 2,327 | 150.1 | 730.2 | 46.1 | 7.5 | 0 | 1,443 | proved | `make pnr-timebase equiv-timebase` |
+| capture | `mls_acq_capture` | 3,067 | 0 | 403 | 76.8 | 1,016.0 | 22.7 | 7.9 | 0 | 15 | proved | `make pnr-capture equiv-capture` |
+| peak search | `mls_peak` | 39,962 | 0 | 5,404 | 194.1 | 835.4 | 17.1 | 5.3 | 0 | 610 | proved | `make pnr-peak equiv-peak` |
+| DMA | `mls_dma` | 53,937 | 18 | 8,846 | 593.0 | 878.0 | 38.0 | 10.4 | 0 | 7,945 | proved | `make pnr-dma equiv-dma` |
+| replica builder | `mls_replica` | 35,952 | 4 | 10,730 | 207.9 | 1,066.3 | 50.7 | 11.9 | 0 | 777 | proved | `make pnr-replica equiv-replica` |
+| correlator lane with code memory | `mls_lane` | 120,192 | 49 | 53,038 | 203.0 | 1,071.4 | 30.4 | 5.3 | 0 | 6,302 | proved | `make pnr-lane equiv-lane` |
+| register block | `mls_regs` | 101,287 | 1 | 13,574 | 738.3 | 1,333.9 | 48.8 | 10.4 | 0 | 1,828 | proved | `make pnr-regs equiv-regs` |
+| loop engine | `mls_loop` | 133,707 | 2 | 20,836 | 377.6 | 699.0 | 17.7 | 4.2 | 0 | 4,188 | proved | `make pnr-loop equiv-loop` |
+| FFT engine | `mls_fft` | 59,020 | 128 | 445,168 | 221.1 | 986.2 | 40.1 | 7.4 | 0 | 8,345 | proved | `make pnr-fft equiv-fft` |
+| verification unit | `mls_verify` | 406,966 | 21 | 61,777 | 45.1 | 676.4 | 34.3 | 8.0 | 0 | 8,753 | proved | `make pnr-verify equiv-verify` |
 
-The eleven layouts ran three at a time on two cores each, beside other
-work, and took about 55 minutes in all. Hold repaired per corner put 5,126
-hold buffers into the lane and 3,338 into the loop engine, where their last
-layouts with one shared mode had about 19,000 and 22,500 on earlier RTL.
-Laid out on this RTL with the shared mode, the verification unit took 25,639
-and the FFT 17,114 against 9,886 and 7,152, and the register block and DMA
-reached the repair's buffer limit (`syn/README.rst` gives every unit's count). The register block, which missed hold at BC by
-16.4 ps on its last layout, now meets it with +9.7 ps and no RTL change.
-The verification unit's store has six register-file macros, and synthesis
-for the layout keeps every macro without a setting of its own, so the
-equivalence check pairs all 20.
+The front-end port's crossings met their bounds with these slacks (ps). Each
+pointer reached all five synchronizer flops and the storage read all 144
+storage registers at both corners. The worst storage read runs from
+`u_fifo.mem_r[7][8]` to the blanked count `u_blank.count_r[31]`.
 
-The units that Galileo E1 OS changed were laid out again on commit 12a45b0
-with `make pnr-<unit> PNR_CORES=2` and `make equiv-<unit>`, two cores a
-layout beside other work. Every one passed `syn/pnr/check.py` and every
-routed netlist was proved equal to its RTL. Hold buffers are the hold cells
-of the routed netlist.
+| crossing | WC | BC |
+| --- | ---: | ---: |
+| read pointer into the sample clock | 2,629.7 | 2,708.8 |
+| write pointer into the core | 2,608.4 | 2,700.6 |
+| storage read into the core | 998.3 | 1,587.8 |
 
-| unit | cells | macros | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC | hold buffers | equivalence |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| time base with snapshot | 12,456 | 8 | 2,327 | 150.1 | 730.2 | 46.1 | 7.5 | 0 | 1,443 | proved |
-| capture | 3,067 | 0 | 403 | 76.8 | 1,016.0 | 22.7 | 7.9 | 0 | 15 | proved |
-| peak search | 39,962 | 0 | 5,404 | 194.1 | 835.4 | 17.1 | 5.3 | 0 | 610 | proved |
-| replica builder | 35,952 | 4 | 10,730 | 207.9 | 1,066.3 | 50.7 | 11.9 | 0 | 777 | proved |
-| correlator lane with code memory | 114,934 | 49 | 52,270 | 231.3 | 1,068.8 | 27.3 | 4.6 | 0 | 5,762 | proved |
-| register block | 85,572 | 1 | 11,987 | 635.7 | 1,378.8 | 33.8 | 14.5 | 0 | 1,430 | proved |
-| loop engine | 127,299 | 2 | 20,064 | 339.9 | 723.4 | 24.0 | 8.6 | 0 | 3,662 | proved |
-| verification unit | 406,966 | 21 | 61,777 | 45.1 | 676.4 | 34.3 | 8.0 | 0 | 8,753 | proved |
+The layouts ran one at a time on two cores, beside recovery scenarios, a
+synthesis and simulations (57 minutes for all eleven). The time base, the
+capture unit, the peak search, the replica builder and the verification unit
+have the same RTL as on commit 12a45b0 and gave the same figures as their
+layouts there. The verification unit's estimate
+before layout misses the clock by 918 ps (`est_carr_r` of a task's
+setup stage to its report's `load_r`), and the layout closes it, with its
+worst path at WC from `u_regs.if_l1_r` to a handover product register. Its
+store has six register-file macros, and synthesis for the layout keeps every
+macro without a setting of its own, so the equivalence check pairs all 21.
+The layouts of earlier RTL, with the hold-buffer counts of the shared and the
+per-corner repair, are in `syn/README.rst`.
 
-The verification unit's estimate before layout missed the clock by 918 ps
-(`est_carr_r` of a task's setup stage to its report's `load_r`), and the
-layout closed it, with its worst path at WC from `u_regs.if_l1_r` to a
-handover product register. It has 21 macros where the layout of commit
-57f0cb2 had 20, and the equivalence check paired all 21. The cause of the
-extra macro was not looked into. The front-end port's layout synthesis
-(`make pnr-synth-fe`) gives the netlist of commit 57f0cb2 byte for byte
-(compared with `cmp`), so its layout above stands. That of the DMA and the
-FFT engine does not, because the job and channel-setting ports are wider
-with the E1 fields of `mls_pkg`, and their layouts have not been run again.
-
-On the same commit `make synth` met 2,777 ps with +66 ps by the layout
-estimate (852,308 cells with 280 macros, 640,820 um2; worst path from the
-time base's sample register to a dwell energy register of the verification
-unit) and `make synth-reduced` with +2 ps (771,787 cells, 263,008 um2, the
-verification group's carrier product as before). Both ran with
-`SYNTH_THREADS=2`.
+On the same RTL `make synth` met 2,777 ps with +55 ps by the layout estimate
+(862,840 cells with 280 macros, 642,830 um2; worst path from the
+verification unit's `u_regs.if_l1_r` to a handover product register) and
+`make synth-reduced` with +13 ps (777,046 cells, 263,996 um2, a verification
+group's carrier product). Both ran with
+`SYNTH_THREADS=2`, in under three minutes each. Its crossing report gives the write pointers of both bands
++2,583 ps and the storage reads +763.5 ps (L1) and +1,226.0 ps (L2) against
+one core period.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
-| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of commit 57f0cb2: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's |
-| `gate-reset` | whole r1k block from synthesis (962,454 cells on commit 57f0cb2), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on commits 57f0cb2 and 13d7e0c: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
-| `gate-top` | whole r1k block from synthesis (962,454 cells), built by the simulator with the harness and model of the RTL tests, `acq_l2c_cm` seed 8 | passed on the RTL of commit 13d7e0c: the 16 beats of the acquisition result record equal the model's (`PASS acq_l2c_cm seed 8 at cycle 114163`) |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of the front-end port in the table above: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's (`PASS track_l1c seed 16 at cycle 1346569`) |
+| `gate-reset` | whole r1k block from synthesis (984,266 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit fd92355: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-top` | whole r1k block from synthesis (984,266 cells), built by the simulator with the harness and model of the RTL tests, `acq_l2c_cm` seed 8 | passed on the RTL of commit fd92355: the 16 beats of the acquisition result record equal the model's (`PASS acq_l2c_cm seed 8 at cycle 114163`) |
 
 ## Known issues
 
 Every item is a line and a reason. Tests marked as known issues in
 `dv/tests.txt` and `dv/tb/top/tests.txt` run in `make test` and are reported,
-but do not fail it. No test is marked so in this tree.
+but do not fail it. One test is marked so in this tree.
 
-- The ten recovery scenarios ran as two calls of `make recovery` (`JOBS=5`,
-  seeds 1 to 5 and `SEEDS="6 7 8 9 10"`) beside other runs, about 90 minutes
-  of wall time each. Each scenario has one blockage, so the bound of 100 ms
-  is shown for that one shape of episode.
+- `commit_near_load` (c12, seed 457) commits sets with a new `DUMP_CHIPS`
+  one sample before a start's apply sample `A` and at `A`, which the
+  channel window forbids. At `A - 1` the lane refuses the start
+  (`EV_LOAD_LATE`) on both lanes, and at `A` the set waits for the first
+  boundary, while the model applies both at once. The block does not check
+  the rule, and whether a commit in the window applies at once also
+  depends on when the loop engine serves the start's applied report (up
+  to about 56 cycles after it). A set that applies at once while the lane
+  already runs the channel leaves the dump count on the old length, so an
+  E1 channel then goes to ERROR (cause 4). `commit_before_load` (seed 458)
+  drives the stamps that the window allows and passes.
+
+- The recovery scenarios of release 1.1 ran as one call of `make recovery`
+  per seed (`JOBS=1`, with `DV_NO_BUILD=1` after the build), seeds 1 to 6
+  of both signals six at a time and seeds 7 to 10 of both signals eight at a
+  time on six cores, beside other runs. Each scenario has one blockage, so the bound of
+  100 ms is shown for that one shape of episode.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
   across a sample. The largest code error at a reacquisition load over
@@ -631,11 +674,13 @@ but do not fail it. No test is marked so in this tree.
   unmapped offsets are checked by the loop-engine and verification unit
   benches, and at the top level only through the registers that single tests
   use.
-- `make random-sweep` ran its default 100 seeds (1001 to 1100) on the RTL of
-  the release (commit 13d7e0c), and all passed (`random_mix: 100 passed of
-  100`), and again on commit 12a45b0, whose `random_mix` also draws E1C
-  jobs, where all 100 passed as well. The sweep runs `random_mix` only, so
-  it starts no E1 channel (`random_mix_e1` and `random_loss_e1` do, in `make
+- `make random-sweep` ran its default 100 seeds (1001 to 1100) on the tree
+  of commit fd92355 with `JOBS=2`, and all passed (`random_mix: 100 passed
+  of 100`, 37.8 minutes of wall time and 4,382 CPU seconds), and again on
+  the tree of commit 5946605 with `JOBS=6`, where all 100 passed as well
+  (13.9 minutes on six cores). Its
+  `random_mix` draws E1C jobs, but the sweep runs `random_mix` only, so it
+  starts no E1 channel (`random_mix_e1` and `random_loss_e1` do, in `make
   test`). The sweep's runs have no coverage, so its seeds add nothing to
   the figures of `make coverage`.
 - `random_loss` passed on seeds 1 to 10 (seed 4 in `make test`), seeds 1 to
@@ -754,11 +799,61 @@ but do not fail it. No test is marked so in this tree.
   buffer limit, so the count that mode needed there is not known.
   Placement and routing time the WC corner only, and hold is repaired at
   each corner before the clock tree and before global routing.
-- The r16k build meets the clock by +2 ps by the layout estimate (`make
+- The r16k build meets the clock by +13 ps by the layout estimate (`make
   synth-reduced`), on a verification group's 64-bit carrier product. The
-  same path had +29 ps on commit 4a496d9, although its own block
-  (`mls_verify_prop.sv`) has not changed since, so its margin moves with how
-  synthesis builds the rest of the block.
+  same path had +29 ps on commit 4a496d9 and +2 ps on commit 12a45b0,
+  although its own block (`mls_verify_prop.sv`) has not changed since, so
+  its margin moves with how synthesis builds the rest of the block.
+- `syn/mls_gnss.sdc` cuts the paths from the core into the sample clocks
+  (the read pointer of each front-end FIFO and the single-bit
+  synchronizers), so `make synth` does not bound the read pointer. The
+  synthesis estimate keeps one required time per pin, so a limit at a
+  synchronizer's first flop also held the sample reset's port path into that
+  flop, and the estimate missed by 43 ps on a path that the netlist timing
+  met by 42,501 ps. The layout of the front-end port bounds and checks these
+  paths at both corners.
+- The gray pointers have no bus-skew bound, because neither the synthesis
+  tool nor the router takes `set_bus_skew`. The maximum delay of one core
+  period from launch keeps the skew between the bits below one core period,
+  but it also limits the delay of each bit, which a skew bound would not.
+- The model reports the capture-bad flag of a job with `reuse` as clear,
+  while the block reports the flag of the capture it searched, as the
+  specification states. No test reuses a bad capture, so no comparison
+  meets the difference.
+- The lanes and the verification unit count the chip index modulo 33 on
+  through the code boundary, while the model reduces each arm's chip index
+  modulo 33. The specification therefore requires an L1C `CODE_LEN` that
+  is a multiple of 33 (Correlator lanes), which the real code and every
+  test code meet, and the block does not check it. On a 186-chip code the
+  block's leading arms differed from the model's in the dump that ends at
+  the first code boundary, and every pilot arm differed after it. No test
+  runs such a code.
+- The lane takes a new `DUMP_CHIPS` from the applied set in the seventh cycle
+  after a slot's state read, which rests on the register block applying a set
+  two cycles after the boundary pulse. An assertion of the lane
+  (`a_recount_length`) checks that timing at every dump.
+- A set frozen on a channel applies at once when the loop engine serves a
+  stop, while the lane runs the channel until the stop's apply sample. When
+  the commit and the stop both fall in the sample of a dump and the stop is
+  served after the slot's pass, `a_recount_length` can fire in simulation,
+  because the new length reaches the next pass without a recount. The dumps
+  after a served stop are dropped, so the block's records are not affected.
+  No test drives this timing.
+- The register block makes the loop fields of a replaced set visible in the
+  same cycle as the earliest first step of the boundary's own dump, so the
+  capture has no cycle of margin. `a_prior_not_after_boundary` and
+  `a_prior_taken` would see a later capture only at a later dump or
+  boundary, and no assertion checks the margin directly.
+- A set on a running channel must keep the signal, band, `CODE_LEN` and
+  code registers, and the block does not check it. A `CODE_LEN` cut below
+  the chip that the channel holds after the boundary is never reached by
+  the lane's wrap, which is an equality test, so the chip counts on past
+  the code.
+- The model does not hold the kept fields of a replaced set or their release.
+  It takes each dump's set as the set of its integration, which is the same
+  while every boundary's dump starts its program before the channel's next
+  boundary. A window queued for a secondary-code match under an old
+  `SEC_LEN` and met under a new one is not modelled, and no test reaches it.
 - The port budgets of the unit layouts hold for registered drivers and
   receivers. A path through logic in two units is only checked by each
   unit's own port budget (30% of the period at each end).
@@ -772,9 +867,9 @@ but do not fail it. No test is marked so in this tree.
   commit 57f0cb2), so the target builds it with the simulator, which needs
   about 7 GB (`tools/README.rst`). The simulator does not check its own
   build of this netlist, and only the test's comparison with the model does.
-- `make coverage` (in `.ci/run`) gave 98.7 % of lines (1,416 of 1,434) and
-  98.1 % of branches (2,339 of 2,384) over the 481 runs of `make test` on
-  the release (commit 8b910f8), and 106 of 126 cover points were hit. The other 20 are out
+- `make coverage` (in `.ci/run`) gave 98.8 % of lines (1,458 of 1,476) and
+  98.1 % of branches (2,382 of 2,428) over the 522 runs of `make test` on
+  commit 5946605, and 112 of 133 cover points were hit. The other 21 are out
   of reach, each with its reason in `dv/cover/exclusions.txt`, and no point
   is listed as a gap of the tests. Verilator counts a line point per block of
   statements, not per source line. `EV_JOB_ABORTED` is reserved and never
@@ -785,33 +880,10 @@ but do not fail it. No test is marked so in this tree.
   in one process: the wait for the event grant in `TASK_EVENT`
   (`mls_verify_seq.sv`), which the whole bench reached once by its random
   event-ready pattern.
-- `.ci/run` took 46 minutes (2,747 s) on a clean clone of the release
-  (commit 8b910f8) with an empty HOME, on an 8-core machine that ran nothing
-  else, against the half hour it aims at. Every stage passed: 198 tests, 26
-  mutant rows killed and 4 listed survivors, coverage, lint, elab, formal
-  and formal-sim. `make test` took 2,737 s, and the checks beside it ended
-  at 402 s (lint 188 s, elab 12 s, formal 194 s, formal-sim 8 s). The 179
-  top-level tests are 17,272 of the 18,072 seconds that the 198 tests ran
-  for, eight at a time with coverage, and the longest are `sync_all` (c32,
-  647 s), `l2c_handover_abort` (338 s), `load_refused_cl` (335 s) and
-  `random_loss` (327 s). The 30 mutant rows ran for about 3,300 seconds
-  beside them. The run before this one took 42 minutes with 185 tests.
-  Sharding the verification and FFT benches and pointing their mutant rows
-  at single parts did not bring it to the half hour, because the time is in
-  the top-level tests, and 100 of them still have no measured time in
-  `dv/tb/top/times.txt` for the schedule.
-- Galileo E1 OS has not been signed off. On the merged E1 RTL of this tree
-  (commit 12a45b0) `make synth`, `make synth-reduced`, the layouts and
-  equivalence checks of the changed units, the ten E1 scenarios and `make
-  random-sweep` have run and passed (see Place and route). The layouts of
-  the DMA and the FFT engine, the gate-level runs and the ten L1C scenarios
-  of `make recovery` have not been run on it.
 - E1 recovery seed 10 fails on the design and on the model alike. Its start
   lies on the side lobe at +0.5 chip, where the pull-in does not reach TRACK
   within its limit of 25 dumps, so the channel ends in LOST before the
-  blockage. The ten E1 scenarios ran as one call of `make recovery
-  SIGNAL=e1 JOBS=5` on commit 12a45b0, in 6,224 s of wall time beside other
-  runs.
+  blockage.
 - An E1C job loses at most 1 dB against a fine grid, on average over the
   code phase, from 8 points per chip, and at every code phase from 16
   (`dv/scripts/e1c_grid.py`, acquisition notes). At 8 the worst phase loses
@@ -900,13 +972,13 @@ but do not fail it. No test is marked so in this tree.
   jump leads: loads are then refused or steps dropped with an event. The
   jump engine's 512-cycle bound is 7 cycles above its worst case of 505
   cycles, and about 768 bits of per-slot jump requests are still in flops.
-- The top level (`mls_gnss.sv`, 780 lines that are neither blank nor
+- The top level (`mls_gnss.sv`, 795 lines that are neither blank nor
   comments) holds only instances, their connections and a few continuous
   assignments, and is not split. The twiddle ROM is a generated constant
-  table. Four other modules pass 600 such lines with their assertions:
-  `mls_verify_task.sv` (736), `mls_timebase.sv` (665), `mls_verify.sv` (647)
-  and `mls_loop.sv` (626). Without the assertions `mls_verify_task.sv` still
-  has 660.
+  table. Five other modules pass 600 such lines with their assertions:
+  `mls_verify_task.sv` (739), `mls_loop.sv` (673), `mls_timebase.sv` (666),
+  `mls_verify.sv` (647) and `mls_lane.sv` (611). Without the assertions
+  `mls_verify_task.sv` still has 663 and `mls_loop.sv` 636.
 - The RAM wrappers check their addresses on every edge, reset or not, so a
   four-state simulation of a harness that holds the lane fails at the first
   edge, where the slot counters are still unknown. The lane harnesses turn
