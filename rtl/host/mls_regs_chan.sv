@@ -581,6 +581,24 @@ module mls_regs_chan
     !(|(apply_boundary & prior_valid_r & ~prior_release)));
   a_seq_idle_on_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid |-> seq_r == CHAN_SEQ_IDLE);
+
+  // A set due at a boundary must be in force two cycles after the lane's pulse, the cycle in which
+  // the lane reads the slot's new dump length.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_boundary_check
+    logic [INDEX_W-1:0] channel;
+
+    assign channel = INDEX_W'(lane * LANE_CHANNELS) + INDEX_W'(i_boundary_slot[lane]);
+
+    a_boundary_set_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_boundary_valid[lane] && (32'(i_boundary_slot[lane]) < LANE_CHANNELS) && frozen_view[channel]
+      && (i_boundary_sample[lane] > stamp_view[channel])
+      |=> (apply[$past(
+        channel
+    )] || !frozen_r[$past(
+        channel
+    )]));
+  end
 `endif
 
 endmodule

@@ -233,14 +233,21 @@ module mls_lane
       .o_cm_position    (jump_cm_position)
   );
 
-  slot_state_t  s1_state;
-  chan_status_t s1_status;
-  chan_status_t s1_status_before;  // applied status before this pass
-  logic         s1_apply_consume;
-  logic         s1_applied;
-  logic         s1_loaded;
-  logic         s1_late;
-  logic         s1_refused;
+  slot_state_t               s1_state;
+  chan_status_t              s1_status;
+  chan_status_t              s1_status_before;  // applied status before this pass
+  logic                      s1_apply_consume;
+  logic                      s1_applied;
+  logic                      s1_loaded;
+  logic                      s1_late;
+  logic                      s1_refused;
+  logic         [CHIP_W-1:0] s1_count_length;  // length the count ran under before this pass
+  logic         [CHIP_W-1:0] s1_length;
+
+  // The count of a slot runs under the length that its last recount read, and a set that lands
+  // after that read is taken by the next one, so no pass meets a length its count was not made for.
+  assign s1_count_length = recount_valid ? recount_length : s1_cfg_r.dump_chips;
+
   mls_lane_apply u_apply (
       .i_state        (rd_state),
       .i_status       (s1_status_before),
@@ -254,6 +261,7 @@ module mls_lane
       .i_jump_cl_state(jump_cl_state),
       .i_jump_cl_count(jump_cl_count),
       .i_load_dump_pos(pend_dump_pos),
+      .i_length       (s1_count_length),
       .i_recount      (s1_valid_r && recount_changed),
       .i_recount_pos  (recount_dump_pos),
       .i_load_words   (pend_words),
@@ -264,7 +272,8 @@ module mls_lane
       .o_consume      (s1_apply_consume),
       .o_loaded       (s1_loaded),
       .o_late         (s1_late),
-      .o_refused      (s1_refused)
+      .o_refused      (s1_refused),
+      .o_length       (s1_length)
   );
 
   assign s1_consume = s1_valid_r && s1_apply_consume;
@@ -288,9 +297,10 @@ module mls_lane
   // STAGE 2: NCO ADVANCE AND CODE FETCH
   // The code carry of the advance is taken from the applied state a cycle early, so the 32-bit add
   // is not in series with the chip, window and fetch choice of stage 2.
-  stime_t      s2_time_r;
-  slot_state_t s2_state_r;
-  logic        s2_code_carry_r;
+  stime_t                   s2_time_r;
+  slot_state_t              s2_state_r;
+  logic                     s2_code_carry_r;
+  logic        [CHIP_W-1:0] s2_length_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -306,6 +316,7 @@ module mls_lane
     s2_state_r      <= s1_state;
     s2_status_r     <= s1_status;
     s2_code_carry_r <= add_carry(s1_state.phase.code_frac, s1_state.phase.code_rate);
+    s2_length_r     <= s1_length;
   end
 
   logic                              s2_dump;
@@ -325,7 +336,10 @@ module mls_lane
   logic                              s2_fetch_sec;
   logic       [           1:0]       s2_fetch_index;
 
-  assign s2_cfg = i_chan_cfg[s2_slot_r];
+  always_comb begin
+    s2_cfg            = i_chan_cfg[s2_slot_r];
+    s2_cfg.dump_chips = s2_length_r;
+  end
 
   mls_lane_nco #(
       .CODE_WORDS(CODE_WORDS)
@@ -358,18 +372,18 @@ module mls_lane
 
   // DUMP COUNT FOR A NEW LENGTH
   mls_lane_recount u_recount (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_chan_cfg    (i_chan_cfg),
-      .i_valid       (s2_valid_r),
-      .i_slot        (s2_slot_r),
-      .i_chip        (s2_next.phase.chip),
-      .i_length      (s2_cfg.dump_chips),
-      .o_valid       (recount_valid),
-      .o_changed     (recount_changed),
-      .o_dump_pos    (recount_dump_pos),
-      .o_length      (recount_length),
-      .o_slot        (recount_slot)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_chan_cfg(i_chan_cfg),
+      .i_valid   (s2_valid_r),
+      .i_slot    (s2_slot_r),
+      .i_chip    (s2_next.phase.chip),
+      .i_length  (s2_length_r),
+      .o_valid   (recount_valid),
+      .o_changed (recount_changed),
+      .o_dump_pos(recount_dump_pos),
+      .o_length  (recount_length),
+      .o_slot    (recount_slot)
   );
 
   logic lane_read;
@@ -599,9 +613,9 @@ module mls_lane
   // A slot whose state was never loaded holds unknown phases in a four-state simulator, and its
   // carry means nothing, so only known phases are compared.
   property p_code_carry_early;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && !$isunknown({s2_state_r.phase.code_frac, s2_state_r.phase.code_rate})
-      |-> (s2_code_carry_r == s2_code_carry);
+    @(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && !$isunknown(
+        {s2_state_r.phase.code_frac, s2_state_r.phase.code_rate}
+    ) |-> (s2_code_carry_r == s2_code_carry);
   endproperty
   a_code_carry_early :
   assert property (p_code_carry_early);
@@ -655,20 +669,7 @@ module mls_lane
   a_load_applied_or_refused :
   assert property (p_load_applied_or_refused);
 
-  // The recount of a pass meets the slot's next pass, and a dump length applied at the pass's
-  // boundary after the recount read it would go unseen. A set applies at once when the loop engine
-  // has stopped the channel, while the slot may still run until the stop applies, so only passes
-  // after a dump are checked.
-  logic [SLOTS-1:0] dumped_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dumped_r <= '0;
-    end else if (s2_valid_r) begin
-      dumped_r[s2_slot_r] <= s2_dump;
-    end
-  end
-
+  // DUMP COUNT
   property p_recount_slot;
     @(posedge i_clk) disable iff (!i_rst_n)
       recount_valid |-> (s1_valid_r && (recount_slot == s1_slot_r));
@@ -676,21 +677,26 @@ module mls_lane
   a_recount_slot :
   assert property (p_recount_slot);
 
-  property p_recount_length;
+  property p_count_below_length;
     @(posedge i_clk) disable iff (!i_rst_n)
-      recount_valid && (s1_status_before.state != ST_IDLE) && dumped_r[s1_slot_r]
-      |-> (recount_length == s1_cfg_r.dump_chips);
+      s1_valid_r && (s1_status.state != ST_IDLE) && (s1_length != '0)
+      && !$isunknown(
+        {s1_state.dump_pos, s1_length}
+    ) |-> (s1_state.dump_pos < s1_length);
   endproperty
-  a_recount_length :
-  assert property (p_recount_length);
+  a_count_below_length :
+  assert property (p_count_below_length);
 
-  property p_recount_below_length;
+  // The register block applies a set two cycles after the boundary pulse, in cycle s+L+7 where the
+  // recount reads the length, so a set applied at its boundary is counted from the slot's next pass.
+  property p_boundary_pulse_cycle;
     @(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && recount_changed && (s1_cfg_r.dump_chips != '0)
-      |-> (s1_state.dump_pos < s1_cfg_r.dump_chips);
+      s2_valid_r && s2_dump |-> ##3 (o_boundary_valid && (o_boundary_slot == $past(
+        s2_slot_r, 3
+    )));
   endproperty
-  a_recount_below_length :
-  assert property (p_recount_below_length);
+  a_boundary_pulse_cycle :
+  assert property (p_boundary_pulse_cycle);
 
   initial begin
     assert (LANE + SLOTS_USED + 4 < FRAME_CYCLES)

@@ -15,6 +15,7 @@ module mls_lane_apply
     input  logic         [      31:0] i_jump_cl_state,
     input  logic         [      19:0] i_jump_cl_count,
     input  logic         [CHIP_W-1:0] i_load_dump_pos,
+    input  logic         [CHIP_W-1:0] i_length,         // dump length of the slot's count
     input  logic                      i_recount,        // new dump length since the last pass
     input  logic         [CHIP_W-1:0] i_recount_pos,
     input  cache_word_t  [WINDOW-1:0] i_load_words,
@@ -25,7 +26,8 @@ module mls_lane_apply
     output logic                      o_consume,
     output logic                      o_loaded,
     output logic                      o_late,
-    output logic                      o_refused
+    output logic                      o_refused,
+    output logic         [CHIP_W-1:0] o_length
 );
 
   // TIMING OF THE UPDATE
@@ -40,6 +42,11 @@ module mls_lane_apply
   assign o_consume   = i_due;
   assign o_loaded    = use_update && i_update.load;
   assign o_late      = use_update && (i_late || step_missed);
+
+  // DUMP LENGTH
+  // A load counts under the set read with its remainder, every other pass under the slot's own
+  // length, so a set that lands between passes never meets a count it was not taken for.
+  assign o_length    = o_loaded ? i_cfg.dump_chips : i_length;
 
   // STATE LOAD, SYNC SHIFT AND RATES
   slot_state_t loaded;
@@ -145,9 +152,9 @@ module mls_lane_apply
       end
 
       if (dump_wide < 0) begin
-        o_state.dump_pos = CHIP_W'(dump_wide + $signed({2'b00, i_cfg.dump_chips}));
-      end else if (dump_wide >= $signed({2'b00, i_cfg.dump_chips})) begin
-        o_state.dump_pos = CHIP_W'(dump_wide - $signed({2'b00, i_cfg.dump_chips}));
+        o_state.dump_pos = CHIP_W'(dump_wide + $signed({2'b00, o_length}));
+      end else if (dump_wide >= $signed({2'b00, o_length})) begin
+        o_state.dump_pos = CHIP_W'(dump_wide - $signed({2'b00, o_length}));
       end else begin
         o_state.dump_pos = CHIP_W'(dump_wide);
       end
