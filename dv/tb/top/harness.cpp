@@ -1,5 +1,6 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -295,7 +296,7 @@ void Harness::drive_lite() {
   top_->i_s_wvalid = writing && !w_done_ && cycle_ >= w_at_;
   top_->i_s_wdata = lite_data_;
   top_->i_s_wstrb = lite_strobe_;
-  top_->i_s_bready = writing ? (random() % 3 != 0) : 0;
+  top_->i_s_bready = writing ? (random() % 3 != 0 || prompt_) : 0;
   top_->i_s_arvalid = reading && !aw_done_ && cycle_ >= aw_at_;
   top_->i_s_araddr = lite_address_;
   top_->i_s_rready = reading ? (random() % 3 != 0) : 0;
@@ -340,11 +341,14 @@ uint64_t Harness::write_at_time(uint64_t time, uint16_t address, uint32_t data) 
   return write_at_edge(frame_zero_ + 22 * time + kStartEdgeInFrame, address, data);
 }
 
-// A write whose start edge is the given core edge, with AW and W offered as above.
-uint64_t Harness::write_at_edge(uint64_t edge, uint16_t address, uint32_t data) {
-  expect(edge >= cycle_ + 8, "stamped write target still ahead");
-  const uint64_t early = edge - 1 - random() % 4;
+// A write whose start edge is the given core edge, with AW and W offered as above. With
+// prompt the response is taken as soon as it is offered, because the slave starts no write
+// before then, and the next write can start two edges after this one returns.
+uint64_t Harness::write_at_edge(uint64_t edge, uint16_t address, uint32_t data, bool prompt) {
+  expect(edge >= cycle_ + 2, "stamped write target still ahead");
+  const uint64_t early = std::max(cycle_, edge - 1 - random() % 4);
   const bool address_first = random() % 2 != 0;
+  prompt_ = prompt;
   lite_kind_ = LiteKind::kWrite;
   lite_address_ = address;
   lite_data_ = data;
@@ -359,6 +363,7 @@ uint64_t Harness::write_at_edge(uint64_t edge, uint16_t address, uint32_t data) 
     cycle();
     if (cycle_ - begin > kLiteTimeout) throw Failure("AXI4-Lite write hung at " + std::to_string(address));
   }
+  prompt_ = false;
   char text[80];
   std::snprintf(text, sizeof(text), "write 0x%04x OKAY", address);
   expect_eq(lite_result_.resp, 0, text);

@@ -127,7 +127,7 @@ class Harness {
   unsigned lite_write(uint16_t address, uint32_t data, unsigned strobe = 0xF);
   void lite_write_ok(uint16_t address, uint32_t data);
   uint64_t write_at_time(uint64_t time, uint16_t address, uint32_t data);
-  uint64_t write_at_edge(uint64_t edge, uint16_t address, uint32_t data);
+  uint64_t write_at_edge(uint64_t edge, uint16_t address, uint32_t data, bool prompt = false);
   uint64_t last_start_edge() const { return start_edge_; }
   uint32_t lite_read_ok(uint16_t address);
   uint64_t read_time();
@@ -179,6 +179,7 @@ class Harness {
   bool aw_done_ = false;
   bool w_done_ = false;
   bool lite_done_ = false;
+  bool prompt_ = false;  // the write response is taken as soon as it is offered
   LiteResult lite_result_;
   uint64_t start_edge_ = 0;
   bool fire_aw_ = false;

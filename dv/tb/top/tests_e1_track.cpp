@@ -7,6 +7,7 @@
 #include <memory>
 #include <sstream>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "tests_common.h"
@@ -157,6 +158,8 @@ struct MixCommit {
   mls::ChannelConfig config;
   int profile = -1;       // -1 keeps the profile of the signal
   bool write_set = true;  // false writes COMMIT alone, over a set already written
+  int frame_cycle = -1;   // start edge in the frame of the stamp, -1 for the harness's default
+  uint64_t edge = 0;      // start edge taken
 };
 
 // Start or stop command of one channel stamped in a chosen sample
@@ -165,6 +168,8 @@ struct MixCommand {
   uint64_t stamp = 0;
   bool start = false;
   mls::TrackStart state;  // start registers, the truth at the apply sample
+  int frame_cycle = -1;
+  uint64_t edge = 0;
 };
 
 // Loop register written in a chosen sample, with the settings the model takes from then on
@@ -446,29 +451,52 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
 
   // SCHEDULED COMMITS, WRITES AND COMMANDS
   // An access may follow the last one by a few samples, and its register words are then
-  // written right after that one.
-  std::vector<std::pair<uint64_t, size_t>> actions;
+  // written right after that one. An access with a frame cycle starts at that cycle of its
+  // sample. A second such access in the same sample is sent as soon as the first returns, so
+  // it writes no register words and after_access runs only after it.
+  std::vector<std::tuple<uint64_t, int, size_t>> actions;
   const size_t commands_from = mix.commits.size() + mix.writes.size();
-  for (size_t k = 0; k < mix.commits.size(); k++) actions.emplace_back(mix.commits[k].stamp, k);
-  for (size_t k = 0; k < mix.writes.size(); k++) actions.emplace_back(mix.writes[k].time, mix.commits.size() + k);
-  for (size_t k = 0; k < mix.commands.size(); k++) actions.emplace_back(mix.commands[k].stamp, commands_from + k);
+  for (size_t k = 0; k < mix.commits.size(); k++) actions.emplace_back(mix.commits[k].stamp, mix.commits[k].frame_cycle, k);
+  for (size_t k = 0; k < mix.writes.size(); k++) actions.emplace_back(mix.writes[k].time, -1, mix.commits.size() + k);
+  for (size_t k = 0; k < mix.commands.size(); k++) {
+    actions.emplace_back(mix.commands[k].stamp, mix.commands[k].frame_cycle, commands_from + k);
+  }
   std::sort(actions.begin(), actions.end());
   for (size_t a = 0; a < actions.size(); a++) {
-    const auto& [time, index] = actions[a];
-    if (a > 0 && plan.after_access) plan.after_access(h, actions[a - 1].first);
-    h.expect(h.read_time() + 4 < time, "a scheduled access lies ahead of the last one");
-    if (h.read_time() + 60 < time) h.cycles(22 * (time - 60 - h.read_time()));
+    const auto& [time, cycle, index] = actions[a];
+    const bool follows = a > 0 && cycle >= 0 && std::get<0>(actions[a - 1]) == time;
+    const bool followed = a + 1 < actions.size() && std::get<0>(actions[a + 1]) == time;
+    if (a > 0 && !follows && plan.after_access) plan.after_access(h, std::get<0>(actions[a - 1]));
+    if (!follows) {
+      h.expect(h.read_time() + 4 < time, "a scheduled access lies ahead of the last one");
+      if (h.read_time() + 60 < time) h.cycles(22 * (time - 60 - h.read_time()));
+    }
+    auto place = [&, time = time, cycle = cycle](uint16_t address, uint32_t data, const std::string& what) {
+      if (cycle < 0) {
+        h.expect(write_in_sample(h, clock, time, address, data), what + " placed in its sample");
+        return h.last_start_edge();
+      }
+      const uint64_t edge = h.frame_zero() + 22 * time + static_cast<uint64_t>(cycle);
+      const uint64_t stamp = h.write_at_edge(edge, address, data, followed);
+      std::printf("%s written at sample %llu, frame cycle %u\n", what.c_str(), static_cast<unsigned long long>(stamp),
+                  static_cast<unsigned>(h.last_start_edge() - h.frame_zero() - 22 * stamp));
+      h.expect(stamp == time && h.last_start_edge() == edge,
+               what + " placed at frame cycle " + std::to_string(cycle) + " of sample " + std::to_string(time));
+      return edge;
+    };
     if (index < mix.commits.size()) {
-      const MixCommit& commit = mix.commits[index];
+      MixCommit& commit = mix.commits[index];
+      h.expect(!follows || !commit.write_set, "a COMMIT that follows another access in its sample writes no set");
       const uint32_t words[] = {cfg_word(commit.config, commit.profile), commit.config.code_len, commit.config.dump_chips};
       for (unsigned k = 0; commit.write_set && k < 3; k++) {
         h.lite_write_ok(channel_register(commit.channel, static_cast<uint16_t>(4 * k)), words[k]);
       }
-      h.expect(write_in_sample(h, clock, time, channel_register(commit.channel, kCommit), 1), "COMMIT placed in its sample");
+      commit.edge = place(channel_register(commit.channel, kCommit), 1, "COMMIT of channel " + std::to_string(commit.channel));
       continue;
     }
     if (index >= commands_from) {
-      const MixCommand& command = mix.commands[index - commands_from];
+      MixCommand& command = mix.commands[index - commands_from];
+      h.expect(!follows || !command.start, "a CMD that follows another access in its sample is a stop");
       if (command.start) {
         const mls::TrackStart& start = command.state;
         const uint32_t words[] = {start.carr_rate, start.code_rate, start.chip, start.code_frac, start.epoch, start.carr_frac};
@@ -479,8 +507,8 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
           h.lite_write_ok(channel_register(command.channel, kStartCl), start.cl_count);
         }
       }
-      h.expect(write_in_sample(h, clock, time, channel_register(command.channel, kChannelCmd), command.start ? 2 : 1),
-               "CMD placed in its sample");
+      command.edge = place(channel_register(command.channel, kChannelCmd), command.start ? 2 : 1,
+                           std::string(command.start ? "start" : "stop") + " of channel " + std::to_string(command.channel));
       continue;
     }
     const MixWrite& write = mix.writes[index - mix.commits.size()];
@@ -493,7 +521,7 @@ MixRun run_mix_design(Harness& h, const MixPlan& plan) {
     h.expect(write_in_sample(h, clock, time, write.address, write.data), "register write placed in its sample");
   }
 
-  if (!actions.empty() && plan.after_access) plan.after_access(h, actions.back().first);
+  if (!actions.empty() && plan.after_access) plan.after_access(h, std::get<0>(actions.back()));
 
   // RUN AND COLLECT
   uint64_t stream_end = 0;
@@ -1959,6 +1987,196 @@ void test_commit_before_load(Harness& h) {
                      {8, -215}});
 }
 
+// COMMITS BESIDE A STOP THAT THE LANE HAS NOT APPLIED YET
+// The loop engine holds a stopped channel IDLE from the service of the stop, while the lane
+// runs it until the stop's apply sample. A set with a new DUMP_CHIPS applies in that window,
+// at once and in any frame cycle. The channel is started again after the stop has applied in
+// the lane, and its dumps must then end on the new length.
+
+// Frame cycle of the slot's state read, the first of its pass
+unsigned pass_first_cycle(const Harness& h, unsigned channel) {
+  const unsigned half = h.build.channels / 2;
+  return channel % half + channel / half;
+}
+
+unsigned frame_cycle_of(const Harness& h, uint64_t edge, uint64_t stamp) {
+  return static_cast<unsigned>(edge - h.frame_zero() - 22 * stamp);
+}
+
+bool has_dump_record(const MixRun& mix, unsigned channel, uint64_t sample) {
+  return std::any_of(mix.run.corr.begin(), mix.run.corr.end(), [&](const std::vector<uint64_t>& record) {
+    return record_channel(record) == channel && record[1] == sample;
+  });
+}
+
+void check_restart(Harness& h, const MixPlan& plan, const MixRun& mix, const EpisodeModel& model, unsigned channel,
+                   uint64_t changed, const MixCommand& start, unsigned to) {
+  const unsigned satellite = plan.channels[channel].satellite;
+  const uint64_t apply = start.stamp + plan.loop.update_delay;
+  unsigned after_load = 0;
+  for (const auto& record : mix.run.corr) after_load += record_channel(record) == channel && record[1] >= apply;
+  h.expect(after_load >= 6, "channel " + std::to_string(channel) + " dumps after its restart");
+  check_first_dump(h, mix, channel, satellite, apply, first_dump_after(dumps_of(*model.track, channel), apply), to,
+                   "the first dump after the restart ends on the new length");
+  const unsigned checked = check_dump_ends(h, mix, channel, satellite, mix.configs[channel].dump_chips, {{changed, to}});
+  h.expect(checked >= 4, "TRACK dumps of channel " + std::to_string(channel) + " checked");
+  h.expect_eq(h.lite_read_ok(channel_register(channel, kCommit)), 0, "COMMIT of channel " + std::to_string(channel) + " reads 0");
+  h.expect_eq(model.track->state(channel), kStateTrack, "channel " + std::to_string(channel) + " in TRACK at the end");
+  h.expect(events_with(mix.run.events, {kEventChanError}).empty(), "no EV_CHAN_ERROR");
+}
+
+// Channel 2 (lane 0, slot 2) tracks satellite 0. Its stop is stamped half UPDATE_DELAY before
+// one of its dumps, where the loop engine is free and serves it at once. The lane still dumps
+// the channel in that sample, and at frame cycle 12, after the channel's pass, COMMIT finds
+// STATE IDLE.
+void test_commit_idle_stopping(Harness& h) {
+  const unsigned channel = 2;
+  const int stop_cycle = 11;
+  const int commit_cycle = 12;
+  MixPlan plan;
+  plan.scene = "dump_change";
+  plan.loop = set_probe_loop(120);
+  plan.length = 10500;
+  plan.snap_period = 1000;
+  plan.channels = std::vector<MixChannel>(h.build.channels, length_channel(0, 33, false));
+  plan.channels[channel] = length_channel(0, 99);
+  const uint32_t delay = plan.loop.update_delay;
+  uint64_t dump = 0;
+  std::map<uint64_t, std::pair<uint32_t, uint32_t>> reads;  // STATE and COMMIT after the access of a sample
+
+  plan.after_access = [&](Harness& harness, uint64_t time) {
+    reads[time] = {harness.lite_read_ok(channel_register(channel, kChannelState)),
+                   harness.lite_read_ok(channel_register(channel, kCommit))};
+  };
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    const std::unique_ptr<mls::TrackModel> preview = preview_mix(harness, mix_plan, mix, mix.run.stamps[channel] + 6000);
+    const auto dumps = dumps_of(*preview, channel);
+    const uint64_t after = harness.read_time() + 300;
+    for (size_t k = 1; k < dumps.size() && dump == 0; k++) {
+      if (dumps[k - 1].first > after && dumps[k - 1].second == kStateTrack) dump = dumps[k].first;
+    }
+    harness.expect(dump != 0, "a dump of channel 2 after a TRACK dump");
+    const uint64_t stop = dump - delay / 2;
+    const uint64_t restart = stop + delay + 150;
+    mls::ChannelConfig set = mix.configs[channel];
+    set.dump_chips = 33;
+    const mls::Scenario& scenario = mix.scene.satellites.at(0);
+    mix.commands.push_back(MixCommand{channel, stop, false, {}, stop_cycle});
+    mix.commits.push_back(MixCommit{channel, dump, set, -1, true, commit_cycle});
+    mix.commands.push_back(MixCommand{channel, restart, true,
+                                      truth_start(scenario, mix.scene.gap_end[scenario.config.band], restart + delay, 0, 0)});
+    std::printf("channel %u: stop at %llu, lane dump and COMMIT at %llu, stop applies at %llu, restart at %llu\n", channel,
+                static_cast<unsigned long long>(stop), static_cast<unsigned long long>(dump),
+                static_cast<unsigned long long>(stop + delay), static_cast<unsigned long long>(restart));
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  print_loop_events(mix, model);
+  compare_mix(h, plan, mix, model);
+
+  // TIMING OF THE SEQUENCE
+  const MixCommand& stop = mix.commands.at(0);
+  const MixCommit& commit = mix.commits.at(0);
+  const unsigned pass = pass_first_cycle(h, channel);
+  std::printf("channel %u: stop written at sample %llu frame cycle %u, COMMIT at sample %llu frame cycle %u, pass in frame "
+              "cycles %u to %u of the dump at %llu\n",
+              channel, static_cast<unsigned long long>(stop.stamp), frame_cycle_of(h, stop.edge, stop.stamp),
+              static_cast<unsigned long long>(commit.stamp), frame_cycle_of(h, commit.edge, commit.stamp), pass, pass + 5,
+              static_cast<unsigned long long>(dump));
+  h.expect(stop.stamp < dump && dump < stop.stamp + delay,
+           "the stop is stamped before the dump and applies in the lane after it");
+  h.expect_eq(reads.at(stop.stamp).first, kStateIdle, "STATE reads IDLE after the stop, which the loop engine served at once");
+  h.expect_eq(commit.stamp, dump, "COMMIT stamped in the sample of the lane dump");
+  h.expect(frame_cycle_of(h, commit.edge, commit.stamp) > pass + 7,
+           "COMMIT written after the pass and the apply cycle of a boundary");
+  h.expect_eq(reads.at(commit.stamp).first, kStateIdle, "STATE reads IDLE after the COMMIT");
+  h.expect_eq(reads.at(commit.stamp).second, 0, "COMMIT reads 0 after the write, so the set applied at once");
+  h.expect(!has_dump_record(mix, channel, dump), "the loop engine drops the dump of the COMMIT's sample");
+  check_restart(h, plan, mix, model, channel, dump, mix.commands.at(1), 33);
+}
+
+// Channels 0 and 3 (lane 0, slots 0 and 3) track two satellites with 99-chip codes, the
+// second half a chip behind, so channel 3 dumps two samples after channel 0. In the sample of
+// a dump of channel 3, COMMIT starts at frame cycle 2, before the channel's pass, and the stop
+// at cycle 7. The boundary of the stamp's own sample does not apply the set, and the loop
+// engine serves the stop only when the program of channel 0's dump ends, after the pass.
+void test_commit_stop_in_dump(Harness& h) {
+  const unsigned leading = 0;
+  const unsigned channel = 3;
+  const int commit_cycle = 2;
+  const int stop_cycle = 7;
+  MixPlan plan;
+  plan.scene = "commit_stop_pair";
+  plan.loop = set_probe_loop(120);
+  plan.length = 10500;
+  plan.snap_period = 1000;
+  plan.channels = std::vector<MixChannel>(h.build.channels, length_channel(0, 33, false));
+  plan.channels[leading] = length_channel(0, 99);
+  plan.channels[channel] = length_channel(1, 99);
+  const uint32_t delay = plan.loop.update_delay;
+  uint64_t dump = 0;
+  std::map<uint64_t, std::pair<uint32_t, uint32_t>> reads;
+
+  // The stop waits for the loop engine, so the reads come one sample later
+  plan.after_access = [&](Harness& harness, uint64_t time) {
+    harness.cycles(22);
+    reads[time] = {harness.lite_read_ok(channel_register(channel, kChannelState)),
+                   harness.lite_read_ok(channel_register(channel, kCommit))};
+  };
+  plan.schedule = [&](Harness& harness, const MixPlan& mix_plan, MixRun& mix) {
+    const uint64_t first = std::min(mix.run.stamps[leading], mix.run.stamps[channel]);
+    const std::unique_ptr<mls::TrackModel> preview = preview_mix(harness, mix_plan, mix, first + 6000);
+    const auto ahead = dumps_of(*preview, leading);
+    const auto dumps = dumps_of(*preview, channel);
+    const uint64_t after = harness.read_time() + 300;
+    for (size_t k = 1; k < dumps.size() && dump == 0; k++) {
+      if (dumps[k - 1].first <= after || dumps[k - 1].second != kStateTrack || dumps[k].second != kStateTrack) continue;
+      for (const auto& [sample, state] : ahead) {
+        if (sample + 2 == dumps[k].first && state == kStateTrack) dump = dumps[k].first;
+      }
+    }
+    harness.expect(dump != 0, "a TRACK dump of channel 3 two samples after one of channel 0");
+    const uint64_t restart = dump + delay + 150;
+    mls::ChannelConfig set = mix.configs[channel];
+    set.dump_chips = 33;
+    const mls::Scenario& scenario = mix.scene.satellites.at(1);
+    mix.commits.push_back(MixCommit{channel, dump, set, -1, true, commit_cycle});
+    mix.commands.push_back(MixCommand{channel, dump, false, {}, stop_cycle});
+    mix.commands.push_back(MixCommand{channel, restart, true,
+                                      truth_start(scenario, mix.scene.gap_end[scenario.config.band], restart + delay, 0, 0)});
+    std::printf("channel %u: COMMIT and stop at %llu, channel %u dumps at %llu, restart at %llu\n", channel,
+                static_cast<unsigned long long>(dump), leading, static_cast<unsigned long long>(dump - 2),
+                static_cast<unsigned long long>(restart));
+  };
+  const MixRun mix = run_mix_design(h, plan);
+  const EpisodeModel model = run_mix_model(h, plan, mix);
+  print_loop_events(mix, model);
+  compare_mix(h, plan, mix, model);
+
+  // TIMING OF THE SEQUENCE
+  // The dump of channel 0 reaches its FIFO head in frame cycle 6, and a kept dump holds the
+  // sequencer for 56 cycles, so the stop cannot be served before frame cycle 18 of the
+  // sample two later.
+  const MixCommit& commit = mix.commits.at(0);
+  const MixCommand& stop = mix.commands.at(0);
+  const unsigned pass = pass_first_cycle(h, channel);
+  const unsigned busy_until = pass_first_cycle(h, leading) + 6 + 56 - 44;
+  std::printf("channel %u: COMMIT written at sample %llu frame cycle %u, stop at sample %llu frame cycle %u, pass in frame "
+              "cycles %u to %u, loop engine busy with channel %u to frame cycle %u at least\n",
+              channel, static_cast<unsigned long long>(commit.stamp), frame_cycle_of(h, commit.edge, commit.stamp),
+              static_cast<unsigned long long>(stop.stamp), frame_cycle_of(h, stop.edge, stop.stamp), pass, pass + 5, leading,
+              busy_until);
+  h.expect(commit.stamp == dump && stop.stamp == dump, "COMMIT and stop stamped in the sample of the dump of channel 3");
+  h.expect(frame_cycle_of(h, commit.edge, commit.stamp) < pass, "COMMIT written before the pass");
+  h.expect(frame_cycle_of(h, stop.edge, stop.stamp) < busy_until && busy_until > pass + 5,
+           "the stop is written while the loop engine runs the program of channel 0, which ends after the pass");
+  h.expect(has_dump_record(mix, leading, dump - 2), "channel 0 keeps its dump two samples before");
+  h.expect(!has_dump_record(mix, channel, dump), "the stop is served before the dump of channel 3");
+  h.expect_eq(reads.at(stop.stamp).first, kStateIdle, "STATE reads IDLE after the stop");
+  h.expect_eq(reads.at(stop.stamp).second, 0, "COMMIT reads 0 after the stop, so the frozen set applied");
+  check_restart(h, plan, mix, model, channel, dump, mix.commands.at(1), 33);
+}
+
 // SEVERAL COMMITS IN ONE DUMP
 // Channels 0 and 1 (lane 0) and 6 and 7 (lane 1) track one satellite from starts inside one
 // integration, so they share every boundary, and the boundary pulses of channels 1 and 6 fall
@@ -2193,6 +2411,8 @@ const TestRegistrar kCommitStopIdle("commit_stop_idle", test_commit_stop_idle);
 const TestRegistrar kCommitFirstDump("commit_first_dump", test_commit_first_dump);
 const TestRegistrar kCommitNearLoad("commit_near_load", test_commit_near_load);
 const TestRegistrar kCommitBeforeLoad("commit_before_load", test_commit_before_load);
+const TestRegistrar kCommitIdleStopping("commit_idle_stopping", test_commit_idle_stopping);
+const TestRegistrar kCommitStopInDump("commit_stop_in_dump", test_commit_stop_in_dump);
 const TestRegistrar kCommitTwice("commit_twice", test_commit_twice);
 const TestRegistrar kDumpLengthE1("dump_length_e1", test_dump_length_e1);
 const TestRegistrar kSlipMark("slip_mark", test_slip_mark);
