@@ -677,6 +677,24 @@ Where no test covers a row yet, the row says so.
        ``commit_near_load`` (c12, seed 457) drives the forbidden stamps and
        fails as a known issue.
 
+   * - U28
+     - A set that applies at once (a commit while ``STATE`` reads IDLE, or
+       a frozen set at a served stop) lands in any cycle while the lane
+       still runs the stopping channel. Landing after the recount had read
+       ``DUMP_CHIPS`` in a dumping pass, it reached the next pass without a
+       recount, and the lane's recount assertion failed on that legal input.
+     - assertion failure on legal input, records not affected
+     - Each slot counts under the length that its last recount read, or
+       that its load was computed for, so the count and its length change
+       together at a recount whenever the set lands. The lane checks that
+       every running count is below its length and that the boundary pulse
+       leaves three cycles after the NCO stage, and the register block
+       checks that a set due at a boundary is in force two cycles after the
+       pulse.
+     - ``top`` tests ``commit_idle_stopping`` (c12, seed 459) and
+       ``commit_stop_in_dump`` (c12, seed 460), each with a restart under
+       the new set, every record against the model. ``lane_unit``.
+
    * - G1
      - An E1C dwell holds two code periods over ``N`` points, but the
        candidate's code point is converted with the pilot's

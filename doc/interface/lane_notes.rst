@@ -199,26 +199,37 @@ Dump count
 ~~~~~~~~~~
 
 Each slot counts the chips since its last dump and dumps when the NCO advance
-brings the count to ``DUMP_CHIPS``. A state load sets the count to the
-remainder that the lane computes while the load is pending (see Code words).
+brings the count to the slot's dump length. A state load sets the count to
+the remainder that the lane computes while the load is pending (see Code
+words), and the length to the ``DUMP_CHIPS`` that the remainder was computed
+for.
 
-A shadow set applies two cycles after the boundary pulse, in cycle
-``s+L+7``, so a new ``DUMP_CHIPS`` is in force from the slot's next pass. To
-restart the count there, every pass takes its advanced prompt chip through a
-remainder pipeline of 21 stages. In cycle ``s+L+7`` the pipeline reads the
-slot's ``DUMP_CHIPS`` again, and when it differs from the length of the pass
-it reduces the chip modulo the new length, two restoring steps a stage. The
-remainder meets the slot's next pass in its update cycle and replaces the
-count there. An assertion checks that the length read in ``s+L+7`` is the
-length of the next pass, so a set applied later at a boundary would be
-caught.
+Every pass takes its advanced prompt chip through a remainder pipeline of 21
+stages. In cycle ``s+L+7`` the pipeline reads the slot's ``DUMP_CHIPS``, and
+when it differs from the slot's length it reduces the chip modulo the new
+length, two restoring steps a stage. The remainder meets the slot's next pass
+in its update cycle, where it replaces the count and the new length becomes
+the slot's length. The count and its length change only together, so a set
+can reach the lane in any cycle without leaving a count above its length.
+
+A shadow set that applies at a boundary lands two cycles after the boundary
+pulse, in cycle ``s+L+7`` of the dumping pass, so its ``DUMP_CHIPS`` is in
+force from the slot's next pass, as the channel window requires. A set that
+applies at once (a commit while ``STATE`` reads IDLE, or a frozen set when
+the loop engine serves a stop) can land later in a frame while the lane still
+runs the slot, up to the stop's apply sample. The recount of the next pass
+then reads it, and the count takes it one pass later. The loop engine drops
+the dumps of a stopped channel, so no record carries that pass.
+
+Three assertions hold this timing. The lane checks that the count of every
+running slot is below its length and that the boundary pulse leaves three
+cycles after the NCO stage, and the register block checks that a set due at
+a boundary is in force two cycles after the pulse.
 
 A pending state load restarts its remainder whenever the slot's
 ``DUMP_CHIPS`` changes, and it is not ready in the cycle of the change. After
 a change at a boundary the remainder ends by the update cycle of the next
-pass, so a load at the next sample still applies. A set that applies at once,
-while the loop engine holds the channel IDLE, can land in any cycle, and only
-the load's remainder follows it.
+pass, so a load at the next sample still applies.
 
 Pending updates
 ~~~~~~~~~~~~~~~

@@ -182,13 +182,23 @@ the set of a channel that verification can load (the channel of a job with
 ``confirm``, or a handover target) before it pushes the job or enables the
 handover. A commit in that window can make the lane refuse the start
 (``EV_LOAD_LATE``), or apply at once while the lane already runs the
-channel, and a new ``DUMP_CHIPS`` then does not move the dump boundaries to
-its multiples. A set frozen on a channel that a stop takes to IDLE applies
-when the loop engine serves the stop, while the lane runs the channel until
-the stop's apply sample. A set that applies on a running channel
-keeps the signal and band (``CFG`` bits 0, 1 and 19), ``CODE_LEN`` and the
-code registers (``CM_TAPS`` to ``CL_LEN``). The channel is stopped to change
-them, and otherwise its code phase is not specified.
+channel, and the lane then takes a new ``DUMP_CHIPS`` one or two samples
+after the set applies (Correlator lane notes, Dump count).
+
+A set frozen on a channel that a stop takes to IDLE applies when the loop
+engine serves the stop, while the lane runs the channel until the stop's
+apply sample (the stop's stamp plus ``UPDATE_DELAY``). A set committed in
+that span finds ``STATE`` IDLE and applies at once as well. The loop engine
+drops the channel's dumps from the service of the stop, so such a set first
+shows in the dumps of the next start.
+
+A set that applies on a running channel keeps the signal and band (``CFG``
+bits 0, 1 and 19), ``CODE_LEN`` and the code registers (``CM_TAPS`` to
+``CL_LEN``). The channel is stopped to change them, and a set that changes
+them is committed after the stop's apply sample, because the lane still
+reads them for the channel until then. Otherwise the channel's code phase
+is not specified, and until that sample the lane can read code words outside
+the channel's area.
 
 The loop engine runs the program of a dump under the set in force during its
 integration, so a set that applies at a dump boundary governs the dumps after
