@@ -429,7 +429,10 @@ slip reported by exactly the next measurement (`slip_mark`,
 `slip_mark_short`), dump length steps on both lanes, on L2C and beside starts
 and stops (`dump_length_steps`, `dump_length_l2c`, `dump_length_commands`),
 sets committed between a start and its first dump and several within one
-dump (`commit_first_dump`, `commit_twice`), two slips between snapshots and a
+dump (`commit_first_dump`, `commit_twice`), a set committed on a stopped
+channel that the lane still runs and a frozen set applied by a stop served
+after the channel's pass, each followed by a restart under the new set
+(`commit_idle_stopping`, `commit_stop_in_dump`), two slips between snapshots and a
 slip in or just after a snapshot's sample or before bad samples
 (`slip_mark_pair`, `slip_mark_snap`, `slip_mark_after_snap`,
 `slip_mark_gap`), CM and CL jobs at the step limit (`acq_step_limit_l2`),
@@ -620,9 +623,10 @@ but do not fail it. One test is marked so in this tree.
   the rule, and whether a commit in the window applies at once also
   depends on when the loop engine serves the start's applied report (up
   to about 56 cycles after it). A set that applies at once while the lane
-  already runs the channel leaves the dump count on the old length, so an
-  E1 channel then goes to ERROR (cause 4). `commit_before_load` (seed 458)
-  drives the stamps that the window allows and passes.
+  already runs the channel is counted from the lane's recount one or two
+  samples later, so the dumps up to there keep the old length.
+  `commit_before_load` (seed 458) drives the stamps that the window allows
+  and passes.
 
 - The recovery scenarios of release 1.1 ran as one call of `make recovery`
   per seed (`JOBS=1`, with `DV_NO_BUILD=1` after the build), seeds 1 to 6
@@ -828,27 +832,35 @@ but do not fail it. One test is marked so in this tree.
   block's leading arms differed from the model's in the dump that ends at
   the first code boundary, and every pilot arm differed after it. No test
   runs such a code.
-- The lane takes a new `DUMP_CHIPS` from the applied set in the seventh cycle
-  after a slot's state read, which rests on the register block applying a set
-  two cycles after the boundary pulse. An assertion of the lane
-  (`a_recount_length`) checks that timing at every dump.
-- A set frozen on a channel applies at once when the loop engine serves a
-  stop, while the lane runs the channel until the stop's apply sample. When
-  the commit and the stop both fall in the sample of a dump and the stop is
-  served after the slot's pass, `a_recount_length` can fire in simulation,
-  because the new length reaches the next pass without a recount. The dumps
-  after a served stop are dropped, so the block's records are not affected.
-  No test drives this timing.
 - The register block makes the loop fields of a replaced set visible in the
   same cycle as the earliest first step of the boundary's own dump, so the
   capture has no cycle of margin. `a_prior_not_after_boundary` and
   `a_prior_taken` would see a later capture only at a later dump or
   boundary, and no assertion checks the margin directly.
 - A set on a running channel must keep the signal, band, `CODE_LEN` and
-  code registers, and the block does not check it. A `CODE_LEN` cut below
-  the chip that the channel holds after the boundary is never reached by
-  the lane's wrap, which is an equality test, so the chip counts on past
-  the code.
+  code registers, and so must a set committed on a stopped channel before
+  the stop's apply sample, while the lane still runs the channel. The block
+  checks neither. A `CODE_LEN` cut below the chip that the channel holds is
+  never reached by the lane's wrap, which is an equality test, so the chip
+  counts on past the code. An L2C channel stopped and given an L1C set with
+  a 990-chip code while `STATE` read IDLE made the lane read a code word
+  outside the slot's area (`a_lane_addr_in_area`) before the stop applied,
+  in a probe on c12 that is not in the suite.
+- The lane's jump engine decides when a start's update arrives whether its
+  load needs L2C jumps, and does not run them again for a set committed
+  later. An L1C start whose set was changed to L2C 150 samples before the
+  start's apply sample, which the channel window allows, was refused
+  (`EV_LOAD_LATE`) and the channel stayed IDLE, in a probe on c12 that is
+  not in the suite. By reading, a later change of the L2C taps, initial
+  states, `CL_LEN` or `CODE_LEN` leaves the jump results of the old set,
+  and the prefetch of a pending load is not fetched again when `CODE_LEN`
+  or `SEC_LEN` changes. No test of the suite commits such a set between a
+  start and its apply sample.
+- The loop engine checks the code and dump lengths of an E1 start when it
+  serves the start. By reading, a set committed after that and before
+  `A - 1` with a `CODE_LEN` above `CODE_CHIPS` is only found at the first
+  dump (cause 4), and the lane reads past the channel's code area until
+  then. No test drives it.
 - The model does not hold the kept fields of a replaced set or their release.
   It takes each dump's set as the set of its integration, which is the same
   while every boundary's dump starts its program before the channel's next
