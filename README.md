@@ -27,12 +27,17 @@ The core clock is 360.096 MHz, 22 times the sample clock.
 ```
 
 Release 1.0 of the block (tag v1.0) tracks GPS only. Its RTL is that of
-commit 2989a94. Release 1.1 (tag v1.1) adds Galileo E1 OS. Its RTL is that
-of commit fd92355, and the commits after it change documents, tests and the
-model only. The syntheses, the layouts and equivalence checks of all eleven
-units, the gate-level runs, the L1C and E1 recovery scenarios, the random
-sweep and the seeds of the release ran on that RTL. Every other figure names
-the tree it was measured on.
+commit 2989a94. Release 1.1 (tag v1.1) adds Galileo E1 OS on the RTL of
+commit fd92355. The RTL of this tree is that of commit bf50051, where each
+lane slot counts its dumps under the length that its last recount read, and
+the lane and the register block check the timing of a set applied at a
+boundary. The commits after it change documents and tests only. The
+syntheses, the layouts and equivalence checks of the lane, the register
+block and the front-end port, the gate-level runs, the L1C and E1 recovery
+scenarios, the random sweep and the seeds of the release ran on the RTL of
+commit bf50051. The other eight units have the same RTL as in release 1.1,
+and their layouts are those of commit fd92355. Every other figure names the
+tree it was measured on.
 
 The interface, every register and record, and the sample-exact arithmetic
 are specified in `doc/interface.rst`. The design review is in
@@ -162,13 +167,21 @@ clean clone with an empty `HOME`, and `/usr/bin/time` measured the whole of
 | --- | --- | ---: | ---: | --- |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2) | 12a45b0 | 5,811 s (96.9 min) | 11,323 (10,942 + 381) | every stage passed, 198 tests, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 | 8, nothing else running | e4fa596 (the RTL and tests of 12a45b0) | 1,278 s (21.3 min) | 9,857 (9,449 + 408) | every stage passed, 198 tests, the same coverage and cover points, 32 mutants killed |
-| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), on a new machine (the compiler cache installed and empty) | 5946605 (the RTL and tests of this tree) | 4,863 s (81.0 min) | 9,417 (9,073 + 344) | every stage passed, 221 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), on a new machine (the compiler cache installed and empty) | 5946605 (the RTL of release 1.1) | 4,863 s (81.0 min) | 9,417 (9,073 + 344) | every stage passed, 221 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 4d50da8 (the RTL and tests of this tree) | 9,221 s (153.7 min) | 17,935 (17,467 + 468) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 
 The two-core run of commit 12a45b0 had the machine's other six cores busy
 with recovery scenarios and a unit layout, and that of commit 5946605 ran
 beside eight recovery scenarios, a random sweep and simulations pinned to
 the other six cores, so their wall times are those of a loaded machine. The
-eight-core time of this tree was not measured.
+run of commit 4d50da8 had fifteen recovery scenarios, a random sweep, the
+seeds of the release and two syntheses on the other six cores, and every
+stage took about twice the CPU seconds of the run of commit 5946605,
+including those that this tree does not change (`make lint` 105 against 59,
+`make formal` 441 against 244, the mutant rows 2,482 against 1,238). Its
+wall time is over the budget of 120 minutes and is that of the loaded
+machine, not of a machine with two cores of its own. The eight-core time
+of this tree was not measured.
 
 Of the 9,417 CPU seconds of commit 5946605, `make test` took 7,856 (the
 test row less the checks that ran beside it), the mutant rows 1,238, `make
@@ -217,7 +230,10 @@ fd92355 passed all 27 seeds and the model's own check (`28 passed, 0
 failed`, 14.8 minutes of wall time), and `make test-release-seeds JOBS=6`
 on the tree of commit 5946605, whose model counts a dump length on across
 the epoch and applies a frozen set at a stop, passed them again (`28
-passed, 0 failed`, 7.4 minutes on six cores).
+passed, 0 failed`, 7.4 minutes on six cores). On the tree of commit
+ccd5334, with the RTL of commit bf50051, `make test-release-seeds JOBS=2`
+passed all 27 seeds and the model check again (`28 passed, 0 failed`, 27.3
+minutes of wall time beside recovery scenarios, 3,168 CPU seconds).
 
 ### Cost of the simulation
 
@@ -386,12 +402,12 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz). The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is one 4,092-sample period of an L1C pilot with a random 1,023-chip code at 52 dB-Hz, in 4-bit samples with noise of rms 5 levels in I and in Q, `cap_shift` 1, searched over 9 bins from -4. Its code phase is a random whole sample, and its Doppler lies within a quarter bin of the centre of a bin from -2 to +2 | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of commit fd92355. Every seed passed the test's checks: the side peak corrected before the blockage, one loss event, TRACK within 100 ms of the signal's return and the main peak in TRACK after it. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4), the same as on the release 1.0 RTL (commit 13d7e0c). On seeds 7 to 10 the channel was in TRACK on the main peak from 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and no LOST was raised. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355). Every seed passed the test's checks: the side peak corrected before the blockage, one loss event, TRACK within 100 ms of the signal's return and the main peak in TRACK after it. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4), the same as on the release 1.0 RTL (commit 13d7e0c). On seeds 7 to 10 the channel was in TRACK on the main peak from 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and no LOST was raised. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
 | E1C job, 65,536 points, 4,092-chip code | at most 140,000 cycles a bin and 23 million for 161 bins | 131,201 cycles in every one of 161 bins, 21,255,726 cycles from the end of the capture to the result record, on the acquisition RTL of release 1.1, the same as on commit 7f22233 where it was run | `make search-full` |
 | E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB. The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is two 4,092-sample periods of an E1 signal with random 1,023-chip E1B and E1C codes at 56 dB-Hz, half of it in E1C, with the same samples, noise and `cap_shift` as the L1C set, searched over 3 bins from -1. Its code phase is a random whole sample of the period, and its Doppler lies within a quarter bin of the centre of a bin from -1 to +1 | `make test` (`acq_accuracy_e1c`) |
 | NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
-| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit fd92355, each recovered seed passing the same checks as the L1C scenarios. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3), the same as on commit 12a45b0. Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit fd92355: worst +55 ps by the layout estimate (862,840 cells, 642,830 um2), from the verification unit's `u_regs.if_l1_r` to a handover product register, -832.2 ps by netlist timing before buffering. The r16k build meets with +13 ps (777,046 cells, 263,996 um2), in a verification group's carrier product. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
+| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355), and each recovered seed passing the same checks as the L1C scenarios. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3), the same as on commit 12a45b0. Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit bf50051: worst +100 ps by the layout estimate (865,923 cells, 643,038 um2), from the register block's applied channel set to a verification task's setup register, -914.7 ps by netlist timing before buffering (a lane path from the write-back's fetch address to the pending secondary bits). The r16k build misses by 53 ps (776,811 cells, 264,015 um2), in a verification group's carrier product (Known issues). Release 1.1 (commit fd92355) met with +55 ps and +13 ps. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -545,9 +561,12 @@ synchronizer flop and storage register reached by a bounded path, and no
 negative slack on them.
 
 Every figure below was measured by `make pnr-<unit> PNR_CORES=2` and `make
-equiv-<unit>` on the RTL of commit fd92355 with the layout settings of
-commit decd28c, which lay out the loop engine at 35% and the register block at
-30% utilization, so that their edges hold the ports of the replaced sets.
+equiv-<unit>` with the layout settings of commit decd28c. The lane, the
+register block and the front-end port were laid out on the RTL of commit
+bf50051, which is the RTL of this tree. The other eight units were laid out
+on the RTL of commit fd92355, and their RTL is the same in this tree. The
+settings lay out the loop engine at 35% and the register block at 30%
+utilization, so that their edges hold the ports of the replaced sets.
 Cells are standard cells after routing, without tap and fill cells. Area
 counts standard cells and macros. Slacks are in ps. Hold buffers are the hold
 cells of the routed netlist. Every unit passed `syn/pnr/check.py` (every net
@@ -562,7 +581,7 @@ and every routed netlist was proved equal to its RTL.
 | peak search | `mls_peak` | 39,962 | 0 | 5,404 | 194.1 | 835.4 | 17.1 | 5.3 | 0 | 610 | proved | `make pnr-peak equiv-peak` |
 | DMA | `mls_dma` | 53,937 | 18 | 8,846 | 593.0 | 878.0 | 38.0 | 10.4 | 0 | 7,945 | proved | `make pnr-dma equiv-dma` |
 | replica builder | `mls_replica` | 35,952 | 4 | 10,730 | 207.9 | 1,066.3 | 50.7 | 11.9 | 0 | 777 | proved | `make pnr-replica equiv-replica` |
-| correlator lane with code memory | `mls_lane` | 120,192 | 49 | 53,038 | 203.0 | 1,071.4 | 30.4 | 5.3 | 0 | 6,302 | proved | `make pnr-lane equiv-lane` |
+| correlator lane with code memory | `mls_lane` | 117,318 | 49 | 52,866 | 257.0 | 1,090.0 | 3.4 | 3.2 | 0 | 6,945 | proved | `make pnr-lane equiv-lane` |
 | register block | `mls_regs` | 101,287 | 1 | 13,574 | 738.3 | 1,333.9 | 48.8 | 10.4 | 0 | 1,828 | proved | `make pnr-regs equiv-regs` |
 | loop engine | `mls_loop` | 133,707 | 2 | 20,836 | 377.6 | 699.0 | 17.7 | 4.2 | 0 | 4,188 | proved | `make pnr-loop equiv-loop` |
 | FFT engine | `mls_fft` | 59,020 | 128 | 445,168 | 221.1 | 986.2 | 40.1 | 7.4 | 0 | 8,345 | proved | `make pnr-fft equiv-fft` |
@@ -579,8 +598,13 @@ storage registers at both corners. The worst storage read runs from
 | write pointer into the core | 2,608.4 | 2,700.6 |
 | storage read into the core | 998.3 | 1,587.8 |
 
-The layouts ran one at a time on two cores, beside recovery scenarios, a
-synthesis and simulations (57 minutes for all eleven). The time base, the
+The layouts of commit fd92355 ran one at a time on two cores, beside
+recovery scenarios, a synthesis and simulations (57 minutes for all eleven).
+On commit bf50051 the lane took 11.6 minutes with its equivalence check, the
+register block 10.5 and the front-end port 1.7, beside recovery scenarios
+and simulations. The register block and the front-end port gave the same
+figures as on commit fd92355, because the register block's RTL differs only
+in an assertion. The time base, the
 capture unit, the peak search, the replica builder and the verification unit
 have the same RTL as on commit 12a45b0 and gave the same figures as their
 layouts there. The verification unit's estimate
@@ -592,22 +616,24 @@ macro without a setting of its own, so the equivalence check pairs all 21.
 The layouts of earlier RTL, with the hold-buffer counts of the shared and the
 per-corner repair, are in `syn/README.rst`.
 
-On the same RTL `make synth` met 2,777 ps with +55 ps by the layout estimate
-(862,840 cells with 280 macros, 642,830 um2; worst path from the
-verification unit's `u_regs.if_l1_r` to a handover product register) and
-`make synth-reduced` with +13 ps (777,046 cells, 263,996 um2, a verification
-group's carrier product). Both ran with
-`SYNTH_THREADS=2`, in under three minutes each. Its crossing report gives the write pointers of both bands
-+2,583 ps and the storage reads +763.5 ps (L1) and +1,226.0 ps (L2) against
-one core period.
+On the RTL of commit bf50051 `make synth` met 2,777 ps with +100 ps by the
+layout estimate (865,923 cells with 280 macros, 643,038 um2; worst path from
+the register block's applied channel set `u_regs.u_chan.applied_r` to a
+verification task's `point_chips_r`), and `make synth-reduced` missed it by
+53 ps (776,811 cells, 264,015 um2, in a verification group's carrier
+product, see Known issues). Both ran with `SYNTH_THREADS=2`, in 6.2 and 7.4
+minutes on the loaded machine. The crossing report of `make synth` gives the
+write pointers +2,583.3 ps (L1) and +2,616.3 ps (L2) and the storage reads
++725.0 ps (L1) and +1,249.8 ps (L2) against one core period. On the RTL of
+commit fd92355 the two had met with +55 ps and +13 ps.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
-| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of the front-end port in the table above: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's (`PASS track_l1c seed 16 at cycle 1346569`) |
-| `gate-reset` | whole r1k block from synthesis (984,266 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit fd92355: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
-| `gate-top` | whole r1k block from synthesis (984,266 cells), built by the simulator with the harness and model of the RTL tests, `acq_l2c_cm` seed 8 | passed on the RTL of commit fd92355: the 16 beats of the acquisition result record equal the model's (`PASS acq_l2c_cm seed 8 at cycle 114163`) |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of the front-end port in the table above, with the RTL of commit bf50051: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's (`PASS track_l1c seed 16 at cycle 1346569`) |
+| `gate-reset` | whole r1k block from synthesis (983,227 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit bf50051: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-top` | whole r1k block from synthesis (983,227 cells), built by the simulator with the harness and model of the RTL tests, `acq_l2c_cm` seed 8 | passed on the RTL of commit bf50051: the 16 beats of the acquisition result record equal the model's (`PASS acq_l2c_cm seed 8 at cycle 114163`) |
 
 ## Known issues
 
@@ -628,10 +654,11 @@ but do not fail it. One test is marked so in this tree.
   `commit_before_load` (seed 458) drives the stamps that the window allows
   and passes.
 
-- The recovery scenarios of release 1.1 ran as one call of `make recovery`
-  per seed (`JOBS=1`, with `DV_NO_BUILD=1` after the build), seeds 1 to 6
-  of both signals six at a time and seeds 7 to 10 of both signals eight at a
-  time on six cores, beside other runs. Each scenario has one blockage, so the bound of
+- The recovery scenarios of commit bf50051 ran as one call of `make
+  recovery` per seed (`JOBS=1`, with `DV_NO_BUILD=1` after the build),
+  seeds 1 to 5 of both signals five at a time and seeds 6 to 10 of both
+  signals ten at a time, beside other runs (69 CPU minutes a scenario).
+  Each scenario has one blockage, so the bound of
   100 ms is shown for that one shape of episode.
 - At four samples a chip (the reduced builds) a reacquisition load can lie
   up to 3/16 chip from the signal, because the sampled correlation is flat
@@ -682,7 +709,9 @@ but do not fail it. One test is marked so in this tree.
   of commit fd92355 with `JOBS=2`, and all passed (`random_mix: 100 passed
   of 100`, 37.8 minutes of wall time and 4,382 CPU seconds), and again on
   the tree of commit 5946605 with `JOBS=6`, where all 100 passed as well
-  (13.9 minutes on six cores). Its
+  (13.9 minutes on six cores), and on the tree of commit ccd5334 (the RTL
+  of commit bf50051) with `JOBS=2`, where all 100 passed (86.0 minutes of
+  wall time beside recovery scenarios and a CI run, 7,809 CPU seconds). Its
   `random_mix` draws E1C jobs, but the sweep runs `random_mix` only, so it
   starts no E1 channel (`random_mix_e1` and `random_loss_e1` do, in `make
   test`). The sweep's runs have no coverage, so its seeds add nothing to
@@ -803,11 +832,19 @@ but do not fail it. One test is marked so in this tree.
   buffer limit, so the count that mode needed there is not known.
   Placement and routing time the WC corner only, and hold is repaired at
   each corner before the clock tree and before global routing.
-- The r16k build meets the clock by +13 ps by the layout estimate (`make
-  synth-reduced`), on a verification group's 64-bit carrier product. The
-  same path had +29 ps on commit 4a496d9 and +2 ps on commit 12a45b0,
-  although its own block (`mls_verify_prop.sv`) has not changed since, so
-  its margin moves with how synthesis builds the rest of the block.
+- The r16k build misses the clock by 53 ps by the layout estimate (`make
+  synth-reduced` on the RTL of commit bf50051), on a verification group's
+  64-bit carrier product (`u_prop.part_shift_r` to `carr_prod_r[63]`, a
+  shift by a registered amount in front of a 64-bit add), and a second run
+  on the same tree gave the same figure. The same path had
+  +29 ps on commit 4a496d9, +2 ps on commit 12a45b0 and +13 ps on commit
+  fd92355, although its own block (`mls_verify_prop.sv`) has not changed
+  since, so its margin moves with how synthesis builds the rest of the
+  block. The default build meets the clock (`make synth`), and the
+  verification unit's layout meets it at both corners. Registering the
+  shifted partial product would take the shift off the add, and it was not
+  tried, because it changes the verification unit, which the current RTL
+  change does not touch.
 - `syn/mls_gnss.sdc` cuts the paths from the core into the sample clocks
   (the read pointer of each front-end FIFO and the single-bit
   synchronizers), so `make synth` does not bound the read pointer. The
@@ -879,9 +916,9 @@ but do not fail it. One test is marked so in this tree.
   commit 57f0cb2), so the target builds it with the simulator, which needs
   about 7 GB (`tools/README.rst`). The simulator does not check its own
   build of this netlist, and only the test's comparison with the model does.
-- `make coverage` (in `.ci/run`) gave 98.8 % of lines (1,458 of 1,476) and
-  98.1 % of branches (2,382 of 2,428) over the 522 runs of `make test` on
-  commit 5946605, and 112 of 133 cover points were hit. The other 21 are out
+- `make coverage` (in `.ci/run`) gave 98.8 % of lines (1,459 of 1,477) and
+  98.1 % of branches (2,386 of 2,432) over the 524 runs of `make test` on
+  commit 4d50da8, and 112 of 133 cover points were hit. The other 21 are out
   of reach, each with its reason in `dv/cover/exclusions.txt`, and no point
   is listed as a gap of the tests. Verilator counts a line point per block of
   statements, not per source line. `EV_JOB_ABORTED` is reserved and never
