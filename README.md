@@ -842,9 +842,8 @@ but do not fail it. One test is marked so in this tree.
   since, so its margin moves with how synthesis builds the rest of the
   block. The default build meets the clock (`make synth`), and the
   verification unit's layout meets it at both corners. Registering the
-  shifted partial product would take the shift off the add, and it was not
-  tried, because it changes the verification unit, which the current RTL
-  change does not touch.
+  shifted partial product would take the shift off the add. It was not
+  tried, and the verification unit keeps the RTL of release 1.1.
 - `syn/mls_gnss.sdc` cuts the paths from the core into the sample clocks
   (the read pointer of each front-end FIFO and the single-bit
   synchronizers), so `make synth` does not bound the read pointer. The
