@@ -4,6 +4,10 @@
 
 SYNTH_THREADS ?= $(JOBS)
 
+# Builds from so many seeds, keeping the best by the layout estimate (FLOW-047 in the log).
+# The netlist of the gate-level runs (tools/gate.mk) is built once, from the default seed.
+SYNTH_TRIES ?= 3
+
 # Any array over 4,096 bits must go through a RAM wrapper.
 SYNTH_MEMORY_BITS ?= 4096
 
@@ -17,7 +21,7 @@ define SYNTH_RUN
 	@rm -rf $(SYNTH_DIR)/$(1)
 	@mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth: $(1) into $(SYNTH_DIR)/$(1)"
-	@$(GATESYN) tools/synth.tcl $(CURDIR) $(1) $(SYNTH_DIR)/$(1) $(SYNTH_THREADS) $(SYNTH_MEMORY_BITS) \
+	@$(GATESYN) tools/synth.tcl $(CURDIR) $(1) $(SYNTH_DIR)/$(1) $(SYNTH_THREADS) $(SYNTH_MEMORY_BITS) $(SYNTH_TRIES) \
 	  > $(SYNTH_DIR)/$(1)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/$(1)/synth.log; echo "synth: $(1) failed"; exit 1; }
 	@bash tools/synth_check.sh $(SYNTH_DIR)/$(1)
 endef

@@ -1,6 +1,9 @@
-# Synthesis of one build at the ASAP7 slow corner, run as: gatesyn tools/synth.tcl ROOT BUILD OUT THREADS MEMORY_BITS
+# Synthesis of one build at the ASAP7 slow corner, run as:
+#   gatesyn tools/synth.tcl ROOT BUILD OUT THREADS MEMORY_BITS [TRIES]
+# TRIES builds from as many seeds and keeps the one that rates best by the layout estimate
+# (synthesize -tries); without it the script builds once, from the default seed.
 
-lassign $argv root build out threads memory_bits
+lassign $argv root build out threads memory_bits tries
 
 set top mls_gnss
 set platform $env(FLOW_HOME)/platforms/asap7
@@ -72,7 +75,11 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$parameters {*}$sources
 read_sdc $root/syn/mls_gnss.sdc
 
-synthesize
+if {$tries eq "" || $tries == 1} {
+  synthesize
+} else {
+  synthesize -tries $tries
+}
 
 # RESULTS
 write_netlist $out/$top.v
