@@ -31,8 +31,9 @@ commit 2989a94. Release 1.1 (tag v1.1) adds Galileo E1 OS on the RTL of
 commit fd92355. The RTL of this tree is that of commit bf50051, where each
 lane slot counts its dumps under the length that its last recount read, and
 the lane and the register block check the timing of a set applied at a
-boundary. The commits after it change documents and tests only. The
-syntheses, the layouts and equivalence checks of the lane, the register
+boundary. The commits after it change documents, tests and the synthesis
+flow (commit ce20874, which builds the whole block from three seeds) only.
+The syntheses, the layouts and equivalence checks of the lane, the register
 block and the front-end port, the gate-level runs, the L1C and E1 recovery
 scenarios, the random sweep and the seeds of the release ran on the RTL of
 commit bf50051. The other eight units have the same RTL as in release 1.1,
@@ -407,7 +408,7 @@ Each figure names the make target that measured it.
 | E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB. The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is two 4,092-sample periods of an E1 signal with random 1,023-chip E1B and E1C codes at 56 dB-Hz, half of it in E1C, with the same samples, noise and `cap_shift` as the L1C set, searched over 3 bins from -1. Its code phase is a random whole sample of the period, and its Doppler lies within a quarter bin of the centre of a bin from -1 to +1 | `make test` (`acq_accuracy_e1c`) |
 | NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
 | E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355), and each recovered seed passing the same checks as the L1C scenarios. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3), the same as on commit 12a45b0. Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit bf50051: worst +100 ps by the layout estimate (865,923 cells, 643,038 um2), from the register block's applied channel set to a verification task's setup register, -914.7 ps by netlist timing before buffering (a lane path from the write-back's fetch address to the pending secondary bits). The r16k build misses by 53 ps (776,811 cells, 264,015 um2), in a verification group's carrier product (Known issues). Release 1.1 (commit fd92355) met with +55 ps and +13 ps. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit bf50051 by the flow of commit ce20874, which builds from three seeds and keeps the best by the layout estimate: worst +33 ps by the layout estimate (864,691 cells, 643,000 um2), from a verification group select to a task's setup register `point_chips_r`, -676.9 ps by netlist timing before buffering (a lane path from the write-back's fetch address to the pending secondary bits). The r16k build meets with +3 ps (776,664 cells, 264,088 um2), on a verification group's code product (Known issues). One build from the default seed, the flow before commit ce20874, gave +100 ps and -53 ps on the same RTL. Release 1.1 (commit fd92355) met with +55 ps and +13 ps. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -616,16 +617,23 @@ macro without a setting of its own, so the equivalence check pairs all 21.
 The layouts of earlier RTL, with the hold-buffer counts of the shared and the
 per-corner repair, are in `syn/README.rst`.
 
-On the RTL of commit bf50051 `make synth` met 2,777 ps with +100 ps by the
-layout estimate (865,923 cells with 280 macros, 643,038 um2; worst path from
-the register block's applied channel set `u_regs.u_chan.applied_r` to a
-verification task's `point_chips_r`), and `make synth-reduced` missed it by
-53 ps (776,811 cells, 264,015 um2, in a verification group's carrier
-product, see Known issues). Both ran with `SYNTH_THREADS=2`, in 6.2 and 7.4
-minutes on the loaded machine. The crossing report of `make synth` gives the
-write pointers +2,583.3 ps (L1) and +2,616.3 ps (L2) and the storage reads
-+725.0 ps (L1) and +1,249.8 ps (L2) against one core period. On the RTL of
-commit fd92355 the two had met with +55 ps and +13 ps.
+On the RTL of commit bf50051, with the flow of commit ce20874, `make synth`
+met 2,777 ps with +33 ps by the layout estimate (864,691 cells with 280
+macros, 643,000 um2; worst path from a verification group select
+`u_verify.group_select_r` to a task's `point_chips_r`), and `make
+synth-reduced` met it with +3 ps (776,664 cells with 152 macros, 264,088 um2;
+worst path from a verification group's `u_prop.part_shift_r` to its code
+product `code_prod_r`, see Known issues). Each builds the block from three
+seeds and keeps the netlist that rates best by the layout estimate, seed 1
+in both runs. They ran at once with `SYNTH_THREADS=3` beside a CI run, in
+644 and 618 CPU seconds. The crossing report of `make synth` gives the
+write pointers +2,584.0 ps (L1) and +2,574.4 ps (L2) and the storage reads
++778.2 ps (L1) and +1,110.3 ps (L2) against one core period. On the same
+RTL, one build from the default seed (the flow of commit 86d4dae) gave
++100 ps (865,923 cells) and a miss of 53 ps (776,811 cells) in the r16k
+group's carrier product `carr_prod_r`, and a second run gave the same
+figures. On the RTL of commit fd92355 the two had met with +55 ps and
++13 ps from one build each.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
@@ -832,18 +840,19 @@ but do not fail it. One test is marked so in this tree.
   buffer limit, so the count that mode needed there is not known.
   Placement and routing time the WC corner only, and hold is repaired at
   each corner before the clock tree and before global routing.
-- The r16k build misses the clock by 53 ps by the layout estimate (`make
+- The r16k build meets the clock by only 3 ps by the layout estimate (`make
   synth-reduced` on the RTL of commit bf50051), on a verification group's
-  64-bit carrier product (`u_prop.part_shift_r` to `carr_prod_r[63]`, a
-  shift by a registered amount in front of a 64-bit add), and a second run
-  on the same tree gave the same figure. The same path had
-  +29 ps on commit 4a496d9, +2 ps on commit 12a45b0 and +13 ps on commit
-  fd92355, although its own block (`mls_verify_prop.sv`) has not changed
-  since, so its margin moves with how synthesis builds the rest of the
-  block. The default build meets the clock (`make synth`), and the
-  verification unit's layout meets it at both corners. Registering the
-  shifted partial product would take the shift off the add. It was not
-  tried, and the verification unit keeps the RTL of release 1.1.
+  64-bit code product (`u_prop.part_shift_r` to `code_prod_r[63]`, a shift
+  by a registered amount in front of a 64-bit add), and only because the
+  flow builds from three seeds and keeps the best: the default seed alone
+  missed by 53 ps on the carrier product of the same stage, twice. The same
+  stage had +29 ps on commit 4a496d9, +2 ps on commit 12a45b0 and +13 ps on
+  commit fd92355 from one build each, although its own block
+  (`mls_verify_prop.sv`) has not changed since, so its margin moves with how
+  synthesis builds the rest of the block. The verification unit's layout
+  meets the clock at both corners. Registering the shifted partial product
+  would take the shift off the add. It was not tried, and the verification
+  unit keeps the RTL of release 1.1.
 - `syn/mls_gnss.sdc` cuts the paths from the core into the sample clocks
   (the read pointer of each front-end FIFO and the single-bit
   synchronizers), so `make synth` does not bound the read pointer. The
