@@ -170,6 +170,7 @@ clean clone with an empty `HOME`, and `/usr/bin/time` measured the whole of
 | 8, nothing else running | e4fa596 (the RTL and tests of 12a45b0) | 1,278 s (21.3 min) | 9,857 (9,449 + 408) | every stage passed, 198 tests, the same coverage and cover points, 32 mutants killed |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), on a new machine (the compiler cache installed and empty) | 5946605 (the RTL of release 1.1) | 4,863 s (81.0 min) | 9,417 (9,073 + 344) | every stage passed, 221 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 4d50da8 (the RTL and tests of this tree) | 9,221 s (153.7 min) | 17,935 (17,467 + 468) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 86d4dae (the RTL and tests of this tree) | 6,130 s (102.2 min) | 11,878 (11,461 + 417) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 
 The two-core run of commit 12a45b0 had the machine's other six cores busy
 with recovery scenarios and a unit layout, and that of commit 5946605 ran
@@ -181,8 +182,14 @@ stage took about twice the CPU seconds of the run of commit 5946605,
 including those that this tree does not change (`make lint` 105 against 59,
 `make formal` 441 against 244, the mutant rows 2,482 against 1,238). Its
 wall time is over the budget of 120 minutes and is that of the loaded
-machine, not of a machine with two cores of its own. The eight-core time
-of this tree was not measured.
+machine, not of a machine with two cores of its own. The run of commit
+86d4dae, after the machine had restarted, had two syntheses (three threads each) and
+one simulation on the other six cores in its first 15 minutes and nothing
+after them. Its stages took between the CPU seconds of the two runs before
+it (`make lint` 70, `make formal` 342, the mutant rows 1,680), and it met
+the budgets of 120 minutes and 12,000 CPU seconds. The commits after
+86d4dae change the synthesis flow and documents only, and `.ci/run` runs
+neither synthesis. The eight-core time of this tree was not measured.
 
 Of the 9,417 CPU seconds of commit 5946605, `make test` took 7,856 (the
 test row less the checks that ran beside it), the mutant rows 1,238, `make
