@@ -38,6 +38,7 @@ module mls_regs
     input  stime_t    i_time,
     output glb_cfg_t  o_glb_cfg,
     output chan_cfg_t o_chan_cfg[CHANNELS],
+    output logic      o_code_change[CHANNELS],
 
     // CHANNELS
     input  logic                           i_boundary_valid [   LANES],
@@ -315,6 +316,7 @@ module mls_regs
       .o_prior_valid    (o_prior_valid),
       .o_prior_sample   (o_prior_sample),
       .o_chan_cfg       (o_chan_cfg),
+      .o_code_change    (o_code_change),
       .o_cmd_valid      (o_cmd_valid),
       .o_cmd            (o_cmd)
   );

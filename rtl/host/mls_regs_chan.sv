@@ -35,6 +35,7 @@ module mls_regs_chan
 
     // OUTPUTS
     output chan_cfg_t o_chan_cfg [CHANNELS],
+    output logic      o_code_change [CHANNELS],
     output logic      o_cmd_valid,
     output chan_cmd_t o_cmd
 );
@@ -96,6 +97,7 @@ module mls_regs_chan
   logic [CHANNELS-1:0] apply;
   logic [CHANNELS-1:0] apply_boundary;
   logic [CHANNELS-1:0] prior_release;
+  logic [CHANNELS-1:0] code_change_r;
 
   // ACCESS DECODE
   logic in_range;
@@ -509,6 +511,33 @@ module mls_regs_chan
     end
   end
 
+  // CODE CHANGES
+  // The lane derives a pending start's code words and L2C generator states from the set, so it is
+  // told, in the first cycle of a new set, whether the set changed the fields they come from.
+  localparam int unsigned CODE_KEY_W = $bits(signal_e) + CHIP_W + 11 + 4 * 32 + 20;
+  logic [CHANNELS-1:0] code_differs;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_code_key
+    logic [CODE_KEY_W-1:0] next_key;
+    logic [CODE_KEY_W-1:0] last_key;
+
+    assign next_key = {shadow_view[c].signal_type, shadow_view[c].code_len, shadow_view[c].sec_len,
+                       shadow_view[c].cm_taps, shadow_view[c].cm_init, shadow_view[c].cl_taps,
+                       shadow_view[c].cl_init, shadow_view[c].cl_len};
+    assign last_key = {applied_r[c].signal_type, applied_r[c].code_len, applied_r[c].sec_len,
+                       applied_r[c].cm_taps, applied_r[c].cm_init, applied_r[c].cl_taps,
+                       applied_r[c].cl_init, applied_r[c].cl_len};
+    assign code_differs[c] = next_key != last_key;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_change_r <= '0;
+    end else begin
+      code_change_r <= apply & code_differs;
+    end
+  end
+
   // SHADOW BANKS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -560,6 +589,10 @@ module mls_regs_chan
   end
 
   assign o_chan_cfg = applied_r;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_code_change
+    assign o_code_change[c] = code_change_r[c];
+  end
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_prior
     assign o_prior_cfg[c]    = prior_r[c];

@@ -92,6 +92,8 @@ module mls_gnss
   glb_cfg_t  glb_cfg;
   chan_cfg_t chan_cfg [CHANNELS];
   chan_cfg_t lane_cfg [LANES][SLOTS];
+  logic      code_change [CHANNELS];
+  logic      lane_code_change [LANES][SLOTS];
 
   // SETS REPLACED AT A DUMP BOUNDARY
   chan_cfg_t               prior_cfg [CHANNELS];
@@ -514,8 +516,10 @@ module mls_gnss
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_cfg
       if (slot < LANE_CHANNELS) begin : g_used
         assign lane_cfg[lane][slot] = chan_cfg[lane * LANE_CHANNELS + slot];
+        assign lane_code_change[lane][slot] = code_change[lane * LANE_CHANNELS + slot];
       end else begin : g_unused
         assign lane_cfg[lane][slot] = '0;
+        assign lane_code_change[lane][slot] = 1'b0;
       end
     end
 
@@ -548,6 +552,7 @@ module mls_gnss
       .i_band_slip      (tb_band_slip),
       .i_glb_cfg        (glb_cfg),
       .i_chan_cfg       (lane_cfg[lane]),
+      .i_code_change    (lane_code_change[lane]),
       .i_upd_valid      (upd_valid[lane]),
       .i_upd_slot       (upd_slot[lane]),
       .i_upd            (upd[lane]),
@@ -803,6 +808,7 @@ module mls_gnss
     .i_time             (sample_time),
     .o_glb_cfg          (glb_cfg),
     .o_chan_cfg         (chan_cfg),
+    .o_code_change      (code_change),
     .i_boundary_valid   (boundary_valid),
     .i_boundary_slot    (boundary_slot),
     .i_boundary_sample  (boundary_sample),

@@ -20,6 +20,7 @@ module mls_lane
     input  logic                       i_band_slip      [           2],
     input  glb_cfg_t                   i_glb_cfg,
     input  chan_cfg_t                  i_chan_cfg       [       SLOTS],
+    input  logic                       i_code_change    [       SLOTS],
     input  logic                       i_upd_valid,
     input  logic         [ SLOT_W-1:0] i_upd_slot,
     input  pend_update_t               i_upd,
@@ -130,6 +131,7 @@ module mls_lane
     s1_late_r <= p0_late;
   end
 
+  logic         [ SLOTS-1:0] load_pending;
   logic                      pend_valid;
   pend_update_t              pend_update;
   logic                      pend_load_ready;
@@ -165,9 +167,11 @@ module mls_lane
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_chan_cfg       (i_chan_cfg),
+      .i_code_change    (i_code_change),
       .i_upd_valid      (i_upd_valid),
       .i_upd_slot       (i_upd_slot),
       .i_upd            (i_upd),
+      .o_load_pending   (load_pending),
       .i_ahead_slot     (SLOT_W'(ahead_r - FRAME_W'(LANE))),
       .i_ahead_time     (ahead_time),
       .i_early_slot     (p0_slot),
@@ -217,6 +221,8 @@ module mls_lane
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_chan_cfg       (i_chan_cfg),
+      .i_code_change    (i_code_change),
+      .i_load_pending   (load_pending),
       .i_upd_valid      (i_upd_valid),
       .i_upd_slot       (i_upd_slot),
       .i_upd            (i_upd),

@@ -6,6 +6,8 @@ module mls_lane_jump
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  chan_cfg_t                 i_chan_cfg       [SLOTS],
+    input  logic                      i_code_change    [SLOTS],
+    input  logic         [ SLOTS-1:0] i_load_pending,
     input  logic                      i_upd_valid,
     input  logic         [SLOT_W-1:0] i_upd_slot,
     input  pend_update_t              i_upd,
@@ -46,13 +48,15 @@ module mls_lane_jump
   localparam int unsigned STEP = 1;
 
   logic                         upd_load;
+  logic                         upd_placed;
   chan_phase_t [1:0]            source;
   logic        [1:0][SUM_W-1:0] advance;
   logic signed [1:0][      7:0] sixteenths;
   logic signed [1:0][SUM_W-1:0] sum;
   plan_t       [1:0]            plan;
 
-  assign upd_load = i_upd_valid && i_upd.load && (i_chan_cfg[i_upd_slot].signal_type == SIG_L2C);
+  assign upd_load   = i_upd_valid && i_upd.load;
+  assign upd_placed = upd_load && (i_chan_cfg[i_upd_slot].signal_type == SIG_L2C);
   assign source[LOAD] = i_upd.phase;
   assign advance[LOAD] = '0;
   assign sixteenths[LOAD] = i_upd.step ? i_upd.step_sixteenths : 8'sd0;
@@ -213,9 +217,18 @@ module mls_lane_jump
         want_r[i_step_slot] <= 2'b11;
         done_r[i_step_slot] <= 2'b00;
       end
+      // A set with new code fields places a pending load again, and drops the answers of the old
+      // set, so the load is ready only under the set in force.
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (i_code_change[s] && i_load_pending[s]) begin
+          gen_r[s]  <= gen_r[s] + GEN_W'(1);
+          want_r[s] <= (i_chan_cfg[s].signal_type == SIG_L2C) ? 2'b11 : 2'b00;
+          done_r[s] <= 2'b00;
+        end
+      end
       if (i_upd_valid) begin
         gen_r[i_upd_slot]  <= gen_r[i_upd_slot] + GEN_W'(1);
-        want_r[i_upd_slot] <= upd_load ? 2'b11 : 2'b00;
+        want_r[i_upd_slot] <= upd_placed ? 2'b11 : 2'b00;
         done_r[i_upd_slot] <= 2'b00;
       end
     end

@@ -8,9 +8,11 @@ module mls_lane_pending
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  chan_cfg_t                      i_chan_cfg       [SLOTS],
+    input  logic                           i_code_change    [SLOTS],
     input  logic                           i_upd_valid,
     input  logic         [     SLOT_W-1:0] i_upd_slot,
     input  pend_update_t                   i_upd,
+    output logic         [      SLOTS-1:0] o_load_pending,
     input  logic         [     SLOT_W-1:0] i_ahead_slot,
     input  stime_t                         i_ahead_time,
     input  logic         [     SLOT_W-1:0] i_early_slot,
@@ -203,6 +205,14 @@ module mls_lane_pending
         end
       end
 
+      // a set with new code fields restarts the prefetch of a pending load
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (i_code_change[s] && valid_r[s] && update_r[s].load) begin
+          words_r[s] <= '0;
+          sec_r[s]   <= '0;
+        end
+      end
+
       // prefetch fills, matched on the word address
       if (i_fill_valid && valid_r[i_fill_slot] && fill_update.load
           && (i_fill_addr.slot == i_fill_slot)) begin
@@ -309,6 +319,12 @@ module mls_lane_pending
                              && (&{sec_r[i_read_slot][WIN_PREV].valid,
                                    sec_r[i_read_slot][WIN_CUR].valid,
                                    sec_r[i_read_slot][WIN_NEXT].valid}));
+
+  always_comb begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      o_load_pending[s] = valid_r[s] && update_r[s].load;
+    end
+  end
 
   assign o_pending = valid_r[i_read_slot];
   assign o_update = update_r[i_read_slot];
