@@ -71,6 +71,7 @@ module mls_snapshot_prove
   // Only the frame and the snapshot strobe reach the capture, so the other inputs are tied off.
   logic       band_slip[2];
   chan_cfg_t  chan_cfg [SLOTS];
+  logic       code_change [SLOTS];
   logic       cr_valid [CODE_READERS];
   code_addr_t cr_addr  [CODE_READERS];
 
@@ -78,6 +79,7 @@ module mls_snapshot_prove
     band_slip = '{default: 1'b0};
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
       chan_cfg[slot] = '0;
+      code_change[slot] = 1'b0;
     end
     for (int reader = 0; reader < int'(CODE_READERS); reader++) begin
       cr_valid[reader] = 1'b0;
@@ -118,6 +120,7 @@ module mls_snapshot_prove
         .i_band_slip      (band_slip),
         .i_glb_cfg        ('0),
         .i_chan_cfg       (chan_cfg),
+        .i_code_change    (code_change),
         .i_upd_valid      (1'b0),
         .i_upd_slot       ('0),
         .i_upd            ('0),
