@@ -155,6 +155,54 @@ struct Pending {
   std::vector<uint32_t> bits;
 };
 
+// Channel set fields as the channel window table lays them out.
+struct ChannelSet {
+  uint32_t words[9];
+};
+
+constexpr int kSetWords = 9;
+constexpr uint32_t kSetMask[kSetWords] = {0xFFFFF,    0x7FFF,     0x7FFF,     0x7FF,  0xFFFFFFFF,
+                                          0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFF};
+constexpr uint32_t kSignalBits = (1u << 0) | (1u << 19);
+
+bool same_set(const ChannelSet& a, const ChannelSet& b) {
+  for (int w = 0; w < kSetWords; w++) {
+    if (a.words[w] != b.words[w]) return false;
+  }
+  return true;
+}
+
+// Signal bits, CODE_LEN, SEC_LEN and CM_TAPS to CL_LEN.
+bool code_differs(const ChannelSet& a, const ChannelSet& b) {
+  if ((a.words[0] ^ b.words[0]) & kSignalBits) return true;
+  for (int w : {1, 3, 4, 5, 6, 7, 8}) {
+    if (a.words[w] != b.words[w]) return true;
+  }
+  return false;
+}
+
+// CODE CHANGE HITS
+enum CodeCheck {
+  kPulseAtShow,
+  kQuietNewSet,
+  kFieldAlone,
+  kNonCodeFields,
+  kSameValues,
+  kAtBoundary,
+  kAtStop,
+  kTwoChannels,
+  kQuietInReset,
+  kQuietAfterReset,
+  kCodeChecks
+};
+const char* const kCodeCheckNames[kCodeChecks] = {
+    "code_change.pulse_at_first_show", "code_change.quiet_on_same_code",
+    "code_change.field_alone_idle",    "code_change.non_code_fields",
+    "code_change.same_values",         "code_change.boundary_apply",
+    "code_change.stop_apply",          "code_change.two_channels_one_cycle",
+    "code_change.quiet_in_reset",      "code_change.quiet_after_reset"};
+int code_hits[kCodeChecks] = {};
+
 // EVENT SOURCES
 enum EventSource { kFromLoop, kFromVerify, kFromTimeBase };
 
@@ -284,6 +332,164 @@ class Bench {
 
   bool auto_release_ = true;
 
+  // CHANNEL SET MODEL
+  // Shadow and applied sets as the host wrote and committed them. o_chan_cfg only places the
+  // apply in time: the set it shows must be the one committed.
+  ChannelSet shadow_[kChannels] = {};
+  ChannelSet frozen_[kChannels] = {};
+  bool is_frozen_[kChannels] = {};
+  uint64_t stamp_[kChannels] = {};
+  ChannelSet applied_[kChannels] = {};
+  ChannelSet next_[kChannels] = {};
+  bool has_next_[kChannels] = {};
+  uint64_t next_deadline_[kChannels] = {};
+  bool watch_live_ = false;
+  int pulses_[kChannels] = {};
+  uint64_t last_pulse_[kChannels] = {};
+  int shows_[kChannels] = {};
+  uint64_t last_show_[kChannels] = {};
+  std::vector<std::string> code_errors_;
+
+  static int channel_of(uint32_t addr) {
+    if (addr < 0x1000 || addr >= 0x1000u + 0x80u * kChannels) return -1;
+    return int((addr - 0x1000) >> 7);
+  }
+
+  void note_commit(uint32_t addr, uint32_t data, uint32_t strb) {
+    int c = channel_of(addr);
+    if (c < 0 || (addr & 0x7F) != MLS_CHAN_COMMIT || !(data & strb & 1) || is_frozen_[c]) return;
+    frozen_[c] = shadow_[c];
+    is_frozen_[c] = true;
+    stamp_[c] = time_;
+  }
+
+  void note_shadow_write(uint32_t addr, uint32_t data, uint32_t strb) {
+    int c = channel_of(addr);
+    uint32_t offset = addr & 0x7F;
+    if (c < 0 || offset > MLS_CHAN_CL_LEN || (offset & 3)) return;
+    uint32_t bytes = 0;
+    for (int b = 0; b < 4; b++) {
+      if ((strb >> b) & 1) bytes |= 0xFFu << (8 * b);
+    }
+    uint32_t& word = shadow_[c].words[offset / 4];
+    word = ((word & ~bytes) | (data & bytes)) & kSetMask[offset / 4];
+  }
+
+  void clear_set_model() {
+    for (int c = 0; c < kChannels; c++) {
+      shadow_[c] = ChannelSet{};
+      applied_[c] = ChannelSet{};
+      is_frozen_[c] = false;
+      has_next_[c] = false;
+    }
+  }
+
+  ChannelSet shown_set(int channel) const {
+    const uint32_t* cfg = &dut_->o_chan_cfg[0];
+    int base = kCfg.total * channel;
+    auto field = [&](const char* name) {
+      return uint32_t(get_bits(cfg, base + kCfg.lsb(name), kCfg.width(name)));
+    };
+    ChannelSet set;
+    set.words[0] = (field("signal_type") & 1) | field("band") << 1 | field("arm_s1") << 2 |
+                   field("arm_s2") << 6 | field("profile") << 11 | field("auto_handover") << 13 |
+                   field("pair") << 14 | (field("signal_type") >> 1) << 19;
+    set.words[1] = field("code_len");
+    set.words[2] = field("dump_chips");
+    set.words[3] = field("sec_len");
+    set.words[4] = field("cm_taps");
+    set.words[5] = field("cm_init");
+    set.words[6] = field("cl_taps");
+    set.words[7] = field("cl_init");
+    set.words[8] = field("cl_len");
+    return set;
+  }
+
+  void code_error(int channel, const char* what) {
+    char text[160];
+    std::snprintf(text, sizeof text, "channel %d cycle %llu: %s", channel,
+                  (unsigned long long)cycle_, what);
+    code_errors_.push_back(text);
+  }
+
+  // Judged on the outputs of the previous edge, then the inputs of this edge apply frozen sets.
+  void watch_sets() {
+    const bool in_reset = !dut_->i_rst_n;
+    if (!watch_live_) {
+      watch_live_ = in_reset && reset_edge_seen_;
+      if (!watch_live_) {
+        clear_set_model();
+        return;
+      }
+    }
+    const uint32_t pulses = dut_->o_code_change;
+    if (in_reset && reset_edge_seen_) {
+      if (pulses) code_error(-1, "code change while reset is held");
+      code_hits[kQuietInReset] += pulses == 0;
+      clear_set_model();
+      return;
+    }
+
+    // FIRST SHOW OF A SET
+    for (int c = 0; c < kChannels; c++) {
+      const bool pulse = (pulses >> c) & 1u;
+      if (pulse) {
+        pulses_[c]++;
+        last_pulse_[c] = cycle_;
+      }
+      const ChannelSet shown = shown_set(c);
+      if (same_set(shown, applied_[c])) {
+        if (pulse) code_error(c, "code change with no new set on o_chan_cfg");
+        if (has_next_[c] && cycle_ > next_deadline_[c]) {
+          code_error(c, "applied set never shown on o_chan_cfg");
+          has_next_[c] = false;
+        }
+        continue;
+      }
+      shows_[c]++;
+      last_show_[c] = cycle_;
+      if (!has_next_[c] || !same_set(shown, next_[c])) {
+        code_error(c, "o_chan_cfg shows a set that was not committed");
+        applied_[c] = shown;
+        has_next_[c] = false;
+        continue;
+      }
+      const bool want = code_differs(applied_[c], next_[c]);
+      if (pulse != want) {
+        code_error(c, want ? "no code change as a set with new code fields shows"
+                           : "code change on a set with the same code fields");
+      } else {
+        code_hits[want ? kPulseAtShow : kQuietNewSet]++;
+      }
+      applied_[c] = next_[c];
+      has_next_[c] = false;
+    }
+    if (in_reset) {
+      clear_set_model();
+      return;
+    }
+
+    // APPLY RULES
+    for (int c = 0; c < kChannels; c++) {
+      if (!is_frozen_[c]) continue;
+      const int lane = c / kLaneChannels, slot = c % kLaneChannels;
+      const bool idle = ((dut_->i_chan_state >> (3 * c)) & 7u) == 0;
+      const bool at_boundary = ((dut_->i_bnd_valid >> lane) & 1u) &&
+                               int((dut_->i_bnd_slot >> (4 * lane)) & 15u) == slot &&
+                               get_bits(&dut_->i_bnd_sample[0], 64 * lane, 64) > stamp_[c];
+      if (!idle && !at_boundary) continue;
+      is_frozen_[c] = false;
+      if (has_next_[c]) code_error(c, "a set applied before the previous one showed");
+      if (same_set(frozen_[c], applied_[c])) {
+        has_next_[c] = false;
+      } else {
+        next_[c] = frozen_[c];
+        has_next_[c] = true;
+        next_deadline_[c] = cycle_ + 24;
+      }
+    }
+  }
+
   // CLOCK
   void tick() {
     dut_->i_time = time_;
@@ -331,6 +537,7 @@ class Bench {
         in_reset_violation_ = true;
       }
     }
+    watch_sets();
     reset_edge_seen_ = !dut_->i_rst_n;
     aw_fire_ = dut_->o_m_awvalid && dut_->i_m_awready;
     w_fire_ = dut_->o_m_wvalid && dut_->i_m_wready;
@@ -557,6 +764,7 @@ class Bench {
   int write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
     int aw_wait = rng_() % 3, w_wait = rng_() % 3;
     bool aw_done = false, w_done = false;
+    note_commit(addr, data, strb);
     dut_->i_s_awaddr = addr;
     dut_->i_s_wdata = data;
     dut_->i_s_wstrb = strb;
@@ -584,6 +792,7 @@ class Bench {
         int resp = dut_->o_s_bresp;
         tick();
         dut_->i_s_bready = 0;
+        if (resp == 0) note_shadow_write(addr, data, strb);
         return resp;
       }
       tick();
@@ -1024,11 +1233,6 @@ void boundary(Bench& bench, int lane, int slot, uint64_t sample) {
   bench.dut_->eval();
   bench.run(3);
 }
-
-// Channel set fields as the channel window table lays them out.
-struct ChannelSet {
-  uint32_t words[9];
-};
 
 ChannelSet random_set(std::mt19937_64& rng) {
   ChannelSet set;
@@ -2316,6 +2520,401 @@ bool test_shadow_banks(Bench& bench) {
   return check.fails == 0;
 }
 
+// CODE CHANGES
+uint32_t chan_window(int channel) { return 0x1000 + 0x80 * channel; }
+
+struct FieldChange {
+  const char* name;
+  int word;
+  uint32_t mask;
+};
+
+// The signal bits are flipped there and back, so code 3 is never written.
+const FieldChange kCodeFields[] = {
+    {"signal bit 0", 0, 1u << 0},   {"signal bit 0 back", 0, 1u << 0}, {"signal bit 19", 0, 1u << 19},
+    {"signal bit 19 back", 0, 1u << 19}, {"CODE_LEN", 1, 0x7FFF},      {"SEC_LEN", 3, 0x7FF},
+    {"CM_TAPS", 4, 0xFFFFFFFF},     {"CM_INIT", 5, 0xFFFFFFFF},        {"CL_TAPS", 6, 0xFFFFFFFF},
+    {"CL_INIT", 7, 0xFFFFFFFF},     {"CL_LEN", 8, 0xFFFFF}};
+constexpr int kFirstCodeRegister = 4;  // CODE_LEN onwards
+
+const FieldChange kOtherFields[] = {
+    {"band", 0, 1u << 1},           {"S1", 0, 0xFu << 2},           {"S2", 0, 0x1Fu << 6},
+    {"loop profile", 0, 3u << 11},  {"automatic handover", 0, 1u << 13}, {"pair", 0, 0x1Fu << 14},
+    {"DUMP_CHIPS", 2, 0x7FFF}};
+
+uint32_t nonzero(std::mt19937_64& rng, uint32_t mask) {
+  uint32_t value = 0;
+  while (value == 0) value = uint32_t(rng()) & mask;
+  return value;
+}
+
+ChannelSet changed(Bench& bench, const ChannelSet& set, const FieldChange& field) {
+  ChannelSet next = set;
+  next.words[field.word] ^= nonzero(bench.rng_, field.mask);
+  return next;
+}
+
+ChannelSet code_changed(Bench& bench, const ChannelSet& set) {
+  const int count = int(sizeof kCodeFields / sizeof kCodeFields[0]) - kFirstCodeRegister;
+  return changed(bench, set, kCodeFields[kFirstCodeRegister + int(bench.rng_() % count)]);
+}
+
+ChannelSet others_changed(Bench& bench, const ChannelSet& set) {
+  ChannelSet next = set;
+  for (const FieldChange& field : kOtherFields) next.words[field.word] ^= nonzero(bench.rng_, field.mask);
+  return next;
+}
+
+void write_set(Bench& bench, Checker& check, int channel, const ChannelSet& set) {
+  for (int w = 0; w < kSetWords; w++) {
+    check.eq(bench.write(chan_window(channel) + 4 * w, set.words[w]), 0, "set write");
+  }
+}
+
+bool commit_now(Bench& bench, Checker& check, int channel) {
+  check.eq(bench.write(chan_window(channel) + MLS_CHAN_COMMIT, 1), 0, "COMMIT");
+  bool applied = false;
+  for (int i = 0; i < 4 && !applied; i++) applied = bench.rd(chan_window(channel) + MLS_CHAN_COMMIT) == 0;
+  check(applied, "COMMIT on an IDLE channel applies at once");
+  bench.run(4);
+  return applied;
+}
+
+void commit_frozen(Bench& bench, Checker& check, int channel, uint64_t stamp) {
+  bench.time_ = stamp;
+  check.eq(bench.write(chan_window(channel) + MLS_CHAN_COMMIT, 1), 0, "COMMIT");
+  check.eq<uint32_t>(bench.rd(chan_window(channel) + MLS_CHAN_COMMIT), 1, "COMMIT frozen on a running channel");
+}
+
+struct SetCounts {
+  int pulses[kChannels];
+  int shows[kChannels];
+};
+
+SetCounts set_counts(const Bench& bench) {
+  SetCounts counts;
+  for (int c = 0; c < kChannels; c++) {
+    counts.pulses[c] = bench.pulses_[c];
+    counts.shows[c] = bench.shows_[c];
+  }
+  return counts;
+}
+
+// Each channel of pulse_mask pulses once, in the cycle its new set first shows, and no other
+// channel pulses.
+bool expect_sets(Bench& bench, Checker& check, const SetCounts& before, uint32_t show_mask,
+                 uint32_t pulse_mask, const char* what) {
+  const int fails = check.fails;
+  char text[200];
+  for (int c = 0; c < kChannels; c++) {
+    const int pulses = bench.pulses_[c] - before.pulses[c];
+    const int shows = bench.shows_[c] - before.shows[c];
+    const int want_pulses = (pulse_mask >> c) & 1, want_shows = (show_mask >> c) & 1;
+    if (pulses != want_pulses || shows != want_shows) {
+      std::snprintf(text, sizeof text, "%s: channel %d pulsed %d times and showed %d sets, want %d and %d",
+                    what, c, pulses, shows, want_pulses, want_shows);
+      check(false, text);
+    } else if (want_pulses && bench.last_pulse_[c] != bench.last_show_[c]) {
+      std::snprintf(text, sizeof text, "%s: channel %d pulsed in cycle %llu, its set showed in %llu", what, c,
+                    (unsigned long long)bench.last_pulse_[c], (unsigned long long)bench.last_show_[c]);
+      check(false, text);
+    }
+  }
+  return check.fails == fails;
+}
+
+bool test_code_change_fields(Bench& bench) {
+  Checker check;
+  for (int c = 0; c < kChannels; c++) {
+    set_state(bench, c, 0);
+    ChannelSet set = random_set(bench.rng_);
+    set.words[0] &= ~kSignalBits;
+    write_set(bench, check, c, set);
+    commit_now(bench, check, c);
+    for (const FieldChange& field : kCodeFields) {
+      ChannelSet next = changed(bench, set, field);
+      SetCounts before = set_counts(bench);
+      write_set(bench, check, c, next);
+      commit_now(bench, check, c);
+      check(applied_matches(bench, c, next), "set applied");
+      if (expect_sets(bench, check, before, 1u << c, 1u << c, field.name)) code_hits[kFieldAlone]++;
+      set = next;
+    }
+  }
+  return check.fails == 0;
+}
+
+bool test_code_change_quiet(Bench& bench) {
+  Checker check;
+  for (int c : {0, kChannels - 1}) {
+    set_state(bench, c, 0);
+    ChannelSet set = random_set(bench.rng_);
+    write_set(bench, check, c, set);
+    commit_now(bench, check, c);
+    for (const FieldChange& field : kOtherFields) {
+      ChannelSet next = changed(bench, set, field);
+      SetCounts before = set_counts(bench);
+      write_set(bench, check, c, next);
+      commit_now(bench, check, c);
+      check(applied_matches(bench, c, next), "set applied");
+      if (expect_sets(bench, check, before, 1u << c, 0, field.name)) code_hits[kNonCodeFields]++;
+      set = next;
+    }
+
+    ChannelSet next = others_changed(bench, set);
+    SetCounts before = set_counts(bench);
+    write_set(bench, check, c, next);
+    commit_now(bench, check, c);
+    if (expect_sets(bench, check, before, 1u << c, 0, "every non-code field")) code_hits[kNonCodeFields]++;
+    set = next;
+
+    for (int round = 0; round < 2; round++) {
+      before = set_counts(bench);
+      write_set(bench, check, c, set);
+      commit_now(bench, check, c);
+      check(applied_matches(bench, c, set), "same set still applied");
+      if (expect_sets(bench, check, before, 0, 0, "every register written again")) code_hits[kSameValues]++;
+    }
+  }
+  return check.fails == 0;
+}
+
+bool test_code_change_boundary(Bench& bench) {
+  Checker check;
+  for (int lane = 0; lane < 2; lane++) {
+    const int slot = lane == 0 ? kLaneChannels - 1 : 1;
+    const int c = lane * kLaneChannels + slot;
+    const int other_slot = (slot + 1) % kLaneChannels;
+    set_state(bench, c, 0);
+    ChannelSet set = random_set(bench.rng_);
+    write_set(bench, check, c, set);
+    commit_now(bench, check, c);
+    set_state(bench, c, 2);
+
+    const uint64_t stamp = 0x200000000ull + 0x1000 * lane;
+    ChannelSet next = code_changed(bench, set);
+    SetCounts before = set_counts(bench);
+    write_set(bench, check, c, next);
+    commit_frozen(bench, check, c, stamp);
+    bench.run(6);
+    boundary(bench, lane, slot, stamp);
+    boundary(bench, lane, other_slot, stamp + 5);
+    boundary(bench, 1 - lane, slot, stamp + 5);
+    bench.run(2);
+    check(!applied_matches(bench, c, next), "still frozen");
+    expect_sets(bench, check, before, 0, 0, "boundaries that do not apply");
+
+    before = set_counts(bench);
+    boundary(bench, lane, slot, stamp + 1);
+    bench.run(2);
+    check(applied_matches(bench, c, next), "first boundary after the stamp applies");
+    if (expect_sets(bench, check, before, 1u << c, 1u << c, "code change at a boundary")) {
+      code_hits[kAtBoundary]++;
+    }
+    set = next;
+
+    next = others_changed(bench, set);
+    write_set(bench, check, c, next);
+    commit_frozen(bench, check, c, stamp + 100);
+    before = set_counts(bench);
+    boundary(bench, lane, slot, stamp + 101);
+    bench.run(2);
+    check(applied_matches(bench, c, next), "non-code set applied at a boundary");
+    if (expect_sets(bench, check, before, 1u << c, 0, "non-code set at a boundary")) {
+      code_hits[kNonCodeFields]++;
+    }
+    set_state(bench, c, 0);
+  }
+  return check.fails == 0;
+}
+
+bool test_code_change_stop(Bench& bench) {
+  Checker check;
+  for (int round = 0; round < 4; round++) {
+    const int c = round % 2 == 0 ? 1 : kLaneChannels;
+    const int running = 1 + round;  // PULL_IN, TRACK, COAST, REACQ
+    set_state(bench, c, 0);
+    ChannelSet set = random_set(bench.rng_);
+    write_set(bench, check, c, set);
+    commit_now(bench, check, c);
+
+    for (bool code : {true, false}) {
+      set_state(bench, c, running);
+      ChannelSet next = code ? code_changed(bench, set) : others_changed(bench, set);
+      write_set(bench, check, c, next);
+      SetCounts before = set_counts(bench);
+      commit_frozen(bench, check, c, 0x300000000ull + 0x100 * round);
+      check.eq(bench.write(chan_window(c) + MLS_CHAN_CMD, 1), 0, "CMD stop");
+      bench.run(8);
+      check(!applied_matches(bench, c, next), "frozen until the stop reaches IDLE");
+      expect_sets(bench, check, before, 0, 0, "stop not yet served");
+
+      set_state(bench, c, 0);
+      bench.run(4);
+      check(applied_matches(bench, c, next), "set applied as the stop reaches IDLE");
+      check.eq<uint32_t>(bench.rd(chan_window(c) + MLS_CHAN_COMMIT), 0, "COMMIT reads 0 after the stop");
+      if (expect_sets(bench, check, before, 1u << c, code ? 1u << c : 0,
+                      code ? "code change at a stop" : "non-code set at a stop")) {
+        code_hits[code ? kAtStop : kNonCodeFields]++;
+      }
+      set = next;
+    }
+  }
+  return check.fails == 0;
+}
+
+bool test_code_change_two_channels(Bench& bench) {
+  Checker check;
+  const int slot = kLaneChannels - 1;
+  const int a = slot, b = kLaneChannels + slot;
+  ChannelSet sets[2];
+  for (int i = 0; i < 2; i++) {
+    const int c = i == 0 ? a : b;
+    set_state(bench, c, 0);
+    sets[i] = random_set(bench.rng_);
+    write_set(bench, check, c, sets[i]);
+    commit_now(bench, check, c);
+  }
+
+  // both lanes at a boundary, then both stops served together, then one code change of two
+  for (int step = 0; step < 3; step++) {
+    const uint64_t stamp = 0x400000000ull + 0x100 * step;
+    ChannelSet next[2];
+    for (int i = 0; i < 2; i++) {
+      const int c = i == 0 ? a : b;
+      set_state(bench, c, 2);
+      next[i] = step == 2 && i == 1 ? others_changed(bench, sets[i]) : code_changed(bench, sets[i]);
+      write_set(bench, check, c, next[i]);
+      commit_frozen(bench, check, c, stamp);
+    }
+    SetCounts before = set_counts(bench);
+    if (step == 1) {
+      set_state(bench, a, 0);
+      set_state(bench, b, 0);
+      bench.tick();
+    } else {
+      bench.dut_->i_bnd_valid = 3;
+      bench.dut_->i_bnd_slot = uint32_t(slot) | uint32_t(slot) << 4;
+      set_bits(&bench.dut_->i_bnd_sample[0], 0, 64, stamp + 1);
+      set_bits(&bench.dut_->i_bnd_sample[0], 64, 64, stamp + 1);
+      bench.tick();
+    }
+    bench.run(5);
+    const uint32_t pulse_mask = step == 2 ? 1u << a : (1u << a) | (1u << b);
+    bool ok = applied_matches(bench, a, next[0]) && applied_matches(bench, b, next[1]);
+    check(ok, "both sets applied");
+    ok &= expect_sets(bench, check, before, (1u << a) | (1u << b), pulse_mask,
+                      step == 1 ? "two stops in one cycle" : "two boundaries in one cycle");
+    if (bench.last_show_[a] != bench.last_show_[b]) {
+      check(false, "both sets show in the same cycle");
+      ok = false;
+    }
+    if (ok) code_hits[kTwoChannels]++;
+    sets[0] = next[0];
+    sets[1] = next[1];
+    set_state(bench, a, 0);
+    set_state(bench, b, 0);
+  }
+  return check.fails == 0;
+}
+
+// The reset cuts an IDLE commit at a random point and holds through boundaries and a stop.
+bool test_code_change_reset(Bench& bench) {
+  Checker check;
+  const int running = 0, idle = kLaneChannels;  // slot 0 of each lane
+  ChannelSet base_running = random_set(bench.rng_), base_idle = random_set(bench.rng_);
+  set_state(bench, running, 0);
+  set_state(bench, idle, 0);
+  write_set(bench, check, running, base_running);
+  commit_now(bench, check, running);
+  write_set(bench, check, idle, base_idle);
+  commit_now(bench, check, idle);
+
+  set_state(bench, running, 2);
+  write_set(bench, check, running, code_changed(bench, base_running));
+  commit_frozen(bench, check, running, 9000);
+  write_set(bench, check, idle, code_changed(bench, base_idle));
+
+  // COMMIT handshakes
+  const uint32_t addr = chan_window(idle) + MLS_CHAN_COMMIT;
+  bench.note_commit(addr, 1, 0xF);
+  bench.dut_->i_s_awaddr = addr;
+  bench.dut_->i_s_wdata = 1;
+  bench.dut_->i_s_wstrb = 0xF;
+  bench.dut_->i_s_bready = 1;
+  bool aw_done = false, w_done = false;
+  for (int guard = 0; guard < 100 && !(aw_done && w_done); guard++) {
+    bench.dut_->i_s_awvalid = !aw_done;
+    bench.dut_->i_s_wvalid = !w_done;
+    bench.dut_->eval();
+    const bool aw = bench.dut_->i_s_awvalid && bench.dut_->o_s_awready;
+    const bool w = bench.dut_->i_s_wvalid && bench.dut_->o_s_wready;
+    bench.tick();
+    aw_done |= aw;
+    w_done |= w;
+  }
+  check(aw_done && w_done, "COMMIT taken");
+  bench.dut_->i_s_awvalid = 0;
+  bench.dut_->i_s_wvalid = 0;
+  bench.run(int(bench.rng_() % 5));
+
+  // RESET IN MID-TRAFFIC
+  bench.dut_->i_rst_n = 0;
+  bench.aw_queue_.clear();
+  bench.b_queue_.clear();
+  bench.ar_queue_.clear();
+  bench.writes_out_ = 0;
+  bench.reads_out_ = 0;
+  const int in_reset_before = code_hits[kQuietInReset];
+  for (int i = 0; i < 6; i++) {
+    if (i == 2) set_state(bench, running, 0);
+    if (i == 4) set_state(bench, running, 2);
+    bench.dut_->i_bnd_valid = 3;
+    bench.dut_->i_bnd_slot = 0;
+    set_bits(&bench.dut_->i_bnd_sample[0], 0, 64, 9001 + i);
+    set_bits(&bench.dut_->i_bnd_sample[0], 64, 64, 9001 + i);
+    bench.tick();
+  }
+  check.eq(code_hits[kQuietInReset] - in_reset_before, 5, "reset cycles judged");
+  bench.dut_->i_s_bready = 0;
+  bench.dut_->i_rst_n = 1;
+  bench.dut_->eval();
+  check.eq<uint32_t>(bench.dut_->o_code_change, 0, "no code change as the reset is released");
+  bench.tick();
+  check.eq<uint32_t>(bench.dut_->o_code_change, 0, "no code change in the first cycle after reset");
+  bench.tick();
+  check.eq<uint32_t>(bench.dut_->o_code_change, 0, "no code change in the second cycle after reset");
+  if (check.fails == 0) code_hits[kQuietAfterReset]++;
+  for (int c = 0; c < kChannels; c++) check(applied_matches(bench, c, ChannelSet{}), "reset applied set");
+
+  // nothing stays frozen over the reset
+  SetCounts before = set_counts(bench);
+  boundary(bench, 0, 0, 9100);
+  set_state(bench, running, 0);
+  bench.run(6);
+  check.eq<uint32_t>(bench.rd(chan_window(running) + MLS_CHAN_COMMIT), 0, "COMMIT cleared by reset");
+  check.eq<uint32_t>(bench.rd(chan_window(idle) + MLS_CHAN_COMMIT), 0, "COMMIT cleared by reset");
+  if (expect_sets(bench, check, before, 0, 0, "boundary and stop after reset")) code_hits[kQuietAfterReset]++;
+
+  // the reset set is the one replaced
+  ChannelSet quiet = others_changed(bench, ChannelSet{});
+  before = set_counts(bench);
+  write_set(bench, check, idle, quiet);
+  commit_now(bench, check, idle);
+  if (expect_sets(bench, check, before, 1u << idle, 0, "non-code set after reset")) {
+    code_hits[kQuietAfterReset]++;
+  }
+  ChannelSet loud = code_changed(bench, quiet);
+  before = set_counts(bench);
+  write_set(bench, check, idle, loud);
+  commit_now(bench, check, idle);
+  if (expect_sets(bench, check, before, 1u << idle, 1u << idle, "code change after reset")) {
+    code_hits[kQuietAfterReset]++;
+  }
+  set_state(bench, idle, 0);
+  return check.fails == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2355,6 +2954,12 @@ int main(int argc, char** argv) {
       {"fe_window", test_fe_window},
       {"irq_sources", test_irq_sources},
       {"shadow_banks", test_shadow_banks},
+      {"code_change_fields", test_code_change_fields},
+      {"code_change_quiet", test_code_change_quiet},
+      {"code_change_boundary", test_code_change_boundary},
+      {"code_change_stop", test_code_change_stop},
+      {"code_change_two_channels", test_code_change_two_channels},
+      {"code_change_reset", test_code_change_reset},
   };
   // Each seed reruns the list from reset with its own backpressure and response delays.
   std::vector<uint64_t> seeds = {12345, 2, 3};
@@ -2387,10 +2992,20 @@ int main(int argc, char** argv) {
         std::printf("  protocol: %s\n", bench.protocol_errors_[i].c_str());
         ok = false;
       }
+      for (const std::string& error : bench.code_errors_) {
+        std::printf("  code change: %s\n", error.c_str());
+        ok = false;
+      }
+      bench.code_errors_.clear();
       std::printf("%s %s (seed %llu)\n", ok ? "PASS" : "FAIL", test.name,
                   (unsigned long long)seed);
       (ok ? passed : failed)++;
     }
+  }
+  // A check that never ran fails the run.
+  for (int i = 0; i < kCodeChecks; i++) {
+    std::printf("check %s: %d hits\n", kCodeCheckNames[i], code_hits[i]);
+    if (code_hits[i] == 0) failed++;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -76,6 +76,7 @@ module tb_host
     output logic [         CHANNELS-1:0]                        o_queue_code_busy,
     output logic [         CHANNELS-1:0]                        o_load_busy,
     output logic [         CHANNELS-1:0][$bits(chan_cfg_t)-1:0] o_chan_cfg,
+    output logic [         CHANNELS-1:0]                        o_code_change,
     output logic                                                o_cmd_valid,
     output logic [$bits(chan_cmd_t)-1:0]                        o_cmd,
     input  logic                                                i_prior_release,
@@ -139,6 +140,7 @@ module tb_host
 
   chan_cfg_t                    chan_cfg        [CHANNELS];
   chan_cfg_t                    prior_cfg       [CHANNELS];
+  logic                         code_change     [CHANNELS];
   logic                         prior_valid     [CHANNELS];
   logic        [          15:0] prior_sample    [CHANNELS];
   chan_state_e                  chan_state      [CHANNELS];
@@ -187,6 +189,7 @@ module tb_host
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
     assign chan_state[c] = chan_state_e'(i_chan_state[c]);
     assign o_chan_cfg[c] = chan_cfg[c];
+    assign o_code_change[c] = code_change[c];
     assign o_prior_cfg[c] = prior_cfg[c];
     assign o_prior_valid[c] = prior_valid[c];
     assign o_prior_sample[c] = 32'(prior_sample[c]);
@@ -289,6 +292,7 @@ module tb_host
       .i_time           (i_time),
       .o_glb_cfg        (glb_cfg),
       .o_chan_cfg       (chan_cfg),
+      .o_code_change    (code_change),
       .i_boundary_valid (bnd_valid),
       .i_boundary_slot  (bnd_slot),
       .i_boundary_sample(bnd_sample),
