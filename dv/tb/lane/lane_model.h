@@ -48,6 +48,7 @@ struct Config {
 };
 
 constexpr uint64_t kStepLead = L2C_STEP_LEAD;
+constexpr uint64_t kLoadLead = 10;
 
 struct Update {
   uint64_t apply = 0;
@@ -57,6 +58,7 @@ struct Update {
   bool step = false;
   int step_sixteenths = 0;
   bool load = false;
+  bool unready = false;  // a set with new code fields came inside the load lead
   Phase phase;
   Status status;
 };
@@ -164,6 +166,26 @@ class Lane {
     }
   }
 
+  // A new set on an IDLE slot. The position is taken into the new code span, since the slot
+  // advances under the new lengths until a load replaces it.
+  void set_config(int s, const Config& cfg) {
+    Channel& c = ch[s];
+    c.cfg = cfg;
+    build_sequences(s);
+    c.ph.chip %= static_cast<uint32_t>(span(c));
+    c.ph.chip_mod33 = c.ph.chip % 33;
+    c.ph.cl_count %= cfg.cl_len;
+  }
+
+  // A set that changed the signal, the lengths or a code register, flagged in sample t. A pending
+  // load is prepared again, and it is ready only when the set came a whole load lead ahead.
+  void code_change(int s, uint64_t t) {
+    Channel& c = ch[s];
+    if (!c.pending || !c.upd.load) return;
+    uint64_t lead = c.cfg.l2c ? kStepLead : kLoadLead;
+    if (c.upd.apply < t + lead) c.upd.unready = true;
+  }
+
   void post(int s, const Update& u, uint64_t t) {
     ch[s].pending = true;
     ch[s].upd = u;
@@ -263,7 +285,7 @@ class Lane {
     c.pending = false;
     const Update& u = c.upd;
     bool late = u.apply < t;
-    if (u.load && late) {
+    if (u.load && (late || u.unready)) {
       refused_events.push_back(s);
       return;
     }

@@ -42,6 +42,7 @@ constexpr uint32_t kE1SecLen = 25;
 constexpr uint32_t kE1CodeLen = kCodeChips < 4092 ? kCodeChips : 4092;
 constexpr uint32_t kSatCodeRate = 1u << 27;  // 32 samples a composite chip
 constexpr int kSlipSlot = 1;
+constexpr uint64_t kCrowdChangeLead = 128;
 
 // PACKED STRUCT ACCESS
 struct Bits {
@@ -147,6 +148,12 @@ Phase get_phase(const W& words, int base) {
   return p;
 }
 
+uint32_t lfsr_at(uint32_t taps, uint32_t init, uint32_t position) {
+  uint32_t state = init;
+  for (uint32_t k = 0; k < position; k++) state = lfsr_step(state, taps);
+  return state;
+}
+
 bool same_phase(const Phase& a, const Phase& b) {
   return a.carr_cycles == b.carr_cycles && a.carr_frac == b.carr_frac && a.carr_rate == b.carr_rate &&
          a.epoch == b.epoch && a.chip == b.chip && a.code_frac == b.code_frac && a.code_rate == b.code_rate &&
@@ -237,6 +244,9 @@ class Bench {
   std::set<std::pair<int, int>> arm_pairs;
   size_t next_pair = 0;
   int late_seen = 0, refused_seen = 0, applied_seen = 0;
+  std::vector<int> applied_reports = std::vector<int>(16, 0);  // per slot, from the lane
+  std::vector<int> refused_reports = std::vector<int>(16, 0);
+  std::vector<int> dumps_seen = std::vector<int>(16, 0);
   uint64_t cycles = 0;
 
   // A shadow set with a new dump length, committed at a stamp. It applies at the slot's first dump
@@ -467,6 +477,7 @@ class Bench {
       return;
     }
     if (slot == 7 && !crowded) fail("idle slot quiet", "idle slot dumped", t);
+    dumps_seen[slot]++;
     auto it = model.dumps.begin();
     while (it != model.dumps.end() && it->slot != slot) ++it;
     if (it == model.dumps.end()) {
@@ -594,6 +605,10 @@ class Bench {
     if (s.status.state != kIdle && s.status.sync && s.status.sec_invert && ok)
       check(model.ch[s.slot].cfg.e1 ? "E1 carrier phase at inverted polarity" : "carrier phase at inverted polarity").hits++;
     if (!ok) fail("snapshot records", "snapshot differs from the model", t);
+    if (idle_watch.count(slot) && case_snaps.count(t)) {
+      if ((get(w, kSnap.lsb("status"), 6) >> 3) == kIdle) check(idle_watch.at(slot)).hits++;
+      else fail(idle_watch.at(slot), "the slot left IDLE", t);
+    }
     if (s.slot == kSlipSlot && slip_snaps.count(t)) {
       check("cycle slip in one measurement").hits++;
       if (!ok) fail("cycle slip in one measurement", "snapshot differs from the model", t);
@@ -618,6 +633,21 @@ class Bench {
       set_cfg();
     }
     cycles++;
+    for (int s = 0; s < 16; s++) dut->i_code_change[s] = 0;
+    bool new_set = false;
+    for (auto it = set_changes.begin(); it != set_changes.end();) {
+      if (it->sample != t || it->frame_cycle != frame_cycle) {
+        ++it;
+        continue;
+      }
+      model.set_config(it->slot, it->cfg);
+      fill_code(it->slot);
+      dut->i_code_change[it->slot] = 1;
+      model.code_change(it->slot, t);
+      new_set = true;
+      it = set_changes.erase(it);
+    }
+    if (new_set) set_cfg();
     // inputs of this cycle
     dut->i_tick = frame_cycle == 0;
     dut->i_frame_next = (frame_cycle + 1) % kFrame;
@@ -710,6 +740,7 @@ class Bench {
     }
     if (dut->o_load_refused) {
       refused_seen++;
+      refused_reports[dut->o_late_slot]++;
       if (model.refused_events.empty() || model.refused_events.front() != dut->o_late_slot)
         fail("late state load", "unexpected refusal", t);
       else
@@ -717,6 +748,7 @@ class Bench {
     }
     if (dut->o_load_applied) {
       applied_seen++;
+      applied_reports[dut->o_late_slot]++;
       if (dut->o_load_refused) fail("state load reports", "applied and refused together", t);
       if (model.applied_events.empty() || model.applied_events.front() != dut->o_late_slot)
         fail("state load reports", "unexpected applied report", t);
@@ -1024,12 +1056,245 @@ class Bench {
     keep_load.clear();
   }
 
+  // SETS WITH NEW CODE FIELDS ON A PENDING LOAD
+  // Each case loads an IDLE slot under one set and replaces the set, with its pulse, while the load
+  // is pending.
+  struct SetChange {
+    uint64_t sample;
+    int frame_cycle;
+    int slot;
+    Config cfg;
+  };
+  std::vector<SetChange> set_changes;
+  std::set<uint64_t> case_snaps;
+  std::map<int, std::string> idle_watch;  // slots that must report IDLE in a case snapshot
+
+  // model code of slot s for its set, from the code memory image
+  void fill_code(int s) {
+    const Config& c = model.ch[s].cfg;
+    model.pilot[s].assign(c.code_len, 0);
+    model.data[s].assign(c.code_len, 0);
+    model.zeroed[s].assign(c.code_len, 0);
+    for (uint32_t chip = 0; chip < c.code_len; chip++) {
+      uint64_t word = image[s][chip / 32];
+      model.pilot[s][chip] = (word >> (32 + chip % 32)) & 1u;
+      model.data[s][chip] = (word >> (chip % 32)) & 1u;
+    }
+    for (int k = 0; k < 64 * kSecWords; k++) model.sec[s][k] = (image[s][kCodeWords + k / 64] >> (k % 64)) & 1u;
+  }
+
+  void run_until(uint64_t end) {
+    while (t < end) {
+      snap = case_snaps.count(t) > 0;
+      run_frame();
+    }
+    snap = false;
+  }
+
+  void stop_slots() {
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Update u;
+      u.apply = t + 20;
+      u.status.state = kIdle;
+      post_update(s, u);
+    }
+    run_until(t + 60);
+  }
+
+  void set_idle(int s, const Config& cfg) {
+    model.set_config(s, cfg);
+    fill_code(s);
+    set_cfg();
+  }
+
+  Update change_load(int s, uint32_t chip, uint32_t cl_count, const Config& after, uint64_t apply) {
+    Update u;
+    u.load = true;
+    u.apply = apply;
+    u.phase = start_phase(s, chip);
+    u.phase.sec_index = after.sec_len ? static_cast<uint32_t>(rand(after.sec_len)) : 0;
+    if (after.l2c) {
+      u.phase.cl_count = cl_count;
+      u.phase.cm_state = static_cast<uint32_t>(rng());
+      u.phase.cl_state = static_cast<uint32_t>(rng());
+    }
+    u.status.state = kTrack;
+    return u;
+  }
+
+  // the old set must give other generator states or other window words than the new one
+  bool sets_differ(int s, const Update& u, const Config& before, const Config& after) {
+    uint32_t chip = u.phase.chip;
+    if (after.l2c) {
+      uint32_t cm = lfsr_at(after.cm_taps, after.cm_init, chip / 2);
+      uint32_t cl = lfsr_at(after.cl_taps, after.cl_init, u.phase.cl_count);
+      uint32_t old_cm = before.l2c ? lfsr_at(before.cm_taps, before.cm_init, chip / 2) : u.phase.cm_state;
+      uint32_t old_cl = before.l2c ? lfsr_at(before.cl_taps, before.cl_init, u.phase.cl_count) : u.phase.cl_state;
+      return cm != old_cm && cl != old_cl;
+    }
+    uint32_t last = (after.code_len - 1) / 32;
+    return chip / 32 == last && 32 * (last + 1) < before.code_len && image[s][last + 1] != image[s][0];
+  }
+
+  struct CodeCase {
+    std::string name;
+    int slot = 0;
+    Config before, after;
+    uint32_t chip = 0, cl_count = 0;
+    uint64_t lead = 0;  // samples from the new set to the apply sample
+    int frame_cycle = 0;
+    bool applies = true;
+  };
+
+  void code_case(const CodeCase& k) {
+    const int s = k.slot;
+    check(k.name);
+    set_idle(s, k.before);
+    run_until(t + 5);
+
+    uint64_t apply = t + k.lead + (k.before.l2c ? kStepLead : kLoadLead) + 40;
+    Update u = change_load(s, k.chip, k.cl_count, k.after, apply);
+    if (!sets_differ(s, u, k.before, k.after)) fail(k.name, "the two sets cannot be told apart", t);
+    post_update(s, u);
+    set_changes.push_back({apply - k.lead, k.frame_cycle, s, k.after});
+    length_check[s] = k.name;
+    if (!k.applies) {
+      idle_watch[s] = k.name;
+      case_snaps.insert(apply + 3);
+    }
+    int applied = applied_reports[s], refused = refused_reports[s], dumps = dumps_seen[s];
+    uint64_t dump_samples = 4ull * k.after.dump_chips;  // the code rate is near a quarter chip
+    run_until(apply + (k.applies ? 4 * dump_samples : 400));
+    length_check.erase(s);
+    idle_watch.erase(s);
+    stop_slots();
+
+    applied = applied_reports[s] - applied;
+    refused = refused_reports[s] - refused;
+    dumps = dumps_seen[s] - dumps;
+    if (k.applies) {
+      if (applied != 1 || refused != 0) fail(k.name, "the load was not applied", t);
+      if (dumps < 3) fail(k.name, "too few dumps after the load", t);
+    } else {
+      if (refused != 1 || applied != 0) fail(k.name, "the load was not refused", t);
+      else check(k.name).hits++;
+      if (dumps != 0) fail(k.name, "the slot dumped after the refusal", t);
+    }
+  }
+
+  Config l2c_set(int s, uint32_t cm_init, uint32_t cl_init, uint32_t dump_chips) {
+    Config c = model.ch[s].cfg;
+    c.l2c = true;
+    c.e1 = false;
+    c.code_len = 1023;
+    c.dump_chips = dump_chips;
+    c.sec_len = 0;
+    c.cm_taps = 0x80000F01u;
+    c.cm_init = cm_init;
+    c.cl_taps = 0xC0000203u;
+    c.cl_init = cl_init;
+    c.cl_len = 3001 + s;
+    return c;
+  }
+
+  Config l1c_set(int s, uint32_t code_len, uint32_t dump_chips) {
+    Config c = l2c_set(s, 0x1234567u + s, 0x7654321u + s, dump_chips);
+    c.l2c = false;
+    c.code_len = code_len;
+    c.sec_len = 100 + s * 37;
+    return c;
+  }
+
+  void code_changes() {
+    stop_slots();
+
+    CodeCase l2c;
+    l2c.name = "L2C code change on a pending load";
+    l2c.slot = kL2cSlot;
+    l2c.before = l2c_set(l2c.slot, 0x2233445u, 0x1122334u, 186);
+    l2c.after = l2c_set(l2c.slot, 0x5A5A5A5u, 0x3C3C3C3u, 186);
+    l2c.chip = static_cast<uint32_t>(rand(2046));
+    l2c.cl_count = static_cast<uint32_t>(rand(l2c.after.cl_len));
+    l2c.lead = 150 + rand(50);
+    l2c.frame_cycle = static_cast<int>(rand(kFrame));
+    code_case(l2c);
+
+    CodeCase turn;
+    turn.name = "L1C set turned L2C on a pending load";
+    turn.slot = 2;
+    turn.before = l1c_set(turn.slot, kCodeChips, 93);
+    turn.after = l2c_set(turn.slot, 0x1357913u, 0x2468ACEu, 93);
+    turn.chip = static_cast<uint32_t>(rand(1023));
+    turn.cl_count = static_cast<uint32_t>(rand(turn.after.cl_len));
+    turn.lead = 150 + rand(50);
+    turn.frame_cycle = static_cast<int>(rand(kFrame));
+    code_case(turn);
+
+    // The loaded chip lies in the last word of the shorter code, whose next word is word 0 and
+    // not the next word of the old code. 33 chips divides both lengths and keeps them multiples of 33.
+    CodeCase shorter;
+    shorter.name = "L1C code length change on a pending load";
+    shorter.slot = 3;
+    shorter.before = l1c_set(shorter.slot, kCodeChips, 33);
+    shorter.after = l1c_set(shorter.slot, kCodeChips - 33, 33);
+    shorter.chip = shorter.after.code_len - 1 - static_cast<uint32_t>(rand(8));
+    shorter.lead = kLoadLead;
+    shorter.frame_cycle = 0;
+    code_case(shorter);
+
+    CodeCase late;
+    late.name = "L2C code change 1 sample before the load refuses it";
+    late.slot = 5;
+    late.before = l2c_set(late.slot, 0x2233445u, 0x1122334u, 186);
+    late.after = l2c_set(late.slot, 0x6B6B6B6u, 0x4D4D4D4u, 186);
+    late.chip = static_cast<uint32_t>(rand(2046));
+    late.cl_count = static_cast<uint32_t>(rand(late.after.cl_len));
+    late.lead = 1;
+    late.frame_cycle = static_cast<int>(rand(kFrame));
+    late.applies = false;
+    code_case(late);
+
+    code_change_crowd();
+  }
+
+  // Every slot holds a pending L2C load and takes new initial states in one cycle, with the two
+  // tap words that the jump engine already holds.
+  void code_change_crowd() {
+    const std::string name = "code change on every pending L2C load at one sample";
+    const std::string dumps_name = "dumps after a code change on every pending L2C load";
+    check(name);
+    check(dumps_name);
+    for (int s = 0; s < kSlotsUsed; s++) set_idle(s, l2c_set(s, 0x2233445u + s, 0x1122334u + s, 186));
+    run_until(t + 5);
+
+    uint64_t apply = t + kCrowdChangeLead + kStepLead + 40;
+    std::vector<int> applied(kSlotsUsed);
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Config after = l2c_set(s, 0x0ABCDEFu + 3 * s, 0x0FEDCBAu + 11 * s, 186);
+      Update u = change_load(s, static_cast<uint32_t>(rand(2046)), static_cast<uint32_t>(rand(after.cl_len)), after, apply);
+      if (!sets_differ(s, u, model.ch[s].cfg, after)) fail(name, "the two sets cannot be told apart", t);
+      post_update(s, u);
+      set_changes.push_back({apply - kCrowdChangeLead, 0, s, after});
+      length_check[s] = dumps_name;
+      applied[s] = applied_reports[s];
+    }
+    run_until(apply + 4 * 4 * 186);
+    length_check.clear();
+    stop_slots();
+
+    int loads = 0;
+    for (int s = 0; s < kSlotsUsed; s++) loads += applied_reports[s] - applied[s];
+    check(name).hits = loads;
+    if (loads != kSlotsUsed) fail(name, "a load was not applied", t);
+  }
+
   void reset() {
     dut->i_rst_n = 0;
     dut->i_reload_ok = 0;
     dut->i_reload_slot = 0;
     // The bench raises no reload on behalf of the verification unit
     dut->i_verify_reload = 0;
+    for (int s = 0; s < 16; s++) dut->i_code_change[s] = 0;
     for (int k = 0; k < 4; k++) tick();
     dut->i_rst_n = 1;
   }
@@ -1175,6 +1440,7 @@ int main(int argc, char** argv) {
   check("every slot steps L2C at one sample").hits = crowd_steps;
   if (crowd_loads != kSlotsUsed) fail("every slot loads L2C at one sample", "a load was not applied", b.t);
   if (crowd_steps != kSlotsUsed) fail("every slot steps L2C at one sample", "a step was not applied", b.t);
+  b.code_changes();
 
   // ARM SPACINGS AND CODE STEPS
   int forward = 0, backward = 0;
