@@ -9,4 +9,5 @@ mls_cover_parity_track.sv
 mls_cover_reprogram.sv
 mls_cover_capture_gap.sv
 mls_cover_handover_loss.sv
+mls_cover_code_change.sv
 mls_cover_bind.sv

@@ -109,6 +109,14 @@ module mls_cover_bind;
                           commit_write && bnd_valid_r[0] && (bnd_channel_r[0] == acc_index)})
   );
 
+  bind mls_lane mls_cover_code_change u_cover_code_change (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_code_change (i_code_change),
+      .i_chan_cfg    (i_chan_cfg),
+      .i_load_pending(load_pending)
+  );
+
   bind mls_acq_capture mls_cover_capture_gap u_cover_capture_gap (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
