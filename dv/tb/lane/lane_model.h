@@ -49,6 +49,7 @@ struct Config {
 
 constexpr uint64_t kStepLead = L2C_STEP_LEAD;
 constexpr uint64_t kLoadLead = 10;
+constexpr uint64_t kL2cSetLead = 100;  // a set with new code fields ahead of an L2C load
 
 struct Update {
   uint64_t apply = 0;
@@ -178,11 +179,12 @@ class Lane {
   }
 
   // A set that changed the signal, the lengths or a code register, flagged in sample t. A pending
-  // load is prepared again, and it is ready only when the set came a whole load lead ahead.
+  // load is prepared again, and it is ready only when the set came 10 samples ahead on L1C and E1
+  // and 100 on L2C.
   void code_change(int s, uint64_t t) {
     Channel& c = ch[s];
     if (!c.pending || !c.upd.load) return;
-    uint64_t lead = c.cfg.l2c ? kStepLead : kLoadLead;
+    uint64_t lead = c.cfg.l2c ? kL2cSetLead : kLoadLead;
     if (c.upd.apply < t + lead) c.upd.unready = true;
   }
 

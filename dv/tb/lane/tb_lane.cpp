@@ -1254,38 +1254,97 @@ class Bench {
     late.applies = false;
     code_case(late);
 
-    code_change_crowd();
+    code_change_crowds();
   }
 
-  // Every slot holds a pending L2C load and takes new initial states in one cycle, with the two
-  // tap words that the jump engine already holds.
-  void code_change_crowd() {
-    const std::string name = "code change on every pending L2C load at one sample";
-    const std::string dumps_name = "dumps after a code change on every pending L2C load";
-    check(name);
-    check(dumps_name);
-    for (int s = 0; s < kSlotsUsed; s++) set_idle(s, l2c_set(s, 0x2233445u + s, 0x1122334u + s, 186));
+  // CODE CHANGES ON EVERY PENDING L2C LOAD
+  // Every slot holds a pending L2C load and takes new initial states in one cycle. All slots share
+  // one old and one new pair of tap words.
+  struct CrowdCase {
+    std::string name;
+    std::string dumps_name;
+    uint32_t old_cm_taps = 0x80000F01u, old_cl_taps = 0xC0000203u;
+    uint32_t new_cm_taps = 0x80000F01u, new_cl_taps = 0xC0000203u;
+    uint32_t new_cm_init = 0x0ABCDEFu, new_cl_init = 0x0FEDCBAu;
+    uint64_t lead = kCrowdChangeLead;  // samples from the change to the apply sample
+    uint64_t change_after = kStepLead + 40;  // samples from the post of the loads to the change
+    int frame_cycle = 0;
+  };
+
+  void code_change_crowd(const CrowdCase& k) {
+    check(k.name);
+    check(k.dumps_name);
+    for (int s = 0; s < kSlotsUsed; s++) {
+      Config before = l2c_set(s, 0x2233445u + s, 0x1122334u + s, 186);
+      before.cm_taps = k.old_cm_taps;
+      before.cl_taps = k.old_cl_taps;
+      set_idle(s, before);
+    }
     run_until(t + 5);
 
-    uint64_t apply = t + kCrowdChangeLead + kStepLead + 40;
+    uint64_t change = t + k.change_after;
+    uint64_t apply = change + k.lead;
     std::vector<int> applied(kSlotsUsed);
     for (int s = 0; s < kSlotsUsed; s++) {
-      Config after = l2c_set(s, 0x0ABCDEFu + 3 * s, 0x0FEDCBAu + 11 * s, 186);
+      Config after = l2c_set(s, k.new_cm_init + 3 * s, k.new_cl_init + 11 * s, 186);
+      after.cm_taps = k.new_cm_taps;
+      after.cl_taps = k.new_cl_taps;
       Update u = change_load(s, static_cast<uint32_t>(rand(2046)), static_cast<uint32_t>(rand(after.cl_len)), after, apply);
-      if (!sets_differ(s, u, model.ch[s].cfg, after)) fail(name, "the two sets cannot be told apart", t);
+      if (!sets_differ(s, u, model.ch[s].cfg, after)) fail(k.name, "the two sets cannot be told apart", t);
       post_update(s, u);
-      set_changes.push_back({apply - kCrowdChangeLead, 0, s, after});
-      length_check[s] = dumps_name;
+      set_changes.push_back({change, k.frame_cycle, s, after});
+      length_check[s] = k.dumps_name;
       applied[s] = applied_reports[s];
     }
+    run_until(change);
+    for (int s = 0; s < kSlotsUsed; s++)
+      if (!model.ch[s].pending || !model.ch[s].upd.load) fail(k.name, "a load was not pending at the change", t);
     run_until(apply + 4 * 4 * 186);
     length_check.clear();
     stop_slots();
 
     int loads = 0;
     for (int s = 0; s < kSlotsUsed; s++) loads += applied_reports[s] - applied[s];
-    check(name).hits = loads;
-    if (loads != kSlotsUsed) fail(name, "a load was not applied", t);
+    check(k.name).hits = loads;
+    if (loads != kSlotsUsed) fail(k.name, "a load was not applied", t);
+  }
+
+  void code_change_crowds() {
+    // both sets on the two tap words that the engine already holds
+    CrowdCase held;
+    held.name = "code change on every pending L2C load at one sample";
+    held.dumps_name = "dumps after a code change on every pending L2C load";
+    code_change_crowd(held);
+
+    // CM and CL tap words that the engine does not hold, so it builds both before the 32 jumps
+    CrowdCase fresh;
+    fresh.name = "code change with new tap words on every pending L2C load at one sample";
+    fresh.dumps_name = "dumps after a code change with new tap words on every pending L2C load";
+    fresh.new_cm_taps = 0x80000E21u;
+    fresh.new_cl_taps = 0xC0000411u;
+    fresh.new_cm_init = 0x3141592u;
+    fresh.new_cl_init = 0x2718281u;
+    fresh.lead = kL2cSetLead;
+    code_change_crowd(fresh);
+
+    // The loads come with two old tap words that the engine does not hold, and slot 0 asks for
+    // both builds. The change lands 17 samples after the post, a few cycles after slot 0's CL
+    // request has entered the engine and before its build starts, so the engine drains and builds
+    // once more for the old set ahead of the two new builds. The loads reach the lane less than 128
+    // samples ahead, which is harmless because the change prepares every load again.
+    CrowdCase behind;
+    behind.name = "code change with new tap words behind a build for the old set";
+    behind.dumps_name = "dumps after a code change with new tap words behind a build for the old set";
+    behind.old_cm_taps = 0x80000B09u;
+    behind.old_cl_taps = 0xA0000C11u;
+    behind.new_cm_taps = 0x90000505u;
+    behind.new_cl_taps = 0xC0000A05u;
+    behind.new_cm_init = 0x3141592u;
+    behind.new_cl_init = 0x2718281u;
+    behind.lead = kL2cSetLead;
+    behind.change_after = 17;
+    behind.frame_cycle = 0;
+    code_change_crowd(behind);
   }
 
   void reset() {
