@@ -695,6 +695,34 @@ Where no test covers a row yet, the row says so.
        ``commit_stop_in_dump`` (c12, seed 460), each with a restart under
        the new set, every record against the model. ``lane_unit``.
 
+   * - U29
+     - A set committed on an IDLE channel between a start and its apply
+       sample applies at once, but the lane had prepared the pending load
+       under the set before. The jump control decided at the update's
+       arrival whether the load needs L2C jumps and ran them with the old
+       taps, initial states and lengths, and the prefetch kept words fetched
+       under the old ``CODE_LEN`` and ``SEC_LEN``. An L1C start turned L2C
+       was refused as late, and an L2C start given another satellite's code
+       ran the old code.
+     - wrong result on legal input
+     - The register block flags a channel in the first cycle of a set that
+       changes the signal, ``CODE_LEN``, ``SEC_LEN`` or a code register. On
+       a slot with a pending load the lane fetches the load's words again
+       and decides and requests its jumps again under the new set, in a new
+       generation. The channel window states the lead such a set needs (10
+       samples on L1C and E1, the load lead, and 100 on L2C, from the jump
+       engine's worst case) and that a later one gives the new set or
+       ``EV_LOAD_LATE``.
+     - ``top`` tests ``commit_start_to_l2c`` and ``commit_start_l2c_code``
+       (c12, seed 1), ``commit_start_code_len``, ``commit_start_sec_len``,
+       ``commit_start_from_l2c`` and ``commit_start_same_code`` (c12, seeds
+       461 to 464), every record against the model, and
+       ``commit_start_to_l2c_cold`` (c12, seed 2), a late L2C set refused.
+       ``lane_unit``: code changes on pending loads, every slot of a lane
+       at the L2C lead with held and with new tap words, and a late change
+       refused. ``host_unit``: the code-change flag on every field and every
+       kind of apply.
+
    * - G1
      - An E1C dwell holds two code periods over ``N`` points, but the
        candidate's code point is converted with the pilot's

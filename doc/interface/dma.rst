@@ -151,6 +151,11 @@ channels of the jobs it drops. A job whose channel is not below
 ``CHANNELS`` marks nothing. Several queued jobs may name the same channel,
 and the channel stays in use until the last of them has been searched.
 
+A channel whose start is pending (from the start command until ``STATE``
+has left IDLE) still reads IDLE, so a load into it is accepted. The lane may
+already hold code words of the old code for the start, so the host loads a
+channel's code before it writes the start command.
+
 A refused load writes nothing, records ``EV_LOAD_REFUSED``, sets
 ``LOAD_STATUS`` bit 3, ``IRQ_STATUS`` bit 6 and ``ERR_STATUS`` bit 2, and
 leaves the channel's last load as it was. An accepted load becomes the

@@ -84,7 +84,8 @@ A state load needs a new window. The lane fetches it, and computes the
 loaded chip modulo ``DUMP_CHIPS``, while the load is pending. A state load
 on an L1C channel must therefore reach the lane at least 10 samples before
 its apply sample. One that is not ready at its apply sample is refused like
-a late one.
+a late one. A set with new code fields fetches the window again (see Sets
+applied to a pending load).
 
 Secondary sync shift
 ~~~~~~~~~~~~~~~~~~~~
@@ -126,7 +127,9 @@ generator is at ``cl_count`` of a short cycle of ``CL_LEN`` chips.
   stepped positions.
 
 The lane requests a load's jumps when the load arrives, and the load is
-ready when both are answered. A state load on an L2C channel must reach the
+ready when both are answered. A set with new code fields that applies while
+the load is pending makes the lane request them again (see Sets applied to a
+pending load). A state load on an L2C channel must reach the
 lane at least 128 samples before its apply sample.
 
 A step must be known before the slot reaches its apply sample ``A``. The
@@ -230,6 +233,44 @@ A pending state load restarts its remainder whenever the slot's
 ``DUMP_CHIPS`` changes, and it is not ready in the cycle of the change. After
 a change at a boundary the remainder ends by the update cycle of the next
 pass, so a load at the next sample still applies.
+
+Sets applied to a pending load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A state load is prepared while it is pending, from the set in force at the
+time, and a set committed on an IDLE channel can apply before the load's
+apply sample. The register block therefore flags a channel for one cycle
+(``o_code_change``), in the first cycle of a new set, when that set differs
+from the one it replaced in the signal, ``CODE_LEN``, ``SEC_LEN`` or a code
+register. For a slot that holds a pending state load the flag makes the lane
+prepare the load again under the new set:
+
+* The load's code words and secondary bits are cleared and fetched again,
+  as for a load that has just arrived.
+* The jump control decides again from the new signal whether the load needs
+  L2C generators, and requests both jumps from the load's chip and
+  ``cl_count`` with the new taps, initial states and lengths. The slot's
+  generation moves on, so answers to earlier requests are dropped.
+
+The load is ready once this is done, and its remainder follows
+``DUMP_CHIPS`` as above. A set that changes no field of the flag (a new
+``DUMP_CHIPS``, loop profile or arm spacing, or registers written again with
+their old values) leaves the prefetch and the jumps alone. A flagged set
+that comes too late for the lane to finish leaves the load unready at its
+apply sample, and the load is then refused like a late one.
+
+An L1C or E1 set must reach the lane 10 samples ahead of the apply sample,
+as a new load must. An L2C set must reach it 100 samples ahead. In the worst
+case every slot of the lane changes its set at once, the new sets bring two
+tap words that the engine must build, and the engine's head still holds a
+request of a replaced set that waits for a build of its own. That is three
+drains and builds and 32 jumps at one per 21 cycles, about 2,030 cycles or
+93 samples (see LFSR jump engine). The lane unit test
+(``dv/tb/lane/run.sh``) changes the set of every slot with a pending L2C
+load at one sample, 100 samples before the apply sample, with new tap words,
+once with the head holding such a request, and every load applies. The last
+answer came 1,942 cycles (88 samples) after the change. The lead assumes, as the load lead does, that the L2C channels
+of a lane use at most two tap words between them once the change is made.
 
 Pending updates
 ~~~~~~~~~~~~~~~

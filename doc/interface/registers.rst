@@ -176,14 +176,28 @@ the stamp does not apply the set.
 
 A set committed on an IDLE channel at least two samples before the apply
 sample ``A`` of its start (the start's stamp plus ``UPDATE_DELAY``) applies
-at once, and the start runs under it. From sample ``A - 1`` until ``STATE``
-has left IDLE the host writes no ``COMMIT`` for the channel, and it commits
-the set of a channel that verification can load (the channel of a job with
-``confirm``, or a handover target) before it pushes the job or enables the
-handover. A commit in that window can make the lane refuse the start
-(``EV_LOAD_LATE``), or apply at once while the lane already runs the
+at once, and the start runs under it in every field. From sample ``A - 1``
+until ``STATE`` has left IDLE the host writes no ``COMMIT`` for the channel,
+and it commits the set of a channel that verification can load (the channel
+of a job with ``confirm``, or a handover target) before it pushes the job or
+enables the handover. A commit in that window can make the lane refuse the
+start (``EV_LOAD_LATE``), or apply at once while the lane already runs the
 channel, and the lane then takes a new ``DUMP_CHIPS`` one or two samples
 after the set applies (Correlator lane notes, Dump count).
+
+A set that changes the signal (``CFG`` bits 0 and 19), ``CODE_LEN``,
+``SEC_LEN`` or a code register (``CM_TAPS`` to ``CL_LEN``) makes the lane
+fetch the start's code words or place its CM and CL generators again, which
+takes time. Such a set must be committed at least 10 samples before ``A``
+when it is an L1C or E1 set, the lead of a new load, and at least 100
+samples before ``A`` when it is an L2C set (Correlator lane notes, Sets
+applied to a pending load). One committed later, up to ``A - 2``, still
+applies at once. The start then runs under it if the lane has the new code
+by ``A``, and is otherwise refused (``EV_LOAD_LATE``), which leaves
+``STATE`` IDLE under the new set. A start never runs with the code of the
+set that was replaced. The loop engine checks the code and dump lengths of
+an E1 start against the set in force when it serves the start command, not
+against a later set (Loop engine).
 
 A set frozen on a channel that a stop takes to IDLE applies when the loop
 engine serves the stop, while the lane runs the channel until the stop's
