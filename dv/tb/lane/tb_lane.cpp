@@ -839,7 +839,7 @@ class Bench {
       c.cl_taps = 0xC0000203u;
       c.cl_init = 0x1122334u + s;
       c.cl_len = 3001 + s;
-      model.build_sequences(s);
+      model.set_config(s, c);
     }
     set_cfg();
 
