@@ -28,17 +28,16 @@ The core clock is 360.096 MHz, 22 times the sample clock.
 
 Release 1.0 of the block (tag v1.0) tracks GPS only. Its RTL is that of
 commit 2989a94. Release 1.1 (tag v1.1) adds Galileo E1 OS on the RTL of
-commit fd92355. The RTL of this tree is that of commit bf50051, where each
-lane slot counts its dumps under the length that its last recount read, and
-the lane and the register block check the timing of a set applied at a
-boundary. The commits after it change documents, tests and the synthesis
-flow (commit ce20874, which builds the whole block from three seeds) only.
-The syntheses, the layouts and equivalence checks of the lane, the register
-block and the front-end port, the gate-level runs, the L1C and E1 recovery
-scenarios, the random sweep and the seeds of the release ran on the RTL of
-commit bf50051. The other eight units have the same RTL as in release 1.1,
-and their layouts are those of commit fd92355. Every other figure names the
-tree it was measured on.
+commit fd92355. The RTL of this tree is that of commit ae1f4df, where a set
+with new code fields that applies while a state load is pending makes the
+lane fetch the load's code words or place its L2C generators again under the
+new set. The commits after it change documents, tests and the proofs'
+harnesses only. The syntheses, the layouts and equivalence checks of the
+lane, the register block and the front-end port, the gate-level runs, the
+random sweep and the seeds of the release ran on the RTL of commit ae1f4df.
+The other eight units have the same RTL as in release 1.1, and their
+layouts are those of commit fd92355. The recovery scenarios ran on the RTL
+of commit bf50051. Every other figure names the tree it was measured on.
 
 The interface, every register and record, and the sample-exact arithmetic
 are specified in `doc/interface.rst`. The design review is in
@@ -241,7 +240,10 @@ the epoch and applies a frozen set at a stop, passed them again (`28
 passed, 0 failed`, 7.4 minutes on six cores). On the tree of commit
 ccd5334, with the RTL of commit bf50051, `make test-release-seeds JOBS=2`
 passed all 27 seeds and the model check again (`28 passed, 0 failed`, 27.3
-minutes of wall time beside recovery scenarios, 3,168 CPU seconds).
+minutes of wall time beside recovery scenarios, 3,168 CPU seconds). With the
+RTL of commit ae1f4df, `make test-release-seeds JOBS=3` passed them again
+(`28 passed, 0 failed`, 12.8 minutes of wall time beside layouts, syntheses
+and simulations).
 
 ### Cost of the simulation
 
@@ -415,7 +417,7 @@ Each figure names the make target that measured it.
 | E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB. The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is two 4,092-sample periods of an E1 signal with random 1,023-chip E1B and E1C codes at 56 dB-Hz, half of it in E1C, with the same samples, noise and `cap_shift` as the L1C set, searched over 3 bins from -1. Its code phase is a random whole sample of the period, and its Doppler lies within a quarter bin of the centre of a bin from -1 to +1 | `make test` (`acq_accuracy_e1c`) |
 | NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
 | E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355), and each recovered seed passing the same checks as the L1C scenarios. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3), the same as on commit 12a45b0. Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
-| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit bf50051 by the flow of commit ce20874, which builds from three seeds and keeps the best by the layout estimate: worst +33 ps by the layout estimate (864,691 cells, 643,000 um2), from a verification group select to a task's setup register `point_chips_r`, -676.9 ps by netlist timing before buffering (a lane path from the write-back's fetch address to the pending secondary bits). The r16k build meets with +3 ps (776,664 cells, 264,088 um2), on a verification group's code product (Known issues). One build from the default seed, the flow before commit ce20874, gave +100 ps and -53 ps on the same RTL. Release 1.1 (commit fd92355) met with +55 ps and +13 ps. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
+| timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit ae1f4df by the flow of commit ce20874, which builds from three seeds and keeps the best by the layout estimate: worst +11 ps by the layout estimate (876,076 cells, 643,976 um2), from the time base's `sample_r` to a verification task's frame energy `energy_r`, -583.8 ps by netlist timing before buffering (a lane path from the write-back's replica register to the state RAM's write data). The r16k build meets with +40 ps (779,284 cells, 264,397 um2), on a lane's stage-2 state. On the RTL of commit bf50051 the same flow gave +33 ps and +3 ps, and one build from the default seed gave +100 ps and -53 ps. Release 1.1 (commit fd92355) met with +55 ps and +13 ps. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
 compare the block's records with the reference model exactly. They cover
@@ -456,7 +458,14 @@ sets committed between a start and its first dump and several within one
 dump (`commit_first_dump`, `commit_twice`), a set committed on a stopped
 channel that the lane still runs and a frozen set applied by a stop served
 after the channel's pass, each followed by a restart under the new set
-(`commit_idle_stopping`, `commit_stop_in_dump`), two slips between snapshots and a
+(`commit_idle_stopping`, `commit_stop_in_dump`), sets with new code fields
+committed between a start and its apply sample: an L1C start turned L2C, an
+L2C start given other CM and CL codes, a new `CODE_LEN`, `SEC_LEN` or signal
+at the L1C lead, a rewritten set with only a new `DUMP_CHIPS` two samples
+before the apply sample, and an L2C set too late for the lane, refused
+(`commit_start_to_l2c`, `commit_start_l2c_code`, `commit_start_code_len`,
+`commit_start_sec_len`, `commit_start_from_l2c`, `commit_start_same_code`,
+`commit_start_to_l2c_cold`), two slips between snapshots and a
 slip in or just after a snapshot's sample or before bad samples
 (`slip_mark_pair`, `slip_mark_snap`, `slip_mark_after_snap`,
 `slip_mark_gap`), CM and CL jobs at the step limit (`acq_step_limit_l2`),
@@ -571,7 +580,7 @@ negative slack on them.
 Every figure below was measured by `make pnr-<unit> PNR_CORES=2` and `make
 equiv-<unit>` with the layout settings of commit decd28c. The lane, the
 register block and the front-end port were laid out on the RTL of commit
-bf50051, which is the RTL of this tree. The other eight units were laid out
+ae1f4df, which is the RTL of this tree. The other eight units were laid out
 on the RTL of commit fd92355, and their RTL is the same in this tree. The
 settings lay out the loop engine at 35% and the register block at 30%
 utilization, so that their edges hold the ports of the replaced sets.
@@ -589,8 +598,8 @@ and every routed netlist was proved equal to its RTL.
 | peak search | `mls_peak` | 39,962 | 0 | 5,404 | 194.1 | 835.4 | 17.1 | 5.3 | 0 | 610 | proved | `make pnr-peak equiv-peak` |
 | DMA | `mls_dma` | 53,937 | 18 | 8,846 | 593.0 | 878.0 | 38.0 | 10.4 | 0 | 7,945 | proved | `make pnr-dma equiv-dma` |
 | replica builder | `mls_replica` | 35,952 | 4 | 10,730 | 207.9 | 1,066.3 | 50.7 | 11.9 | 0 | 777 | proved | `make pnr-replica equiv-replica` |
-| correlator lane with code memory | `mls_lane` | 117,318 | 49 | 52,866 | 257.0 | 1,090.0 | 3.4 | 3.2 | 0 | 6,945 | proved | `make pnr-lane equiv-lane` |
-| register block | `mls_regs` | 101,287 | 1 | 13,574 | 738.3 | 1,333.9 | 48.8 | 10.4 | 0 | 1,828 | proved | `make pnr-regs equiv-regs` |
+| correlator lane with code memory | `mls_lane` | 119,497 | 49 | 52,916 | 189.2 | 1,061.8 | 27.6 | 4.9 | 0 | 7,146 | proved | `make pnr-lane equiv-lane` |
+| register block | `mls_regs` | 108,337 | 1 | 14,541 | 531.1 | 1,320.0 | 24.2 | 8.9 | 0 | 1,395 | proved | `make pnr-regs equiv-regs` |
 | loop engine | `mls_loop` | 133,707 | 2 | 20,836 | 377.6 | 699.0 | 17.7 | 4.2 | 0 | 4,188 | proved | `make pnr-loop equiv-loop` |
 | FFT engine | `mls_fft` | 59,020 | 128 | 445,168 | 221.1 | 986.2 | 40.1 | 7.4 | 0 | 8,345 | proved | `make pnr-fft equiv-fft` |
 | verification unit | `mls_verify` | 406,966 | 21 | 61,777 | 45.1 | 676.4 | 34.3 | 8.0 | 0 | 8,753 | proved | `make pnr-verify equiv-verify` |
@@ -608,11 +617,10 @@ storage registers at both corners. The worst storage read runs from
 
 The layouts of commit fd92355 ran one at a time on two cores, beside
 recovery scenarios, a synthesis and simulations (57 minutes for all eleven).
-On commit bf50051 the lane took 11.6 minutes with its equivalence check, the
-register block 10.5 and the front-end port 1.7, beside recovery scenarios
-and simulations. The register block and the front-end port gave the same
-figures as on commit fd92355, because the register block's RTL differs only
-in an assertion. The time base, the
+On commit ae1f4df the lane took about 12 minutes with its equivalence check
+and the register block about 12, at once, beside a synthesis and
+simulations, and the front-end port about 2 minutes. The front-end port gave
+the same figures as on commit fd92355, and its RTL is the same. The time base, the
 capture unit, the peak search, the replica builder and the verification unit
 have the same RTL as on commit 12a45b0 and gave the same figures as their
 layouts there. The verification unit's estimate
@@ -624,31 +632,31 @@ macro without a setting of its own, so the equivalence check pairs all 21.
 The layouts of earlier RTL, with the hold-buffer counts of the shared and the
 per-corner repair, are in `syn/README.rst`.
 
-On the RTL of commit bf50051, with the flow of commit ce20874, `make synth`
-met 2,777 ps with +33 ps by the layout estimate (864,691 cells with 280
-macros, 643,000 um2; worst path from a verification group select
-`u_verify.group_select_r` to a task's `point_chips_r`), and `make
-synth-reduced` met it with +3 ps (776,664 cells with 152 macros, 264,088 um2;
-worst path from a verification group's `u_prop.part_shift_r` to its code
-product `code_prod_r`, see Known issues). Each builds the block from three
-seeds and keeps the netlist that rates best by the layout estimate, seed 1
-in both runs. They ran at once with `SYNTH_THREADS=3` beside a CI run, in
-644 and 618 CPU seconds. The crossing report of `make synth` gives the
-write pointers +2,584.0 ps (L1) and +2,574.4 ps (L2) and the storage reads
-+778.2 ps (L1) and +1,110.3 ps (L2) against one core period. On the same
-RTL, one build from the default seed (the flow of commit 86d4dae) gave
-+100 ps (865,923 cells) and a miss of 53 ps (776,811 cells) in the r16k
-group's carrier product `carr_prod_r`, and a second run gave the same
-figures. On the RTL of commit fd92355 the two had met with +55 ps and
-+13 ps from one build each.
+On the RTL of commit ae1f4df, with the flow of commit ce20874, `make synth`
+met 2,777 ps with +11 ps by the layout estimate (876,076 cells with 280
+macros, 643,976 um2; worst path from the time base's `sample_r` to a
+verification task's frame energy `energy_r`), and `make synth-reduced` met
+it with +40 ps (779,284 cells with 152 macros, 264,397 um2; worst path from
+a lane's `s1_slot_r` to its stage-2 state `s2_state_r`). Each builds the
+block from three seeds and keeps the netlist that rates best by the layout
+estimate, seed 1 in both runs. They ran with `JOBS=2` beside layouts and
+simulations. The crossing report of `make synth` gives the write pointers
++2,607.4 ps (L1) and +2,614.4 ps (L2) and the storage reads +641.5 ps (L1)
+and +1,317.3 ps (L2) against one core period. The code-change compare of
+the register block and the lanes' new control add about 11,400 cells to the
+block against commit bf50051, where the same flow gave +33 ps and +3 ps
+(864,691 and 776,664 cells), and one build from the default seed (the flow
+of commit 86d4dae) gave +100 ps and a miss of 53 ps in the r16k group's
+carrier product `carr_prod_r`. On the RTL of commit fd92355 the two had met
+with +55 ps and +13 ps from one build each.
 
 Gate-level tests (`make gate-sim`, listed in `dv/tb/gate/tests.txt`):
 
 | target | netlist | result |
 | --- | --- | --- |
-| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of the front-end port in the table above, with the RTL of commit bf50051: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's (`PASS track_l1c seed 16 at cycle 1346569`) |
-| `gate-reset` | whole r1k block from synthesis (983,227 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit bf50051: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
-| `gate-top` | whole r1k block from synthesis (983,227 cells), built by the simulator with the harness and model of the RTL tests, `acq_l2c_cm` seed 8 | passed on the RTL of commit bf50051: the 16 beats of the acquisition result record equal the model's (`PASS acq_l2c_cm seed 8 at cycle 114163`) |
+| `gate-top-fe` | routed front-end port (`make pnr-fe`) in both bands of the r1k block, the other units in RTL, `track_l1c` seed 16 in Verilator with the platform's cell models | passed on the layout of the front-end port in the table above, with the RTL of commit ae1f4df: 60 correlator records, 4 loop-engine events, the channel states and 116 measurement records equal the model's (`PASS track_l1c seed 16 at cycle 1346569`) |
+| `gate-reset` | whole r1k block from synthesis (974,423 cells), from unknown state in the four-state simulator, 100 core cycles of reset and 64 after | passed on the RTL of commit ae1f4df: every AXI valid, ready and response code, `o_m_wlast` and `o_irq` known from the second core edge in reset over the 163 cycles checked. It failed on commit 89ef9b0, where `o_m_wlast` had no reset |
+| `gate-top` | whole r1k block from synthesis (974,423 cells), built by the simulator with the harness and model of the RTL tests, `acq_l2c_cm` seed 8 | passed on the RTL of commit ae1f4df: the 16 beats of the acquisition result record equal the model's (`PASS acq_l2c_cm seed 8 at cycle 114163`) |
 
 ## Known issues
 
@@ -726,7 +734,10 @@ but do not fail it. One test is marked so in this tree.
   the tree of commit 5946605 with `JOBS=6`, where all 100 passed as well
   (13.9 minutes on six cores), and on the tree of commit ccd5334 (the RTL
   of commit bf50051) with `JOBS=2`, where all 100 passed (86.0 minutes of
-  wall time beside recovery scenarios and a CI run, 7,809 CPU seconds). Its
+  wall time beside recovery scenarios and a CI run, 7,809 CPU seconds), and
+  with the RTL of commit ae1f4df with `JOBS=3`, where all 100 passed (29.6
+  minutes of wall time beside recovery scenarios and simulations, 4,894 CPU
+  seconds). Its
   `random_mix` draws E1C jobs, but the sweep runs `random_mix` only, so it
   starts no E1 channel (`random_mix_e1` and `random_loss_e1` do, in `make
   test`). The sweep's runs have no coverage, so its seeds add nothing to
@@ -847,19 +858,17 @@ but do not fail it. One test is marked so in this tree.
   buffer limit, so the count that mode needed there is not known.
   Placement and routing time the WC corner only, and hold is repaired at
   each corner before the clock tree and before global routing.
-- The r16k build meets the clock by only 3 ps by the layout estimate (`make
-  synth-reduced` on the RTL of commit bf50051), on a verification group's
-  64-bit code product (`u_prop.part_shift_r` to `code_prod_r[63]`, a shift
-  by a registered amount in front of a 64-bit add), and only because the
-  flow builds from three seeds and keeps the best: the default seed alone
-  missed by 53 ps on the carrier product of the same stage, twice. The same
-  stage had +29 ps on commit 4a496d9, +2 ps on commit 12a45b0 and +13 ps on
-  commit fd92355 from one build each, although its own block
-  (`mls_verify_prop.sv`) has not changed since, so its margin moves with how
-  synthesis builds the rest of the block. The verification unit's layout
-  meets the clock at both corners. Registering the shifted partial product
-  would take the shift off the add. It was not tried, and the verification
-  unit keeps the RTL of release 1.1.
+- Both whole-block syntheses meet the clock by small margins that move
+  between builds of the same RTL: +11 ps for the default build and +40 ps for
+  r16k on the RTL of commit ae1f4df, +33 ps and +3 ps on the RTL of commit
+  bf50051, where one build from the default seed alone missed by 53 ps in
+  r16k, on the carrier product of a verification group
+  (`mls_verify_prop.sv`, a shift by a registered amount in front of a 64-bit
+  add). That block has not changed since release 1.1, so its margin moves
+  with how synthesis builds the rest of the block, and the flow builds from
+  three seeds and keeps the best. Every unit's layout meets the clock at both
+  corners. Registering the shifted partial product would take the shift off
+  the add. It was not tried.
 - `syn/mls_gnss.sdc` cuts the paths from the core into the sample clocks
   (the read pointer of each front-end FIFO and the single-bit
   synchronizers), so `make synth` does not bound the read pointer. The
@@ -898,21 +907,27 @@ but do not fail it. One test is marked so in this tree.
   a 990-chip code while `STATE` read IDLE made the lane read a code word
   outside the slot's area (`a_lane_addr_in_area`) before the stop applied,
   in a probe on c12 that is not in the suite.
-- The lane's jump engine decides when a start's update arrives whether its
-  load needs L2C jumps, and does not run them again for a set committed
-  later. An L1C start whose set was changed to L2C 150 samples before the
-  start's apply sample, which the channel window allows, was refused
-  (`EV_LOAD_LATE`) and the channel stayed IDLE, in a probe on c12 that is
-  not in the suite. By reading, a later change of the L2C taps, initial
-  states, `CL_LEN` or `CODE_LEN` leaves the jump results of the old set,
-  and the prefetch of a pending load is not fetched again when `CODE_LEN`
-  or `SEC_LEN` changes. No test of the suite commits such a set between a
-  start and its apply sample.
-- The loop engine checks the code and dump lengths of an E1 start when it
-  serves the start. By reading, a set committed after that and before
-  `A - 1` with a `CODE_LEN` above `CODE_CHIPS` is only found at the first
-  dump (cause 4), and the lane reads past the channel's code area until
-  then. No test drives it.
+- The jump control of a lane tells the answers of a slot's jumps apart by a
+  three-bit generation, which every update and every set with new code
+  fields on a slot with a pending load moves on. Eight of them while a
+  request of that slot is still in the engine (up to 512 cycles) would let
+  its answer count. For this a host must commit eight such sets on one IDLE
+  channel within about 23 samples, and no test does so.
+- The loop engine checks the code and dump lengths of an E1 start against
+  the set in force when it serves the start, as the loop engine section
+  states, and not against a set committed after that. By reading, a set
+  committed between the serve and `A - 1` with a `CODE_LEN` above
+  `CODE_CHIPS` is only found at the first dump (cause 4), and the lane
+  reads past the channel's code area until then. A start served under a set
+  that fails the check is dropped even when a set that fits is committed
+  before `A - 1`, so it does not run under the set in force at its apply
+  sample. No test drives either case.
+- A code load into an IDLE channel between its start command and the
+  start's apply sample is accepted, but the lane keeps the code words it has
+  already fetched for the start, so the host loads the code before the start
+  command (DMA, Code loads). By reading, the start can run its first chips
+  with words of the old code. The block does not check the order, and no
+  test drives it.
 - The model does not hold the kept fields of a replaced set or their release.
   It takes each dump's set as the set of its integration, which is the same
   while every boundary's dump starts its program before the channel's next
