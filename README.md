@@ -34,10 +34,11 @@ lane fetch the load's code words or place its L2C generators again under the
 new set. The commits after it change documents, tests and the proofs'
 harnesses only. The syntheses, the layouts and equivalence checks of the
 lane, the register block and the front-end port, the gate-level runs, the
-random sweep and the seeds of the release ran on the RTL of commit ae1f4df.
-The other eight units have the same RTL as in release 1.1, and their
-layouts are those of commit fd92355. The recovery scenarios ran on the RTL
-of commit bf50051. Every other figure names the tree it was measured on.
+random sweep, the seeds of the release and the worst recovery scenario of
+each signal ran on the RTL of commit ae1f4df. The other eight units have the
+same RTL as in release 1.1, and their layouts are those of commit fd92355.
+The other recovery scenarios ran on the RTL of commit bf50051. Every other
+figure names the tree it was measured on.
 
 The interface, every register and record, and the sample-exact arithmetic
 are specified in `doc/interface.rst`. The design review is in
@@ -412,11 +413,11 @@ Each figure names the make target that measured it.
 | 161-bin search of one satellite, 65,536 points | at most 23 million cycles | 21,255,742 cycles from the end of the capture to the result record, on a bench of the real capture, replica, FFT and peak-search RTL (not the whole top level) | `make search-full` |
 | NCO update after its dump, 32 channels dumping together | within 9,000 cycles | worst 952 cycles (`UPDATE_LATENCY`) with all 32 channels of the c32 build dumping and reaching sync on the same dump; 1,792 cycles in the loop engine's unit test. The update applies 400 samples (8,800 cycles) after the dump | `make test` (`top` test `sync_all`, `loop_unit`) |
 | peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.11 dB, and all ten strong captures (50 to 68 dB-Hz). The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is one 4,092-sample period of an L1C pilot with a random 1,023-chip code at 52 dB-Hz, in 4-bit samples with noise of rms 5 levels in I and in Q, `cap_shift` 1, searched over 9 bins from -4. Its code phase is a random whole sample, and its Doppler lies within a quarter bin of the centre of a bin from -2 to +2 | `make test` (`acq_accuracy`) |
-| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355). Every seed passed the test's checks: the side peak corrected before the blockage, one loss event, TRACK within 100 ms of the signal's return and the main peak in TRACK after it. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4), the same as on the release 1.0 RTL (commit 13d7e0c). On seeds 7 to 10 the channel was in TRACK on the main peak from 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and no LOST was raised. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
+| side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 10 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355). On the RTL of commit ae1f4df only seed 4, the worst, was run, and it gave the same figures (TRACK 68.7 ms after the signal's return, one loss event, the main peak in TRACK after it). Every seed passed the test's checks: the side peak corrected before the blockage, one loss event, TRACK within 100 ms of the signal's return and the main peak in TRACK after it. Return to TRACK after the signal's return, seeds 1 to 10: 38.2, 52.6, 45.2, 68.7, 37.2, 37.1, 63.7, 57.9, 59.6 and 40.9 ms (worst seed 4), the same as on the release 1.0 RTL (commit 13d7e0c). On seeds 7 to 10 the channel was in TRACK on the main peak from 45.1, 70.1, 50.1 and 55.1 ms after the start, ahead of the blockage from 149.8 to 199.8 ms, and no LOST was raised. The reference model alone gives 10 of 10, worst 73.7 ms | `make recovery` (design), `make recovery-model` (model) |
 | E1C job, 65,536 points, 4,092-chip code | at most 140,000 cycles a bin and 23 million for 161 bins | 131,201 cycles in every one of 161 bins, 21,255,726 cycles from the end of the capture to the result record, on the acquisition RTL of release 1.1, the same as on commit 7f22233 where it was run | `make search-full` |
 | E1C peak-to-floor within 0.5 dB of double precision, 16,384 points | 48 of 50 captures | 49 of 50 with the same code-phase sample and bin, mean error -0.13 dB. The same sample means that the block's and the reference's peak points `p` lie in one sample, `floor(p 2^32 / S)` for the grid step `S`, and in the same bin. Each of the 50 captures is two 4,092-sample periods of an E1 signal with random 1,023-chip E1B and E1C codes at 56 dB-Hz, half of it in E1C, with the same samples, noise and `cap_shift` as the L1C set, searched over 3 bins from -1. Its code phase is a random whole sample of the period, and its Doppler lies within a quarter bin of the centre of a bin from -1 to +1 | `make test` (`acq_accuracy_e1c`) |
 | NCO update after its dump, 32 E1 channels dumping together | within 9,000 cycles | worst 951 cycles (`UPDATE_LATENCY`) with all 32 E1 channels of the c32 build syncing on one dump; 1,792 cycles for 32 E1 dumps in the loop engine's unit test | `make test` (`top` test `e1_sync_all`, `loop_unit`) |
-| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355), and each recovered seed passing the same checks as the L1C scenarios. Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3), the same as on commit 12a45b0. Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
+| E1 side-peak correction and 50 ms blockage recovery at 40 dB-Hz | 9 of 10 scenarios, within 100 ms of the signal's return | 9 of 10 on the RTL of commit bf50051, each seed with the same figures as on the RTL of release 1.1 (commit fd92355), and each recovered seed passing the same checks as the L1C scenarios. On the RTL of commit ae1f4df only seed 3, the worst, was run, and it gave the same figures (TRACK 70.1 ms after the signal's return). Return to TRACK after the signal's return, seeds 1 to 9: 43.4, 21.1, 70.1, 23.6, 47.0, 58.9, 45.6, 59.3 and 19.9 ms (worst seed 3), the same as on commit 12a45b0. Seed 10 starts on the side lobe at +0.5 chip, stays in PULL_IN for its limit of 25 dumps and ends in LOST at 96.3 ms, before the blockage, as in the model. The reference model alone gives 9 of 10, worst 59.3 ms | `make recovery SIGNAL=e1` (design), `make recovery-model SIGNAL=e1` (model) |
 | timing at 2,777 ps, slow corner, default build | no negative slack | met on the RTL of commit ae1f4df by the flow of commit ce20874, which builds from three seeds and keeps the best by the layout estimate: worst +11 ps by the layout estimate (876,076 cells, 643,976 um2), from the time base's `sample_r` to a verification task's frame energy `energy_r`, -583.8 ps by netlist timing before buffering (a lane path from the write-back's replica register to the state RAM's write data). The r16k build meets with +40 ps (779,284 cells, 264,397 um2), on a lane's stage-2 state. On the RTL of commit bf50051 the same flow gave +33 ps and +3 ps, and one build from the default seed gave +100 ps and -53 ps. Release 1.1 (commit fd92355) met with +55 ps and +13 ps. The E1 RTL of commit 12a45b0 met with +66 ps and +2 ps, and the release 1.0 RTL (commit b996f1a) with +82 ps and +2 ps | `make synth` (default), `make synth-reduced` (r16k) |
 
 The top-level tests (`make test`, `top`, listed in `dv/tb/top/tests.txt`)
@@ -677,6 +678,13 @@ but do not fail it. One test is marked so in this tree.
   `commit_before_load` (seed 458) drives the stamps that the window allows
   and passes.
 
+- The recovery scenarios of the RTL of commit ae1f4df were not run again but
+  for the worst seed of each signal (`make recovery SEEDS=4 JOBS=1` and
+  `make recovery SIGNAL=e1 SEEDS=3 JOBS=1`, 72 minutes each beside other
+  runs), because the 20 scenarios take about 23 CPU hours. The change of that
+  commit acts only on a set with new code fields that applies while a load is
+  pending, and each scenario commits its set before its start, by reading of
+  `tests_recovery.cpp`.
 - The recovery scenarios of commit bf50051 ran as one call of `make
   recovery` per seed (`JOBS=1`, with `DV_NO_BUILD=1` after the build),
   seeds 1 to 5 of both signals five at a time and seeds 6 to 10 of both
