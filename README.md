@@ -171,6 +171,7 @@ clean clone with an empty `HOME`, and `/usr/bin/time` measured the whole of
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), on a new machine (the compiler cache installed and empty) | 5946605 (the RTL of release 1.1) | 4,863 s (81.0 min) | 9,417 (9,073 + 344) | every stage passed, 221 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 4d50da8 (the RTL and tests of this tree) | 9,221 s (153.7 min) | 17,935 (17,467 + 468) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 86d4dae (the RTL and tests of this tree) | 6,130 s (102.2 min) | 11,878 (11,461 + 417) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+| 8, the compiler cache empty, beside two recovery scenarios for its first 27 minutes | cfbd250 (the RTL and tests of this tree) | 1,698 s (28.3 min) | 12,072 (11,649 + 423) | every stage passed, 230 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 114 of 135 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 
 The two-core run of commit 12a45b0 had the machine's other six cores busy
 with recovery scenarios and a unit layout, and that of commit 5946605 ran
@@ -915,6 +916,14 @@ but do not fail it. One test is marked so in this tree.
   a 990-chip code while `STATE` read IDLE made the lane read a code word
   outside the slot's area (`a_lane_addr_in_area`) before the stop applied,
   in a probe on c12 that is not in the suite.
+- The CI run of commit cfbd250 on 8 cores used 12,072 CPU seconds, 72 over
+  the budget of 12,000 (Time of the CI run). Its time on 2 cores was not
+  measured. The tests of this tree add about 400 CPU seconds to the run of
+  commit 86d4dae, which took 102.2 minutes and 11,878 CPU seconds on 2
+  cores. `dv/scripts/coverage.py --spare` on the data of that run lists 44
+  top-level seeds, about 900 CPU seconds, whose lines, branches and cover
+  points the other runs reach, so they could move to `make
+  test-release-seeds`. None was moved.
 - The jump control of a lane tells the answers of a slot's jumps apart by a
   three-bit generation, which every update and every set with new code
   fields on a slot with a pending load moves on. Eight of them while a
@@ -954,9 +963,9 @@ but do not fail it. One test is marked so in this tree.
   commit 57f0cb2), so the target builds it with the simulator, which needs
   about 7 GB (`tools/README.rst`). The simulator does not check its own
   build of this netlist, and only the test's comparison with the model does.
-- `make coverage` (in `.ci/run`) gave 98.8 % of lines (1,459 of 1,477) and
-  98.1 % of branches (2,386 of 2,432) over the 524 runs of `make test` on
-  commit 4d50da8, and 112 of 133 cover points were hit. The other 21 are out
+- `make coverage` (in `.ci/run`) gave 98.8 % of lines (1,464 of 1,482) and
+  98.1 % of branches (2,394 of 2,440) over the 531 runs of `make test` on
+  commit cfbd250, and 114 of 135 cover points were hit. The other 21 are out
   of reach, each with its reason in `dv/cover/exclusions.txt`, and no point
   is listed as a gap of the tests. Verilator counts a line point per block of
   statements, not per source line. `EV_JOB_ABORTED` is reserved and never
