@@ -169,8 +169,8 @@ clean clone with an empty `HOME`, and `/usr/bin/time` measured the whole of
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2) | 12a45b0 | 5,811 s (96.9 min) | 11,323 (10,942 + 381) | every stage passed, 198 tests, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 | 8, nothing else running | e4fa596 (the RTL and tests of 12a45b0) | 1,278 s (21.3 min) | 9,857 (9,449 + 408) | every stage passed, 198 tests, the same coverage and cover points, 32 mutants killed |
 | 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), on a new machine (the compiler cache installed and empty) | 5946605 (the RTL of release 1.1) | 4,863 s (81.0 min) | 9,417 (9,073 + 344) | every stage passed, 221 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
-| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 4d50da8 (the RTL and tests of this tree) | 9,221 s (153.7 min) | 17,935 (17,467 + 468) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
-| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 86d4dae (the RTL and tests of this tree) | 6,130 s (102.2 min) | 11,878 (11,461 + 417) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 4d50da8 (the RTL of commit bf50051) | 9,221 s (153.7 min) | 17,935 (17,467 + 468) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
+| 2 (`taskset -c 0,1`, so `nproc` and `JOBS` are 2), the compiler cache empty | 86d4dae (the RTL of commit bf50051) | 6,130 s (102.2 min) | 11,878 (11,461 + 417) | every stage passed, 223 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 112 of 133 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 | 8, the compiler cache empty, beside two recovery scenarios for its first 27 minutes | cfbd250 (the RTL and tests of this tree) | 1,698 s (28.3 min) | 12,072 (11,649 + 423) | every stage passed, 230 tests passed and `commit_near_load` failed as listed, 98.8 % of lines and 98.1 % of branches, 114 of 135 cover points hit and 21 out of reach with their reasons, 32 mutants killed |
 
 The two-core run of commit 12a45b0 had the machine's other six cores busy
@@ -188,9 +188,12 @@ machine, not of a machine with two cores of its own. The run of commit
 one simulation on the other six cores in its first 15 minutes and nothing
 after them. Its stages took between the CPU seconds of the two runs before
 it (`make lint` 70, `make formal` 342, the mutant rows 1,680), and it met
-the budgets of 120 minutes and 12,000 CPU seconds. The commits after
-86d4dae change the synthesis flow and documents only, and `.ci/run` runs
-neither synthesis. The eight-core time of this tree was not measured.
+the budgets of 120 minutes and 12,000 CPU seconds. The run of commit
+cfbd250, which holds the RTL and tests of this tree, had two recovery
+scenarios on two of its eight cores for its first 27 minutes. It met the
+budget of 30 minutes on 8 cores and used 72 CPU seconds over the budget of
+12,000 (`make lint` 75, `make formal` 250, the mutant rows 1,894). Its time
+on 2 cores was not measured (Known issues).
 
 Of the 9,417 CPU seconds of commit 5946605, `make test` took 7,856 (the
 test row less the checks that ran beside it), the mutant rows 1,238, `make
